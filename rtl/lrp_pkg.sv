@@ -1,0 +1,381 @@
+package lrp_pkg;
+
+  // geometry
+  localparam int unsigned EV_LANES = 4;
+  localparam int unsigned RX_CHANNELS = 64;
+  localparam int unsigned REF_CHANNELS = 2;
+  localparam int unsigned CHANNELS = 66;
+  localparam int unsigned RX_BANKS = 8;
+  localparam int unsigned BANKS = 10;
+  localparam int unsigned REF_BANK0 = 8;
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SUBARRAYS = 4;
+  localparam int unsigned BINS = 1024;
+  localparam int unsigned PROC_LANES = 8;
+  localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned MAX_ECHOES = 4;
+  localparam int unsigned CANDIDATES = 8;
+  localparam int unsigned TAPS = 8;
+  localparam int unsigned WIN_HALF = 3;
+  localparam int unsigned WIN_BINS = 2 * WIN_HALF + 1;
+  localparam int unsigned BG_BLOCKS = 16;
+  localparam int unsigned BG_BLOCK_BINS = 64;
+  localparam int unsigned BANK_FIFO_DEPTH = 32;
+  localparam int unsigned BREAKPOINTS = 16;
+  localparam int unsigned WALK_ENTRIES = 32;
+  localparam int unsigned CLEAR_CYCLES = 2048;
+  localparam int unsigned RX_SWEEP_CYCLES = SLOTS * BINS;
+
+  // field widths
+  localparam int unsigned TS_W = 15;
+  localparam int unsigned BIN_W = 10;
+  localparam int unsigned RES_W = 5;
+  localparam int unsigned CH_W = 7;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned BANK_W = 4;
+  localparam int unsigned CTX_W = 2;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned HITS_W = 3;
+  localparam int unsigned LEVEL_W = 6;
+  localparam int unsigned CNT_W = 10;
+  localparam int unsigned RSUM_W = 15;
+  localparam int unsigned HIST_W = CNT_W + RSUM_W;
+  localparam int unsigned SHOTS_W = 9;
+  localparam int unsigned POINT_W = 32;
+  localparam int unsigned TEMP_W = 12;
+
+  // working count c, unsigned, C_FRAC fractional bits
+  localparam int unsigned C_W = 16;
+  localparam int unsigned C_FRAC = 4;
+  localparam int unsigned TAP_W = 8;
+  localparam int unsigned FILT_W = 27;
+  // block sum of c over 64 bins, read as background in 1/1024 count per bin
+  localparam int unsigned BSUM_W = 22;
+  localparam int unsigned THR_W = 23;
+  localparam int unsigned K_W = 8;
+  localparam int unsigned PW_W = 4;
+
+  // echo time, reference time and range, in 1/16 TDC LSB
+  localparam int unsigned TIME_W = 20;
+  localparam int unsigned DT_W = 21;
+  localparam int unsigned RANGE_W = 32;
+  localparam int unsigned SIG_W = 16;
+  localparam int unsigned WIDTH_W = 16;
+
+  // calibration table
+  localparam int unsigned OFFS_W = 16;
+  localparam int unsigned GDEV_W = 16;
+  localparam int unsigned WALK_W = 16;
+  localparam int unsigned GDEV_FRAC = 19;
+  localparam int unsigned INTERP_EXTRA = 4;
+  localparam int unsigned OFFS_I_W = OFFS_W + INTERP_EXTRA + 1;
+  localparam int unsigned GDEV_I_W = GDEV_W + INTERP_EXTRA + 1;
+  localparam int unsigned TBL_ROWS = CHANNELS * BREAKPOINTS;
+  localparam int unsigned TBL_WORDS = TBL_ROWS + WALK_ENTRIES / 2;
+  localparam int unsigned TBL_ADDR_W = 11;
+  localparam int unsigned TBL_IMAGE_BYTES = TBL_WORDS * 4;
+
+  // memory side
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned RECORD_BYTES = 64;
+  localparam int unsigned RECORD_BEATS = RECORD_BYTES / (AXI_DATA_W / 8);
+  localparam int unsigned DESC_BYTES = 16;
+  localparam int unsigned POINT_REC_BYTES = RX_CHANNELS * RECORD_BYTES;
+  localparam int unsigned DUMP_BYTES = CHANNELS * BINS * 4;
+
+  // event word {flags, tag, channel, timestamp}
+  typedef struct packed {
+    logic [1:0] flags;
+    logic [TAG_W-1:0] tag;
+    logic [CH_W-1:0] chan;
+    logic [BIN_W-1:0] bin;
+    logic [RES_W-1:0] res;
+  } event_t;
+
+  localparam int unsigned EV_FLAG_TDC_ERR = 0;
+  localparam int unsigned EV_FLAG_TDC_DROP = 1;
+
+  typedef enum logic [0:0] {
+    MODE_MULTI_EVENT = 1'b0,
+    MODE_FIRST_PHOTON = 1'b1
+  } acq_mode_e;
+
+  typedef enum logic [0:0] {
+    PILEUP_NONE = 1'b0,
+    PILEUP_COATES = 1'b1
+  } pileup_e;
+
+  typedef enum logic [0:0] {
+    CAL_RUN = 1'b0,
+    CAL_FACTORY = 1'b1
+  } cal_mode_e;
+
+  // bank update entry, hits in lane order, res[0] first
+  typedef struct packed {
+    logic fence;
+    logic buf_sel;
+    logic [SLOT_W-1:0] slot;
+    logic [BIN_W-1:0] bin;
+    logic [HITS_W-1:0] hits;
+    logic [EV_LANES-1:0][RES_W-1:0] res;
+  } upd_t;
+
+  typedef struct packed {
+    logic [CNT_W-1:0] cnt;
+    logic [RSUM_W-1:0] rsum;
+  } bin_t;
+
+  // sweep position shared by all lanes
+  typedef struct packed {
+    logic valid;
+    logic [CTX_W-1:0] ctx;
+    logic [SLOT_W-1:0] slot;
+    logic [BIN_W-1:0] bin;
+    logic first;
+    logic last;
+  } sweep_t;
+
+  // one bin on a processing lane after pile-up correction
+  typedef struct packed {
+    sweep_t pos;
+    logic [CNT_W-1:0] h;
+    logic [RSUM_W-1:0] r;
+    logic [C_W-1:0] c;
+    logic c_sat;
+    logic floor_hit;
+  } lane_bin_t;
+
+  // per-channel background result
+  typedef struct packed {
+    logic valid;
+    logic [CTX_W-1:0] ctx;
+    logic [SLOT_W-1:0] slot;
+    logic [BSUM_W-1:0] bsum;
+    logic [THR_W-1:0] thr;
+    logic no_block;
+  } bg_res_t;
+
+  // channel flags gathered on the lanes
+  typedef struct packed {
+    logic pileup_sat;
+    logic floor_hit;
+    logic no_block;
+    logic saturated;
+  } ch_flags_t;
+
+  // lane result item: one per echo, or one empty item for a channel without echoes
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [CH_W-1:0] chan;
+    logic last;
+    logic has_echo;
+    logic [1:0] idx;
+    ch_flags_t flags;
+    logic [BSUM_W-1:0] bsum;
+    logic [BIN_W-1:0] pos;
+    logic [WIN_BINS-1:0] wvalid;
+    logic [WIN_BINS-1:0][CNT_W-1:0] wh;
+    logic [WIN_BINS-1:0][RSUM_W-1:0] wr;
+    logic [WIN_BINS-1:0][C_W-1:0] wc;
+  } echo_cand_t;
+
+  // measured echo after lrp_interp
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [CH_W-1:0] chan;
+    logic last;
+    logic has_echo;
+    logic dropped;
+    ch_flags_t flags;
+    logic [BSUM_W-1:0] bsum;
+    logic [TIME_W-1:0] time16;
+    logic [SIG_W-1:0] sig;
+    logic [WIDTH_W-1:0] width;
+  } echo_meas_t;
+
+  // record flags
+  typedef struct packed {
+    logic [2:0] rsvd;
+    logic factory;
+    logic floor_hit;
+    logic pileup_sat;
+    logic event_err;
+    logic marker_err;
+    logic tag_err;
+    logic echo_dropped;
+    logic no_block;
+    logic saturated;
+    logic drift;
+    logic temp_clamped;
+    logic ref_fault;
+    logic ref_lost;
+  } rec_flags_t;
+
+  // calibrated echo towards lrp_dma
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [CH_W-1:0] chan;
+    logic last;
+    logic has_echo;
+    rec_flags_t flags;
+    logic [BSUM_W-1:0] bsum;
+    logic [7:0] ref_missing;
+    logic [7:0] ref_double;
+    logic [TIME_W-1:0] time16;
+    logic [SIG_W-1:0] sig;
+    logic [WIDTH_W-1:0] width;
+    logic signed [RANGE_W-1:0] range16;
+  } echo_rec_t;
+
+  // reference result of a point
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [REF_CHANNELS-1:0] have;
+    logic [REF_CHANNELS-1:0][TIME_W-1:0] ch_time;
+    logic [7:0] missing;
+    logic [7:0] double_pulse;
+  } ref_res_t;
+
+  // point flags raised by ingress, reported at point close
+  typedef struct packed {
+    logic marker_err;
+    logic tag_err;
+    logic event_err;
+  } pt_flags_t;
+
+  // configuration as latched into a point context
+  typedef struct packed {
+    logic [SHOTS_W-1:0] shots;
+    acq_mode_e mode;
+    pileup_e pileup;
+    logic dump;
+    logic [2:0] echoes;
+    logic [BIN_W-1:0] gate_lo;
+    logic [BIN_W-1:0] gate_hi;
+    logic [TAPS-1:0][TAP_W-1:0] taps;
+    logic [K_W-1:0] k;
+    logic [PW_W-1:0] pulse_width;
+    logic [1:0] window;
+    logic [SHOTS_W-1:0] ns_floor;
+    logic [BIN_W-1:0] ref_lo;
+    logic [BIN_W-1:0] ref_hi;
+    logic [CNT_W-1:0] ref_min;
+    logic track;
+    logic [3:0] track_shift;
+    logic [15:0] track_margin;
+    logic [2:0] walk_shift;
+    logic [TEMP_W-1:0] t_base;
+    logic [3:0] t_shift;
+  } cfg_t;
+
+  typedef struct packed {
+    cfg_t cfg;
+    logic [TEMP_W-1:0] temp;
+    logic [POINT_W-1:0] point;
+    logic buf_sel;
+    logic factory;
+    logic factory_last;
+    pt_flags_t flags;
+  } ctx_t;
+
+  // per-cycle counter increments from ingress
+  typedef struct packed {
+    logic [2:0] accepted;
+    logic [2:0] tag_err;
+    logic [2:0] chan_err;
+    logic [2:0] tdc_err;
+    logic [2:0] gated;
+    logic [2:0] disarmed;
+    logic marker_err;
+    logic marker_disarmed;
+    logic overrun;
+  } cnt_inc_t;
+
+  // table write port from lrp_dma and factory mode
+  typedef struct packed {
+    logic [TBL_ADDR_W-1:0] addr;
+    logic [31:0] data;
+  } tbl_wr_t;
+
+  // descriptor
+  localparam logic [3:0] DESC_TYPE_POINT = 4'd1;
+  localparam logic [3:0] DESC_TYPE_TABLE = 4'd2;
+  localparam logic [2:0] DESC_OK = 3'd0;
+  localparam logic [2:0] DESC_WRONG_TYPE = 3'd1;
+  localparam logic [2:0] DESC_SHORT = 3'd2;
+  localparam logic [2:0] DESC_MISALIGNED = 3'd3;
+
+  // apb register offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_CFG = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_GATE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_DET_TAPS0 = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_DET_TAPS1 = 12'h01c;
+  localparam logic [APB_ADDR_W-1:0] REG_DET_CFG = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_REF_WIN = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_REF_CFG = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_PILEUP_CFG = 12'h02c;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_CTRL = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_TARGET = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_SHOTS = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACK_CFG = 12'h03c;
+  localparam logic [APB_ADDR_W-1:0] REG_TEMP_CFG = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_TEMP_STATUS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_STATUS = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_BASE = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_SIZE = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_HEAD = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_TAIL = 12'h05c;
+  localparam logic [APB_ADDR_W-1:0] REG_DROP_COUNT = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_STATUS = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_ERR_ADDR = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ACCEPTED = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_TAG_ERR = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CHAN_ERR = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_TDC_ERR = 12'h08c;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_GATED = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DISARMED = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SATURATED = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_MARKER_ERR = 12'h09c;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_MARKER_DISARMED = 12'h0a0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_OVERRUN = 12'h0a4;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_POINTS = 12'h0a8;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REF_MISSING = 12'h0ac;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REF_DOUBLE = 12'h0b0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR = 12'h0bc;
+  localparam logic [APB_ADDR_W-1:0] REG_HEALTH_CFG = 12'h0c0;
+  localparam logic [APB_ADDR_W-1:0] REG_HEALTH_SAT = 12'h0c4;
+  localparam logic [APB_ADDR_W-1:0] REG_HEALTH_STATUS = 12'h0c8;
+  localparam logic [APB_ADDR_W-1:0] REG_HEALTH_CHAN = 12'h0cc;
+  localparam logic [APB_ADDR_W-1:0] REG_TBL_ADDR = 12'h0d0;
+  localparam logic [APB_ADDR_W-1:0] REG_TBL_DATA = 12'h0d4;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_FAIL0 = 12'h0e0;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_FAIL1 = 12'h0e4;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_FAIL2 = 12'h0e8;
+
+  localparam logic [31:0] LRP_ID = 32'h4c52_0100;
+
+  // interrupt bits
+  localparam int unsigned IRQ_DESC_DONE = 0;
+  localparam int unsigned IRQ_DROP = 1;
+  localparam int unsigned IRQ_AXI_ERR = 2;
+  localparam int unsigned IRQ_DRIFT = 3;
+  localparam int unsigned IRQ_REF_FAULT = 4;
+  localparam int unsigned IRQ_HEALTH = 5;
+  localparam int unsigned IRQ_CAL_DONE = 6;
+  localparam int unsigned IRQ_CAL_ERR = 7;
+  localparam int unsigned IRQ_OVERRUN = 8;
+  localparam int unsigned IRQ_EVENT_ERR = 9;
+  localparam int unsigned IRQ_W = 10;
+
+endpackage
