@@ -1,0 +1,136 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+BUILD ?= build
+
+# design
+TOP ?= lrp_top
+SYN_FILES ?= rtl/lrp.f
+SIM_FILES ?= rtl/lrp_sim.f
+MACROS ?= fakeram7_2048x39 fakeram7_256x32
+MACRO_MODELS ?= $(MACROS:%=rtl/model/%.sv)
+
+# lint
+LINT_WAIVERS ?= rtl/lint.vlt
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_FLAGS ?= --lint-only -Wall --quiet
+# unused signals and parameters are left to verilator, whose waivers are in LINT_WAIVERS
+SLANG_FLAGS ?= -q -Wextra -Werror --error-limit 0
+
+# tests
+TEST_LIST ?= dv/tests.txt
+TEST ?=
+SEED ?= 1
+TEST_TIMEOUT ?= 600
+JOBS ?= $(shell nproc)
+
+# a test is chosen on the command line, never by a stray variable of the environment
+ifeq ($(origin TEST),environment)
+TEST :=
+endif
+ifeq ($(origin SEED),environment)
+SEED := 1
+endif
+
+TOOLS := $(VERILATOR) $(SLANG) bash awk grep xargs timeout nproc tee wc
+include tools/tools.mk
+
+.PHONY: help lint lint-syn lint-sim test elab check-tools clean
+
+help:
+	@echo "targets:"
+	@echo "  lint         verilator -Wall and slang on $(SYN_FILES) and $(SIM_FILES)"
+	@echo "  test         every test of $(TEST_LIST) at SEED, or TEST=name alone"
+	@echo "  elab         synthesis reads $(SYN_FILES): no latch, loop, undriven or multiply driven net"
+	@echo "  check-tools  every tool the targets call is on PATH"
+	@echo "  clean        remove $(BUILD)/"
+	@echo "variables:"
+	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
+	@echo "example: make test TEST=bank_storm SEED=3"
+
+check-tools:
+	@missing=""; \
+	for tool in $(TOOLS); do \
+	  command -v $$tool > /dev/null 2>&1 || missing="$$missing $$tool"; \
+	done; \
+	if [[ -n $$missing ]]; then echo "not on PATH:$$missing" >&2; exit 1; fi; \
+	echo "tools found: $(TOOLS)"
+
+# lint
+# The synthesis build leaves the macros undefined. The models resolve them as
+# library files, so a module missing from the build is still reported.
+lint: lint-syn lint-sim
+
+lint-syn: $(SYN_FILES) $(MACRO_MODELS) $(LINT_WAIVERS)
+	@echo "lint $(SYN_FILES) (top $(TOP), macros from $(MACRO_MODELS))"
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module $(TOP) $(LINT_WAIVERS) -f $(SYN_FILES) $(MACRO_MODELS:%=-v %)
+	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -f $(SYN_FILES) $(MACRO_MODELS:%=-v %)
+
+lint-sim: $(SIM_FILES) $(LINT_WAIVERS)
+	@echo "lint $(SIM_FILES) (top $(TOP))"
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_FILES)
+	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -f $(SIM_FILES)
+
+# elaboration check
+elab: $(SYN_FILES) $(MACRO_MODELS)
+	@mkdir -p $(BUILD)/elab
+	@echo "synthesis check of $(SYN_FILES) (top $(TOP), black boxes $(MACROS))"
+	$(call syn_check,$(TOP),$(SYN_FILES),$(MACRO_MODELS),$(MACROS),$(BUILD)/elab/$(TOP).log)
+
+# tests
+# Lines of TEST_LIST are checked first, and a malformed one stops the run. Each
+# test writes its verdict to BUILD/test/NAME.SEED.result, and a missing verdict
+# counts as a failure.
+define select_tests
+awk -v want='$(TEST)' ' \
+  /^[[:space:]]*(#|$$)/ { next } \
+  NF != 4 || $$1 !~ /^[A-Za-z0-9_]+$$/ || ($$4 != "pass" && $$4 != "known") { \
+    printf "%s:%d: expected name, top, file list, pass or known\n", FILENAME, FNR > "/dev/stderr"; bad = 1; next } \
+  seen[$$1]++ { printf "%s:%d: %s is listed twice\n", FILENAME, FNR, $$1 > "/dev/stderr"; bad = 1; next } \
+  want == "" || $$1 == want { print $$1, $$2, $$3, $$4; count++ } \
+  END { \
+    if (bad) exit 1; \
+    if (count == 0 && want != "") { print "no test " want " in " FILENAME > "/dev/stderr"; exit 1 } \
+    if (count == 0) { print "no tests in " FILENAME > "/dev/stderr"; exit 1 } }' $(TEST_LIST)
+endef
+
+define summarize_tests
+awk -v dir=$(BUILD)/test -v seed=$(SEED) ' \
+  { file = dir "/" $$1 "." seed ".result"; verdict = ""; \
+    if ((getline verdict < file) <= 0) verdict = "FAIL no verdict written"; close(file); \
+    reason = verdict; sub(/^FAIL /, "", reason); \
+    if (verdict == "PASS") { passed++; result = ($$4 == "known") ? "pass (known test now passes)" : "pass" } \
+    else if ($$4 == "known") { failed++; known++; result = "known failure: " reason } \
+    else { failed++; unexpected++; result = "FAIL: " reason } \
+    rows[NR] = sprintf("%-32s %s", $$1, result) } \
+  END { \
+    printf "\n%-32s %s\n", "test (seed " seed ")", "result"; \
+    for (i = 1; i <= NR; i++) print rows[i]; \
+    printf "\ntests: %d passed, %d failed\n", passed, failed; \
+    if (known) printf "known issues among the failures: %d\n", known; \
+    exit (unexpected > 0) }' $(BUILD)/test/selected.$(SEED).txt
+endef
+
+test: $(TEST_LIST)
+	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
+	@mkdir -p $(BUILD)/test
+	@$(select_tests) > $(BUILD)/test/selected.$(SEED).txt
+	@while read -r name rest; do rm -f $(BUILD)/test/$$name.$(SEED).result; done < $(BUILD)/test/selected.$(SEED).txt
+	@count=$$(wc -l < $(BUILD)/test/selected.$(SEED).txt); \
+	parallel=$$(( count < $(JOBS) ? count : $(JOBS) )); \
+	threads=$$(( $(JOBS) / parallel )); \
+	echo "running $$count test(s) at seed $(SEED), $$parallel at a time"; \
+	xargs -P $$parallel -L 1 $(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $$threads \
+	  < $(BUILD)/test/selected.$(SEED).txt || true
+	@$(summarize_tests)
+
+clean:
+	rm -rf $(BUILD)
+
+# inputs that must already exist
+$(sort $(SYN_FILES) $(SIM_FILES) $(MACRO_MODELS) $(LINT_WAIVERS) $(TEST_LIST)):
+	@echo "missing input: $@" >&2
+	@exit 1
