@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+seed=$1
+out_dir=$2
+timeout_s=$3
+threads=$4
+name=$5
+top=$6
+file_list=$7
+expect=$8
+
+log=$out_dir/$name.$seed.log
+result=$out_dir/$name.$seed.result
+rm -f "$log" "$result"
+
+finish() {
+  local verdict=$1
+  echo "$verdict" > "$result"
+  if [[ $verdict == PASS ]]; then
+    printf 'pass  %s (seed %s, %s s)\n' "$name" "$seed" "$SECONDS"
+  elif [[ $expect == known ]]; then
+    printf 'known %s (seed %s, %s s): %s\n' "$name" "$seed" "$SECONDS" "${verdict#FAIL }"
+  else
+    printf 'FAIL  %s (seed %s, %s s): %s\n' "$name" "$seed" "$SECONDS" "${verdict#FAIL }"
+  fi
+  exit 0
+}
+
+if [[ ! -f $file_list ]]; then
+  echo "file list $file_list not found" > "$log"
+  finish "FAIL file list $file_list not found"
+fi
+
+command=(poppy sim -f "$file_list" --top "$top" --seed "$seed" --threads "$threads" "+test=$name")
+echo "# ${command[*]}" > "$log"
+
+# the whole process group is killed on time-out, so no compile or run is left behind
+timeout --kill-after=10 "$timeout_s" "${command[@]}" < /dev/null >> "$log" 2>&1
+status=$?
+
+if ((status == 124 || status == 137)); then
+  finish "FAIL wall-clock time-out after $timeout_s s"
+fi
+
+# the simulator prints $error, $fatal and failed assertions as ERROR and FATAL lines
+failure=$(tail -n +2 "$log" | grep -m 1 -E 'ERROR|FATAL|[Aa]ssertion failed|AssertFail|TEST FAILED')
+if [[ -n $failure ]]; then
+  finish "FAIL ${failure:0:120}"
+fi
+if ((status != 0)); then
+  finish "FAIL simulator exit status $status"
+fi
+if ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$' "$log"; then
+  finish "FAIL no TEST PASSED line"
+fi
+finish PASS

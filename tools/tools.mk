@@ -1,0 +1,17 @@
+# simulator and synthesis behind the generic targets
+SIM_TOOLS := poppy
+SYN_TOOLS := gatesyn
+TOOLS += $(SIM_TOOLS) $(SYN_TOOLS)
+
+# one test: SEED OUT_DIR TIMEOUT_S THREADS NAME TOP FILE_LIST EXPECT
+SIM_TEST := bash tools/sim_test.sh
+
+# synthesis read of the whole design
+# $(call syn_check,TOP,FILE_LIST,MACRO_MODELS,MACROS,LOG)
+# macro models are read as trusted declarations, and the macros stay black boxes
+SYN_CHECK_RULES := --rules chip --portable --no-latches --no-async --rising-only --no-three-state
+
+syn_check = gatesyn lint --top $(1) $(SYN_CHECK_RULES) \
+  $(foreach model,$(3),--ours $(model)) \
+  $(foreach macro,$(4),--blackbox $(macro)) \
+  -f $(2) 2>&1 | tee $(5)
