@@ -1,0 +1,3 @@
+rtl/lrp_div.sv
+dv/unit/arith/tb_lrp_div_harness.sv
+dv/unit/arith/tb_lrp_div.sv

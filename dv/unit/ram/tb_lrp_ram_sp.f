@@ -1,0 +1,5 @@
+rtl/lrp_ram_sp.sv
+rtl/model/fakeram7_2048x39.sv
+rtl/model/fakeram7_256x32.sv
+dv/unit/ram/tb_lrp_ram_sp_harness.sv
+dv/unit/ram/tb_lrp_ram_sp.sv
