@@ -1,0 +1,253 @@
+Processing lanes
+================
+
+Each of the eight processing lanes reduces the histograms of its own bank to a channel result. Lane ``l``
+receives slot ``s`` of bank ``l``, which is receive channel ``8 s + l``, as a stream of one bin per cycle in
+bin order 0 to 1023, with bubbles (valid low) between bins. A lane is lrp_pileup followed by lrp_bg and
+lrp_peak in parallel. Every unit of a lane has a fixed latency and never stalls. The lane results of all eight
+lanes are put back into channel order by lrp_merge.
+
+Every configuration field used by a lane is read from ``i_ctx[ctx].cfg``, where ``ctx`` is the context index
+that travels with the bin (``pos.ctx``). Widths and field layouts are those of ``lrp_pkg``.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - raw count ``h``, residual sum ``r``
+     - unsigned 10 bits, unsigned 15 bits, as swept
+   * - working count ``c``
+     - unsigned 16 bits, 4 fractional bits (1/16 count)
+   * - running sum ``S``
+     - unsigned 20 bits, whole counts
+   * - block sum, background ``B``
+     - unsigned 22 bits, sum of ``c`` over 64 bins, read as 1/1024 count per bin
+   * - root ``q``
+     - unsigned 16 bits, ``floor(sqrt(1024 B))``
+   * - threshold ``T``
+     - unsigned 23 bits, 1/1024 count per bin
+   * - filter output ``f``
+     - unsigned 27 bits, 1/16 count times tap units
+
+Bin validity
+------------
+
+A bin is *valid* when it lies inside ``[GATE_LO, GATE_HI]`` and is not a floor bin (see lrp_pileup). Bins
+outside 0 to 1023 do not exist and are treated as invalid. An invalid bin is read as ``c = 0`` by the filter,
+cannot be a local maximum, is absent as a neighbour in the maximum test, and has its window valid bit cleared.
+In FIRST_PHOTON mode the fold bin ``GATE_LO - 1`` is therefore invalid, while its raw count still enters the
+running sum ``S``.
+
+lrp_pileup
+----------
+
+lrp_pileup keeps the running sum of raw counts of the channel and forms the working count of each bin. For
+bin ``b``, ``S(b)`` is the sum of ``h`` over bins 0 to ``b - 1`` of the same channel (``S(0) = 0``). Bubbles
+do not change ``S``.
+
+With ``MODE = MULTI_EVENT``, or ``MODE = FIRST_PHOTON`` and ``PILEUP = NONE``, the working count is
+``c = h << 4``, and ``c_sat`` and ``floor_hit`` are 0.
+
+With ``MODE = FIRST_PHOTON`` and ``PILEUP = COATES`` the Coates estimate ``c = -N ln(1 - h / (N - S))``
+is formed, with ``N = SHOTS``. Let ``D = N - S`` as a signed integer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case (checked in this order)
+     - ``c``
+     - ``c_sat``
+   * - ``D <= 0``
+     - 0
+     - 0
+   * - ``h >= D``
+     - 65535
+     - 1
+   * - otherwise
+     - Coates arithmetic below
+     - 0
+
+The Coates arithmetic has four steps.
+
+1. ``x = floor((D - h) * 65536 / D)``, an unsigned fraction with 16 fractional bits (``256 <= x <= 65536``),
+   from lrp_div.
+2. ``y = -ln(x / 65536)`` with 12 fractional bits, 16 bits wide, from lrp_log (its rounding is given in
+   doc/spec/arith.rst).
+3. ``p = N * y`` (25 bits).
+4. ``c = min((p + 128) >> 8, 65535)``.
+
+The bin is a floor bin, ``floor_hit = 1``, when ``D < NS_FLOOR`` (signed compare). This holds in the
+COATES mode only. A floor bin still carries its ``c`` as computed above.
+
+The output ``o_bin`` carries ``pos``, ``h`` and ``r`` of the input unchanged together with ``c``, ``c_sat``
+and ``floor_hit``. The latency is 36 cycles in every mode: the bin presented in cycle ``t`` appears on
+``o_bin`` in cycle ``t + 36``, and a bubble stays a bubble.
+
+lrp_bg
+------
+
+lrp_bg sums ``c`` over the 16 blocks ``[64 j, 64 j + 63]`` of the channel. Block ``j`` is included when
+``64 j >= GATE_LO``, ``64 j + 63 <= GATE_HI`` and none of its bins is a floor bin. ``B`` is the smallest
+included block sum. When no block is included, ``B = 0`` and ``no_block = 1``.
+
+The threshold is ``T = B + ((K * q) >> 4)`` with ``q = floor(sqrt(B * 1024))`` from lrp_sqrt and ``K`` the
+Q4.4 field of DET_CFG. No intermediate value can overflow.
+
+One ``o_bg`` result is produced per channel. ``o_bg.valid`` is high for one cycle, 21 cycles after the bin
+1023 of the channel was on ``i_bin``, and carries ``ctx`` and ``slot`` of the channel, ``bsum = B``,
+``thr = T`` and ``no_block``.
+
+lrp_peak
+--------
+
+lrp_peak filters the working counts, finds local maxima, holds up to eight candidates while the channel
+streams by, and at the end of the channel selects and emits the echoes.
+
+Filter
+~~~~~~
+
+For every bin ``b`` of the channel, with ``c'(x) = c(x)`` for a valid bin ``x`` and 0 otherwise,
+
+``f(b) = sum over k = 0..7 of TAP_k * c'(b + k - 3)``
+
+where ``TAP_k`` is byte ``k mod 4`` of DET_TAPS0 (``k < 4``) or DET_TAPS1, unsigned. ``TAPSUM`` is the sum
+of the eight taps.
+
+Local maxima
+~~~~~~~~~~~~
+
+A valid bin ``b`` is a local maximum when ``f(b) >= f(b - 1)`` and ``f(b) > f(b + 1)``, where a condition
+on an invalid neighbour holds. Two adjacent valid bins are never both maxima.
+
+Capture
+~~~~~~~
+
+The candidate list holds up to eight entries ``(p, f)`` and is empty at the start of every channel. The local
+maxima are offered in ascending bin order. For a new maximum ``(p, f)``, a held entry is *near* when
+``p - q <= PULSE_WIDTH`` for its bin ``q``.
+
+1. If a near entry has ``f_q >= f``, the new maximum is dropped.
+2. Otherwise, if a near entry exists, it is removed and the new maximum is inserted.
+3. Otherwise, if fewer than eight entries are held, the new maximum is inserted.
+4. Otherwise the weakest entry (lowest ``f``, on a tie the latest bin) is replaced when ``f`` is larger than
+   its ``f``, and the new maximum is dropped when it is not.
+
+These rules keep every pair of held entries more than ``PULSE_WIDTH`` bins apart, so at most one entry is ever
+near. With each inserted entry the window of bins ``p - 3`` to ``p + 3`` is stored (see Result items).
+
+Channel end
+~~~~~~~~~~~
+
+The lane advances in steps. A step is a cycle in which ``i_bin`` carries a bin, or a cycle without a bin while no
+channel is open and a channel end is still pending. A channel is open from its bin 0 to its bin 1023 on
+``i_bin``. The channel ends at the twelfth step after the step of its bin 1023. When the next channel begins before
+that, its bins are the remaining steps, and bubbles between them do not count.
+
+At the channel end the list moves to a post-processing buffer, and the next channel starts with an empty list.
+Post-processing waits for the channel's ``o_bg`` result and then works as follows.
+
+1. An entry passes when ``64 f >= T * TAPSUM`` (exact, 34 bits).
+2. Merging pairs still within ``PULSE_WIDTH`` is part of the rule set, but it never applies, because the
+   capture already keeps held entries further apart.
+3. The ``n`` passing entries with the largest ``f`` are kept, on a tie the earlier bin first, where
+   ``n = min(passing entries, ECHOES)``. ECHOES above 4 are read as 4, and ``ECHOES = 0`` keeps none.
+4. The kept entries are emitted in ascending bin order.
+
+Result items
+~~~~~~~~~~~~
+
+Every channel yields a result on ``o_cand_valid`` / ``o_cand`` (``echo_cand_t``), one item per cycle on
+consecutive cycles. With ``n > 0`` there are ``n`` items with ``has_echo = 1`` and ``idx`` 0 to ``n - 1``, and
+``last = 1`` on the final one. With ``n = 0`` there is one item with ``has_echo = 0``, ``last = 1``,
+``idx = 0``, ``pos = 0`` and an all-zero window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``ctx``
+     - context of the channel
+   * - ``chan``
+     - ``8 slot + LANE``
+   * - ``last``, ``has_echo``, ``idx``
+     - as above
+   * - ``flags.saturated``
+     - some bin of the channel (any bin, valid or not) has ``h = 1023``
+   * - ``flags.no_block``
+     - from lrp_bg
+   * - ``flags.floor_hit``
+     - some bin of the channel is a floor bin
+   * - ``flags.pileup_sat``
+     - some bin of the channel has ``c_sat = 1``
+   * - ``bsum``
+     - ``B``
+   * - ``pos``
+     - bin ``p`` of the echo
+   * - ``wvalid[k]``, ``wh[k]``, ``wr[k]``, ``wc[k]``
+     - bin ``p - 3 + k`` for ``k = 0..6``: its valid bit, and its ``h``, ``r`` and ``c``; all four are 0 when
+       the bin is invalid
+
+The first item of a channel appears on ``o_cand`` 7 cycles after the later of the channel end step and the
+``o_bg`` result. This is 28 cycles after the bin 1023 of the channel was on ``i_bin``, unless the next channel
+begins within 12 cycles and has bubbles among its first bins, which only the dump throttle of the sweep can cause.
+Each such bubble delays the channel end by one cycle. The items of a channel are finished long before the next
+channel ends, because channels on a lane are at least 1,024 cycles apart.
+
+A channel with ``TAPSUM = 0`` has ``f = 0`` everywhere, so only valid bins whose right neighbour is invalid are
+maxima, and all of them pass the threshold.
+
+lrp_merge
+---------
+
+lrp_merge holds the items of each lane in a FIFO of eight entries (two channels) and forwards them in channel
+order 0 to 63 (lanes 0 to 7 of slot 0, then slot 1, and so on) to ``o_valid`` / ``o_cand``, one item per cycle.
+An item pushed in cycle ``t`` can appear on ``o_valid`` in cycle ``t + 2`` at the earliest. The merge forwards
+all items of one channel before it turns to the next lane, and it moves from lane 7 to lane 0 of the next slot.
+In the text below, an item is forwarded in the cycle before it appears on ``o_valid``.
+
+Three conditions can hold an item back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - rule
+   * - reference result
+     - An item is forwarded only while the reference-done bit of its context is set. The bit is set in the
+       cycle after ``i_ref_valid`` for ``i_ref_ctx``, and cleared in the cycle after the last item of channel 63
+       of that context is forwarded. A set and a clear in the same cycle leave the bit set.
+   * - record credit
+     - The first item of a channel is forwarded only when the record credit is above zero. The credit starts
+       at 4, decreases after the first item of a channel is forwarded and increases after ``i_rec_pop``.
+       Both in one cycle leave it unchanged.
+   * - empty FIFO
+     - The FIFO of the current lane holds no item.
+
+Channel credit protects the FIFOs. Every lane has two channel credits at reset. ``i_slot_issue`` takes one
+credit from every lane, and forwarding the last item of a lane's channel gives that lane one back, both counted
+in the cycle after the event. ``o_chan_credit`` is high when every lane holds at least one credit. The sweep
+checks it before it issues a slot, so a FIFO never holds more than two channels of at most four items.
+
+Errors and limits
+-----------------
+
+The lane relies on its input and the merge on the credit protocol. Each rule below is checked by an assertion,
+and a violation is not handled otherwise.
+
+* The bins of a channel arrive in order 0 to 1023, with ``first`` on bin 0 and ``last`` on bin 1023.
+* A channel end does not come while the post-processing buffer of the lane is still busy, and a second
+  ``o_bg`` result does not come before the first was used.
+* ``i_slot_issue`` comes only while ``o_chan_credit`` is high, and a lane never pushes into its full FIFO.
+* ``i_rec_pop`` never raises the record credit above 4.
+
+Reset
+-----
+
+The reset clears every running sum, block sum, candidate list, post-processing buffer, FIFO and reference-done
+bit, sets the channel credits to two and the record credit to four. Data held in storage registers is not
+cleared and is never used before it is written.

@@ -1,0 +1,225 @@
+module lrp_bg
+  import lrp_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  ctx_t      [CONTEXTS-1:0] i_ctx,
+    // lint waiver: the raw count, residual and channel marks are for lrp_peak
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lane_bin_t                i_bin,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bg_res_t                  o_bg
+);
+
+  localparam int unsigned BLOCK_W = $clog2(BG_BLOCKS);
+  localparam int unsigned OFFSET_W = $clog2(BG_BLOCK_BINS);
+  localparam int unsigned RADICAND_W = 32;
+  localparam int unsigned ROOT_W = RADICAND_W / 2;
+  localparam int unsigned KQ_W = K_W + ROOT_W;
+  localparam int unsigned KQ_SHIFT = 4;
+
+  // input register with block inclusion by gate
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [SLOT_W-1:0] slot;
+    logic [BLOCK_W-1:0] block;
+    logic block_start;
+    logic block_end;
+    logic [C_W-1:0] c;
+    logic floor_hit;
+    logic in_gate;
+  } in_t;
+
+  logic [BIN_W-1:0] gate_lo;
+  logic [BIN_W-1:0] gate_hi;
+  logic [BIN_W-1:0] block_lo;
+  logic [BIN_W-1:0] block_hi;
+  logic             in_valid_r;
+  in_t              in_r;
+
+  assign gate_lo  = i_ctx[i_bin.pos.ctx].cfg.gate_lo;
+  assign gate_hi  = i_ctx[i_bin.pos.ctx].cfg.gate_hi;
+  assign block_lo = {i_bin.pos.bin[BIN_W-1:OFFSET_W], OFFSET_W'(0)};
+  assign block_hi = {i_bin.pos.bin[BIN_W-1:OFFSET_W], {OFFSET_W{1'b1}}};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_bin.pos.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_r.ctx         <= i_bin.pos.ctx;
+    in_r.slot        <= i_bin.pos.slot;
+    in_r.block       <= i_bin.pos.bin[BIN_W-1:OFFSET_W];
+    in_r.block_start <= i_bin.pos.bin[OFFSET_W-1:0] == '0;
+    in_r.block_end   <= i_bin.pos.bin[OFFSET_W-1:0] == '1;
+    in_r.c           <= i_bin.c;
+    in_r.floor_hit   <= i_bin.floor_hit;
+    in_r.in_gate     <= block_lo >= gate_lo && block_hi <= gate_hi;
+  end
+
+  // block sums
+  logic [BSUM_W-1:0] sum_base;
+  logic              floor_base;
+  logic [BSUM_W-1:0] sum_r;
+  logic              floor_r;
+
+  assign sum_base   = in_r.block_start ? '0 : sum_r;
+  assign floor_base = in_r.block_start ? 1'b0 : floor_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_r   <= '0;
+      floor_r <= 1'b0;
+    end else if (in_valid_r) begin
+      sum_r   <= sum_base + BSUM_W'(in_r.c);
+      floor_r <= floor_base || in_r.floor_hit;
+    end
+  end
+
+  logic               done_valid_r;
+  logic               done_include_r;
+  logic [BLOCK_W-1:0] done_block_r;
+  logic [  CTX_W-1:0] done_ctx_r;
+  logic [ SLOT_W-1:0] done_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= in_valid_r && in_r.block_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_include_r <= in_r.in_gate && !floor_base && !in_r.floor_hit;
+    done_block_r   <= in_r.block;
+    done_ctx_r     <= in_r.ctx;
+    done_slot_r    <= in_r.slot;
+  end
+
+  // minimum of included blocks
+  logic              have_base;
+  logic [BSUM_W-1:0] min_base;
+  logic              take;
+  logic              have_r;
+  logic [BSUM_W-1:0] min_r;
+  logic              have_next;
+  logic [BSUM_W-1:0] min_next;
+
+  assign have_base = done_block_r == '0 ? 1'b0 : have_r;
+  assign min_base  = done_block_r == '0 ? '0 : min_r;
+  assign take      = done_include_r && (!have_base || sum_r < min_base);
+  assign have_next = have_base || done_include_r;
+  assign min_next  = take ? sum_r : min_base;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      have_r <= 1'b0;
+      min_r  <= '0;
+    end else if (done_valid_r) begin
+      have_r <= have_next;
+      min_r  <= min_next;
+    end
+  end
+
+  // channel background, held for the root
+  logic              bg_valid_r;
+  logic [BSUM_W-1:0] bg_r;
+  logic              no_block_r;
+  logic [ CTX_W-1:0] bg_ctx_r;
+  logic [SLOT_W-1:0] bg_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bg_valid_r <= 1'b0;
+    end else begin
+      bg_valid_r <= done_valid_r && done_block_r == '1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid_r && done_block_r == '1) begin
+      bg_r       <= have_next ? min_next : '0;
+      no_block_r <= !have_next;
+      bg_ctx_r   <= done_ctx_r;
+      bg_slot_r  <= done_slot_r;
+    end
+  end
+
+  // q = floor(sqrt(1024 B))
+  logic              root_valid;
+  logic [ROOT_W-1:0] root;
+
+  // lint waiver: the held background stands in for a tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       0:0] root_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lrp_sqrt #(
+      .IN_W (RADICAND_W),
+      .TAG_W(1)
+  ) u_sqrt (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(bg_valid_r),
+      .i_x    ({bg_r, 10'b0}),
+      .i_tag  (1'b0),
+      .o_valid(root_valid),
+      .o_root (root),
+      .o_tag  (root_tag)
+  );
+
+  // K q
+  logic            kq_valid_r;
+  logic [KQ_W-1:0] kq_r;
+  logic [ K_W-1:0] k;
+
+  assign k = i_ctx[bg_ctx_r].cfg.k;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kq_valid_r <= 1'b0;
+    end else begin
+      kq_valid_r <= root_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kq_r <= KQ_W'(k) * KQ_W'(root);
+  end
+
+  // threshold
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_bg.valid <= 1'b0;
+    end else begin
+      o_bg.valid <= kq_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_bg.ctx      <= bg_ctx_r;
+    o_bg.slot     <= bg_slot_r;
+    o_bg.bsum     <= bg_r;
+    o_bg.thr      <= THR_W'(bg_r) + THR_W'(kq_r >> KQ_SHIFT);
+    o_bg.no_block <= no_block_r;
+  end
+
+`ifndef SYNTHESIS
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bin.pos.valid));
+
+  // the held background must last until its root is out
+  a_one_channel_in_root :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_valid_r |=> !bg_valid_r [* ROOT_W]);
+
+  a_threshold_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kq_valid_r |-> (THR_W + 1)'(bg_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
+`endif
+
+endmodule

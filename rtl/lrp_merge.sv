@@ -1,0 +1,188 @@
+module lrp_merge
+  import lrp_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic       [PROC_LANES-1:0] i_cand_valid,
+    input  echo_cand_t [PROC_LANES-1:0] i_cand,
+    input  logic                        i_slot_issue,
+    output logic                        o_chan_credit,
+    input  logic                        i_ref_valid,
+    input  logic       [     CTX_W-1:0] i_ref_ctx,
+    input  logic                        i_rec_pop,
+    output logic                        o_valid,
+    output echo_cand_t                  o_cand
+);
+
+  localparam int unsigned ITEM_W = $bits(echo_cand_t);
+  localparam int unsigned LANE_FIFO_DEPTH = 2 * MAX_ECHOES;
+  localparam int unsigned LEVEL_BITS = $clog2(LANE_FIFO_DEPTH) + 1;
+  localparam int unsigned LANE_ID_W = $clog2(PROC_LANES);
+  localparam int unsigned CHAN_CREDITS = 2;
+  localparam int unsigned CHAN_CREDIT_W = $clog2(CHAN_CREDITS + 1);
+  localparam int unsigned REC_CREDITS = 4;
+  localparam int unsigned REC_CREDIT_W = $clog2(REC_CREDITS + 1);
+  localparam logic [CH_W-1:0] LAST_CHANNEL = CH_W'(RX_CHANNELS - 1);
+
+  // lane result fifos
+  logic       [PROC_LANES-1:0]                 fifo_full;
+  logic       [PROC_LANES-1:0]                 fifo_empty;
+  logic       [PROC_LANES-1:0]                 fifo_pop;
+  echo_cand_t [PROC_LANES-1:0]                 fifo_head;
+
+  // lint waiver: the channel credits bound the occupancy, the level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [PROC_LANES-1:0][LEVEL_BITS-1:0] fifo_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_lane
+    logic [ITEM_W-1:0] head_bits;
+
+    lrp_fifo #(
+        .WIDTH(ITEM_W),
+        .DEPTH(LANE_FIFO_DEPTH)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (i_cand_valid[lane]),
+        .i_data (i_cand[lane]),
+        .o_full (fifo_full[lane]),
+        .i_pop  (fifo_pop[lane]),
+        .o_data (head_bits),
+        .o_empty(fifo_empty[lane]),
+        .o_level(fifo_level[lane])
+    );
+
+    assign fifo_head[lane] = echo_cand_t'(head_bits);
+  end
+
+  // forwarding decision
+  logic       [   LANE_ID_W-1:0] lane_r;
+  logic                          mid_r;
+  logic       [REC_CREDIT_W-1:0] rec_credit_r;
+  logic       [    CONTEXTS-1:0] ref_done_r;
+  echo_cand_t                    head;
+  logic                          forward;
+  logic                          chan_done;
+  logic                          chan_start;
+
+  assign head       = fifo_head[lane_r];
+  assign forward    = !fifo_empty[lane_r] && ref_done_r[head.ctx] && (mid_r || rec_credit_r != '0);
+  assign chan_done  = forward && head.last;
+  assign chan_start = forward && !mid_r;
+
+  always_comb begin
+    fifo_pop = '0;
+    fifo_pop[lane_r] = forward;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_r <= '0;
+      mid_r  <= 1'b0;
+    end else if (forward) begin
+      mid_r <= !head.last;
+      if (head.last) begin
+        lane_r <= lane_r + 1'b1;
+      end
+    end
+  end
+
+  // record credit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_credit_r <= REC_CREDIT_W'(REC_CREDITS);
+    end else if (chan_start && !i_rec_pop) begin
+      rec_credit_r <= rec_credit_r - 1'b1;
+    end else if (!chan_start && i_rec_pop) begin
+      rec_credit_r <= rec_credit_r + 1'b1;
+    end
+  end
+
+  // reference results per context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_done_r <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (i_ref_valid && i_ref_ctx == CTX_W'(c)) begin
+          ref_done_r[c] <= 1'b1;
+        end else if (chan_done && head.chan == LAST_CHANNEL && head.ctx == CTX_W'(c)) begin
+          ref_done_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // channel credit per lane
+  logic [PROC_LANES-1:0][CHAN_CREDIT_W-1:0] chan_credit_r;
+  logic [PROC_LANES-1:0]                    lane_has_credit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int lane = 0; lane < PROC_LANES; lane++) begin
+        chan_credit_r[lane] <= CHAN_CREDIT_W'(CHAN_CREDITS);
+      end
+    end else begin
+      for (int lane = 0; lane < PROC_LANES; lane++) begin
+        if (i_slot_issue && !(chan_done && lane_r == LANE_ID_W'(lane))) begin
+          chan_credit_r[lane] <= chan_credit_r[lane] - 1'b1;
+        end else if (!i_slot_issue && chan_done && lane_r == LANE_ID_W'(lane)) begin
+          chan_credit_r[lane] <= chan_credit_r[lane] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < PROC_LANES; lane++) begin
+      lane_has_credit[lane] = chan_credit_r[lane] != '0;
+    end
+  end
+
+  assign o_chan_credit = &lane_has_credit;
+
+  // output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= forward;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (forward) begin
+      o_cand <= head;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_check
+    a_fifo_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_valid[lane] |-> !fifo_full[lane]);
+
+    a_credit_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chan_credit_r[lane] <= CHAN_CREDIT_W'(CHAN_CREDITS));
+
+    a_items_of_own_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cand_valid[lane] |-> i_cand[lane].chan[LANE_ID_W-1:0] == LANE_ID_W'(lane));
+  end
+
+  a_issue_with_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_issue |-> o_chan_credit);
+
+  a_record_credit_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_credit_r <= REC_CREDIT_W'(REC_CREDITS));
+
+  a_no_pop_beyond_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rec_pop |-> rec_credit_r != REC_CREDIT_W'(REC_CREDITS) || chan_start);
+
+  a_forward_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(forward));
+`endif
+
+endmodule

@@ -1,0 +1,449 @@
+module lrp_peak
+  import lrp_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  ctx_t       [CONTEXTS-1:0] i_ctx,
+    input  lane_bin_t                 i_bin,
+    input  bg_res_t                   i_bg,
+    output logic                      o_cand_valid,
+    output echo_cand_t                o_cand
+);
+
+  // bin stages, newest first: the filter centre sits at STAGE_FILTER, the capture at STAGE_CAPTURE
+  localparam int unsigned STAGES = 15;
+  localparam int unsigned STAGE_FILTER = 4;
+  localparam int unsigned STAGE_DECIDE = 9;
+  localparam int unsigned STAGE_COMPARE = 10;
+  localparam int unsigned STAGE_CAPTURE = 11;
+  localparam int unsigned FLUSH_STEPS = STAGE_CAPTURE + 1;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_STEPS + 1);
+  localparam int unsigned PTR_W = $clog2(CANDIDATES);
+  localparam int unsigned PROD_W = TAP_W + C_W;
+
+  typedef struct packed {
+    logic par;
+    logic ok;
+    logic [CTX_W-1:0] ctx;
+    logic [BIN_W-1:0] bin;
+    logic [CNT_W-1:0] h;
+    logic [RSUM_W-1:0] r;
+    logic [C_W-1:0] c;
+  } stage_t;
+
+  typedef struct packed {
+    logic [FILT_W-1:0] f;
+    logic [BIN_W-1:0]  bin;
+    logic [PTR_W-1:0]  ptr;
+  } held_t;
+
+  // step control: a step on every bin, and flush steps after the last bin of a channel
+  // flush steps stop once the next channel has begun, because a filler between two of its
+  // bins would split the channel; its own bins finish the flush
+  logic               step;
+  logic [FLUSH_W-1:0] flush_r;
+  logic               open_r;
+
+  assign step = i_bin.pos.valid || (flush_r != '0 && !open_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else if (i_bin.pos.valid) begin
+      open_r <= !i_bin.pos.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= '0;
+    end else if (i_bin.pos.valid && i_bin.pos.last) begin
+      flush_r <= FLUSH_W'(FLUSH_STEPS);
+    end else if (step && flush_r != '0) begin
+      flush_r <= flush_r - 1'b1;
+    end
+  end
+
+  // channel parity and flags
+  logic      [ BIN_W-1:0] gate_lo;
+  logic      [ BIN_W-1:0] gate_hi;
+  logic                   par_r;
+  logic                   in_par;
+  logic                   in_ok;
+  logic                   sat_base;
+  logic                   floor_base;
+  logic                   psat_base;
+  logic                   sat_r;
+  logic                   floor_r;
+  logic                   psat_r;
+  logic                   sat_next;
+  logic                   floor_next;
+  logic                   psat_next;
+  logic      [ CTX_W-1:0] info_ctx_r;
+  logic      [SLOT_W-1:0] info_slot_r;
+  ch_flags_t              info_flags_r;
+
+  assign gate_lo    = i_ctx[i_bin.pos.ctx].cfg.gate_lo;
+  assign gate_hi    = i_ctx[i_bin.pos.ctx].cfg.gate_hi;
+  assign in_par     = i_bin.pos.first ? !par_r : par_r;
+  assign in_ok      = i_bin.pos.bin >= gate_lo && i_bin.pos.bin <= gate_hi && !i_bin.floor_hit;
+  assign sat_base   = i_bin.pos.first ? 1'b0 : sat_r;
+  assign floor_base = i_bin.pos.first ? 1'b0 : floor_r;
+  assign psat_base  = i_bin.pos.first ? 1'b0 : psat_r;
+  assign sat_next   = sat_base || i_bin.h == '1;
+  assign floor_next = floor_base || i_bin.floor_hit;
+  assign psat_next  = psat_base || i_bin.c_sat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      par_r   <= 1'b0;
+      sat_r   <= 1'b0;
+      floor_r <= 1'b0;
+      psat_r  <= 1'b0;
+    end else if (i_bin.pos.valid) begin
+      par_r   <= in_par;
+      sat_r   <= sat_next;
+      floor_r <= floor_next;
+      psat_r  <= psat_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_bin.pos.valid && i_bin.pos.last) begin
+      info_ctx_r              <= i_bin.pos.ctx;
+      info_slot_r             <= i_bin.pos.slot;
+      info_flags_r.saturated  <= sat_next;
+      info_flags_r.floor_hit  <= floor_next;
+      info_flags_r.pileup_sat <= psat_next;
+      info_flags_r.no_block   <= 1'b0;
+    end
+  end
+
+  // bin stages
+  stage_t              in_stage;
+  stage_t [STAGES-1:0] stage_r;
+  logic   [STAGES-1:0] real_r;
+  logic   [STAGES-1:0] last_r;
+
+  always_comb begin
+    in_stage     = '0;
+    in_stage.par = in_par;
+    in_stage.ok  = in_ok;
+    in_stage.ctx = i_bin.pos.ctx;
+    in_stage.bin = i_bin.pos.bin;
+    in_stage.h   = i_bin.h;
+    in_stage.r   = i_bin.r;
+    in_stage.c   = i_bin.c;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      real_r <= '0;
+      last_r <= '0;
+    end else if (step) begin
+      real_r <= {real_r[STAGES-2:0], i_bin.pos.valid};
+      last_r <= {last_r[STAGES-2:0], i_bin.pos.valid && i_bin.pos.last};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      stage_r[0].par <= in_stage.par;
+      stage_r[0].ok  <= in_stage.ok;
+      stage_r[0].ctx <= in_stage.ctx;
+      stage_r[0].bin <= in_stage.bin;
+      stage_r[0].h   <= in_stage.h;
+      stage_r[0].r   <= in_stage.r;
+      stage_r[0].c   <= in_stage.c;
+      for (int s = 1; s < STAGES; s++) begin
+        stage_r[s].par <= stage_r[s-1].par;
+        stage_r[s].ok  <= stage_r[s-1].ok;
+        stage_r[s].ctx <= stage_r[s-1].ctx;
+        stage_r[s].bin <= stage_r[s-1].bin;
+        stage_r[s].h   <= stage_r[s-1].h;
+        stage_r[s].r   <= stage_r[s-1].r;
+        stage_r[s].c   <= stage_r[s-1].c;
+      end
+    end
+  end
+
+  // a stage counts for the bin at stage centre when it is a valid bin of the same channel
+  function automatic logic counts(input int unsigned entry, input int unsigned centre);
+    return real_r[entry] && stage_r[entry].ok && stage_r[entry].par == stage_r[centre].par;
+  endfunction
+
+  // filter products, tap k on bin centre + k - 3
+  logic [TAPS-1:0][ TAP_W-1:0] taps;
+  logic [TAPS-1:0][PROD_W-1:0] prod_r;
+
+  assign taps = i_ctx[stage_r[STAGE_FILTER].ctx].cfg.taps;
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      for (int k = 0; k < TAPS; k++) begin
+        if (counts(STAGE_FILTER + 3 - k, STAGE_FILTER)) begin
+          prod_r[k] <= PROD_W'(taps[k]) * PROD_W'(stage_r[STAGE_FILTER+3-k].c);
+        end else begin
+          prod_r[k] <= '0;
+        end
+      end
+    end
+  end
+
+  // adder tree
+  logic [       3:0][  PROD_W:0] pair_r;
+  logic [       1:0][PROD_W+1:0] quad_r;
+  logic [FILT_W-1:0]             f8_r;
+  logic [FILT_W-1:0]             f9_r;
+  logic [FILT_W-1:0]             f10_r;
+  logic [FILT_W-1:0]             f11_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      for (int i = 0; i < 4; i++) begin
+        pair_r[i] <= (PROD_W + 1)'(prod_r[2*i]) + (PROD_W + 1)'(prod_r[2*i+1]);
+      end
+      for (int i = 0; i < 2; i++) begin
+        quad_r[i] <= (PROD_W + 2)'(pair_r[2*i]) + (PROD_W + 2)'(pair_r[2*i+1]);
+      end
+      f8_r  <= FILT_W'(quad_r[0]) + FILT_W'(quad_r[1]);
+      f9_r  <= f8_r;
+      f10_r <= f9_r;
+      f11_r <= f10_r;
+    end
+  end
+
+  // local maximum
+  logic left_counts;
+  logic right_counts;
+  logic is_max;
+  logic max_r;
+
+  assign left_counts = counts(STAGE_DECIDE + 1, STAGE_DECIDE);
+  assign right_counts = counts(STAGE_DECIDE - 1, STAGE_DECIDE);
+  assign is_max       = real_r[STAGE_DECIDE] && stage_r[STAGE_DECIDE].ok
+                        && (!left_counts || f9_r >= f10_r)
+                        && (!right_counts || f9_r > f8_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      max_r <= 1'b0;
+    end else if (step) begin
+      max_r <= is_max;
+    end
+  end
+
+  // compare against the held list, sorted by f descending and bin ascending
+  held_t [CANDIDATES-1:0] list_r;
+  logic  [CANDIDATES-1:0] list_valid_r;
+  logic  [     BIN_W-1:0] cmp_bin;
+  logic  [     BIN_W-1:0] cap_bin;
+  logic                   cap_par;
+  logic  [      PW_W-1:0] pulse_width;
+  logic                   clear_now;
+  logic  [CANDIDATES-1:0] held;
+  logic  [CANDIDATES-1:0] above;
+  logic  [CANDIDATES-1:0] near;
+  logic  [CANDIDATES-1:0] sel_new;
+  logic  [CANDIDATES-1:0] sel_shift;
+  logic  [CANDIDATES-1:0] upto_near;
+  logic                   has_near;
+  logic                   drop;
+  logic                   full;
+  logic                   insert;
+  logic  [     PTR_W-1:0] near_ptr;
+  logic  [     PTR_W-1:0] free_ptr;
+  logic  [     PTR_W-1:0] new_ptr;
+  logic  [     BIN_W-1:0] distance     [CANDIDATES];
+
+  assign cmp_bin     = stage_r[STAGE_COMPARE].bin;
+  assign cap_bin     = stage_r[STAGE_CAPTURE].bin;
+  assign cap_par     = stage_r[STAGE_CAPTURE].par;
+  assign pulse_width = i_ctx[stage_r[STAGE_COMPARE].ctx].cfg.pulse_width;
+  assign clear_now   = real_r[STAGE_CAPTURE] && last_r[STAGE_CAPTURE];
+
+  always_comb begin
+    for (int i = 0; i < CANDIDATES; i++) begin
+      held[i]     = list_valid_r[i] && !clear_now;
+      distance[i] = cmp_bin - list_r[i].bin;
+      above[i]    = held[i] && list_r[i].f >= f10_r;
+      near[i]     = held[i] && distance[i] <= BIN_W'(pulse_width);
+    end
+    has_near = |near;
+    drop     = |(near & above);
+    full     = held[CANDIDATES-1];
+
+    // slot k takes the new entry, slots after it up to the near one (or the end) move down
+    for (int i = 0; i < CANDIDATES; i++) begin
+      sel_new[i]   = !above[i] && (i == 0 || above[i-1]);
+      upto_near[i] = 1'b0;
+      for (int m = i; m < CANDIDATES; m++) begin
+        upto_near[i] = upto_near[i] || near[m];
+      end
+      sel_shift[i] = !above[i] && !sel_new[i] && (!has_near || upto_near[i]);
+    end
+
+    near_ptr = '0;
+    free_ptr = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      if (near[i]) begin
+        near_ptr = list_r[i].ptr;
+      end
+      if (held[i]) begin
+        free_ptr = PTR_W'(i + 1);
+      end
+    end
+
+    if (has_near) begin
+      new_ptr = near_ptr;
+    end else if (full) begin
+      new_ptr = list_r[CANDIDATES-1].ptr;
+    end else begin
+      new_ptr = free_ptr;
+    end
+
+    insert = max_r && !drop && (has_near || !full || !above[CANDIDATES-1]);
+  end
+
+  logic                  ins_r;
+  logic [CANDIDATES-1:0] sel_new_r;
+  logic [CANDIDATES-1:0] sel_shift_r;
+  logic [     PTR_W-1:0] ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ins_r <= 1'b0;
+    end else if (step) begin
+      ins_r <= insert;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      sel_new_r   <= sel_new;
+      sel_shift_r <= sel_shift;
+      ptr_r       <= new_ptr;
+    end
+  end
+
+  // capture
+  held_t [CANDIDATES-1:0] list_next;
+  logic  [CANDIDATES-1:0] list_valid_next;
+  held_t                  fresh;
+
+  always_comb begin
+    fresh.f         = f11_r;
+    fresh.bin       = cap_bin;
+    fresh.ptr       = ptr_r;
+    list_next       = list_r;
+    list_valid_next = list_valid_r;
+    if (ins_r) begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        if (sel_new_r[i]) begin
+          list_next[i]       = fresh;
+          list_valid_next[i] = 1'b1;
+        end else if (sel_shift_r[i] && i > 0) begin
+          list_next[i]       = list_r[i-1];
+          list_valid_next[i] = list_valid_r[i-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_valid_r <= '0;
+    end else if (step) begin
+      list_valid_r <= clear_now ? '0 : list_valid_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      list_r <= list_next;
+    end
+  end
+
+  // window of the captured bin, p - 3 first
+  logic                            win_write;
+  logic [WIN_BINS-1:0]             win_valid;
+  logic [WIN_BINS-1:0][ CNT_W-1:0] win_h;
+  logic [WIN_BINS-1:0][RSUM_W-1:0] win_r;
+  logic [WIN_BINS-1:0][   C_W-1:0] win_c;
+
+  assign win_write = step && ins_r;
+
+  always_comb begin
+    for (int k = 0; k < WIN_BINS; k++) begin
+      win_valid[k] = counts(STAGE_CAPTURE + WIN_HALF - k, STAGE_CAPTURE);
+      win_h[k]     = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].h : '0;
+      win_r[k]     = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].r : '0;
+      win_c[k]     = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].c : '0;
+    end
+  end
+
+  // channel end hands the list to post-processing
+  logic                              end_valid;
+  logic [CANDIDATES-1:0]             end_list_valid;
+  logic [CANDIDATES-1:0][FILT_W-1:0] end_list_f;
+  logic [CANDIDATES-1:0][ BIN_W-1:0] end_list_bin;
+  logic [CANDIDATES-1:0][ PTR_W-1:0] end_list_ptr;
+
+  assign end_valid = step && clear_now;
+
+  always_comb begin
+    for (int i = 0; i < CANDIDATES; i++) begin
+      end_list_valid[i] = list_valid_next[i];
+      end_list_f[i]     = list_next[i].f;
+      end_list_bin[i]   = list_next[i].bin;
+      end_list_ptr[i]   = list_next[i].ptr;
+    end
+  end
+
+  lrp_peak_post #(
+      .LANE(LANE)
+  ) u_post (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx           (i_ctx),
+      .i_win_write     (win_write),
+      .i_win_bank      (cap_par),
+      .i_win_ptr       (ptr_r),
+      .i_win_valid     (win_valid),
+      .i_win_h         (win_h),
+      .i_win_r         (win_r),
+      .i_win_c         (win_c),
+      .i_end_valid     (end_valid),
+      .i_end_bank      (cap_par),
+      .i_end_ctx       (info_ctx_r),
+      .i_end_slot      (info_slot_r),
+      .i_end_flags     (info_flags_r),
+      .i_end_list_valid(end_list_valid),
+      .i_end_list_f    (end_list_f),
+      .i_end_list_bin  (end_list_bin),
+      .i_end_list_ptr  (end_list_ptr),
+      .i_bg            (i_bg),
+      .o_cand_valid    (o_cand_valid),
+      .o_cand          (o_cand)
+  );
+
+`ifndef SYNTHESIS
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bin.pos.valid));
+
+  // held entries stay more than PULSE_WIDTH apart, so one at most is near
+  a_one_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step && max_r |-> $onehot0(near));
+
+  // two maxima of one channel are never on adjacent steps
+  a_maxima_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step && ins_r && !clear_now |-> !max_r);
+
+  a_list_compact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((list_valid_r + 1'b1) & list_valid_r) == '0);
+`endif
+
+endmodule

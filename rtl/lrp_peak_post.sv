@@ -1,0 +1,308 @@
+module lrp_peak_post
+  import lrp_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input  logic                                                        i_clk,
+    input  logic                                                        i_rst_n,
+    input  ctx_t       [          CONTEXTS-1:0]                         i_ctx,
+    // window of a captured candidate
+    input  logic                                                        i_win_write,
+    input  logic                                                        i_win_bank,
+    input  logic       [$clog2(CANDIDATES)-1:0]                         i_win_ptr,
+    input  logic       [          WIN_BINS-1:0]                         i_win_valid,
+    input  logic       [          WIN_BINS-1:0][             CNT_W-1:0] i_win_h,
+    input  logic       [          WIN_BINS-1:0][            RSUM_W-1:0] i_win_r,
+    input  logic       [          WIN_BINS-1:0][               C_W-1:0] i_win_c,
+    // candidate list at channel end
+    input  logic                                                        i_end_valid,
+    input  logic                                                        i_end_bank,
+    input  logic       [             CTX_W-1:0]                         i_end_ctx,
+    input  logic       [            SLOT_W-1:0]                         i_end_slot,
+    input  ch_flags_t                                                   i_end_flags,
+    input  logic       [        CANDIDATES-1:0]                         i_end_list_valid,
+    input  logic       [        CANDIDATES-1:0][            FILT_W-1:0] i_end_list_f,
+    input  logic       [        CANDIDATES-1:0][             BIN_W-1:0] i_end_list_bin,
+    input  logic       [        CANDIDATES-1:0][$clog2(CANDIDATES)-1:0] i_end_list_ptr,
+    // background of the channel
+    input  bg_res_t                                                     i_bg,
+    output logic                                                        o_cand_valid,
+    output echo_cand_t                                                  o_cand
+);
+
+  localparam int unsigned PTR_W = $clog2(CANDIDATES);
+  localparam int unsigned BANKS_W = 2 * CANDIDATES;
+  localparam int unsigned TAPSUM_W = TAP_W + $clog2(TAPS);
+  localparam int unsigned LIMIT_W = FILT_W + 7;
+  localparam int unsigned COUNT_W = $clog2(CANDIDATES + 1);
+  localparam int unsigned RANK_W = $clog2(MAX_ECHOES);
+  localparam int unsigned ECHO_CNT_W = $clog2(MAX_ECHOES + 1);
+  localparam int unsigned LANE_ID_W = $clog2(PROC_LANES);
+  localparam logic [LANE_ID_W-1:0] LANE_ID = LANE_ID_W'(LANE);
+
+  typedef struct packed {
+    logic [WIN_BINS-1:0] valid;
+    logic [WIN_BINS-1:0][CNT_W-1:0] h;
+    logic [WIN_BINS-1:0][RSUM_W-1:0] r;
+    logic [WIN_BINS-1:0][C_W-1:0] c;
+  } win_t;
+
+  typedef enum logic [2:0] {
+    POST_IDLE,
+    POST_SUM,
+    POST_THR,
+    POST_PASS,
+    POST_RANK,
+    POST_EMIT
+  } post_state_e;
+
+  // window store, one bank per channel parity
+  win_t win_r[BANKS_W];
+
+  always_ff @(posedge i_clk) begin
+    if (i_win_write) begin
+      win_r[{i_win_bank, i_win_ptr}].valid <= i_win_valid;
+      win_r[{i_win_bank, i_win_ptr}].h     <= i_win_h;
+      win_r[{i_win_bank, i_win_ptr}].r     <= i_win_r;
+      win_r[{i_win_bank, i_win_ptr}].c     <= i_win_c;
+    end
+  end
+
+  // post-processing buffer
+  post_state_e                              state_r;
+  logic                                     full_r;
+  logic                                     bank_r;
+  logic        [     CTX_W-1:0]             ctx_r;
+  logic        [    SLOT_W-1:0]             slot_r;
+  ch_flags_t                                flags_r;
+  logic        [CANDIDATES-1:0]             valid_r;
+  logic        [CANDIDATES-1:0][FILT_W-1:0] f_r;
+  logic        [CANDIDATES-1:0][ BIN_W-1:0] bin_r;
+  logic        [CANDIDATES-1:0][ PTR_W-1:0] ptr_r;
+  logic                                     bg_have_r;
+  logic        [     CTX_W-1:0]             bg_ctx_r;
+  logic        [    SLOT_W-1:0]             bg_slot_r;
+  logic        [    BSUM_W-1:0]             bg_bsum_r;
+  logic        [     THR_W-1:0]             bg_thr_r;
+  logic                                     bg_no_block_r;
+  logic                                     done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= 1'b0;
+    end else if (i_end_valid) begin
+      full_r <= 1'b1;
+    end else if (done) begin
+      full_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_end_valid) begin
+      bank_r  <= i_end_bank;
+      ctx_r   <= i_end_ctx;
+      slot_r  <= i_end_slot;
+      flags_r <= i_end_flags;
+      valid_r <= i_end_list_valid;
+      f_r     <= i_end_list_f;
+      bin_r   <= i_end_list_bin;
+      ptr_r   <= i_end_list_ptr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bg_have_r <= 1'b0;
+    end else if (i_bg.valid) begin
+      bg_have_r <= 1'b1;
+    end else if (done) begin
+      bg_have_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_bg.valid) begin
+      bg_ctx_r      <= i_bg.ctx;
+      bg_slot_r     <= i_bg.slot;
+      bg_bsum_r     <= i_bg.bsum;
+      bg_thr_r      <= i_bg.thr;
+      bg_no_block_r <= i_bg.no_block;
+    end
+  end
+
+  // sequence
+  logic [      TAPS-1:0][     TAP_W-1:0] taps;
+  logic [           2:0]                 echoes;
+  logic [  TAPSUM_W-1:0]                 tapsum_r;
+  logic [   LIMIT_W-1:0]                 limit_r;
+  logic [CANDIDATES-1:0]                 pass_r;
+  logic [MAX_ECHOES-1:0][MAX_ECHOES-1:0] before_r;
+  logic [   COUNT_W-1:0]                 pass_count;
+  logic [ECHO_CNT_W-1:0]                 echo_limit;
+  logic [ECHO_CNT_W-1:0]                 keep;
+  logic [ECHO_CNT_W-1:0]                 keep_r;
+  logic [MAX_ECHOES-1:0][    RANK_W-1:0] rank;
+  logic [MAX_ECHOES-1:0][    RANK_W-1:0] rank_r;
+  logic [    RANK_W-1:0]                 emit_r;
+  logic                                  emit_last;
+
+  assign taps   = i_ctx[ctx_r].cfg.taps;
+  assign echoes = i_ctx[ctx_r].cfg.echoes;
+
+  always_comb begin
+    pass_count = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      pass_count = pass_count + COUNT_W'(pass_r[i]);
+    end
+    echo_limit = echoes > 3'(MAX_ECHOES) ? ECHO_CNT_W'(MAX_ECHOES) : echoes;
+    keep = COUNT_W'(echo_limit) < pass_count ? echo_limit : ECHO_CNT_W'(pass_count);
+  end
+
+  // output order is the count of kept entries at an earlier bin
+  always_comb begin
+    for (int i = 0; i < MAX_ECHOES; i++) begin
+      rank[i] = '0;
+      for (int j = 0; j < MAX_ECHOES; j++) begin
+        if (j != i && ECHO_CNT_W'(j) < keep && before_r[j][i]) begin
+          rank[i] = rank[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign emit_last = keep_r == '0 || ECHO_CNT_W'(emit_r) == keep_r - 1'b1;
+  assign done = state_r == POST_EMIT && emit_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= POST_IDLE;
+    end else begin
+      case (state_r)
+        POST_IDLE: begin
+          if (full_r && bg_have_r) begin
+            state_r <= POST_SUM;
+          end
+        end
+        POST_SUM:  state_r <= POST_THR;
+        POST_THR:  state_r <= POST_PASS;
+        POST_PASS: state_r <= POST_RANK;
+        POST_RANK: state_r <= POST_EMIT;
+        POST_EMIT: begin
+          if (emit_last) begin
+            state_r <= POST_IDLE;
+          end
+        end
+        default:   state_r <= POST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      POST_SUM: begin
+        tapsum_r <= TAPSUM_W'(taps[0]) + TAPSUM_W'(taps[1]) + TAPSUM_W'(taps[2]) + TAPSUM_W'(taps[3])
+                  + TAPSUM_W'(taps[4]) + TAPSUM_W'(taps[5]) + TAPSUM_W'(taps[6]) + TAPSUM_W'(taps[7]);
+      end
+      POST_THR: begin
+        limit_r <= LIMIT_W'(bg_thr_r) * LIMIT_W'(tapsum_r);
+      end
+      POST_PASS: begin
+        for (int i = 0; i < CANDIDATES; i++) begin
+          pass_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= limit_r;
+        end
+        for (int i = 0; i < MAX_ECHOES; i++) begin
+          for (int j = 0; j < MAX_ECHOES; j++) begin
+            before_r[i][j] <= bin_r[i] < bin_r[j];
+          end
+        end
+      end
+      POST_RANK: begin
+        keep_r <= keep;
+        rank_r <= rank;
+        emit_r <= '0;
+      end
+      POST_EMIT: begin
+        emit_r <= emit_r + 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // item of the current output position
+  logic       [PTR_W-1:0] pick;
+  win_t                   pick_win;
+  echo_cand_t             item;
+
+  always_comb begin
+    pick = '0;
+    for (int i = 0; i < MAX_ECHOES; i++) begin
+      if (ECHO_CNT_W'(i) < keep_r && rank_r[i] == emit_r) begin
+        pick = PTR_W'(i);
+      end
+    end
+    pick_win = win_r[{bank_r, ptr_r[pick]}];
+
+    item = '0;
+    item.ctx = ctx_r;
+    item.chan = CH_W'({slot_r, LANE_ID});
+    item.last = emit_last;
+    item.has_echo = keep_r != '0;
+    item.idx = emit_r;
+    item.flags = flags_r;
+    item.flags.no_block = bg_no_block_r;
+    item.bsum = bg_bsum_r;
+    if (keep_r != '0) begin
+      item.pos = bin_r[pick];
+      item.wvalid = pick_win.valid;
+      item.wh = pick_win.h;
+      item.wr = pick_win.r;
+      item.wc = pick_win.c;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cand_valid <= 1'b0;
+    end else begin
+      o_cand_valid <= state_r == POST_EMIT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_cand <= item;
+  end
+
+`ifndef SYNTHESIS
+  a_post_free_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> !full_r);
+
+  a_one_background :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bg.valid |-> !bg_have_r);
+
+  a_background_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == POST_SUM |-> bg_ctx_r == ctx_r && bg_slot_r == slot_r);
+
+  // the capture keeps entries apart, so the merge at channel end has nothing to do
+  for (genvar i = 0; i < CANDIDATES; i++) begin : g_apart
+    for (genvar j = i + 1; j < CANDIDATES; j++) begin : g_pair
+      a_entries_apart :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          state_r == POST_PASS && valid_r[i] && valid_r[j]
+              |-> (bin_r[i] > bin_r[j] ? bin_r[i] - bin_r[j] : bin_r[j] - bin_r[i])
+                  > BIN_W'(i_ctx[ctx_r].cfg.pulse_width));
+
+      a_entries_sorted :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          state_r == POST_PASS && valid_r[j] |-> valid_r[i] && (f_r[i] > f_r[j]
+              || (f_r[i] == f_r[j] && bin_r[i] < bin_r[j])));
+    end
+  end
+
+  a_pass_is_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == POST_RANK |-> ((pass_r + 1'b1) & pass_r) == '0);
+`endif
+
+endmodule

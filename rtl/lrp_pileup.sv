@@ -1,0 +1,382 @@
+module lrp_pileup
+  import lrp_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  ctx_t      [CONTEXTS-1:0] i_ctx,
+    input  sweep_t                   i_sweep,
+    input  bin_t                     i_bin,
+    output lane_bin_t                o_bin
+);
+
+  localparam int unsigned REM_W = 21;
+  localparam int unsigned FRAC_W = 16;
+  localparam int unsigned QUO_W = SHOTS_W + FRAC_W;
+  localparam int unsigned LOG_FRAC = 12;
+  localparam int unsigned LOG_W = 16;
+  localparam int unsigned PROD_W = SHOTS_W + LOG_W;
+  localparam int unsigned ROUND_SHIFT = LOG_FRAC - C_FRAC;
+  localparam int unsigned DIV_LATENCY = QUO_W;
+  localparam int unsigned LOG_LATENCY = 6;
+  localparam int unsigned ARITH_LATENCY = DIV_LATENCY + LOG_LATENCY;
+  localparam logic [C_W-1:0] C_MAX = '1;
+
+  // input register
+  typedef struct packed {
+    sweep_t pos;
+    logic [CNT_W-1:0] h;
+    logic [RSUM_W-1:0] r;
+    logic coates;
+    logic [SHOTS_W-1:0] shots;
+    logic [SHOTS_W-1:0] ns_floor;
+  } in_t;
+
+  in_t                     in_r;
+  acq_mode_e               in_mode;
+  pileup_e                 in_pileup;
+  logic      [SHOTS_W-1:0] in_shots;
+  logic      [SHOTS_W-1:0] in_ns_floor;
+
+  assign in_mode     = i_ctx[i_sweep.ctx].cfg.mode;
+  assign in_pileup   = i_ctx[i_sweep.ctx].cfg.pileup;
+  assign in_shots    = i_ctx[i_sweep.ctx].cfg.shots;
+  assign in_ns_floor = i_ctx[i_sweep.ctx].cfg.ns_floor;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_r.pos.valid <= 1'b0;
+    end else begin
+      in_r.pos.valid <= i_sweep.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_r.pos.ctx <= i_sweep.ctx;
+    in_r.pos.slot <= i_sweep.slot;
+    in_r.pos.bin <= i_sweep.bin;
+    in_r.pos.first <= i_sweep.first;
+    in_r.pos.last <= i_sweep.last;
+    in_r.h <= i_bin.cnt;
+    in_r.r <= i_bin.rsum;
+    in_r.coates <= in_mode == MODE_FIRST_PHOTON && in_pileup == PILEUP_COATES;
+    in_r.shots <= in_shots;
+    in_r.ns_floor <= in_ns_floor;
+  end
+
+  // shots left before this bin, N - S
+  logic signed [REM_W-1:0] remain_r;
+  logic signed [REM_W-1:0] remain_cur;
+
+  assign remain_cur = in_r.pos.first ? REM_W'(in_r.shots) : remain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      remain_r <= '0;
+    end else if (in_r.pos.valid) begin
+      remain_r <= remain_cur - REM_W'(in_r.h);
+    end
+  end
+
+  typedef struct packed {
+    sweep_t pos;
+    logic [CNT_W-1:0] h;
+    logic [RSUM_W-1:0] r;
+    logic coates;
+    logic [SHOTS_W-1:0] shots;
+    logic [SHOTS_W-1:0] ns_floor;
+    logic signed [REM_W-1:0] remain;
+  } rem_stage_t;
+
+  rem_stage_t rem_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rem_r.pos.valid <= 1'b0;
+    end else begin
+      rem_r.pos.valid <= in_r.pos.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rem_r.pos.ctx <= in_r.pos.ctx;
+    rem_r.pos.slot <= in_r.pos.slot;
+    rem_r.pos.bin <= in_r.pos.bin;
+    rem_r.pos.first <= in_r.pos.first;
+    rem_r.pos.last <= in_r.pos.last;
+    rem_r.h <= in_r.h;
+    rem_r.r <= in_r.r;
+    rem_r.coates <= in_r.coates;
+    rem_r.shots <= in_r.shots;
+    rem_r.ns_floor <= in_r.ns_floor;
+    rem_r.remain <= remain_cur;
+  end
+
+  // case split
+  typedef struct packed {
+    sweep_t pos;
+    logic [CNT_W-1:0] h;
+    logic [RSUM_W-1:0] r;
+    logic coates;
+    logic [SHOTS_W-1:0] shots;
+    logic zero;
+    logic sat;
+    logic floor_bin;
+  } side_t;
+
+  logic               case_zero;
+  logic               case_sat;
+  logic               case_floor;
+  logic [SHOTS_W-1:0] case_num;
+  logic [SHOTS_W-1:0] case_den;
+  logic [SHOTS_W-1:0] remain_minus_h;
+
+  assign case_zero = rem_r.remain <= 0;
+  assign case_sat = !case_zero && REM_W'(rem_r.h) >= rem_r.remain;
+  assign case_floor = rem_r.coates && rem_r.remain < $signed(REM_W'(rem_r.ns_floor));
+  // only used for 0 < N - S <= SHOTS and h < N - S, where nine bits hold it
+  assign remain_minus_h = rem_r.remain[SHOTS_W-1:0] - SHOTS_W'(rem_r.h);
+
+  // feed 1 / 1 when the quotient is not used, so the log reads 1.0
+  always_comb begin
+    if (rem_r.coates && !case_zero && !case_sat) begin
+      case_num = remain_minus_h;
+      case_den = rem_r.remain[SHOTS_W-1:0];
+    end else begin
+      case_num = SHOTS_W'(1);
+      case_den = SHOTS_W'(1);
+    end
+  end
+
+  side_t               split_r;
+  logic  [SHOTS_W-1:0] num_r;
+  logic  [SHOTS_W-1:0] den_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_r.pos.valid <= 1'b0;
+    end else begin
+      split_r.pos.valid <= rem_r.pos.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    split_r.pos.ctx <= rem_r.pos.ctx;
+    split_r.pos.slot <= rem_r.pos.slot;
+    split_r.pos.bin <= rem_r.pos.bin;
+    split_r.pos.first <= rem_r.pos.first;
+    split_r.pos.last <= rem_r.pos.last;
+    split_r.h <= rem_r.h;
+    split_r.r <= rem_r.r;
+    split_r.coates <= rem_r.coates;
+    split_r.shots <= rem_r.shots;
+    split_r.zero <= case_zero;
+    split_r.sat <= case_sat;
+    split_r.floor_bin <= case_floor;
+    num_r <= case_num;
+    den_r <= case_den;
+  end
+
+  // ratio (N - S - h) / (N - S)
+  logic               quo_valid;
+  logic [  QUO_W-1:0] quo;
+  logic               quo_div0;
+
+  // lint waiver: the remainder and the tags are not needed, the side band carries the bin
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SHOTS_W-1:0] quo_rem;
+  logic [        0:0] quo_tag;
+  logic [        0:0] log_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lrp_div #(
+      .NUM_W(QUO_W),
+      .DEN_W(SHOTS_W),
+      .TAG_W(1)
+  ) u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(split_r.pos.valid),
+      .i_num  ({num_r, FRAC_W'(0)}),
+      .i_den  (den_r),
+      .i_tag  (1'b0),
+      .o_valid(quo_valid),
+      .o_quo  (quo),
+      .o_rem  (quo_rem),
+      .o_tag  (quo_tag),
+      .o_div0 (quo_div0)
+  );
+
+  // minus log of the ratio
+  logic             log_valid;
+  logic [LOG_W-1:0] log_y;
+  logic             log_zero;
+
+  lrp_log #(
+      .IN_FRAC (FRAC_W),
+      .OUT_FRAC(LOG_FRAC),
+      .OUT_W   (LOG_W),
+      .TAG_W   (1)
+  ) u_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(quo_valid),
+      .i_x    (quo[FRAC_W:0]),
+      .i_tag  (1'b0),
+      .o_valid(log_valid),
+      .o_y    (log_y),
+      .o_zero (log_zero),
+      .o_tag  (log_tag)
+  );
+
+  // side band alongside the divider and log
+  side_t [ARITH_LATENCY-1:0] side_r;
+
+  for (genvar stage = 0; stage < ARITH_LATENCY; stage++) begin : g_side
+    side_t side_in;
+
+    if (stage == 0) begin : g_first
+      assign side_in = split_r;
+    end else begin : g_next
+      assign side_in = side_r[stage-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        side_r[stage].pos.valid <= 1'b0;
+      end else begin
+        side_r[stage].pos.valid <= side_in.pos.valid;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      side_r[stage].pos.ctx <= side_in.pos.ctx;
+      side_r[stage].pos.slot <= side_in.pos.slot;
+      side_r[stage].pos.bin <= side_in.pos.bin;
+      side_r[stage].pos.first <= side_in.pos.first;
+      side_r[stage].pos.last <= side_in.pos.last;
+      side_r[stage].h <= side_in.h;
+      side_r[stage].r <= side_in.r;
+      side_r[stage].coates <= side_in.coates;
+      side_r[stage].shots <= side_in.shots;
+      side_r[stage].zero <= side_in.zero;
+      side_r[stage].sat <= side_in.sat;
+      side_r[stage].floor_bin <= side_in.floor_bin;
+    end
+  end
+
+  // scale by N
+  typedef struct packed {
+    sweep_t pos;
+    logic [CNT_W-1:0] h;
+    logic [RSUM_W-1:0] r;
+    logic coates;
+    logic zero;
+    logic sat;
+    logic floor_bin;
+  } out_t;
+
+  out_t              mul_r;
+  logic [PROD_W-1:0] prod_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_r.pos.valid <= 1'b0;
+    end else begin
+      mul_r.pos.valid <= side_r[ARITH_LATENCY-1].pos.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_r.pos.ctx <= side_r[ARITH_LATENCY-1].pos.ctx;
+    mul_r.pos.slot <= side_r[ARITH_LATENCY-1].pos.slot;
+    mul_r.pos.bin <= side_r[ARITH_LATENCY-1].pos.bin;
+    mul_r.pos.first <= side_r[ARITH_LATENCY-1].pos.first;
+    mul_r.pos.last <= side_r[ARITH_LATENCY-1].pos.last;
+    mul_r.h <= side_r[ARITH_LATENCY-1].h;
+    mul_r.r <= side_r[ARITH_LATENCY-1].r;
+    mul_r.coates <= side_r[ARITH_LATENCY-1].coates;
+    mul_r.zero <= side_r[ARITH_LATENCY-1].zero;
+    mul_r.sat <= side_r[ARITH_LATENCY-1].sat;
+    mul_r.floor_bin <= side_r[ARITH_LATENCY-1].floor_bin;
+    prod_r <= PROD_W'(side_r[ARITH_LATENCY-1].shots) * PROD_W'(log_y);
+  end
+
+  // round, saturate and select
+  logic [PROD_W-ROUND_SHIFT:0] rounded;
+  logic [C_W-1:0] coates_c;
+  logic [C_W-1:0] work_c;
+
+  assign rounded = (PROD_W - ROUND_SHIFT + 1)'(({1'b0, prod_r} + (PROD_W + 1)'(1 << (ROUND_SHIFT - 1)))
+                                               >> ROUND_SHIFT);
+  assign coates_c = |rounded[PROD_W-ROUND_SHIFT:C_W] ? C_MAX : rounded[C_W-1:0];
+
+  always_comb begin
+    if (!mul_r.coates) begin
+      work_c = C_W'({mul_r.h, C_FRAC'(0)});
+    end else if (mul_r.zero) begin
+      work_c = '0;
+    end else if (mul_r.sat) begin
+      work_c = C_MAX;
+    end else begin
+      work_c = coates_c;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_bin.pos.valid <= 1'b0;
+    end else begin
+      o_bin.pos.valid <= mul_r.pos.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_bin.pos.ctx <= mul_r.pos.ctx;
+    o_bin.pos.slot <= mul_r.pos.slot;
+    o_bin.pos.bin <= mul_r.pos.bin;
+    o_bin.pos.first <= mul_r.pos.first;
+    o_bin.pos.last <= mul_r.pos.last;
+    o_bin.h <= mul_r.h;
+    o_bin.r <= mul_r.r;
+    o_bin.c <= work_c;
+    o_bin.c_sat <= mul_r.coates && !mul_r.zero && mul_r.sat;
+    o_bin.floor_hit <= mul_r.floor_bin;
+  end
+
+`ifndef SYNTHESIS
+  a_sweep_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_sweep.valid));
+
+  a_arith_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      log_valid == side_r[ARITH_LATENCY-1].pos.valid);
+
+  a_no_div0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quo_valid |-> !quo_div0);
+
+  a_ratio_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quo_valid |-> quo <= QUO_W'(1 << FRAC_W) && !log_zero);
+
+  // bins of a channel arrive in order
+  logic [BIN_W-1:0] next_bin_r;
+  logic             in_channel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_bin_r   <= '0;
+      in_channel_r <= 1'b0;
+    end else if (i_sweep.valid) begin
+      next_bin_r   <= i_sweep.bin + 1'b1;
+      in_channel_r <= !i_sweep.last;
+    end
+  end
+
+  a_bin_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sweep.valid |-> (i_sweep.first == (i_sweep.bin == '0))
+          && (i_sweep.last == (i_sweep.bin == '1))
+          && (in_channel_r ? i_sweep.bin == next_bin_r : i_sweep.first));
+`endif
+
+endmodule
