@@ -1,0 +1,556 @@
+Ingress, point sequencing and registers
+=======================================
+
+lrp_ingress accepts up to four events and one shot marker per cycle, frames shots into points, checks and
+gates every event, merges the hits of one cycle that fall into one bin and pushes the resulting updates into the
+ten bank FIFOs of lrp_hist. lrp_regs holds the APB register file, the shadowed configuration, the pool of four
+point contexts, the sweep sequencer, the counters and the interrupt.
+
+Cycle numbering
+---------------
+
+In this section cycle t is the cycle in which a transfer takes place on the event lanes or the marker port,
+that is, ``i_tdc_valid[l] && o_tdc_ready[l]`` or ``i_mrk_valid && o_mrk_ready``. Everything ingress derives from
+that transfer appears at fixed offsets from t:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Visible effect
+   * - t
+     - framing state updated (shot count, point open, sync), ``o_running`` and ``o_synced`` change in t+1
+   * - t+1
+     - ``o_point_start``, ``o_point_ctx``, ``o_point_buf`` for the point that starts with the shot after the marker
+   * - t+2
+     - ``o_cnt``, ``o_acc_*``, ``o_ref_evt_*``, ``o_shot_close``, ``o_shot_ctx``, ``o_point_close``,
+       ``o_close_ctx``, ``o_close_flags``
+   * - t+3
+     - ``o_upd_valid`` and ``o_upd`` of the events of cycle t, and the close fence of a marker of cycle t
+   * - t+4
+     - ``o_upd_valid`` and ``o_upd`` of the events of a cycle that also carried a closing marker
+
+Event word
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31]
+     - flag1, the TDC dropped later events of this channel in this shot (informational)
+   * - [30]
+     - flag0, TDC conversion error
+   * - [29:22]
+     - shot tag
+   * - [21:15]
+     - channel
+   * - [14:5]
+     - bin
+   * - [4:0]
+     - residual
+
+Framing
+-------
+
+Ingress is in one of three framing states. The state changes at the end of cycle t and is evaluated with the
+value of ``i_arm`` in cycle t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Transition
+   * - IDLE
+     - not armed
+     - to SYNC when ``i_arm`` is high
+   * - SYNC
+     - armed, waiting for the first marker
+     - to IDLE when ``i_arm`` is low. An accepted marker with ``i_arm`` high and a start possible
+       (below) starts point 0 and goes to RUN
+   * - RUN
+     - a point is open
+     - the marker of the point's SHOTS-th shot closes it. With ``i_arm`` high and a start possible the next
+       point starts at once (RUN). With ``i_arm`` high and no start possible ingress goes to SYNC,
+       otherwise to IDLE
+
+A start is possible when the next buffer is available and ``i_ctx_free`` is high. Points use the buffers
+alternately, starting with buffer 0 after reset, and the alternation continues across disarm and rearm. Buffer b
+is available when ``i_buf_free[b]`` is high and b is not held. Buffer b is held from the ``o_point_start`` cycle
+of a point with ``o_point_buf`` = b up to and including the first cycle from then on in which ``i_buf_free[b]`` is
+low. This keeps a buffer that lrp_hist still reports as free (no entry pushed yet) from being
+opened a second time.
+
+A marker accepted in SYNC that starts point 0 is the sync marker. It sets the open tag to its tag plus one, and
+the events of its own cycle belong to point 0. Every other marker accepted in IDLE or SYNC is a disarmed marker with
+no further effect. Both kinds count in CNT_MARKER_DISARMED. A marker accepted in RUN closes the open shot. Events
+accepted in the cycle of a marker belong to the shot after it, and so to the next point when the marker closes the
+point. Events accepted in IDLE or SYNC (other than with the sync marker), or in the cycle of a closing marker that
+starts no new point, are disarmed events.
+
+The shot count of the point is the number of markers accepted in RUN since the point started. SHOTS is taken
+from the point's configuration, which ingress latches from ``i_cfg`` in the ``o_point_start`` cycle, the same
+cycle in which lrp_regs latches the context. Clearing ARM therefore ends acquisition at the next point close, or at
+once in SYNC.
+
+At a point start ``o_point_start`` is high for one cycle (t+1) with ``o_point_ctx`` equal to ``i_ctx_next`` of
+cycle t and ``o_point_buf`` the buffer. ``o_running`` is high in SYNC and RUN, ``o_synced`` in RUN.
+
+Tags
+----
+
+The open tag is the tag of the shot that is open. The sync marker and every marker accepted in RUN set it to the
+marker's tag plus one (mod 256), whether or not the marker was in sequence. It is 0 after reset. An event is checked against the open tag as it
+stands after the marker of its own cycle. A marker accepted in RUN whose tag differs from the open tag before it is
+a marker error: CNT_MARKER_ERR, point flag MARKER_ERR of the point it belongs to. It still closes the shot and
+counts as one shot.
+
+Event checks
+------------
+
+Every accepted event gets exactly one outcome, tested in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Outcome
+     - Counter
+     - Point flag
+   * - 1
+     - disarmed event
+     - discarded
+     - CNT_DISARMED
+     - none
+   * - 2
+     - flag0 set
+     - discarded
+     - CNT_TDC_ERR
+     - EVENT_ERR
+   * - 3
+     - channel > 65
+     - discarded
+     - CNT_CHAN_ERR
+     - EVENT_ERR
+   * - 4
+     - tag differs from the open tag
+     - discarded
+     - CNT_TAG_ERR
+     - TAG_ERR
+   * - 5
+     - channel < 64 and bin > GATE_HI
+     - discarded
+     - CNT_GATED
+     - none
+   * - 6
+     - channel < 64 and bin < GATE_LO in MULTI_EVENT
+     - discarded
+     - CNT_GATED
+     - none
+   * - 7
+     - channel < 64 and bin < GATE_LO in FIRST_PHOTON
+     - accumulated into bin GATE_LO - 1, residual unchanged
+     - CNT_ACCEPTED
+     - none
+   * - 8
+     - otherwise
+     - accumulated
+     - CNT_ACCEPTED
+     - none
+
+GATE_LO, GATE_HI and MODE are those of the event's point. Flag1 has no effect. Reference channels 64 and 65 are
+never gated.
+
+Merging and bank FIFOs
+----------------------
+
+Receive channel c goes to bank ``c % 8``, slot ``c / 8``. Channel 64 goes to bank 8 and channel 65 to bank 9,
+slot 0. Accumulated events of one cycle with equal channel and bin (after the fold of rule 7) form one group. The
+group becomes one ``upd_t`` with fence = 0, ``buf_sel`` of the point, hits = group size (1 to 4), and res[k] the
+residual of the k-th member in lane order. Unused res entries are zero. The groups of one cycle that go to one bank
+take the push slots ``o_upd_valid[bank][0..]`` in the lane order of their first members. Unused slots have valid
+low and all fields zero.
+
+When a marker closes a point in cycle t, ingress pushes in cycle t+3 one fence entry into slot 0 of every bank
+(fence = 1, ``buf_sel`` of the closing point, all other fields zero), and in cycle t+4 the updates of the events of
+cycle t. The fence therefore follows every update of the closing point and precedes every update of the next one.
+
+Ready
+-----
+
+``o_tdc_ready[3:0]`` and ``o_mrk_ready`` are one register and always equal. In cycle t+1 they are high exactly when
+all of the following held in cycle t:
+
+* ``i_rst_n`` high and ``i_init_done`` high;
+* for every bank b: ``i_fifo_level[b] + F(b) <= 27``. F(b) counts the entries of bank b inside ingress: one for
+  every accepted event whose channel (0 to 65, before any check or merge) maps to bank b, in each cycle from its
+  acceptance cycle up to the cycle before its push cycle (t+3, or t+4 after a closing marker), the push slots of bank b
+  valid in cycle t, and one for every fence in the two cycles before its push. The 27 leaves room for four updates
+  and a fence accepted in cycle t+1. ``i_fifo_level`` must count an entry pushed in cycle p from cycle p+1 on;
+* no marker closing a point was accepted in cycle t (the fence needs a cycle of its own, so ready is low for one
+  cycle after every point close);
+* not start-blocked. Ingress is start-blocked when ``i_arm`` is high, no start is possible, and either the state
+  after cycle t is SYNC, or it is RUN and the next accepted marker will close the point.
+
+Every cycle in which ready is low while ingress is start-blocked in RUN sets ``o_cnt.overrun`` in that cycle
+(CNT_OVERRUN), regardless of the other conditions. Start-blocking in SYNC is not an overrun.
+
+Outputs for the monitors
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output (cycle t+2)
+     - Meaning
+   * - ``o_acc_valid[l]``, ``o_acc_chan[l]``
+     - the event of lane l was accumulated (rules 7 and 8), its channel
+   * - ``o_ref_evt_valid[l]``, ``o_ref_evt_chan[l]``, ``o_ref_evt_ts[l]``
+     - the event of lane l is an accumulated event of channel 64 (chan 0) or 65 (chan 1), its 15-bit timestamp
+   * - ``o_shot_close``, ``o_shot_ctx``
+     - a marker accepted in RUN closed a shot of the point with context ``o_shot_ctx``. Reference events shown in
+       the same cycle belong to the next shot. In every other cycle ``o_shot_ctx`` is the context of the point that
+       the events shown in that cycle belong to (the point open in cycle t, or the one started in cycle t)
+   * - ``o_point_close``, ``o_close_ctx``, ``o_close_flags``
+     - the point of context ``o_close_ctx`` closed, with its flags: TAG_ERR and EVENT_ERR from its own events,
+       MARKER_ERR from its own markers including the closing one
+   * - ``o_cnt``
+     - per-cycle counter increments (0 to 4 events per field, 1 bit for markers). ``overrun`` is the exception:
+       it is set in the cycle in which ready is held low
+
+Reset
+-----
+
+After reset ingress is in IDLE with ready low, the open tag is 0, the next buffer is 0, no buffer is held and the
+point configuration is SHOTS 8, GATE_LO 0, GATE_HI 1023, MULTI_EVENT (used only before the first point starts).
+Nothing inside ingress survives a reset, and ready stays low until ``i_init_done``.
+
+Registers
+---------
+
+The APB port ignores PSTRB and PPROT; every write writes the whole register. Bits not listed read as zero and
+are ignored on write. An access to an undefined offset, a write to a read-only register or a write with an illegal
+value ends with PSLVERR high and has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields [bits] (reset)
+     - Illegal writes
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C520100
+     -
+   * - 0x004
+     - CTRL
+     - RW
+     - ARM [0] (0); RING_FLUSH [1] write 1 pulses ``o_flush_req``, reads 0; ERR_CLEAR [2] write 1 pulses
+       ``o_err_clear``, reads 0
+     -
+   * - 0x008
+     - STATUS
+     - RO
+     - RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4], FACTORY_BUSY [5],
+       DMA_BUSY [6], contexts in use [11:8], ``i_buf_free`` [13:12]
+     -
+   * - 0x010
+     - FRAME_CFG
+     - shadow
+     - SHOTS [8:0] (32); MODE [12] (0); PILEUP [13] (0); DUMP [14] (0); ECHOES [18:16] (4)
+     - SHOTS outside 8..256, ECHOES outside 1..4, PILEUP = 1 with MODE = 0
+   * - 0x014
+     - FRAME_GATE
+     - shadow
+     - GATE_LO [9:0] (0); GATE_HI [25:16] (1023)
+     - GATE_LO > GATE_HI
+   * - 0x018
+     - DET_TAPS0
+     - shadow
+     - tap k in bits [8k+7:8k], k = 0..3 (tap 3 = 1, others 0)
+     -
+   * - 0x01C
+     - DET_TAPS1
+     - shadow
+     - tap 4 + k in bits [8k+7:8k] (0)
+     -
+   * - 0x020
+     - DET_CFG
+     - shadow
+     - K [7:0] (0x50); PULSE_WIDTH [11:8] (2); WINDOW [13:12] (2)
+     - PULSE_WIDTH = 0, WINDOW = 0
+   * - 0x024
+     - REF_WIN
+     - shadow
+     - REF_LO [9:0] (0); REF_HI [25:16] (1023)
+     - REF_LO > REF_HI
+   * - 0x028
+     - REF_CFG
+     - shadow
+     - REF_MIN [9:0] (4)
+     -
+   * - 0x02C
+     - PILEUP_CFG
+     - shadow
+     - NS_FLOOR [8:0] (1)
+     - NS_FLOOR > 256
+   * - 0x030
+     - CAL_CTRL
+     - RW, shadow except FACTORY
+     - FACTORY [0] (0); TRACK [1] (0); TRACK_SHIFT [7:4] (4); WALK_SHIFT [10:8] (3)
+     - TRACK_SHIFT > 12
+   * - 0x034
+     - CAL_TARGET
+     - RW
+     - TARGET_T [15:0] (0), drives ``o_target_t`` directly
+     -
+   * - 0x038
+     - CAL_SHOTS
+     - RW
+     - [19:0] (4096)
+     - value < 8
+   * - 0x03C
+     - TRACK_CFG
+     - shadow
+     - TRACK_MARGIN [15:0] (0x0100)
+     -
+   * - 0x040
+     - TEMP_CFG
+     - shadow
+     - T_BASE [11:0] (0); T_SHIFT [19:16] (8)
+     - T_SHIFT > 8
+   * - 0x044
+     - TEMP_STATUS
+     - RO
+     - code now [11:0] (``i_temp_code`` of the previous cycle); code of the last started point [27:16] (0)
+     -
+   * - 0x048
+     - CAL_STATUS
+     - RO
+     - FACTORY_BUSY [0]; SHADOW_READY [1]; FACTORY_ERR [2]
+     -
+   * - 0x050
+     - DMA_BASE
+     - RW, locked
+     - BASE [31:4] (0)
+     - any write while locked
+   * - 0x054
+     - DMA_SIZE
+     - RW, locked
+     - SIZE [15:0] (0)
+     - SIZE = 1, any write while locked
+   * - 0x058
+     - DESC_HEAD
+     - RW
+     - HEAD [15:0] (0)
+     - HEAD >= DMA_SIZE
+   * - 0x05C
+     - DESC_TAIL
+     - RO
+     - ``i_desc_tail``
+     -
+   * - 0x060
+     - DROP_COUNT
+     - RO
+     - saturating count of ``i_drop_inc`` (0)
+     -
+   * - 0x064
+     - DMA_STATUS
+     - RO
+     - HALTED [0]; BUSY [1]; FLUSH_REFUSED [2] (0)
+     -
+   * - 0x068
+     - DMA_ERR_ADDR
+     - RO
+     - ``i_dma_err_addr``
+     -
+   * - 0x070
+     - INT_STATUS
+     - W1C
+     - bits 0..9 (0)
+     -
+   * - 0x074
+     - INT_ENABLE
+     - RW
+     - bits 0..9 (0)
+     -
+   * - 0x080..0x0B0
+     - counters
+     - RO
+     - 32 bits, saturating (0)
+     -
+   * - 0x0BC
+     - CNT_CLEAR
+     - WO, reads 0
+     - bit 0 = 1 clears every counter and DROP_COUNT
+     -
+   * - 0x0C0
+     - HEALTH_CFG
+     - RW
+     - RATE_HI [15:0] (0xFFFF); RATE_LO [31:16] (0)
+     -
+   * - 0x0C4
+     - HEALTH_SAT
+     - RW
+     - SAT_THR [15:0] (0xFFFF)
+     -
+   * - 0x0C8
+     - HEALTH_STATUS
+     - W1C
+     - [4:0] ``i_health_status``; a write pulses ``o_health_clear`` with the written bits [4:0]
+     -
+   * - 0x0CC
+     - HEALTH_CHAN
+     - RO
+     - [6:0] ``i_health_chan``
+     -
+   * - 0x0D0
+     - TBL_ADDR
+     - RW
+     - WORD [10:0] (0); SHADOW [16] (0)
+     - WORD >= 1072
+   * - 0x0D4
+     - TBL_DATA
+     - RO
+     - table word at TBL_ADDR
+     -
+   * - 0x0E0..0x0E8
+     - CAL_FAIL0..2
+     - RO
+     - ``i_cal_fail`` bits [31:0], [63:32], [65:64]
+     -
+
+DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is
+in use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started and while
+``i_factory_busy`` is high. Writing FACTORY = 1 while it reads 1 has no further effect. FACTORY_ERR is set by
+``i_evt_cal_err`` and cleared when the next run starts. FLUSH_REFUSED is set by ``i_flush_refused`` and cleared by
+``i_flush_done``. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY are ``i_factory_busy``.
+
+The counters at 0x080..0x0B0 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
+MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING and REF_DOUBLE, in this order. They count the ``i_cnt`` fields,
+``i_point_close`` (POINTS), ``i_ref_missing_inc`` and ``i_ref_double_inc``. SATURATED counts the sum of
+``i_sat_events`` over the ten banks, delayed by one cycle. A counter that would pass 0xFFFFFFFF stays there.
+
+APB timing
+----------
+
+An access is served in the cycle after the first cycle in which PSEL is high and PREADY is low, so a normal
+access has no wait state. In that first cycle the register is read, the legality of a write is decided, and a
+TBL_DATA read issues ``o_tbl_rd_req`` in the next cycle. A TBL_DATA read holds PREADY low until the cycle after
+``i_tbl_rd_valid``. A write takes effect at the end of the access cycle (PSEL, PENABLE and PREADY high). PSLVERR is valid with PREADY,
+PRDATA is zero for writes and whenever PREADY is low. The pulses
+``o_flush_req``, ``o_err_clear`` and ``o_health_clear`` are high in the cycle after the access cycle. PREADY is
+low in reset, and an access whose setup cycle is the first cycle after reset is served normally.
+
+Writes at a point boundary
+--------------------------
+
+Shadowed registers read back the last written value at once and drive ``o_cfg``. The context of a point latches
+``o_cfg`` in the cycle in which ``i_point_start`` is high, so a write whose access cycle is that cycle belongs to
+the next point, and a write one cycle earlier belongs to the starting point.
+
+Interrupts
+----------
+
+``INT_STATUS[i]`` is set at the end of a cycle in which its event is high, and cleared by a write of 1 whose
+access cycle has no event for that bit. ``o_irq`` is high when ``INT_STATUS & INT_ENABLE`` is nonzero, from the
+cycle after the register changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - DESC_DONE
+     - ``i_evt_desc_done``
+   * - 1
+     - DROP
+     - ``i_evt_drop``
+   * - 2
+     - AXI_ERR
+     - ``i_evt_axi_err``
+   * - 3
+     - DRIFT
+     - ``i_evt_drift``
+   * - 4
+     - REF_FAULT
+     - ``i_ref_valid`` with ``i_ref_have`` = 0, or ``i_ref_missing_inc``, or ``i_ref_double_inc``
+   * - 5
+     - HEALTH
+     - ``i_evt_health``
+   * - 6
+     - CAL_DONE
+     - ``i_evt_cal_done``
+   * - 7
+     - CAL_ERR
+     - ``i_evt_cal_err``
+   * - 8
+     - OVERRUN
+     - the first ``i_cnt.overrun`` after a point start (or after reset)
+   * - 9
+     - EVENT_ERR
+     - ``i_point_close`` with any ``i_close_flags`` bit set
+
+Counter clear
+-------------
+
+A write of bit 0 = 1 to CNT_CLEAR sets every counter and DROP_COUNT to its increment of the access cycle (zero when
+there is none) at the end of that cycle.
+
+Point contexts
+--------------
+
+lrp_regs owns four contexts. A context is in use from the end of the ``i_point_start`` cycle that takes it until
+the end of the ``i_ctx_release`` cycle that frees it. ``o_ctx_free`` is high when a context is free and
+``o_ctx_next`` is the lowest-numbered free one (0 when none is). In the ``i_point_start`` cycle context
+``i_point_ctx`` latches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - cfg
+     - ``o_cfg`` of that cycle
+   * - temp
+     - ``i_temp_code`` of that cycle
+   * - point
+     - number of points started since reset (0 for the first)
+   * - buf_sel
+     - ``i_point_buf``
+   * - factory, factory_last
+     - factory run bookkeeping, below
+   * - flags
+     - 0
+
+In the ``i_point_close`` cycle ``flags`` of ``i_close_ctx`` takes ``i_close_flags``. TEMP_STATUS[27:16] takes
+the temperature latched by the last started point.
+
+Factory run
+-----------
+
+Writing CAL_CTRL.FACTORY = 1 requests a run. At the next point start the run begins: ``o_factory_start`` is high
+in that ``i_point_start`` cycle, and the remaining shot count R is set to CAL_SHOTS. Each point started during
+the run has factory = 1. With S the point's SHOTS, the point has factory_last = 1 when R <= S, which ends the run,
+and otherwise R becomes R - S.
+
+Sweep sequencing
+----------------
+
+Closed points wait in a queue in close order. The sweep of the oldest closed point, of buffer b, is claimed when
+``i_fence_done`` has been seen for b since b's last sweep start, ``i_sweep_busy`` is low, and no sweep start is
+waiting for ``i_sweep_busy`` to rise. ``o_claim_req`` is then high with ``o_claim_ctx`` until a cycle in which
+``i_claim_ack`` or ``i_claim_drop`` is high. In the next cycle ``o_claim_req`` is low and ``o_sweep_start`` is
+high for one cycle with ``o_sweep_buf`` and ``o_sweep_ctx`` of the point. A dropped point is swept too, so its
+buffer is cleared. The conditions are evaluated on registered state, so ``o_claim_req`` rises two cycles after
+``i_fence_done`` at the earliest, and one cycle after ``i_sweep_busy`` falls. An answer while ``o_claim_req`` is low
+is ignored. The next claim waits until ``i_sweep_busy`` has been seen high after the sweep start and has fallen
+again.

@@ -1,0 +1,6 @@
+rtl/lrp_pkg.sv
+rtl/lrp_fifo.sv
+rtl/lrp_seq.sv
+rtl/lrp_regs_count.sv
+rtl/lrp_regs.sv
+dv/unit/regs/tb_lrp_regs.sv

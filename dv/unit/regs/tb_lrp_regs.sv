@@ -1,0 +1,1133 @@
+module tb_lrp_regs;
+  import lrp_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 200_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // dut ports
+  logic rst_n;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  logic [TEMP_W-1:0] temp_code;
+  logic arm;
+  cfg_t cfg;
+  ctx_t [CONTEXTS-1:0] ctx;
+  logic ctx_free;
+  logic [CTX_W-1:0] ctx_next;
+  logic point_start;
+  logic [CTX_W-1:0] point_ctx;
+  logic point_buf;
+  logic point_close;
+  logic [CTX_W-1:0] close_ctx;
+  pt_flags_t close_flags;
+  logic synced;
+  logic running;
+  cnt_inc_t cnt_in;
+  logic init_done;
+  logic fence_done;
+  logic fence_buf;
+  logic [BANKS-1:0][HITS_W-1:0] sat_events;
+  logic sweep_busy;
+  logic [BUFFERS-1:0] buf_free;
+  logic sweep_start;
+  logic sweep_buf;
+  logic [CTX_W-1:0] sweep_ctx;
+  logic claim_req;
+  logic [CTX_W-1:0] claim_ctx;
+  logic claim_ack;
+  logic claim_drop;
+  logic ctx_release;
+  logic [CTX_W-1:0] release_ctx;
+  logic [AXI_ADDR_W-1:0] ring_base;
+  logic [15:0] ring_size;
+  logic [15:0] desc_head;
+  logic [15:0] desc_tail;
+  logic flush_req;
+  logic flush_done;
+  logic flush_refused;
+  logic err_clear;
+  logic dma_halted;
+  logic dma_busy;
+  logic [AXI_ADDR_W-1:0] dma_err_addr;
+  logic drop_inc;
+  logic evt_desc_done;
+  logic evt_drop;
+  logic evt_axi_err;
+  logic factory_start;
+  logic [15:0] target_t;
+  logic shadow_ready;
+  logic factory_busy;
+  logic evt_cal_done;
+  logic evt_cal_err;
+  logic [CHANNELS-1:0] cal_fail;
+  logic evt_drift;
+  logic tbl_rd_req;
+  logic [TBL_ADDR_W-1:0] tbl_rd_addr;
+  logic tbl_rd_shadow;
+  logic tbl_rd_valid;
+  logic [31:0] tbl_rd_data;
+  logic ref_valid;
+  logic [REF_CHANNELS-1:0] ref_have;
+  logic ref_missing_inc;
+  logic ref_double_inc;
+  logic [15:0] rate_hi;
+  logic [15:0] rate_lo;
+  logic [15:0] sat_thr;
+  logic [4:0] health_status;
+  logic [4:0] health_clear;
+  logic [CH_W-1:0] health_chan;
+  logic evt_health;
+
+  lrp_regs u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
+      .i_pstrb          (4'hf),
+      .i_pprot          (3'd0),
+      .o_prdata         (prdata),
+      .o_pready         (pready),
+      .o_pslverr        (pslverr),
+      .o_irq            (irq),
+      .i_temp_code      (temp_code),
+      .o_arm            (arm),
+      .o_cfg            (cfg),
+      .o_ctx            (ctx),
+      .o_ctx_free       (ctx_free),
+      .o_ctx_next       (ctx_next),
+      .i_point_start    (point_start),
+      .i_point_ctx      (point_ctx),
+      .i_point_buf      (point_buf),
+      .i_point_close    (point_close),
+      .i_close_ctx      (close_ctx),
+      .i_close_flags    (close_flags),
+      .i_synced         (synced),
+      .i_running        (running),
+      .i_cnt            (cnt_in),
+      .i_init_done      (init_done),
+      .i_fence_done     (fence_done),
+      .i_fence_buf      (fence_buf),
+      .i_sat_events     (sat_events),
+      .i_sweep_busy     (sweep_busy),
+      .i_buf_free       (buf_free),
+      .o_sweep_start    (sweep_start),
+      .o_sweep_buf      (sweep_buf),
+      .o_sweep_ctx      (sweep_ctx),
+      .o_claim_req      (claim_req),
+      .o_claim_ctx      (claim_ctx),
+      .i_claim_ack      (claim_ack),
+      .i_claim_drop     (claim_drop),
+      .i_ctx_release    (ctx_release),
+      .i_release_ctx    (release_ctx),
+      .o_ring_base      (ring_base),
+      .o_ring_size      (ring_size),
+      .o_desc_head      (desc_head),
+      .i_desc_tail      (desc_tail),
+      .o_flush_req      (flush_req),
+      .i_flush_done     (flush_done),
+      .i_flush_refused  (flush_refused),
+      .o_err_clear      (err_clear),
+      .i_dma_halted     (dma_halted),
+      .i_dma_busy       (dma_busy),
+      .i_dma_err_addr   (dma_err_addr),
+      .i_drop_inc       (drop_inc),
+      .i_evt_desc_done  (evt_desc_done),
+      .i_evt_drop       (evt_drop),
+      .i_evt_axi_err    (evt_axi_err),
+      .o_factory_start  (factory_start),
+      .o_target_t       (target_t),
+      .i_shadow_ready   (shadow_ready),
+      .i_factory_busy   (factory_busy),
+      .i_evt_cal_done   (evt_cal_done),
+      .i_evt_cal_err    (evt_cal_err),
+      .i_cal_fail       (cal_fail),
+      .i_evt_drift      (evt_drift),
+      .o_tbl_rd_req     (tbl_rd_req),
+      .o_tbl_rd_addr    (tbl_rd_addr),
+      .o_tbl_rd_shadow  (tbl_rd_shadow),
+      .i_tbl_rd_valid   (tbl_rd_valid),
+      .i_tbl_rd_data    (tbl_rd_data),
+      .i_ref_valid      (ref_valid),
+      .i_ref_have       (ref_have),
+      .i_ref_missing_inc(ref_missing_inc),
+      .i_ref_double_inc (ref_double_inc),
+      .o_rate_hi        (rate_hi),
+      .o_rate_lo        (rate_lo),
+      .o_sat_thr        (sat_thr),
+      .i_health_status  (health_status),
+      .o_health_clear   (health_clear),
+      .i_health_chan    (health_chan),
+      .i_evt_health     (evt_health)
+  );
+
+  int checks;
+  int errors;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $error("%0t: %s", $time, what);
+    end
+  endfunction
+
+  // register model from the map
+  typedef enum int {
+    K_RW,
+    K_RO,
+    K_W1C,
+    K_WO
+  } kind_e;
+
+  typedef struct {
+    int offset;
+    string name;
+    kind_e kind;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } reg_t;
+
+  reg_t map[$];
+  logic [31:0] model[int];
+  int n_counters = 13;
+
+  function automatic void add(int offset, string name, kind_e kind, logic [31:0] reset,
+                              logic [31:0] mask);
+    reg_t r;
+    r.offset = offset;
+    r.name   = name;
+    r.kind   = kind;
+    r.reset  = reset;
+    r.mask   = mask;
+    map.push_back(r);
+  endfunction
+
+  function automatic void build_map();
+    add('h000, "ID", K_RO, 32'h4C52_0100, 0);
+    add('h004, "CTRL", K_RW, 0, 32'h1);
+    add('h008, "STATUS", K_RO, 0, 0);
+    add('h010, "FRAME_CFG", K_RW, 32'h0004_0020, 32'h0007_71FF);
+    add('h014, "FRAME_GATE", K_RW, 32'h03FF_0000, 32'h03FF_03FF);
+    add('h018, "DET_TAPS0", K_RW, 32'h0100_0000, 32'hFFFF_FFFF);
+    add('h01C, "DET_TAPS1", K_RW, 0, 32'hFFFF_FFFF);
+    add('h020, "DET_CFG", K_RW, 32'h0000_2250, 32'h0000_3FFF);
+    add('h024, "REF_WIN", K_RW, 32'h03FF_0000, 32'h03FF_03FF);
+    add('h028, "REF_CFG", K_RW, 4, 32'h3FF);
+    add('h02C, "PILEUP_CFG", K_RW, 1, 32'h1FF);
+    add('h030, "CAL_CTRL", K_RW, 32'h0000_0340, 32'h0000_07F2);
+    add('h034, "CAL_TARGET", K_RW, 0, 32'hFFFF);
+    add('h038, "CAL_SHOTS", K_RW, 4096, 32'hF_FFFF);
+    add('h03C, "TRACK_CFG", K_RW, 32'h100, 32'hFFFF);
+    add('h040, "TEMP_CFG", K_RW, 32'h0008_0000, 32'h000F_0FFF);
+    add('h044, "TEMP_STATUS", K_RO, 0, 0);
+    add('h048, "CAL_STATUS", K_RO, 0, 0);
+    add('h050, "DMA_BASE", K_RW, 0, 32'hFFFF_FFF0);
+    add('h054, "DMA_SIZE", K_RW, 0, 32'hFFFF);
+    add('h058, "DESC_HEAD", K_RW, 0, 32'hFFFF);
+    add('h05C, "DESC_TAIL", K_RO, 0, 0);
+    add('h060, "DROP_COUNT", K_RO, 0, 0);
+    add('h064, "DMA_STATUS", K_RO, 0, 0);
+    add('h068, "DMA_ERR_ADDR", K_RO, 0, 0);
+    add('h070, "INT_STATUS", K_W1C, 0, 32'h3FF);
+    add('h074, "INT_ENABLE", K_RW, 0, 32'h3FF);
+    for (int i = 0; i < n_counters; i++) add('h080 + 4 * i, $sformatf("CNT%0d", i), K_RO, 0, 0);
+    add('h0BC, "CNT_CLEAR", K_WO, 0, 0);
+    add('h0C0, "HEALTH_CFG", K_RW, 32'h0000_FFFF, 32'hFFFF_FFFF);
+    add('h0C4, "HEALTH_SAT", K_RW, 32'hFFFF, 32'hFFFF);
+    add('h0C8, "HEALTH_STATUS", K_W1C, 0, 32'h1F);
+    add('h0CC, "HEALTH_CHAN", K_RO, 0, 0);
+    add('h0D0, "TBL_ADDR", K_RW, 0, 32'h0001_07FF);
+    add('h0D4, "TBL_DATA", K_RO, 0, 0);
+    add('h0E0, "CAL_FAIL0", K_RO, 0, 0);
+    add('h0E4, "CAL_FAIL1", K_RO, 0, 0);
+    add('h0E8, "CAL_FAIL2", K_RO, 0, 0);
+  endfunction
+
+  function automatic int find(int offset);
+    foreach (map[i]) if (map[i].offset == offset) return i;
+    return -1;
+  endfunction
+
+  function automatic void model_reset();
+    model.delete();
+    foreach (map[i]) if (map[i].kind == K_RW) model[map[i].offset] = map[i].reset;
+  endfunction
+
+  // legality of a write, from the register table
+  function automatic bit legal(int offset, logic [31:0] d);
+    bit locked;
+    locked = model['h004][0] || running || dma_busy || u_dut.ctx_in_use != 0;
+    case (offset)
+      'h010:
+      return d[8:0] >= 8 && d[8:0] <= 256 && d[18:16] >= 1 && d[18:16] <= 4 && !(d[13] && !d[12]);
+      'h014: return d[9:0] <= d[25:16];
+      'h020: return d[11:8] != 0 && d[13:12] != 0;
+      'h024: return d[9:0] <= d[25:16];
+      'h02C: return d[8:0] <= 256;
+      'h030: return d[7:4] <= 12;
+      'h038: return d[19:0] >= 8;
+      'h040: return d[19:16] <= 8;
+      'h050: return !locked;
+      'h054: return !locked && d[15:0] != 1;
+      'h058: return d[15:0] < model['h054][15:0];
+      'h0D0: return d[10:0] < 1072;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic cfg_t model_cfg();
+    cfg_t c;
+    c = '0;
+    c.shots = model['h010][8:0];
+    c.mode = acq_mode_e'(model['h010][12]);
+    c.pileup = pileup_e'(model['h010][13]);
+    c.dump = model['h010][14];
+    c.echoes = model['h010][18:16];
+    c.gate_lo = model['h014][9:0];
+    c.gate_hi = model['h014][25:16];
+    c.taps = {model['h01C], model['h018]};
+    c.k = model['h020][7:0];
+    c.pulse_width = model['h020][11:8];
+    c.window = model['h020][13:12];
+    c.ref_lo = model['h024][9:0];
+    c.ref_hi = model['h024][25:16];
+    c.ref_min = model['h028][9:0];
+    c.ns_floor = model['h02C][8:0];
+    c.track = model['h030][1];
+    c.track_shift = model['h030][7:4];
+    c.walk_shift = model['h030][10:8];
+    c.track_margin = model['h03C][15:0];
+    c.t_base = model['h040][11:0];
+    c.t_shift = model['h040][19:16];
+    return c;
+  endfunction
+
+  // apb master
+  logic [31:0] last_rdata;
+  bit last_err;
+  int access_cycles;
+
+  task automatic apb(input bit write, input int addr, input logic [31:0] data);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = APB_ADDR_W'(addr);
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    access_cycles = 0;
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+      access_cycles++;
+      if (access_cycles > 1000) begin
+        check(0, "apb access never completed");
+        break;
+      end
+    end
+    last_rdata = prdata;
+    last_err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic reg_write(input int addr, input logic [31:0] data);
+    int i;
+    bit expect_err;
+    i = find(addr);
+    expect_err = i < 0 || map[i].kind == K_RO || (map[i].kind == K_RW && !legal(addr, data));
+    apb(1, addr, data);
+    check(last_err == expect_err, $sformatf(
+          "write %h of %h: pslverr %b, expected %b", addr, data, last_err, expect_err));
+    if (!expect_err && map[i].kind == K_RW) model[addr] = data & map[i].mask;
+  endtask
+
+  task automatic reg_read(input int addr, output logic [31:0] data);
+    apb(0, addr, 0);
+    data = last_rdata;
+    check(last_err == (find(addr) < 0), $sformatf("read %h: pslverr %b", addr, last_err));
+  endtask
+
+  // value that a register must read now, from the model and the inputs
+  function automatic logic [31:0] expected_read(int addr);
+    int i;
+    i = find(addr);
+    if (i < 0) return 0;
+    if (map[i].kind == K_RW) begin
+      if (addr == 'h030) return model[addr] | 32'(u_dut.factory_pending || factory_busy);
+      return model[addr];
+    end
+    case (addr)
+      'h000: return 32'h4C52_0100;
+      'h008:
+      return {
+        18'b0,
+        buf_free,
+        4'(u_dut.ctx_in_use),
+        1'b0,
+        dma_busy,
+        factory_busy,
+        shadow_ready,
+        dma_halted,
+        init_done,
+        synced,
+        running
+      };
+      'h044: return {4'b0, u_dut.last_temp, 4'b0, u_dut.temp_r};
+      'h048: return {29'b0, u_dut.factory_err_r, shadow_ready, factory_busy};
+      'h05C: return {16'b0, desc_tail};
+      'h064: return {29'b0, u_dut.flush_refused_r, dma_busy, dma_halted};
+      'h068: return dma_err_addr;
+      'h0C8: return {27'b0, health_status};
+      'h0CC: return {25'b0, health_chan};
+      'h0E0: return cal_fail[31:0];
+      'h0E4: return cal_fail[63:32];
+      'h0E8: return {30'b0, cal_fail[65:64]};
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic idle_inputs();
+    point_start = 0;
+    point_ctx = 0;
+    point_buf = 0;
+    point_close = 0;
+    close_ctx = 0;
+    close_flags = '0;
+    synced = 0;
+    running = 0;
+    cnt_in = '0;
+    init_done = 0;
+    fence_done = 0;
+    fence_buf = 0;
+    sat_events = '0;
+    sweep_busy = 0;
+    buf_free = 0;
+    claim_ack = 0;
+    claim_drop = 0;
+    ctx_release = 0;
+    release_ctx = 0;
+    desc_tail = 0;
+    flush_done = 0;
+    flush_refused = 0;
+    dma_halted = 0;
+    dma_busy = 0;
+    dma_err_addr = 0;
+    drop_inc = 0;
+    evt_desc_done = 0;
+    evt_drop = 0;
+    evt_axi_err = 0;
+    shadow_ready = 0;
+    factory_busy = 0;
+    evt_cal_done = 0;
+    evt_cal_err = 0;
+    cal_fail = '0;
+    evt_drift = 0;
+    tbl_rd_valid = 0;
+    tbl_rd_data = 0;
+    ref_valid = 0;
+    ref_have = 0;
+    ref_missing_inc = 0;
+    ref_double_inc = 0;
+    health_status = 0;
+    health_chan = 0;
+    evt_health = 0;
+    temp_code = 0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    check(pready === 1'b0, "pready low in reset");
+    model_reset();
+    rst_n = 1'b1;
+  endtask
+
+  // tests
+  task automatic test_reset_values();
+    logic [31:0] d;
+    // setup phase in the first cycle after reset
+    do_reset();
+    apb(0, 'h000, 0);
+    check(last_rdata == 32'h4C52_0100 && !last_err, "ID read in the first cycle after reset");
+    do_reset();
+    apb(1, 'h074, 32'h155);
+    check(!last_err && u_dut.int_enable_r == 10'h155, "write in the first cycle after reset");
+    do_reset();
+    foreach (map[i]) begin
+      if (map[i].offset == 'h0D4) continue;
+      reg_read(map[i].offset, d);
+      check(d == expected_read(map[i].offset), $sformatf(
+            "reset value of %s: %h, expected %h", map[i].name, d, expected_read(map[i].offset)));
+    end
+    check(cfg == model_cfg(), "reset configuration");
+    check(ctx_free && ctx_next == 0 && !irq && !claim_req && !sweep_start, "reset outputs");
+  endtask
+
+  task automatic test_address_space();
+    logic [31:0] d;
+    for (int a = 0; a < 4096; a += 4) begin
+      if (a != 'h0D4) reg_read(a, d);
+    end
+    // unaligned offsets are undefined
+    for (int k = 0; k < 8; k++) begin
+      int a;
+      a = 4 * $urandom_range(60) + 1 + $urandom_range(2);
+      apb(0, a, 0);
+      check(last_err, $sformatf("unaligned read %h", a));
+      apb(1, a, 32'hFFFF_FFFF);
+      check(last_err, $sformatf("unaligned write %h", a));
+    end
+    // writes to read-only and undefined registers
+    foreach (map[i]) begin
+      if (map[i].kind == K_RO) reg_write(map[i].offset, $urandom());
+    end
+    for (int k = 0; k < 40; k++) reg_write(4 * (64 + $urandom_range(959)), $urandom());
+    for (int k = 0; k < 10; k++) reg_write('h0F0 + 4 * $urandom_range(3), $urandom());
+  endtask
+
+  function automatic logic [31:0] random_value(int offset);
+    logic [31:0] d;
+    d = $urandom();
+    if ($urandom_range(1)) begin
+      // mostly near the legal range
+      case (offset)
+        'h010: begin
+          d[8:0]   = 9'($urandom_range(0, 300));
+          d[18:16] = 3'($urandom_range(0, 5));
+        end
+        'h014, 'h024: begin
+          d[9:0]   = 10'($urandom_range(0, 600));
+          d[25:16] = 10'($urandom_range(300, 1023));
+        end
+        'h02C:   d[8:0] = 9'($urandom_range(250, 260));
+        'h030:   d[7:4] = 4'($urandom_range(10, 15));
+        'h038:   d[19:0] = 20'($urandom_range(0, 20));
+        'h040:   d[19:16] = 4'($urandom_range(6, 10));
+        'h054:   d[15:0] = 16'($urandom_range(0, 3));
+        'h058:   d[15:0] = 16'($urandom_range(0, 20));
+        'h0D0:   d[10:0] = 11'($urandom_range(1060, 1080));
+        default: ;
+      endcase
+    end
+    return d;
+  endfunction
+
+  task automatic test_read_write();
+    logic [31:0] d;
+    for (int n = 0; n < 3000; n++) begin
+      int i;
+      int a;
+      i = $urandom_range(map.size() - 1);
+      a = map[i].offset;
+      if (map[i].kind != K_RW || a == 'h004) continue;
+      if (a == 'h030) begin
+        d = random_value(a) & ~32'h1;
+      end else begin
+        d = random_value(a);
+      end
+      if ((a == 'h050 || a == 'h054) && $urandom_range(3) == 0) dma_busy = 1;
+      reg_write(a, d);
+      dma_busy = 0;
+      reg_read(a, d);
+      check(d == expected_read(a), $sformatf(
+            "read back %s: %h, expected %h", map[i].name, d, expected_read(a)));
+      check(cfg == model_cfg(), $sformatf("configuration after %s", map[i].name));
+    end
+    check(
+        target_t == model['h034][15:0] && ring_base == model['h050] && ring_size == model['h054][15:0]
+          && desc_head == model['h058][15:0] && rate_hi == model['h0C0][15:0]
+          && rate_lo == model['h0C0][31:16] && sat_thr == model['h0C4][15:0],
+        "direct register outputs");
+    // locks on the ring registers
+    reg_write('h004, 1);
+    check(arm, "arm output");
+    reg_write('h050, 32'h1234_5670);
+    reg_write('h054, 32'h10);
+    reg_write('h004, 0);
+    running = 1;
+    reg_write('h054, 32'h10);
+    running = 0;
+    reg_write('h054, 32'h10);
+    reg_write('h050, 32'h8000_0000);
+    reg_write('h058, 32'hF);
+    reg_write('h058, 32'h10);
+  endtask
+
+  task automatic test_status_inputs();
+    logic [31:0] d;
+    for (int n = 0; n < 200; n++) begin
+      int i;
+      i = $urandom_range(map.size() - 1);
+      if (map[i].kind != K_RO || map[i].offset >= 'h080 && map[i].offset <= 'h0B0
+          || map[i].offset == 'h060 || map[i].offset == 'h0D4) begin
+        continue;
+      end
+      running = $urandom();
+      synced = $urandom();
+      init_done = $urandom();
+      dma_halted = $urandom();
+      shadow_ready = $urandom();
+      factory_busy = $urandom();
+      dma_busy = $urandom();
+      buf_free = $urandom();
+      desc_tail = $urandom();
+      dma_err_addr = $urandom();
+      health_status = $urandom();
+      health_chan = $urandom();
+      cal_fail = {$urandom(), $urandom(), $urandom()};
+      temp_code = $urandom();
+      @(negedge clk);
+      reg_read(map[i].offset, d);
+      check(d == expected_read(map[i].offset), $sformatf(
+            "%s: %h, expected %h", map[i].name, d, expected_read(map[i].offset)));
+    end
+    idle_inputs();
+    init_done = 1;
+  endtask
+
+  // drive one event in the cycle of the next negedge
+  task automatic pulse_event(int bit_index);
+    case (bit_index)
+      0: evt_desc_done = 1;
+      1: evt_drop = 1;
+      2: evt_axi_err = 1;
+      3: evt_drift = 1;
+      4: ref_missing_inc = 1;
+      5: evt_health = 1;
+      6: evt_cal_done = 1;
+      7: evt_cal_err = 1;
+      8: cnt_in.overrun = 1;
+      default: begin
+        point_close = 1;
+        close_flags = 3'b010;
+      end
+    endcase
+  endtask
+
+  task automatic clear_events();
+    evt_desc_done = 0;
+    evt_drop = 0;
+    evt_axi_err = 0;
+    evt_drift = 0;
+    ref_missing_inc = 0;
+    ref_double_inc = 0;
+    ref_valid = 0;
+    evt_health = 0;
+    evt_cal_done = 0;
+    evt_cal_err = 0;
+    cnt_in = '0;
+    point_close = 0;
+    close_flags = '0;
+  endtask
+
+  task automatic test_interrupts();
+    logic [31:0] d;
+    reg_write('h074, 0);
+    // every source, with and without enable
+    for (int b = 0; b < IRQ_W; b++) begin
+      if (b == IRQ_EVENT_ERR) begin
+        // a close needs a busy context: start one first
+        @(negedge clk);
+        point_start = 1;
+        point_ctx   = ctx_next;
+        @(negedge clk);
+        point_start = 0;
+        close_ctx   = point_ctx;
+      end
+      pulse_event(b);
+      @(negedge clk);
+      clear_events();
+      check(u_dut.int_status_r == (10'b1 << b), $sformatf("interrupt %0d set", b));
+      check(!irq, "irq masked");
+      reg_write('h074, 32'(1) << b);
+      @(negedge clk);
+      check(irq, $sformatf("irq for bit %0d", b));
+      reg_read('h070, d);
+      check(d == (32'(1) << b), "INT_STATUS read");
+      reg_write('h070, 32'h3FF);
+      @(negedge clk);
+      check(u_dut.int_status_r == 0 && !irq, $sformatf("interrupt %0d cleared", b));
+      reg_write('h074, 0);
+    end
+    // reference loss at a reference result
+    ref_valid = 1;
+    ref_have  = 2'b01;
+    @(negedge clk);
+    ref_valid = 0;
+    check(u_dut.int_status_r == 0, "one reference channel is no fault");
+    ref_valid = 1;
+    ref_have  = 2'b00;
+    @(negedge clk);
+    ref_valid = 0;
+    check(u_dut.int_status_r[IRQ_REF_FAULT], "reference lost raises REF_FAULT");
+    reg_write('h070, 32'h3FF);
+    // a set and a clear in the same cycle: the bit stays set
+    for (int n = 0; n < 20; n++) begin
+      int b;
+      b = $urandom_range(7);
+      psel = 1;
+      pwrite = 1;
+      paddr = 'h070;
+      pwdata = 32'h3FF;
+      @(negedge clk);
+      penable = 1;
+      pulse_event(b);
+      @(negedge clk);
+      clear_events();
+      psel = 0;
+      penable = 0;
+      check(u_dut.int_status_r == (10'b1 << b), "set wins over clear in one cycle");
+      reg_write('h070, 32'(1) << b);
+      check(u_dut.int_status_r == 0, "cleared afterwards");
+    end
+    // overrun once per point
+    point_start = 1;
+    point_ctx   = ctx_next;
+    @(negedge clk);
+    point_start = 0;
+    cnt_in.overrun = 1;
+    repeat (3) @(negedge clk);
+    cnt_in.overrun = 0;
+    check(u_dut.int_status_r[IRQ_OVERRUN], "overrun raised");
+    reg_write('h070, 32'h3FF);
+    cnt_in.overrun = 1;
+    @(negedge clk);
+    cnt_in.overrun = 0;
+    @(negedge clk);
+    check(!u_dut.int_status_r[IRQ_OVERRUN], "overrun not raised twice in a point");
+    // health clear pulse
+    psel   = 1;
+    pwrite = 1;
+    paddr  = 'h0C8;
+    pwdata = 32'h15;
+    @(negedge clk);
+    penable = 1;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    check(health_clear == 5'h15, "health clear pulse after the access cycle");
+    @(negedge clk);
+    check(health_clear == 0, "health clear is one cycle");
+  endtask
+
+  // counters
+  longint cnt_model[14];
+
+  task automatic test_counters();
+    logic [31:0] d;
+    int clear_at;
+    reg_write('h0BC, 1);
+    for (int i = 0; i < 14; i++) cnt_model[i] = 0;
+    // increments while software clears
+    clear_at = 300;
+    for (int n = 0; n < 600; n++) begin
+      bit clear_now;
+      int sat_total;
+      clear_now = 0;
+      if (n == clear_at - 1) begin
+        psel   = 1;
+        pwrite = 1;
+        paddr  = 'h0BC;
+        pwdata = 1;
+      end
+      if (n == clear_at) begin
+        penable   = 1;
+        clear_now = 1;
+      end
+      if (n == clear_at + 1) begin
+        psel = 0;
+        penable = 0;
+      end
+      // saturated events are counted one cycle late
+      sat_total = 0;
+      for (int b = 0; b < BANKS; b++) sat_total += sat_events[b];
+      cnt_in.accepted = 3'($urandom_range(4));
+      cnt_in.tag_err = 3'($urandom_range(4));
+      cnt_in.chan_err = 3'($urandom_range(4));
+      cnt_in.tdc_err = 3'($urandom_range(4));
+      cnt_in.gated = 3'($urandom_range(4));
+      cnt_in.disarmed = 3'($urandom_range(4));
+      cnt_in.marker_err = $urandom();
+      cnt_in.marker_disarmed = $urandom();
+      cnt_in.overrun = $urandom();
+      for (int b = 0; b < BANKS; b++) sat_events[b] = 3'($urandom_range(4));
+      ref_missing_inc = $urandom();
+      ref_double_inc = $urandom();
+      drop_inc = $urandom();
+      if (clear_now) for (int i = 0; i < 14; i++) cnt_model[i] = 0;
+      cnt_model[0] += cnt_in.accepted;
+      cnt_model[1] += cnt_in.tag_err;
+      cnt_model[2] += cnt_in.chan_err;
+      cnt_model[3] += cnt_in.tdc_err;
+      cnt_model[4] += cnt_in.gated;
+      cnt_model[5] += cnt_in.disarmed;
+      cnt_model[6] += sat_total;
+      cnt_model[7] += cnt_in.marker_err;
+      cnt_model[8] += cnt_in.marker_disarmed;
+      cnt_model[9] += cnt_in.overrun;
+      cnt_model[11] += ref_missing_inc;
+      cnt_model[12] += ref_double_inc;
+      cnt_model[13] += drop_inc;
+      @(negedge clk);
+    end
+    clear_events();
+    drop_inc = 0;
+    // the last saturated increments land one cycle later
+    begin
+      int sat_total;
+      sat_total = 0;
+      for (int b = 0; b < BANKS; b++) sat_total += sat_events[b];
+      cnt_model[6] += sat_total;
+      sat_events = '0;
+    end
+    @(negedge clk);
+    for (int i = 0; i < 13; i++) begin
+      reg_read('h080 + 4 * i, d);
+      check(d == cnt_model[i], $sformatf("counter %0d: %0d, expected %0d", i, d, cnt_model[i]));
+    end
+    reg_read('h060, d);
+    check(d == cnt_model[13], $sformatf("DROP_COUNT %0d, expected %0d", d, cnt_model[13]));
+    // saturation at the top
+    force u_dut.u_count.g_counter[0].value_r = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release u_dut.u_count.g_counter[0].value_r;
+    cnt_in.accepted = 3'd4;
+    @(negedge clk);
+    cnt_in.accepted = 3'd0;
+    reg_read('h080, d);
+    check(d == 32'hFFFF_FFFF, "counter saturates");
+    reg_write('h0BC, 0);
+    reg_read('h080, d);
+    check(d == 32'hFFFF_FFFF, "CNT_CLEAR bit 0 = 0 clears nothing");
+    reg_write('h0BC, 1);
+    reg_read('h080, d);
+    check(d == 0, "counter cleared");
+  endtask
+
+  // point contexts and shadow latching
+  int points_started;
+  int ctx_of_point[$];
+
+  task automatic start_point(input bit pbuf, output int c);
+    check(ctx_free, "a context is free to start");
+    c = ctx_next;
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = pbuf;
+    @(negedge clk);
+    point_start = 0;
+    points_started++;
+  endtask
+
+  task automatic test_contexts();
+    int c;
+    int used[CONTEXTS];
+    cfg_t cfg_before;
+    logic [31:0] frame;
+    // a write whose access cycle is the start cycle belongs to the next point
+    reg_write('h010, 32'h0004_0020);
+    cfg_before = cfg;
+    psel = 1;
+    pwrite = 1;
+    paddr = 'h010;
+    pwdata = 32'h0003_1040;
+    @(negedge clk);
+    penable = 1;
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 1;
+    temp_code = 12'h5A5;
+    c = ctx_next;
+    @(negedge clk);
+    point_start = 0;
+    psel = 0;
+    penable = 0;
+    model['h010] = 32'h0003_1040;
+    points_started++;
+    check(ctx[c].cfg == cfg_before, "write in the start cycle belongs to the next point");
+    check(cfg == model_cfg(), "write in the start cycle reaches the shadow");
+    check(ctx[c].temp == 12'h5A5 && ctx[c].buf_sel == 1 && ctx[c].flags == 0,
+          "context temperature and buffer");
+    check(ctx[c].point == 32'(points_started - 1), "point number");
+    used[0] = c;
+    // a write one cycle earlier belongs to the starting point
+    reg_write('h014, 32'h0200_0010);
+    temp_code = 12'h123;
+    start_point(0, c);
+    check(ctx[c].cfg == model_cfg(), "write before the start cycle belongs to the point");
+    check(ctx[c].point == 32'(points_started - 1) && ctx[c].temp == 12'h123, "second point");
+    used[1] = c;
+    start_point(1, c);
+    used[2] = c;
+    start_point(0, c);
+    used[3] = c;
+    check(!ctx_free, "pool exhausted after four points");
+    check(used[0] == 0 && used[1] == 1 && used[2] == 2 && used[3] == 3, "lowest free first");
+    reg_read('h008, frame);
+    check(frame[11:8] == 4, "contexts in use");
+    reg_write('h050, 32'h100);
+    // free in another order
+    ctx_release = 1;
+    release_ctx = 2;
+    @(negedge clk);
+    ctx_release = 0;
+    check(ctx_free && ctx_next == 2, "released context is next");
+    ctx_release = 1;
+    release_ctx = 0;
+    @(negedge clk);
+    ctx_release = 0;
+    check(ctx_next == 0, "lowest free context");
+    ctx_release = 1;
+    release_ctx = 1;
+    @(negedge clk);
+    ctx_release = 1;
+    release_ctx = 3;
+    @(negedge clk);
+    ctx_release = 0;
+    check(ctx_next == 0 && u_dut.ctx_in_use == 0, "all free");
+    reg_read('h044, frame);
+    check(frame[27:16] == 12'h123 && frame[11:0] == temp_code, "TEMP_STATUS");
+  endtask
+
+  // sweep ordering with a small dma and histogram model
+  task automatic test_sweeps();
+    int order[$];
+    int claimed[$];
+    int swept[$];
+    int c;
+    int busy_left;
+    int answer_in;
+    int cycles;
+    bit fence_pending[BUFFERS];
+    int close_queue[$];
+    int pbuf;
+    pbuf = 0;
+    busy_left = 0;
+    answer_in = -1;
+    // eight points, closing in order, with fences, sweeps and claims
+    for (int p = 0; p < 8; p++) begin
+      while (!ctx_free) begin
+        @(negedge clk);
+      end
+      start_point(pbuf[0], c);
+      order.push_back(c);
+      repeat ($urandom_range(2, 20)) @(negedge clk);
+      point_close = 1;
+      close_ctx   = CTX_W'(c);
+      close_flags = 3'($urandom());
+      @(negedge clk);
+      point_close = 0;
+      check(ctx[c].flags == close_flags, "flags stored at close");
+      close_flags = '0;
+      close_queue.push_back(pbuf);
+      pbuf   = 1 - pbuf;
+      // run the environment until a context is free again
+      cycles = 0;
+      while ((!ctx_free || p == 7) && cycles < 3000) begin
+        // histogram: fence of the oldest closed point, sweep busy
+        fence_done = 0;
+        if (close_queue.size() > 0 && $urandom_range(
+                30
+            ) == 0 && !fence_pending[close_queue[0]]) begin
+          fence_done = 1;
+          fence_buf = close_queue[0][0];
+          fence_pending[close_queue[0]] = 1;
+          void'(close_queue.pop_front());
+        end
+        if (sweep_start) begin
+          check(!sweep_busy && busy_left == 0, "sweep started while busy");
+          check(fence_pending[sweep_buf], "sweep started before its fence");
+          fence_pending[sweep_buf] = 0;
+          swept.push_back(sweep_ctx);
+          busy_left = 50 + $urandom_range(100);
+        end
+        if (busy_left > 0) busy_left--;
+        sweep_busy  = busy_left > 0;
+        // dma: answer claims after a few cycles, free contexts later
+        claim_ack   = 0;
+        claim_drop  = 0;
+        ctx_release = 0;
+        if (claim_req && answer_in < 0) begin
+          answer_in = $urandom_range(5);
+          claimed.push_back(claim_ctx);
+        end
+        if (answer_in == 0) begin
+          if ($urandom_range(1)) claim_ack = 1;
+          else claim_drop = 1;
+        end
+        if (answer_in >= 0) answer_in--;
+        if (swept.size() > 0 && $urandom_range(10) == 0) begin
+          ctx_release = 1;
+          release_ctx = CTX_W'(swept.pop_front());
+        end
+        @(negedge clk);
+        cycles++;
+        if (p == 7 && close_queue.size() == 0 && claimed.size() == 8 && u_dut.ctx_in_use == 0)
+          break;
+      end
+      fence_done  = 0;
+      claim_ack   = 0;
+      claim_drop  = 0;
+      ctx_release = 0;
+    end
+    fence_done  = 0;
+    claim_ack   = 0;
+    claim_drop  = 0;
+    ctx_release = 0;
+    check(claimed.size() == 8, $sformatf("eight claims, saw %0d", claimed.size()));
+    foreach (claimed[i])
+      if (i < order.size()) check(claimed[i] == order[i], "claims in close order");
+  endtask
+
+  task automatic test_factory();
+    int c;
+    logic [31:0] d;
+    int started;
+    reg_write('h010, 32'h0004_0010);
+    reg_write('h038, 40);
+    reg_write('h030, 32'h341);
+    reg_read('h030, d);
+    check(d[0], "FACTORY reads 1 while requested");
+    started = 0;
+    for (int p = 0; p < 5; p++) begin
+      bit start_seen;
+      point_start = 1;
+      point_ctx = ctx_next;
+      point_buf = p[0];
+      c = ctx_next;
+      @(posedge clk);
+      start_seen = factory_start;
+      @(negedge clk);
+      point_start = 0;
+      ctx_release = 1;
+      release_ctx = CTX_W'(c);
+      check(start_seen == (p == 0), "factory start at the first point only");
+      case (p)
+        0, 1: check(ctx[c].factory && !ctx[c].factory_last, "factory point");
+        2: check(ctx[c].factory && ctx[c].factory_last, "last factory point");
+        default: check(!ctx[c].factory && !ctx[c].factory_last, "after the run");
+      endcase
+      @(negedge clk);
+      ctx_release = 0;
+    end
+    reg_read('h030, d);
+    check(!d[0], "FACTORY reads 0 after the run");
+    factory_busy = 1;
+    reg_read('h030, d);
+    check(d[0], "FACTORY reads 1 while lrp_cal is busy");
+    factory_busy = 0;
+    evt_cal_err  = 1;
+    @(negedge clk);
+    evt_cal_err = 0;
+    reg_read('h048, d);
+    check(d[2], "FACTORY_ERR set");
+    reg_write('h070, 32'h3FF);
+  endtask
+
+  task automatic test_table_and_pulses();
+    logic [31:0] d;
+    reg_write('h0D0, 32'h0001_0123);
+    fork
+      apb(0, 'h0D4, 0);
+      begin
+        int waited;
+        waited = 0;
+        while (tbl_rd_req !== 1'b1 && waited < 50) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(tbl_rd_addr == 11'h123 && tbl_rd_shadow, "table read address");
+        repeat (7) begin
+          @(negedge clk);
+          check(!pready, "pready low while the table read is pending");
+        end
+        tbl_rd_valid = 1;
+        tbl_rd_data  = 32'hCAFE_F00D;
+        @(negedge clk);
+        tbl_rd_valid = 0;
+      end
+    join
+    check(last_rdata == 32'hCAFE_F00D && !last_err, "TBL_DATA read");
+    apb(1, 'h0D4, 0);
+    check(last_err, "TBL_DATA is read-only");
+    // ctrl pulses
+    psel   = 1;
+    pwrite = 1;
+    paddr  = 'h004;
+    pwdata = 32'h6;
+    @(negedge clk);
+    penable = 1;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    check(flush_req && err_clear && !arm, "flush and error clear pulses");
+    @(negedge clk);
+    check(!flush_req && !err_clear, "pulses last one cycle");
+    reg_read('h004, d);
+    check(d == 0, "CTRL pulse bits read 0");
+    flush_refused = 1;
+    @(negedge clk);
+    flush_refused = 0;
+    reg_read('h064, d);
+    check(d[2], "FLUSH_REFUSED sticky");
+    flush_done = 1;
+    @(negedge clk);
+    flush_done = 0;
+    reg_read('h064, d);
+    check(!d[2], "FLUSH_REFUSED cleared by an accepted flush");
+  endtask
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    points_started = 0;
+    build_map();
+    test_reset_values();
+    test_address_space();
+    test_read_write();
+    test_status_inputs();
+    test_interrupts();
+    do_reset();
+    init_done = 1;
+    points_started = 0;
+    test_counters();
+    test_contexts();
+    test_sweeps();
+    test_factory();
+    test_table_and_pulses();
+    if (errors == 0 && checks > 0) begin
+      $display("tb_lrp_regs: %0d checks", checks);
+      $display("TEST PASSED");
+    end else begin
+      $error("tb_lrp_regs: %0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $error("watchdog: no verdict after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+module lrp_regs_count
+  import lrp_pkg::*;
+#(
+    parameter int unsigned COUNTERS = 14
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_clear,
+    input  cnt_inc_t                            i_cnt,
+    input  logic     [   BANKS-1:0][HITS_W-1:0] i_sat_events,
+    input  logic                                i_point_close,
+    input  logic                                i_ref_missing_inc,
+    input  logic                                i_ref_double_inc,
+    input  logic                                i_drop_inc,
+    output logic     [COUNTERS-1:0][      31:0] o_value
+);
+
+  localparam int unsigned SAT_SUM_W = 6;
+  localparam int unsigned INC_W = SAT_SUM_W;
+
+  typedef enum int unsigned {
+    CNT_ACCEPTED,
+    CNT_TAG_ERR,
+    CNT_CHAN_ERR,
+    CNT_TDC_ERR,
+    CNT_GATED,
+    CNT_DISARMED,
+    CNT_SATURATED,
+    CNT_MARKER_ERR,
+    CNT_MARKER_DISARMED,
+    CNT_OVERRUN,
+    CNT_POINTS,
+    CNT_REF_MISSING,
+    CNT_REF_DOUBLE,
+    CNT_DROP,
+    COUNTER_KINDS
+  } counter_e;
+
+  if (COUNTER_KINDS != COUNTERS) begin : g_bad_param
+    $error("lrp_regs_count: COUNTERS must match the counter list");
+  end
+
+  // saturated hits of all banks, one cycle late
+  logic [SAT_SUM_W-1:0] sat_sum;
+  logic [SAT_SUM_W-1:0] sat_sum_r;
+
+  always_comb begin
+    sat_sum = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      sat_sum = sat_sum + SAT_SUM_W'(i_sat_events[b]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_sum_r <= '0;
+    end else begin
+      sat_sum_r <= sat_sum;
+    end
+  end
+
+  // increments
+  logic [COUNTERS-1:0][INC_W-1:0] increment;
+
+  always_comb begin
+    increment = '0;
+    increment[CNT_ACCEPTED] = INC_W'(i_cnt.accepted);
+    increment[CNT_TAG_ERR] = INC_W'(i_cnt.tag_err);
+    increment[CNT_CHAN_ERR] = INC_W'(i_cnt.chan_err);
+    increment[CNT_TDC_ERR] = INC_W'(i_cnt.tdc_err);
+    increment[CNT_GATED] = INC_W'(i_cnt.gated);
+    increment[CNT_DISARMED] = INC_W'(i_cnt.disarmed);
+    increment[CNT_SATURATED] = sat_sum_r;
+    increment[CNT_MARKER_ERR] = INC_W'(i_cnt.marker_err);
+    increment[CNT_MARKER_DISARMED] = INC_W'(i_cnt.marker_disarmed);
+    increment[CNT_OVERRUN] = INC_W'(i_cnt.overrun);
+    increment[CNT_POINTS] = INC_W'(i_point_close);
+    increment[CNT_REF_MISSING] = INC_W'(i_ref_missing_inc);
+    increment[CNT_REF_DOUBLE] = INC_W'(i_ref_double_inc);
+    increment[CNT_DROP] = INC_W'(i_drop_inc);
+  end
+
+  // saturating counters; a clear keeps the increment of its own cycle
+  for (genvar n = 0; n < COUNTERS; n++) begin : g_counter
+    logic [31:0] value_r;
+    logic [32:0] sum;
+
+    assign sum = {1'b0, value_r} + 33'(increment[n]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        value_r <= '0;
+      end else if (i_clear) begin
+        value_r <= 32'(increment[n]);
+      end else if (sum[32]) begin
+        value_r <= '1;
+      end else begin
+        value_r <= sum[31:0];
+      end
+    end
+
+    assign o_value[n] = value_r;
+  end
+
+`ifndef SYNTHESIS
+  a_increments_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cnt.accepted <= 3'd4 && i_cnt.tag_err <= 3'd4 && i_cnt.chan_err <= 3'd4
+      && i_cnt.tdc_err <= 3'd4 && i_cnt.gated <= 3'd4 && i_cnt.disarmed <= 3'd4);
+
+  a_counters_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clear |=> o_value[CNT_ACCEPTED] >= $past(
+      o_value[CNT_ACCEPTED]
+  ));
+`endif
+
+endmodule

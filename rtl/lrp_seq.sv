@@ -1,0 +1,241 @@
+module lrp_seq
+  import lrp_pkg::*;
+#(
+    parameter int unsigned CAL_SHOTS_W = 20
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  cfg_t                        i_cfg,
+    input  logic      [     TEMP_W-1:0] i_temp_code,
+    // contexts
+    output ctx_t      [   CONTEXTS-1:0] o_ctx,
+    output logic                        o_ctx_free,
+    output logic      [      CTX_W-1:0] o_ctx_next,
+    output logic      [        CTX_W:0] o_ctx_in_use,
+    output logic      [     TEMP_W-1:0] o_last_temp,
+    input  logic                        i_point_start,
+    input  logic      [      CTX_W-1:0] i_point_ctx,
+    input  logic                        i_point_buf,
+    input  logic                        i_point_close,
+    input  logic      [      CTX_W-1:0] i_close_ctx,
+    input  pt_flags_t                   i_close_flags,
+    input  logic                        i_ctx_release,
+    input  logic      [      CTX_W-1:0] i_release_ctx,
+    // sweeps
+    input  logic                        i_fence_done,
+    input  logic                        i_fence_buf,
+    input  logic                        i_sweep_busy,
+    output logic                        o_sweep_start,
+    output logic                        o_sweep_buf,
+    output logic      [      CTX_W-1:0] o_sweep_ctx,
+    output logic                        o_claim_req,
+    output logic      [      CTX_W-1:0] o_claim_ctx,
+    input  logic                        i_claim_ack,
+    input  logic                        i_claim_drop,
+    // factory run
+    input  logic                        i_factory_req,
+    input  logic      [CAL_SHOTS_W-1:0] i_cal_shots,
+    output logic                        o_factory_start,
+    output logic                        o_factory_pending
+);
+
+  typedef enum logic [0:0] {
+    SEQ_IDLE  = 1'b0,
+    SEQ_CLAIM = 1'b1
+  } seq_e;
+
+  // context pool
+  logic [CONTEXTS-1:0] busy_r;
+  ctx_t [CONTEXTS-1:0] ctx_r;
+  logic [ POINT_W-1:0] point_count_r;
+  logic [  TEMP_W-1:0] last_temp_r;
+
+  always_comb begin
+    o_ctx_free   = 1'b0;
+    o_ctx_next   = '0;
+    o_ctx_in_use = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (!busy_r[c]) begin
+        o_ctx_free = 1'b1;
+        o_ctx_next = CTX_W'(c);
+      end
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      o_ctx_in_use = o_ctx_in_use + (CTX_W + 1)'(busy_r[c]);
+    end
+  end
+
+  // factory bookkeeping
+  logic factory_req_r;
+  logic factory_run_r;
+  logic [CAL_SHOTS_W-1:0] factory_left_r;
+  logic factory_first;
+  logic factory_point;
+  logic factory_last;
+  logic [CAL_SHOTS_W-1:0] factory_left;
+
+  assign factory_first = factory_req_r && !factory_run_r;
+  assign factory_point = factory_first || factory_run_r;
+  assign factory_left = factory_first ? i_cal_shots : factory_left_r;
+  assign factory_last = factory_left <= CAL_SHOTS_W'(i_cfg.shots);
+  assign o_factory_start = i_point_start && factory_first;
+  assign o_factory_pending = factory_req_r || factory_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      factory_req_r  <= 1'b0;
+      factory_run_r  <= 1'b0;
+      factory_left_r <= '0;
+    end else begin
+      if (i_point_start && factory_point) begin
+        factory_req_r  <= 1'b0;
+        factory_run_r  <= !factory_last;
+        factory_left_r <= factory_left - CAL_SHOTS_W'(i_cfg.shots);
+      end else if (i_factory_req) begin
+        factory_req_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      ctx_r <= '0;
+      point_count_r <= '0;
+      last_temp_r <= '0;
+    end else begin
+      if (i_ctx_release) begin
+        busy_r[i_release_ctx] <= 1'b0;
+      end
+      if (i_point_start) begin
+        busy_r[i_point_ctx] <= 1'b1;
+        ctx_r[i_point_ctx].cfg <= i_cfg;
+        ctx_r[i_point_ctx].temp <= i_temp_code;
+        ctx_r[i_point_ctx].point <= point_count_r;
+        ctx_r[i_point_ctx].buf_sel <= i_point_buf;
+        ctx_r[i_point_ctx].factory <= factory_point;
+        ctx_r[i_point_ctx].factory_last <= factory_point && factory_last;
+        ctx_r[i_point_ctx].flags <= '0;
+        point_count_r <= point_count_r + 1'b1;
+        last_temp_r <= i_temp_code;
+      end
+      if (i_point_close) begin
+        ctx_r[i_close_ctx].flags <= i_close_flags;
+      end
+    end
+  end
+
+  assign o_ctx = ctx_r;
+  assign o_last_temp = last_temp_r;
+
+  // closed points in close order
+  logic queue_empty;
+  logic queue_full;
+  logic queue_pop;
+  logic [CTX_W-1:0] head_ctx;
+  logic head_buf;
+  logic [CTX_W:0] queue_level;
+
+  lrp_fifo #(
+      .WIDTH(CTX_W),
+      .DEPTH(CONTEXTS)
+  ) u_closed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_point_close),
+      .i_data (i_close_ctx),
+      .o_full (queue_full),
+      .i_pop  (queue_pop),
+      .o_data (head_ctx),
+      .o_empty(queue_empty),
+      .o_level(queue_level)
+  );
+
+  assign head_buf = ctx_r[head_ctx].buf_sel;
+
+  // sweep start after fence, previous sweep and claim
+  seq_e state_r;
+  logic [BUFFERS-1:0] fence_seen_r;
+  logic sweep_wait_r;
+  logic sweep_start_r;
+  logic sweep_buf_r;
+  logic [CTX_W-1:0] sweep_ctx_r;
+  logic claim_answer;
+  logic claim_ready;
+
+  assign claim_answer = state_r == SEQ_CLAIM && (i_claim_ack || i_claim_drop);
+  assign claim_ready = !queue_empty && fence_seen_r[head_buf] && !i_sweep_busy && !sweep_wait_r
+      && !sweep_start_r;
+  assign queue_pop = claim_answer;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SEQ_IDLE;
+      fence_seen_r <= '0;
+      sweep_wait_r <= 1'b0;
+      sweep_start_r <= 1'b0;
+      sweep_buf_r <= 1'b0;
+      sweep_ctx_r <= '0;
+    end else begin
+      sweep_start_r <= claim_answer;
+      if (i_sweep_busy) begin
+        sweep_wait_r <= 1'b0;
+      end
+      if (i_fence_done) begin
+        fence_seen_r[i_fence_buf] <= 1'b1;
+      end
+      case (state_r)
+        SEQ_IDLE: begin
+          if (claim_ready) begin
+            state_r <= SEQ_CLAIM;
+          end
+        end
+        SEQ_CLAIM: begin
+          if (claim_answer) begin
+            state_r <= SEQ_IDLE;
+            fence_seen_r[head_buf] <= 1'b0;
+            sweep_wait_r <= 1'b1;
+            sweep_buf_r <= head_buf;
+            sweep_ctx_r <= head_ctx;
+          end
+        end
+        default: begin
+          state_r <= SEQ_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign o_claim_req   = state_r == SEQ_CLAIM;
+  assign o_claim_ctx   = head_ctx;
+  assign o_sweep_start = sweep_start_r;
+  assign o_sweep_buf   = sweep_buf_r;
+  assign o_sweep_ctx   = sweep_ctx_r;
+
+`ifndef SYNTHESIS
+  a_start_on_free_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_start |-> !busy_r[i_point_ctx]);
+
+  a_release_of_busy_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_release |-> busy_r[i_release_ctx]);
+
+  a_close_of_busy_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_close |-> busy_r[i_close_ctx]);
+
+  a_closed_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_close |-> !queue_full);
+
+  a_claim_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim_req && !(i_claim_ack || i_claim_drop) |=> o_claim_req && $stable(
+      o_claim_ctx
+  ));
+
+  a_sweep_start_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_start |=> !o_sweep_start);
+
+  a_queue_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level <= (CTX_W + 1)'(CONTEXTS));
+`endif
+
+endmodule

@@ -1,0 +1,220 @@
+#ifndef LRP_REGS_H
+#define LRP_REGS_H
+
+/* register offsets from the APB base */
+#define LRP_ID                      0x000u
+#define LRP_CTRL                    0x004u
+#define LRP_STATUS                  0x008u
+#define LRP_FRAME_CFG               0x010u
+#define LRP_FRAME_GATE              0x014u
+#define LRP_DET_TAPS0               0x018u
+#define LRP_DET_TAPS1               0x01Cu
+#define LRP_DET_CFG                 0x020u
+#define LRP_REF_WIN                 0x024u
+#define LRP_REF_CFG                 0x028u
+#define LRP_PILEUP_CFG              0x02Cu
+#define LRP_CAL_CTRL                0x030u
+#define LRP_CAL_TARGET              0x034u
+#define LRP_CAL_SHOTS               0x038u
+#define LRP_TRACK_CFG               0x03Cu
+#define LRP_TEMP_CFG                0x040u
+#define LRP_TEMP_STATUS             0x044u
+#define LRP_CAL_STATUS              0x048u
+#define LRP_DMA_BASE                0x050u
+#define LRP_DMA_SIZE                0x054u
+#define LRP_DESC_HEAD               0x058u
+#define LRP_DESC_TAIL               0x05Cu
+#define LRP_DROP_COUNT              0x060u
+#define LRP_DMA_STATUS              0x064u
+#define LRP_DMA_ERR_ADDR            0x068u
+#define LRP_INT_STATUS              0x070u
+#define LRP_INT_ENABLE              0x074u
+#define LRP_CNT_ACCEPTED            0x080u
+#define LRP_CNT_TAG_ERR             0x084u
+#define LRP_CNT_CHAN_ERR            0x088u
+#define LRP_CNT_TDC_ERR             0x08Cu
+#define LRP_CNT_GATED               0x090u
+#define LRP_CNT_DISARMED            0x094u
+#define LRP_CNT_SATURATED           0x098u
+#define LRP_CNT_MARKER_ERR          0x09Cu
+#define LRP_CNT_MARKER_DISARMED     0x0A0u
+#define LRP_CNT_OVERRUN             0x0A4u
+#define LRP_CNT_POINTS              0x0A8u
+#define LRP_CNT_REF_MISSING         0x0ACu
+#define LRP_CNT_REF_DOUBLE          0x0B0u
+#define LRP_CNT_CLEAR               0x0BCu
+#define LRP_HEALTH_CFG              0x0C0u
+#define LRP_HEALTH_SAT              0x0C4u
+#define LRP_HEALTH_STATUS           0x0C8u
+#define LRP_HEALTH_CHAN             0x0CCu
+#define LRP_TBL_ADDR                0x0D0u
+#define LRP_TBL_DATA                0x0D4u
+#define LRP_CAL_FAIL0               0x0E0u
+#define LRP_CAL_FAIL1               0x0E4u
+#define LRP_CAL_FAIL2               0x0E8u
+
+#define LRP_ID_VALUE                0x4C520100u
+
+/* CTRL */
+#define LRP_CTRL_ARM_SHIFT          0u
+#define LRP_CTRL_ARM_MASK           0x00000001u
+#define LRP_CTRL_RING_FLUSH_SHIFT   1u
+#define LRP_CTRL_RING_FLUSH_MASK    0x00000002u
+#define LRP_CTRL_ERR_CLEAR_SHIFT    2u
+#define LRP_CTRL_ERR_CLEAR_MASK     0x00000004u
+
+/* STATUS */
+#define LRP_STATUS_RUNNING_SHIFT      0u
+#define LRP_STATUS_RUNNING_MASK       0x00000001u
+#define LRP_STATUS_SYNCED_SHIFT       1u
+#define LRP_STATUS_SYNCED_MASK        0x00000002u
+#define LRP_STATUS_INIT_DONE_SHIFT    2u
+#define LRP_STATUS_INIT_DONE_MASK     0x00000004u
+#define LRP_STATUS_RING_HALTED_SHIFT  3u
+#define LRP_STATUS_RING_HALTED_MASK   0x00000008u
+#define LRP_STATUS_SHADOW_READY_SHIFT 4u
+#define LRP_STATUS_SHADOW_READY_MASK  0x00000010u
+#define LRP_STATUS_FACTORY_BUSY_SHIFT 5u
+#define LRP_STATUS_FACTORY_BUSY_MASK  0x00000020u
+#define LRP_STATUS_DMA_BUSY_SHIFT     6u
+#define LRP_STATUS_DMA_BUSY_MASK      0x00000040u
+#define LRP_STATUS_CTX_USED_SHIFT     8u
+#define LRP_STATUS_CTX_USED_MASK      0x00000F00u
+#define LRP_STATUS_BUF_FREE_SHIFT     12u
+#define LRP_STATUS_BUF_FREE_MASK      0x00003000u
+
+/* FRAME_CFG (shadowed) */
+#define LRP_FRAME_CFG_SHOTS_SHIFT   0u
+#define LRP_FRAME_CFG_SHOTS_MASK    0x000001FFu
+#define LRP_FRAME_CFG_MODE_SHIFT    12u
+#define LRP_FRAME_CFG_MODE_MASK     0x00001000u
+#define LRP_FRAME_CFG_PILEUP_SHIFT  13u
+#define LRP_FRAME_CFG_PILEUP_MASK   0x00002000u
+#define LRP_FRAME_CFG_DUMP_SHIFT    14u
+#define LRP_FRAME_CFG_DUMP_MASK     0x00004000u
+#define LRP_FRAME_CFG_ECHOES_SHIFT  16u
+#define LRP_FRAME_CFG_ECHOES_MASK   0x00070000u
+#define LRP_MODE_MULTI_EVENT        0u
+#define LRP_MODE_FIRST_PHOTON       1u
+#define LRP_PILEUP_NONE             0u
+#define LRP_PILEUP_COATES           1u
+
+/* FRAME_GATE (shadowed) */
+#define LRP_FRAME_GATE_LO_SHIFT     0u
+#define LRP_FRAME_GATE_LO_MASK      0x000003FFu
+#define LRP_FRAME_GATE_HI_SHIFT     16u
+#define LRP_FRAME_GATE_HI_MASK      0x03FF0000u
+
+/* DET_TAPS0/1 (shadowed): tap k in byte k % 4 */
+#define LRP_DET_TAP_SHIFT(k)        (8u * ((k) % 4u))
+#define LRP_DET_TAP_MASK(k)         (0xFFu << LRP_DET_TAP_SHIFT(k))
+
+/* DET_CFG (shadowed) */
+#define LRP_DET_CFG_K_SHIFT            0u
+#define LRP_DET_CFG_K_MASK             0x000000FFu
+#define LRP_DET_CFG_PULSE_WIDTH_SHIFT  8u
+#define LRP_DET_CFG_PULSE_WIDTH_MASK   0x00000F00u
+#define LRP_DET_CFG_WINDOW_SHIFT       12u
+#define LRP_DET_CFG_WINDOW_MASK        0x00003000u
+
+/* REF_WIN, REF_CFG, PILEUP_CFG (shadowed) */
+#define LRP_REF_WIN_LO_SHIFT        0u
+#define LRP_REF_WIN_LO_MASK         0x000003FFu
+#define LRP_REF_WIN_HI_SHIFT        16u
+#define LRP_REF_WIN_HI_MASK         0x03FF0000u
+#define LRP_REF_CFG_MIN_SHIFT       0u
+#define LRP_REF_CFG_MIN_MASK        0x000003FFu
+#define LRP_PILEUP_CFG_NS_FLOOR_SHIFT 0u
+#define LRP_PILEUP_CFG_NS_FLOOR_MASK  0x000001FFu
+
+/* CAL_CTRL (shadowed except FACTORY) */
+#define LRP_CAL_CTRL_FACTORY_SHIFT     0u
+#define LRP_CAL_CTRL_FACTORY_MASK      0x00000001u
+#define LRP_CAL_CTRL_TRACK_SHIFT       1u
+#define LRP_CAL_CTRL_TRACK_MASK        0x00000002u
+#define LRP_CAL_CTRL_TRACK_SHIFT_SHIFT 4u
+#define LRP_CAL_CTRL_TRACK_SHIFT_MASK  0x000000F0u
+#define LRP_CAL_CTRL_WALK_SHIFT_SHIFT  8u
+#define LRP_CAL_CTRL_WALK_SHIFT_MASK   0x00000700u
+
+/* CAL_TARGET, CAL_SHOTS, TRACK_CFG */
+#define LRP_CAL_TARGET_T_SHIFT      0u
+#define LRP_CAL_TARGET_T_MASK       0x0000FFFFu
+#define LRP_CAL_SHOTS_SHIFT         0u
+#define LRP_CAL_SHOTS_MASK          0x000FFFFFu
+#define LRP_TRACK_CFG_MARGIN_SHIFT  0u
+#define LRP_TRACK_CFG_MARGIN_MASK   0x0000FFFFu
+
+/* TEMP_CFG (shadowed), TEMP_STATUS */
+#define LRP_TEMP_CFG_T_BASE_SHIFT   0u
+#define LRP_TEMP_CFG_T_BASE_MASK    0x00000FFFu
+#define LRP_TEMP_CFG_T_SHIFT_SHIFT  16u
+#define LRP_TEMP_CFG_T_SHIFT_MASK   0x000F0000u
+#define LRP_TEMP_STATUS_NOW_SHIFT   0u
+#define LRP_TEMP_STATUS_NOW_MASK    0x00000FFFu
+#define LRP_TEMP_STATUS_POINT_SHIFT 16u
+#define LRP_TEMP_STATUS_POINT_MASK  0x0FFF0000u
+
+/* CAL_STATUS */
+#define LRP_CAL_STATUS_FACTORY_BUSY_SHIFT 0u
+#define LRP_CAL_STATUS_FACTORY_BUSY_MASK  0x00000001u
+#define LRP_CAL_STATUS_SHADOW_READY_SHIFT 1u
+#define LRP_CAL_STATUS_SHADOW_READY_MASK  0x00000002u
+#define LRP_CAL_STATUS_FACTORY_ERR_SHIFT  2u
+#define LRP_CAL_STATUS_FACTORY_ERR_MASK   0x00000004u
+
+/* descriptor ring */
+#define LRP_DMA_BASE_SHIFT          4u
+#define LRP_DMA_BASE_MASK           0xFFFFFFF0u
+#define LRP_DMA_SIZE_SHIFT          0u
+#define LRP_DMA_SIZE_MASK           0x0000FFFFu
+#define LRP_DESC_HEAD_SHIFT         0u
+#define LRP_DESC_HEAD_MASK          0x0000FFFFu
+#define LRP_DESC_TAIL_SHIFT         0u
+#define LRP_DESC_TAIL_MASK          0x0000FFFFu
+#define LRP_DMA_STATUS_HALTED_SHIFT        0u
+#define LRP_DMA_STATUS_HALTED_MASK         0x00000001u
+#define LRP_DMA_STATUS_BUSY_SHIFT          1u
+#define LRP_DMA_STATUS_BUSY_MASK           0x00000002u
+#define LRP_DMA_STATUS_FLUSH_REFUSED_SHIFT 2u
+#define LRP_DMA_STATUS_FLUSH_REFUSED_MASK  0x00000004u
+
+/* INT_STATUS (write 1 to clear) and INT_ENABLE */
+#define LRP_IRQ_DESC_DONE           (1u << 0)
+#define LRP_IRQ_DROP                (1u << 1)
+#define LRP_IRQ_AXI_ERR             (1u << 2)
+#define LRP_IRQ_DRIFT               (1u << 3)
+#define LRP_IRQ_REF_FAULT           (1u << 4)
+#define LRP_IRQ_HEALTH              (1u << 5)
+#define LRP_IRQ_CAL_DONE            (1u << 6)
+#define LRP_IRQ_CAL_ERR             (1u << 7)
+#define LRP_IRQ_OVERRUN             (1u << 8)
+#define LRP_IRQ_EVENT_ERR           (1u << 9)
+#define LRP_IRQ_ALL                 0x000003FFu
+
+/* CNT_CLEAR */
+#define LRP_CNT_CLEAR_ALL           0x00000001u
+
+/* health */
+#define LRP_HEALTH_CFG_RATE_HI_SHIFT  0u
+#define LRP_HEALTH_CFG_RATE_HI_MASK   0x0000FFFFu
+#define LRP_HEALTH_CFG_RATE_LO_SHIFT  16u
+#define LRP_HEALTH_CFG_RATE_LO_MASK   0xFFFF0000u
+#define LRP_HEALTH_SAT_THR_SHIFT      0u
+#define LRP_HEALTH_SAT_THR_MASK       0x0000FFFFu
+#define LRP_HEALTH_STATUS_RATE_HIGH   (1u << 0)
+#define LRP_HEALTH_STATUS_RATE_LOW    (1u << 1)
+#define LRP_HEALTH_STATUS_SATURATION  (1u << 2)
+#define LRP_HEALTH_STATUS_REF_LOSS    (1u << 3)
+#define LRP_HEALTH_STATUS_OVERRUN     (1u << 4)
+#define LRP_HEALTH_CHAN_SHIFT         0u
+#define LRP_HEALTH_CHAN_MASK          0x0000007Fu
+
+/* calibration table read-back */
+#define LRP_TBL_ADDR_WORD_SHIFT     0u
+#define LRP_TBL_ADDR_WORD_MASK      0x000007FFu
+#define LRP_TBL_ADDR_SHADOW_SHIFT   16u
+#define LRP_TBL_ADDR_SHADOW_MASK    0x00010000u
+#define LRP_TBL_WORDS               1072u
+
+#endif
