@@ -47,6 +47,7 @@ help:
 	@echo "  elab         synthesis reads $(SYN_FILES): no latch, loop, undriven or multiply driven net"
 	@echo "  check-tools  every tool the targets call is on PATH"
 	@echo "  clean        remove $(BUILD)/"
+	@echo "  synth        synthesis of SYN_TOP=$(SYN_TOP) at the slow corner, reports in $(BUILD)/synth/"
 	@echo "variables:"
 	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
 	@echo "example: make test TEST=bank_storm SEED=3"
@@ -134,3 +135,28 @@ clean:
 $(sort $(SYN_FILES) $(SIM_FILES) $(MACRO_MODELS) $(LINT_WAIVERS) $(TEST_LIST)):
 	@echo "missing input: $@" >&2
 	@exit 1
+
+# synthesis
+# The slow corner of the ASAP7 platform, regular threshold cells, with the
+# SRAM macros last so that the cell libraries set the units.
+SYN_TOP ?= $(TOP)
+SYN_SDC ?= syn/lrp.sdc
+SYN_SEARCH ?= rtl
+SYN_RESET ?= i_rst_n
+SYN_TIMEOUT ?= 1200
+SYN_THREADS ?= $(shell nproc)
+# arrays above this size must be macros, as in the layout flow
+SYN_MEMORY_MAX_BITS ?= 4096
+SYN_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR ?= $(SYN_PLATFORM)/lib/NLDM
+SYN_CELL_LIBS ?= $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS ?= $(MACROS:%=$(SYN_LIB_DIR)/%.lib)
+SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+.PHONY: synth
+
+synth: $(SYN_FILES) $(SYN_SDC)
+	@[[ -n "$(FLOW_HOME)" || "$(origin SYN_PLATFORM)" != file ]] || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	@$(call syn_run,$(SYN_TOP),$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(BUILD)/synth/$(SYN_TOP),$(SYN_TIMEOUT),$(SYN_THREADS),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
