@@ -15,3 +15,9 @@ syn_check = gatesyn lint --top $(1) $(SYN_CHECK_RULES) \
   $(foreach model,$(3),--ours $(model)) \
   $(foreach macro,$(4),--blackbox $(macro)) \
   -f $(2) 2>&1 | tee $(5)
+
+# synthesis at the slow corner, with reports
+# $(call syn_run,TOP,DESIGN_TOP,FILE_LIST,SEARCH_DIR,SDC,RESET,OUT_DIR,TIMEOUT_S,THREADS,MEMORY_MAX_BITS,DONT_USE,LIBS)
+SYN_RUN := bash tools/synth.sh
+
+syn_run = $(SYN_RUN) $(1) $(2) $(3) $(4) $(5) $(6) $(7) $(8) $(9) $(10) '$(11)' $(12)

@@ -1,0 +1,28 @@
+# gatesyn tools/synth.tcl TOP SOURCES SEARCH_DIR SDC RESET OUT_DIR THREADS MEMORY_MAX_BITS DONT_USE LIBS
+# SOURCES, DONT_USE and LIBS are space-separated lists; the first library sets the units
+
+lassign $argv top sources search_dir sdc reset out_dir threads memory_max_bits dont_use libs
+
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use $dont_use
+
+read_rtl -top $top -library_dir $search_dir {*}$sources
+set_reset_inputs $reset
+set_thread_count $threads
+set_memory_limit $memory_max_bits
+read_sdc $sdc
+
+synthesize
+write_netlist $out_dir/$top.v
+
+# reports
+report_results > $out_dir/results.txt
+report_design_area > $out_dir/area.txt
+report_cell_usage -flat > $out_dir/cells.txt
+report_worst_slack -max -digits 1 > $out_dir/slack.txt
+report_tns -max -digits 1 >> $out_dir/slack.txt
+report_checks -path_count 5 -digits 1 > $out_dir/paths.txt
+report_checks -path_count 200 -format end -digits 1 > $out_dir/endpoints.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
