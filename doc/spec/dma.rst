@@ -1,0 +1,412 @@
+DMA, descriptor ring and health monitor
+=======================================
+
+lrp_dma moves every result of the device through one 128-bit AXI4 master. It fetches
+descriptors from a ring in memory, writes the 64 channel records of each point into the
+buffer of a POINT descriptor, loads table images named by TABLE descriptors into the shadow
+calibration table, and writes each descriptor back with its status.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - lrp_dma
+     - context states and releases, halt and error clear, flush decision, status
+   * - lrp_dma_ring
+     - ring indices, claims, descriptor engine, table loads, write-back queue
+   * - lrp_dma_axi
+     - AXI address, data and response channels, write response tracking
+   * - lrp_dma_rec
+     - record buffer and record assembly
+
+lrp_health watches event rates, saturation, reference loss and overrun per point.
+
+All state is reset synchronously by ``i_rst_n``. In reset the AXI master drives
+``o_awvalid``, ``o_wvalid``, ``o_arvalid``, ``o_bready`` and ``o_rready`` low.
+
+Descriptor ring
+---------------
+
+Descriptor ``i`` lies at ``{BASE[31:4], 4'b0} + 16 i`` for ``i`` in ``0 .. SIZE-1``.
+Firmware owns ``DESC_HEAD``. The hardware owns ``DESC_TAIL`` and every descriptor from the
+tail up to ``DESC_HEAD - 1``. Inside that range the DMA keeps a second index, the fetch
+index ``NEXT``, which marks the oldest descriptor not yet taken up by a claim or a table
+load. Descriptors between the tail and ``NEXT`` have been taken up and wait for their
+write-back. All indices advance by one and wrap from ``SIZE - 1`` to 0. The ring counts as
+empty for a claim when ``NEXT == DESC_HEAD`` or ``SIZE == 0``.
+
+.. list-table:: Descriptor (16 bytes, little-endian words)
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - w0
+     - 31:0
+     - buffer address
+   * - w1
+     - 31:0
+     - buffer length in bytes
+   * - w2
+     - 3:0
+     - type: 1 POINT, 2 TABLE, any other value is a wrong type
+   * - w2
+     - 31:4
+     - kept, written back as read
+   * - w3
+     - 0
+     - DONE, written as 1
+   * - w3
+     - 3:1
+     - code: 0 OK, 1 WRONG_TYPE, 2 SHORT, 3 MISALIGNED
+   * - w3
+     - 15:4
+     - written as 0
+   * - w3
+     - 31:16
+     - point number bits 15:0 for a descriptor taken up by a claim, 0 for a TABLE descriptor
+
+The write-back is one 16-byte beat to the descriptor's own address carrying w0, w1 and w2
+as they were read and the new w3.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+Checks are made in the order of the table, and the first that fails gives the code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - taken up as
+     - check
+     - code
+   * - POINT (claim)
+     - type is not 1 (and not 2, see below)
+     - WRONG_TYPE
+   * - POINT
+     - ``w0[5:0] != 0``
+     - MISALIGNED
+   * - POINT
+     - ``w1 < 4096``
+     - SHORT
+   * - TABLE
+     - ``w0[3:0] != 0``
+     - MISALIGNED
+   * - TABLE
+     - ``w1 < 4288``
+     - SHORT
+
+A POINT descriptor with any code other than OK is written back with that code, and the point
+that claimed it is dropped and counted. A TABLE descriptor that fails a check is written back
+with its code and not executed. DUMP mode is not built yet, so a DUMP point needs only 4,096
+bytes and its histograms are not written (see Dump mode).
+
+Claims
+------
+
+The sequencer raises ``i_claim_req`` with the point's context in ``i_claim_ctx`` before the
+first bin of the point's sweep issues, in every mode. A request is taken in any cycle in which
+``i_claim_req`` is high, no claim is pending and ``o_claim_ack`` is low. The request may
+therefore be a single-cycle pulse, or a level held up to and including the cycle of
+``o_claim_ack``, but no longer. The answer is a one-cycle pulse of ``o_claim_ack``,
+with ``o_claim_drop`` high in the same cycle when the point is dropped. The ack comes at
+least two cycles after the request is taken.
+
+A claim is answered in this order:
+
+#. If the ring is halted, the point is dropped.
+#. If the ring is empty, the point is dropped.
+#. The descriptor at ``NEXT`` is fetched, unless the idle look-ahead (below) already holds it.
+#. A TABLE descriptor is executed (Table loads), ``NEXT`` advances and the claim goes back
+   to step 1.
+#. A POINT descriptor that passes its checks is claimed: ``o_claim_ack`` without drop,
+   ``NEXT`` advances, the point's records go to the buffer.
+#. Any other descriptor is taken up with its error code, ``NEXT`` advances, the point is
+   dropped.
+
+A dropped point raises ``o_drop_inc`` and ``o_evt_drop`` for one cycle together with
+``o_claim_ack``. Its items are discarded as they arrive and each of its channel records
+still returns its record credit. Its context is released after the last item of channel 63.
+
+Idle look-ahead
+~~~~~~~~~~~~~~~
+
+When no claim is pending, the ring is not halted or empty and the descriptor engine is idle,
+the DMA fetches the descriptor at ``NEXT`` once. A TABLE descriptor is executed at once, also
+while disarmed. Any other descriptor is kept in the DMA unused and serves the next claim
+without a second fetch. The kept copy is forgotten when ``NEXT`` changes, at an accepted
+RING_FLUSH, when an error is cleared, and when ``i_ring_base`` or ``i_ring_size`` change.
+
+Table loads
+-----------
+
+A TABLE descriptor that passes its checks is executed by reading its 1,072-word image
+(268 beats of 16 bytes) from ``w0`` upwards. Reads are INCR bursts of
+``min(16, beats left, 256 - addr[11:4])`` beats, so no burst crosses a 4 KB boundary.
+``o_tbl_load_start`` pulses once before the first word. Word ``j`` of a beat (bits
+``32j+31 .. 32j``) is table word ``4 beat + j``. Words are written in ascending address order
+0 to 1,071, one per cycle at most, as ``o_tbl_wr_valid`` with ``o_tbl_wr``.
+``o_tbl_load_done`` pulses in the cycle after the last word, and the descriptor is then queued
+for write-back with code OK. A load ended by an AXI error gives no ``o_tbl_load_done``, so the
+incomplete shadow is never swapped in.
+
+Records
+-------
+
+Items (``echo_rec_t``) arrive from lrp_cal one per cycle at most, in point order and within a
+point in channel order 0 to 63, and are never stalled. A channel is one item per echo, or one
+item without echo, and its last item has ``last`` set. Upstream holds four record credits.
+``o_rec_pop`` returns one credit per channel record after the record has left the record
+buffer (its last data beat was loaded into the W channel register, or it was discarded). The
+record buffer holds four records.
+
+A record is assembled from the items of one channel:
+
+* ECHO_COUNT is the number of items with ``has_echo`` set, at most 4. Echo ``i`` is taken from
+  the ``i``-th such item.
+* FLAGS is the OR of the ``flags`` of every item of the channel, with bits 15:13 written as 0.
+* CHANNEL, BG, REF_MISSING and REF_DOUBLE are taken from the channel's last item.
+  BG is ``bsum[21:6]``.
+* POINT and TEMP are ``i_ctx[ctx].point`` and ``i_ctx[ctx].temp`` of the item's context,
+  sampled at the last item.
+
+.. list-table:: Record (64 bytes, little-endian)
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 .. 3
+     - POINT
+   * - 4 .. 5
+     - FLAGS
+   * - 6
+     - CHANNEL
+   * - 7
+     - ECHO_COUNT in bits 2:0
+   * - 8 .. 9
+     - TEMP, 12 bits
+   * - 10 .. 11
+     - BG
+   * - 12
+     - REF_MISSING
+   * - 13
+     - REF_DOUBLE
+   * - 14 .. 15
+     - 0
+   * - 16 + 12 i .. 19 + 12 i
+     - echo i RANGE (``range16``, signed)
+   * - 20 + 12 i .. 23 + 12 i
+     - echo i TIME (``time16``, zero-extended)
+   * - 24 + 12 i .. 25 + 12 i
+     - echo i SIGNAL
+   * - 26 + 12 i .. 27 + 12 i
+     - echo i WIDTH
+
+Echo slots ``i >= ECHO_COUNT`` are written as 0. The record of channel ``c`` is written as one
+4-beat INCR burst to ``w0 + 64 c``. Bytes ``16 k .. 16 k + 15`` form beat ``k``, byte 0 in
+``o_wdata[7:0]``.
+
+Write-back and completion
+-------------------------
+
+Every descriptor taken up gets a write-back entry, in ring order, in a queue of four. The
+engine waits while the queue is full. An entry becomes ready:
+
+* for a TABLE descriptor, when its load is done or its check failed;
+* for a POINT descriptor with an error code, when it is taken up;
+* for a claimed POINT descriptor, at the B response of the record of channel 63, which is the
+  last record of the point because write responses return in order.
+
+Write-backs are issued one at a time from the head of the queue, and only while the ring is
+not halted. After the B response of a write-back with OKAY, the next cycle shows
+``o_evt_desc_done`` for one cycle and ``o_desc_tail`` advanced by one. For a POINT descriptor
+that was claimed, the context is released as well (Context release).
+
+Context release
+~~~~~~~~~~~~~~~
+
+``o_ctx_release`` pulses for one cycle with the context in ``o_release_ctx``. Releases
+become pending at these moments and are issued one per cycle, lowest pending context first,
+one cycle after becoming pending at the earliest:
+
+* the B response of a claimed point's write-back, OKAY or error;
+* the last item of channel 63 of a dropped or aborted point;
+* the halt, for a claimed point whose items have all arrived but whose write-back was not
+  issued.
+
+AXI behaviour
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - transfer
+     - channel
+     - burst
+   * - descriptor fetch
+     - AR
+     - 1 beat at the descriptor address
+   * - table image
+     - AR
+     - up to 16 beats, no 4 KB crossing
+   * - record
+     - AW/W
+     - 4 beats at ``w0 + 64 c``
+   * - write-back
+     - AW/W
+     - 1 beat at the descriptor address
+
+AxID is 0, AxSIZE 4, AxBURST INCR, AxCACHE ``4'b0011``, AxPROT 0 and WSTRB all ones.
+``o_awvalid``, ``o_wvalid`` and ``o_arvalid`` and their payloads come from registers. One read
+burst is outstanding at most. Up to four write bursts are outstanding (address issued and B
+response not yet received). A write burst's address and its data are sent in the same order,
+and the data of one burst is sent before the data of the next. When a write-back entry is
+ready and a record is also waiting, the write-back goes first. ``o_bready`` is high at all
+times out of reset. ``o_rready`` is high while a descriptor beat is awaited and, during a
+table load, while the beat buffer holds no word that is still to be written.
+
+Errors
+------
+
+A response of SLVERR or DECERR (``resp[1]`` set) on R or B halts the ring. The cycle after
+the response shows ``o_halted`` high, ``o_err_addr`` with the start address of the failing
+burst and a one-cycle ``o_evt_axi_err``. While halted a later error changes nothing. At the
+halt:
+
+* the descriptor in work is abandoned: a fetch or a table load stops, the rest of a read
+  burst is accepted and discarded;
+* the write-back queue is emptied, so the failing descriptor and every later one is not
+  written back and the tail stays where it is; a write-back already sent completes when its
+  B response arrives, normally;
+* every point claimed and not written back is aborted. Its remaining records are discarded,
+  records waiting in the buffer are discarded, and its context is released as listed above.
+  An aborted point is not counted in DROP_COUNT.
+
+While halted, claims are answered with drop (counted), no descriptor is fetched and records
+are discarded. ``i_err_clear`` (one cycle) requests the restart. The halt ends in the first
+cycle where the request is pending, no write-back is in flight and no read burst is
+outstanding. ``NEXT`` is then set to the tail, so the descriptor that failed is fetched
+again. ``i_err_clear`` while not halted does nothing.
+
+RING_FLUSH
+----------
+
+``i_flush_req`` (one cycle) is accepted when every condition below holds in that cycle, and
+refused otherwise:
+
+* ``i_running`` is low;
+* no claim is pending and the descriptor engine is idle (no fetch, no look-ahead fetch, no
+  table load);
+* the write-back queue is empty and no write-back is in flight;
+* no context is held by the DMA (claimed, dropped or aborted point whose items are not all
+  through, or whose write-back is not done).
+
+The cycle after the request shows ``o_flush_done`` with ``o_desc_tail`` and ``NEXT`` equal to
+``i_desc_head``, or ``o_flush_refused``. A flush may be accepted while halted.
+
+Busy
+----
+
+``o_busy`` is high while a claim is pending, the descriptor engine is not idle, the
+write-back queue is not empty, a write-back is in flight, or a claimed point is not yet
+written back.
+
+Order at shared resources
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - rule
+   * - descriptor engine
+     - a pending claim goes before the look-ahead; TABLE descriptors at ``NEXT`` run before
+       the claim continues
+   * - AW/W
+     - a ready write-back goes before a waiting record; a discarded record uses no bus cycle
+   * - halt and other events in one cycle
+     - the halt is applied after them (a point claimed in the halt cycle is aborted, an entry
+       queued in that cycle is removed)
+   * - ``o_rec_pop``
+     - at most one per cycle, since one record leaves the buffer per cycle at most
+
+Dump mode
+---------
+
+Dump mode is not built yet. ``o_dump_ok`` is always high, ``i_sweep``, ``i_sweep_data`` and
+``i_ref_data`` are not used, and a point with ``cfg.dump`` set is handled exactly as a point
+without it: records only, and a buffer of 4,096 bytes is enough.
+
+Health monitor
+--------------
+
+lrp_health keeps, for each receive channel 0 to 63, a 16-bit saturating count of accepted
+events in the current point, and one 16-bit saturating count of saturated events.
+
+.. list-table:: Inputs that close a point
+   :header-rows: 1
+
+   * - signal
+     - meaning
+     - closes
+   * - ``i_point_close``
+     - marker that closes a point accepted by ingress
+     - the channel counts
+   * - ``i_fence_done``
+     - close fence of a point retired from every bank (lrp_hist ``o_fence_done``)
+     - the saturated count
+
+Every cycle, each lane ``l`` with ``i_acc_valid[l]`` and ``i_acc_chan[l] < 64`` adds one to
+its channel; up to four lanes may name the same channel. An accepted event presented in the
+same cycle as ``i_point_close`` counts towards the next point. At ``i_point_close`` every
+channel count is compared, in parallel, with the thresholds as they stand one cycle after the
+close, and the counts restart from the inputs of the close cycle.
+
+The saturated count adds the sum of ``i_sat_events`` over all ten banks. A bank reports a
+saturated hit when it writes the bin, which can be many cycles after the event was accepted,
+so the saturated count is closed by ``i_fence_done`` and not by ``i_point_close``. At
+``i_fence_done`` the count is compared with ``i_sat_thr`` as it stands one cycle later, and it
+restarts from the inputs of the ``i_fence_done`` cycle. Fences retire in close order, one per
+point, so each ``i_fence_done`` closes the oldest point whose saturated count is still open.
+
+The count of every point is exact. A bank retires a fence only after it has written every
+entry ahead of it, and ``o_fence_done`` follows the last bank by one cycle, so every
+saturated hit of a point is presented before its ``i_fence_done``. A hit of the next point
+cannot be reported earlier: that point accumulates into a cleared buffer, where a bin saturates
+only after at least 256 updates in its bank, while every bank retires the fence within the
+time it takes to drain its 32-entry FIFO (at most two cycles per entry).
+
+.. list-table:: Status bits (``o_status``)
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - RATE_HIGH
+     - some channel count ``> i_rate_hi`` at a point close
+   * - 1
+     - RATE_LOW
+     - some channel count ``< i_rate_lo`` at a point close
+   * - 2
+     - SATURATION
+     - saturated count ``> i_sat_thr`` at a fence
+   * - 3
+     - REF_LOSS
+     - ``i_ref_valid`` with ``i_ref_have == 0``
+   * - 4
+     - OVERRUN
+     - ``i_overrun``
+
+The bits are sticky. ``i_clear`` clears the bits it names in the cycle it is presented, and a
+bit that is set in the same cycle stays set. ``o_evt`` is high for one cycle when any bit of
+``o_status`` goes from 0 to 1, in the same cycle as the new ``o_status``.
+
+``o_chan`` holds the highest-numbered channel that tripped either rate check at the latest
+close that tripped one. It keeps its value over closes without a trip and is 0 after reset.
+
+For an ``i_point_close`` in cycle ``t`` the rate results show in ``o_status`` and ``o_chan``
+in cycle ``t + 3``, and for an ``i_fence_done`` in cycle ``t`` the saturation result shows in
+cycle ``t + 3``. REF_LOSS and OVERRUN inputs in cycle ``t`` show in cycle ``t + 2``. A clear
+in cycle ``t`` shows in cycle ``t + 1``.

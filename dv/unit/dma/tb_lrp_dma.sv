@@ -1,0 +1,1117 @@
+`timescale 1ns / 1ps
+
+module tb_lrp_dma;
+  import lrp_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam logic [31:0] RING_BASE = 32'h0001_0000;
+  localparam int unsigned RING_SIZE = 8;
+  localparam int unsigned TBL_WORDS_N = TBL_WORDS;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #1 i_clk = !i_clk;
+
+  // dut inputs
+  ctx_t [CONTEXTS-1:0] ctx = '0;
+  logic running = 1'b1;
+  logic [31:0] ring_base = RING_BASE;
+  logic [15:0] ring_size = 16'(RING_SIZE);
+  logic [15:0] desc_head = '0;
+  logic flush_req = 1'b0;
+  logic err_clear = 1'b0;
+  logic claim_req = 1'b0;
+  logic [CTX_W-1:0] claim_ctx = '0;
+  logic rec_valid = 1'b0;
+  echo_rec_t rec = '0;
+
+  // dut outputs
+  logic [15:0] desc_tail;
+  logic flush_done;
+  logic flush_refused;
+  logic halted;
+  logic busy;
+  logic [31:0] err_addr;
+  logic drop_inc;
+  logic evt_desc_done;
+  logic evt_drop;
+  logic evt_axi_err;
+  logic claim_ack;
+  logic claim_drop;
+  logic ctx_release;
+  logic [CTX_W-1:0] release_ctx;
+  logic rec_pop;
+  logic dump_ok;
+  logic tbl_load_start;
+  logic tbl_wr_valid;
+  tbl_wr_t tbl_wr;
+  logic tbl_load_done;
+
+  // axi
+  logic awvalid;
+  logic awready = 1'b0;
+  logic [AXI_ID_W-1:0] awid;
+  logic [31:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready = 1'b0;
+  logic [127:0] wdata;
+  logic [15:0] wstrb;
+  logic wlast;
+  logic bvalid = 1'b0;
+  logic bready;
+  logic [1:0] bresp = '0;
+  logic arvalid;
+  logic arready = 1'b0;
+  logic [AXI_ID_W-1:0] arid;
+  logic [31:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic rvalid = 1'b0;
+  logic rready;
+  logic [127:0] rdata = '0;
+  logic [1:0] rresp = '0;
+  logic rlast = 1'b0;
+
+  sweep_t sweep = '0;
+  bin_t [RX_BANKS-1:0] sweep_data = '0;
+  bin_t [REF_CHANNELS-1:0] ref_data = '0;
+
+  lrp_dma u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx           (ctx),
+      .i_running       (running),
+      .i_ring_base     (ring_base),
+      .i_ring_size     (ring_size),
+      .i_desc_head     (desc_head),
+      .o_desc_tail     (desc_tail),
+      .i_flush_req     (flush_req),
+      .o_flush_done    (flush_done),
+      .o_flush_refused (flush_refused),
+      .i_err_clear     (err_clear),
+      .o_halted        (halted),
+      .o_busy          (busy),
+      .o_err_addr      (err_addr),
+      .o_drop_inc      (drop_inc),
+      .o_evt_desc_done (evt_desc_done),
+      .o_evt_drop      (evt_drop),
+      .o_evt_axi_err   (evt_axi_err),
+      .i_claim_req     (claim_req),
+      .i_claim_ctx     (claim_ctx),
+      .o_claim_ack     (claim_ack),
+      .o_claim_drop    (claim_drop),
+      .o_ctx_release   (ctx_release),
+      .o_release_ctx   (release_ctx),
+      .i_rec_valid     (rec_valid),
+      .i_rec           (rec),
+      .o_rec_pop       (rec_pop),
+      .i_sweep         (sweep),
+      .i_sweep_data    (sweep_data),
+      .i_ref_data      (ref_data),
+      .o_dump_ok       (dump_ok),
+      .o_tbl_load_start(tbl_load_start),
+      .o_tbl_wr_valid  (tbl_wr_valid),
+      .o_tbl_wr        (tbl_wr),
+      .o_tbl_load_done (tbl_load_done),
+      .o_awvalid       (awvalid),
+      .i_awready       (awready),
+      .o_awid          (awid),
+      .o_awaddr        (awaddr),
+      .o_awlen         (awlen),
+      .o_awsize        (awsize),
+      .o_awburst       (awburst),
+      .o_awcache       (awcache),
+      .o_awprot        (awprot),
+      .o_wvalid        (wvalid),
+      .i_wready        (wready),
+      .o_wdata         (wdata),
+      .o_wstrb         (wstrb),
+      .o_wlast         (wlast),
+      .i_bvalid        (bvalid),
+      .o_bready        (bready),
+      .i_bid           ('0),
+      .i_bresp         (bresp),
+      .o_arvalid       (arvalid),
+      .i_arready       (arready),
+      .o_arid          (arid),
+      .o_araddr        (araddr),
+      .o_arlen         (arlen),
+      .o_arsize        (arsize),
+      .o_arburst       (arburst),
+      .o_arcache       (arcache),
+      .o_arprot        (arprot),
+      .i_rvalid        (rvalid),
+      .o_rready        (rready),
+      .i_rid           ('0),
+      .i_rdata         (rdata),
+      .i_rresp         (rresp),
+      .i_rlast         (rlast)
+  );
+
+  // checking
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("[%0d] check failed: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d cycles", cycle);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  // memory model
+  logic [127:0] mem[logic [27:0]];
+  int stall_pct = 40;
+  logic [31:0] err_lo = 32'hffff_ffff;
+  logic [31:0] err_hi = 32'h0;
+
+  logic [31:0] err_wr_lo = 32'hffff_ffff;
+  logic [31:0] err_wr_hi = 32'h0;
+
+  function automatic bit in_err(input logic [31:0] addr);
+    return addr >= err_lo && addr <= err_hi;
+  endfunction
+
+  // writes only, so a descriptor can be read but not written back
+  function automatic bit in_wr_err(input logic [31:0] addr);
+    return addr >= err_wr_lo && addr <= err_wr_hi;
+  endfunction
+
+  function automatic logic [127:0] mem_rd(input logic [31:0] addr);
+    if (mem.exists(addr[31:4])) begin
+      return mem[addr[31:4]];
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [7:0] mem_byte(input logic [31:0] addr);
+    logic [127:0] word;
+    word = mem_rd(addr);
+    return word[8*addr[3:0]+:8];
+  endfunction
+
+  function automatic logic [31:0] mem_word(input logic [31:0] addr);
+    logic [127:0] word;
+    word = mem_rd(addr);
+    return word[32*addr[3:2]+:32];
+  endfunction
+
+  task automatic mem_wr_word(input logic [31:0] addr, input logic [31:0] data);
+    logic [127:0] word;
+    word = mem_rd(addr);
+    word[32*addr[3:2]+:32] = data;
+    mem[addr[31:4]] = word;
+  endtask
+
+  function automatic bit stall();
+    return ($urandom % 100) < stall_pct;
+  endfunction
+
+  // write channels
+  typedef struct {
+    logic [31:0] addr;
+    int len;
+  } burst_t;
+
+  burst_t aw_q[$];
+  logic [127:0] w_beats[$];
+  int w_len_q[$];
+  int w_cur_len = 0;
+  logic [1:0] b_q[$];
+  int b_delay = 0;
+  int wr_outstanding = 0;
+  int aw_count = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        burst_t burst;
+        check(awsize == 3'd4 && awburst == 2'b01 && awcache == 4'b0011 && awprot == 0 && awid == 0,
+              "aw attributes");
+        check(awaddr[3:0] == 0, "aw address aligned");
+        check((awaddr[11:4] + awlen) < 256, "aw burst crosses 4 KB");
+        burst.addr = awaddr;
+        burst.len  = int'(awlen) + 1;
+        aw_q.push_back(burst);
+        wr_outstanding++;
+        aw_count++;
+        check(wr_outstanding <= 4, "at most four write bursts outstanding");
+      end
+      if (wvalid && wready) begin
+        check(wstrb == '1, "wstrb all ones");
+        w_beats.push_back(wdata);
+        w_cur_len++;
+        if (wlast) begin
+          w_len_q.push_back(w_cur_len);
+          w_cur_len = 0;
+        end
+      end
+      while (aw_q.size() != 0 && w_len_q.size() != 0) begin
+        burst_t burst;
+        int len;
+        logic err;
+        burst = aw_q.pop_front();
+        len   = w_len_q.pop_front();
+        check(len == burst.len, "w beats match awlen");
+        err = in_err(burst.addr) || in_wr_err(burst.addr);
+        for (int k = 0; k < len; k++) begin
+          logic [127:0] beat;
+          beat = w_beats.pop_front();
+          if (!err) begin
+            mem[burst.addr[31:4]+28'(k)] = beat;
+          end
+        end
+        b_q.push_back(err ? 2'b10 : 2'b00);
+      end
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        wr_outstanding--;
+        void'(b_q.pop_front());
+        b_delay = $urandom % 6;
+      end else if (!bvalid && b_q.size() != 0) begin
+        if (b_delay > 0) begin
+          b_delay--;
+        end else if (!stall()) begin
+          bvalid <= 1'b1;
+          bresp  <= b_q[0];
+        end
+      end
+      awready <= !stall();
+      wready  <= !stall();
+    end
+  end
+
+  // read channels
+  burst_t ar_q[$];
+  int r_beat = 0;
+  int rd_outstanding = 0;
+  int ar_count = 0;
+  bit r_hold = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        burst_t burst;
+        check(arsize == 3'd4 && arburst == 2'b01 && arcache == 4'b0011 && arprot == 0 && arid == 0,
+              "ar attributes");
+        check((araddr[11:4] + arlen) < 256, "ar burst crosses 4 KB");
+        check(arlen < 16, "ar burst at most 16 beats");
+        burst.addr = araddr;
+        burst.len  = int'(arlen) + 1;
+        ar_q.push_back(burst);
+        rd_outstanding++;
+        ar_count++;
+        check(rd_outstanding <= 1, "one read burst outstanding");
+      end
+      if (rvalid && rready) begin
+        rvalid <= 1'b0;
+        r_beat++;
+        if (r_beat == ar_q[0].len) begin
+          void'(ar_q.pop_front());
+          rd_outstanding--;
+          r_beat = 0;
+        end
+      end else if (!rvalid && ar_q.size() != 0 && !r_hold && !stall()) begin
+        logic [31:0] beat_addr;
+        beat_addr = ar_q[0].addr + 32'(16 * r_beat);
+        rvalid <= 1'b1;
+        rdata  <= mem_rd(beat_addr);
+        rresp  <= in_err(ar_q[0].addr) ? 2'b10 : 2'b00;
+        rlast  <= r_beat == ar_q[0].len - 1;
+      end
+      arready <= !stall();
+    end
+  end
+
+  // expected descriptor write-backs, in ring order
+  typedef struct {
+    int idx;
+    logic [31:0] w[4];
+    bit is_point;
+    int ctx;
+    logic [7:0] recs[64][64];
+  } wb_exp_t;
+
+  wb_exp_t wb_q[$];
+  int desc_done_count = 0;
+  int drop_count = 0;
+  int exp_drops = 0;
+  bit [CONTEXTS-1:0] ctx_used = '0;
+  bit [CONTEXTS-1:0] release_ok = '0;
+  int credits = 4;
+  int wb_err_ctx = -1;
+  bit [CONTEXTS-1:0] in_flight = '0;
+  int in_flight_max = 0;
+  int claim_acks = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (evt_desc_done) begin
+        wb_exp_t exp;
+        desc_done_count++;
+        check(wb_q.size() != 0, "write-back expected");
+        if (wb_q.size() != 0) begin
+          logic [31:0] daddr;
+          exp   = wb_q.pop_front();
+          daddr = ring_base + 32'(16 * exp.idx);
+          for (int k = 0; k < 4; k++) begin
+            check(mem_word(daddr + 32'(4 * k)) == exp.w[k], $sformatf(
+                  "descriptor %0d word %0d: %08x, expected %08x",
+                  exp.idx,
+                  k,
+                  mem_word(
+                      daddr + 32'(4 * k)
+                  ),
+                  exp.w[k]
+                  ));
+          end
+          check(desc_tail == 16'((exp.idx + 1) % int'(ring_size)), "tail after write-back");
+          if (exp.is_point) begin
+            int bad;
+            bad = 0;
+            for (int ch = 0; ch < 64; ch++) begin
+              for (int b = 0; b < 64; b++) begin
+                if (mem_byte(exp.w[0] + 32'(64 * ch + b)) != exp.recs[ch][b]) begin
+                  if (bad < 4) begin
+                    $display("record ch %0d byte %0d: %02x expected %02x", ch, b, mem_byte(
+                             exp.w[0] + 32'(64 * ch + b)), exp.recs[ch][b]);
+                  end
+                  bad++;
+                end
+              end
+            end
+            check(bad == 0, $sformatf("records of descriptor %0d byte-exact", exp.idx));
+            release_ok[exp.ctx] = 1'b1;
+          end
+        end
+      end
+      // a failed write-back of a claimed point releases its context after the error
+      if (evt_axi_err && wb_err_ctx >= 0) begin
+        release_ok[wb_err_ctx] = 1'b1;
+        wb_err_ctx = -1;
+      end
+      if (claim_ack) begin
+        claim_acks++;
+        if (!claim_drop) begin
+          in_flight[claim_ctx] = 1'b1;
+          if ($countones(in_flight) > in_flight_max) begin
+            in_flight_max = $countones(in_flight);
+          end
+        end
+      end
+      if (ctx_release) begin
+        in_flight[release_ctx] = 1'b0;
+        check(release_ok[release_ctx] && ctx_used[release_ctx], $sformatf(
+              "release of context %0d expected", release_ctx));
+        release_ok[release_ctx] = 1'b0;
+        ctx_used[release_ctx]   = 1'b0;
+      end
+      if (drop_inc) begin
+        drop_count++;
+        check(evt_drop, "drop event with the count");
+      end
+      if (rec_pop) begin
+        credits++;
+        check(credits <= 4, "record credit returned once");
+      end
+      check(dump_ok, "dump_ok high");
+    end
+  end
+
+  // table load monitor
+  logic [31:0] tbl_image[TBL_WORDS_N];
+  int tbl_idx = 0;
+  int tbl_loads = 0;
+  bit tbl_active = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (tbl_load_start) begin
+        check(!tbl_active, "table load start once");
+        tbl_active = 1;
+        tbl_idx = 0;
+      end
+      if (tbl_wr_valid) begin
+        check(tbl_active, "table write inside a load");
+        check(tbl_wr.addr == TBL_ADDR_W'(tbl_idx) && tbl_wr.data == tbl_image[tbl_idx], $sformatf(
+              "table word %0d: addr %0d data %08x, expected %08x",
+              tbl_idx,
+              tbl_wr.addr,
+              tbl_wr.data,
+              tbl_image[tbl_idx]
+              ));
+        tbl_idx++;
+      end
+      if (tbl_load_done) begin
+        check(tbl_active && tbl_idx == TBL_WORDS_N, "table load done after 1072 words");
+        tbl_active = 0;
+        tbl_loads++;
+      end
+    end
+  end
+
+  // descriptor helpers
+  logic [15:0] head_model = '0;
+
+  task automatic post_desc(input logic [31:0] w0, input logic [31:0] w1, input logic [31:0] w2);
+    logic [31:0] daddr;
+    daddr = ring_base + 32'(16 * int'(head_model));
+    mem_wr_word(daddr, w0);
+    mem_wr_word(daddr + 4, w1);
+    mem_wr_word(daddr + 8, w2);
+    mem_wr_word(daddr + 12, 32'hdead_beef);
+    head_model = 16'((int'(head_model) + 1) % int'(ring_size));
+  endtask
+
+  task automatic publish_head();
+    @(posedge i_clk);
+    desc_head <= head_model;
+  endtask
+
+  int desc_fetch_idx = 0;
+
+  function automatic int take_idx();
+    int idx;
+    idx = desc_fetch_idx;
+    desc_fetch_idx = (desc_fetch_idx + 1) % int'(ring_size);
+    return idx;
+  endfunction
+
+  // record model
+  typedef struct {echo_rec_t items[$];} chan_items_t;
+
+  function automatic void build_record(input chan_items_t ci, input logic [31:0] point,
+                                       input logic [11:0] temp, output logic [7:0] rec_b[64]);
+    logic [15:0] flags;
+    int count;
+    echo_rec_t last_item;
+    flags = '0;
+    count = 0;
+    foreach (rec_b[b]) rec_b[b] = 8'h00;
+    foreach (ci.items[k]) begin
+      flags |= ci.items[k].flags & 16'h1fff;
+      if (ci.items[k].has_echo && count < 4) begin
+        int base;
+        base = 16 + 12 * count;
+        for (int b = 0; b < 4; b++) rec_b[base+b] = ci.items[k].range16[8*b+:8];
+        for (int b = 0; b < 4; b++) rec_b[base+4+b] = 8'({12'h0, ci.items[k].time16} >> (8 * b));
+        for (int b = 0; b < 2; b++) rec_b[base+8+b] = ci.items[k].sig[8*b+:8];
+        for (int b = 0; b < 2; b++) rec_b[base+10+b] = ci.items[k].width[8*b+:8];
+        count++;
+      end
+    end
+    last_item = ci.items[ci.items.size()-1];
+    for (int b = 0; b < 4; b++) rec_b[b] = point[8*b+:8];
+    rec_b[4]  = flags[7:0];
+    rec_b[5]  = flags[15:8];
+    rec_b[6]  = 8'(last_item.chan);
+    rec_b[7]  = 8'(count);
+    rec_b[8]  = temp[7:0];
+    rec_b[9]  = 8'(temp[11:8]);
+    rec_b[10] = last_item.bsum[13:6];
+    rec_b[11] = last_item.bsum[21:14];
+    rec_b[12] = last_item.ref_missing;
+    rec_b[13] = last_item.ref_double;
+  endfunction
+
+  function automatic chan_items_t gen_chan(input int c, input int ch);
+    chan_items_t ci;
+    int echoes;
+    logic [BSUM_W-1:0] bsum;
+    logic [7:0] missing;
+    logic [7:0] dbl;
+    echoes = $urandom % 5;
+    bsum = BSUM_W'($urandom);
+    missing = 8'($urandom);
+    dbl = 8'($urandom);
+    for (int k = 0; k < echoes; k++) begin
+      echo_rec_t item;
+      item = '0;
+      item.ctx = CTX_W'(c);
+      item.chan = CH_W'(ch);
+      item.has_echo = 1'b1;
+      item.flags = rec_flags_t'(16'($urandom) & 16'h1fff);
+      item.bsum = bsum;
+      item.ref_missing = missing;
+      item.ref_double = dbl;
+      item.time16 = TIME_W'($urandom);
+      item.sig = 16'($urandom);
+      item.width = 16'($urandom);
+      item.range16 = $urandom;
+      ci.items.push_back(item);
+      // an item without echo (a dropped echo) between echoes
+      if ($urandom % 6 == 0) begin
+        item.has_echo = 1'b0;
+        item.flags = rec_flags_t'(16'h0040);
+        ci.items.push_back(item);
+      end
+    end
+    if (ci.items.size() == 0) begin
+      echo_rec_t item;
+      item = '0;
+      item.ctx = CTX_W'(c);
+      item.chan = CH_W'(ch);
+      item.flags = rec_flags_t'(16'($urandom) & 16'h1fff);
+      item.bsum = bsum;
+      item.ref_missing = missing;
+      item.ref_double = dbl;
+      ci.items.push_back(item);
+    end
+    ci.items[ci.items.size()-1].last = 1'b1;
+    return ci;
+  endfunction
+
+  // send the 64 channels of one point under the upstream credit rule
+  task automatic send_items(input int c, input chan_items_t chans[64], input bit arm_release);
+    for (int ch = 0; ch < 64; ch++) begin
+      while (credits == 0) @(posedge i_clk);
+      credits--;
+      foreach (chans[ch].items[k]) begin
+        @(posedge i_clk);
+        rec_valid <= 1'b1;
+        rec <= chans[ch].items[k];
+        // a dropped or aborted point releases its context after this item
+        if (arm_release && ch == 63 && chans[ch].items[k].last) begin
+          release_ok[c] = 1'b1;
+        end
+        if ($urandom % 3 == 0) begin
+          @(posedge i_clk);
+          rec_valid <= 1'b0;
+          repeat ($urandom % 4) @(posedge i_clk);
+        end
+      end
+      @(posedge i_clk);
+      rec_valid <= 1'b0;
+    end
+  endtask
+
+  int point_number = 0;
+
+  function automatic int free_ctx();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!ctx_used[c]) return c;
+    end
+    return -1;
+  endfunction
+
+  // items of claimed points not yet sent, by context
+  chan_items_t pend_chans[CONTEXTS][64];
+  wb_exp_t last_exp;
+
+  // claim of one point; expect: 0 claimed, 1 dropped
+  task automatic claim_point(input bit expect_drop, input logic [31:0] desc_w[3],
+                             input logic [2:0] wb_code, input bit wb_expected, output int c);
+    wb_exp_t exp;
+    logic [11:0] temp;
+    int wait_cycles;
+    wait_cycles = 0;
+    while (free_ctx() < 0) begin
+      @(posedge i_clk);
+      wait_cycles++;
+      if (wait_cycles > 200000) $fatal(1, "no free context");
+    end
+    c = free_ctx();
+    ctx_used[c] = 1'b1;
+    temp = 12'($urandom);
+    @(posedge i_clk);
+    ctx[c].point <= 32'(point_number) | 32'h5a00_0000;
+    ctx[c].temp <= temp;
+    ctx[c].cfg.dump <= 1'($urandom);
+    @(posedge i_clk);
+    claim_req <= 1'b1;
+    claim_ctx <= CTX_W'(c);
+    do @(posedge i_clk); while (!claim_ack);
+    claim_req <= 1'b0;
+    check(claim_drop == expect_drop, $sformatf(
+          "point %0d claim drop %0d, expected %0d", point_number, claim_drop, expect_drop));
+    if (expect_drop) begin
+      exp_drops++;
+    end
+    exp.idx = wb_expected ? take_idx() : desc_fetch_idx;
+    exp.w[0] = desc_w[0];
+    exp.w[1] = desc_w[1];
+    exp.w[2] = desc_w[2];
+    exp.w[3] = {16'(point_number), 12'h0, wb_code, 1'b1};
+    exp.is_point = !expect_drop;
+    exp.ctx = c;
+    for (int ch = 0; ch < 64; ch++) begin
+      pend_chans[c][ch] = gen_chan(c, ch);
+      if (!expect_drop) begin
+        logic [7:0] rec_b[64];
+        build_record(pend_chans[c][ch], 32'(point_number) | 32'h5a00_0000, temp, rec_b);
+        foreach (rec_b[b]) exp.recs[ch][b] = rec_b[b];
+      end
+    end
+    if (wb_expected) begin
+      wb_q.push_back(exp);
+    end
+    last_exp = exp;
+    point_number++;
+  endtask
+
+  task automatic send_point(input int c, input bit arm_release);
+    send_items(c, pend_chans[c], arm_release);
+  endtask
+
+  // one point: claim, then items
+  task automatic run_point(input bit expect_drop, input logic [31:0] desc_w[3],
+                           input logic [2:0] wb_code, input bit wb_expected,
+                           input bit no_release = 0);
+    int c;
+    claim_point(expect_drop, desc_w, wb_code, wb_expected, c);
+    send_point(c, expect_drop || no_release);
+  endtask
+
+  // records of a point in memory, byte-exact
+  function automatic int record_mismatches(input wb_exp_t exp);
+    int bad;
+    bad = 0;
+    for (int ch = 0; ch < 64; ch++) begin
+      for (int b = 0; b < 64; b++) begin
+        if (mem_byte(exp.w[0] + 32'(64 * ch + b)) != exp.recs[ch][b]) bad++;
+      end
+    end
+    return bad;
+  endfunction
+
+  task automatic wait_idle(input string what);
+    int n;
+    n = 0;
+    do begin
+      @(posedge i_clk);
+      n++;
+    end while ((busy || ctx_used != 0 || wb_q.size() != 0) && n < 200000);
+    check(n < 200000, {"idle after ", what});
+  endtask
+
+  logic [31:0] point_desc[3];
+  logic [31:0] no_desc[3] = '{0, 0, 0};
+  int buf_next = 32'h0010_0000;
+
+  task automatic new_point_desc(output logic [31:0] desc[3]);
+    desc[0] = buf_next;
+    desc[1] = 32'd4096 + ($urandom % 3) * 32'd64;
+    desc[2] = 32'h0000_0001 | (32'($urandom) & 32'hffff_fff0);
+    buf_next += 32'h2000;
+    post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
+  task automatic table_desc(input logic [31:0] addr, output logic [31:0] desc[3]);
+    for (int k = 0; k < TBL_WORDS_N; k++) begin
+      tbl_image[k] = $urandom;
+      mem_wr_word(addr + 32'(4 * k), tbl_image[k]);
+    end
+    desc[0] = addr;
+    desc[1] = 32'd4288;
+    desc[2] = 32'h0000_0002 | 32'h1230;
+    post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
+  task automatic expect_wb(input logic [31:0] desc[3], input logic [2:0] code);
+    wb_exp_t exp;
+    exp.idx = take_idx();
+    exp.w[0] = desc[0];
+    exp.w[1] = desc[1];
+    exp.w[2] = desc[2];
+    exp.w[3] = {16'h0, 12'h0, code, 1'b1};
+    exp.is_point = 0;
+    exp.ctx = 0;
+    wb_q.push_back(exp);
+  endtask
+
+  task automatic pulse_flush();
+    @(posedge i_clk);
+    flush_req <= 1'b1;
+    @(posedge i_clk);
+    flush_req <= 1'b0;
+  endtask
+
+  task automatic pulse_clear();
+    @(posedge i_clk);
+    err_clear <= 1'b1;
+    @(posedge i_clk);
+    err_clear <= 1'b0;
+  endtask
+
+  initial begin
+    logic [31:0] d[3];
+    logic [31:0] d_tbl[3];
+    int loads_before;
+    int halts;
+    int accepted;
+    int n;
+    int c_a;
+    int c_b;
+    int c_e;
+    bit e_acked;
+    logic [31:0] pd[4][3];
+    int claimed_q[$];
+
+    if ($value$plusargs("stall=%d", stall_pct)) begin
+      $display("stall percentage %0d", stall_pct);
+    end
+    repeat (5) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    repeat (5) @(posedge i_clk);
+
+    // empty ring: dropped
+    run_point(1, no_desc, 0, 0);
+    wait_idle("empty ring");
+    check(desc_tail == 0, "tail unchanged after drop");
+
+    // three points, overlapped
+    for (int p = 0; p < 3; p++) begin
+      new_point_desc(point_desc);
+    end
+    publish_head();
+    for (int p = 0; p < 3; p++) begin
+      d[0] = 32'h0010_0000 + 32'(p) * 32'h2000;
+      d[1] = mem_word(ring_base + 32'(16 * p) + 4);
+      d[2] = mem_word(ring_base + 32'(16 * p) + 8);
+      run_point(0, d, DESC_OK, 1);
+    end
+    wait_idle("three points");
+
+    // wrong type, misaligned, short, then a good one
+    post_desc(32'h0030_0000, 32'd4096, 32'h0000_0005);
+    post_desc(32'h0030_0020, 32'd4096, 32'h0000_0001);
+    post_desc(32'h0030_0000, 32'd4095, 32'h0000_0001);
+    publish_head();
+    run_point(1, '{32'h0030_0000, 32'd4096, 32'h0000_0005}, DESC_WRONG_TYPE, 1);
+    run_point(1, '{32'h0030_0020, 32'd4096, 32'h0000_0001}, DESC_MISALIGNED, 1);
+    run_point(1, '{32'h0030_0000, 32'd4095, 32'h0000_0001}, DESC_SHORT, 1);
+    new_point_desc(d);
+    publish_head();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("descriptor errors");
+
+    // table at the head while idle, image across a 4 KB boundary
+    loads_before = tbl_loads;
+    table_desc(32'h0004_0f40, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    publish_head();
+    wait_idle("idle table load");
+    check(tbl_loads == loads_before + 1, "table executed while idle");
+
+    // table then point, claim right away
+    table_desc(32'h0005_0000, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    new_point_desc(d);
+    publish_head();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("table before claim");
+    check(tbl_loads == loads_before + 2, "table executed before the claim");
+
+    // short and misaligned table descriptors are not executed
+    post_desc(32'h0006_0000, 32'd4287, 32'h0000_0002);
+    expect_wb('{32'h0006_0000, 32'd4287, 32'h0000_0002}, DESC_SHORT);
+    post_desc(32'h0006_0008, 32'd4288, 32'h0000_0002);
+    expect_wb('{32'h0006_0008, 32'd4288, 32'h0000_0002}, DESC_MISALIGNED);
+    publish_head();
+    wait_idle("bad table descriptors");
+    check(tbl_loads == loads_before + 2, "bad table descriptors not executed");
+
+    // flush while disarmed and idle
+    running <= 1'b0;
+    new_point_desc(d);
+    new_point_desc(d);
+    publish_head();
+    repeat (50) @(posedge i_clk);
+    pulse_flush();
+    @(posedge i_clk);
+    check(flush_done && !flush_refused, "flush accepted while idle");
+    check(desc_tail == head_model, "flush moves tail to head");
+    desc_fetch_idx = int'(head_model);
+
+    // flush refused during a table load
+    table_desc(32'h0007_0000, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    publish_head();
+    n = 0;
+    while (tbl_idx < 100 || !tbl_active) begin
+      @(posedge i_clk);
+      n++;
+      if (n > 100000) $fatal(1, "table load did not start");
+    end
+    pulse_flush();
+    @(posedge i_clk);
+    check(flush_refused && !flush_done, "flush refused during a table load");
+    wait_idle("table after refused flush");
+    pulse_flush();
+    @(posedge i_clk);
+    check(flush_done, "flush accepted after the load");
+    running <= 1'b1;
+
+    // axi error on a record: halt, drops while halted, clear and retry
+    new_point_desc(d);
+    new_point_desc(point_desc);
+    publish_head();
+    err_lo = d[0] + 32'd640;
+    err_hi = d[0] + 32'd640;
+    halts  = 0;
+    fork
+      begin
+        run_point(0, d, DESC_OK, 0, 1);
+      end
+      begin
+        while (!evt_axi_err) @(posedge i_clk);
+        halts++;
+      end
+    join
+    wait_idle("aborted point");
+    check(halts == 1 && halted, "ring halted by the record error");
+    check(err_addr == d[0] + 32'd640, $sformatf("error address %08x", err_addr));
+    check(int'(desc_tail) == desc_fetch_idx, "tail does not move on error");
+    run_point(1, no_desc, 0, 0);
+    wait_idle("drop while halted");
+    err_lo = 32'hffff_ffff;
+    err_hi = 32'h0;
+    pulse_clear();
+    repeat (3) @(posedge i_clk);
+    check(!halted, "halt cleared");
+    run_point(0, d, DESC_OK, 1);
+    run_point(0, point_desc, DESC_OK, 1);
+    wait_idle("after error clear");
+
+    // axi error on a descriptor fetch and on a table read
+    new_point_desc(d);
+    err_lo = ring_base + 32'(16 * desc_fetch_idx);
+    err_hi = err_lo;
+    publish_head();
+    while (!evt_axi_err) @(posedge i_clk);
+    @(posedge i_clk);
+    check(halted && err_addr == err_lo, "fetch error halts with its address");
+    err_lo = 32'hffff_ffff;
+    err_hi = 32'h0;
+    pulse_clear();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("after fetch error");
+    loads_before = tbl_loads;
+    table_desc(32'h0008_0000, d_tbl);
+    err_lo = 32'h0008_0100;
+    err_hi = err_lo;
+    publish_head();
+    while (!evt_axi_err) @(posedge i_clk);
+    repeat (3) @(posedge i_clk);
+    check(halted && err_addr == 32'h0008_0100 && tbl_loads == loads_before,
+          "table read error halts without load done");
+    tbl_active = 0;
+    err_lo = 32'hffff_ffff;
+    err_hi = 32'h0;
+    expect_wb(d_tbl, DESC_OK);
+    pulse_clear();
+    wait_idle("table after error clear");
+    check(tbl_loads == loads_before + 1, "table reloaded after error clear");
+
+    // random stream
+    for (int p = 0; p < 10; p++) begin
+      if ($urandom % 4 == 0) begin
+        run_point(1, no_desc, 0, 0);
+      end else begin
+        new_point_desc(d);
+        publish_head();
+        run_point(0, d, DESC_OK, 1);
+      end
+    end
+    wait_idle("random stream");
+
+    // axi error on a descriptor write-back: records land, the descriptor is not written, the
+    // tail stays and the context is released; after the clear the descriptor is used again
+    new_point_desc(d);
+    publish_head();
+    err_wr_lo = ring_base + 32'(16 * desc_fetch_idx);
+    err_wr_hi = err_wr_lo;
+    n = desc_done_count;
+    claim_point(0, d, DESC_OK, 0, c_a);
+    wb_err_ctx = c_a;
+    send_point(c_a, 0);
+    wait_idle("failed write-back");
+    check(halted && err_addr == err_wr_lo, $sformatf("write-back error address %08x", err_addr));
+    check(desc_done_count == n, "no descriptor done for a failed write-back");
+    check(int'(desc_tail) == desc_fetch_idx, "tail stays at the failed write-back");
+    check(record_mismatches(last_exp) == 0, "records written before the failed write-back");
+    check(mem_word(err_wr_lo + 12) == 32'hdead_beef, "failed write-back leaves the descriptor");
+    run_point(1, no_desc, 0, 0);
+    wait_idle("drop after a write-back error");
+    err_wr_lo = 32'hffff_ffff;
+    err_wr_hi = 32'h0;
+    pulse_clear();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("write-back after error clear");
+    check(!halted, "write-back error cleared");
+
+    // write-back queue of four: a claimed point whose items are held keeps two table loads and
+    // a dropped point behind it; the next table and the next claim wait until it is written back
+    loads_before = tbl_loads;
+    new_point_desc(d);
+    table_desc(32'h000a_0000, d_tbl);
+    post_desc(d_tbl[0], d_tbl[1], d_tbl[2]);
+    post_desc(32'h0030_0000, 32'd4096, 32'h0000_0007);
+    post_desc(d_tbl[0], d_tbl[1], d_tbl[2]);
+    new_point_desc(point_desc);
+    publish_head();
+    claim_point(0, d, DESC_OK, 1, c_a);
+    expect_wb(d_tbl, DESC_OK);
+    expect_wb(d_tbl, DESC_OK);
+    claim_point(1, '{32'h0030_0000, 32'd4096, 32'h0000_0007}, DESC_WRONG_TYPE, 1, c_b);
+    expect_wb(d_tbl, DESC_OK);
+    e_acked = 0;
+    n = desc_done_count;
+    fork
+      begin
+        claim_point(0, point_desc, DESC_OK, 1, c_e);
+        e_acked = 1;
+      end
+      begin
+        repeat (3000) @(posedge i_clk);
+        check(tbl_loads == loads_before + 2 && !tbl_active, "table waits while the queue is full");
+        check(!e_acked, "claim waits while the queue is full");
+        check(desc_done_count == n, "no write-back while the head entry waits");
+        send_point(c_a, 0);
+        send_point(c_b, 1);
+        while (!e_acked) @(posedge i_clk);
+        send_point(c_e, 0);
+      end
+    join
+    wait_idle("write-back queue full");
+    check(tbl_loads == loads_before + 3, "every table of the full queue loaded");
+    check(desc_done_count == n + 6, "six write-backs after the full queue");
+
+    // four points in flight, claims ahead of the items
+    for (int p = 0; p < 4; p++) begin
+      new_point_desc(pd[p]);
+    end
+    publish_head();
+    in_flight_max = 0;
+    fork
+      begin
+        for (int p = 0; p < 4; p++) begin
+          int cq;
+          repeat ($urandom % 40) @(posedge i_clk);
+          claim_point(0, pd[p], DESC_OK, 1, cq);
+          claimed_q.push_back(cq);
+        end
+      end
+      begin
+        for (int p = 0; p < 4; p++) begin
+          while (claimed_q.size() == 0) @(posedge i_clk);
+          send_point(claimed_q.pop_front(), 0);
+        end
+      end
+    join
+    wait_idle("four points in flight");
+    check(in_flight_max == 4, $sformatf("points in flight %0d, expected 4", in_flight_max));
+
+    // ring size 0: no descriptor is read and every claim drops
+    new_point_desc(d);
+    ring_size <= 16'd0;
+    publish_head();
+    n = ar_count;
+    for (int p = 0; p < 3; p++) begin
+      run_point(1, no_desc, 0, 0);
+    end
+    wait_idle("ring off");
+    check(ar_count == n, "no read while the ring is off");
+    check(int'(desc_tail) == desc_fetch_idx, "tail unchanged while the ring is off");
+    ring_size <= 16'(RING_SIZE);
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("ring on again");
+
+    // flush refused while the look-ahead read is outstanding, accepted once it is done; the
+    // descriptor read ahead is forgotten
+    running <= 1'b0;
+    r_hold = 1;
+    new_point_desc(d);
+    publish_head();
+    n = 0;
+    while (rd_outstanding == 0) begin
+      @(posedge i_clk);
+      n++;
+      if (n > 10000) $fatal(1, "look-ahead read did not start");
+    end
+    check(busy, "busy during the look-ahead read");
+    pulse_flush();
+    @(posedge i_clk);
+    check(flush_refused && !flush_done, "flush refused during the look-ahead read");
+    check(int'(desc_tail) == desc_fetch_idx, "refused flush leaves the tail");
+    r_hold = 0;
+    wait_idle("look-ahead read");
+    pulse_flush();
+    @(posedge i_clk);
+    check(flush_done && !flush_refused, "flush accepted after the look-ahead read");
+    check(desc_tail == head_model, "flush after look-ahead moves tail to head");
+    desc_fetch_idx = int'(head_model);
+
+    // flush requested in every cycle of a table load, between its bursts too: all refused
+    loads_before   = tbl_loads;
+    table_desc(32'h000b_0f00, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    publish_head();
+    n = 0;
+    while (!tbl_active) begin
+      @(posedge i_clk);
+      n++;
+      if (n > 10000) $fatal(1, "table load did not start");
+    end
+    accepted = 0;
+    while (tbl_active) begin
+      flush_req <= 1'b1;
+      @(posedge i_clk);
+      if (flush_done) accepted++;
+    end
+    flush_req <= 1'b0;
+    @(posedge i_clk);
+    if (flush_done) accepted++;
+    check(accepted == 0, $sformatf("%0d flushes accepted during a table load", accepted));
+    wait_idle("table load under flush requests");
+    check(tbl_loads == loads_before + 1, "table loaded under flush requests");
+
+    running <= 1'b1;
+    new_point_desc(d);
+    publish_head();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("point after flush");
+
+    check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
+    check(wb_q.size() == 0, "every write-back seen");
+    check(credits == 4, "every credit returned");
+    check(!halted, "not halted at the end");
+
+    $display(
+        "checks %0d, errors %0d, write-backs %0d, drops %0d, table loads %0d, claims %0d, cycles %0d",
+        checks, errors, desc_done_count, drop_count, tbl_loads, claim_acks, cycle);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

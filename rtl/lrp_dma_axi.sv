@@ -1,0 +1,397 @@
+module lrp_dma_axi
+  import lrp_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_halted,
+    input  logic                  i_halt_set,
+    input  logic                  i_rd_req,
+    input  logic [AXI_ADDR_W-1:0] i_rd_addr,
+    input  logic [           7:0] i_rd_len,
+    input  logic                  i_rd_table,
+    output logic                  o_rd_free,
+    output logic                  o_rd_busy,
+    output logic                  o_rd_table,
+    output logic [AXI_ADDR_W-1:0] o_rd_addr,
+    input  logic                  i_tbl_room,
+    output logic                  o_r_fire,
+    output logic                  o_r_error,
+    input  logic                  i_wbq_valid,
+    input  logic [AXI_DATA_W-1:0] i_wbq_data,
+    input  logic                  i_wbq_point,
+    input  logic [     CTX_W-1:0] i_wbq_ctx,
+    input  logic [AXI_ADDR_W-1:0] i_wb_addr,
+    output logic                  o_wb_issue,
+    output logic                  o_wb_busy,
+    output logic                  o_wb_point,
+    output logic [     CTX_W-1:0] o_wb_ctx,
+    input  logic                  i_rec_valid,
+    input  logic                  i_rec_discard,
+    input  logic                  i_rec_point_end,
+    input  logic [     CTX_W-1:0] i_rec_ctx,
+    input  logic [AXI_ADDR_W-1:0] i_rec_addr,
+    input  logic [AXI_DATA_W-1:0] i_rec_data,
+    output logic [           1:0] o_rec_beat,
+    output logic                  o_rec_free,
+    output logic                  o_b_fire,
+    output logic                  o_b_error,
+    output logic                  o_b_wb,
+    output logic                  o_b_point_end,
+    output logic [     CTX_W-1:0] o_b_ctx,
+    output logic [AXI_ADDR_W-1:0] o_b_addr,
+    output logic                  o_awvalid,
+    input  logic                  i_awready,
+    output logic [  AXI_ID_W-1:0] o_awid,
+    output logic [AXI_ADDR_W-1:0] o_awaddr,
+    output logic [           7:0] o_awlen,
+    output logic [           2:0] o_awsize,
+    output logic [           1:0] o_awburst,
+    output logic [           3:0] o_awcache,
+    output logic [           2:0] o_awprot,
+    output logic                  o_wvalid,
+    input  logic                  i_wready,
+    output logic [AXI_DATA_W-1:0] o_wdata,
+    output logic [AXI_STRB_W-1:0] o_wstrb,
+    output logic                  o_wlast,
+    input  logic                  i_bvalid,
+    output logic                  o_bready,
+    input  logic [  AXI_ID_W-1:0] i_bid,
+    input  logic [           1:0] i_bresp,
+    output logic                  o_arvalid,
+    input  logic                  i_arready,
+    output logic [  AXI_ID_W-1:0] o_arid,
+    output logic [AXI_ADDR_W-1:0] o_araddr,
+    output logic [           7:0] o_arlen,
+    output logic [           2:0] o_arsize,
+    output logic [           1:0] o_arburst,
+    output logic [           3:0] o_arcache,
+    output logic [           2:0] o_arprot,
+    input  logic                  i_rvalid,
+    output logic                  o_rready,
+    input  logic [  AXI_ID_W-1:0] i_rid,
+    input  logic [           1:0] i_rresp,
+    input  logic                  i_rlast
+);
+
+  localparam int unsigned WR_OUTSTANDING = 4;
+  localparam int unsigned BT_W = 2;
+  localparam logic [2:0] AXI_SIZE_16B = 3'd4;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_MOD = 4'b0011;
+
+  typedef struct packed {
+    logic is_wb;
+    logic point_end;
+    logic [CTX_W-1:0] ctx;
+    logic [AXI_ADDR_W-1:0] addr;
+  } btrack_t;
+
+  // read channel
+  logic rd_busy_r;
+  logic rd_busy_nxt;
+  logic rd_table_r;
+  logic rd_table_nxt;
+  logic [AXI_ADDR_W-1:0] rd_addr_r;
+  logic [AXI_ADDR_W-1:0] rd_addr_nxt;
+  logic ar_valid_nxt;
+  logic [AXI_ADDR_W-1:0] ar_addr_nxt;
+  logic [7:0] ar_len_nxt;
+
+  // write-back in flight
+  logic wb_busy_r;
+  logic wb_busy_nxt;
+  logic wb_point_r;
+  logic wb_point_nxt;
+  logic [CTX_W-1:0] wb_ctx_r;
+  logic [CTX_W-1:0] wb_ctx_nxt;
+  logic [AXI_DATA_W-1:0] wb_data_r;
+  logic [AXI_DATA_W-1:0] wb_data_nxt;
+  logic wb_ready;
+
+  assign wb_ready = !wb_busy_r && i_wbq_valid;
+
+  // write response tracking
+  btrack_t [WR_OUTSTANDING-1:0] bt_r;
+  btrack_t [WR_OUTSTANDING-1:0] bt_nxt;
+  logic [BT_W-1:0] bt_head_r;
+  logic [BT_W-1:0] bt_head_nxt;
+  logic [BT_W-1:0] bt_tail_r;
+  logic [BT_W-1:0] bt_tail_nxt;
+  logic [BT_W:0] bt_count_r;
+  logic [BT_W:0] bt_count_nxt;
+  logic bt_full;
+  btrack_t bt_head;
+
+  assign bt_head = bt_r[bt_head_r];
+  assign bt_full = bt_count_r == (BT_W + 1)'(WR_OUTSTANDING);
+
+  // write channel
+  logic ws_busy_r;
+  logic ws_busy_nxt;
+  logic ws_wb_r;
+  logic ws_wb_nxt;
+  logic [1:0] ws_beat_r;
+  logic [1:0] ws_beat_nxt;
+  logic aw_free;
+  logic w_free;
+  logic aw_valid_nxt;
+  logic [AXI_ADDR_W-1:0] aw_addr_nxt;
+  logic [7:0] aw_len_nxt;
+  logic w_valid_nxt;
+  logic [AXI_DATA_W-1:0] w_data_nxt;
+  logic w_last_nxt;
+  logic bt_push;
+  btrack_t bt_push_entry;
+
+  // handshakes
+  assign aw_free = !o_awvalid || i_awready;
+  assign w_free = !o_wvalid || i_wready;
+  assign o_rd_free = !o_arvalid && !rd_busy_r;
+  assign o_r_fire = i_rvalid && o_rready;
+  assign o_r_error = o_r_fire && i_rresp[1];
+  assign o_b_fire = i_bvalid && o_bready;
+  assign o_b_error = o_b_fire && i_bresp[1];
+
+  assign o_rready = rd_busy_r && (i_halted || !rd_table_r || i_tbl_room);
+
+  always_comb begin
+    rd_busy_nxt = rd_busy_r;
+    rd_table_nxt = rd_table_r;
+    rd_addr_nxt = rd_addr_r;
+    ar_valid_nxt = o_arvalid && !i_arready;
+    ar_addr_nxt = o_araddr;
+    ar_len_nxt = o_arlen;
+    wb_busy_nxt = wb_busy_r;
+    wb_point_nxt = wb_point_r;
+    wb_ctx_nxt = wb_ctx_r;
+    wb_data_nxt = wb_data_r;
+    bt_nxt = bt_r;
+    bt_head_nxt = bt_head_r;
+    bt_tail_nxt = bt_tail_r;
+    bt_count_nxt = bt_count_r;
+    ws_busy_nxt = ws_busy_r;
+    ws_wb_nxt = ws_wb_r;
+    ws_beat_nxt = ws_beat_r;
+    aw_valid_nxt = o_awvalid && !i_awready;
+    aw_addr_nxt = o_awaddr;
+    aw_len_nxt = o_awlen;
+    w_valid_nxt = o_wvalid && !i_wready;
+    w_data_nxt = o_wdata;
+    w_last_nxt = o_wlast;
+    bt_push = 1'b0;
+    bt_push_entry = '0;
+    o_rec_free = 1'b0;
+    o_wb_issue = 1'b0;
+
+    // read address
+    if (i_rd_req) begin
+      ar_valid_nxt = 1'b1;
+      ar_addr_nxt  = i_rd_addr;
+      ar_len_nxt   = i_rd_len;
+      rd_busy_nxt  = 1'b1;
+      rd_table_nxt = i_rd_table;
+      rd_addr_nxt  = i_rd_addr;
+    end
+
+    // read burst end
+    if (o_r_fire && i_rlast) begin
+      rd_busy_nxt = 1'b0;
+    end
+
+    // write responses
+    if (o_b_fire) begin
+      bt_head_nxt = bt_head_r + 1'b1;
+      if (bt_head.is_wb) begin
+        wb_busy_nxt = 1'b0;
+      end
+    end
+
+    // write-back first, then records in order
+    if (!ws_busy_r) begin
+      if (wb_ready && !i_halted && aw_free && !bt_full) begin
+        aw_valid_nxt = 1'b1;
+        aw_addr_nxt = i_wb_addr;
+        aw_len_nxt = 8'd0;
+        bt_push = 1'b1;
+        bt_push_entry.is_wb = 1'b1;
+        bt_push_entry.addr = i_wb_addr;
+        wb_busy_nxt = 1'b1;
+        wb_point_nxt = i_wbq_point;
+        wb_ctx_nxt = i_wbq_ctx;
+        wb_data_nxt = i_wbq_data;
+        o_wb_issue = 1'b1;
+        ws_busy_nxt = 1'b1;
+        ws_wb_nxt = 1'b1;
+        ws_beat_nxt = 2'd0;
+      end else if (i_rec_valid) begin
+        if (i_rec_discard || i_halted) begin
+          o_rec_free = 1'b1;
+        end else if (aw_free && !bt_full) begin
+          aw_valid_nxt = 1'b1;
+          aw_addr_nxt = i_rec_addr;
+          aw_len_nxt = 8'(RECORD_BEATS - 1);
+          bt_push = 1'b1;
+          bt_push_entry.point_end = i_rec_point_end;
+          bt_push_entry.ctx = i_rec_ctx;
+          bt_push_entry.addr = i_rec_addr;
+          ws_busy_nxt = 1'b1;
+          ws_wb_nxt = 1'b0;
+          ws_beat_nxt = 2'd0;
+        end
+      end
+    end else if (w_free) begin
+      w_valid_nxt = 1'b1;
+      if (ws_wb_r) begin
+        w_data_nxt  = wb_data_r;
+        w_last_nxt  = 1'b1;
+        ws_busy_nxt = 1'b0;
+      end else begin
+        w_data_nxt  = i_rec_data;
+        w_last_nxt  = ws_beat_r == 2'(RECORD_BEATS - 1);
+        ws_beat_nxt = ws_beat_r + 1'b1;
+        if (ws_beat_r == 2'(RECORD_BEATS - 1)) begin
+          ws_busy_nxt = 1'b0;
+          o_rec_free  = 1'b1;
+        end
+      end
+    end
+
+    if (bt_push) begin
+      bt_nxt[bt_tail_r] = bt_push_entry;
+      bt_tail_nxt = bt_tail_r + 1'b1;
+    end
+    bt_count_nxt = bt_count_r + (BT_W + 1)'(bt_push) - (BT_W + 1)'(o_b_fire);
+
+    // a halt keeps a record's response from completing its point
+    if (i_halt_set) begin
+      for (int entry = 0; entry < WR_OUTSTANDING; entry++) begin
+        bt_nxt[entry].point_end = 1'b0;
+      end
+    end
+  end
+
+  // control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r  <= 1'b0;
+      rd_table_r <= 1'b0;
+      o_arvalid  <= 1'b0;
+      wb_busy_r  <= 1'b0;
+      wb_point_r <= 1'b0;
+      wb_ctx_r   <= '0;
+      bt_head_r  <= '0;
+      bt_tail_r  <= '0;
+      bt_count_r <= '0;
+      ws_busy_r  <= 1'b0;
+      ws_wb_r    <= 1'b0;
+      ws_beat_r  <= '0;
+      o_awvalid  <= 1'b0;
+      o_wvalid   <= 1'b0;
+      o_bready   <= 1'b0;
+    end else begin
+      rd_busy_r  <= rd_busy_nxt;
+      rd_table_r <= rd_table_nxt;
+      o_arvalid  <= ar_valid_nxt;
+      wb_busy_r  <= wb_busy_nxt;
+      wb_point_r <= wb_point_nxt;
+      wb_ctx_r   <= wb_ctx_nxt;
+      bt_head_r  <= bt_head_nxt;
+      bt_tail_r  <= bt_tail_nxt;
+      bt_count_r <= bt_count_nxt;
+      ws_busy_r  <= ws_busy_nxt;
+      ws_wb_r    <= ws_wb_nxt;
+      ws_beat_r  <= ws_beat_nxt;
+      o_awvalid  <= aw_valid_nxt;
+      o_wvalid   <= w_valid_nxt;
+      o_bready   <= 1'b1;
+    end
+  end
+
+  // payload registers
+  always_ff @(posedge i_clk) begin
+    rd_addr_r <= rd_addr_nxt;
+    o_araddr  <= ar_addr_nxt;
+    o_arlen   <= ar_len_nxt;
+    wb_data_r <= wb_data_nxt;
+    bt_r      <= bt_nxt;
+    o_awaddr  <= aw_addr_nxt;
+    o_awlen   <= aw_len_nxt;
+    o_wdata   <= w_data_nxt;
+    o_wlast   <= w_last_nxt;
+  end
+
+  // fixed attributes
+  assign o_awid = '0;
+  assign o_awsize = AXI_SIZE_16B;
+  assign o_awburst = AXI_BURST_INCR;
+  assign o_awcache = AXI_CACHE_MOD;
+  assign o_awprot = '0;
+  assign o_wstrb = '1;
+  assign o_arid = '0;
+  assign o_arsize = AXI_SIZE_16B;
+  assign o_arburst = AXI_BURST_INCR;
+  assign o_arcache = AXI_CACHE_MOD;
+  assign o_arprot = '0;
+
+  // towards the ring and the context owner
+  assign o_rd_busy = rd_busy_r;
+  assign o_rd_table = rd_table_r;
+  assign o_rd_addr = rd_addr_r;
+  assign o_wb_busy = wb_busy_r;
+  assign o_wb_point = wb_point_r;
+  assign o_wb_ctx = wb_ctx_r;
+  assign o_rec_beat = ws_beat_r;
+  assign o_b_wb = bt_head.is_wb;
+  assign o_b_point_end = bt_head.point_end;
+  assign o_b_ctx = bt_head.ctx;
+  assign o_b_addr = bt_head.addr;
+
+  // lint waiver: response ids and the OKAY/EXOKAY bit are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{i_bid, i_rid, i_bresp[0], i_rresp[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awlen
+  ));
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wlast
+  ));
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_arvalid && !i_arready |=> o_arvalid && $stable(
+      o_araddr
+  ) && $stable(
+      o_arlen
+  ));
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> bt_count_r != '0);
+
+  a_r_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid && o_rready |-> rd_busy_r);
+
+  a_outstanding_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bt_count_r <= (BT_W + 1)'(WR_OUTSTANDING));
+
+  a_one_write_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_issue |-> !wb_busy_r);
+
+  a_read_request_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_req |-> o_rd_free);
+`endif
+
+endmodule

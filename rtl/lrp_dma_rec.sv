@@ -1,0 +1,208 @@
+module lrp_dma_rec
+  import lrp_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  ctx_t      [  CONTEXTS-1:0] i_ctx,
+    input  logic                       i_item_valid,
+    input  echo_rec_t                  i_item,
+    input  logic                       i_item_discard,
+    input  logic      [AXI_ADDR_W-1:0] i_item_base,
+    input  logic                       i_discard_all,
+    output logic                       o_head_valid,
+    output logic                       o_head_discard,
+    output logic                       o_head_point_end,
+    output logic      [     CTX_W-1:0] o_head_ctx,
+    output logic      [AXI_ADDR_W-1:0] o_head_addr,
+    input  logic      [           1:0] i_beat,
+    output logic      [AXI_DATA_W-1:0] o_beat_data,
+    input  logic                       i_head_free
+);
+
+  localparam int unsigned SLOTS_N = 4;
+  localparam int unsigned SLOT_IDX_W = 2;
+  localparam logic [CH_W-1:0] LAST_CHAN = CH_W'(RX_CHANNELS - 1);
+
+  typedef struct packed {
+    logic signed [RANGE_W-1:0] range16;
+    logic [TIME_W-1:0] time16;
+    logic [SIG_W-1:0] sig;
+    logic [WIDTH_W-1:0] width;
+  } rec_echo_t;
+
+  typedef struct packed {
+    logic discard;
+    logic point_end;
+    logic [CTX_W-1:0] ctx;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [POINT_W-1:0] point;
+    logic [TEMP_W-1:0] temp;
+    logic [15:0] flags;
+    logic [CH_W-1:0] chan;
+    logic [2:0] count;
+    logic [15:0] bg;
+    logic [7:0] ref_missing;
+    logic [7:0] ref_double;
+  } rec_head_t;
+
+  // slot state
+  logic      [   SLOTS_N-1:0]                 full_r;
+  logic      [   SLOTS_N-1:0]                 full_nxt;
+  logic                                       started_r;
+  logic                                       started_nxt;
+  logic      [SLOT_IDX_W-1:0]                 fill_slot_r;
+  logic      [SLOT_IDX_W-1:0]                 fill_slot_nxt;
+  logic      [SLOT_IDX_W-1:0]                 head_slot_r;
+  logic      [SLOT_IDX_W-1:0]                 head_slot_nxt;
+  rec_head_t [   SLOTS_N-1:0]                 head_r;
+  rec_head_t [   SLOTS_N-1:0]                 head_nxt;
+  rec_echo_t [   SLOTS_N-1:0][MAX_ECHOES-1:0] echo_r;
+  rec_echo_t [   SLOTS_N-1:0][MAX_ECHOES-1:0] echo_nxt;
+
+  // item into the slot being filled
+  logic      [          15:0]                 fill_flags;
+  logic                                       fill_discard;
+  logic      [           2:0]                 fill_count;
+  logic      [          15:0]                 item_flags;
+  rec_echo_t                                  item_echo;
+
+  assign fill_flags = head_r[fill_slot_r].flags;
+  assign fill_discard = head_r[fill_slot_r].discard;
+  assign fill_count = started_r ? head_r[fill_slot_r].count : 3'd0;
+  assign item_flags = {3'b000, i_item.flags[12:0]};
+
+  assign item_echo.range16 = i_item.range16;
+  assign item_echo.time16 = i_item.time16;
+  assign item_echo.sig = i_item.sig;
+  assign item_echo.width = i_item.width;
+
+  always_comb begin
+    full_nxt      = full_r;
+    started_nxt   = started_r;
+    fill_slot_nxt = fill_slot_r;
+    head_slot_nxt = head_slot_r;
+    head_nxt      = head_r;
+    echo_nxt      = echo_r;
+
+    // assembly
+    if (i_item_valid) begin
+      started_nxt = 1'b1;
+      if (!started_r) begin
+        head_nxt[fill_slot_r].flags   = item_flags;
+        head_nxt[fill_slot_r].discard = i_item_discard;
+        head_nxt[fill_slot_r].count   = 3'd0;
+      end else begin
+        head_nxt[fill_slot_r].flags   = fill_flags | item_flags;
+        head_nxt[fill_slot_r].discard = fill_discard | i_item_discard;
+      end
+
+      if (i_item.has_echo && fill_count < 3'(MAX_ECHOES)) begin
+        echo_nxt[fill_slot_r][fill_count[1:0]] = item_echo;
+        head_nxt[fill_slot_r].count = fill_count + 3'd1;
+      end
+
+      if (i_item.last) begin
+        head_nxt[fill_slot_r].point_end = i_item.chan == LAST_CHAN;
+        head_nxt[fill_slot_r].ctx = i_item.ctx;
+        head_nxt[fill_slot_r].addr = i_item_base + {19'h00000, i_item.chan, 6'b000000};
+        head_nxt[fill_slot_r].point = i_ctx[i_item.ctx].point;
+        head_nxt[fill_slot_r].temp = i_ctx[i_item.ctx].temp;
+        head_nxt[fill_slot_r].chan = i_item.chan;
+        head_nxt[fill_slot_r].bg = i_item.bsum[BSUM_W-1-:16];
+        head_nxt[fill_slot_r].ref_missing = i_item.ref_missing;
+        head_nxt[fill_slot_r].ref_double = i_item.ref_double;
+        full_nxt[fill_slot_r] = 1'b1;
+        started_nxt = 1'b0;
+        fill_slot_nxt = fill_slot_r + 1'b1;
+      end
+    end
+
+    // drain
+    if (i_head_free) begin
+      full_nxt[head_slot_r] = 1'b0;
+      head_slot_nxt = head_slot_r + 1'b1;
+    end
+
+    // a halt discards every record held or in assembly
+    if (i_discard_all) begin
+      for (int slot = 0; slot < SLOTS_N; slot++) begin
+        head_nxt[slot].discard = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r      <= '0;
+      started_r   <= 1'b0;
+      fill_slot_r <= '0;
+      head_slot_r <= '0;
+    end else begin
+      full_r      <= full_nxt;
+      started_r   <= started_nxt;
+      fill_slot_r <= fill_slot_nxt;
+      head_slot_r <= head_slot_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+    echo_r <= echo_nxt;
+  end
+
+  // head slot towards the write channel
+  rec_head_t                      out_head;
+  logic      [RECORD_BYTES*8-1:0] out_record;
+  rec_echo_t [    MAX_ECHOES-1:0] out_echo;
+
+  assign out_head         = head_r[head_slot_r];
+  assign o_head_valid     = full_r[head_slot_r];
+  assign o_head_discard   = out_head.discard;
+  assign o_head_point_end = out_head.point_end;
+  assign o_head_ctx       = out_head.ctx;
+  assign o_head_addr      = out_head.addr;
+
+  always_comb begin
+    for (int idx = 0; idx < MAX_ECHOES; idx++) begin
+      if (3'(idx) < out_head.count) begin
+        out_echo[idx] = echo_r[head_slot_r][idx];
+      end else begin
+        out_echo[idx] = '0;
+      end
+    end
+  end
+
+  // record layout, byte 0 in bits 7:0
+  always_comb begin
+    out_record = '0;
+    out_record[31:0] = out_head.point;
+    out_record[47:32] = out_head.flags;
+    out_record[55:48] = {1'b0, out_head.chan};
+    out_record[63:56] = {5'b00000, out_head.count};
+    out_record[79:64] = {4'b0000, out_head.temp};
+    out_record[95:80] = out_head.bg;
+    out_record[103:96] = out_head.ref_missing;
+    out_record[111:104] = out_head.ref_double;
+    for (int idx = 0; idx < MAX_ECHOES; idx++) begin
+      out_record[128+96*idx+:32] = out_echo[idx].range16;
+      out_record[160+96*idx+:32] = {12'h000, out_echo[idx].time16};
+      out_record[192+96*idx+:16] = out_echo[idx].sig;
+      out_record[208+96*idx+:16] = out_echo[idx].width;
+    end
+  end
+
+  assign o_beat_data = out_record[AXI_DATA_W*i_beat+:AXI_DATA_W];
+
+`ifndef SYNTHESIS
+  // the upstream credit count keeps a free slot for every record it starts
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> !full_r[fill_slot_r]);
+
+  a_free_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_free |-> full_r[head_slot_r]);
+
+  a_item_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_item_valid));
+`endif
+
+endmodule

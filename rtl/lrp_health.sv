@@ -1,0 +1,201 @@
+module lrp_health
+  import lrp_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic [            15:0]             i_rate_hi,
+    input  logic [            15:0]             i_rate_lo,
+    input  logic [            15:0]             i_sat_thr,
+    input  logic [    EV_LANES-1:0]             i_acc_valid,
+    input  logic [    EV_LANES-1:0][  CH_W-1:0] i_acc_chan,
+    input  logic [       BANKS-1:0][HITS_W-1:0] i_sat_events,
+    input  logic                                i_point_close,
+    input  logic                                i_fence_done,
+    input  logic                                i_ref_valid,
+    input  logic [REF_CHANNELS-1:0]             i_ref_have,
+    input  logic                                i_overrun,
+    input  logic [             4:0]             i_clear,
+    output logic [             4:0]             o_status,
+    output logic [        CH_W-1:0]             o_chan,
+    output logic                                o_evt
+);
+
+  localparam int unsigned RATE_W = 16;
+  localparam int unsigned INC_W = 3;
+  localparam int unsigned SAT_SUM_W = 6;
+  localparam logic [RATE_W-1:0] RATE_MAX = '1;
+
+  localparam int unsigned ST_RATE_HIGH = 0;
+  localparam int unsigned ST_RATE_LOW = 1;
+  localparam int unsigned ST_SATURATION = 2;
+  localparam int unsigned ST_REF_LOSS = 3;
+  localparam int unsigned ST_OVERRUN = 4;
+
+  // per-channel increments of this cycle
+  logic [RX_CHANNELS-1:0][INC_W-1:0] inc_nxt;
+  logic [RX_CHANNELS-1:0][INC_W-1:0] inc_r;
+  logic [SAT_SUM_W-1:0] sat_sum_nxt;
+  logic [SAT_SUM_W-1:0] sat_sum_r;
+  logic close_r;
+  logic fence_r;
+  logic ref_loss_r;
+  logic overrun_r;
+
+  always_comb begin
+    for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+      inc_nxt[chan] = '0;
+      for (int lane = 0; lane < EV_LANES; lane++) begin
+        if (i_acc_valid[lane] && i_acc_chan[lane] == CH_W'(chan)) begin
+          inc_nxt[chan] = inc_nxt[chan] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sat_sum_nxt = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      sat_sum_nxt = sat_sum_nxt + SAT_SUM_W'(i_sat_events[bank]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc_r      <= '0;
+      sat_sum_r  <= '0;
+      close_r    <= 1'b0;
+      fence_r    <= 1'b0;
+      ref_loss_r <= 1'b0;
+      overrun_r  <= 1'b0;
+    end else begin
+      inc_r      <= inc_nxt;
+      sat_sum_r  <= sat_sum_nxt;
+      close_r    <= i_point_close;
+      fence_r    <= i_fence_done;
+      ref_loss_r <= i_ref_valid && i_ref_have == '0;
+      overrun_r  <= i_overrun;
+    end
+  end
+
+  // per-point counts, restarted at the close (rates) or at the fence (saturation)
+  logic [RX_CHANNELS-1:0][RATE_W-1:0] count_r;
+  logic [RX_CHANNELS-1:0][RATE_W-1:0] count_nxt;
+  logic [RATE_W-1:0] sat_count_r;
+  logic [RATE_W-1:0] sat_count_nxt;
+
+  always_comb begin
+    logic [RATE_W:0] sum;
+    for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+      sum = {1'b0, count_r[chan]} + (RATE_W + 1)'(inc_r[chan]);
+      if (close_r) begin
+        count_nxt[chan] = RATE_W'(inc_r[chan]);
+      end else if (sum[RATE_W]) begin
+        count_nxt[chan] = RATE_MAX;
+      end else begin
+        count_nxt[chan] = sum[RATE_W-1:0];
+      end
+    end
+    sum = {1'b0, sat_count_r} + (RATE_W + 1)'(sat_sum_r);
+    if (fence_r) begin
+      sat_count_nxt = RATE_W'(sat_sum_r);
+    end else if (sum[RATE_W]) begin
+      sat_count_nxt = RATE_MAX;
+    end else begin
+      sat_count_nxt = sum[RATE_W-1:0];
+    end
+  end
+
+  // checks at the close, all channels side by side, and at the fence
+  logic [RX_CHANNELS-1:0] high_r;
+  logic [RX_CHANNELS-1:0] low_r;
+  logic sat_high_r;
+  logic eval_r;
+  logic sat_eval_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r     <= '0;
+      sat_count_r <= '0;
+      high_r      <= '0;
+      low_r       <= '0;
+      sat_high_r  <= 1'b0;
+      eval_r      <= 1'b0;
+      sat_eval_r  <= 1'b0;
+    end else begin
+      count_r     <= count_nxt;
+      sat_count_r <= sat_count_nxt;
+      eval_r      <= close_r;
+      sat_eval_r  <= fence_r;
+      if (close_r) begin
+        for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+          high_r[chan] <= count_r[chan] > i_rate_hi;
+          low_r[chan]  <= count_r[chan] < i_rate_lo;
+        end
+      end
+      if (fence_r) begin
+        sat_high_r <= sat_count_r > i_sat_thr;
+      end
+    end
+  end
+
+  // highest channel that tripped
+  logic [RX_CHANNELS-1:0] trip;
+  logic trip_any;
+  logic [CH_W-1:0] trip_chan;
+
+  assign trip = high_r | low_r;
+  assign trip_any = trip != '0;
+
+  always_comb begin
+    trip_chan = '0;
+    for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+      if (trip[chan]) begin
+        trip_chan = CH_W'(chan);
+      end
+    end
+  end
+
+  // sticky status, a set wins over a clear
+  logic [4:0] set_vec;
+  logic [4:0] status_nxt;
+
+  always_comb begin
+    set_vec = '0;
+    set_vec[ST_RATE_HIGH] = eval_r && high_r != '0;
+    set_vec[ST_RATE_LOW] = eval_r && low_r != '0;
+    set_vec[ST_SATURATION] = sat_eval_r && sat_high_r;
+    set_vec[ST_REF_LOSS] = ref_loss_r;
+    set_vec[ST_OVERRUN] = overrun_r;
+    status_nxt = (o_status & ~i_clear) | set_vec;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_status <= '0;
+      o_chan   <= '0;
+      o_evt    <= 1'b0;
+    end else begin
+      o_status <= status_nxt;
+      o_evt    <= (status_nxt & ~o_status) != '0;
+      if (eval_r && trip_any) begin
+        o_chan <= trip_chan;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_inputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_acc_valid, i_point_close, i_fence_done, i_ref_valid, i_overrun, i_clear}
+  ));
+
+  a_evt_means_new_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt |-> (o_status & ~$past(
+      o_status
+  )) != '0);
+
+  a_chan_receive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan < CH_W'(RX_CHANNELS));
+`endif
+
+endmodule
