@@ -18,7 +18,7 @@ module lrp_bg
   localparam int unsigned KQ_W = K_W + ROOT_W;
   localparam int unsigned KQ_SHIFT = 4;
 
-  // input register with block inclusion by gate
+  // input register
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
     logic [SLOT_W-1:0] slot;
@@ -27,20 +27,21 @@ module lrp_bg
     logic block_end;
     logic [C_W-1:0] c;
     logic floor_hit;
-    logic in_gate;
   } in_t;
 
-  logic [BIN_W-1:0] gate_lo;
-  logic [BIN_W-1:0] gate_hi;
-  logic [BIN_W-1:0] block_lo;
-  logic [BIN_W-1:0] block_hi;
-  logic             in_valid_r;
-  in_t              in_r;
+  // gate of the channel, taken with its first bin
+  logic [BIN_W-1:0] gate_lo_r;
+  logic [BIN_W-1:0] gate_hi_r;
 
-  assign gate_lo  = i_ctx[i_bin.pos.ctx].cfg.gate_lo;
-  assign gate_hi  = i_ctx[i_bin.pos.ctx].cfg.gate_hi;
-  assign block_lo = {i_bin.pos.bin[BIN_W-1:OFFSET_W], OFFSET_W'(0)};
-  assign block_hi = {i_bin.pos.bin[BIN_W-1:OFFSET_W], {OFFSET_W{1'b1}}};
+  always_ff @(posedge i_clk) begin
+    if (i_bin.pos.valid && i_bin.pos.first) begin
+      gate_lo_r <= i_ctx[i_bin.pos.ctx].cfg.gate_lo;
+      gate_hi_r <= i_ctx[i_bin.pos.ctx].cfg.gate_hi;
+    end
+  end
+
+  logic in_valid_r;
+  in_t  in_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -58,8 +59,16 @@ module lrp_bg
     in_r.block_end   <= i_bin.pos.bin[OFFSET_W-1:0] == '1;
     in_r.c           <= i_bin.c;
     in_r.floor_hit   <= i_bin.floor_hit;
-    in_r.in_gate     <= block_lo >= gate_lo && block_hi <= gate_hi;
   end
+
+  // block inclusion by gate
+  logic [BIN_W-1:0] block_lo;
+  logic [BIN_W-1:0] block_hi;
+  logic             in_gate;
+
+  assign block_lo = {in_r.block, OFFSET_W'(0)};
+  assign block_hi = {in_r.block, {OFFSET_W{1'b1}}};
+  assign in_gate  = block_lo >= gate_lo_r && block_hi <= gate_hi_r;
 
   // block sums
   logic [BSUM_W-1:0] sum_base;
@@ -95,7 +104,7 @@ module lrp_bg
   end
 
   always_ff @(posedge i_clk) begin
-    done_include_r <= in_r.in_gate && !floor_base && !in_r.floor_hit;
+    done_include_r <= in_gate && !floor_base && !in_r.floor_hit;
     done_block_r   <= in_r.block;
     done_ctx_r     <= in_r.ctx;
     done_slot_r    <= in_r.slot;
@@ -132,6 +141,7 @@ module lrp_bg
   logic              no_block_r;
   logic [ CTX_W-1:0] bg_ctx_r;
   logic [SLOT_W-1:0] bg_slot_r;
+  logic [   K_W-1:0] k_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,6 +157,7 @@ module lrp_bg
       no_block_r <= !have_next;
       bg_ctx_r   <= done_ctx_r;
       bg_slot_r  <= done_slot_r;
+      k_r        <= i_ctx[done_ctx_r].cfg.k;
     end
   end
 
@@ -173,23 +184,33 @@ module lrp_bg
       .o_tag  (root_tag)
   );
 
-  // K q
-  logic            kq_valid_r;
-  logic [KQ_W-1:0] kq_r;
-  logic [ K_W-1:0] k;
+  // K q, as two products on the halves of the root
+  localparam int unsigned HALF_W = ROOT_W / 2;
+  localparam int unsigned PART_W = K_W + HALF_W;
 
-  assign k = i_ctx[bg_ctx_r].cfg.k;
+  logic              part_valid_r;
+  logic [PART_W-1:0] part_lo_r;
+  logic [PART_W-1:0] part_hi_r;
+  logic              kq_valid_r;
+  logic [  KQ_W-1:0] kq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      kq_valid_r <= 1'b0;
+      part_valid_r <= 1'b0;
+      kq_valid_r   <= 1'b0;
     end else begin
-      kq_valid_r <= root_valid;
+      part_valid_r <= root_valid;
+      kq_valid_r   <= part_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    kq_r <= KQ_W'(k) * KQ_W'(root);
+    part_lo_r <= PART_W'(k_r) * PART_W'(root[HALF_W-1:0]);
+    part_hi_r <= PART_W'(k_r) * PART_W'(root[ROOT_W-1:HALF_W]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    kq_r <= KQ_W'(part_lo_r) + (KQ_W'(part_hi_r) << HALF_W);
   end
 
   // threshold
@@ -215,7 +236,7 @@ module lrp_bg
 
   // the held background must last until its root is out
   a_one_channel_in_root :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_valid_r |=> !bg_valid_r [* ROOT_W]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_valid_r |=> !bg_valid_r [* ROOT_W + 2]);
 
   a_threshold_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,15 +13,17 @@ module lrp_peak
 );
 
   // bin stages, newest first: the filter centre sits at STAGE_FILTER, the capture at STAGE_CAPTURE
-  localparam int unsigned STAGES = 15;
+  localparam int unsigned STAGES = 16;
   localparam int unsigned STAGE_FILTER = 4;
-  localparam int unsigned STAGE_DECIDE = 9;
-  localparam int unsigned STAGE_COMPARE = 10;
-  localparam int unsigned STAGE_CAPTURE = 11;
+  localparam int unsigned STAGE_DECIDE = 10;
+  localparam int unsigned STAGE_COMPARE = 11;
+  localparam int unsigned STAGE_CAPTURE = 12;
   localparam int unsigned FLUSH_STEPS = STAGE_CAPTURE + 1;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_STEPS + 1);
   localparam int unsigned PTR_W = $clog2(CANDIDATES);
   localparam int unsigned PROD_W = TAP_W + C_W;
+  localparam int unsigned HALF_W = C_W / 2;
+  localparam int unsigned PART_W = TAP_W + HALF_W;
 
   typedef struct packed {
     logic par;
@@ -67,11 +69,8 @@ module lrp_peak
   end
 
   // channel parity and flags
-  logic      [ BIN_W-1:0] gate_lo;
-  logic      [ BIN_W-1:0] gate_hi;
   logic                   par_r;
   logic                   in_par;
-  logic                   in_ok;
   logic                   sat_base;
   logic                   floor_base;
   logic                   psat_base;
@@ -85,10 +84,7 @@ module lrp_peak
   logic      [SLOT_W-1:0] info_slot_r;
   ch_flags_t              info_flags_r;
 
-  assign gate_lo    = i_ctx[i_bin.pos.ctx].cfg.gate_lo;
-  assign gate_hi    = i_ctx[i_bin.pos.ctx].cfg.gate_hi;
   assign in_par     = i_bin.pos.first ? !par_r : par_r;
-  assign in_ok      = i_bin.pos.bin >= gate_lo && i_bin.pos.bin <= gate_hi && !i_bin.floor_hit;
   assign sat_base   = i_bin.pos.first ? 1'b0 : sat_r;
   assign floor_base = i_bin.pos.first ? 1'b0 : floor_r;
   assign psat_base  = i_bin.pos.first ? 1'b0 : psat_r;
@@ -121,16 +117,35 @@ module lrp_peak
     end
   end
 
-  // bin stages
+  // bin stages; the first one holds the floor mark in ok, the gate test follows there
   stage_t              in_stage;
   stage_t [STAGES-1:0] stage_r;
   logic   [STAGES-1:0] real_r;
+  logic   [STAGES-1:0] first_r;
   logic   [STAGES-1:0] last_r;
+  logic   [STAGES-1:0] ok;
+  logic   [ BIN_W-1:0] gate_lo_r;
+  logic   [ BIN_W-1:0] gate_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_bin.pos.valid && i_bin.pos.first) begin
+      gate_lo_r <= i_ctx[i_bin.pos.ctx].cfg.gate_lo;
+      gate_hi_r <= i_ctx[i_bin.pos.ctx].cfg.gate_hi;
+    end
+  end
+
+  always_comb begin
+    ok = '0;
+    ok[0] = stage_r[0].ok && stage_r[0].bin >= gate_lo_r && stage_r[0].bin <= gate_hi_r;
+    for (int s = 1; s < STAGES; s++) begin
+      ok[s] = stage_r[s].ok;
+    end
+  end
 
   always_comb begin
     in_stage     = '0;
     in_stage.par = in_par;
-    in_stage.ok  = in_ok;
+    in_stage.ok  = !i_bin.floor_hit;
     in_stage.ctx = i_bin.pos.ctx;
     in_stage.bin = i_bin.pos.bin;
     in_stage.h   = i_bin.h;
@@ -140,11 +155,13 @@ module lrp_peak
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      real_r <= '0;
-      last_r <= '0;
+      real_r  <= '0;
+      first_r <= '0;
+      last_r  <= '0;
     end else if (step) begin
-      real_r <= {real_r[STAGES-2:0], i_bin.pos.valid};
-      last_r <= {last_r[STAGES-2:0], i_bin.pos.valid && i_bin.pos.last};
+      real_r  <= {real_r[STAGES-2:0], i_bin.pos.valid};
+      first_r <= {first_r[STAGES-2:0], i_bin.pos.valid && i_bin.pos.first};
+      last_r  <= {last_r[STAGES-2:0], i_bin.pos.valid && i_bin.pos.last};
     end
   end
 
@@ -159,7 +176,7 @@ module lrp_peak
       stage_r[0].c   <= in_stage.c;
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s].par <= stage_r[s-1].par;
-        stage_r[s].ok  <= stage_r[s-1].ok;
+        stage_r[s].ok  <= ok[s-1];
         stage_r[s].ctx <= stage_r[s-1].ctx;
         stage_r[s].bin <= stage_r[s-1].bin;
         stage_r[s].h   <= stage_r[s-1].h;
@@ -169,22 +186,56 @@ module lrp_peak
     end
   end
 
-  // a stage counts for the bin at stage centre when it is a valid bin of the same channel
-  function automatic logic counts(input int unsigned entry, input int unsigned centre);
-    return real_r[entry] && stage_r[entry].ok && stage_r[entry].par == stage_r[centre].par;
+  // a stage counts for the bin at a centre stage when it is a valid bin of the same channel
+  function automatic logic counts(input logic entry_real, input logic entry_ok,
+                                  input logic entry_par, input logic centre_par);
+    return entry_real && entry_ok && entry_par == centre_par;
   endfunction
 
-  // filter products, tap k on bin centre + k - 3
-  logic [TAPS-1:0][ TAP_W-1:0] taps;
-  logic [TAPS-1:0][PROD_W-1:0] prod_r;
+  // channel settings, taken as the first bin of a channel enters the stage that uses them
+  logic [TAPS-1:0][TAP_W-1:0] taps_r;
+  logic [PW_W-1:0]            pulse_width_r;
 
-  assign taps = i_ctx[stage_r[STAGE_FILTER].ctx].cfg.taps;
+  always_ff @(posedge i_clk) begin
+    if (step && real_r[STAGE_FILTER-1] && first_r[STAGE_FILTER-1]) begin
+      taps_r <= i_ctx[stage_r[STAGE_FILTER-1].ctx].cfg.taps;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step && real_r[STAGE_COMPARE-1] && first_r[STAGE_COMPARE-1]) begin
+      pulse_width_r <= i_ctx[stage_r[STAGE_COMPARE-1].ctx].cfg.pulse_width;
+    end
+  end
+
+  // filter products, tap k on bin centre + k - 3, as two parts on the halves of c
+  logic [TAPS-1:0][PART_W-1:0] part_lo_r;
+  logic [TAPS-1:0][PART_W-1:0] part_hi_r;
+  logic [TAPS-1:0]             part_use_r;
 
   always_ff @(posedge i_clk) begin
     if (step) begin
       for (int k = 0; k < TAPS; k++) begin
-        if (counts(STAGE_FILTER + 3 - k, STAGE_FILTER)) begin
-          prod_r[k] <= PROD_W'(taps[k]) * PROD_W'(stage_r[STAGE_FILTER+3-k].c);
+        part_lo_r[k] <= PART_W'(taps_r[k]) * PART_W'(stage_r[STAGE_FILTER+3-k].c[HALF_W-1:0]);
+        part_hi_r[k] <= PART_W'(taps_r[k]) * PART_W'(stage_r[STAGE_FILTER+3-k].c[C_W-1:HALF_W]);
+        part_use_r[k] <= counts(
+            real_r[STAGE_FILTER+3-k],
+            ok[STAGE_FILTER+3-k],
+            stage_r[STAGE_FILTER+3-k].par,
+            stage_r[STAGE_FILTER].par
+        );
+      end
+    end
+  end
+
+  // an invalid bin is masked once its product is whole
+  logic [TAPS-1:0][PROD_W-1:0] prod_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      for (int k = 0; k < TAPS; k++) begin
+        if (part_use_r[k]) begin
+          prod_r[k] <= PROD_W'(part_lo_r[k]) + (PROD_W'(part_hi_r[k]) << HALF_W);
         end else begin
           prod_r[k] <= '0;
         end
@@ -192,13 +243,13 @@ module lrp_peak
     end
   end
 
-  // adder tree
+  // adder tree, then f of the bins at the decide, compare and capture stages
   logic [       3:0][  PROD_W:0] pair_r;
   logic [       1:0][PROD_W+1:0] quad_r;
-  logic [FILT_W-1:0]             f8_r;
-  logic [FILT_W-1:0]             f9_r;
-  logic [FILT_W-1:0]             f10_r;
-  logic [FILT_W-1:0]             f11_r;
+  logic [FILT_W-1:0]             f_next_r;
+  logic [FILT_W-1:0]             f_decide_r;
+  logic [FILT_W-1:0]             f_compare_r;
+  logic [FILT_W-1:0]             f_capture_r;
 
   always_ff @(posedge i_clk) begin
     if (step) begin
@@ -208,10 +259,10 @@ module lrp_peak
       for (int i = 0; i < 2; i++) begin
         quad_r[i] <= (PROD_W + 2)'(pair_r[2*i]) + (PROD_W + 2)'(pair_r[2*i+1]);
       end
-      f8_r  <= FILT_W'(quad_r[0]) + FILT_W'(quad_r[1]);
-      f9_r  <= f8_r;
-      f10_r <= f9_r;
-      f11_r <= f10_r;
+      f_next_r    <= FILT_W'(quad_r[0]) + FILT_W'(quad_r[1]);
+      f_decide_r  <= f_next_r;
+      f_compare_r <= f_decide_r;
+      f_capture_r <= f_compare_r;
     end
   end
 
@@ -221,11 +272,21 @@ module lrp_peak
   logic is_max;
   logic max_r;
 
-  assign left_counts = counts(STAGE_DECIDE + 1, STAGE_DECIDE);
-  assign right_counts = counts(STAGE_DECIDE - 1, STAGE_DECIDE);
-  assign is_max       = real_r[STAGE_DECIDE] && stage_r[STAGE_DECIDE].ok
-                        && (!left_counts || f9_r >= f10_r)
-                        && (!right_counts || f9_r > f8_r);
+  assign left_counts = counts(
+      real_r[STAGE_DECIDE+1],
+      ok[STAGE_DECIDE+1],
+      stage_r[STAGE_DECIDE+1].par,
+      stage_r[STAGE_DECIDE].par
+  );
+  assign right_counts = counts(
+      real_r[STAGE_DECIDE-1],
+      ok[STAGE_DECIDE-1],
+      stage_r[STAGE_DECIDE-1].par,
+      stage_r[STAGE_DECIDE].par
+  );
+  assign is_max       = real_r[STAGE_DECIDE] && ok[STAGE_DECIDE]
+                        && (!left_counts || f_decide_r >= f_compare_r)
+                        && (!right_counts || f_decide_r > f_next_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,7 +302,6 @@ module lrp_peak
   logic  [     BIN_W-1:0] cmp_bin;
   logic  [     BIN_W-1:0] cap_bin;
   logic                   cap_par;
-  logic  [      PW_W-1:0] pulse_width;
   logic                   clear_now;
   logic  [CANDIDATES-1:0] held;
   logic  [CANDIDATES-1:0] above;
@@ -258,18 +318,17 @@ module lrp_peak
   logic  [     PTR_W-1:0] new_ptr;
   logic  [     BIN_W-1:0] distance     [CANDIDATES];
 
-  assign cmp_bin     = stage_r[STAGE_COMPARE].bin;
-  assign cap_bin     = stage_r[STAGE_CAPTURE].bin;
-  assign cap_par     = stage_r[STAGE_CAPTURE].par;
-  assign pulse_width = i_ctx[stage_r[STAGE_COMPARE].ctx].cfg.pulse_width;
-  assign clear_now   = real_r[STAGE_CAPTURE] && last_r[STAGE_CAPTURE];
+  assign cmp_bin   = stage_r[STAGE_COMPARE].bin;
+  assign cap_bin   = stage_r[STAGE_CAPTURE].bin;
+  assign cap_par   = stage_r[STAGE_CAPTURE].par;
+  assign clear_now = real_r[STAGE_CAPTURE] && last_r[STAGE_CAPTURE];
 
   always_comb begin
     for (int i = 0; i < CANDIDATES; i++) begin
       held[i]     = list_valid_r[i] && !clear_now;
       distance[i] = cmp_bin - list_r[i].bin;
-      above[i]    = held[i] && list_r[i].f >= f10_r;
-      near[i]     = held[i] && distance[i] <= BIN_W'(pulse_width);
+      above[i]    = held[i] && list_r[i].f >= f_compare_r;
+      near[i]     = held[i] && distance[i] <= BIN_W'(pulse_width_r);
     end
     has_near = |near;
     drop     = |(near & above);
@@ -334,7 +393,7 @@ module lrp_peak
   held_t                  fresh;
 
   always_comb begin
-    fresh.f         = f11_r;
+    fresh.f         = f_capture_r;
     fresh.bin       = cap_bin;
     fresh.ptr       = ptr_r;
     list_next       = list_r;
@@ -377,10 +436,15 @@ module lrp_peak
 
   always_comb begin
     for (int k = 0; k < WIN_BINS; k++) begin
-      win_valid[k] = counts(STAGE_CAPTURE + WIN_HALF - k, STAGE_CAPTURE);
-      win_h[k]     = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].h : '0;
-      win_r[k]     = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].r : '0;
-      win_c[k]     = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].c : '0;
+      win_valid[k] = counts(
+        real_r[STAGE_CAPTURE+WIN_HALF-k],
+        ok[STAGE_CAPTURE+WIN_HALF-k],
+        stage_r[STAGE_CAPTURE+WIN_HALF-k].par,
+        stage_r[STAGE_CAPTURE].par
+      );
+      win_h[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].h : '0;
+      win_r[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].r : '0;
+      win_c[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].c : '0;
     end
   end
 

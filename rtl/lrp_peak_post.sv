@@ -40,31 +40,28 @@ module lrp_peak_post
   localparam int unsigned LANE_ID_W = $clog2(PROC_LANES);
   localparam logic [LANE_ID_W-1:0] LANE_ID = LANE_ID_W'(LANE);
 
-  typedef struct packed {
-    logic [WIN_BINS-1:0] valid;
-    logic [WIN_BINS-1:0][CNT_W-1:0] h;
-    logic [WIN_BINS-1:0][RSUM_W-1:0] r;
-    logic [WIN_BINS-1:0][C_W-1:0] c;
-  } win_t;
-
   typedef enum logic [2:0] {
     POST_IDLE,
-    POST_SUM,
+    POST_MUL,
+    POST_ADD,
     POST_THR,
     POST_PASS,
     POST_RANK,
     POST_EMIT
   } post_state_e;
 
-  // window store, one bank per channel parity
-  win_t win_r[BANKS_W];
+  // window store, one bank per channel parity, one array per field to keep each store small
+  logic [WIN_BINS-1:0]             win_valid_r[BANKS_W];
+  logic [WIN_BINS-1:0][ CNT_W-1:0] win_h_r    [BANKS_W];
+  logic [WIN_BINS-1:0][RSUM_W-1:0] win_r_r    [BANKS_W];
+  logic [WIN_BINS-1:0][   C_W-1:0] win_c_r    [BANKS_W];
 
   always_ff @(posedge i_clk) begin
     if (i_win_write) begin
-      win_r[{i_win_bank, i_win_ptr}].valid <= i_win_valid;
-      win_r[{i_win_bank, i_win_ptr}].h     <= i_win_h;
-      win_r[{i_win_bank, i_win_ptr}].r     <= i_win_r;
-      win_r[{i_win_bank, i_win_ptr}].c     <= i_win_c;
+      win_valid_r[{i_win_bank, i_win_ptr}] <= i_win_valid;
+      win_h_r[{i_win_bank, i_win_ptr}]     <= i_win_h;
+      win_r_r[{i_win_bank, i_win_ptr}]     <= i_win_r;
+      win_c_r[{i_win_bank, i_win_ptr}]     <= i_win_c;
     end
   end
 
@@ -85,6 +82,8 @@ module lrp_peak_post
   logic        [    BSUM_W-1:0]             bg_bsum_r;
   logic        [     THR_W-1:0]             bg_thr_r;
   logic                                     bg_no_block_r;
+  logic        [      TAPS-1:0][ TAP_W-1:0] taps_r;
+  logic        [           2:0]             echoes_r;
   logic                                     done;
 
   always_ff @(posedge i_clk) begin
@@ -99,14 +98,16 @@ module lrp_peak_post
 
   always_ff @(posedge i_clk) begin
     if (i_end_valid) begin
-      bank_r  <= i_end_bank;
-      ctx_r   <= i_end_ctx;
-      slot_r  <= i_end_slot;
-      flags_r <= i_end_flags;
-      valid_r <= i_end_list_valid;
-      f_r     <= i_end_list_f;
-      bin_r   <= i_end_list_bin;
-      ptr_r   <= i_end_list_ptr;
+      bank_r   <= i_end_bank;
+      ctx_r    <= i_end_ctx;
+      slot_r   <= i_end_slot;
+      flags_r  <= i_end_flags;
+      valid_r  <= i_end_list_valid;
+      f_r      <= i_end_list_f;
+      bin_r    <= i_end_list_bin;
+      ptr_r    <= i_end_list_ptr;
+      taps_r   <= i_ctx[i_end_ctx].cfg.taps;
+      echoes_r <= i_ctx[i_end_ctx].cfg.echoes;
     end
   end
 
@@ -131,9 +132,16 @@ module lrp_peak_post
   end
 
   // sequence
-  logic [      TAPS-1:0][     TAP_W-1:0] taps;
-  logic [           2:0]                 echoes;
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned PART_W = SLICE_W + TAPSUM_W;
+  localparam int unsigned LOW_SUM_W = PART_W + SLICE_W;
+
   logic [  TAPSUM_W-1:0]                 tapsum_r;
+  logic [    PART_W-1:0]                 part_lo_r;
+  logic [    PART_W-1:0]                 part_mid_r;
+  logic [    PART_W-1:0]                 part_hi_r;
+  logic [    PART_W-1:0]                 part_top_r;
+  logic [ LOW_SUM_W-1:0]                 low_sum_r;
   logic [   LIMIT_W-1:0]                 limit_r;
   logic [CANDIDATES-1:0]                 pass_r;
   logic [MAX_ECHOES-1:0][MAX_ECHOES-1:0] before_r;
@@ -146,15 +154,12 @@ module lrp_peak_post
   logic [    RANK_W-1:0]                 emit_r;
   logic                                  emit_last;
 
-  assign taps   = i_ctx[ctx_r].cfg.taps;
-  assign echoes = i_ctx[ctx_r].cfg.echoes;
-
   always_comb begin
     pass_count = '0;
     for (int i = 0; i < CANDIDATES; i++) begin
       pass_count = pass_count + COUNT_W'(pass_r[i]);
     end
-    echo_limit = echoes > 3'(MAX_ECHOES) ? ECHO_CNT_W'(MAX_ECHOES) : echoes;
+    echo_limit = echoes_r > 3'(MAX_ECHOES) ? ECHO_CNT_W'(MAX_ECHOES) : echoes_r;
     keep = COUNT_W'(echo_limit) < pass_count ? echo_limit : ECHO_CNT_W'(pass_count);
   end
 
@@ -180,10 +185,11 @@ module lrp_peak_post
       case (state_r)
         POST_IDLE: begin
           if (full_r && bg_have_r) begin
-            state_r <= POST_SUM;
+            state_r <= POST_MUL;
           end
         end
-        POST_SUM:  state_r <= POST_THR;
+        POST_MUL:  state_r <= POST_ADD;
+        POST_ADD:  state_r <= POST_THR;
         POST_THR:  state_r <= POST_PASS;
         POST_PASS: state_r <= POST_RANK;
         POST_RANK: state_r <= POST_EMIT;
@@ -197,14 +203,25 @@ module lrp_peak_post
     end
   end
 
+  // the tap sum is formed while the buffer waits for its background
   always_ff @(posedge i_clk) begin
     case (state_r)
-      POST_SUM: begin
-        tapsum_r <= TAPSUM_W'(taps[0]) + TAPSUM_W'(taps[1]) + TAPSUM_W'(taps[2]) + TAPSUM_W'(taps[3])
-                  + TAPSUM_W'(taps[4]) + TAPSUM_W'(taps[5]) + TAPSUM_W'(taps[6]) + TAPSUM_W'(taps[7]);
+      POST_IDLE: begin
+        tapsum_r <= TAPSUM_W'(taps_r[0]) + TAPSUM_W'(taps_r[1]) + TAPSUM_W'(taps_r[2])
+                  + TAPSUM_W'(taps_r[3]) + TAPSUM_W'(taps_r[4]) + TAPSUM_W'(taps_r[5])
+                  + TAPSUM_W'(taps_r[6]) + TAPSUM_W'(taps_r[7]);
+      end
+      POST_MUL: begin
+        part_lo_r  <= PART_W'(bg_thr_r[SLICE_W-1:0]) * PART_W'(tapsum_r);
+        part_mid_r <= PART_W'(bg_thr_r[2*SLICE_W-1:SLICE_W]) * PART_W'(tapsum_r);
+        part_hi_r  <= PART_W'(bg_thr_r[THR_W-1:2*SLICE_W]) * PART_W'(tapsum_r);
+      end
+      POST_ADD: begin
+        low_sum_r  <= LOW_SUM_W'(part_lo_r) + (LOW_SUM_W'(part_mid_r) << SLICE_W);
+        part_top_r <= part_hi_r;
       end
       POST_THR: begin
-        limit_r <= LIMIT_W'(bg_thr_r) * LIMIT_W'(tapsum_r);
+        limit_r <= LIMIT_W'(low_sum_r) + (LIMIT_W'(part_top_r) << (2 * SLICE_W));
       end
       POST_PASS: begin
         for (int i = 0; i < CANDIDATES; i++) begin
@@ -231,7 +248,7 @@ module lrp_peak_post
 
   // item of the current output position
   logic       [PTR_W-1:0] pick;
-  win_t                   pick_win;
+  logic       [  PTR_W:0] pick_slot;
   echo_cand_t             item;
 
   always_comb begin
@@ -241,7 +258,7 @@ module lrp_peak_post
         pick = PTR_W'(i);
       end
     end
-    pick_win = win_r[{bank_r, ptr_r[pick]}];
+    pick_slot = {bank_r, ptr_r[pick]};
 
     item = '0;
     item.ctx = ctx_r;
@@ -254,10 +271,10 @@ module lrp_peak_post
     item.bsum = bg_bsum_r;
     if (keep_r != '0) begin
       item.pos = bin_r[pick];
-      item.wvalid = pick_win.valid;
-      item.wh = pick_win.h;
-      item.wr = pick_win.r;
-      item.wc = pick_win.c;
+      item.wvalid = win_valid_r[pick_slot];
+      item.wh = win_h_r[pick_slot];
+      item.wr = win_r_r[pick_slot];
+      item.wc = win_c_r[pick_slot];
     end
   end
 
@@ -282,7 +299,7 @@ module lrp_peak_post
 
   a_background_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == POST_SUM |-> bg_ctx_r == ctx_r && bg_slot_r == slot_r);
+      state_r == POST_MUL |-> bg_ctx_r == ctx_r && bg_slot_r == slot_r);
 
   // the capture keeps entries apart, so the merge at channel end has nothing to do
   for (genvar i = 0; i < CANDIDATES; i++) begin : g_apart

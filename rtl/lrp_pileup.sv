@@ -14,7 +14,6 @@ module lrp_pileup
   localparam int unsigned QUO_W = SHOTS_W + FRAC_W;
   localparam int unsigned LOG_FRAC = 12;
   localparam int unsigned LOG_W = 16;
-  localparam int unsigned PROD_W = SHOTS_W + LOG_W;
   localparam int unsigned ROUND_SHIFT = LOG_FRAC - C_FRAC;
   localparam int unsigned DIV_LATENCY = QUO_W;
   localparam int unsigned LOG_LATENCY = 6;
@@ -82,7 +81,6 @@ module lrp_pileup
     logic [CNT_W-1:0] h;
     logic [RSUM_W-1:0] r;
     logic coates;
-    logic [SHOTS_W-1:0] shots;
     logic [SHOTS_W-1:0] ns_floor;
     logic signed [REM_W-1:0] remain;
   } rem_stage_t;
@@ -106,7 +104,6 @@ module lrp_pileup
     rem_r.h <= in_r.h;
     rem_r.r <= in_r.r;
     rem_r.coates <= in_r.coates;
-    rem_r.shots <= in_r.shots;
     rem_r.ns_floor <= in_r.ns_floor;
     rem_r.remain <= remain_cur;
   end
@@ -117,7 +114,6 @@ module lrp_pileup
     logic [CNT_W-1:0] h;
     logic [RSUM_W-1:0] r;
     logic coates;
-    logic [SHOTS_W-1:0] shots;
     logic zero;
     logic sat;
     logic floor_bin;
@@ -168,7 +164,6 @@ module lrp_pileup
     split_r.h <= rem_r.h;
     split_r.r <= rem_r.r;
     split_r.coates <= rem_r.coates;
-    split_r.shots <= rem_r.shots;
     split_r.zero <= case_zero;
     split_r.sat <= case_sat;
     split_r.floor_bin <= case_floor;
@@ -257,14 +252,27 @@ module lrp_pileup
       side_r[stage].h <= side_in.h;
       side_r[stage].r <= side_in.r;
       side_r[stage].coates <= side_in.coates;
-      side_r[stage].shots <= side_in.shots;
       side_r[stage].zero <= side_in.zero;
       side_r[stage].sat <= side_in.sat;
       side_r[stage].floor_bin <= side_in.floor_bin;
     end
   end
 
-  // scale by N
+  // shots of the bin one stage before the product
+  localparam int unsigned SHOTS_STAGE = ARITH_LATENCY - 2;
+
+  logic [SHOTS_W-1:0] shots_r;
+
+  always_ff @(posedge i_clk) begin
+    shots_r <= i_ctx[side_r[SHOTS_STAGE].pos.ctx].cfg.shots;
+  end
+
+  // scale by N in two parts split at the rounding point, the rounding constant rides in the lower one
+  localparam int unsigned HALF_W = ROUND_SHIFT;
+  localparam int unsigned HALF_PROD_W = SHOTS_W + HALF_W;
+  localparam int unsigned SUM_W = HALF_PROD_W + 1;
+  localparam logic [HALF_PROD_W-1:0] ROUND_ONE = HALF_PROD_W'(1 << (ROUND_SHIFT - 1));
+
   typedef struct packed {
     sweep_t pos;
     logic [CNT_W-1:0] h;
@@ -275,8 +283,9 @@ module lrp_pileup
     logic floor_bin;
   } out_t;
 
-  out_t              mul_r;
-  logic [PROD_W-1:0] prod_r;
+  out_t                   mul_r;
+  logic [HALF_PROD_W-1:0] prod_lo_r;
+  logic [HALF_PROD_W-1:0] prod_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,17 +307,17 @@ module lrp_pileup
     mul_r.zero <= side_r[ARITH_LATENCY-1].zero;
     mul_r.sat <= side_r[ARITH_LATENCY-1].sat;
     mul_r.floor_bin <= side_r[ARITH_LATENCY-1].floor_bin;
-    prod_r <= PROD_W'(side_r[ARITH_LATENCY-1].shots) * PROD_W'(log_y);
+    prod_lo_r <= HALF_PROD_W'(shots_r) * HALF_PROD_W'(log_y[HALF_W-1:0]) + ROUND_ONE;
+    prod_hi_r <= HALF_PROD_W'(shots_r) * HALF_PROD_W'(log_y[LOG_W-1:HALF_W]);
   end
 
   // round, saturate and select
-  logic [PROD_W-ROUND_SHIFT:0] rounded;
-  logic [C_W-1:0] coates_c;
-  logic [C_W-1:0] work_c;
+  logic [SUM_W-1:0] rounded;
+  logic [  C_W-1:0] coates_c;
+  logic [  C_W-1:0] work_c;
 
-  assign rounded = (PROD_W - ROUND_SHIFT + 1)'(({1'b0, prod_r} + (PROD_W + 1)'(1 << (ROUND_SHIFT - 1)))
-                                               >> ROUND_SHIFT);
-  assign coates_c = |rounded[PROD_W-ROUND_SHIFT:C_W] ? C_MAX : rounded[C_W-1:0];
+  assign rounded  = SUM_W'(prod_hi_r) + SUM_W'(prod_lo_r >> ROUND_SHIFT);
+  assign coates_c = |rounded[SUM_W-1:C_W] ? C_MAX : rounded[C_W-1:0];
 
   always_comb begin
     if (!mul_r.coates) begin

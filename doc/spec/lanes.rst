@@ -97,7 +97,7 @@ included block sum. When no block is included, ``B = 0`` and ``no_block = 1``.
 The threshold is ``T = B + ((K * q) >> 4)`` with ``q = floor(sqrt(B * 1024))`` from lrp_sqrt and ``K`` the
 Q4.4 field of DET_CFG. No intermediate value can overflow.
 
-One ``o_bg`` result is produced per channel. ``o_bg.valid`` is high for one cycle, 21 cycles after the bin
+One ``o_bg`` result is produced per channel. ``o_bg.valid`` is high for one cycle, 22 cycles after the bin
 1023 of the channel was on ``i_bin``, and carries ``ctx`` and ``slot`` of the channel, ``bsum = B``,
 ``thr = T`` and ``no_block``.
 
@@ -144,7 +144,7 @@ Channel end
 
 The lane advances in steps. A step is a cycle in which ``i_bin`` carries a bin, or a cycle without a bin while no
 channel is open and a channel end is still pending. A channel is open from its bin 0 to its bin 1023 on
-``i_bin``. The channel ends at the twelfth step after the step of its bin 1023. When the next channel begins before
+``i_bin``. The channel ends at the thirteenth step after the step of its bin 1023. When the next channel begins before
 that, its bins are the remaining steps, and bubbles between them do not count.
 
 At the channel end the list moves to a post-processing buffer, and the next channel starts with an empty list.
@@ -192,9 +192,9 @@ consecutive cycles. With ``n > 0`` there are ``n`` items with ``has_echo = 1`` a
      - bin ``p - 3 + k`` for ``k = 0..6``: its valid bit, and its ``h``, ``r`` and ``c``; all four are 0 when
        the bin is invalid
 
-The first item of a channel appears on ``o_cand`` 7 cycles after the later of the channel end step and the
-``o_bg`` result. This is 28 cycles after the bin 1023 of the channel was on ``i_bin``, unless the next channel
-begins within 12 cycles and has bubbles among its first bins, which only the dump throttle of the sweep can cause.
+The first item of a channel appears on ``o_cand`` 8 cycles after the later of the channel end step and the
+``o_bg`` result. This is 30 cycles after the bin 1023 of the channel was on ``i_bin``, unless the next channel
+begins within 13 cycles and has bubbles among its first bins, which only the dump throttle of the sweep can cause.
 Each such bubble delays the channel end by one cycle. The items of a channel are finished long before the next
 channel ends, because channels on a lane are at least 1,024 cycles apart.
 

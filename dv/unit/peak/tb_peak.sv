@@ -5,8 +5,8 @@ module tb_peak;
 
   localparam int unsigned LANE = 5;
   localparam int PILEUP_LATENCY = 36;
-  localparam int BG_LATENCY = 21;
-  localparam int PEAK_LATENCY = 28;
+  localparam int BG_LATENCY = 22;
+  localparam int PEAK_LATENCY = 30;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
 
   logic i_clk = 1'b0;
@@ -625,9 +625,9 @@ module tb_peak;
     end
   endfunction
 
-  // step model of the peak input: the list of a channel is complete at its twelfth step after bin 1023
-  localparam int END_STEPS = 12;
-  localparam int POST_CYCLES = 7;
+  // step model of the peak input: the list of a channel is complete at its thirteenth step after bin 1023
+  localparam int END_STEPS = 13;
+  localparam int POST_CYCLES = 8;
   int     steps_left = 0;
   bit     chan_open = 0;
   longint end_q          [$];
