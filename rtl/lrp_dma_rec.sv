@@ -45,6 +45,31 @@ module lrp_dma_rec
     logic [7:0] ref_double;
   } rec_head_t;
 
+  // item stage, with the buffer base and the context fields of its cycle
+  logic                       item_valid_r;
+  echo_rec_t                  item_r;
+  logic                       item_discard_r;
+  logic      [AXI_ADDR_W-1:0] item_base_r;
+  logic      [   POINT_W-1:0] item_point_r;
+  logic      [    TEMP_W-1:0] item_temp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      item_valid_r <= 1'b0;
+    end else begin
+      item_valid_r <= i_item_valid;
+    end
+  end
+
+  // a halt in the entry cycle discards the staged item as it would a held one
+  always_ff @(posedge i_clk) begin
+    item_r         <= i_item;
+    item_discard_r <= i_item_discard || i_discard_all;
+    item_base_r    <= i_item_base;
+    item_point_r   <= i_ctx[i_item.ctx].point;
+    item_temp_r    <= i_ctx[i_item.ctx].temp;
+  end
+
   // slot state
   logic      [   SLOTS_N-1:0]                 full_r;
   logic      [   SLOTS_N-1:0]                 full_nxt;
@@ -69,12 +94,12 @@ module lrp_dma_rec
   assign fill_flags = head_r[fill_slot_r].flags;
   assign fill_discard = head_r[fill_slot_r].discard;
   assign fill_count = started_r ? head_r[fill_slot_r].count : 3'd0;
-  assign item_flags = {3'b000, i_item.flags[12:0]};
+  assign item_flags = {3'b000, item_r.flags[12:0]};
 
-  assign item_echo.range16 = i_item.range16;
-  assign item_echo.time16 = i_item.time16;
-  assign item_echo.sig = i_item.sig;
-  assign item_echo.width = i_item.width;
+  assign item_echo.range16 = item_r.range16;
+  assign item_echo.time16 = item_r.time16;
+  assign item_echo.sig = item_r.sig;
+  assign item_echo.width = item_r.width;
 
   always_comb begin
     full_nxt      = full_r;
@@ -85,32 +110,32 @@ module lrp_dma_rec
     echo_nxt      = echo_r;
 
     // assembly
-    if (i_item_valid) begin
+    if (item_valid_r) begin
       started_nxt = 1'b1;
       if (!started_r) begin
         head_nxt[fill_slot_r].flags   = item_flags;
-        head_nxt[fill_slot_r].discard = i_item_discard;
+        head_nxt[fill_slot_r].discard = item_discard_r;
         head_nxt[fill_slot_r].count   = 3'd0;
       end else begin
         head_nxt[fill_slot_r].flags   = fill_flags | item_flags;
-        head_nxt[fill_slot_r].discard = fill_discard | i_item_discard;
+        head_nxt[fill_slot_r].discard = fill_discard | item_discard_r;
       end
 
-      if (i_item.has_echo && fill_count < 3'(MAX_ECHOES)) begin
+      if (item_r.has_echo && fill_count < 3'(MAX_ECHOES)) begin
         echo_nxt[fill_slot_r][fill_count[1:0]] = item_echo;
         head_nxt[fill_slot_r].count = fill_count + 3'd1;
       end
 
-      if (i_item.last) begin
-        head_nxt[fill_slot_r].point_end = i_item.chan == LAST_CHAN;
-        head_nxt[fill_slot_r].ctx = i_item.ctx;
-        head_nxt[fill_slot_r].addr = i_item_base + {19'h00000, i_item.chan, 6'b000000};
-        head_nxt[fill_slot_r].point = i_ctx[i_item.ctx].point;
-        head_nxt[fill_slot_r].temp = i_ctx[i_item.ctx].temp;
-        head_nxt[fill_slot_r].chan = i_item.chan;
-        head_nxt[fill_slot_r].bg = i_item.bsum[BSUM_W-1-:16];
-        head_nxt[fill_slot_r].ref_missing = i_item.ref_missing;
-        head_nxt[fill_slot_r].ref_double = i_item.ref_double;
+      if (item_r.last) begin
+        head_nxt[fill_slot_r].point_end = item_r.chan == LAST_CHAN;
+        head_nxt[fill_slot_r].ctx = item_r.ctx;
+        head_nxt[fill_slot_r].addr = item_base_r + {19'h00000, item_r.chan, 6'b000000};
+        head_nxt[fill_slot_r].point = item_point_r;
+        head_nxt[fill_slot_r].temp = item_temp_r;
+        head_nxt[fill_slot_r].chan = item_r.chan;
+        head_nxt[fill_slot_r].bg = item_r.bsum[BSUM_W-1-:16];
+        head_nxt[fill_slot_r].ref_missing = item_r.ref_missing;
+        head_nxt[fill_slot_r].ref_double = item_r.ref_double;
         full_nxt[fill_slot_r] = 1'b1;
         started_nxt = 1'b0;
         fill_slot_nxt = fill_slot_r + 1'b1;
@@ -196,7 +221,7 @@ module lrp_dma_rec
 `ifndef SYNTHESIS
   // the upstream credit count keeps a free slot for every record it starts
   a_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> !full_r[fill_slot_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_valid_r |-> !full_r[fill_slot_r]);
 
   a_free_only_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_free |-> full_r[head_slot_r]);

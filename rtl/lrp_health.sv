@@ -31,13 +31,16 @@ module lrp_health
   localparam int unsigned ST_REF_LOSS = 3;
   localparam int unsigned ST_OVERRUN = 4;
 
-  // per-channel increments of this cycle
+  // per-channel increments and thresholds of this cycle
   logic [RX_CHANNELS-1:0][INC_W-1:0] inc_nxt;
   logic [RX_CHANNELS-1:0][INC_W-1:0] inc_r;
   logic [SAT_SUM_W-1:0] sat_sum_nxt;
   logic [SAT_SUM_W-1:0] sat_sum_r;
   logic close_r;
   logic fence_r;
+  logic [RATE_W-1:0] rate_hi_r;
+  logic [RATE_W-1:0] rate_lo_r;
+  logic [RATE_W-1:0] sat_thr_r;
   logic ref_loss_r;
   logic overrun_r;
 
@@ -65,6 +68,9 @@ module lrp_health
       sat_sum_r  <= '0;
       close_r    <= 1'b0;
       fence_r    <= 1'b0;
+      rate_hi_r  <= '1;
+      rate_lo_r  <= '0;
+      sat_thr_r  <= '1;
       ref_loss_r <= 1'b0;
       overrun_r  <= 1'b0;
     end else begin
@@ -72,6 +78,9 @@ module lrp_health
       sat_sum_r  <= sat_sum_nxt;
       close_r    <= i_point_close;
       fence_r    <= i_fence_done;
+      rate_hi_r  <= i_rate_hi;
+      rate_lo_r  <= i_rate_lo;
+      sat_thr_r  <= i_sat_thr;
       ref_loss_r <= i_ref_valid && i_ref_have == '0;
       overrun_r  <= i_overrun;
     end
@@ -83,26 +92,18 @@ module lrp_health
   logic [RATE_W-1:0] sat_count_r;
   logic [RATE_W-1:0] sat_count_nxt;
 
+  // a close restarts from zero through the adder, which keeps the adder apart from the checks
   always_comb begin
-    logic [RATE_W:0] sum;
+    logic [RATE_W-1:0] base;
+    logic [  RATE_W:0] sum;
     for (int chan = 0; chan < RX_CHANNELS; chan++) begin
-      sum = {1'b0, count_r[chan]} + (RATE_W + 1)'(inc_r[chan]);
-      if (close_r) begin
-        count_nxt[chan] = RATE_W'(inc_r[chan]);
-      end else if (sum[RATE_W]) begin
-        count_nxt[chan] = RATE_MAX;
-      end else begin
-        count_nxt[chan] = sum[RATE_W-1:0];
-      end
+      base = close_r ? '0 : count_r[chan];
+      sum = {1'b0, base} + (RATE_W + 1)'(inc_r[chan]);
+      count_nxt[chan] = sum[RATE_W] ? RATE_MAX : sum[RATE_W-1:0];
     end
-    sum = {1'b0, sat_count_r} + (RATE_W + 1)'(sat_sum_r);
-    if (fence_r) begin
-      sat_count_nxt = RATE_W'(sat_sum_r);
-    end else if (sum[RATE_W]) begin
-      sat_count_nxt = RATE_MAX;
-    end else begin
-      sat_count_nxt = sum[RATE_W-1:0];
-    end
+    base = fence_r ? '0 : sat_count_r;
+    sum = {1'b0, base} + (RATE_W + 1)'(sat_sum_r);
+    sat_count_nxt = sum[RATE_W] ? RATE_MAX : sum[RATE_W-1:0];
   end
 
   // checks at the close, all channels side by side, and at the fence
@@ -128,12 +129,12 @@ module lrp_health
       sat_eval_r  <= fence_r;
       if (close_r) begin
         for (int chan = 0; chan < RX_CHANNELS; chan++) begin
-          high_r[chan] <= count_r[chan] > i_rate_hi;
-          low_r[chan]  <= count_r[chan] < i_rate_lo;
+          high_r[chan] <= count_r[chan] > rate_hi_r;
+          low_r[chan]  <= count_r[chan] < rate_lo_r;
         end
       end
       if (fence_r) begin
-        sat_high_r <= sat_count_r > i_sat_thr;
+        sat_high_r <= sat_count_r > sat_thr_r;
       end
     end
   end

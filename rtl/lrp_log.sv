@@ -156,7 +156,7 @@ module lrp_log #(
   assign fraction = i_x[IN_FRAC] ? '0 : normal;
 
   if (IN_FRAC >= MANT_W) begin : g_mant_cut
-    assign mantissa = MANT_W'(fraction >> (IN_FRAC - MANT_W));
+    assign mantissa = fraction[IN_FRAC-1-:MANT_W];
   end else begin : g_mant_pad
     assign mantissa = {fraction, (MANT_W - IN_FRAC)'(0)};
   end

@@ -22,15 +22,23 @@ module lrp_ram_sp #(
   logic [WIDTH-1:0] array_rdata;
 
   if (!USE_MACRO) begin : g_flop
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r    [DEPTH];
     logic [WIDTH-1:0] rdata_r;
+    logic             in_range;
+
+    // addresses past a depth that is not a power of two write nothing and read zero
+    if (DEPTH == 2 ** ADDR_W) begin : g_full
+      assign in_range = 1'b1;
+    end else begin : g_partial
+      assign in_range = i_addr < ADDR_W'(DEPTH);
+    end
 
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
+      if (i_en && i_we && in_range) begin
         mem_r[i_addr] <= i_wdata;
       end
       if (i_en && !i_we) begin
-        rdata_r <= mem_r[i_addr];
+        rdata_r <= in_range ? mem_r[i_addr] : '0;
       end
     end
 
@@ -43,17 +51,26 @@ module lrp_ram_sp #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [MACRO_W-1:0] macro_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [MACRO_W-1:0] macro_wdata;
+
+    always_comb begin
+      macro_addr = '0;
+      macro_addr[ADDR_W-1:0] = i_addr;
+      macro_wdata = '0;
+      macro_wdata[WIDTH-1:0] = i_wdata;
+    end
 
     fakeram7_256x32 u_macro (
         .clk    (i_clk),
         .ce_in  (i_en),
         .we_in  (i_we),
-        .addr_in(MACRO_ADDR_W'(i_addr)),
-        .wd_in  (MACRO_W'(i_wdata)),
+        .addr_in(macro_addr),
+        .wd_in  (macro_wdata),
         .rd_out (macro_rdata)
     );
 
-    assign array_rdata = WIDTH'(macro_rdata);
+    assign array_rdata = macro_rdata[WIDTH-1:0];
   end else if (DEPTH <= 2048 && WIDTH <= 39) begin : g_macro_2048x39
     localparam int MACRO_ADDR_W = 11;
     localparam int MACRO_W = 39;
@@ -62,17 +79,26 @@ module lrp_ram_sp #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [MACRO_W-1:0] macro_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [MACRO_W-1:0] macro_wdata;
+
+    always_comb begin
+      macro_addr = '0;
+      macro_addr[ADDR_W-1:0] = i_addr;
+      macro_wdata = '0;
+      macro_wdata[WIDTH-1:0] = i_wdata;
+    end
 
     fakeram7_2048x39 u_macro (
         .clk    (i_clk),
         .ce_in  (i_en),
         .we_in  (i_we),
-        .addr_in(MACRO_ADDR_W'(i_addr)),
-        .wd_in  (MACRO_W'(i_wdata)),
+        .addr_in(macro_addr),
+        .wd_in  (macro_wdata),
         .rd_out (macro_rdata)
     );
 
-    assign array_rdata = WIDTH'(macro_rdata);
+    assign array_rdata = macro_rdata[WIDTH-1:0];
   end else begin : g_no_macro
     $error("lrp_ram_sp: no macro holds %0d words of %0d bits", DEPTH, WIDTH);
   end

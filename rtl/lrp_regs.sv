@@ -100,6 +100,7 @@ module lrp_regs
   // counter indices, in register order
   localparam int unsigned CNT_DROP = 13;
   localparam int unsigned COUNTERS = 14;
+  localparam int unsigned CNT_INDEX_W = 4;
 
 
   // register state
@@ -142,6 +143,7 @@ module lrp_regs
   logic factory_err_r;
   logic flush_refused_r;
   logic [COUNTERS-1:0][31:0] counter_r;
+  logic [2**CNT_INDEX_W-1:0][31:0] counter_table;
 
   // sequencer
   logic [CTX_W:0] ctx_in_use;
@@ -384,7 +386,7 @@ module lrp_regs
       default: begin
         if (i_paddr >= REG_CNT_ACCEPTED && i_paddr <= REG_CNT_REF_DOUBLE && i_paddr[1:0] == 2'b00)
         begin
-          read_data = counter_r[i_paddr[5:2]];
+          read_data = counter_table[i_paddr[CNT_INDEX_W+1:2]];
           read_only = 1'b1;
         end else begin
           known = 1'b0;
@@ -434,11 +436,7 @@ module lrp_regs
   assign o_tbl_rd_shadow = tbl_shadow_r;
 
   // register writes
-  function automatic logic write_to(input logic [APB_ADDR_W-1:0] offset);
-    return i_paddr == offset;
-  endfunction
-
-  assign factory_req = write && write_to(REG_CAL_CTRL) && i_pwdata[0] && !factory_reads;
+  assign factory_req = write && i_paddr == REG_CAL_CTRL && i_pwdata[0] && !factory_reads;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -571,9 +569,9 @@ module lrp_regs
       err_clear_r <= 1'b0;
       health_clear_r <= '0;
     end else begin
-      flush_req_r <= write && write_to(REG_CTRL) && i_pwdata[1];
-      err_clear_r <= write && write_to(REG_CTRL) && i_pwdata[2];
-      health_clear_r <= (write && write_to(REG_HEALTH_STATUS)) ? i_pwdata[HEALTH_W-1:0] : '0;
+      flush_req_r <= write && i_paddr == REG_CTRL && i_pwdata[1];
+      err_clear_r <= write && i_paddr == REG_CTRL && i_pwdata[2];
+      health_clear_r <= (write && i_paddr == REG_HEALTH_STATUS) ? i_pwdata[HEALTH_W-1:0] : '0;
     end
   end
 
@@ -620,7 +618,7 @@ module lrp_regs
     irq_set[IRQ_CAL_ERR] = i_evt_cal_err;
     irq_set[IRQ_OVERRUN] = i_cnt.overrun && !overrun_seen_r;
     irq_set[IRQ_EVENT_ERR] = i_point_close && i_close_flags != '0;
-    irq_clear = (write && write_to(REG_INT_STATUS)) ? i_pwdata[IRQ_W-1:0] : '0;
+    irq_clear = (write && i_paddr == REG_INT_STATUS) ? i_pwdata[IRQ_W-1:0] : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -642,7 +640,7 @@ module lrp_regs
   // counters
   logic counter_clear;
 
-  assign counter_clear = write && write_to(REG_CNT_CLEAR) && i_pwdata[0];
+  assign counter_clear = write && i_paddr == REG_CNT_CLEAR && i_pwdata[0];
 
   lrp_regs_count #(
       .COUNTERS(COUNTERS)
@@ -658,6 +656,12 @@ module lrp_regs
       .i_drop_inc       (i_drop_inc),
       .o_value          (counter_r)
   );
+
+  // counter reads, padded to a power of two
+  always_comb begin
+    counter_table = '0;
+    counter_table[COUNTERS-1:0] = counter_r;
+  end
 
   // configuration and dma outputs
   always_comb begin

@@ -80,18 +80,32 @@ module lrp_regs_count
     increment[CNT_DROP] = INC_W'(i_drop_inc);
   end
 
-  // saturating counters; a clear keeps the increment of its own cycle
+  // increments and clear, registered together so that a clear still keeps the increment of its cycle
+  logic [COUNTERS-1:0][INC_W-1:0] increment_r;
+  logic clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      increment_r <= '0;
+      clear_r <= 1'b0;
+    end else begin
+      increment_r <= increment;
+      clear_r <= i_clear;
+    end
+  end
+
+  // saturating counters
   for (genvar n = 0; n < COUNTERS; n++) begin : g_counter
     logic [31:0] value_r;
     logic [32:0] sum;
 
-    assign sum = {1'b0, value_r} + 33'(increment[n]);
+    assign sum = {1'b0, value_r} + 33'(increment_r[n]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         value_r <= '0;
-      end else if (i_clear) begin
-        value_r <= 32'(increment[n]);
+      end else if (clear_r) begin
+        value_r <= 32'(increment_r[n]);
       end else if (sum[32]) begin
         value_r <= '1;
       end else begin
@@ -110,7 +124,7 @@ module lrp_regs_count
 
   a_counters_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_clear |=> o_value[CNT_ACCEPTED] >= $past(
+      !clear_r |=> o_value[CNT_ACCEPTED] >= $past(
       o_value[CNT_ACCEPTED]
   ));
 `endif

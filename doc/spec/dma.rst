@@ -159,7 +159,9 @@ point in channel order 0 to 63, and are never stalled. A channel is one item per
 item without echo, and its last item has ``last`` set. Upstream holds four record credits.
 ``o_rec_pop`` returns one credit per channel record after the record has left the record
 buffer (its last data beat was loaded into the W channel register, or it was discarded). The
-record buffer holds four records.
+record buffer holds four records. Items are registered on entry and join their record one cycle
+after they arrive, so a record can be written at the earliest from the second cycle after its
+last item.
 
 A record is assembled from the items of one channel:
 
@@ -360,13 +362,14 @@ events in the current point, and one 16-bit saturating count of saturated events
 Every cycle, each lane ``l`` with ``i_acc_valid[l]`` and ``i_acc_chan[l] < 64`` adds one to
 its channel; up to four lanes may name the same channel. An accepted event presented in the
 same cycle as ``i_point_close`` counts towards the next point. At ``i_point_close`` every
-channel count is compared, in parallel, with the thresholds as they stand one cycle after the
-close, and the counts restart from the inputs of the close cycle.
+channel count is compared, in parallel, with the thresholds as they stand in the close cycle
+(the thresholds are registered on entry), and the counts restart from the inputs of the close
+cycle.
 
 The saturated count adds the sum of ``i_sat_events`` over all ten banks. A bank reports a
 saturated hit when it writes the bin, which can be many cycles after the event was accepted,
 so the saturated count is closed by ``i_fence_done`` and not by ``i_point_close``. At
-``i_fence_done`` the count is compared with ``i_sat_thr`` as it stands one cycle later, and it
+``i_fence_done`` the count is compared with ``i_sat_thr`` as it stands in that cycle, and it
 restarts from the inputs of the ``i_fence_done`` cycle. Fences retire in close order, one per
 point, so each ``i_fence_done`` closes the oldest point whose saturated count is still open.
 

@@ -435,7 +435,9 @@ in use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its poi
 The counters at 0x080..0x0B0 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
 MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING and REF_DOUBLE, in this order. They count the ``i_cnt`` fields,
 ``i_point_close`` (POINTS), ``i_ref_missing_inc`` and ``i_ref_double_inc``. SATURATED counts the sum of
-``i_sat_events`` over the ten banks, delayed by one cycle. A counter that would pass 0xFFFFFFFF stays there.
+``i_sat_events`` over the ten banks, delayed by one cycle. Increments are registered before they are added, so an
+increment present in cycle t is in the counter from cycle t+2 (SATURATED, with its own delay, from t+3). A counter
+that would pass 0xFFFFFFFF stays there.
 
 APB timing
 ----------
@@ -503,7 +505,8 @@ Counter clear
 -------------
 
 A write of bit 0 = 1 to CNT_CLEAR sets every counter and DROP_COUNT to its increment of the access cycle (zero when
-there is none) at the end of that cycle.
+there is none) at the end of the cycle after the access cycle. Increments of earlier cycles are lost, and those of
+later cycles are added as usual.
 
 Point contexts
 --------------

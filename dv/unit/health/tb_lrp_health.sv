@@ -74,6 +74,9 @@ module tb_lrp_health;
   int sat_cnt;
   int snap[64];
   int snap_sat;
+  int rate_hi_snap;
+  int rate_lo_snap;
+  int sat_thr_snap;
   int sat_at_close;
   bit close_d1;
   bit close_d2;
@@ -139,9 +142,9 @@ module tb_lrp_health;
         rate_set = '0;
         trip_d1  = 0;
         for (int c = 0; c < 64; c++) begin
-          if (snap[c] > int'(rate_hi)) rate_set[0] = 1;
-          if (snap[c] < int'(rate_lo)) rate_set[1] = 1;
-          if (snap[c] > int'(rate_hi) || snap[c] < int'(rate_lo)) begin
+          if (snap[c] > rate_hi_snap) rate_set[0] = 1;
+          if (snap[c] < rate_lo_snap) rate_set[1] = 1;
+          if (snap[c] > rate_hi_snap || snap[c] < rate_lo_snap) begin
             trip_d1 = 1;
             chan_rate_d1 = CH_W'(c);
           end
@@ -150,10 +153,10 @@ module tb_lrp_health;
       end
       if (fence_d1) begin
         set_sat_d1 = '0;
-        set_sat_d1[2] = snap_sat > int'(sat_thr);
+        set_sat_d1[2] = snap_sat > sat_thr_snap;
         if (set_sat_d1[2]) sat_trips++;
         // saturation that arrived between close and fence decided the outcome
-        if ((snap_sat > int'(sat_thr)) != (sat_at_close > int'(sat_thr))) fence_decided++;
+        if ((snap_sat > sat_thr_snap) != (sat_at_close > sat_thr_snap)) fence_decided++;
       end
       next_status = (exp_status & ~clear) | set_now;
       exp_evt = (next_status & ~exp_status) != 0;
@@ -176,12 +179,15 @@ module tb_lrp_health;
           cnt[c]  = inc[c];
         end
         sat_at_close = sat_cnt;
+        rate_hi_snap = int'(rate_hi);
+        rate_lo_snap = int'(rate_lo);
       end else begin
         foreach (cnt[c]) cnt[c] = sat16(cnt[c] + inc[c]);
       end
       if (fence_done) begin
         snap_sat = sat_cnt;
-        sat_cnt  = sat_inc;
+        sat_cnt = sat_inc;
+        sat_thr_snap = int'(sat_thr);
       end else begin
         sat_cnt = sat16(sat_cnt + sat_inc);
       end
@@ -222,6 +228,12 @@ module tb_lrp_health;
       end
       for (int b = 0; b < BANKS; b++)
       sat_events[b] <= ($urandom % 8 == 0) ? HITS_W'($urandom % 5) : '0;
+      // thresholds that move right after a close or a fence must not reach its check
+      if ((point_close || fence_done) && $urandom % 2 == 0) begin
+        rate_hi <= 16'($urandom % 110);
+        rate_lo <= 16'($urandom % 30);
+        sat_thr <= 16'($urandom % 220);
+      end
       point_len++;
       point_close <= 1'b0;
       if (point_len > point_max) begin

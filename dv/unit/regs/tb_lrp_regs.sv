@@ -814,12 +814,15 @@ module tb_lrp_regs;
     cnt_in.accepted = 3'd4;
     @(negedge clk);
     cnt_in.accepted = 3'd0;
+    // the increment is registered before the add
+    @(negedge clk);
     reg_read('h080, d);
     check(d == 32'hFFFF_FFFF, "counter saturates");
     reg_write('h0BC, 0);
     reg_read('h080, d);
     check(d == 32'hFFFF_FFFF, "CNT_CLEAR bit 0 = 0 clears nothing");
     reg_write('h0BC, 1);
+    @(negedge clk);
     reg_read('h080, d);
     check(d == 0, "counter cleared");
   endtask
