@@ -1,0 +1,309 @@
+Histogram memory
+================
+
+lrp_hist holds the histograms of the point being accumulated and of the point being processed. It has ten
+banks: eight receive banks and two reference banks. Receive channel c is held in bank ``c % 8``, slot ``c / 8``.
+Reference channel 64 is held in bank 8 and channel 65 in bank 9, each with a single slot. Every bank has two
+buffers, which alternate from point to point. Each buffer consists of four one-port sub-arrays, interleaved by the
+bin bits [1:0], so that the update pipeline and the sweep can each make two accesses per cycle to one buffer.
+
+Each bank has its own entry FIFO and update pipeline. The sweep controller is shared and reads all banks in the
+same cycle.
+
+Organisation
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Channels
+     - Slots
+     - Sub-array
+     - Word address of (slot, bin)
+     - Macro
+   * - 0..7
+     - c with ``c % 8`` = bank
+     - 8
+     - 2,048 x 25
+     - ``slot * 256 + bin[9:2]``
+     - fakeram7_2048x39
+   * - 8, 9
+     - 64, 65
+     - 1
+     - 256 x 25
+     - ``bin[9:2]``
+     - fakeram7_256x32
+
+Bin (slot, bin) of a buffer is word ``address`` of sub-array ``bin[1:0]``. Every sub-array is an ``lrp_ram_sp``
+with two cycles of read latency, so data read in cycle t is available in cycle t+2. The slot field of an entry
+for banks 8 and 9 is ignored.
+
+A bin word (``bin_t``) holds two fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - cnt
+     - [24:15]
+     - hit count, saturating at 1,023
+   * - rsum
+     - [14:0]
+     - sum of the residuals (timestamp bits [4:0]) of the counted hits
+
+A bin holds at most 1,023 hits of residual at most 31, so rsum never exceeds 31,713 and cannot overflow.
+
+Entry FIFO
+----------
+
+Each bank has a FIFO of 32 entries (``upd_t``). Up to four entries can be pushed into one bank in a cycle
+(``i_upd_valid[bank][lane]``); they are written in ascending lane order, and the lanes with valid low are skipped.
+One entry per cycle leaves the FIFO for the issue register in front of the update pipeline.
+``o_fifo_level[bank]`` is the number of entries in the FIFO (0 to 32) at the start of the cycle, excluding the
+issue register. The writer must push no more than ``32 - o_fifo_level[bank]`` entries into a bank in a cycle.
+It is an assertion failure to push more, and the excess entries (the highest lanes) are lost.
+
+Behind the FIFO sits an issue register that holds the entry at the head of the pipeline. The oldest FIFO entry
+moves into the issue register at the end of every cycle in which the register is empty or its entry issues. An
+entry pushed in cycle p can therefore move in at the end of cycle p+1 at the earliest and issue in cycle p+2.
+The pipeline issues one entry per cycle, except for the sub-array waits described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of upd_t
+     - Meaning
+   * - fence
+     - close fence of buffer buf_sel, carries no increment
+   * - buf_sel
+     - buffer the entry belongs to
+   * - slot, bin
+     - bin address (slot ignored in banks 8 and 9)
+   * - hits
+     - number of merged hits h, 1 to 4
+   * - res[0..3]
+     - residuals of the hits in lane order, res[0] first; res[i] for i >= h is not used
+
+Update pipeline
+---------------
+
+An update issued in cycle t goes through four stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Action
+   * - t
+     - issue
+     - read the bin from its sub-array, unless the bin is in flight
+   * - t+1
+     - 1
+     - prefix sums of the residuals
+   * - t+2
+     - 2
+     - take the old value (read data or forwarded value), add with saturation
+   * - t+3
+     - 3
+     - write the new value back, report saturated hits
+
+An update is in flight from its issue until its write, so in cycle t the updates issued in cycles t-1, t-2 and
+t-3 are in flight. When the entry at the head matches an update in flight (same buffer and same bin), it does not
+read the RAM. It takes as its old value the result of the matching update that was issued last, which covers
+distances of one, two and three cycles. When there is no match, the entry reads the RAM. Since the update issued
+in cycle t-3 writes its sub-array in cycle t, a head entry that has to read and targets the same buffer and
+sub-array as that write waits one cycle. Nothing is issued in that cycle. A head entry that forwards never waits.
+
+Saturation is applied in stage 2. With old value (cnt, rsum), hits h and residuals r0..r3:
+
+* ``room = 1023 - cnt``
+* ``k = min(h, room)``
+* ``cnt_new = cnt + k``
+* ``rsum_new = rsum + r0 + ... + r(k-1)`` (an empty sum for k = 0)
+* saturated hits ``s = h - k``
+
+The hits of the entry are therefore applied in ascending lane order until the bin is full. A hit that does not
+fit is counted as saturated, and its residual is not added. ``o_sat_events[bank]`` is s in the write cycle t+3
+of the update, and 0 in every cycle without a write. h = 0 and h = 5..7 are illegal (an assertion fails). An entry
+with h = 0 is written back unchanged, and h = 5..7 is applied as if r4..r6 were zero.
+
+Fences
+------
+
+A fence entry (``fence`` = 1) carries the buffer select of the point it closes. It never reads, writes or waits.
+It passes the stages like an update and retires from its bank in the cycle when it reaches stage 3, by which time
+every entry issued before it in that bank has been written. When the fence of buffer b has retired from all ten
+banks, ``o_fence_done`` is high for one cycle, the cycle after the last bank's retirement, with
+``o_fence_buf`` = b. A fence entry pushed in cycle p into idle banks thus gives ``o_fence_done`` in cycle p+6.
+
+Buffer ownership
+----------------
+
+Every buffer is in one of the following states. ``o_buf_free[b]`` is high exactly in state FREE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left when
+     - Next state
+   * - INIT
+     - initial clear after reset
+     - the clear ends (cycle 2,048)
+     - FREE
+   * - FREE
+     - empty, may be opened by ingress
+     - an entry with buf_sel = b is pushed into any bank
+     - ACCUM, or CLOSING if that entry is a fence
+   * - ACCUM
+     - point accumulating
+     - a fence with buf_sel = b is pushed into any bank
+     - CLOSING
+   * - CLOSING
+     - fence of b on its way through the banks
+     - ``o_fence_done`` with ``o_fence_buf`` = b
+     - CLOSED
+   * - CLOSED
+     - closed, waiting for its sweep
+     - ``i_sweep_start`` with ``i_sweep_buf`` = b
+     - SWEEP
+   * - SWEEP
+     - being swept and cleared
+     - the last clear has been written
+     - FREE
+
+A state changes at the end of the cycle in which its event occurs, except that CLOSING becomes CLOSED in the
+cycle in which ``o_fence_done`` is high. Ingress must open a point on buffer b only while ``o_buf_free[b]`` is high.
+The flag stays high until the first entry of the point is pushed, which is harmless because only ingress opens
+points. The sequencer must start the sweep of b only when b is CLOSED, that is, after its fence was reported.
+
+The rules that follow from this are checked by assertions: no update or fence is pushed into a buffer in state
+INIT, CLOSED or SWEEP; no update with buf_sel = b follows a fence of b in the same bank until b is free again; a
+sweep starts only while no sweep is running and only on a CLOSED buffer. A violation does not change the behaviour
+of the states above.
+
+Sweep
+-----
+
+``i_sweep_start`` (one cycle s) starts the sweep of buffer ``i_sweep_buf``. The context ``i_sweep_ctx`` and the
+dump flag ``i_sweep_dump`` are latched in that cycle. The sweep visits slot 0..7 and, within each slot,
+bin 0..1,023, that is 8,192 bins, and reads each bin of all banks in the same cycle. The reference banks are read
+with the bins of slot 0 only.
+
+The sweep decides in cycle c, from s+1 on, whether the next bin issues. It issues when:
+
+* the bin is not bin 0 of its slot, or ``i_chan_credit`` is high in cycle c, and
+* the point is not a dump point, or ``i_dump_ok`` is high in cycle c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event for a bin decided in cycle c
+   * - c
+     - issue condition sampled
+   * - c+1
+     - RAM read of all banks, ``o_slot_issue`` high if the bin is bin 0 of its slot
+   * - c+3
+     - the bin is written with zero (clear)
+   * - c+4
+     - ``o_sweep``, ``o_sweep_data`` and ``o_ref_data`` carry the bin
+
+The clear of a bin is written two cycles after its read. The bin read in that cycle, if any, is the next or the
+next but one in sweep order, so it lies in another sub-array. In a cycle that carries no bin (a bubble, before and
+after a sweep, or when the issue condition failed four cycles earlier) ``o_sweep``, ``o_sweep_data`` and
+``o_ref_data`` are all zero. In a cycle that carries a bin, ``o_sweep`` holds valid = 1, ctx, slot, bin,
+first = (bin = 0) and last = (bin = 1,023). ``o_sweep_data[l]`` is the bin of bank l. ``o_ref_data[i]`` is the bin
+of channel 64 + i in slot 0 bins and zero in the other slots.
+
+``o_sweep_busy`` is high from cycle s+1 up to and including the cycle of the last clear. The swept buffer becomes
+FREE in the cycle after the last clear, which is the cycle in which the last bin appears on ``o_sweep``. A sweep
+start while ``o_sweep_busy`` is high is ignored (assertion).
+
+The sweep and the update pipeline never use the same sub-array, because they work on different buffers.
+
+Initial clear
+-------------
+
+The first cycle with ``i_rst_n`` high is cycle 0. In cycles 0 to 2,047 every sub-array of both buffers of every
+bank is written with zero at address n in cycle n (reference sub-arrays only for n < 256). ``o_init_done`` is high
+from cycle 2,048 until the next reset, and both buffers become FREE in that cycle. Before that no entry may be
+pushed and no sweep started (assertions). The FIFOs, pipelines and sweep are empty after reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - i_upd_valid[10][4], i_upd[10][4]
+     - in
+     - entries per bank and lane
+   * - o_fifo_level[10]
+     - out
+     - FIFO occupancy, registered
+   * - o_init_done
+     - out
+     - initial clear complete
+   * - o_fence_done, o_fence_buf
+     - out
+     - fence of a buffer retired from every bank
+   * - o_sat_events[10]
+     - out
+     - saturated hits written this cycle per bank
+   * - i_sweep_start, i_sweep_buf, i_sweep_ctx, i_sweep_dump
+     - in
+     - start of a sweep
+   * - o_sweep_busy
+     - out
+     - sweep running
+   * - o_buf_free[2]
+     - out
+     - buffer in state FREE
+   * - i_chan_credit
+     - in
+     - bin 0 of a slot may issue
+   * - o_slot_issue
+     - out
+     - bin 0 of a slot is read this cycle
+   * - i_dump_ok
+     - in
+     - a bin of a dump point may issue
+   * - o_sweep, o_sweep_data[8], o_ref_data[2]
+     - out
+     - swept bins, registered
+
+Assertions
+----------
+
+The RTL checks: no push beyond the FIFO room and no pop from an empty FIFO; hits in 1..4 for updates; at most one
+access per sub-array per cycle (update read, update write, sweep read, clear and initial clear are exclusive); no
+read of a sub-array in the cycle it is written; the buffer ownership rules above; a fence done for a buffer only
+while it is CLOSING.
+
+Formal proof
+------------
+
+``dv/formal/hist`` holds a SymbiYosys proof that the update pipeline loses and duplicates no increment. The harness
+instantiates two banks of one slot of 16 bins (sub-arrays of 4 words) with 32-entry FIFOs. Free inputs drive up to
+four entries per bank and cycle, limited to the FIFO room, with hits 1 to 4, any residuals, fences and both buffers.
+Each bank tracks one bin and buffer, chosen freely in the reset cycle. The initial clear writes a freely chosen word
+(the bank's ``i_init_data``, tied to zero in lrp_hist), so the tracked bin can start close to saturation. The
+harness keeps a shadow of the tracked bin, updated with the saturation rule above as entries are pushed. When the
+bank is idle it may read the bin through the sweep port, and three cycles later the data must equal the shadow.
+It also checks that every fence pushed has retired once the bank is idle, and that ``o_sat`` never exceeds 4.
+
+The proof is a bounded model check of depth 16 cycles from reset (engine abc bmc3, under a minute). Deeper runs did
+not finish within 5 minutes. Because the reset and the initial clear take five cycles, this depth covers read-backs
+after at most two updates, which includes forwarding at distance one and saturation from the preset value. Longer
+sequences (forwarding at distances two and three, sub-array waits) are covered by running the same harness in the
+simulator with random inputs (``dv/formal/hist/tb_lrp_hist_fv.sv``), where each property is also written as a
+concurrent assertion.

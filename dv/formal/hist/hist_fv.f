@@ -1,0 +1,6 @@
+rtl/lrp_pkg.sv
+rtl/lrp_ram_sp.sv
+rtl/lrp_hist_fifo.sv
+rtl/lrp_hist_bank.sv
+dv/formal/hist/lrp_hist_fv.sv
+dv/formal/hist/tb_lrp_hist_fv.sv

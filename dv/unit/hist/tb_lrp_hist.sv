@@ -1,0 +1,717 @@
+`timescale 1ns / 1ps
+
+module tb_lrp_hist;
+  import lrp_pkg::*;
+
+  localparam int FIFO_ROOM = BANK_FIFO_DEPTH;
+  localparam int MAX_CYCLES = 400_000;
+  localparam int STALL_LIMIT = 40_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // dut ports
+  logic [BANKS-1:0][EV_LANES-1:0] upd_valid;
+  upd_t [BANKS-1:0][EV_LANES-1:0] upd;
+  logic [BANKS-1:0][LEVEL_W-1:0] fifo_level;
+  logic init_done;
+  logic fence_done;
+  logic fence_buf;
+  logic [BANKS-1:0][HITS_W-1:0] sat_events;
+  logic sweep_start;
+  logic sweep_buf;
+  logic [CTX_W-1:0] sweep_ctx;
+  logic sweep_dump;
+  logic sweep_busy;
+  logic [BUFFERS-1:0] buf_free;
+  logic chan_credit;
+  logic slot_issue;
+  logic dump_ok;
+  sweep_t sweep;
+  bin_t [RX_BANKS-1:0] sweep_data;
+  bin_t [REF_CHANNELS-1:0] ref_data;
+
+  lrp_hist u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_upd_valid  (upd_valid),
+      .i_upd        (upd),
+      .o_fifo_level (fifo_level),
+      .o_init_done  (init_done),
+      .o_fence_done (fence_done),
+      .o_fence_buf  (fence_buf),
+      .o_sat_events (sat_events),
+      .i_sweep_start(sweep_start),
+      .i_sweep_buf  (sweep_buf),
+      .i_sweep_ctx  (sweep_ctx),
+      .i_sweep_dump (sweep_dump),
+      .o_sweep_busy (sweep_busy),
+      .o_buf_free   (buf_free),
+      .i_chan_credit(chan_credit),
+      .o_slot_issue (slot_issue),
+      .i_dump_ok    (dump_ok),
+      .o_sweep      (sweep),
+      .o_sweep_data (sweep_data),
+      .o_ref_data   (ref_data)
+  );
+
+  // ------------------------------------------------------------------
+  // reference model, written from the histogram specification
+  // ------------------------------------------------------------------
+
+  typedef enum int {
+    M_INIT,
+    M_FREE,
+    M_ACCUM,
+    M_CLOSING,
+    M_CLOSED,
+    M_SWEEP
+  } mstate_e;
+
+  typedef struct {
+    bit valid;
+    bit fence;
+    bit buf_sel;
+    int slot;
+    int bin;
+    int sat;
+  } stage_t;
+
+  typedef struct {
+    bit   valid;
+    int   slot;
+    int   bin;
+    bin_t data[BANKS];
+  } sbin_t;
+
+  bin_t mem_m[BANKS][BUFFERS][SLOTS][BINS];
+  upd_t fifo_m[BANKS][$];
+  bit head_valid_m[BANKS];
+  upd_t head_m[BANKS];
+  stage_t st1_m[BANKS];
+  stage_t st2_m[BANKS];
+  stage_t st3_m[BANKS];
+
+  int cycle_after_reset;
+  bit fence_seen_m[BUFFERS][BANKS];
+  bit fence_done_m;
+  bit fence_buf_m;
+  mstate_e own_m[BUFFERS];
+
+  bit busy_m;
+  bit active_m;
+  bit sbuf_m;
+  bit [CTX_W-1:0] sctx_m;
+  bit sdump_m;
+  int next_slot_m;
+  int next_bin_m;
+  sbin_t rd_m;
+  sbin_t d1_m;
+  sbin_t d2_m;
+  sbin_t out_m;
+
+  // coverage of the model
+  int cov_fwd[4];
+  int cov_wait;
+  int cov_sat_full;
+  int cov_sat_part;
+  int cov_fence;
+  int cov_sweeps[BUFFERS];
+  int cov_credit_stall;
+  int cov_dump_stall;
+  int cov_resets;
+  int cov_empty_sweeps;
+
+  int checks;
+  int bin_checks;
+  int errors;
+
+  function automatic int slot_of(int bank, upd_t e);
+    return bank >= REF_BANK0 ? 0 : int'(e.slot);
+  endfunction
+
+  function automatic void model_reset();
+    for (int bank = 0; bank < BANKS; bank++) begin
+      fifo_m[bank].delete();
+      head_valid_m[bank] = 0;
+      st1_m[bank] = '{default: 0};
+      st2_m[bank] = '{default: 0};
+      st3_m[bank] = '{default: 0};
+      for (int b = 0; b < BUFFERS; b++) begin
+        fence_seen_m[b][bank] = 0;
+        for (int s = 0; s < SLOTS; s++) begin
+          for (int n = 0; n < BINS; n++) begin
+            mem_m[bank][b][s][n] = '0;
+          end
+        end
+      end
+    end
+    cycle_after_reset = 0;
+    fence_done_m = 0;
+    fence_buf_m = 0;
+    own_m[0] = M_INIT;
+    own_m[1] = M_INIT;
+    busy_m = 0;
+    active_m = 0;
+    rd_m = '{default: 0};
+    d1_m = '{default: 0};
+    d2_m = '{default: 0};
+    out_m = '{default: 0};
+  endfunction
+
+  // saturating add of one entry, returns the saturated hits
+  function automatic int apply_entry(int bank, upd_t e);
+    int slot;
+    int cnt;
+    int rsum;
+    int fit;
+    slot = slot_of(bank, e);
+    cnt  = int'(mem_m[bank][e.buf_sel][slot][e.bin].cnt);
+    rsum = int'(mem_m[bank][e.buf_sel][slot][e.bin].rsum);
+    fit  = 0;
+    for (int hit = 0; hit < int'(e.hits); hit++) begin
+      if (cnt < 1023) begin
+        cnt++;
+        rsum += int'(e.res[hit]);
+        fit++;
+      end
+    end
+    mem_m[bank][e.buf_sel][slot][e.bin].cnt  = CNT_W'(cnt);
+    mem_m[bank][e.buf_sel][slot][e.bin].rsum = RSUM_W'(rsum);
+    if (fit == 0 && e.hits != 0) cov_sat_full++;
+    if (fit != 0 && fit < int'(e.hits)) cov_sat_part++;
+    return int'(e.hits) - fit;
+  endfunction
+
+  function automatic bit same_bin(stage_t st, int bank, upd_t e);
+    return st.valid && !st.fence && st.buf_sel == e.buf_sel && st.slot == slot_of(bank, e) &&
+        st.bin == int'(e.bin);
+  endfunction
+
+  function automatic bit same_sub(stage_t st, upd_t e);
+    return st.valid && !st.fence && st.buf_sel == e.buf_sel && st.bin[1:0] == e.bin[1:0];
+  endfunction
+
+  // one cycle of the bank model with the pushes of that cycle
+  function automatic bit bank_step(int bank, logic [EV_LANES-1:0] valid,
+                                   upd_t [EV_LANES-1:0] entries);
+    bit issue;
+    bit pop;
+    bit retire;
+    stage_t issued;
+    upd_t h;
+    retire = st3_m[bank].valid && st3_m[bank].fence;
+    issue  = 0;
+    issued = '{default: 0};
+    if (head_valid_m[bank]) begin
+      h = head_m[bank];
+      if (h.fence) begin
+        issue = 1;
+      end else if (same_bin(st1_m[bank], bank, h)) begin
+        issue = 1;
+        cov_fwd[1]++;
+      end else if (same_bin(st2_m[bank], bank, h)) begin
+        issue = 1;
+        cov_fwd[2]++;
+      end else if (same_bin(st3_m[bank], bank, h)) begin
+        issue = 1;
+        cov_fwd[3]++;
+      end else if (same_sub(st3_m[bank], h)) begin
+        issue = 0;
+        cov_wait++;
+      end else begin
+        issue = 1;
+        cov_fwd[0]++;
+      end
+      if (issue) begin
+        issued.valid = 1;
+        issued.fence = h.fence;
+        issued.buf_sel = h.buf_sel;
+        issued.slot = slot_of(bank, h);
+        issued.bin = int'(h.bin);
+        issued.sat = h.fence ? 0 : apply_entry(bank, h);
+      end
+    end
+    pop = fifo_m[bank].size() > 0 && (!head_valid_m[bank] || issue);
+    st3_m[bank] = st2_m[bank];
+    st2_m[bank] = st1_m[bank];
+    st1_m[bank] = issued;
+    if (pop) begin
+      head_m[bank] = fifo_m[bank].pop_front();
+      head_valid_m[bank] = 1;
+    end else if (issue) begin
+      head_valid_m[bank] = 0;
+    end
+    for (int lane = 0; lane < EV_LANES; lane++) begin
+      if (valid[lane]) fifo_m[bank].push_back(entries[lane]);
+    end
+    return retire;
+  endfunction
+
+  function automatic bit ok(logic [255:0] got, logic [255:0] exp);
+    checks++;
+    if (got !== exp) begin
+      errors++;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic check(string what, logic [255:0] got, logic [255:0] exp);
+    if (!ok(got, exp) && errors < 30) begin
+      $error("cycle %0d: %s got %0h expected %0h", cycle_after_reset, what, got, exp);
+    end
+  endtask
+
+  // compare every output with the model for the present cycle
+  task automatic check_outputs();
+    check("init_done", init_done, cycle_after_reset >= CLEAR_CYCLES);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (!ok(fifo_level[bank], fifo_m[bank].size()) && errors < 30) begin
+        $error("cycle %0d: fifo_level[%0d] got %0d expected %0d", cycle_after_reset, bank,
+               fifo_level[bank], fifo_m[bank].size());
+      end
+      if (!ok(
+              sat_events[bank], st3_m[bank].valid && !st3_m[bank].fence ? st3_m[bank].sat : 0
+          ) && errors < 30) begin
+        $error("cycle %0d: sat_events[%0d] got %0d expected %0d", cycle_after_reset, bank,
+               sat_events[bank], st3_m[bank].sat);
+      end
+    end
+    check("fence_done", fence_done, fence_done_m);
+    if (fence_done_m) check("fence_buf", fence_buf, fence_buf_m);
+    check("buf_free", buf_free, {own_m[1] == M_FREE, own_m[0] == M_FREE});
+    check("sweep_busy", sweep_busy, busy_m);
+    check("slot_issue", slot_issue, rd_m.valid && rd_m.bin == 0);
+    check("sweep.valid", sweep.valid, out_m.valid);
+    if (out_m.valid) begin
+      check("sweep.ctx", sweep.ctx, sctx_m);
+      check("sweep.slot", sweep.slot, out_m.slot);
+      check("sweep.bin", sweep.bin, out_m.bin);
+      check("sweep.first", sweep.first, out_m.bin == 0);
+      check("sweep.last", sweep.last, out_m.bin == BINS - 1);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bin_t got;
+        bin_t exp;
+        got = bank < REF_BANK0 ? sweep_data[bank] : ref_data[bank-REF_BANK0];
+        exp = bank < REF_BANK0 || out_m.slot == 0 ? out_m.data[bank] : '0;
+        if (!ok(got, exp) && errors < 30) begin
+          $error(
+              "cycle %0d: bank %0d buffer %0d slot %0d bin %0d got cnt %0d rsum %0d expected cnt %0d rsum %0d",
+              cycle_after_reset, bank, sbuf_m, out_m.slot, out_m.bin, got.cnt, got.rsum, exp.cnt,
+              exp.rsum);
+        end
+        if (bank < REF_BANK0 || out_m.slot == 0) bin_checks++;
+      end
+    end else begin
+      check("sweep idle", sweep, '0);
+      check("sweep_data idle", sweep_data, '0);
+      check("ref_data idle", ref_data, '0);
+    end
+  endtask
+
+  // advance the whole model by the inputs of the present cycle
+  task automatic model_step();
+    bit retire[BANKS];
+    bit retire_buf[BANKS];
+    bit all_seen[BUFFERS];
+    bit entry_push[BUFFERS];
+    bit fence_push[BUFFERS];
+    bit decided;
+    bit busy_now;
+    sbin_t next_rd;
+
+    busy_now   = busy_m;
+
+    // pushes seen by the ownership states
+    entry_push = '{default: 0};
+    fence_push = '{default: 0};
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < EV_LANES; lane++) begin
+        if (upd_valid[bank][lane]) begin
+          entry_push[upd[bank][lane].buf_sel] = 1;
+          if (upd[bank][lane].fence) fence_push[upd[bank][lane].buf_sel] = 1;
+        end
+      end
+    end
+
+    // banks
+    for (int bank = 0; bank < BANKS; bank++) begin
+      retire_buf[bank] = st3_m[bank].buf_sel;
+      retire[bank] = bank_step(bank, upd_valid[bank], upd[bank]);
+    end
+
+    // fence aggregation
+    for (int b = 0; b < BUFFERS; b++) begin
+      all_seen[b] = 1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (retire[bank] && retire_buf[bank] == b) fence_seen_m[b][bank] = 1;
+        if (!fence_seen_m[b][bank]) all_seen[b] = 0;
+      end
+    end
+    fence_done_m = 0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (all_seen[b] && !fence_done_m) begin
+        fence_done_m = 1;
+        fence_buf_m  = b[0];
+        for (int bank = 0; bank < BANKS; bank++) fence_seen_m[b][bank] = 0;
+        cov_fence++;
+      end
+    end
+
+    // sweep decision and pipeline
+    decided = active_m && (next_bin_m != 0 || chan_credit) && (!sdump_m || dump_ok);
+    if (active_m && !decided) begin
+      if (next_bin_m == 0 && !chan_credit) cov_credit_stall++;
+      else cov_dump_stall++;
+    end
+    next_rd = '{default: 0};
+    if (decided) begin
+      next_rd.valid = 1;
+      next_rd.slot  = next_slot_m;
+      next_rd.bin   = next_bin_m;
+      if (next_slot_m == SLOTS - 1 && next_bin_m == BINS - 1) active_m = 0;
+      if (next_bin_m == BINS - 1) begin
+        next_bin_m = 0;
+        next_slot_m++;
+      end else begin
+        next_bin_m++;
+      end
+    end
+
+    // the read captures the bins and the clear empties them
+    if (rd_m.valid) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (bank < REF_BANK0 || rd_m.slot == 0) begin
+          rd_m.data[bank] = mem_m[bank][sbuf_m][bank<REF_BANK0?rd_m.slot : 0][rd_m.bin];
+          mem_m[bank][sbuf_m][bank<REF_BANK0?rd_m.slot : 0][rd_m.bin] = '0;
+        end else begin
+          rd_m.data[bank] = '0;
+        end
+      end
+    end
+
+    // buffer ownership
+    for (int b = 0; b < BUFFERS; b++) begin
+      case (own_m[b])
+        M_INIT: if (cycle_after_reset == CLEAR_CYCLES - 1) own_m[b] = M_FREE;
+        M_FREE: begin
+          if (fence_push[b]) own_m[b] = M_CLOSING;
+          else if (entry_push[b]) own_m[b] = M_ACCUM;
+        end
+        M_ACCUM: if (fence_push[b]) own_m[b] = M_CLOSING;
+        M_CLOSING: if (fence_done_m && fence_buf_m == b) own_m[b] = M_CLOSED;
+        M_CLOSED: if (sweep_start && !busy_now && sweep_buf == b) own_m[b] = M_SWEEP;
+        M_SWEEP:
+        if (d2_m.valid && d2_m.slot == SLOTS - 1 && d2_m.bin == BINS - 1) own_m[b] = M_FREE;
+        default: ;
+      endcase
+    end
+
+    if (d2_m.valid && d2_m.slot == SLOTS - 1 && d2_m.bin == BINS - 1) busy_m = 0;
+    out_m = d2_m;
+    d2_m  = d1_m;
+    d1_m  = rd_m;
+    rd_m  = next_rd;
+
+    if (sweep_start && !busy_now) begin
+      busy_m = 1;
+      active_m = 1;
+      sbuf_m = sweep_buf;
+      sctx_m = sweep_ctx;
+      sdump_m = sweep_dump;
+      next_slot_m = 0;
+      next_bin_m = 0;
+    end
+    cycle_after_reset++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // stimulus: ingress and sequencer stand-ins
+  // ------------------------------------------------------------------
+
+  typedef enum int {
+    P_IDLE,
+    P_OPEN,
+    P_CLOSE
+  } pstate_e;
+
+  pstate_e pstate;
+  bit next_buf;
+  bit point_buf;
+  int point_left;
+  int point_kind;
+  int hot_slot[BANKS][4];
+  int hot_bin[BANKS][4];
+  int burst_left;
+  int rate;
+  int points_opened;
+  int points_swept;
+  bit closed_q[$];
+  int start_delay;
+  int credit_low_left;
+  int target_points;
+  int reset_at_point;
+
+  function automatic void new_hot_bins();
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int base_bin;
+      int base_slot;
+      base_bin = $urandom_range(0, BINS - 9);
+      base_slot = $urandom_range(0, SLOTS - 1);
+      hot_slot[bank][0] = base_slot;
+      hot_bin[bank][0] = base_bin;
+      hot_slot[bank][1] = base_slot;
+      hot_bin[bank][1] = base_bin + 4;
+      hot_slot[bank][2] = base_slot;
+      hot_bin[bank][2] = base_bin + 1;
+      hot_slot[bank][3] = $urandom_range(0, SLOTS - 1);
+      hot_bin[bank][3] = base_bin;
+    end
+  endfunction
+
+  function automatic upd_t random_update(int bank, bit b);
+    upd_t e;
+    int   pick;
+    e = '0;
+    e.buf_sel = b;
+    pick = $urandom_range(0, 99);
+    // kinds: 0 uniform, 1 hot bins, 2 saturation
+    if ((point_kind == 1 && pick < 60) || (point_kind == 2 && pick < 85) || (point_kind == 0 && pick < 15))
+        begin
+      int h;
+      h = $urandom_range(0, point_kind == 2 ? 1 : 3);
+      e.slot = SLOT_W'(hot_slot[bank][h]);
+      e.bin = BIN_W'(hot_bin[bank][h]);
+    end else begin
+      e.slot = SLOT_W'($urandom_range(0, SLOTS - 1));
+      e.bin  = BIN_W'($urandom_range(0, BINS - 1));
+    end
+    if (bank >= REF_BANK0 && $urandom_range(0, 3) == 0)
+      e.slot = SLOT_W'($urandom_range(0, SLOTS - 1));
+    e.hits = HITS_W'(point_kind == 2 ? $urandom_range(2, 4) : $urandom_range(1, 4));
+    for (int lane = 0; lane < EV_LANES; lane++) e.res[lane] = RES_W'($urandom_range(0, 31));
+    return e;
+  endfunction
+
+  task automatic drive_idle();
+    upd_valid = '0;
+    upd = '0;
+    sweep_start = 1'b0;
+    sweep_buf = 1'b0;
+    sweep_ctx = '0;
+    sweep_dump = 1'b0;
+    chan_credit = 1'b0;
+    dump_ok = 1'b0;
+  endtask
+
+  task automatic drive_cycle();
+    upd_valid = '0;
+    upd = '0;
+    sweep_start = 1'b0;
+    sweep_buf = 1'b0;
+    sweep_ctx = CTX_W'($urandom);
+    sweep_dump = 1'b0;
+
+    // credit with long low stretches and dump pacing
+    if (credit_low_left > 0) begin
+      credit_low_left--;
+      chan_credit = 1'b0;
+    end else begin
+      chan_credit = $urandom_range(0, 99) < 85;
+      if ($urandom_range(0, 999) == 0) credit_low_left = $urandom_range(50, 400);
+    end
+    dump_ok = $urandom_range(0, 99) < 70;
+
+    if (!init_done) return;
+
+    // open a point on the next buffer once it is free
+    if (pstate == P_IDLE && points_opened < target_points && buf_free[next_buf]) begin
+      if ($urandom_range(0, 3) == 0) begin
+        pstate = P_OPEN;
+        point_buf = next_buf;
+        next_buf = !next_buf;
+        points_opened++;
+        point_kind = $urandom_range(0, 9) < 2 ? 3 : $urandom_range(0, 2);
+        point_left = point_kind == 3 ? $urandom_range(0, 3) : $urandom_range(400, 2500);
+        new_hot_bins();
+        burst_left = 0;
+      end
+    end
+
+    if (pstate == P_OPEN) begin
+      if (burst_left == 0) begin
+        burst_left = $urandom_range(5, 60);
+        rate = $urandom_range(0, 4);
+      end
+      burst_left--;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int room;
+        int n;
+        room = FIFO_ROOM - int'(fifo_level[bank]);
+        n = point_kind == 3 ? 0 : $urandom_range(0, rate);
+        if (n > room) n = room;
+        for (int lane = 0; lane < n; lane++) begin
+          upd_valid[bank][lane] = 1'b1;
+          upd[bank][lane] = random_update(bank, point_buf);
+        end
+        // leave a hole in the lanes now and then
+        if (n >= 2 && n < EV_LANES && $urandom_range(0, 3) == 0) begin
+          upd_valid[bank][n] = 1'b1;
+          upd[bank][n] = upd[bank][0];
+          upd_valid[bank][0] = 1'b0;
+        end
+      end
+      if (point_left == 0) pstate = P_CLOSE;
+      else point_left--;
+    end else if (pstate == P_CLOSE) begin
+      bit room_all;
+      room_all = 1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (int'(fifo_level[bank]) > FIFO_ROOM - 2) room_all = 0;
+      end
+      if (room_all) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          int lane;
+          lane = 0;
+          if ($urandom_range(0, 1) == 0) begin
+            upd_valid[bank][0] = 1'b1;
+            upd[bank][0] = random_update(bank, point_buf);
+            lane = 1;
+          end
+          upd_valid[bank][lane] = 1'b1;
+          upd[bank][lane] = '0;
+          upd[bank][lane].fence = 1'b1;
+          upd[bank][lane].buf_sel = point_buf;
+        end
+        pstate = P_IDLE;
+      end
+    end
+
+    // sequencer: sweep the closed point once its fence has retired
+    if (fence_done) begin
+      closed_q.push_back(fence_buf);
+    end
+    if (closed_q.size() > 0 && !sweep_busy && !fence_done) begin
+      if (start_delay > 0) begin
+        start_delay--;
+      end else begin
+        sweep_start = 1'b1;
+        sweep_buf   = closed_q.pop_front();
+        sweep_dump  = $urandom_range(0, 2) == 0;
+        points_swept++;
+        cov_sweeps[sweep_buf]++;
+        start_delay = $urandom_range(0, 30);
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // run
+  // ------------------------------------------------------------------
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    drive_idle();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    pstate   = P_IDLE;
+    next_buf = 0;
+    closed_q.delete();
+    start_delay = 0;
+    credit_low_left = 0;
+  endtask
+
+  int cycles;
+  int last_progress;
+  int progress_mark;
+
+  initial begin
+    checks = 0;
+    bin_checks = 0;
+    errors = 0;
+    cycles = 0;
+    cov_fwd = '{default: 0};
+    cov_wait = 0;
+    cov_sat_full = 0;
+    cov_sat_part = 0;
+    cov_fence = 0;
+    cov_sweeps = '{default: 0};
+    cov_credit_stall = 0;
+    cov_dump_stall = 0;
+    cov_resets = 0;
+    points_opened = 0;
+    points_swept = 0;
+    target_points = 10;
+    reset_at_point = $urandom_range(3, 5);
+    drive_idle();
+    @(negedge clk);
+    apply_reset();
+    last_progress = 0;
+    progress_mark = 0;
+
+    forever begin
+      // the present cycle: outputs against the model, then inputs
+      check_outputs();
+      drive_cycle();
+      model_step();
+      @(negedge clk);
+      cycles++;
+
+      if (points_swept + bin_checks != progress_mark) begin
+        progress_mark = points_swept + bin_checks;
+        last_progress = cycles;
+      end
+      if (cycles - last_progress > STALL_LIMIT || cycles > MAX_CYCLES) begin
+        $error(
+            "watchdog: no progress at cycle %0d (points opened %0d swept %0d, point state %0d, buffers %0d/%0d)",
+            cycles, points_opened, points_swept, pstate, own_m[0], own_m[1]);
+        errors++;
+        break;
+      end
+
+      // a reset in the middle of a point leaves data in the arrays for the initial clear to hide
+      if (cov_resets == 0 && points_opened >= reset_at_point && pstate == P_OPEN && point_left == 200) begin
+        cov_resets++;
+        points_opened = 0;
+        points_swept  = 0;
+        target_points = 14;
+        apply_reset();
+      end
+
+      if (points_opened == target_points && points_swept == target_points && pstate == P_IDLE &&
+          !busy_m && out_m.valid == 0 && d2_m.valid == 0) begin
+        break;
+      end
+    end
+
+    $display("cycles %0d, checks %0d, swept bin checks %0d, errors %0d", cycles, checks,
+             bin_checks, errors);
+    $display("issue: read %0d, forwarded at distance 1/2/3: %0d/%0d/%0d, sub-array waits %0d",
+             cov_fwd[0], cov_fwd[1], cov_fwd[2], cov_fwd[3], cov_wait);
+    $display("saturation: fully saturated entries %0d, partly saturated %0d", cov_sat_full,
+             cov_sat_part);
+    $display(
+        "fences %0d, sweeps of buffer 0/1: %0d/%0d, credit stalls %0d, dump stalls %0d, resets %0d",
+        cov_fence, cov_sweeps[0], cov_sweeps[1], cov_credit_stall, cov_dump_stall, cov_resets);
+
+    // the stimulus must have reached every case it is meant to cover
+    if (cov_fwd[1] == 0 || cov_fwd[2] == 0 || cov_fwd[3] == 0 || cov_wait == 0 || cov_sat_full == 0 ||
+        cov_sat_part == 0 || cov_sweeps[0] < 2 || cov_sweeps[1] < 2 || cov_credit_stall == 0 ||
+        cov_dump_stall == 0 || cov_resets == 0) begin
+      $error("stimulus missed a case it must cover");
+      errors++;
+    end
+
+    if (errors == 0 && checks > 0 && bin_checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
