@@ -4,16 +4,33 @@ rtl/lrp_fifo.sv
 rtl/lrp_div.sv
 rtl/lrp_sqrt.sv
 rtl/lrp_log.sv
+rtl/lrp_ingress_merge.sv
 rtl/lrp_ingress.sv
+rtl/lrp_hist_fifo.sv
+rtl/lrp_hist_bank.sv
+rtl/lrp_hist_sweep.sv
 rtl/lrp_hist.sv
 rtl/lrp_pileup.sv
 rtl/lrp_bg.sv
+rtl/lrp_peak_post.sv
 rtl/lrp_peak.sv
 rtl/lrp_merge.sv
+rtl/lrp_interp_frac.sv
 rtl/lrp_interp.sv
 rtl/lrp_ref.sv
+rtl/lrp_cal_table.sv
+rtl/lrp_cal_coef.sv
+rtl/lrp_cal_snap.sv
+rtl/lrp_cal_range.sv
+rtl/lrp_cal_track.sv
+rtl/lrp_cal_factory.sv
 rtl/lrp_cal.sv
+rtl/lrp_dma_rec.sv
+rtl/lrp_dma_ring.sv
+rtl/lrp_dma_axi.sv
 rtl/lrp_dma.sv
 rtl/lrp_health.sv
+rtl/lrp_regs_count.sv
+rtl/lrp_seq.sv
 rtl/lrp_regs.sv
 rtl/lrp_top.sv

@@ -1,0 +1,241 @@
+Reference path and calibration (lrp_ref, lrp_cal)
+=================================================
+
+lrp_ref measures the two reference channels of every point and watches their events shot by shot. lrp_cal holds the
+calibration table, takes a coefficient snapshot for every point, combines the reference times, runs the drift
+filter and turns each measured echo into a calibrated record item. Times and ranges are in 1/16 TDC LSB throughout.
+
+Reference time (lrp_ref)
+------------------------
+
+The reference banks are read with slot 0 of every sweep: when ``i_sweep.valid`` is set and ``i_sweep.slot`` is 0,
+``i_ref_data[j]`` holds bin ``i_sweep.bin`` of reference channel 64 + j. Bins arrive in ascending order, possibly
+with idle cycles between them. The configuration is that of context ``i_sweep.ctx``, taken at bin 0.
+
+For each channel the largest count h in [REF_LO, REF_HI] is found (the earliest bin on a tie). Its centroid uses
+the bin p and its neighbours p-1 and p+1, each only if it lies in [REF_LO, REF_HI] and in 0..1023. With H the sum of
+the used counts, Sd = h(p+1) - h(p-1) over used neighbours and Sr the sum of the used residual sums:
+
+* X = 32 Sd + Sr,
+* q = sgn(X) * floor((32 \|X\| + H) / (2 H)),
+* time = 512 p + q, clamped to [0, 2^20 - 1].
+
+This is the lrp_interp arithmetic with B = 0, W = 1 and MULTI_EVENT weighting in every mode. A channel has a time
+(``have`` bit set) only when its largest count is at least REF_MIN and at least 1. Without a time its ``ch_time`` is 0.
+
+The result (``ref_res_t``) is presented on ``o_ref_valid`` for one cycle, 31 cycles after the cycle that carried
+slot-0 bin 1023. It carries the sweep's context, both ``have`` bits and times, and the point's missing and double
+pulse counts, which are then cleared for that context.
+
+Reference pulse monitor (lrp_ref)
+---------------------------------
+
+The monitor follows the accepted reference events (``i_evt_valid``, ``i_evt_chan`` 0 for channel 64 and 1 for 65,
+``i_evt_ts``) and the shot closes. Events presented in the cycle of ``i_shot_close`` belong to the next shot.
+``i_shot_ctx`` must name, in every cycle, the context of the shot that is open, and in a close cycle the context of
+the shot being closed. An event is tested against REF_LO, REF_HI, PULSE_WIDTH and MODE of the context named by
+``i_shot_ctx`` in the cycle it is presented, except an event presented together with ``i_shot_close``, which is
+tested against the context named in the following cycle.
+
+For each channel and shot the monitor keeps whether an event with bin (ts[14:5]) in [REF_LO, REF_HI] was seen, and
+the smallest and largest such bin. At the close of a shot, for each channel:
+
+* no event in the window counts one missing pulse,
+* MULTI_EVENT only: largest bin - smallest bin > PULSE_WIDTH counts one double pulse.
+
+The counts of a point's shots are summed per context, saturating at 255. ``o_missing_inc`` and ``o_double_inc`` pulse
+once for every counted case, so a shot in which both channels miss gives two pulses on consecutive cycles. The first
+pulse comes 4 cycles after the close when no earlier pulse is pending. Pending pulses are held in a saturating 4-bit
+counter per kind, which cannot fill while closes are at least 2 cycles apart.
+
+Calibration table
+-----------------
+
+The table image is 1,072 words of 32 bits. Word 16 ch + k holds ``{gain_dev[15:0], offset[15:0]}`` of channel ch
+(0..65) at breakpoint k (0..15), and word 1056 + j holds ``{walk[2j+1], walk[2j]}``. Offsets and walk entries are
+signed, in 1/16 LSB. The gain is 1 + g * 2^-19 with g signed. Rows 64 and 65 hold the nominal reference times as their
+offsets; their gains are not used.
+
+Two copies of the table are kept in two one-port RAMs (``lrp_ram_sp``, 2048 x 32). One is active, the other is the
+shadow. Swapping exchanges their roles, it copies nothing.
+
+=====================  ================================================================================
+event                  action
+=====================  ================================================================================
+``i_tbl_load_start``   SHADOW_READY := 0, which cancels a pending swap; the shadow is then rewritten
+``i_tbl_wr_valid``     shadow word ``i_tbl_wr.addr`` := ``i_tbl_wr.data`` (one word per cycle)
+``i_tbl_load_done``    SHADOW_READY := 1
+point start            if SHADOW_READY and no ``i_tbl_load_start`` in the same cycle: swap, SHADOW_READY := 0
+idle swap              if SHADOW_READY while ``i_running`` is low, no snapshot is queued or running, no factory
+                       results are being written and there is neither a point start nor a load start in that
+                       cycle: swap, SHADOW_READY := 0
+=====================  ================================================================================
+
+SHADOW_READY is ``o_shadow_ready``. After a swap the shadow holds the previously active table. At reset the active
+copy is RAM 0, SHADOW_READY is 0, and the table contents are undefined until loaded.
+
+Read-back
+---------
+
+``i_tbl_rd_req`` (one cycle) asks for word ``i_tbl_rd_addr`` of the active (``i_tbl_rd_shadow`` = 0) or the shadow
+copy, resolved when the read reaches the RAM. The read reaches the RAM in the cycle after the request unless that
+copy is busy with a table write or a snapshot read, which take precedence. ``o_tbl_rd_valid`` pulses with
+``o_tbl_rd_data`` 3 cycles after the read reaches the RAM, so 4 cycles after the request when the copy is free. Only
+one read may be outstanding. A word address of 1,072 or more returns undefined data.
+
+Coefficient snapshot
+--------------------
+
+At every point start the context's coefficient set is filled from the copy that is active after any swap of that
+cycle. The set is complete 158 cycles after the point start cycle, long before the point's reference result or
+records can arrive. Point starts that come while a snapshot runs are queued (up to four) and served in order, each
+reading the copy that was active after its own start. A table load that begins before such a queued snapshot has read
+its copy would overwrite it. This needs two point starts less than 160 cycles apart and is flagged by an assertion.
+The temperature code, T_BASE and T_SHIFT are those of the context. A T_SHIFT above 8 is used as 8.
+
+With d = temp - T_BASE (signed), S = T_SHIFT and L = 15 * 2^S:
+
+===================  ===========  ================  =============
+case                 row k        weight w          TEMP_CLAMPED
+===================  ===========  ================  =============
+d < 0                0            0                 1
+d > L                15           0                 1
+d = L                15           0                 0
+otherwise            d >> S       d mod 2^S         0
+===================  ===========  ================  =============
+
+For offset and gain deviation alike, with a = row k and b = row min(k + 1, 15) (signed 16 bits),
+value_i = 16 a + floor(16 (b - a) w / 2^S). value_i is 21 bits signed with 4 extra fractional bits: offset_i in
+1/256 LSB, gain g_i with gain = 1 + g_i * 2^-23. The walk entries are copied unchanged. The nominal reference times
+nom64_i and nom65_i are the offset_i of rows 64 and 65.
+
+A snapshot reads only the active copy and writes only its context's set, and a record uses only its own context's
+set, so a table load or swap never mixes two tables within a point.
+
+Reference time of a point
+-------------------------
+
+On ``o_ref_valid`` of lrp_ref the point's reference time t_ref (1/16 LSB, signed) is formed:
+
+=================  ===============================================  =========
+reference result   t_ref                                            REF_LOST
+=================  ===============================================  =========
+both channels      floor((t64 + t65) / 2)                           0
+channel 64 only    t64 + floor((nom65_i - nom64_i) / 32)            0
+channel 65 only    t65 + floor((nom64_i - nom65_i) / 32)            0
+none               floor((nom64_i + nom65_i) / 32)                  1
+=================  ===============================================  =========
+
+The lone-channel rule is the mean of the present time and the other channel estimated as present time plus the
+nominal difference. The nominal reference time t_nom = floor((nom64_i + nom65_i) / 32).
+
+Drift filter
+------------
+
+The filter value f is held with 12 extra fractional bits (1/65536 LSB, 34 bits signed) together with a valid bit.
+Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points are handled in sweep order.
+
+* TRACK = 0: t_use = t_ref. DRIFT = 0.
+* TRACK = 1 and REF_LOST: t_use = t_ref (the nominal), the filter is neither used nor changed, DRIFT = 0.
+* TRACK = 1 with a reference: if the filter is not valid, f := 4096 t_ref and it becomes valid; otherwise
+  f := f + ((4096 t_ref - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
+  Then t_use = (f + 2048) >>> 12, and DRIFT = \|t_use - t_nom\| > TRACK_MARGIN. A point with DRIFT pulses
+  ``o_drift`` once.
+
+REF_FAULT of the point is set when its missing or double pulse count is nonzero.
+
+Range
+-----
+
+Every measured echo of the point becomes one record item. The signal per shot is u = floor(16 sig / SHOTS) (lrp_div),
+walk index j = u >> WALK_SHIFT and walk weight w = u mod 2^WALK_SHIFT. If j >= 31 the walk is entry 31 and w = 0.
+Otherwise walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT) in 1/256 LSB.
+
+With the channel's offset_i and g_i from the snapshot:
+
+* dt = time16 - t_use, saturated to [-2^20, 2^20 - 1],
+* X = 16 dt + floor(g_i * dt / 2^19) - offset_i - walk_i (1/256 LSB),
+* range16 = floor((X + 8) / 16).
+
+X is the exact value of gain * dt - offset - walk with 4 extra fractional bits, and range16 is X rounded to
+1/16 LSB with halves up. The product g_i * dt is split as dt * g_i[10:0] and dt * g_i[20:11] over two stages.
+
+Record items
+------------
+
+lrp_cal emits one ``echo_rec_t`` item per ``echo_meas_t`` item, in the same order, 30 cycles after it. The record
+fields and flags of the point are taken when the item leaves the signal-per-shot divider, 21 cycles after it
+arrives.
+
+=============  ===================================================================================
+field          value
+=============  ===================================================================================
+ctx, chan      copied
+last           copied
+has_echo       has_echo and not dropped
+bsum, time16   copied
+sig, width     copied
+range16        as above for an item with has_echo and not dropped, 0 otherwise
+ref_missing    the point's missing pulse count
+ref_double     the point's double pulse count
+flags          see below
+=============  ===================================================================================
+
+==============  ====================================================================
+flag            source
+==============  ====================================================================
+REF_LOST        point, no reference channel had a time
+REF_FAULT       point, missing or double count nonzero
+TEMP_CLAMPED    point, from the snapshot
+DRIFT           point, drift filter
+SATURATED       item's channel flags
+NO_BG           item's channel flags (no_block)
+ECHO_DROPPED    item dropped by lrp_interp (S0 <= 0)
+TAG_ERR         context flags
+MARKER_ERR      context flags
+EVENT_ERR       context flags
+PILEUP_SAT      item's channel flags
+FLOOR_HIT       item's channel flags
+FACTORY         context factory bit
+==============  ====================================================================
+
+The items of a point must come after the point's reference result has been handled, which is complete 9 cycles after
+``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
+
+Factory mode
+------------
+
+A factory run is made of the points whose context has the FACTORY bit; the point with FACTORY_LAST ends it.
+lrp_regs sets both bits at point start, so ``i_factory_start`` is not used. The run begins in the cycle after the
+start of its first point, which clears every sum and count, and ``o_factory_busy`` is high from the following cycle
+until the results are written. Points of a run use their own snapshot like any other point. A
+factory point that starts while the previous run is still being divided or written starts no run, which an
+assertion flags.
+
+=====================  ==========================================================================================
+quantity               rule
+=====================  ==========================================================================================
+N                      number of factory points with a reference (REF_LOST points are left out)
+receive channel sum    per point with a reference, the strongest echo of the channel (largest sig, the first on a
+                       tie, dropped echoes excluded) adds v = floor((16 dt + floor(g_i dt / 2^19) - walk_i + 8) / 16),
+                       the range of the echo without its offset in 1/16 LSB; its count is incremented
+row 64 and 65 sums     per point with a reference, t64 (t65) adds to row 64 (65) when that channel has a time
+breakpoint k           per factory point, k = 0 if d < 0, else min(15, (d + 2^S / 2) >> S) with d = temp - T_BASE,
+                       S = T_SHIFT (above 8 used as 8, 2^S / 2 is 0 for S = 0); every point of the run must give
+                       the k of its first point, REF_LOST points included
+failed channel         count = 0, or 2 count < N
+=====================  ==========================================================================================
+
+The run ends when the item of channel 63 with ``last`` of the FACTORY_LAST point has passed lrp_cal. If the
+breakpoint changed, nothing is written, ``o_cal_fail`` becomes all ones and ``o_cal_err`` pulses. Otherwise, for
+every channel that did not fail, the mean m = floor(sum / count) (floor also for negative sums) gives the offset
+m - 16 TARGET_T for receive channels and m for rows 64 and 65, saturated to 16 bits signed. The offset replaces the
+offset half of word 16 ch + k of the active copy, the gain half is kept. When every offset is written,
+``o_cal_fail`` shows the failed channels (bit ch) and ``o_cal_done`` pulses. ``o_cal_fail`` holds until the end of
+the next run.
+
+The results are written as one group. The writing waits until no snapshot is queued or running, and from then on
+no queued snapshot starts and no swap takes effect until the group is complete. A point start during the group still
+clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after the group, reads the copy that becomes
+active. A table load must not write while such a deferred swap waits, which an assertion checks. The group takes
+3 cycles per written channel. Read-back requests wait while the group uses the active copy.

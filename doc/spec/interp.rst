@@ -1,0 +1,110 @@
+Echo interpolation (lrp_interp)
+===============================
+
+lrp_interp turns each echo candidate of the merged lane stream into a measured echo: a background-corrected
+centroid time, a signal count and a pulse width. It accepts one item per cycle and returns every item after a fixed
+latency of 63 cycles, in input order. Items without an echo (``has_echo = 0``) pass through with the same latency.
+The unit holds no state beyond its pipeline, and reset only clears the valid bits.
+
+Inputs
+------
+
+Every item (``echo_cand_t``) carries the peak bin p, the background block sum B (``bsum``, 22 bits, read as
+background in 1/1024 count per bin) and a window of seven bins p-3..p+3. Window entry i (0..6) holds bin
+b = p + d with d = i - 3: raw count h (10 bits), raw residual sum r (15 bits), working count c (16 bits,
+1/16 count, written c_q below) and a valid bit. The configuration comes from the item's context: WINDOW (W, 1..3)
+and MODE.
+
+A window bin is *used* when its valid bit is set and \|d\| <= W. Unused bins contribute nothing to any sum, to the
+peak value or to the width. In the formulas below every sum runs over used bins only. The centre bin (d = 0) is
+used whenever its valid bit is set.
+
+Residual term
+-------------
+
+The residual term r'_q is the residual sum scaled to the working count, in 1/16 count times TDC LSB.
+
+==============  ==========================================================================================
+MODE            r'_q
+==============  ==========================================================================================
+MULTI_EVENT     16 r
+FIRST_PHOTON    floor(m * c_q / 64), with the mean residual m = floor(64 r / h) (11 bits, 1/64 LSB);
+                m = 0 when h = 0. If r >= 32 h (not possible for a histogram bin) m saturates to 2047.
+==============  ==========================================================================================
+
+Sums
+----
+
+All sums are exact signed integers.
+
+=========  ===================================================  ==================================
+name       definition                                            unit
+=========  ===================================================  ==================================
+v_d        64 c_q - B                                            1/1024 count
+S0         sum of v_d                                            1/1024 count
+n          number of used bins                                   (0..7)
+D          sum of d * c_q                                        1/16 count times bin
+M          sum of (64 d + 31)                                    (-291..508)
+R          sum of r'_q                                           1/16 count times LSB
+S1x2       4096 D + 128 R - M * B                                1/2048 count times LSB
+=========  ===================================================  ==================================
+
+S1x2 equals 2048 times the moment sum(32 d c + r' - bg (32 d + 15.5)) of the plan, with bg = B / 1024 and counts in
+whole units, so no precision is lost before the division.
+
+Time
+----
+
+S0 <= 0 drops the echo: ``dropped = 1``, ``has_echo`` stays 1, and time16, sig and width are 0. Otherwise
+
+* q = sgn(S1x2) * floor((16 \|S1x2\| + S0) / (2 S0)), which is 8 S1x2 / S0 rounded to the nearest integer with
+  halves away from zero,
+* time16 = 512 p + q, clamped to [0, 2^20 - 1],
+* sig = floor(S0 / 1024), saturated to 65535.
+
+The quotient is taken with lrp_div (38-bit numerator, 26-bit divisor).
+
+Width
+-----
+
+The width is the full width at half maximum of the used window values v_d, relative to the centre value
+V = v_0. If the centre bin is not used, or V <= 0, the width is 0. Otherwise the left and right edges are found
+independently. For the right edge, let k be the smallest k in 1..W for which bin +k is unused or 2 v_k < V.
+
+=========================================  =======================================================
+case                                        right edge position e_R (bins from p)
+=========================================  =======================================================
+no such k                                   W
+bin +k unused                               k - 1
+2 v_k < V                                   (k - 1) + f / 512, f = floor(512 a / b),
+                                            a = 2 v_(k-1) - V, b = 2 (v_(k-1) - v_k)
+=========================================  =======================================================
+
+Note that 0 <= a < b in the last case, so f is 0..511. The left edge e_L is found the same way with bins -k.
+The width in 1/16 TDC LSB is
+
+* width = 512 ((k_R - 1) + (k_L - 1)) + f_R + f_L, with k - 1 replaced by W and f by 0 when no k exists and f by 0
+  when the bin is unused.
+
+The largest width is 512 * 6 = 3,072 (6 bins) plus the fractions.
+
+Pass-through and outputs
+------------------------
+
+===============  =====================================================================
+field            value
+===============  =====================================================================
+ctx, chan, last  copied
+flags, bsum      copied
+has_echo         copied
+dropped          S0 <= 0 and has_echo; 0 for an item without an echo
+time16           as above, 0 when dropped or without an echo
+sig              as above, 0 when dropped or without an echo
+width            as above, 0 when dropped or without an echo
+===============  =====================================================================
+
+Latency
+-------
+
+``o_valid`` and ``o_meas`` follow ``i_valid`` and ``i_cand`` by exactly 63 cycles. The configuration (WINDOW, MODE)
+is read from ``i_ctx`` in the cycle the item is presented.

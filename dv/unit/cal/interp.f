@@ -1,0 +1,5 @@
+rtl/lrp_pkg.sv
+rtl/lrp_div.sv
+rtl/lrp_interp_frac.sv
+rtl/lrp_interp.sv
+dv/unit/cal/tb_interp.sv

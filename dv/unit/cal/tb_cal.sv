@@ -1,0 +1,739 @@
+module tb_cal;
+  import lrp_pkg::*;
+
+  localparam int POINTS = 64;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int SNAP_CYCLES = 160;
+
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  ctx_t       [  CONTEXTS-1:0] ctx;
+  logic                        point_start;
+  logic       [     CTX_W-1:0] point_ctx;
+  logic                        running;
+  logic                        ref_valid;
+  ref_res_t                    ref_res;
+  logic                        meas_valid;
+  echo_meas_t                  meas;
+  logic                        rec_valid;
+  echo_rec_t                   rec;
+  logic                        tbl_load_start;
+  logic                        tbl_wr_valid;
+  tbl_wr_t                     tbl_wr;
+  logic                        tbl_load_done;
+  logic                        tbl_rd_req;
+  logic       [TBL_ADDR_W-1:0] tbl_rd_addr;
+  logic                        tbl_rd_shadow;
+  logic                        tbl_rd_valid;
+  logic       [          31:0] tbl_rd_data;
+  logic                        shadow_ready;
+  logic                        factory_busy;
+  logic                        cal_done;
+  logic                        cal_err;
+  logic       [  CHANNELS-1:0] cal_fail;
+  logic                        drift_pulse;
+
+  always #1 clk = !clk;
+
+  lrp_cal dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_ctx           (ctx),
+      .i_point_start   (point_start),
+      .i_point_ctx     (point_ctx),
+      .i_running       (running),
+      .i_ref_valid     (ref_valid),
+      .i_ref           (ref_res),
+      .i_meas_valid    (meas_valid),
+      .i_meas          (meas),
+      .o_rec_valid     (rec_valid),
+      .o_rec           (rec),
+      .i_tbl_load_start(tbl_load_start),
+      .i_tbl_wr_valid  (tbl_wr_valid),
+      .i_tbl_wr        (tbl_wr),
+      .i_tbl_load_done (tbl_load_done),
+      .i_tbl_rd_req    (tbl_rd_req),
+      .i_tbl_rd_addr   (tbl_rd_addr),
+      .i_tbl_rd_shadow (tbl_rd_shadow),
+      .o_tbl_rd_valid  (tbl_rd_valid),
+      .o_tbl_rd_data   (tbl_rd_data),
+      .i_factory_start (1'b0),
+      .i_target_t      (tgt),
+      .o_shadow_ready  (shadow_ready),
+      .o_factory_busy  (factory_busy),
+      .o_cal_done      (cal_done),
+      .o_cal_err       (cal_err),
+      .o_cal_fail      (cal_fail),
+      .o_drift         (drift_pulse)
+  );
+
+  int unsigned        errors = 0;
+  int unsigned        checks = 0;
+  int unsigned        echo_checks = 0;
+  int unsigned        drift_points = 0;
+  int unsigned        drift_pulses = 0;
+  int unsigned        clamped_points = 0;
+  int unsigned        lost_points = 0;
+  int unsigned        lone_points = 0;
+  int                 cycles = 0;
+
+  // table model: two copies, index of the active one, shadow ready
+  logic        [31:0] table_model         [       2]           [   TBL_WORDS];
+  int                 active = 0;
+  bit                 ready = 0;
+  bit                 loaded              [       2] = '{0, 0};
+
+  // snapshot model per context
+  longint             snap_off            [CONTEXTS]           [    CHANNELS];
+  longint             snap_gain           [CONTEXTS]           [    CHANNELS];
+  longint             snap_walk           [CONTEXTS]           [WALK_ENTRIES];
+  bit                 snap_clamped        [CONTEXTS];
+
+  // point results per context
+  longint             pt_t_use            [CONTEXTS];
+  bit                 pt_lost             [CONTEXTS];
+  bit                 pt_fault            [CONTEXTS];
+  bit                 pt_drift            [CONTEXTS];
+  int                 pt_missing          [CONTEXTS];
+  int                 pt_double           [CONTEXTS];
+
+  // drift filter model
+  longint             filt = 0;
+  bit                 filt_valid = 0;
+
+  echo_rec_t          expect_q            [       $];
+
+  // factory run model
+  longint             last_uncal;
+  ref_res_t           last_ref;
+  logic        [15:0] tgt = '0;
+  int                 factory_written = 0;
+  bit                 factory_on = 0;
+  bit                 fixed_temp = 0;
+  int                 fixed_base;
+  int                 fixed_shift;
+  int                 fixed_value;
+  bit                 factory_last = 0;
+  longint             fac_sum             [CHANNELS];
+  int                 fac_count           [CHANNELS];
+  int                 fac_points;
+  bit                 best_valid;
+  int                 best_sig;
+  longint             best_value;
+  int                 done_pulses = 0;
+  int                 err_pulses = 0;
+
+  function automatic longint sext16(logic [15:0] v);
+    return longint'($signed(v));
+  endfunction
+
+  // arithmetic shift right of a signed value, floor
+  function automatic longint asr(longint v, int s);
+    return v >>> s;
+  endfunction
+
+  task automatic model_snapshot(int c);
+    longint d;
+    int s;
+    longint top;
+    int k;
+    longint w;
+    s   = ctx[c].cfg.t_shift;
+    d   = longint'(ctx[c].temp) - longint'(ctx[c].cfg.t_base);
+    top = 15 << s;
+    if (d < 0) begin
+      k = 0;
+      w = 0;
+      snap_clamped[c] = 1;
+    end else if (d >= top) begin
+      k = 15;
+      w = 0;
+      snap_clamped[c] = d > top;
+    end else begin
+      k = int'(d >> s);
+      w = d & ((1 << s) - 1);
+      snap_clamped[c] = 0;
+    end
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      logic [31:0] lo_word;
+      logic [31:0] hi_word;
+      lo_word = table_model[active][ch*16+k];
+      hi_word = table_model[active][ch*16+(k<15?k+1 : 15)];
+      snap_off[c][ch] = 16 * sext16(lo_word[15:0]) +
+          asr(16 * (sext16(hi_word[15:0]) - sext16(lo_word[15:0])) * w, s);
+      snap_gain[c][ch] = 16 * sext16(lo_word[31:16]) +
+          asr(16 * (sext16(hi_word[31:16]) - sext16(lo_word[31:16])) * w, s);
+    end
+    for (int j = 0; j < WALK_ENTRIES; j++) begin
+      logic [31:0] word;
+      word = table_model[active][TBL_ROWS+j/2];
+      snap_walk[c][j] = sext16(j % 2 ? word[31:16] : word[15:0]);
+    end
+    if (snap_clamped[c]) clamped_points++;
+  endtask
+
+  task automatic model_reference(ref_res_t r);
+    int c;
+    longint nom64, nom65, t_ref, t_nom, t_use, margin;
+    bit track_on;
+    c = r.ctx;
+    nom64 = snap_off[c][64];
+    nom65 = snap_off[c][65];
+    t_nom = asr(nom64 + nom65, 5);
+    case (r.have)
+      2'b11:   t_ref = (longint'(r.ch_time[0]) + longint'(r.ch_time[1])) >> 1;
+      2'b01:   t_ref = longint'(r.ch_time[0]) + asr(nom65 - nom64, 5);
+      2'b10:   t_ref = longint'(r.ch_time[1]) + asr(nom64 - nom65, 5);
+      default: t_ref = t_nom;
+    endcase
+    if (r.have == 2'b00) lost_points++;
+    if (r.have == 2'b01 || r.have == 2'b10) lone_points++;
+    track_on = ctx[c].cfg.track;
+    pt_drift[c] = 0;
+    if (!track_on) begin
+      filt_valid = 0;
+      t_use = t_ref;
+    end else if (r.have == 2'b00) begin
+      t_use = t_ref;
+    end else begin
+      if (!filt_valid) begin
+        filt = t_ref * 4096;
+        filt_valid = 1;
+      end else begin
+        filt = filt + asr(t_ref * 4096 - filt, ctx[c].cfg.track_shift);
+      end
+      t_use = asr(filt + 2048, 12);
+      margin = longint'(ctx[c].cfg.track_margin);
+      pt_drift[c] = (t_use - t_nom > margin) || (t_nom - t_use > margin);
+    end
+    if (pt_drift[c]) drift_points++;
+    pt_t_use[c] = t_use;
+    pt_lost[c] = r.have == 2'b00;
+    pt_missing[c] = r.missing;
+    pt_double[c] = r.double_pulse;
+    pt_fault[c] = r.missing != 0 || r.double_pulse != 0;
+  endtask
+
+  function automatic echo_rec_t model_item(echo_meas_t m);
+    echo_rec_t e;
+    int c;
+    longint u, j, w, walk_i, dt, x, ws;
+    c = m.ctx;
+    e = '0;
+    e.ctx = m.ctx;
+    e.chan = m.chan;
+    e.last = m.last;
+    e.has_echo = m.has_echo && !m.dropped;
+    e.flags.ref_lost = pt_lost[c];
+    e.flags.ref_fault = pt_fault[c];
+    e.flags.temp_clamped = snap_clamped[c];
+    e.flags.drift = pt_drift[c];
+    e.flags.saturated = m.flags.saturated;
+    e.flags.no_block = m.flags.no_block;
+    e.flags.echo_dropped = m.has_echo && m.dropped;
+    e.flags.tag_err = ctx[c].flags.tag_err;
+    e.flags.marker_err = ctx[c].flags.marker_err;
+    e.flags.event_err = ctx[c].flags.event_err;
+    e.flags.pileup_sat = m.flags.pileup_sat;
+    e.flags.floor_hit = m.flags.floor_hit;
+    e.flags.factory = ctx[c].factory;
+    e.bsum = m.bsum;
+    e.ref_missing = 8'(pt_missing[c]);
+    e.ref_double = 8'(pt_double[c]);
+    e.time16 = m.time16;
+    e.sig = m.sig;
+    e.width = m.width;
+    if (!e.has_echo) return e;
+    ws = ctx[c].cfg.walk_shift;
+    u  = (16 * longint'(m.sig)) / longint'(ctx[c].cfg.shots);
+    j  = u >> ws;
+    w  = u & ((1 << ws) - 1);
+    if (j >= 31) begin
+      walk_i = 16 * snap_walk[c][31];
+    end else begin
+      walk_i = 16 * snap_walk[c][j] + asr(16 * (snap_walk[c][j+1] - snap_walk[c][j]) * w, int'(ws));
+    end
+    dt = longint'(m.time16) - pt_t_use[c];
+    if (dt > (1 << 20) - 1) dt = (1 << 20) - 1;
+    if (dt < -(1 << 20)) dt = -(1 << 20);
+    x = 16 * dt + asr(snap_gain[c][m.chan] * dt, 19) - snap_off[c][m.chan] - walk_i;
+    e.range16 = RANGE_W'(asr(x + 8, 4));
+    last_uncal = asr(x + snap_off[c][m.chan] + 8, 4);
+    return e;
+  endfunction
+
+  // table image generation
+  task automatic random_image(output logic [31:0] image[TBL_WORDS]);
+    int base_off;
+    int base_gain;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      base_off = $urandom_range(0, 4) == 0 ? int'($urandom_range(0, 65535)) - 32768 :
+          int'($urandom_range(0, 4000)) - 2000;
+      base_gain = $urandom_range(0, 4) == 0 ? int'($urandom_range(0, 65535)) - 32768 :
+          int'($urandom_range(0, 2000)) - 1000;
+      if (ch >= RX_CHANNELS) base_off = 16000 + int'($urandom_range(0, 4000));
+      for (int k = 0; k < BREAKPOINTS; k++) begin
+        int off;
+        int gain;
+        off  = base_off + k * (int'($urandom_range(0, 60)) - 30);
+        gain = base_gain + k * (int'($urandom_range(0, 200)) - 100);
+        if ($urandom_range(0, 20) == 0) off = int'($urandom_range(0, 65535)) - 32768;
+        if ($urandom_range(0, 20) == 0) gain = int'($urandom_range(0, 65535)) - 32768;
+        if (off > 32767) off = 32767;
+        if (off < -32768) off = -32768;
+        if (gain > 32767) gain = 32767;
+        if (gain < -32768) gain = -32768;
+        image[ch*16+k] = {16'(gain), 16'(off)};
+      end
+    end
+    for (int j = 0; j < WALK_ENTRIES / 2; j++) begin
+      image[TBL_ROWS+j] = {
+        16'(int'($urandom_range(0, 3000)) - 1500), 16'(int'($urandom_range(0, 3000)) - 1500)
+      };
+      if ($urandom_range(0, 8) == 0) image[TBL_ROWS+j] = $urandom();
+    end
+  endtask
+
+  // table load through the load port; the model follows the swap rules
+  task automatic load_table();
+    logic [31:0] image[TBL_WORDS];
+    random_image(image);
+    tbl_load_start <= 1'b1;
+    @(posedge clk);
+    tbl_load_start <= 1'b0;
+    ready = 0;
+    for (int i = 0; i < TBL_WORDS; i++) begin
+      while ($urandom_range(
+          0, 3
+      ) == 0) begin
+        tbl_wr_valid <= 1'b0;
+        @(posedge clk);
+      end
+      tbl_wr_valid <= 1'b1;
+      tbl_wr.addr  <= TBL_ADDR_W'(i);
+      tbl_wr.data  <= image[i];
+      table_model[1-active][i] = image[i];
+      @(posedge clk);
+    end
+    tbl_wr_valid  <= 1'b0;
+    tbl_load_done <= 1'b1;
+    @(posedge clk);
+    tbl_load_done <= 1'b0;
+    ready = 1;
+    loaded[1-active] = 1;
+  endtask
+
+  task automatic read_back(int n);
+    for (int i = 0; i < n; i++) begin
+      int addr;
+      bit shadow;
+      logic [31:0] want;
+      addr   = $urandom_range(0, TBL_WORDS - 1);
+      shadow = 1'($urandom_range(0, 1));
+      want   = table_model[shadow?1-active : active][addr];
+      tbl_rd_req <= 1'b1;
+      tbl_rd_addr <= TBL_ADDR_W'(addr);
+      tbl_rd_shadow <= shadow;
+      @(posedge clk);
+      tbl_rd_req <= 1'b0;
+      while (!tbl_rd_valid) @(posedge clk);
+      if (!loaded[shadow?1-active : active]) continue;
+      checks++;
+      if (tbl_rd_data !== want) begin
+        errors++;
+        $error("read-back word %0d shadow %0d: got %h, expected %h", addr, shadow, tbl_rd_data,
+               want);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic start_point(int c, int p);
+    int base;
+    int shift;
+    int span;
+    int temp;
+    // configuration of the context as latched at the point start
+    ctx[c].cfg.shots <= SHOTS_W'($urandom_range(8, 256));
+    ctx[c].cfg.walk_shift <= 3'($urandom_range(0, 7));
+    // mostly inside the table, sometimes on or beyond its ends
+    base  = $urandom_range(0, 2000);
+    shift = $urandom_range(0, 8);
+    span  = 15 << shift;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: temp = base - $urandom_range(1, 40);
+      1: temp = base + span + $urandom_range(0, 1);
+      2: temp = base + span + $urandom_range(2, 300);
+      default: temp = base + $urandom_range(0, span - 1);
+    endcase
+    if (temp < 0) temp = 0;
+    if (temp > 4095) temp = 4095;
+    if (fixed_temp) begin
+      base  = fixed_base;
+      shift = fixed_shift;
+      temp  = fixed_value;
+    end
+    ctx[c].cfg.t_base <= TEMP_W'(base);
+    ctx[c].cfg.t_shift <= 4'(shift);
+    ctx[c].temp <= TEMP_W'(temp);
+    ctx[c].cfg.track <= p % 16 < 12;
+    ctx[c].cfg.track_shift <= 4'($urandom_range(0, 12));
+    ctx[c].cfg.track_margin <= 16'($urandom_range(
+        0, 3
+    ) == 0 ? $urandom_range(
+        0, 65535
+    ) : $urandom_range(
+        0, 400
+    ));
+    ctx[c].flags <= pt_flags_t'($urandom_range(0, 7));
+    ctx[c].factory <= factory_on;
+    ctx[c].factory_last <= factory_last;
+    point_start <= 1'b1;
+    point_ctx <= CTX_W'(c);
+    @(posedge clk);
+    point_start <= 1'b0;
+    if (ready) begin
+      active = 1 - active;
+      ready  = 0;
+    end
+    model_snapshot(c);
+  endtask
+
+  task automatic send_reference(int c, int p);
+    ref_res_t r;
+    longint nom64, nom65, drift;
+    nom64 = snap_off[c][64] >>> 4;
+    nom65 = snap_off[c][65] >>> 4;
+    drift = (p * 37) % 700 - 100;
+    r = '0;
+    r.ctx = CTX_W'(c);
+    r.have = 2'($urandom_range(0, 7) == 0 ? $urandom_range(0, 2) : 3);
+    r.ch_time[0] = TIME_W'(nom64 + drift + $urandom_range(0, 40));
+    r.ch_time[1] = TIME_W'(nom65 + drift + $urandom_range(0, 40));
+    if ($urandom_range(0, 15) == 0) r.ch_time[0] = TIME_W'($urandom());
+    if (!r.have[0]) r.ch_time[0] = '0;
+    if (!r.have[1]) r.ch_time[1] = '0;
+    r.missing = 8'($urandom_range(0, 2) == 0 ? $urandom_range(0, 255) : 0);
+    r.double_pulse = 8'($urandom_range(0, 2) == 0 ? $urandom_range(0, 255) : 0);
+    ref_valid <= 1'b1;
+    ref_res   <= r;
+    @(posedge clk);
+    ref_valid <= 1'b0;
+    model_reference(r);
+    last_ref = r;
+  endtask
+
+  task automatic send_factory_items(int c, bit lost);
+    for (int ch = 0; ch < RX_CHANNELS; ch++) begin
+      int n;
+      n = $urandom_range(0, 3);
+      best_valid = 0;
+      for (int i = 0; i < (n == 0 ? 1 : n); i++) begin
+        echo_meas_t m;
+        echo_rec_t  e;
+        m = '0;
+        m.ctx = CTX_W'(c);
+        m.chan = CH_W'(ch);
+        m.last = i == (n == 0 ? 1 : n) - 1;
+        m.has_echo = n != 0;
+        m.dropped = m.has_echo && $urandom_range(0, 7) == 0;
+        m.bsum = BSUM_W'($urandom());
+        if (m.has_echo && !m.dropped) begin
+          m.time16 = TIME_W'(pt_t_use[c] + 5000 * ch + $urandom_range(0, 300));
+          m.sig =
+              SIG_W'(best_valid && $urandom_range(0, 3) == 0 ? best_sig : $urandom_range(0, 4000));
+          m.width = WIDTH_W'($urandom_range(0, 4000));
+        end
+        e = model_item(m);
+        if (!lost && m.has_echo && !m.dropped && (!best_valid || int'(m.sig) > best_sig)) begin
+          best_valid = 1;
+          best_sig   = m.sig;
+          best_value = last_uncal;
+        end
+        while ($urandom_range(
+            0, 3
+        ) == 0) begin
+          meas_valid <= 1'b0;
+          @(posedge clk);
+        end
+        meas_valid <= 1'b1;
+        meas <= m;
+        expect_q.push_back(e);
+        @(posedge clk);
+      end
+      if (best_valid) begin
+        fac_sum[ch] += best_value;
+        fac_count[ch]++;
+      end
+    end
+    meas_valid <= 1'b0;
+  endtask
+
+  // one factory run, then the breakpoint's rows are read back and compared
+  task automatic factory_run(int first_p, int points, bit move);
+    int base;
+    int shift;
+    int k;
+    int c;
+    longint target;
+    base = $urandom_range(0, 1000);
+    shift = $urandom_range(1, 6);
+    k = $urandom_range(0, 15);
+    target = $urandom_range(0, 2000);
+    tgt = 16'(target);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      fac_sum[ch]   = 0;
+      fac_count[ch] = 0;
+    end
+    fac_points  = 0;
+    done_pulses = 0;
+    err_pulses  = 0;
+    for (int p = 0; p < points; p++) begin
+      ref_res_t r;
+      int temp;
+      c = (first_p + p) % CONTEXTS;
+      // every point of the run near breakpoint k, or one point moved away
+      temp = base + (k << shift) + $urandom_range(0, (1 << shift) - 1) - (1 << (shift - 1));
+      if (move && p == points / 2) temp = base + (((k + 8) % 16) << shift);
+      if (temp < 0) temp = 0;
+      factory_on   = 1;
+      factory_last = p == points - 1;
+      fixed_temp   = 1;
+      fixed_base   = base;
+      fixed_shift  = shift;
+      fixed_value  = temp;
+      start_point(c, first_p + p);
+      fixed_temp   = 0;
+      factory_on   = 0;
+      factory_last = 0;
+      repeat (SNAP_CYCLES) @(posedge clk);
+      send_reference(c, first_p + p);
+      r = last_ref;
+      if (r.have != 0) begin
+        fac_points++;
+        for (int j = 0; j < 2; j++) begin
+          if (r.have[j]) begin
+            fac_sum[RX_CHANNELS+j] += longint'(r.ch_time[j]);
+            fac_count[RX_CHANNELS+j]++;
+          end
+        end
+      end
+      repeat (10) @(posedge clk);
+      send_factory_items(c, r.have == 0);
+    end
+    // results
+    for (int n = 0; n < 3000 && done_pulses + err_pulses == 0; n++) @(posedge clk);
+    @(negedge clk);
+    checks++;
+    if (move) begin
+      if (err_pulses != 1 || done_pulses != 0 || cal_fail !== '1) begin
+        errors++;
+        $error("factory run with a moved breakpoint: done %0d err %0d fail %h", done_pulses,
+               err_pulses, cal_fail);
+      end
+    end else begin
+      logic [CHANNELS-1:0] fail;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        fail[ch] = fac_count[ch] == 0 || 2 * fac_count[ch] < fac_points;
+        if (!fail[ch]) begin
+          longint mean;
+          longint off;
+          mean = fac_sum[ch] / fac_count[ch];
+          if (fac_sum[ch] < 0 && mean * fac_count[ch] != fac_sum[ch]) mean = mean - 1;
+          off = ch < RX_CHANNELS ? mean - 16 * target : mean;
+          if (off > 32767) off = 32767;
+          if (off < -32768) off = -32768;
+          table_model[active][ch*16+k][15:0] = 16'(off);
+        end
+      end
+      if (done_pulses != 1 || err_pulses != 0 || cal_fail !== fail) begin
+        errors++;
+        $error("factory run: done %0d err %0d fail %h, expected %h", done_pulses, err_pulses,
+               cal_fail, fail);
+      end
+      factory_written += CHANNELS - $countones(fail);
+    end
+    // every row of the breakpoint in the active copy
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      tbl_rd_req <= 1'b1;
+      tbl_rd_addr <= TBL_ADDR_W'(ch * 16 + k);
+      tbl_rd_shadow <= 1'b0;
+      @(posedge clk);
+      tbl_rd_req <= 1'b0;
+      while (!tbl_rd_valid) @(posedge clk);
+      checks++;
+      if (tbl_rd_data !== table_model[active][ch*16+k]) begin
+        errors++;
+        $error("factory row %0d: got %h, expected %h", ch, tbl_rd_data,
+               table_model[active][ch*16+k]);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic send_items(int c);
+    int n;
+    n = $urandom_range(20, 120);
+    for (int i = 0; i < n; i++) begin
+      echo_meas_t m;
+      m = '0;
+      m.ctx = CTX_W'(c);
+      m.chan = CH_W'($urandom_range(0, 63));
+      m.last = 1'($urandom_range(0, 1));
+      m.has_echo = $urandom_range(0, 5) != 0;
+      m.dropped = m.has_echo && $urandom_range(0, 9) == 0;
+      m.flags = ch_flags_t'($urandom_range(0, 15));
+      m.bsum = BSUM_W'($urandom());
+      if (m.has_echo && !m.dropped) begin
+        m.time16 = TIME_W
+            '($urandom_range(0, 3) == 0 ? $urandom() : pt_t_use[c] + $urandom_range(0, 200000));
+        m.sig = SIG_W'($urandom_range(0, 2) == 0 ? $urandom() : $urandom_range(0, 3000));
+        m.width = WIDTH_W'($urandom_range(0, 4000));
+      end
+      while ($urandom_range(
+          0, 2
+      ) == 0) begin
+        meas_valid <= 1'b0;
+        @(posedge clk);
+      end
+      meas_valid <= 1'b1;
+      meas <= m;
+      expect_q.push_back(model_item(m));
+      @(posedge clk);
+    end
+    meas_valid <= 1'b0;
+  endtask
+
+  // checker
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d cycles", cycles);
+      $finish;
+    end
+    if (rst_n && drift_pulse) drift_pulses++;
+    if (rst_n && cal_done) done_pulses++;
+    if (rst_n && cal_err) err_pulses++;
+    if (rst_n && rec_valid) begin
+      echo_rec_t e;
+      if (expect_q.size() == 0) begin
+        errors++;
+        $error("record item without input");
+      end else begin
+        e = expect_q.pop_front();
+        checks++;
+        if (e.has_echo) echo_checks++;
+        if (rec !== e) begin
+          errors++;
+          if (errors < 20) begin
+            $error(
+                "item ctx %0d chan %0d: got range %0d flags %h has %0d missing %0d, expected range %0d flags %h has %0d missing %0d",
+                e.ctx, e.chan, rec.range16, rec.flags, rec.has_echo, rec.ref_missing, e.range16,
+                e.flags, e.has_echo, e.ref_missing);
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    ctx = '0;
+    point_start = 1'b0;
+    point_ctx = '0;
+    running = 1'b0;
+    ref_valid = 1'b0;
+    ref_res = '0;
+    meas_valid = 1'b0;
+    meas = '0;
+    tbl_load_start = 1'b0;
+    tbl_wr_valid = 1'b0;
+    tbl_wr = '0;
+    tbl_load_done = 1'b0;
+    tbl_rd_req = 1'b0;
+    tbl_rd_addr = '0;
+    tbl_rd_shadow = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // first table swaps in at once while idle
+    load_table();
+    repeat (3) @(posedge clk);
+    checks++;
+    if (shadow_ready) begin
+      errors++;
+      $error("idle swap did not happen");
+    end
+    active = 1 - active;
+    ready  = 0;
+    read_back(20);
+    // while running a loaded shadow waits for the next point start
+    running <= 1'b1;
+    load_table();
+    read_back(20);
+
+    for (int p = 0; p < POINTS; p++) begin
+      int c;
+      int prev;
+      c = p % CONTEXTS;
+      prev = (p + CONTEXTS - 1) % CONTEXTS;
+      // a new table lands during some points, with its swap at the next start
+      if (p % 5 == 2) begin
+        fork
+          load_table();
+          if (p > 0) send_items(prev);
+        join
+      end
+      start_point(c, p);
+      @(negedge clk);
+      checks++;
+      if (shadow_ready !== ready) begin
+        errors++;
+        $error("point %0d: shadow ready %0d, expected %0d", p, shadow_ready, ready);
+      end
+      // items of the previous point run during this point's snapshot
+      fork
+        if (p > 0 && p % 5 != 2) send_items(prev);
+        repeat (SNAP_CYCLES) @(posedge clk);
+      join
+      send_reference(c, p);
+      repeat (10) @(posedge clk);
+      if (p % 7 == 3) read_back(4);
+    end
+    send_items((POINTS - 1) % CONTEXTS);
+    repeat (60) @(posedge clk);
+    checks++;
+    if (done_pulses != 0 || err_pulses != 0 || factory_busy) begin
+      errors++;
+      $error("factory activity without a factory point");
+    end
+
+    // factory runs: a good one, one whose breakpoint moves, another good one
+    factory_run(POINTS, 6, 0);
+    factory_run(POINTS + 6, 4, 1);
+    factory_run(POINTS + 10, 5, 0);
+    repeat (60) @(posedge clk);
+    if (expect_q.size() != 0) begin
+      errors++;
+      $error("%0d items never came out", expect_q.size());
+    end
+    checks++;
+    if (drift_pulses != drift_points) begin
+      errors++;
+      $error("drift pulses %0d, expected %0d", drift_pulses, drift_points);
+    end
+    $display(
+        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
+        checks, echo_checks, errors, drift_points, clamped_points, lost_points, lone_points,
+        factory_written);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,98 @@
+module lrp_cal_coef
+  import lrp_pkg::*;
+#(
+    localparam int COEF_W  = OFFS_I_W + GDEV_I_W,
+    localparam int RX_CH_W = $clog2(RX_CHANNELS)
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    // writes from the snapshot
+    input  logic               i_coef_we,
+    input  logic [  CTX_W-1:0] i_coef_ctx,
+    input  logic [   CH_W-1:0] i_coef_addr,
+    input  logic [ COEF_W-1:0] i_coef_data,
+    input  logic               i_walk_we,
+    input  logic [  CTX_W-1:0] i_walk_ctx,
+    input  logic [        3:0] i_walk_addr,
+    input  logic [       31:0] i_walk_data,
+    // reads for the range pipeline, data two cycles later
+    input  logic               i_rd,
+    input  logic [  CTX_W-1:0] i_rd_ctx,
+    input  logic [RX_CH_W-1:0] i_rd_chan,
+    input  logic [        3:0] i_rd_even,
+    input  logic [        3:0] i_rd_odd,
+    output logic [ COEF_W-1:0] o_coef,
+    output logic [ WALK_W-1:0] o_walk_even,
+    output logic [ WALK_W-1:0] o_walk_odd
+);
+
+  localparam int WALK_WORDS = WALK_ENTRIES / 2;
+
+  logic [CONTEXTS-1:0][COEF_W-1:0] coef_rdata;
+  logic [CONTEXTS-1:0][WALK_W-1:0] even_rdata;
+  logic [CONTEXTS-1:0][WALK_W-1:0] odd_rdata;
+
+  // one coefficient set per context, so a snapshot never meets a read of its own set; rows 64 and 65
+  // are kept as nominal reference times by the snapshot and not stored here
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_set
+    logic coef_wr;
+    logic walk_wr;
+    logic rd;
+
+    assign coef_wr = i_coef_we && int'(i_coef_ctx) == c && i_coef_addr < CH_W'(RX_CHANNELS);
+    assign walk_wr = i_walk_we && int'(i_walk_ctx) == c;
+    assign rd      = i_rd && int'(i_rd_ctx) == c;
+
+    lrp_ram_sp #(
+        .DEPTH(RX_CHANNELS),
+        .WIDTH(COEF_W)
+    ) u_coef (
+        .i_clk  (i_clk),
+        .i_en   (coef_wr || rd),
+        .i_we   (coef_wr),
+        .i_addr (coef_wr ? RX_CH_W'(i_coef_addr) : i_rd_chan),
+        .i_wdata(i_coef_data),
+        .o_rdata(coef_rdata[c])
+    );
+
+    lrp_ram_sp #(
+        .DEPTH(WALK_WORDS),
+        .WIDTH(WALK_W)
+    ) u_walk_even (
+        .i_clk  (i_clk),
+        .i_en   (walk_wr || rd),
+        .i_we   (walk_wr),
+        .i_addr (walk_wr ? i_walk_addr : i_rd_even),
+        .i_wdata(i_walk_data[WALK_W-1:0]),
+        .o_rdata(even_rdata[c])
+    );
+
+    lrp_ram_sp #(
+        .DEPTH(WALK_WORDS),
+        .WIDTH(WALK_W)
+    ) u_walk_odd (
+        .i_clk  (i_clk),
+        .i_en   (walk_wr || rd),
+        .i_we   (walk_wr),
+        .i_addr (walk_wr ? i_walk_addr : i_rd_odd),
+        .i_wdata(i_walk_data[2*WALK_W-1:WALK_W]),
+        .o_rdata(odd_rdata[c])
+    );
+
+`ifndef SYNTHESIS
+    a_no_read_during_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd |-> !coef_wr && !walk_wr);
+`endif
+  end
+
+  logic [1:0][CTX_W-1:0] rd_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    rd_ctx_r <= {rd_ctx_r[0], i_rd_ctx};
+  end
+
+  assign o_coef      = coef_rdata[rd_ctx_r[1]];
+  assign o_walk_even = even_rdata[rd_ctx_r[1]];
+  assign o_walk_odd  = odd_rdata[rd_ctx_r[1]];
+
+endmodule

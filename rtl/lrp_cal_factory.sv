@@ -1,0 +1,475 @@
+module lrp_cal_factory
+  import lrp_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  ctx_t        [  CONTEXTS-1:0] i_ctx,
+    input  logic                         i_point_start,
+    input  logic        [     CTX_W-1:0] i_point_ctx,
+    input  logic        [          15:0] i_target_t,
+    // reference results and record items, of which only some fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                         i_ref_valid,
+    input  ref_res_t                     i_ref,
+    input  logic        [  CONTEXTS-1:0] i_lost,
+    input  logic                         i_rec_valid,
+    input  echo_rec_t                    i_rec,
+    input  logic signed [          31:0] i_uncal,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // table access on the active copy
+    input  logic                         i_snap_idle,
+    output logic                         o_hold,
+    output logic                         o_tbl_rd,
+    output logic                         o_tbl_wr,
+    output logic        [TBL_ADDR_W-1:0] o_tbl_addr,
+    output logic        [          31:0] o_tbl_wdata,
+    // the offset half of the old word is replaced
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [          31:0] i_tbl_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // run status
+    output logic                         o_busy,
+    output logic                         o_done,
+    output logic                         o_err,
+    output logic        [  CHANNELS-1:0] o_fail
+);
+
+  localparam int SUM_W = 44;
+  localparam int COUNT_W = 20;
+  localparam int VALUE_W = 32;
+  localparam int MEAN_W = SUM_W + 1;
+  localparam int RX_CH_W = $clog2(RX_CHANNELS);
+  localparam int BKPT_W = 4;
+  localparam int D_W = TEMP_W + 2;
+
+  typedef enum logic [2:0] {
+    FAC_IDLE = 3'd0,
+    FAC_ACCUM = 3'd1,
+    FAC_DIVIDE = 3'd2,
+    FAC_COLLECT = 3'd3,
+    FAC_WAIT_SNAP = 3'd4,
+    FAC_WRITE = 3'd5,
+    FAC_FINISH = 3'd6
+  } fac_state_e;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [MEAN_W-1:0] mean_t;
+
+  logic       [CHANNELS-1:0] fail_r;
+  fac_state_e                state_r;
+  fac_state_e                state_nxt;
+  logic       [    CH_W-1:0] chan_r;
+  logic       [    CH_W-1:0] result_count_r;
+  logic       [         1:0] phase_r;
+  logic       [         2:0] drain_r;
+  logic                      run_start;
+  logic                      run_end;
+  logic                      commit_valid_r;
+
+  // run start at the first factory point
+  logic                      start_r;
+  logic       [   CTX_W-1:0] start_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r <= 1'b0;
+    end else begin
+      start_r <= i_point_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    start_ctx_r <= i_point_ctx;
+  end
+
+  assign run_start = state_r == FAC_IDLE && start_r && i_ctx[start_ctx_r].factory;
+
+  // strongest echo of each channel, per point
+  logic               rec_take;
+  logic               better;
+  logic               best_valid_r;
+  logic [  SIG_W-1:0] best_sig_r;
+  logic [VALUE_W-1:0] best_value_r;
+  logic [RX_CH_W-1:0] commit_chan_r;
+  logic [VALUE_W-1:0] commit_value_r;
+
+  assign rec_take = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory && !i_lost[i_rec.ctx];
+  assign better = i_rec.has_echo && (!best_valid_r || i_rec.sig > best_sig_r);
+  assign run_end  = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory_last && i_rec.last
+      && i_rec.chan == CH_W'(RX_CHANNELS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_valid_r   <= 1'b0;
+      commit_valid_r <= 1'b0;
+    end else begin
+      commit_valid_r <= rec_take && i_rec.last && (better || best_valid_r);
+      if (run_start || (rec_take && i_rec.last)) begin
+        best_valid_r <= 1'b0;
+      end else if (rec_take && better) begin
+        best_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_take && better) begin
+      best_sig_r   <= i_rec.sig;
+      best_value_r <= i_uncal;
+    end
+    commit_chan_r  <= RX_CH_W'(i_rec.chan);
+    commit_value_r <= better ? i_uncal : best_value_r;
+  end
+
+  // nearest breakpoint of a factory point
+  logic                      ref_take;
+  logic signed [    D_W-1:0] temp_delta;
+  logic        [    D_W-1:0] temp_round;
+  logic        [    D_W-1:0] nearest_wide;
+  logic        [ BKPT_W-1:0] nearest;
+  logic        [ BKPT_W-1:0] run_k_r;
+  logic                      run_k_valid_r;
+  logic                      run_err_r;
+  logic        [COUNT_W-1:0] points_r;
+
+  assign ref_take = i_ref_valid && state_r == FAC_ACCUM && i_ctx[i_ref.ctx].factory;
+
+  // reference results are taken into registers first
+  logic                                ref_take_r;
+  logic [REF_CHANNELS-1:0]             ref_have_r;
+  logic [REF_CHANNELS-1:0][TIME_W-1:0] ref_time_r;
+  logic [      TEMP_W-1:0]             ref_temp_r;
+  logic [      TEMP_W-1:0]             ref_base_r;
+  logic [             3:0]             ref_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_take_r <= 1'b0;
+    end else begin
+      ref_take_r <= ref_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ref_have_r  <= i_ref.have;
+    ref_time_r  <= i_ref.ch_time;
+    ref_temp_r  <= i_ctx[i_ref.ctx].temp;
+    ref_base_r  <= i_ctx[i_ref.ctx].cfg.t_base;
+    ref_shift_r <= i_ctx[i_ref.ctx].cfg.t_shift > 4'd8 ? 4'd8 : i_ctx[i_ref.ctx].cfg.t_shift;
+  end
+
+  assign temp_delta = $signed({2'b00, ref_temp_r}) - $signed({2'b00, ref_base_r});
+  assign temp_round = unsigned'(temp_delta) + ((D_W'(1) << ref_shift_r) >> 1);
+  assign nearest_wide = temp_round >> ref_shift_r;
+  assign nearest = temp_delta < 0 ? '0 : nearest_wide > D_W'(15) ? BKPT_W'(15) : BKPT_W'(nearest_wide);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_k_valid_r <= 1'b0;
+      run_err_r     <= 1'b0;
+      points_r      <= '0;
+    end else if (run_start) begin
+      run_k_valid_r <= 1'b0;
+      run_err_r     <= 1'b0;
+      points_r      <= '0;
+    end else if (ref_take_r) begin
+      run_k_valid_r <= 1'b1;
+      if (run_k_valid_r && nearest != run_k_r) begin
+        run_err_r <= 1'b1;
+      end
+      if (ref_have_r != '0) begin
+        points_r <= points_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ref_take_r && !run_k_valid_r) begin
+      run_k_r <= nearest;
+    end
+  end
+
+  // sums and counts: one shared adder for the receive channels, reference rows from their own channel times
+  sum_t               rx_sum_r     [ RX_CHANNELS];
+  logic [COUNT_W-1:0] rx_count_r   [ RX_CHANNELS];
+  sum_t               ref_sum_r    [REF_CHANNELS];
+  logic [COUNT_W-1:0] ref_count_r  [REF_CHANNELS];
+  sum_t               commit_sum;
+  logic [COUNT_W-1:0] commit_count;
+
+  // the old sum is read one cycle ahead of the add; a channel commits at most once a point
+  logic               add_valid_r;
+  logic [RX_CH_W-1:0] add_chan_r;
+  sum_t               add_sum_r;
+  logic [COUNT_W-1:0] add_count_r;
+  logic [VALUE_W-1:0] add_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_valid_r <= 1'b0;
+    end else begin
+      add_valid_r <= commit_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    add_chan_r  <= commit_chan_r;
+    add_sum_r   <= rx_sum_r[commit_chan_r];
+    add_count_r <= rx_count_r[commit_chan_r];
+    add_value_r <= commit_value_r;
+  end
+
+  assign commit_sum   = add_sum_r + SUM_W'($signed(add_value_r));
+  assign commit_count = add_count_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (run_start) begin
+      for (int ch = 0; ch < RX_CHANNELS; ch++) begin
+        rx_sum_r[ch]   <= '0;
+        rx_count_r[ch] <= '0;
+      end
+      for (int j = 0; j < REF_CHANNELS; j++) begin
+        ref_sum_r[j]   <= '0;
+        ref_count_r[j] <= '0;
+      end
+    end else begin
+      if (add_valid_r) begin
+        rx_sum_r[add_chan_r]   <= commit_sum;
+        rx_count_r[add_chan_r] <= commit_count;
+      end
+      for (int j = 0; j < REF_CHANNELS; j++) begin
+        if (ref_take_r && ref_have_r[j]) begin
+          ref_sum_r[j]   <= ref_sum_r[j] + SUM_W'(ref_time_r[j]);
+          ref_count_r[j] <= ref_count_r[j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [       15:0] offset_r    [CHANNELS];
+
+  // values of the channel in hand, selected without reading past the last channel
+  sum_t               chan_sum;
+  logic [COUNT_W-1:0] chan_count;
+  logic               chan_fail;
+  logic [       15:0] chan_offset;
+
+  always_comb begin
+    chan_sum    = '0;
+    chan_count  = '0;
+    chan_fail   = 1'b0;
+    chan_offset = '0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (int'(chan_r) == ch) begin
+        chan_sum    = ch < RX_CHANNELS ? rx_sum_r[ch%RX_CHANNELS] : ref_sum_r[ch%REF_CHANNELS];
+        chan_count  = ch < RX_CHANNELS ? rx_count_r[ch%RX_CHANNELS] : ref_count_r[ch%REF_CHANNELS];
+        chan_fail   = fail_r[ch];
+        chan_offset = offset_r[ch];
+      end
+    end
+  end
+
+  // sequencer
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      FAC_IDLE: begin
+        if (run_start) begin
+          state_nxt = FAC_ACCUM;
+        end
+      end
+      FAC_ACCUM: begin
+        if (drain_r == 3'd1) begin
+          state_nxt = run_err_r ? FAC_FINISH : FAC_DIVIDE;
+        end
+      end
+      FAC_DIVIDE: begin
+        if (chan_r == CH_W'(CHANNELS - 1)) begin
+          state_nxt = FAC_COLLECT;
+        end
+      end
+      FAC_COLLECT: begin
+        if (result_count_r == CH_W'(CHANNELS)) begin
+          state_nxt = FAC_WAIT_SNAP;
+        end
+      end
+      FAC_WAIT_SNAP: begin
+        if (i_snap_idle) begin
+          state_nxt = FAC_WRITE;
+        end
+      end
+      FAC_WRITE: begin
+        if (chan_r == CH_W'(CHANNELS - 1) && (chan_fail || phase_r == 2'd2)) begin
+          state_nxt = FAC_FINISH;
+        end
+      end
+      FAC_FINISH: begin
+        state_nxt = FAC_IDLE;
+      end
+      default: begin
+        state_nxt = FAC_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= FAC_IDLE;
+      chan_r  <= '0;
+      phase_r <= '0;
+      drain_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_r == FAC_ACCUM && run_end) begin
+        drain_r <= 3'd4;
+      end else if (drain_r != '0) begin
+        drain_r <= drain_r - 1'b1;
+      end
+      if (state_r != state_nxt) begin
+        chan_r  <= '0;
+        phase_r <= '0;
+      end else if (state_r == FAC_DIVIDE) begin
+        chan_r <= chan_r + 1'b1;
+      end else if (state_r == FAC_WRITE) begin
+        if (chan_fail || phase_r == 2'd2) begin
+          chan_r  <= chan_r + 1'b1;
+          phase_r <= '0;
+        end else begin
+          phase_r <= phase_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // means, with the channel check made as each division is issued
+  logic [  SUM_W-1:0] div_num;
+  logic               div_valid;
+  logic [  SUM_W-1:0] div_quo;
+  logic [COUNT_W-1:0] div_rem;
+  logic [     CH_W:0] div_tag;
+
+  // a zero count is a failed channel, its quotient is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               div_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign div_num = chan_sum < 0 ? SUM_W'(-chan_sum) : SUM_W'(chan_sum);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_r <= '0;
+    end else if (run_start) begin
+      fail_r <= '0;
+    end else if (state_r == FAC_ACCUM && drain_r == 3'd1 && run_err_r) begin
+      fail_r <= '1;
+    end else if (state_r == FAC_DIVIDE) begin
+      fail_r[chan_r] <= chan_count == '0 || {chan_count, 1'b0} < {1'b0, points_r};
+    end
+  end
+
+  lrp_div #(
+      .NUM_W(SUM_W),
+      .DEN_W(COUNT_W),
+      .TAG_W(CH_W + 1)
+  ) u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(state_r == FAC_DIVIDE),
+      .i_num  (div_num),
+      .i_den  (chan_count),
+      .i_tag  ({chan_sum < 0, chan_r}),
+      .o_valid(div_valid),
+      .o_quo  (div_quo),
+      .o_rem  (div_rem),
+      .o_tag  (div_tag),
+      .o_div0 (div_zero)
+  );
+
+  // floor of the signed mean, then the target
+  logic  [      3:0]           mean_valid_r;
+  logic  [      3:0][CH_W-1:0] mean_chan_r;
+  logic                        mean1_neg_r;
+  logic                        mean1_up_r;
+  logic  [SUM_W-1:0]           mean1_mag_r;
+  logic                        mean2_neg_r;
+  logic  [SUM_W-1:0]           mean2_mag_r;
+  mean_t                       mean3_r;
+  mean_t                       mean4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mean_valid_r   <= '0;
+      result_count_r <= '0;
+    end else begin
+      mean_valid_r <= {mean_valid_r[2:0], div_valid};
+      if (state_r == FAC_DIVIDE && chan_r == '0) begin
+        result_count_r <= '0;
+      end else if (mean_valid_r[3]) begin
+        result_count_r <= result_count_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mean_chan_r <= {mean_chan_r[2:0], div_tag[CH_W-1:0]};
+    mean1_neg_r <= div_tag[CH_W];
+    mean1_up_r  <= div_tag[CH_W] && div_rem != '0;
+    mean1_mag_r <= div_quo;
+    mean2_neg_r <= mean1_neg_r;
+    mean2_mag_r <= mean1_mag_r + SUM_W'(mean1_up_r);
+    mean3_r     <= mean2_neg_r ? -$signed({1'b0, mean2_mag_r}) : $signed({1'b0, mean2_mag_r});
+    if (mean_chan_r[2] < CH_W'(RX_CHANNELS)) begin
+      mean4_r <= mean3_r - $signed({{(MEAN_W - 20) {1'b0}}, i_target_t, 4'b0});
+    end else begin
+      mean4_r <= mean3_r;
+    end
+    if (mean_valid_r[3]) begin
+      if (mean4_r > MEAN_W'(32767)) begin
+        offset_r[mean_chan_r[3]] <= 16'h7fff;
+      end else if (mean4_r < -MEAN_W'(32768)) begin
+        offset_r[mean_chan_r[3]] <= 16'h8000;
+      end else begin
+        offset_r[mean_chan_r[3]] <= 16'(mean4_r);
+      end
+    end
+  end
+
+  // read, then write back with the new offset
+  assign o_hold      = state_r == FAC_WRITE || (state_r == FAC_WAIT_SNAP && i_snap_idle);
+  assign o_tbl_rd    = state_r == FAC_WRITE && !chan_fail && phase_r == 2'd0;
+  assign o_tbl_wr    = state_r == FAC_WRITE && !chan_fail && phase_r == 2'd2;
+  assign o_tbl_addr  = {chan_r, run_k_r};
+  assign o_tbl_wdata = {i_tbl_rdata[31:16], chan_offset};
+
+  // status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_busy <= 1'b0;
+      o_done <= 1'b0;
+      o_err  <= 1'b0;
+      o_fail <= '0;
+    end else begin
+      o_busy <= state_nxt != FAC_IDLE;
+      o_done <= state_r == FAC_FINISH && !run_err_r;
+      o_err  <= state_r == FAC_FINISH && run_err_r;
+      if (state_r == FAC_FINISH) begin
+        o_fail <= fail_r;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_start_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_point_start, i_ref_valid, i_rec_valid}
+  ));
+
+  a_no_overlapping_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_r && i_ctx[start_ctx_r].factory && state_r != FAC_IDLE |-> state_r == FAC_ACCUM);
+
+  a_results_before_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == FAC_WRITE |-> mean_valid_r == '0);
+`endif
+
+endmodule

@@ -1,0 +1,377 @@
+module lrp_cal_range
+  import lrp_pkg::*;
+#(
+    localparam int TREF_W  = TIME_W + 2,
+    localparam int COEF_W  = OFFS_I_W + GDEV_I_W,
+    localparam int RX_CH_W = $clog2(RX_CHANNELS)
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  ctx_t        [CONTEXTS-1:0]             i_ctx,
+    input  logic                                   i_meas_valid,
+    input  echo_meas_t                             i_meas,
+    // point values
+    input  logic        [CONTEXTS-1:0]             i_ref_ready,
+    input  logic        [CONTEXTS-1:0][TREF_W-1:0] i_t_use,
+    input  logic        [CONTEXTS-1:0]             i_lost,
+    input  logic        [CONTEXTS-1:0]             i_fault,
+    input  logic        [CONTEXTS-1:0]             i_drift,
+    input  logic        [CONTEXTS-1:0][       7:0] i_missing,
+    input  logic        [CONTEXTS-1:0][       7:0] i_double,
+    input  logic        [CONTEXTS-1:0]             i_snap_ready,
+    input  logic        [CONTEXTS-1:0]             i_clamped,
+    // coefficient set reads
+    output logic                                   o_rd,
+    output logic        [   CTX_W-1:0]             o_rd_ctx,
+    output logic        [ RX_CH_W-1:0]             o_rd_chan,
+    output logic        [         3:0]             o_rd_even,
+    output logic        [         3:0]             o_rd_odd,
+    input  logic        [  COEF_W-1:0]             i_coef,
+    input  logic        [  WALK_W-1:0]             i_walk_even,
+    input  logic        [  WALK_W-1:0]             i_walk_odd,
+    // record items
+    output logic                                   o_rec_valid,
+    output echo_rec_t                              o_rec,
+    // gain * (time16 - t_use) - walk in 1/16 LSB, for factory runs
+    output logic signed [        31:0]             o_uncal
+);
+
+  localparam int U_W = SIG_W + 4;
+  localparam int IDX_W = 5;
+  localparam int WW_W = 7;
+  localparam int GLO_W = 11;
+  localparam int GHI_W = GDEV_I_W - GLO_W;
+  localparam int PLO_W = DT_W + GLO_W + 1;
+  localparam int PHI_W = DT_W + GHI_W;
+  localparam int S_W = 32;
+  localparam int X_W = 32;
+  localparam int WD_W = WALK_W + 1;
+  localparam int WP_W = WD_W + WW_W + 1;
+  localparam int WI_W = WALK_W + INTERP_EXTRA + 2;
+  localparam int DIV_LAT = U_W;
+  localparam int LATENCY = 1 + DIV_LAT + 9;
+
+  typedef logic signed [DT_W-1:0] dt_t;
+  typedef logic signed [PLO_W-1:0] plo_t;
+  typedef logic signed [PHI_W-1:0] phi_t;
+  typedef logic signed [S_W-1:0] s_t;
+  typedef logic signed [X_W-1:0] x_t;
+  typedef logic signed [OFFS_I_W-1:0] off_t;
+  typedef logic signed [WD_W-1:0] wd_t;
+  typedef logic signed [WP_W-1:0] wp_t;
+  typedef logic signed [WI_W-1:0] wi_t;
+
+  typedef struct packed {
+    echo_meas_t meas;
+    logic [2:0] walk_shift;
+    pt_flags_t  pt_flags;
+    logic       factory;
+  } tag_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [CH_W-1:0]    chan;
+    logic               last;
+    logic               has_echo;
+    rec_flags_t         flags;
+    logic [BSUM_W-1:0]  bsum;
+    logic [7:0]         ref_missing;
+    logic [7:0]         ref_double;
+    logic [TIME_W-1:0]  time16;
+    logic [SIG_W-1:0]   sig;
+    logic [WIDTH_W-1:0] width;
+  } item_t;
+
+  localparam int TAG_BITS = $bits(tag_t);
+  localparam x_t ROUND_HALF = x_t'(2 ** (INTERP_EXTRA - 1));
+
+  // stage 1: capture
+  logic valid1_r;
+  tag_t tag1_r;
+  logic [SHOTS_W-1:0] shots1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r <= 1'b0;
+    end else begin
+      valid1_r <= i_meas_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag1_r.meas       <= i_meas;
+    tag1_r.walk_shift <= i_ctx[i_meas.ctx].cfg.walk_shift;
+    tag1_r.pt_flags   <= i_ctx[i_meas.ctx].flags;
+    tag1_r.factory    <= i_ctx[i_meas.ctx].factory;
+    shots1_r          <= i_ctx[i_meas.ctx].cfg.shots;
+  end
+
+  // signal per shot
+  logic                div_valid;
+  logic [     U_W-1:0] div_quo;
+  logic [TAG_BITS-1:0] div_tag;
+  tag_t                tag_d;
+
+  // the remainder is not used and SHOTS is never zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ SHOTS_W-1:0] div_rem;
+  logic                div_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lrp_div #(
+      .NUM_W(U_W),
+      .DEN_W(SHOTS_W),
+      .TAG_W(TAG_BITS)
+  ) u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid1_r),
+      .i_num  ({tag1_r.meas.sig, 4'b0}),
+      .i_den  (shots1_r),
+      .i_tag  (tag1_r),
+      .o_valid(div_valid),
+      .o_quo  (div_quo),
+      .o_rem  (div_rem),
+      .o_tag  (div_tag),
+      .o_div0 (div_zero)
+  );
+
+  assign tag_d = tag_t'(div_tag);
+
+  // stage d: walk index, table reads, point values
+  logic  [  U_W-1:0] walk_pos;
+  logic  [IDX_W-1:0] walk_idx;
+  logic  [ WW_W-1:0] walk_weight;
+  logic  [CTX_W-1:0] ctx_d;
+  item_t             item_d;
+
+  assign ctx_d    = tag_d.meas.ctx;
+  assign walk_pos = div_quo >> tag_d.walk_shift;
+
+  always_comb begin
+    if (walk_pos >= U_W'(WALK_ENTRIES - 1)) begin
+      walk_idx    = IDX_W'(WALK_ENTRIES - 1);
+      walk_weight = '0;
+    end else begin
+      walk_idx    = IDX_W'(walk_pos);
+      walk_weight = WW_W'(div_quo & ~(U_W'('1) << tag_d.walk_shift));
+    end
+  end
+
+  assign o_rd      = div_valid;
+  assign o_rd_ctx  = ctx_d;
+  assign o_rd_chan = RX_CH_W'(tag_d.meas.chan);
+  assign o_rd_even = 4'((walk_idx + 1'b1) >> 1);
+  assign o_rd_odd  = 4'(walk_idx >> 1);
+
+  always_comb begin
+    item_d.ctx                = ctx_d;
+    item_d.chan               = tag_d.meas.chan;
+    item_d.last               = tag_d.meas.last;
+    item_d.has_echo           = tag_d.meas.has_echo && !tag_d.meas.dropped;
+    item_d.flags              = '0;
+    item_d.flags.ref_lost     = i_lost[ctx_d];
+    item_d.flags.ref_fault    = i_fault[ctx_d];
+    item_d.flags.temp_clamped = i_clamped[ctx_d];
+    item_d.flags.drift        = i_drift[ctx_d];
+    item_d.flags.saturated    = tag_d.meas.flags.saturated;
+    item_d.flags.no_block     = tag_d.meas.flags.no_block;
+    item_d.flags.echo_dropped = tag_d.meas.has_echo && tag_d.meas.dropped;
+    item_d.flags.tag_err      = tag_d.pt_flags.tag_err;
+    item_d.flags.marker_err   = tag_d.pt_flags.marker_err;
+    item_d.flags.event_err    = tag_d.pt_flags.event_err;
+    item_d.flags.pileup_sat   = tag_d.meas.flags.pileup_sat;
+    item_d.flags.floor_hit    = tag_d.meas.flags.floor_hit;
+    item_d.flags.factory      = tag_d.factory;
+    item_d.bsum               = tag_d.meas.bsum;
+    item_d.ref_missing        = i_missing[ctx_d];
+    item_d.ref_double         = i_double[ctx_d];
+    item_d.time16             = tag_d.meas.time16;
+    item_d.sig                = tag_d.meas.sig;
+    item_d.width              = tag_d.meas.width;
+  end
+
+  // item fields to the output
+  localparam int TAIL = LATENCY - 2 - DIV_LAT;
+
+  logic  [TAIL:1] valid_r;
+  item_t [TAIL:1] item_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[TAIL-1:1], div_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    item_r <= {item_r[TAIL-1:1], item_d};
+  end
+
+  // stage 1 after the divider: time difference
+  logic signed [ TREF_W:0] dt_full1_r;
+  logic        [IDX_W-1:0] walk_idx1_r;
+  logic        [ WW_W-1:0] walk_weight1_r;
+  logic        [      2:0] walk_shift1_r;
+
+  always_ff @(posedge i_clk) begin
+    dt_full1_r     <= $signed({3'b0, tag_d.meas.time16}) - (TREF_W + 1)'($signed(i_t_use[ctx_d]));
+    walk_idx1_r    <= walk_idx;
+    walk_weight1_r <= walk_weight;
+    walk_shift1_r  <= tag_d.walk_shift;
+  end
+
+  // stage 2: saturation
+  dt_t              dt2_r;
+  logic [IDX_W-1:0] walk_idx2_r;
+  logic [ WW_W-1:0] walk_weight2_r;
+  logic [      2:0] walk_shift2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (dt_full1_r > (TREF_W + 1)'(2 ** (DT_W - 1) - 1)) begin
+      dt2_r <= dt_t'(2 ** (DT_W - 1) - 1);
+    end else if (dt_full1_r < -(TREF_W + 1)'(2 ** (DT_W - 1))) begin
+      dt2_r <= dt_t'(-(2 ** (DT_W - 1)));
+    end else begin
+      dt2_r <= DT_W'(dt_full1_r);
+    end
+    walk_idx2_r    <= walk_idx1_r;
+    walk_weight2_r <= walk_weight1_r;
+    walk_shift2_r  <= walk_shift1_r;
+  end
+
+  // stage 3: coefficients arrive, low gain product, walk difference
+  logic signed [GDEV_I_W-1:0] gain_i;
+  off_t                       off_i;
+  logic        [  WALK_W-1:0] walk_lo;
+  logic        [  WALK_W-1:0] walk_hi;
+
+  assign gain_i = i_coef[COEF_W-1:OFFS_I_W];
+  assign off_i = i_coef[OFFS_I_W-1:0];
+  assign walk_lo = walk_idx2_r[0] ? i_walk_odd : i_walk_even;
+  assign walk_hi = walk_idx2_r == IDX_W'(WALK_ENTRIES - 1) ? walk_lo : walk_idx2_r[0] ? i_walk_even : i_walk_odd;
+
+  plo_t                     plo3_r;
+  dt_t                      dt3_r;
+  logic signed [ GHI_W-1:0] ghi3_r;
+  off_t                     off3_r;
+  logic signed [WALK_W-1:0] wlo3_r;
+  wd_t                      wdiff3_r;
+  logic        [  WW_W-1:0] walk_weight3_r;
+  logic        [       2:0] walk_shift3_r;
+
+  always_ff @(posedge i_clk) begin
+    plo3_r         <= dt2_r * $signed({1'b0, gain_i[GLO_W-1:0]});
+    dt3_r          <= dt2_r;
+    ghi3_r         <= gain_i[GDEV_I_W-1:GLO_W];
+    off3_r         <= off_i;
+    wlo3_r         <= walk_lo;
+    wdiff3_r       <= $signed({walk_hi[WALK_W-1], walk_hi}) - $signed({walk_lo[WALK_W-1], walk_lo});
+    walk_weight3_r <= walk_weight2_r;
+    walk_shift3_r  <= walk_shift2_r;
+  end
+
+  // stage 4: high gain product, walk product
+  phi_t                          phi4_r;
+  logic signed [PLO_W-GLO_W-1:0] plo4_r;
+  dt_t                           dt4_r;
+  off_t                          off4_r;
+  logic signed [     WALK_W-1:0] wlo4_r;
+  wp_t                           wprod4_r;
+  logic        [            2:0] walk_shift4_r;
+
+  always_ff @(posedge i_clk) begin
+    phi4_r        <= dt3_r * ghi3_r;
+    plo4_r        <= (PLO_W - GLO_W)'(plo3_r >>> GLO_W);
+    dt4_r         <= dt3_r;
+    off4_r        <= off3_r;
+    wlo4_r        <= wlo3_r;
+    wprod4_r      <= wdiff3_r * $signed({1'b0, walk_weight3_r});
+    walk_shift4_r <= walk_shift3_r;
+  end
+
+  // stage 5: gain product sum, interpolated walk
+  s_t   s5_r;
+  dt_t  dt5_r;
+  off_t off5_r;
+  wi_t  walk5_r;
+
+  always_ff @(posedge i_clk) begin
+    s5_r <= S_W'(phi4_r) + S_W'(plo4_r);
+    dt5_r <= dt4_r;
+    off5_r <= off4_r;
+    walk5_r <= (WI_W'(wlo4_r) <<< INTERP_EXTRA) + WI_W'((WP_W + INTERP_EXTRA)'(wprod4_r) <<< INTERP_EXTRA >>> walk_shift4_r);
+  end
+
+  // stage 6: gain times time difference
+  x_t   gx6_r;
+  off_t off6_r;
+  wi_t  walk6_r;
+
+  always_ff @(posedge i_clk) begin
+    gx6_r   <= (X_W'(dt5_r) <<< INTERP_EXTRA) + X_W'(s5_r >>> 8);
+    off6_r  <= off5_r;
+    walk6_r <= walk5_r;
+  end
+
+  // stages 7 and 8: offset and walk
+  x_t  x7_r;
+  wi_t walk7_r;
+  x_t  x8_r;
+  x_t  uncal7_r;
+  x_t  uncal8_r;
+
+  always_ff @(posedge i_clk) begin
+    x7_r     <= gx6_r - X_W'(off6_r);
+    walk7_r  <= walk6_r;
+    x8_r     <= x7_r - X_W'(walk7_r);
+    uncal7_r <= gx6_r - X_W'(walk6_r);
+    uncal8_r <= uncal7_r;
+  end
+
+  // stage 9: rounding to 1/16 LSB
+  x_t range_rounded;
+
+  assign range_rounded = (x8_r + ROUND_HALF) >>> INTERP_EXTRA;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rec_valid <= 1'b0;
+    end else begin
+      o_rec_valid <= valid_r[TAIL];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_rec.ctx         <= item_r[TAIL].ctx;
+    o_rec.chan        <= item_r[TAIL].chan;
+    o_rec.last        <= item_r[TAIL].last;
+    o_rec.has_echo    <= item_r[TAIL].has_echo;
+    o_rec.flags       <= item_r[TAIL].flags;
+    o_rec.bsum        <= item_r[TAIL].bsum;
+    o_rec.ref_missing <= item_r[TAIL].ref_missing;
+    o_rec.ref_double  <= item_r[TAIL].ref_double;
+    o_rec.time16      <= item_r[TAIL].time16;
+    o_rec.sig         <= item_r[TAIL].sig;
+    o_rec.width       <= item_r[TAIL].width;
+    o_rec.range16     <= item_r[TAIL].has_echo ? range_rounded : '0;
+    o_uncal           <= (uncal8_r + ROUND_HALF) >>> INTERP_EXTRA;
+  end
+
+`ifndef SYNTHESIS
+  a_meas_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_meas_valid));
+
+  a_point_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_meas_valid |-> i_ref_ready[i_meas.ctx] && i_snap_ready[i_meas.ctx]);
+
+  a_shots_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1_r |-> shots1_r != '0);
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meas_valid |-> ##LATENCY o_rec_valid);
+`endif
+
+endmodule

@@ -1,0 +1,379 @@
+module lrp_cal_snap
+  import lrp_pkg::*;
+(
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  ctx_t [         CONTEXTS-1:0]               i_ctx,
+    input  logic                                       i_point_start,
+    input  logic [            CTX_W-1:0]               i_point_ctx,
+    input  logic                                       i_start_bank,
+    input  logic                                       i_hold,
+    output logic                                       o_idle,
+    // table reads
+    output logic                                       o_rd,
+    output logic                                       o_rd_bank,
+    output logic [       TBL_ADDR_W-1:0]               o_rd_addr,
+    input  logic [                 31:0]               i_rdata,
+    // coefficient set writes
+    output logic                                       o_coef_we,
+    output logic [            CTX_W-1:0]               o_coef_ctx,
+    output logic [             CH_W-1:0]               o_coef_addr,
+    output logic [OFFS_I_W+GDEV_I_W-1:0]               o_coef_data,
+    output logic                                       o_walk_we,
+    output logic [            CTX_W-1:0]               o_walk_ctx,
+    output logic [                  3:0]               o_walk_addr,
+    output logic [                 31:0]               o_walk_data,
+    // point values
+    output logic [         CONTEXTS-1:0]               o_ready,
+    output logic [         CONTEXTS-1:0]               o_clamped,
+    output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom64,
+    output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom65
+);
+
+  localparam int ROW_STEPS = 2 * CHANNELS;
+  localparam int WALK_WORDS = WALK_ENTRIES / 2;
+  localparam int STEPS = ROW_STEPS + WALK_WORDS;
+  localparam int STEP_W = $clog2(STEPS + 1);
+  localparam int D_W = TEMP_W + 1;
+  localparam int W_W = 8;
+  localparam int DIFF_W = OFFS_W + 1;
+  localparam int PROD_W = DIFF_W + W_W;
+  localparam logic [TBL_ADDR_W-1:0] WALK_BASE = TBL_ADDR_W'(TBL_ROWS);
+
+  typedef enum logic [1:0] {
+    SNAP_IDLE  = 2'd0,
+    SNAP_SETUP = 2'd1,
+    SNAP_READ  = 2'd2,
+    SNAP_DRAIN = 2'd3
+  } snap_state_e;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [OFFS_I_W-1:0] value_t;
+
+  // queue of point starts
+  logic           queue_empty;
+  logic           queue_full;
+  logic           queue_pop;
+  logic [CTX_W:0] queue_head;
+  logic [    2:0] queue_level;
+
+  lrp_fifo #(
+      .WIDTH(CTX_W + 1),
+      .DEPTH(CONTEXTS)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_point_start),
+      .i_data ({i_start_bank, i_point_ctx}),
+      .o_full (queue_full),
+      .i_pop  (queue_pop),
+      .o_data (queue_head),
+      .o_empty(queue_empty),
+      .o_level(queue_level)
+  );
+
+  // sequencer
+  snap_state_e              state_r;
+  snap_state_e              state_nxt;
+  logic        [STEP_W-1:0] step_r;
+  logic        [ CTX_W-1:0] ctx_r;
+  logic                     bank_r;
+  logic        [       3:0] row_lo_r;
+  logic        [       3:0] row_hi_r;
+  logic        [   W_W-1:0] weight_r;
+  logic        [       3:0] shift_r;
+  logic        [       3:0] drain_r;
+  logic                     last_step;
+
+  assign last_step = step_r == STEP_W'(STEPS - 1);
+  assign queue_pop = state_r == SNAP_IDLE && !queue_empty && !i_hold;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      SNAP_IDLE: begin
+        if (queue_pop) begin
+          state_nxt = SNAP_SETUP;
+        end
+      end
+      SNAP_SETUP: begin
+        state_nxt = SNAP_READ;
+      end
+      SNAP_READ: begin
+        if (last_step) begin
+          state_nxt = SNAP_DRAIN;
+        end
+      end
+      SNAP_DRAIN: begin
+        if (drain_r == '0) begin
+          state_nxt = SNAP_IDLE;
+        end
+      end
+      default: begin
+        state_nxt = SNAP_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SNAP_IDLE;
+      step_r  <= '0;
+      drain_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_r == SNAP_SETUP) begin
+        step_r <= '0;
+      end else if (state_r == SNAP_READ) begin
+        step_r <= step_r + 1'b1;
+      end
+      if (state_r == SNAP_READ) begin
+        drain_r <= 4'd6;
+      end else if (drain_r != '0) begin
+        drain_r <= drain_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_idle = state_r == SNAP_IDLE && queue_empty;
+
+  // breakpoint rows and weight
+  logic signed [D_W-1:0] temp_delta;
+  logic        [D_W-1:0] top_delta;
+  logic        [    3:0] setup_shift;
+  logic        [    3:0] ctx_shift;
+
+  assign ctx_shift = i_ctx[ctx_r].cfg.t_shift;
+  assign setup_shift = ctx_shift > 4'd8 ? 4'd8 : ctx_shift;
+  assign temp_delta = $signed({1'b0, i_ctx[ctx_r].temp}) - $signed({1'b0, i_ctx[ctx_r].cfg.t_base});
+  assign top_delta = D_W'(15) << setup_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      ctx_r  <= queue_head[CTX_W-1:0];
+      bank_r <= queue_head[CTX_W];
+    end
+  end
+
+  logic [CONTEXTS-1:0] clamped_r;
+  logic [CONTEXTS-1:0] ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == SNAP_SETUP) begin
+      shift_r <= setup_shift;
+      if (temp_delta < 0) begin
+        row_lo_r <= 4'd0;
+        row_hi_r <= 4'd0;
+        weight_r <= '0;
+      end else if (unsigned'(temp_delta) >= top_delta) begin
+        row_lo_r <= 4'd15;
+        row_hi_r <= 4'd15;
+        weight_r <= '0;
+      end else begin
+        row_lo_r <= 4'(unsigned'(temp_delta) >> setup_shift);
+        row_hi_r <= 4'(unsigned'(temp_delta) >> setup_shift) + 4'd1;
+        weight_r <= W_W'(unsigned'(temp_delta) & ~(D_W'('1) << setup_shift));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clamped_r <= '0;
+      ready_r   <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (state_r == SNAP_SETUP && int'(ctx_r) == c) begin
+          clamped_r[c] <= temp_delta < 0 || unsigned'(temp_delta) > top_delta;
+        end
+        if (i_point_start && int'(i_point_ctx) == c) begin
+          ready_r[c] <= 1'b0;
+        end else if (state_r == SNAP_DRAIN && drain_r == '0 && int'(ctx_r) == c) begin
+          ready_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_clamped = clamped_r;
+  assign o_ready   = ready_r;
+
+  // read address
+  logic [CH_W-1:0] step_chan;
+  logic            step_upper;
+  logic            step_walk;
+
+  assign step_chan  = CH_W'(step_r >> 1);
+  assign step_upper = step_r[0];
+  assign step_walk  = step_r >= STEP_W'(ROW_STEPS);
+
+  always_comb begin
+    o_rd      = state_r == SNAP_READ;
+    o_rd_bank = bank_r;
+    if (step_walk) begin
+      o_rd_addr = WALK_BASE + TBL_ADDR_W'(step_r - STEP_W'(ROW_STEPS));
+    end else begin
+      o_rd_addr = {step_chan, step_upper ? row_hi_r : row_lo_r};
+    end
+  end
+
+  // read data returns two cycles later
+  logic [1:0]             rd_valid_r;
+  logic [1:0][STEP_W-1:0] rd_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= '0;
+    end else begin
+      rd_valid_r <= {rd_valid_r[0], o_rd};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_step_r <= {rd_step_r[0], step_r};
+  end
+
+  logic              data_valid;
+  logic [STEP_W-1:0] data_step;
+  logic              data_walk;
+
+  assign data_valid = rd_valid_r[1];
+  assign data_step  = rd_step_r[1];
+  assign data_walk  = data_step >= STEP_W'(ROW_STEPS);
+
+  // walk words go straight to the set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_walk_we <= 1'b0;
+    end else begin
+      o_walk_we <= data_valid && data_walk;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_walk_ctx  <= ctx_r;
+    o_walk_addr <= 4'(data_step - STEP_W'(ROW_STEPS));
+    o_walk_data <= i_rdata;
+  end
+
+  // interpolation, stage 1: differences
+  logic  [    31:0] lower_r;
+  logic             int1_valid_r;
+  logic  [CH_W-1:0] int1_chan_r;
+  diff_t            int1_off_diff_r;
+  diff_t            int1_gain_diff_r;
+  logic  [    15:0] int1_off_r;
+  logic  [    15:0] int1_gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (data_valid && !data_walk && !data_step[0]) begin
+      lower_r <= i_rdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int1_valid_r <= 1'b0;
+    end else begin
+      int1_valid_r <= data_valid && !data_walk && data_step[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    int1_chan_r <= CH_W'(data_step >> 1);
+    int1_off_diff_r <= $signed(
+        {i_rdata[15], i_rdata[15:0]}
+    ) - $signed(
+        {lower_r[15], lower_r[15:0]}
+    );
+    int1_gain_diff_r <= $signed(
+        {i_rdata[31], i_rdata[31:16]}
+    ) - $signed(
+        {lower_r[31], lower_r[31:16]}
+    );
+    int1_off_r <= lower_r[15:0];
+    int1_gain_r <= lower_r[31:16];
+  end
+
+  // stage 2: products with the weight
+  logic             int2_valid_r;
+  logic  [CH_W-1:0] int2_chan_r;
+  prod_t            int2_off_prod_r;
+  prod_t            int2_gain_prod_r;
+  logic  [    15:0] int2_off_r;
+  logic  [    15:0] int2_gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int2_valid_r <= 1'b0;
+    end else begin
+      int2_valid_r <= int1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    int2_chan_r      <= int1_chan_r;
+    int2_off_prod_r  <= int1_off_diff_r * $signed({1'b0, weight_r});
+    int2_gain_prod_r <= int1_gain_diff_r * $signed({1'b0, weight_r});
+    int2_off_r       <= int1_off_r;
+    int2_gain_r      <= int1_gain_r;
+  end
+
+  // stage 3: scaled sum, 4 extra fractional bits
+  value_t off_value;
+  value_t gain_value;
+
+  assign off_value = (OFFS_I_W'($signed(
+      int2_off_r
+  )) <<< INTERP_EXTRA) +
+      OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int2_off_prod_r) <<< INTERP_EXTRA >>> shift_r);
+  assign gain_value = (GDEV_I_W'($signed(
+      int2_gain_r
+  )) <<< INTERP_EXTRA) +
+      GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int2_gain_prod_r) <<< INTERP_EXTRA >>> shift_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_coef_we <= 1'b0;
+    end else begin
+      o_coef_we <= int2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_coef_ctx  <= ctx_r;
+    o_coef_addr <= int2_chan_r;
+    o_coef_data <= {gain_value, off_value};
+  end
+
+  // nominal reference times
+  logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom64_r;
+  logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom65_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (int2_valid_r && int'(ctx_r) == c && int2_chan_r == CH_W'(RX_CHANNELS)) begin
+        nom64_r[c] <= off_value;
+      end
+      if (int2_valid_r && int'(ctx_r) == c && int2_chan_r == CH_W'(RX_CHANNELS + 1)) begin
+        nom65_r[c] <= off_value;
+      end
+    end
+  end
+
+  assign o_nom64 = nom64_r;
+  assign o_nom65 = nom65_r;
+
+`ifndef SYNTHESIS
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_start |-> !queue_full);
+
+  a_start_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_point_start));
+
+  a_level_small :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level <= 3'(CONTEXTS));
+`endif
+
+endmodule

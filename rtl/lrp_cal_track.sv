@@ -1,0 +1,320 @@
+module lrp_cal_track
+  import lrp_pkg::*;
+#(
+    localparam int TREF_W = TIME_W + 2
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  ctx_t     [CONTEXTS-1:0]               i_ctx,
+    input  logic                                  i_ref_valid,
+    input  ref_res_t                              i_ref,
+    input  logic     [CONTEXTS-1:0][OFFS_I_W-1:0] i_nom64,
+    input  logic     [CONTEXTS-1:0][OFFS_I_W-1:0] i_nom65,
+    input  logic                                  i_point_start,
+    input  logic     [   CTX_W-1:0]               i_point_ctx,
+    output logic     [CONTEXTS-1:0]               o_ready,
+    output logic     [CONTEXTS-1:0][  TREF_W-1:0] o_t_use,
+    output logic     [CONTEXTS-1:0]               o_lost,
+    output logic     [CONTEXTS-1:0]               o_fault,
+    output logic     [CONTEXTS-1:0]               o_drift_flag,
+    output logic     [CONTEXTS-1:0][         7:0] o_missing,
+    output logic     [CONTEXTS-1:0][         7:0] o_double,
+    output logic                                  o_drift
+);
+
+  localparam int FILT_FRAC = 12;
+  localparam int F_W = TREF_W + FILT_FRAC;
+  localparam int NOM_W = OFFS_I_W + 1;
+  localparam int DEV_W = TREF_W + 1;
+  localparam int STAGES = 8;
+
+  typedef logic signed [TREF_W-1:0] tref_t;
+  typedef logic signed [F_W-1:0] filt_t;
+  typedef logic signed [NOM_W-1:0] nom_t;
+  typedef logic signed [DEV_W-1:0] dev_t;
+
+  logic [STAGES:1] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-1:1], i_ref_valid};
+    end
+  end
+
+  // stage 1: capture with the context's nominals and settings
+  logic [ CTX_W-1:0] ctx1_r;
+  logic [       1:0] have1_r;
+  logic [TIME_W-1:0] t64_1_r;
+  logic [TIME_W-1:0] t65_1_r;
+  logic [       7:0] missing1_r;
+  logic [       7:0] double1_r;
+  nom_t              nom64_1_r;
+  nom_t              nom65_1_r;
+  logic              track1_r;
+  logic [       3:0] shift1_r;
+  logic [      15:0] margin1_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx1_r <= i_ref.ctx;
+    have1_r <= i_ref.have;
+    t64_1_r <= i_ref.ch_time[0];
+    t65_1_r <= i_ref.ch_time[1];
+    missing1_r <= i_ref.missing;
+    double1_r <= i_ref.double_pulse;
+    nom64_1_r <= NOM_W'($signed(i_nom64[i_ref.ctx]));
+    nom65_1_r <= NOM_W'($signed(i_nom65[i_ref.ctx]));
+    track1_r <= i_ctx[i_ref.ctx].cfg.track;
+    shift1_r <= i_ctx[i_ref.ctx].cfg.track_shift > 4'd12 ? 4'd12 : i_ctx[i_ref.ctx].cfg.track_shift;
+    margin1_r <= i_ctx[i_ref.ctx].cfg.track_margin;
+  end
+
+  // stage 2: sums
+  logic [ CTX_W-1:0] ctx2_r;
+  logic [       1:0] have2_r;
+  // the sum is halved, so its lowest bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  TIME_W:0] pair2_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TIME_W-1:0] lone2_r;
+  nom_t              gap2_r;
+  nom_t              nom_sum2_r;
+  logic [       7:0] missing2_r;
+  logic [       7:0] double2_r;
+  logic              track2_r;
+  logic [       3:0] shift2_r;
+  logic [      15:0] margin2_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx2_r     <= ctx1_r;
+    have2_r    <= have1_r;
+    pair2_r    <= {1'b0, t64_1_r} + {1'b0, t65_1_r};
+    lone2_r    <= have1_r[0] ? t64_1_r : t65_1_r;
+    gap2_r     <= have1_r[0] ? nom65_1_r - nom64_1_r : nom64_1_r - nom65_1_r;
+    nom_sum2_r <= nom64_1_r + nom65_1_r;
+    missing2_r <= missing1_r;
+    double2_r  <= double1_r;
+    track2_r   <= track1_r;
+    shift2_r   <= shift1_r;
+    margin2_r  <= margin1_r;
+  end
+
+  // stage 3: reference time of the point
+  logic  [CTX_W-1:0] ctx3_r;
+  tref_t             t_ref3_r;
+  tref_t             t_nom3_r;
+  logic              lost3_r;
+  logic  [      7:0] missing3_r;
+  logic  [      7:0] double3_r;
+  logic              track3_r;
+  logic  [      3:0] shift3_r;
+  logic  [     15:0] margin3_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx3_r <= ctx2_r;
+    case (have2_r)
+      2'b11:   t_ref3_r <= $signed({2'b00, pair2_r[TIME_W:1]});
+      2'b00:   t_ref3_r <= TREF_W'(nom_sum2_r >>> 5);
+      default: t_ref3_r <= $signed({2'b00, lone2_r}) + TREF_W'(gap2_r >>> 5);
+    endcase
+    t_nom3_r   <= TREF_W'(nom_sum2_r >>> 5);
+    lost3_r    <= have2_r == 2'b00;
+    missing3_r <= missing2_r;
+    double3_r  <= double2_r;
+    track3_r   <= track2_r;
+    shift3_r   <= shift2_r;
+    margin3_r  <= margin2_r;
+  end
+
+  // stage 4: filter step
+  filt_t             filt_r;
+  logic              filt_valid_r;
+  filt_t             step4_r;
+  logic              seed4_r;
+  logic              use4_r;
+  logic  [CTX_W-1:0] ctx4_r;
+  tref_t             t_ref4_r;
+  tref_t             t_nom4_r;
+  logic              lost4_r;
+  logic  [      7:0] missing4_r;
+  logic  [      7:0] double4_r;
+  logic  [      3:0] shift4_r;
+  logic  [     15:0] margin4_r;
+  filt_t             t_ref_scaled3;
+
+  assign t_ref_scaled3 = F_W'(t_ref3_r) <<< FILT_FRAC;
+
+  always_ff @(posedge i_clk) begin
+    step4_r    <= t_ref_scaled3 - filt_r;
+    seed4_r    <= !filt_valid_r;
+    use4_r     <= track3_r && !lost3_r;
+    ctx4_r     <= ctx3_r;
+    t_ref4_r   <= t_ref3_r;
+    t_nom4_r   <= t_nom3_r;
+    lost4_r    <= lost3_r;
+    missing4_r <= missing3_r;
+    double4_r  <= double3_r;
+    shift4_r   <= shift3_r;
+    margin4_r  <= margin3_r;
+  end
+
+  // stage 5: scaled filter step
+  filt_t             delta5_r;
+  logic              seed5_r;
+  logic  [CTX_W-1:0] ctx5_r;
+  tref_t             t_ref5_r;
+  tref_t             t_nom5_r;
+  logic              use5_r;
+  logic              lost5_r;
+  logic  [      7:0] missing5_r;
+  logic  [      7:0] double5_r;
+  logic  [     15:0] margin5_r;
+
+  always_ff @(posedge i_clk) begin
+    delta5_r   <= step4_r >>> shift4_r;
+    seed5_r    <= seed4_r;
+    ctx5_r     <= ctx4_r;
+    t_ref5_r   <= t_ref4_r;
+    t_nom5_r   <= t_nom4_r;
+    use5_r     <= use4_r;
+    lost5_r    <= lost4_r;
+    missing5_r <= missing4_r;
+    double5_r  <= double4_r;
+    margin5_r  <= margin4_r;
+  end
+
+  filt_t filt_next;
+
+  assign filt_next = seed5_r ? F_W'(t_ref5_r) <<< FILT_FRAC : filt_r + delta5_r;
+
+  // the filter restarts after any point without tracking
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filt_valid_r <= 1'b0;
+      filt_r       <= '0;
+    end else if (valid_r[3] && !track3_r) begin
+      filt_valid_r <= 1'b0;
+    end else if (valid_r[5] && use5_r) begin
+      filt_valid_r <= 1'b1;
+      filt_r       <= filt_next;
+    end
+  end
+
+  // stage 6: the filter takes its step
+  logic  [CTX_W-1:0] ctx6_r;
+  tref_t             t_ref6_r;
+  tref_t             t_nom6_r;
+  logic              use6_r;
+  logic              lost6_r;
+  logic  [      7:0] missing6_r;
+  logic  [      7:0] double6_r;
+  logic  [     15:0] margin6_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx6_r     <= ctx5_r;
+    t_ref6_r   <= t_ref5_r;
+    t_nom6_r   <= t_nom5_r;
+    use6_r     <= use5_r;
+    lost6_r    <= lost5_r;
+    missing6_r <= missing5_r;
+    double6_r  <= double5_r;
+    margin6_r  <= margin5_r;
+  end
+
+  // stage 7: time in use, rounded
+  logic  [CTX_W-1:0] ctx7_r;
+  tref_t             t_use7_r;
+  tref_t             t_nom7_r;
+  logic              use7_r;
+  logic              lost7_r;
+  logic  [      7:0] missing7_r;
+  logic  [      7:0] double7_r;
+  logic  [     15:0] margin7_r;
+  filt_t             filt_half;
+  tref_t             filt_rounded;
+
+  assign filt_half    = filt_r + F_W'(2 ** (FILT_FRAC - 1));
+  assign filt_rounded = TREF_W'(filt_half >>> FILT_FRAC);
+
+  always_ff @(posedge i_clk) begin
+    ctx7_r     <= ctx6_r;
+    t_use7_r   <= use6_r ? filt_rounded : t_ref6_r;
+    t_nom7_r   <= t_nom6_r;
+    use7_r     <= use6_r;
+    lost7_r    <= lost6_r;
+    missing7_r <= missing6_r;
+    double7_r  <= double6_r;
+    margin7_r  <= margin6_r;
+  end
+
+  // stage 8: deviation from the nominal
+  logic  [CTX_W-1:0] ctx8_r;
+  tref_t             t_use8_r;
+  dev_t              dev8_r;
+  logic              use8_r;
+  logic              lost8_r;
+  logic  [      7:0] missing8_r;
+  logic  [      7:0] double8_r;
+  logic  [     15:0] margin8_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx8_r     <= ctx7_r;
+    t_use8_r   <= t_use7_r;
+    dev8_r     <= DEV_W'(t_use7_r) - DEV_W'(t_nom7_r);
+    use8_r     <= use7_r;
+    lost8_r    <= lost7_r;
+    missing8_r <= missing7_r;
+    double8_r  <= double7_r;
+    margin8_r  <= margin7_r;
+  end
+
+  dev_t margin8;
+  logic drift8;
+
+  assign margin8 = DEV_W'($signed({1'b0, margin8_r}));
+  assign drift8  = use8_r && (dev8_r > margin8 || dev8_r < -margin8);
+
+  // stage 9: point results
+  logic [CONTEXTS-1:0] ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+      o_drift <= 1'b0;
+    end else begin
+      o_drift <= valid_r[8] && drift8;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (i_point_start && int'(i_point_ctx) == c) begin
+          ready_r[c] <= 1'b0;
+        end else if (valid_r[8] && int'(ctx8_r) == c) begin
+          ready_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (valid_r[8] && int'(ctx8_r) == c) begin
+        o_t_use[c]      <= t_use8_r;
+        o_lost[c]       <= lost8_r;
+        o_fault[c]      <= missing8_r != '0 || double8_r != '0;
+        o_drift_flag[c] <= drift8;
+        o_missing[c]    <= missing8_r;
+        o_double[c]     <= double8_r;
+      end
+    end
+  end
+
+  assign o_ready = ready_r;
+
+`ifndef SYNTHESIS
+  a_ref_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_ref_valid));
+
+  a_results_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_valid |-> valid_r == '0);
+`endif
+
+endmodule
