@@ -102,12 +102,12 @@ package lrp_pkg;
   localparam int unsigned EV_FLAG_TDC_DROP = 1;
 
   typedef enum logic [0:0] {
-    MODE_MULTI_EVENT = 1'b0,
+    MODE_MULTI_EVENT  = 1'b0,
     MODE_FIRST_PHOTON = 1'b1
   } acq_mode_e;
 
   typedef enum logic [0:0] {
-    PILEUP_NONE = 1'b0,
+    PILEUP_NONE   = 1'b0,
     PILEUP_COATES = 1'b1
   } pileup_e;
 
@@ -127,7 +127,7 @@ package lrp_pkg;
   } upd_t;
 
   typedef struct packed {
-    logic [CNT_W-1:0] cnt;
+    logic [CNT_W-1:0]  cnt;
     logic [RSUM_W-1:0] rsum;
   } bin_t;
 

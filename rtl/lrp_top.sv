@@ -1,536 +1,557 @@
 module lrp_top
   import lrp_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  // event lanes
-  input  logic [EV_LANES-1:0]                  i_tdc_valid,
-  input  logic [EV_LANES-1:0][           31:0] i_tdc_data,
-  output logic [EV_LANES-1:0]                  o_tdc_ready,
-  // shot markers
-  input  logic                                 i_mrk_valid,
-  input  logic [   TAG_W-1:0]                  i_mrk_tag,
-  output logic                                 o_mrk_ready,
-  // temperature sensor
-  input  logic [  TEMP_W-1:0]                  i_temp_code,
-  // apb
-  input  logic                                 i_psel,
-  input  logic                                 i_penable,
-  input  logic                                 i_pwrite,
-  input  logic [APB_ADDR_W-1:0]                i_paddr,
-  input  logic [           31:0]               i_pwdata,
-  input  logic [            3:0]               i_pstrb,
-  input  logic [            2:0]               i_pprot,
-  output logic [           31:0]               o_prdata,
-  output logic                                 o_pready,
-  output logic                                 o_pslverr,
-  output logic                                 o_irq,
-  // axi write address
-  output logic                                 o_awvalid,
-  input  logic                                 i_awready,
-  output logic [AXI_ID_W-1:0]                  o_awid,
-  output logic [AXI_ADDR_W-1:0]                o_awaddr,
-  output logic [            7:0]               o_awlen,
-  output logic [            2:0]               o_awsize,
-  output logic [            1:0]               o_awburst,
-  output logic [            3:0]               o_awcache,
-  output logic [            2:0]               o_awprot,
-  // axi write data
-  output logic                                 o_wvalid,
-  input  logic                                 i_wready,
-  output logic [AXI_DATA_W-1:0]                o_wdata,
-  output logic [AXI_STRB_W-1:0]                o_wstrb,
-  output logic                                 o_wlast,
-  // axi write response
-  input  logic                                 i_bvalid,
-  output logic                                 o_bready,
-  input  logic [AXI_ID_W-1:0]                  i_bid,
-  input  logic [            1:0]               i_bresp,
-  // axi read address
-  output logic                                 o_arvalid,
-  input  logic                                 i_arready,
-  output logic [AXI_ID_W-1:0]                  o_arid,
-  output logic [AXI_ADDR_W-1:0]                o_araddr,
-  output logic [            7:0]               o_arlen,
-  output logic [            2:0]               o_arsize,
-  output logic [            1:0]               o_arburst,
-  output logic [            3:0]               o_arcache,
-  output logic [            2:0]               o_arprot,
-  // axi read data
-  input  logic                                 i_rvalid,
-  output logic                                 o_rready,
-  input  logic [AXI_ID_W-1:0]                  i_rid,
-  input  logic [AXI_DATA_W-1:0]                i_rdata,
-  input  logic [            1:0]               i_rresp,
-  input  logic                                 i_rlast
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // event lanes
+    input  logic [  EV_LANES-1:0]       i_tdc_valid,
+    input  logic [  EV_LANES-1:0][31:0] i_tdc_data,
+    output logic [  EV_LANES-1:0]       o_tdc_ready,
+    // shot markers
+    input  logic                        i_mrk_valid,
+    input  logic [     TAG_W-1:0]       i_mrk_tag,
+    output logic                        o_mrk_ready,
+    // temperature sensor
+    input  logic [    TEMP_W-1:0]       i_temp_code,
+    // apb
+    input  logic                        i_psel,
+    input  logic                        i_penable,
+    input  logic                        i_pwrite,
+    input  logic [APB_ADDR_W-1:0]       i_paddr,
+    input  logic [          31:0]       i_pwdata,
+    input  logic [           3:0]       i_pstrb,
+    input  logic [           2:0]       i_pprot,
+    output logic [          31:0]       o_prdata,
+    output logic                        o_pready,
+    output logic                        o_pslverr,
+    output logic                        o_irq,
+    // axi write address
+    output logic                        o_awvalid,
+    input  logic                        i_awready,
+    output logic [  AXI_ID_W-1:0]       o_awid,
+    output logic [AXI_ADDR_W-1:0]       o_awaddr,
+    output logic [           7:0]       o_awlen,
+    output logic [           2:0]       o_awsize,
+    output logic [           1:0]       o_awburst,
+    output logic [           3:0]       o_awcache,
+    output logic [           2:0]       o_awprot,
+    // axi write data
+    output logic                        o_wvalid,
+    input  logic                        i_wready,
+    output logic [AXI_DATA_W-1:0]       o_wdata,
+    output logic [AXI_STRB_W-1:0]       o_wstrb,
+    output logic                        o_wlast,
+    // axi write response
+    input  logic                        i_bvalid,
+    output logic                        o_bready,
+    input  logic [  AXI_ID_W-1:0]       i_bid,
+    input  logic [           1:0]       i_bresp,
+    // axi read address
+    output logic                        o_arvalid,
+    input  logic                        i_arready,
+    output logic [  AXI_ID_W-1:0]       o_arid,
+    output logic [AXI_ADDR_W-1:0]       o_araddr,
+    output logic [           7:0]       o_arlen,
+    output logic [           2:0]       o_arsize,
+    output logic [           1:0]       o_arburst,
+    output logic [           3:0]       o_arcache,
+    output logic [           2:0]       o_arprot,
+    // axi read data
+    input  logic                        i_rvalid,
+    output logic                        o_rready,
+    input  logic [  AXI_ID_W-1:0]       i_rid,
+    input  logic [AXI_DATA_W-1:0]       i_rdata,
+    input  logic [           1:0]       i_rresp,
+    input  logic                        i_rlast
 );
 
+  // handshakes held off in reset
+  logic [EV_LANES-1:0] tdc_ready;
+  logic mrk_ready;
+  logic awvalid;
+  logic wvalid;
+  logic bready;
+  logic arvalid;
+  logic rready;
+  logic pready;
+
+  // registered handshakes would still show their last value in the first reset cycle
+  assign o_tdc_ready = tdc_ready & {EV_LANES{i_rst_n}};
+  assign o_mrk_ready = mrk_ready & i_rst_n;
+  assign o_awvalid = awvalid & i_rst_n;
+  assign o_wvalid = wvalid & i_rst_n;
+  assign o_bready = bready & i_rst_n;
+  assign o_arvalid = arvalid & i_rst_n;
+  assign o_rready = rready & i_rst_n;
+  assign o_pready = pready & i_rst_n;
+
   // configuration and contexts
-  logic                                       arm;
-  cfg_t                                       cfg;
-  ctx_t             [     CONTEXTS-1:0]       ctx;
-  logic                                       ctx_free;
-  logic             [        CTX_W-1:0]       ctx_next;
+  logic                                        arm;
+  cfg_t                                        cfg;
+  ctx_t       [    CONTEXTS-1:0]               ctx;
+  logic                                        ctx_free;
+  logic       [       CTX_W-1:0]               ctx_next;
 
   // point sequencing
-  logic                                       point_start;
-  logic             [        CTX_W-1:0]       point_ctx;
-  logic                                       point_buf;
-  logic                                       point_close;
-  logic             [        CTX_W-1:0]       close_ctx;
-  pt_flags_t                                  close_flags;
-  logic                                       synced;
-  logic                                       running;
-  cnt_inc_t                                   cnt_inc;
+  logic                                        point_start;
+  logic       [       CTX_W-1:0]               point_ctx;
+  logic                                        point_buf;
+  logic                                        point_close;
+  logic       [       CTX_W-1:0]               close_ctx;
+  pt_flags_t                                   close_flags;
+  logic                                        synced;
+  logic                                        running;
+  cnt_inc_t                                    cnt_inc;
 
   // ingress to histogram
-  logic             [        BANKS-1:0][EV_LANES-1:0] upd_valid;
-  upd_t             [        BANKS-1:0][EV_LANES-1:0] upd;
-  logic             [        BANKS-1:0][ LEVEL_W-1:0] fifo_level;
-  logic                                               init_done;
-  logic             [      BUFFERS-1:0]               buf_free;
-  logic                                               fence_done;
-  logic                                               fence_buf;
-  logic             [        BANKS-1:0][  HITS_W-1:0] sat_events;
+  logic       [       BANKS-1:0][EV_LANES-1:0] upd_valid;
+  upd_t       [       BANKS-1:0][EV_LANES-1:0] upd;
+  logic       [       BANKS-1:0][ LEVEL_W-1:0] fifo_level;
+  logic                                        init_done;
+  logic       [     BUFFERS-1:0]               buf_free;
+  logic                                        fence_done;
+  logic                                        fence_buf;
+  logic       [       BANKS-1:0][  HITS_W-1:0] sat_events;
 
   // accepted events for the monitors
-  logic             [     EV_LANES-1:0]               acc_valid;
-  logic             [     EV_LANES-1:0][    CH_W-1:0] acc_chan;
-  logic             [     EV_LANES-1:0]               ref_evt_valid;
-  logic             [     EV_LANES-1:0]               ref_evt_chan;
-  logic             [     EV_LANES-1:0][    TS_W-1:0] ref_evt_ts;
-  logic                                               shot_close;
-  logic             [        CTX_W-1:0]               shot_ctx;
+  logic       [    EV_LANES-1:0]               acc_valid;
+  logic       [    EV_LANES-1:0][    CH_W-1:0] acc_chan;
+  logic       [    EV_LANES-1:0]               ref_evt_valid;
+  logic       [    EV_LANES-1:0]               ref_evt_chan;
+  logic       [    EV_LANES-1:0][    TS_W-1:0] ref_evt_ts;
+  logic                                        shot_close;
+  logic       [       CTX_W-1:0]               shot_ctx;
 
   // sweep
-  logic                                               sweep_start;
-  logic                                               sweep_buf;
-  logic             [        CTX_W-1:0]               sweep_ctx;
-  logic                                               sweep_busy;
-  logic                                               chan_credit;
-  logic                                               slot_issue;
-  logic                                               dump_ok;
-  sweep_t                                             sweep;
-  bin_t             [     RX_BANKS-1:0]               sweep_data;
-  bin_t             [ REF_CHANNELS-1:0]               ref_data;
+  logic                                        sweep_start;
+  logic                                        sweep_buf;
+  logic       [       CTX_W-1:0]               sweep_ctx;
+  logic                                        sweep_busy;
+  logic                                        chan_credit;
+  logic                                        slot_issue;
+  logic                                        dump_ok;
+  sweep_t                                      sweep;
+  bin_t       [    RX_BANKS-1:0]               sweep_data;
+  bin_t       [REF_CHANNELS-1:0]               ref_data;
 
   // processing lanes
-  lane_bin_t        [   PROC_LANES-1:0]               lane_bin;
-  bg_res_t          [   PROC_LANES-1:0]               lane_bg;
-  logic             [   PROC_LANES-1:0]               cand_valid;
-  echo_cand_t       [   PROC_LANES-1:0]               cand;
+  lane_bin_t  [  PROC_LANES-1:0]               lane_bin;
+  bg_res_t    [  PROC_LANES-1:0]               lane_bg;
+  logic       [  PROC_LANES-1:0]               cand_valid;
+  echo_cand_t [  PROC_LANES-1:0]               cand;
 
   // shared back end
-  logic                                               merged_valid;
-  echo_cand_t                                         merged;
-  logic                                               meas_valid;
-  echo_meas_t                                         meas;
-  logic                                               rec_valid;
-  echo_rec_t                                          rec;
-  logic                                               rec_pop;
-  logic                                               ref_valid;
-  ref_res_t                                           ref_res;
-  logic                                               ref_missing_inc;
-  logic                                               ref_double_inc;
+  logic                                        merged_valid;
+  echo_cand_t                                  merged;
+  logic                                        meas_valid;
+  echo_meas_t                                  meas;
+  logic                                        rec_valid;
+  echo_rec_t                                   rec;
+  logic                                        rec_pop;
+  logic                                        ref_valid;
+  ref_res_t                                    ref_res;
+  logic                                        ref_missing_inc;
+  logic                                        ref_double_inc;
 
   // dma control
-  logic             [   AXI_ADDR_W-1:0]               ring_base;
-  logic             [             15:0]               ring_size;
-  logic             [             15:0]               desc_head;
-  logic             [             15:0]               desc_tail;
-  logic                                               flush_req;
-  logic                                               flush_done;
-  logic                                               flush_refused;
-  logic                                               err_clear;
-  logic                                               dma_halted;
-  logic                                               dma_busy;
-  logic             [   AXI_ADDR_W-1:0]               dma_err_addr;
-  logic                                               drop_inc;
-  logic                                               evt_desc_done;
-  logic                                               evt_drop;
-  logic                                               evt_axi_err;
-  logic                                               claim_req;
-  logic             [        CTX_W-1:0]               claim_ctx;
-  logic                                               claim_ack;
-  logic                                               claim_drop;
-  logic                                               ctx_release;
-  logic             [        CTX_W-1:0]               release_ctx;
+  logic       [  AXI_ADDR_W-1:0]               ring_base;
+  logic       [            15:0]               ring_size;
+  logic       [            15:0]               desc_head;
+  logic       [            15:0]               desc_tail;
+  logic                                        flush_req;
+  logic                                        flush_done;
+  logic                                        flush_refused;
+  logic                                        err_clear;
+  logic                                        dma_halted;
+  logic                                        dma_busy;
+  logic       [  AXI_ADDR_W-1:0]               dma_err_addr;
+  logic                                        drop_inc;
+  logic                                        evt_desc_done;
+  logic                                        evt_drop;
+  logic                                        evt_axi_err;
+  logic                                        claim_req;
+  logic       [       CTX_W-1:0]               claim_ctx;
+  logic                                        claim_ack;
+  logic                                        claim_drop;
+  logic                                        ctx_release;
+  logic       [       CTX_W-1:0]               release_ctx;
 
   // calibration table and control
-  logic                                               tbl_load_start;
-  logic                                               tbl_wr_valid;
-  tbl_wr_t                                            tbl_wr;
-  logic                                               tbl_load_done;
-  logic                                               tbl_rd_req;
-  logic             [   TBL_ADDR_W-1:0]               tbl_rd_addr;
-  logic                                               tbl_rd_shadow;
-  logic                                               tbl_rd_valid;
-  logic             [             31:0]               tbl_rd_data;
-  logic                                               factory_start;
-  logic             [             15:0]               target_t;
-  logic                                               shadow_ready;
-  logic                                               factory_busy;
-  logic                                               evt_cal_done;
-  logic                                               evt_cal_err;
-  logic             [     CHANNELS-1:0]               cal_fail;
-  logic                                               evt_drift;
+  logic                                        tbl_load_start;
+  logic                                        tbl_wr_valid;
+  tbl_wr_t                                     tbl_wr;
+  logic                                        tbl_load_done;
+  logic                                        tbl_rd_req;
+  logic       [  TBL_ADDR_W-1:0]               tbl_rd_addr;
+  logic                                        tbl_rd_shadow;
+  logic                                        tbl_rd_valid;
+  logic       [            31:0]               tbl_rd_data;
+  logic                                        factory_start;
+  logic       [            15:0]               target_t;
+  logic                                        shadow_ready;
+  logic                                        factory_busy;
+  logic                                        evt_cal_done;
+  logic                                        evt_cal_err;
+  logic       [    CHANNELS-1:0]               cal_fail;
+  logic                                        evt_drift;
 
   // health
-  logic             [             15:0]               rate_hi;
-  logic             [             15:0]               rate_lo;
-  logic             [             15:0]               sat_thr;
-  logic             [              4:0]               health_status;
-  logic             [              4:0]               health_clear;
-  logic             [         CH_W-1:0]               health_chan;
-  logic                                               evt_health;
+  logic       [            15:0]               rate_hi;
+  logic       [            15:0]               rate_lo;
+  logic       [            15:0]               sat_thr;
+  logic       [             4:0]               health_status;
+  logic       [             4:0]               health_clear;
+  logic       [        CH_W-1:0]               health_chan;
+  logic                                        evt_health;
 
   // ingress
   lrp_ingress u_ingress (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_tdc_valid    (i_tdc_valid),
-    .i_tdc_data     (i_tdc_data),
-    .o_tdc_ready    (o_tdc_ready),
-    .i_mrk_valid    (i_mrk_valid),
-    .i_mrk_tag      (i_mrk_tag),
-    .o_mrk_ready    (o_mrk_ready),
-    .i_arm          (arm),
-    .i_cfg          (cfg),
-    .i_init_done    (init_done),
-    .i_buf_free     (buf_free),
-    .i_ctx_free     (ctx_free),
-    .i_ctx_next     (ctx_next),
-    .o_point_start  (point_start),
-    .o_point_ctx    (point_ctx),
-    .o_point_buf    (point_buf),
-    .o_point_close  (point_close),
-    .o_close_ctx    (close_ctx),
-    .o_close_flags  (close_flags),
-    .o_synced       (synced),
-    .o_running      (running),
-    .o_upd_valid    (upd_valid),
-    .o_upd          (upd),
-    .i_fifo_level   (fifo_level),
-    .o_cnt          (cnt_inc),
-    .o_acc_valid    (acc_valid),
-    .o_acc_chan     (acc_chan),
-    .o_ref_evt_valid(ref_evt_valid),
-    .o_ref_evt_chan (ref_evt_chan),
-    .o_ref_evt_ts   (ref_evt_ts),
-    .o_shot_close   (shot_close),
-    .o_shot_ctx     (shot_ctx)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tdc_valid    (i_tdc_valid),
+      .i_tdc_data     (i_tdc_data),
+      .o_tdc_ready    (tdc_ready),
+      .i_mrk_valid    (i_mrk_valid),
+      .i_mrk_tag      (i_mrk_tag),
+      .o_mrk_ready    (mrk_ready),
+      .i_arm          (arm),
+      .i_cfg          (cfg),
+      .i_init_done    (init_done),
+      .i_buf_free     (buf_free),
+      .i_ctx_free     (ctx_free),
+      .i_ctx_next     (ctx_next),
+      .o_point_start  (point_start),
+      .o_point_ctx    (point_ctx),
+      .o_point_buf    (point_buf),
+      .o_point_close  (point_close),
+      .o_close_ctx    (close_ctx),
+      .o_close_flags  (close_flags),
+      .o_synced       (synced),
+      .o_running      (running),
+      .o_upd_valid    (upd_valid),
+      .o_upd          (upd),
+      .i_fifo_level   (fifo_level),
+      .o_cnt          (cnt_inc),
+      .o_acc_valid    (acc_valid),
+      .o_acc_chan     (acc_chan),
+      .o_ref_evt_valid(ref_evt_valid),
+      .o_ref_evt_chan (ref_evt_chan),
+      .o_ref_evt_ts   (ref_evt_ts),
+      .o_shot_close   (shot_close),
+      .o_shot_ctx     (shot_ctx)
   );
 
   // histogram banks
   lrp_hist u_hist (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_upd_valid  (upd_valid),
-    .i_upd        (upd),
-    .o_fifo_level (fifo_level),
-    .o_init_done  (init_done),
-    .o_fence_done (fence_done),
-    .o_fence_buf  (fence_buf),
-    .o_sat_events (sat_events),
-    .i_sweep_start(sweep_start),
-    .i_sweep_buf  (sweep_buf),
-    .i_sweep_ctx  (sweep_ctx),
-    .i_sweep_dump (ctx[sweep_ctx].cfg.dump),
-    .o_sweep_busy (sweep_busy),
-    .o_buf_free   (buf_free),
-    .i_chan_credit(chan_credit),
-    .o_slot_issue (slot_issue),
-    .i_dump_ok    (dump_ok),
-    .o_sweep      (sweep),
-    .o_sweep_data (sweep_data),
-    .o_ref_data   (ref_data)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_upd_valid  (upd_valid),
+      .i_upd        (upd),
+      .o_fifo_level (fifo_level),
+      .o_init_done  (init_done),
+      .o_fence_done (fence_done),
+      .o_fence_buf  (fence_buf),
+      .o_sat_events (sat_events),
+      .i_sweep_start(sweep_start),
+      .i_sweep_buf  (sweep_buf),
+      .i_sweep_ctx  (sweep_ctx),
+      .i_sweep_dump (ctx[sweep_ctx].cfg.dump),
+      .o_sweep_busy (sweep_busy),
+      .o_buf_free   (buf_free),
+      .i_chan_credit(chan_credit),
+      .o_slot_issue (slot_issue),
+      .i_dump_ok    (dump_ok),
+      .o_sweep      (sweep),
+      .o_sweep_data (sweep_data),
+      .o_ref_data   (ref_data)
   );
 
   // processing lanes
   for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_lane
     lrp_pileup u_pileup (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ctx  (ctx),
-      .i_sweep(sweep),
-      .i_bin  (sweep_data[lane]),
-      .o_bin  (lane_bin[lane])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_ctx  (ctx),
+        .i_sweep(sweep),
+        .i_bin  (sweep_data[lane]),
+        .o_bin  (lane_bin[lane])
     );
 
     lrp_bg u_bg (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ctx  (ctx),
-      .i_bin  (lane_bin[lane]),
-      .o_bg   (lane_bg[lane])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_ctx  (ctx),
+        .i_bin  (lane_bin[lane]),
+        .o_bg   (lane_bg[lane])
     );
 
     lrp_peak #(
-      .LANE(lane)
+        .LANE(lane)
     ) u_peak (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ctx       (ctx),
-      .i_bin       (lane_bin[lane]),
-      .i_bg        (lane_bg[lane]),
-      .o_cand_valid(cand_valid[lane]),
-      .o_cand      (cand[lane])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_ctx       (ctx),
+        .i_bin       (lane_bin[lane]),
+        .i_bg        (lane_bg[lane]),
+        .o_cand_valid(cand_valid[lane]),
+        .o_cand      (cand[lane])
     );
   end
 
   // in-order merge of lane results
   lrp_merge u_merge (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_cand_valid (cand_valid),
-    .i_cand       (cand),
-    .i_slot_issue (slot_issue),
-    .o_chan_credit(chan_credit),
-    .i_ref_valid  (ref_valid),
-    .i_ref_ctx    (ref_res.ctx),
-    .i_rec_pop    (rec_pop),
-    .o_valid      (merged_valid),
-    .o_cand       (merged)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cand_valid (cand_valid),
+      .i_cand       (cand),
+      .i_slot_issue (slot_issue),
+      .o_chan_credit(chan_credit),
+      .i_ref_valid  (ref_valid),
+      .i_ref_ctx    (ref_res.ctx),
+      .i_rec_pop    (rec_pop),
+      .o_valid      (merged_valid),
+      .o_cand       (merged)
   );
 
   lrp_interp u_interp (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_ctx       (ctx),
-    .i_valid     (merged_valid),
-    .i_cand      (merged),
-    .o_valid     (meas_valid),
-    .o_meas      (meas)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ctx  (ctx),
+      .i_valid(merged_valid),
+      .i_cand (merged),
+      .o_valid(meas_valid),
+      .o_meas (meas)
   );
 
   // reference path
   lrp_ref u_ref (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_ctx            (ctx),
-    .i_sweep          (sweep),
-    .i_ref_data       (ref_data),
-    .i_evt_valid      (ref_evt_valid),
-    .i_evt_chan       (ref_evt_chan),
-    .i_evt_ts         (ref_evt_ts),
-    .i_shot_close     (shot_close),
-    .i_shot_ctx       (shot_ctx),
-    .o_ref_valid      (ref_valid),
-    .o_ref            (ref_res),
-    .o_missing_inc    (ref_missing_inc),
-    .o_double_inc     (ref_double_inc)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctx        (ctx),
+      .i_sweep      (sweep),
+      .i_ref_data   (ref_data),
+      .i_evt_valid  (ref_evt_valid),
+      .i_evt_chan   (ref_evt_chan),
+      .i_evt_ts     (ref_evt_ts),
+      .i_shot_close (shot_close),
+      .i_shot_ctx   (shot_ctx),
+      .o_ref_valid  (ref_valid),
+      .o_ref        (ref_res),
+      .o_missing_inc(ref_missing_inc),
+      .o_double_inc (ref_double_inc)
   );
 
   // calibration
   lrp_cal u_cal (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_ctx           (ctx),
-    .i_point_start   (point_start),
-    .i_point_ctx     (point_ctx),
-    .i_running       (running),
-    .i_ref_valid     (ref_valid),
-    .i_ref           (ref_res),
-    .i_meas_valid    (meas_valid),
-    .i_meas          (meas),
-    .o_rec_valid     (rec_valid),
-    .o_rec           (rec),
-    .i_tbl_load_start(tbl_load_start),
-    .i_tbl_wr_valid  (tbl_wr_valid),
-    .i_tbl_wr        (tbl_wr),
-    .i_tbl_load_done (tbl_load_done),
-    .i_tbl_rd_req    (tbl_rd_req),
-    .i_tbl_rd_addr   (tbl_rd_addr),
-    .i_tbl_rd_shadow (tbl_rd_shadow),
-    .o_tbl_rd_valid  (tbl_rd_valid),
-    .o_tbl_rd_data   (tbl_rd_data),
-    .i_factory_start (factory_start),
-    .i_target_t      (target_t),
-    .o_shadow_ready  (shadow_ready),
-    .o_factory_busy  (factory_busy),
-    .o_cal_done      (evt_cal_done),
-    .o_cal_err       (evt_cal_err),
-    .o_cal_fail      (cal_fail),
-    .o_drift         (evt_drift)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx           (ctx),
+      .i_point_start   (point_start),
+      .i_point_ctx     (point_ctx),
+      .i_running       (running),
+      .i_ref_valid     (ref_valid),
+      .i_ref           (ref_res),
+      .i_meas_valid    (meas_valid),
+      .i_meas          (meas),
+      .o_rec_valid     (rec_valid),
+      .o_rec           (rec),
+      .i_tbl_load_start(tbl_load_start),
+      .i_tbl_wr_valid  (tbl_wr_valid),
+      .i_tbl_wr        (tbl_wr),
+      .i_tbl_load_done (tbl_load_done),
+      .i_tbl_rd_req    (tbl_rd_req),
+      .i_tbl_rd_addr   (tbl_rd_addr),
+      .i_tbl_rd_shadow (tbl_rd_shadow),
+      .o_tbl_rd_valid  (tbl_rd_valid),
+      .o_tbl_rd_data   (tbl_rd_data),
+      .i_factory_start (factory_start),
+      .i_target_t      (target_t),
+      .o_shadow_ready  (shadow_ready),
+      .o_factory_busy  (factory_busy),
+      .o_cal_done      (evt_cal_done),
+      .o_cal_err       (evt_cal_err),
+      .o_cal_fail      (cal_fail),
+      .o_drift         (evt_drift)
   );
 
   // memory interface
   lrp_dma u_dma (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_ctx           (ctx),
-    .i_running       (running),
-    .i_ring_base     (ring_base),
-    .i_ring_size     (ring_size),
-    .i_desc_head     (desc_head),
-    .o_desc_tail     (desc_tail),
-    .i_flush_req     (flush_req),
-    .o_flush_done    (flush_done),
-    .o_flush_refused (flush_refused),
-    .i_err_clear     (err_clear),
-    .o_halted        (dma_halted),
-    .o_busy          (dma_busy),
-    .o_err_addr      (dma_err_addr),
-    .o_drop_inc      (drop_inc),
-    .o_evt_desc_done (evt_desc_done),
-    .o_evt_drop      (evt_drop),
-    .o_evt_axi_err   (evt_axi_err),
-    .i_claim_req     (claim_req),
-    .i_claim_ctx     (claim_ctx),
-    .o_claim_ack     (claim_ack),
-    .o_claim_drop    (claim_drop),
-    .o_ctx_release   (ctx_release),
-    .o_release_ctx   (release_ctx),
-    .i_rec_valid     (rec_valid),
-    .i_rec           (rec),
-    .o_rec_pop       (rec_pop),
-    .i_sweep         (sweep),
-    .i_sweep_data    (sweep_data),
-    .i_ref_data      (ref_data),
-    .o_dump_ok       (dump_ok),
-    .o_tbl_load_start(tbl_load_start),
-    .o_tbl_wr_valid  (tbl_wr_valid),
-    .o_tbl_wr        (tbl_wr),
-    .o_tbl_load_done (tbl_load_done),
-    .o_awvalid       (o_awvalid),
-    .i_awready       (i_awready),
-    .o_awid          (o_awid),
-    .o_awaddr        (o_awaddr),
-    .o_awlen         (o_awlen),
-    .o_awsize        (o_awsize),
-    .o_awburst       (o_awburst),
-    .o_awcache       (o_awcache),
-    .o_awprot        (o_awprot),
-    .o_wvalid        (o_wvalid),
-    .i_wready        (i_wready),
-    .o_wdata         (o_wdata),
-    .o_wstrb         (o_wstrb),
-    .o_wlast         (o_wlast),
-    .i_bvalid        (i_bvalid),
-    .o_bready        (o_bready),
-    .i_bid           (i_bid),
-    .i_bresp         (i_bresp),
-    .o_arvalid       (o_arvalid),
-    .i_arready       (i_arready),
-    .o_arid          (o_arid),
-    .o_araddr        (o_araddr),
-    .o_arlen         (o_arlen),
-    .o_arsize        (o_arsize),
-    .o_arburst       (o_arburst),
-    .o_arcache       (o_arcache),
-    .o_arprot        (o_arprot),
-    .i_rvalid        (i_rvalid),
-    .o_rready        (o_rready),
-    .i_rid           (i_rid),
-    .i_rdata         (i_rdata),
-    .i_rresp         (i_rresp),
-    .i_rlast         (i_rlast)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx           (ctx),
+      .i_running       (running),
+      .i_ring_base     (ring_base),
+      .i_ring_size     (ring_size),
+      .i_desc_head     (desc_head),
+      .o_desc_tail     (desc_tail),
+      .i_flush_req     (flush_req),
+      .o_flush_done    (flush_done),
+      .o_flush_refused (flush_refused),
+      .i_err_clear     (err_clear),
+      .o_halted        (dma_halted),
+      .o_busy          (dma_busy),
+      .o_err_addr      (dma_err_addr),
+      .o_drop_inc      (drop_inc),
+      .o_evt_desc_done (evt_desc_done),
+      .o_evt_drop      (evt_drop),
+      .o_evt_axi_err   (evt_axi_err),
+      .i_claim_req     (claim_req),
+      .i_claim_ctx     (claim_ctx),
+      .o_claim_ack     (claim_ack),
+      .o_claim_drop    (claim_drop),
+      .o_ctx_release   (ctx_release),
+      .o_release_ctx   (release_ctx),
+      .i_rec_valid     (rec_valid),
+      .i_rec           (rec),
+      .o_rec_pop       (rec_pop),
+      .i_sweep         (sweep),
+      .i_sweep_data    (sweep_data),
+      .i_ref_data      (ref_data),
+      .o_dump_ok       (dump_ok),
+      .o_tbl_load_start(tbl_load_start),
+      .o_tbl_wr_valid  (tbl_wr_valid),
+      .o_tbl_wr        (tbl_wr),
+      .o_tbl_load_done (tbl_load_done),
+      .o_awvalid       (awvalid),
+      .i_awready       (i_awready),
+      .o_awid          (o_awid),
+      .o_awaddr        (o_awaddr),
+      .o_awlen         (o_awlen),
+      .o_awsize        (o_awsize),
+      .o_awburst       (o_awburst),
+      .o_awcache       (o_awcache),
+      .o_awprot        (o_awprot),
+      .o_wvalid        (wvalid),
+      .i_wready        (i_wready),
+      .o_wdata         (o_wdata),
+      .o_wstrb         (o_wstrb),
+      .o_wlast         (o_wlast),
+      .i_bvalid        (i_bvalid),
+      .o_bready        (bready),
+      .i_bid           (i_bid),
+      .i_bresp         (i_bresp),
+      .o_arvalid       (arvalid),
+      .i_arready       (i_arready),
+      .o_arid          (o_arid),
+      .o_araddr        (o_araddr),
+      .o_arlen         (o_arlen),
+      .o_arsize        (o_arsize),
+      .o_arburst       (o_arburst),
+      .o_arcache       (o_arcache),
+      .o_arprot        (o_arprot),
+      .i_rvalid        (i_rvalid),
+      .o_rready        (rready),
+      .i_rid           (i_rid),
+      .i_rdata         (i_rdata),
+      .i_rresp         (i_rresp),
+      .i_rlast         (i_rlast)
   );
 
   // monitors
   lrp_health u_health (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_rate_hi    (rate_hi),
-    .i_rate_lo    (rate_lo),
-    .i_sat_thr    (sat_thr),
-    .i_acc_valid  (acc_valid),
-    .i_acc_chan   (acc_chan),
-    .i_sat_events (sat_events),
-    .i_point_close(point_close),
-    .i_ref_valid  (ref_valid),
-    .i_ref_have   (ref_res.have),
-    .i_overrun    (cnt_inc.overrun),
-    .i_clear      (health_clear),
-    .o_status     (health_status),
-    .o_chan       (health_chan),
-    .o_evt        (evt_health)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rate_hi    (rate_hi),
+      .i_rate_lo    (rate_lo),
+      .i_sat_thr    (sat_thr),
+      .i_acc_valid  (acc_valid),
+      .i_acc_chan   (acc_chan),
+      .i_sat_events (sat_events),
+      .i_point_close(point_close),
+      .i_fence_done (fence_done),
+      .i_ref_valid  (ref_valid),
+      .i_ref_have   (ref_res.have),
+      .i_overrun    (cnt_inc.overrun),
+      .i_clear      (health_clear),
+      .o_status     (health_status),
+      .o_chan       (health_chan),
+      .o_evt        (evt_health)
   );
 
   // registers, sequencer and interrupt
   lrp_regs u_regs (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_psel           (i_psel),
-    .i_penable        (i_penable),
-    .i_pwrite         (i_pwrite),
-    .i_paddr          (i_paddr),
-    .i_pwdata         (i_pwdata),
-    .i_pstrb          (i_pstrb),
-    .i_pprot          (i_pprot),
-    .o_prdata         (o_prdata),
-    .o_pready         (o_pready),
-    .o_pslverr        (o_pslverr),
-    .o_irq            (o_irq),
-    .i_temp_code      (i_temp_code),
-    .o_arm            (arm),
-    .o_cfg            (cfg),
-    .o_ctx            (ctx),
-    .o_ctx_free       (ctx_free),
-    .o_ctx_next       (ctx_next),
-    .i_point_start    (point_start),
-    .i_point_ctx      (point_ctx),
-    .i_point_buf      (point_buf),
-    .i_point_close    (point_close),
-    .i_close_ctx      (close_ctx),
-    .i_close_flags    (close_flags),
-    .i_synced         (synced),
-    .i_running        (running),
-    .i_cnt            (cnt_inc),
-    .i_init_done      (init_done),
-    .i_fence_done     (fence_done),
-    .i_fence_buf      (fence_buf),
-    .i_sat_events     (sat_events),
-    .i_sweep_busy     (sweep_busy),
-    .i_buf_free       (buf_free),
-    .o_sweep_start    (sweep_start),
-    .o_sweep_buf      (sweep_buf),
-    .o_sweep_ctx      (sweep_ctx),
-    .o_claim_req      (claim_req),
-    .o_claim_ctx      (claim_ctx),
-    .i_claim_ack      (claim_ack),
-    .i_claim_drop     (claim_drop),
-    .i_ctx_release    (ctx_release),
-    .i_release_ctx    (release_ctx),
-    .o_ring_base      (ring_base),
-    .o_ring_size      (ring_size),
-    .o_desc_head      (desc_head),
-    .i_desc_tail      (desc_tail),
-    .o_flush_req      (flush_req),
-    .i_flush_done     (flush_done),
-    .i_flush_refused  (flush_refused),
-    .o_err_clear      (err_clear),
-    .i_dma_halted     (dma_halted),
-    .i_dma_busy       (dma_busy),
-    .i_dma_err_addr   (dma_err_addr),
-    .i_drop_inc       (drop_inc),
-    .i_evt_desc_done  (evt_desc_done),
-    .i_evt_drop       (evt_drop),
-    .i_evt_axi_err    (evt_axi_err),
-    .o_factory_start  (factory_start),
-    .o_target_t       (target_t),
-    .i_shadow_ready   (shadow_ready),
-    .i_factory_busy   (factory_busy),
-    .i_evt_cal_done   (evt_cal_done),
-    .i_evt_cal_err    (evt_cal_err),
-    .i_cal_fail       (cal_fail),
-    .i_evt_drift      (evt_drift),
-    .o_tbl_rd_req     (tbl_rd_req),
-    .o_tbl_rd_addr    (tbl_rd_addr),
-    .o_tbl_rd_shadow  (tbl_rd_shadow),
-    .i_tbl_rd_valid   (tbl_rd_valid),
-    .i_tbl_rd_data    (tbl_rd_data),
-    .i_ref_valid      (ref_valid),
-    .i_ref_have       (ref_res.have),
-    .i_ref_missing_inc(ref_missing_inc),
-    .i_ref_double_inc (ref_double_inc),
-    .o_rate_hi        (rate_hi),
-    .o_rate_lo        (rate_lo),
-    .o_sat_thr        (sat_thr),
-    .i_health_status  (health_status),
-    .o_health_clear   (health_clear),
-    .i_health_chan    (health_chan),
-    .i_evt_health     (evt_health)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_psel           (i_psel),
+      .i_penable        (i_penable),
+      .i_pwrite         (i_pwrite),
+      .i_paddr          (i_paddr),
+      .i_pwdata         (i_pwdata),
+      .i_pstrb          (i_pstrb),
+      .i_pprot          (i_pprot),
+      .o_prdata         (o_prdata),
+      .o_pready         (pready),
+      .o_pslverr        (o_pslverr),
+      .o_irq            (o_irq),
+      .i_temp_code      (i_temp_code),
+      .o_arm            (arm),
+      .o_cfg            (cfg),
+      .o_ctx            (ctx),
+      .o_ctx_free       (ctx_free),
+      .o_ctx_next       (ctx_next),
+      .i_point_start    (point_start),
+      .i_point_ctx      (point_ctx),
+      .i_point_buf      (point_buf),
+      .i_point_close    (point_close),
+      .i_close_ctx      (close_ctx),
+      .i_close_flags    (close_flags),
+      .i_synced         (synced),
+      .i_running        (running),
+      .i_cnt            (cnt_inc),
+      .i_init_done      (init_done),
+      .i_fence_done     (fence_done),
+      .i_fence_buf      (fence_buf),
+      .i_sat_events     (sat_events),
+      .i_sweep_busy     (sweep_busy),
+      .i_buf_free       (buf_free),
+      .o_sweep_start    (sweep_start),
+      .o_sweep_buf      (sweep_buf),
+      .o_sweep_ctx      (sweep_ctx),
+      .o_claim_req      (claim_req),
+      .o_claim_ctx      (claim_ctx),
+      .i_claim_ack      (claim_ack),
+      .i_claim_drop     (claim_drop),
+      .i_ctx_release    (ctx_release),
+      .i_release_ctx    (release_ctx),
+      .o_ring_base      (ring_base),
+      .o_ring_size      (ring_size),
+      .o_desc_head      (desc_head),
+      .i_desc_tail      (desc_tail),
+      .o_flush_req      (flush_req),
+      .i_flush_done     (flush_done),
+      .i_flush_refused  (flush_refused),
+      .o_err_clear      (err_clear),
+      .i_dma_halted     (dma_halted),
+      .i_dma_busy       (dma_busy),
+      .i_dma_err_addr   (dma_err_addr),
+      .i_drop_inc       (drop_inc),
+      .i_evt_desc_done  (evt_desc_done),
+      .i_evt_drop       (evt_drop),
+      .i_evt_axi_err    (evt_axi_err),
+      .o_factory_start  (factory_start),
+      .o_target_t       (target_t),
+      .i_shadow_ready   (shadow_ready),
+      .i_factory_busy   (factory_busy),
+      .i_evt_cal_done   (evt_cal_done),
+      .i_evt_cal_err    (evt_cal_err),
+      .i_cal_fail       (cal_fail),
+      .i_evt_drift      (evt_drift),
+      .o_tbl_rd_req     (tbl_rd_req),
+      .o_tbl_rd_addr    (tbl_rd_addr),
+      .o_tbl_rd_shadow  (tbl_rd_shadow),
+      .i_tbl_rd_valid   (tbl_rd_valid),
+      .i_tbl_rd_data    (tbl_rd_data),
+      .i_ref_valid      (ref_valid),
+      .i_ref_have       (ref_res.have),
+      .i_ref_missing_inc(ref_missing_inc),
+      .i_ref_double_inc (ref_double_inc),
+      .o_rate_hi        (rate_hi),
+      .o_rate_lo        (rate_lo),
+      .o_sat_thr        (sat_thr),
+      .i_health_status  (health_status),
+      .o_health_clear   (health_clear),
+      .i_health_chan    (health_chan),
+      .i_evt_health     (evt_health)
   );
 
 endmodule
