@@ -265,10 +265,109 @@ module tb_lrp_regs;
     foreach (map[i]) if (map[i].kind == K_RW) model[map[i].offset] = map[i].reset;
   endfunction
 
+  // contexts, factory run and sticky status, tracked from the stimulus
+  bit model_busy[CONTEXTS];
+  ctx_t model_ctx[CONTEXTS];
+  int model_points;
+  logic [TEMP_W-1:0] model_temp_prev;
+  logic [TEMP_W-1:0] model_last_temp;
+  bit model_factory_req;
+  bit model_factory_run;
+  int model_factory_left;
+  bit model_factory_err;
+  bit model_flush_refused;
+
+  function automatic int model_in_use();
+    int n;
+    n = 0;
+    foreach (model_busy[c]) n += int'(model_busy[c]);
+    return n;
+  endfunction
+
+  function automatic bit model_ctx_free();
+    return model_in_use() < CONTEXTS;
+  endfunction
+
+  function automatic int model_ctx_next();
+    for (int c = 0; c < CONTEXTS; c++) if (!model_busy[c]) return c;
+    return 0;
+  endfunction
+
+  function automatic bit model_factory_reads();
+    return model_factory_req || model_factory_run || factory_busy;
+  endfunction
+
+  // one clock edge of the model, with the stimulus of the ending cycle
+  function automatic void model_step();
+    bit factory_point;
+    bit factory_last;
+    int left;
+    int shots;
+    model_temp_prev = temp_code;
+    if (rst_n !== 1'b1) begin
+      foreach (model_busy[c]) begin
+        model_busy[c] = 0;
+        model_ctx[c]  = '0;
+      end
+      model_points = 0;
+      model_last_temp = '0;
+      model_factory_req = 0;
+      model_factory_run = 0;
+      model_factory_left = 0;
+      model_factory_err = 0;
+      model_flush_refused = 0;
+    end else begin
+      check(ctx_free == model_ctx_free() && ctx_next == CTX_W'(model_ctx_next()), $sformatf(
+            "ctx_free %b ctx_next %0d, expected %b %0d",
+            ctx_free,
+            ctx_next,
+            model_ctx_free(),
+            model_ctx_next()
+            ));
+      check(factory_start == (point_start && model_factory_req), $sformatf(
+            "factory_start %b, expected %b", factory_start, point_start && model_factory_req));
+      foreach (model_busy[c]) begin
+        if (model_busy[c]) check(ctx[c] == model_ctx[c], $sformatf("context %0d contents", c));
+      end
+
+      if (flush_done) model_flush_refused = 0;
+      else if (flush_refused) model_flush_refused = 1;
+      if (point_start && model_factory_req) model_factory_err = 0;
+      else if (evt_cal_err) model_factory_err = 1;
+
+      if (ctx_release) model_busy[release_ctx] = 0;
+      if (point_start) begin
+        shots = int'(model['h010][8:0]);
+        factory_point = model_factory_req || model_factory_run;
+        left = model_factory_req ? int'(model['h038][19:0]) : model_factory_left;
+        factory_last = factory_point && left <= shots;
+        model_busy[point_ctx] = 1;
+        model_ctx[point_ctx].cfg = model_cfg();
+        model_ctx[point_ctx].temp = temp_code;
+        model_ctx[point_ctx].point = POINT_W'(model_points);
+        model_ctx[point_ctx].buf_sel = point_buf;
+        model_ctx[point_ctx].factory = factory_point;
+        model_ctx[point_ctx].factory_last = factory_last;
+        model_ctx[point_ctx].flags = '0;
+        model_points++;
+        model_last_temp = temp_code;
+        if (factory_point) begin
+          model_factory_req  = 0;
+          model_factory_run  = !factory_last;
+          model_factory_left = left - shots;
+        end
+      end
+      if (point_close) model_ctx[close_ctx].flags = close_flags;
+    end
+  endfunction
+
+  // inputs change at negedge, so the posedge sees the whole cycle
+  always @(posedge clk) model_step();
+
   // legality of a write, from the register table
   function automatic bit legal(int offset, logic [31:0] d);
     bit locked;
-    locked = model['h004][0] || running || dma_busy || u_dut.ctx_in_use != 0;
+    locked = model['h004][0] || running || dma_busy || model_in_use() != 0;
     case (offset)
       'h010:
       return d[8:0] >= 8 && d[8:0] <= 256 && d[18:16] >= 1 && d[18:16] <= 4 && !(d[13] && !d[12]);
@@ -317,6 +416,7 @@ module tb_lrp_regs;
   // apb master
   logic [31:0] last_rdata;
   bit last_err;
+  bit access_factory_reads;
   int access_cycles;
 
   task automatic apb(input bit write, input int addr, input logic [31:0] data);
@@ -337,7 +437,8 @@ module tb_lrp_regs;
       end
     end
     last_rdata = prdata;
-    last_err   = pslverr;
+    last_err = pslverr;
+    access_factory_reads = model_factory_reads();
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -353,9 +454,15 @@ module tb_lrp_regs;
     check(last_err == expect_err, $sformatf(
           "write %h of %h: pslverr %b, expected %b", addr, data, last_err, expect_err));
     if (!expect_err && map[i].kind == K_RW) model[addr] = data & map[i].mask;
+    // a factory request counts only while FACTORY reads 0
+    if (!expect_err && addr == 'h030 && data[0] && !access_factory_reads) model_factory_req = 1;
   endtask
 
+  // expected value of the last read, taken in its setup cycle
+  logic [31:0] read_expected;
+
   task automatic reg_read(input int addr, output logic [31:0] data);
+    read_expected = expected_read(addr);
     apb(0, addr, 0);
     data = last_rdata;
     check(last_err == (find(addr) < 0), $sformatf("read %h: pslverr %b", addr, last_err));
@@ -367,7 +474,7 @@ module tb_lrp_regs;
     i = find(addr);
     if (i < 0) return 0;
     if (map[i].kind == K_RW) begin
-      if (addr == 'h030) return model[addr] | 32'(u_dut.factory_pending || factory_busy);
+      if (addr == 'h030) return model[addr] | 32'(model_factory_reads());
       return model[addr];
     end
     case (addr)
@@ -376,7 +483,7 @@ module tb_lrp_regs;
       return {
         18'b0,
         buf_free,
-        4'(u_dut.ctx_in_use),
+        4'(model_in_use()),
         1'b0,
         dma_busy,
         factory_busy,
@@ -386,10 +493,10 @@ module tb_lrp_regs;
         synced,
         running
       };
-      'h044: return {4'b0, u_dut.last_temp, 4'b0, u_dut.temp_r};
-      'h048: return {29'b0, u_dut.factory_err_r, shadow_ready, factory_busy};
+      'h044: return {4'b0, model_last_temp, 4'b0, model_temp_prev};
+      'h048: return {29'b0, model_factory_err, shadow_ready, factory_busy};
       'h05C: return {16'b0, desc_tail};
-      'h064: return {29'b0, u_dut.flush_refused_r, dma_busy, dma_halted};
+      'h064: return {29'b0, model_flush_refused, dma_busy, dma_halted};
       'h068: return dma_err_addr;
       'h0C8: return {27'b0, health_status};
       'h0CC: return {25'b0, health_chan};
@@ -471,13 +578,15 @@ module tb_lrp_regs;
     check(last_rdata == 32'h4C52_0100 && !last_err, "ID read in the first cycle after reset");
     do_reset();
     apb(1, 'h074, 32'h155);
-    check(!last_err && u_dut.int_enable_r == 10'h155, "write in the first cycle after reset");
+    check(!last_err, "write in the first cycle after reset");
+    apb(0, 'h074, 0);
+    check(last_rdata == 32'h155 && !last_err, "write in the first cycle after reset takes effect");
     do_reset();
     foreach (map[i]) begin
       if (map[i].offset == 'h0D4) continue;
       reg_read(map[i].offset, d);
-      check(d == expected_read(map[i].offset), $sformatf(
-            "reset value of %s: %h, expected %h", map[i].name, d, expected_read(map[i].offset)));
+      check(d == read_expected, $sformatf(
+            "reset value of %s: %h, expected %h", map[i].name, d, read_expected));
     end
     check(cfg == model_cfg(), "reset configuration");
     check(ctx_free && ctx_next == 0 && !irq && !claim_req && !sweep_start, "reset outputs");
@@ -549,8 +658,8 @@ module tb_lrp_regs;
       reg_write(a, d);
       dma_busy = 0;
       reg_read(a, d);
-      check(d == expected_read(a), $sformatf(
-            "read back %s: %h, expected %h", map[i].name, d, expected_read(a)));
+      check(d == read_expected, $sformatf(
+            "read back %s: %h, expected %h", map[i].name, d, read_expected));
       check(cfg == model_cfg(), $sformatf("configuration after %s", map[i].name));
     end
     check(
@@ -575,6 +684,7 @@ module tb_lrp_regs;
 
   task automatic test_status_inputs();
     logic [31:0] d;
+    int sticky;
     for (int n = 0; n < 200; n++) begin
       int i;
       i = $urandom_range(map.size() - 1);
@@ -596,13 +706,26 @@ module tb_lrp_regs;
       health_chan = $urandom();
       cal_fail = {$urandom(), $urandom(), $urandom()};
       temp_code = $urandom();
+      // sticky flags, never set and cleared in one cycle
+      sticky = $urandom_range(5);
+      case (sticky)
+        0: flush_refused = 1;
+        1: flush_done = 1;
+        2: evt_cal_err = 1;
+        default: ;
+      endcase
       @(negedge clk);
+      flush_refused = 0;
+      flush_done = 0;
+      evt_cal_err = 0;
+      // code now is that of the cycle before the setup cycle
+      temp_code = TEMP_W'($urandom());
       reg_read(map[i].offset, d);
-      check(d == expected_read(map[i].offset), $sformatf(
-            "%s: %h, expected %h", map[i].name, d, expected_read(map[i].offset)));
+      check(d == read_expected, $sformatf("%s: %h, expected %h", map[i].name, d, read_expected));
     end
     idle_inputs();
     init_done = 1;
+    reg_write('h070, 32'h3FF);
   endtask
 
   // drive one event in the cycle of the next negedge
@@ -887,7 +1010,7 @@ module tb_lrp_regs;
     check(!ctx_free, "pool exhausted after four points");
     check(used[0] == 0 && used[1] == 1 && used[2] == 2 && used[3] == 3, "lowest free first");
     reg_read('h008, frame);
-    check(frame[11:8] == 4, "contexts in use");
+    check(frame == read_expected && frame[11:8] == 4, "contexts in use");
     reg_write('h050, 32'h100);
     // free in another order
     ctx_release = 1;
@@ -907,9 +1030,12 @@ module tb_lrp_regs;
     release_ctx = 3;
     @(negedge clk);
     ctx_release = 0;
-    check(ctx_next == 0 && u_dut.ctx_in_use == 0, "all free");
+    check(ctx_free && ctx_next == 0, "all free");
+    reg_read('h008, frame);
+    check(frame == read_expected && frame[11:8] == 0, "no context in use");
     reg_read('h044, frame);
-    check(frame[27:16] == 12'h123 && frame[11:0] == temp_code, "TEMP_STATUS");
+    check(frame == read_expected && frame[27:16] == 12'h123 && frame[11:0] == temp_code,
+          "TEMP_STATUS");
   endtask
 
   // sweep ordering with a small dma and histogram model
@@ -985,8 +1111,7 @@ module tb_lrp_regs;
         end
         @(negedge clk);
         cycles++;
-        if (p == 7 && close_queue.size() == 0 && claimed.size() == 8 && u_dut.ctx_in_use == 0)
-          break;
+        if (p == 7 && close_queue.size() == 0 && claimed.size() == 8 && model_in_use() == 0) break;
       end
       fence_done  = 0;
       claim_ack   = 0;
@@ -1010,7 +1135,7 @@ module tb_lrp_regs;
     reg_write('h038, 40);
     reg_write('h030, 32'h341);
     reg_read('h030, d);
-    check(d[0], "FACTORY reads 1 while requested");
+    check(d == read_expected && d[0], "FACTORY reads 1 while requested");
     started = 0;
     for (int p = 0; p < 5; p++) begin
       bit start_seen;
@@ -1034,17 +1159,51 @@ module tb_lrp_regs;
       ctx_release = 0;
     end
     reg_read('h030, d);
-    check(!d[0], "FACTORY reads 0 after the run");
+    check(d == read_expected && !d[0], "FACTORY reads 0 after the run");
     factory_busy = 1;
     reg_read('h030, d);
-    check(d[0], "FACTORY reads 1 while lrp_cal is busy");
+    check(d == read_expected && d[0], "FACTORY reads 1 while lrp_cal is busy");
+    // a request while FACTORY reads 1 is dropped
+    reg_write('h030, 32'h341);
     factory_busy = 0;
-    evt_cal_err  = 1;
+    reg_read('h030, d);
+    check(d == read_expected && !d[0], "request while busy has no effect");
+    started_point(0, 0, "no run from a request while busy");
+    evt_cal_err = 1;
     @(negedge clk);
     evt_cal_err = 0;
     reg_read('h048, d);
-    check(d[2], "FACTORY_ERR set");
+    check(d == read_expected && d[2], "FACTORY_ERR set");
+    // a second run, SHOTS changed between its points
+    reg_write('h038, 32);
+    reg_write('h030, 32'h341);
+    reg_read('h048, d);
+    check(d == read_expected && d[2], "FACTORY_ERR kept while the run is requested");
+    started_point(1, 0, "second run, first point");
+    reg_read('h048, d);
+    check(d == read_expected && !d[2], "FACTORY_ERR cleared at the run start");
+    reg_write('h010, 32'h0004_0008);
+    started_point(1, 0, "second run, second point");
+    started_point(1, 1, "second run ends when R equals SHOTS");
+    reg_read('h030, d);
+    check(d == read_expected && !d[0], "FACTORY reads 0 after the second run");
     reg_write('h070, 32'h3FF);
+  endtask
+
+  // start a point, free its context in the next cycle
+  task automatic started_point(input bit factory, input bit factory_last, input string what);
+    int c;
+    c = int'(ctx_next);
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    @(negedge clk);
+    point_start = 0;
+    check(ctx[c].factory == factory && ctx[c].factory_last == factory_last, what);
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
   endtask
 
   task automatic test_table_and_pulses();
@@ -1092,12 +1251,12 @@ module tb_lrp_regs;
     @(negedge clk);
     flush_refused = 0;
     reg_read('h064, d);
-    check(d[2], "FLUSH_REFUSED sticky");
+    check(d == read_expected && d[2], "FLUSH_REFUSED sticky");
     flush_done = 1;
     @(negedge clk);
     flush_done = 0;
     reg_read('h064, d);
-    check(!d[2], "FLUSH_REFUSED cleared by an accepted flush");
+    check(d == read_expected && !d[2], "FLUSH_REFUSED cleared by an accepted flush");
   endtask
 
   initial begin
