@@ -1,0 +1,545 @@
+package lrp_bfm_pkg;
+  import lrp_pkg::*;
+  import lrp_tb_common_pkg::*;
+
+  // events and markers
+
+  class stream_driver;
+    virtual lrp_tb_if vif;
+    tb_shot shots[$];
+    int unsigned idx0;
+    int unsigned idx1;
+    longint gap_left;
+    bit gap_loaded;
+
+    // knobs
+    int unsigned idle_pct = 20;
+    int unsigned max_lanes = 4;
+    bit sparse_lanes = 1;
+    int unsigned share_pct = 50;
+    // shot starts at least this many cycles apart (1,332 is 400 kHz), 0 for back to back
+    int unsigned shot_period = 1332;
+    longint shot_start = -100000;
+
+    // what is presented now
+    bit [3:0] pres_lanes;
+    bit [3:0][31:0] pres_words;
+    bit [3:0] pres_from_next;
+    bit pres_mrk;
+
+    // statistics over cycles with something to send
+    longint unsigned busy_cycles;
+    longint unsigned ready_cycles;
+    longint unsigned sent_events;
+    longint unsigned sent_markers;
+    longint last_marker_cycle;
+
+    function new(virtual lrp_tb_if vif);
+      this.vif = vif;
+      clear();
+    endfunction
+
+    function void clear();
+      shots.delete();
+      idx0 = 0;
+      idx1 = 0;
+      gap_loaded = 0;
+      pres_lanes = 0;
+      pres_mrk = 0;
+      pres_from_next = 0;
+      busy_cycles = 0;
+      ready_cycles = 0;
+      sent_events = 0;
+      sent_markers = 0;
+    endfunction
+
+    function bit idle();
+      return shots.size() == 0;
+    endfunction
+
+    function void sample();
+      bit rdy = vif.tdc_ready[0];
+      if (!vif.rst_n) return;
+      if (pres_lanes != 0 || pres_mrk) begin
+        busy_cycles++;
+        if (rdy) ready_cycles++;
+      end
+      if (!rdy) return;
+      if (pres_mrk && vif.mrk_ready) begin
+        sent_markers++;
+        last_marker_cycle = vif.cycle;
+      end
+      for (int l = 0; l < 4; l++) begin
+        if (!pres_lanes[l]) continue;
+        sent_events++;
+        if (pres_from_next[l]) idx1++;
+        else idx0++;
+      end
+      if (pres_mrk) begin
+        void'(shots.pop_front());
+        idx0 = idx1;
+        idx1 = 0;
+        gap_loaded = (idx0 > 0);
+        gap_left = 0;
+      end
+      pres_lanes = 0;
+      pres_mrk = 0;
+      pres_from_next = 0;
+    endfunction
+
+    // pick k lanes, ascending
+    function bit [3:0] pick_lanes(int k);
+      bit [3:0] m = 0;
+      if (!sparse_lanes) return 4'((1 << k) - 1);
+      while ($countones(m) < k) m[$urandom_range(3, 0)] = 1;
+      return m;
+    endfunction
+
+    function void fill(tb_shot s, int unsigned idx, bit from_next, int budget);
+      int n = s.words.size() - idx;
+      int k;
+      bit [3:0] m;
+      int used = 0;
+      if (n <= 0 || budget <= 0) return;
+      k = (max_lanes < budget) ? max_lanes : budget;
+      k = $urandom_range(k, 1);
+      if (max_lanes == 4 && idle_pct == 0) k = budget;
+      if (k > n) k = n;
+      m = pick_lanes(k) & ~pres_lanes;
+      for (int l = 0; l < 4; l++) begin
+        if (!m[l]) continue;
+        pres_lanes[l] = 1;
+        pres_words[l] = s.words[idx+used];
+        pres_from_next[l] = from_next;
+        used++;
+      end
+    endfunction
+
+    function void drive(bit live);
+      if (!live) begin
+        pres_lanes = 0;
+        pres_mrk = 0;
+      end else if (pres_lanes == 0 && !pres_mrk && shots.size() > 0) begin
+        tb_shot s = shots[0];
+        if (!gap_loaded) begin
+          longint due = shot_start + shot_period - vif.cycle;
+          gap_loaded = 1;
+          gap_left = s.gap_before;
+          if (shot_period > 0 && due > gap_left) gap_left = due;
+          if (gap_left == 0) shot_start = vif.cycle;
+        end
+        if (gap_left > 0) begin
+          gap_left--;
+          if (gap_left == 0) shot_start = vif.cycle + 1;
+        end
+        else if (idx0 < s.words.size()) begin
+          if ($urandom_range(99, 0) >= idle_pct) fill(s, idx0, 0, 4);
+        end else if (s.send_marker) begin
+          pres_mrk = 1;
+          if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
+              $urandom_range(99, 0) < share_pct)
+            fill(shots[1], idx1, 1, 4);
+        end else begin
+          void'(shots.pop_front());
+          idx0 = 0;
+          gap_loaded = 0;
+        end
+      end
+      vif.tdc_valid <= pres_lanes;
+      for (int l = 0; l < 4; l++) vif.tdc_data[l] <= pres_lanes[l] ? pres_words[l] : 32'h0;
+      vif.mrk_valid <= pres_mrk;
+      vif.mrk_tag <= pres_mrk ? shots[0].tag : 8'h0;
+    endfunction
+  endclass
+
+  // temperature sensor
+
+  class temp_sensor;
+    virtual lrp_tb_if vif;
+    int code = 2048;
+
+    function new(virtual lrp_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void drive();
+      vif.temp_code <= 12'(code);
+    endfunction
+  endclass
+
+  // apb master
+
+  typedef struct {
+    int id;
+    bit write;
+    bit [11:0] addr;
+    bit [31:0] data;
+  } apb_req_t;
+
+  typedef struct {
+    int id;
+    bit write;
+    bit [11:0] addr;
+    bit [31:0] wdata;
+    bit [31:0] rdata;
+    bit err;
+    longint cycle;
+  } apb_done_t;
+
+  class apb_master;
+    virtual lrp_tb_if vif;
+    apb_req_t q[$];
+    apb_done_t results[int];
+    apb_done_t completed[$];
+    int next_id = 0;
+    int state = 0;
+    apb_req_t cur;
+    int wait_cycles;
+    int unsigned max_wait = 64;
+    int unsigned worst_wait = 0;
+
+    function new(virtual lrp_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void clear();
+      q.delete();
+      state = 0;
+    endfunction
+
+    function void sample();
+      if (!vif.rst_n) begin
+        state = 0;
+        return;
+      end
+      if (state == 2) begin
+        if (vif.pready) begin
+          apb_done_t d;
+          d.id = cur.id;
+          d.write = cur.write;
+          d.addr = cur.addr;
+          d.wdata = cur.data;
+          d.rdata = vif.prdata;
+          d.err = vif.pslverr;
+          d.cycle = vif.cycle;
+          results[cur.id] = d;
+          completed.push_back(d);
+          if (wait_cycles > worst_wait) worst_wait = wait_cycles;
+          state = 0;
+        end else begin
+          wait_cycles++;
+          if (wait_cycles > max_wait)
+            $fatal(1, "apb: no PREADY for %0d cycles at address 0x%03h", wait_cycles, cur.addr);
+        end
+      end
+    endfunction
+
+    function void drive(bit live);
+      if (!live) begin
+        state = 0;
+        vif.psel <= 0;
+        vif.penable <= 0;
+      end else if (state == 0 && q.size() > 0) begin
+        cur = q.pop_front();
+        state = 1;
+        vif.psel <= 1;
+        vif.penable <= 0;
+        vif.pwrite <= cur.write;
+        vif.paddr <= cur.addr;
+        vif.pwdata <= cur.write ? cur.data : 32'h0;
+        vif.pstrb <= cur.write ? 4'($urandom_range(15, 0)) : 4'h0;
+        vif.pprot <= 3'($urandom_range(7, 0));
+      end else if (state == 1) begin
+        state = 2;
+        wait_cycles = 0;
+        vif.penable <= 1;
+      end else if (state == 0) begin
+        vif.psel <= 0;
+        vif.penable <= 0;
+      end
+    endfunction
+
+    task transfer(bit write, bit [11:0] addr, bit [31:0] data, output apb_done_t d);
+      apb_req_t r;
+      r.id = next_id++;
+      r.write = write;
+      r.addr = addr;
+      r.data = data;
+      q.push_back(r);
+      while (!results.exists(r.id)) @(posedge vif.clk);
+      d = results[r.id];
+      results.delete(r.id);
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data);
+      apb_done_t d;
+      transfer(1, addr, data, d);
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      apb_done_t d;
+      transfer(0, addr, 0, d);
+      data = d.rdata;
+    endtask
+  endclass
+
+  // axi slave memory
+
+  typedef struct {
+    bit [31:0] addr;
+    int len;
+    longint cycle;
+  } axi_addr_t;
+
+  typedef struct {
+    bit [31:0] addr;
+    int len;
+    bit [1:0] resp;
+    longint aw_cycle;
+    longint last_cycle;
+    bit [127:0] data[$];
+  } axi_wburst_t;
+
+  typedef struct {
+    bit [1:0] resp;
+    longint due;
+    bit [31:0] addr;
+  } axi_b_t;
+
+  typedef struct {
+    bit [31:0] addr;
+    int len;
+    bit [1:0] resp;
+    longint ar_cycle;
+    longint last_cycle;
+  } axi_rburst_t;
+
+  class axi_slave;
+    virtual lrp_tb_if vif;
+    tb_memory mem;
+
+    // stalls in percent per channel and response latency
+    int unsigned aw_stall = 0;
+    int unsigned w_stall = 0;
+    int unsigned b_stall = 0;
+    int unsigned ar_stall = 0;
+    int unsigned r_stall = 0;
+    int unsigned b_lat_max = 4;
+    int unsigned r_lat_max = 8;
+    // long stall windows: every period cycles all readies drop for len cycles
+    int unsigned freeze_period = 0;
+    int unsigned freeze_len = 0;
+
+    // error ranges
+    bit [31:0] err_lo[$];
+    bit [31:0] err_hi[$];
+    bit [1:0] err_resp = 2'b10;
+
+    axi_addr_t awq[$];
+    bit [127:0] wq_data[$];
+    bit [15:0] wq_strb[$];
+    bit wq_last[$];
+    axi_b_t bq[$];
+    int b_outstanding;
+    axi_addr_t arq[$];
+    int r_outstanding;
+    int r_beat;
+    longint r_due;
+    bit r_first;
+
+    axi_wburst_t wdone[$];
+    axi_rburst_t rdone[$];
+    axi_rburst_t rstart[$];
+
+    // presented this cycle
+    bit p_b;
+    bit [1:0] p_bresp;
+    bit p_r;
+
+    int unsigned max_w_outstanding = 0;
+
+    function new(virtual lrp_tb_if vif, tb_memory mem);
+      this.vif = vif;
+      this.mem = mem;
+      clear();
+    endfunction
+
+    function void clear();
+      awq.delete();
+      wq_data.delete();
+      wq_strb.delete();
+      wq_last.delete();
+      bq.delete();
+      arq.delete();
+      b_outstanding = 0;
+      r_outstanding = 0;
+      r_beat = 0;
+      r_first = 1;
+      p_b = 0;
+      p_r = 0;
+      wdone.delete();
+      rdone.delete();
+      rstart.delete();
+    endfunction
+
+    function bit is_err(bit [31:0] a, int beats);
+      foreach (err_lo[i]) if (a + 16 * beats > err_lo[i] && a <= err_hi[i]) return 1;
+      return 0;
+    endfunction
+
+    function bit frozen();
+      if (freeze_period == 0) return 0;
+      return (vif.cycle % freeze_period) < freeze_len;
+    endfunction
+
+    function void check_attr(string ch, bit [3:0] id, bit [31:0] a, bit [7:0] len, bit [2:0] size,
+                             bit [1:0] burst, bit [3:0] cache, bit [2:0] prot);
+      check(id == 0, $sformatf("axi %s: id %0d, expected 0", ch, id));
+      check(size == 3'd4, $sformatf("axi %s: size %0d, expected 4", ch, size));
+      check(burst == 2'b01, $sformatf("axi %s: burst %0d, expected INCR", ch, burst));
+      check(cache == 4'b0011, $sformatf("axi %s: cache 0x%0h, expected 0x3", ch, cache));
+      check(prot == 0, $sformatf("axi %s: prot %0d, expected 0", ch, prot));
+      check(a[3:0] == 0, $sformatf("axi %s: address 0x%08h not 16-byte aligned", ch, a));
+      check(len <= 15, $sformatf("axi %s: burst of %0d beats", ch, len + 1));
+      check((a & 32'hfff) + 16 * (len + 1) <= 4096,
+            $sformatf("axi %s: burst at 0x%08h of %0d beats crosses 4 KB", ch, a, len + 1));
+    endfunction
+
+    function void sample();
+      if (!vif.rst_n) begin
+        clear();
+        return;
+      end
+      if (vif.awvalid && vif.awready) begin
+        axi_addr_t x;
+        x.addr = vif.awaddr;
+        x.len = vif.awlen + 1;
+        x.cycle = vif.cycle;
+        check_attr("aw", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache,
+                   vif.awprot);
+        awq.push_back(x);
+        b_outstanding++;
+        if (b_outstanding > max_w_outstanding) max_w_outstanding = b_outstanding;
+        check(b_outstanding <= 4, $sformatf("axi: %0d write bursts outstanding", b_outstanding));
+      end
+      if (vif.wvalid && vif.wready) begin
+        wq_data.push_back(vif.wdata);
+        wq_strb.push_back(vif.wstrb);
+        wq_last.push_back(vif.wlast);
+      end
+      if (p_b && vif.bready) begin
+        void'(bq.pop_front());
+        b_outstanding--;
+        p_b = 0;
+      end
+      if (vif.arvalid && vif.arready) begin
+        axi_addr_t x;
+        axi_rburst_t s;
+        x.addr = vif.araddr;
+        x.len = vif.arlen + 1;
+        x.cycle = vif.cycle;
+        check_attr("ar", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
+                   vif.arprot);
+        arq.push_back(x);
+        r_outstanding++;
+        check(r_outstanding <= 1, $sformatf("axi: %0d read bursts outstanding", r_outstanding));
+        s.addr = x.addr;
+        s.len = x.len;
+        s.ar_cycle = x.cycle;
+        rstart.push_back(s);
+      end
+      if (p_r && vif.rready) begin
+        r_beat++;
+        p_r = 0;
+        if (r_beat == arq[0].len) begin
+          axi_rburst_t d;
+          d.addr = arq[0].addr;
+          d.len = arq[0].len;
+          d.resp = is_err(arq[0].addr, arq[0].len) ? err_resp : 2'b00;
+          d.ar_cycle = arq[0].cycle;
+          d.last_cycle = vif.cycle;
+          rdone.push_back(d);
+          void'(arq.pop_front());
+          r_outstanding--;
+          r_beat = 0;
+          r_first = 1;
+        end
+      end
+      // complete write bursts whose beats are all in
+      while (awq.size() > 0 && wq_data.size() >= awq[0].len) begin
+        axi_wburst_t d;
+        axi_b_t b;
+        d.addr = awq[0].addr;
+        d.len = awq[0].len;
+        d.aw_cycle = awq[0].cycle;
+        d.last_cycle = vif.cycle;
+        d.resp = is_err(d.addr, d.len) ? err_resp : 2'b00;
+        for (int i = 0; i < d.len; i++) begin
+          bit [127:0] data = wq_data.pop_front();
+          bit [15:0] strb = wq_strb.pop_front();
+          bit last = wq_last.pop_front();
+          check(last == (i == d.len - 1), $sformatf("axi w: WLAST %0d on beat %0d of %0d at 0x%08h",
+                                                    last, i, d.len, d.addr));
+          check(strb == 16'hffff, $sformatf("axi w: strobes 0x%04h at 0x%08h", strb, d.addr));
+          if (d.resp == 0) mem.write16(d.addr + 16 * i, data, strb);
+          d.data.push_back(data);
+        end
+        b.resp = d.resp;
+        b.addr = d.addr;
+        b.due = vif.cycle + $urandom_range(b_lat_max, 1);
+        bq.push_back(b);
+        wdone.push_back(d);
+        void'(awq.pop_front());
+      end
+    endfunction
+
+    function bit roll(int unsigned pct);
+      return $urandom_range(99, 0) >= pct;
+    endfunction
+
+    function void drive(bit live);
+      bit fz = frozen();
+      if (!live) begin
+        vif.awready <= 0;
+        vif.wready <= 0;
+        vif.bvalid <= 0;
+        vif.arready <= 0;
+        vif.rvalid <= 0;
+        vif.bid <= 0;
+        vif.bresp <= 0;
+        vif.rid <= 0;
+        vif.rdata <= 0;
+        vif.rresp <= 0;
+        vif.rlast <= 0;
+        return;
+      end
+      vif.awready <= !fz && roll(aw_stall);
+      vif.wready <= !fz && roll(w_stall);
+      vif.arready <= !fz && roll(ar_stall) && (arq.size() == 0);
+      if (!p_b && bq.size() > 0 && bq[0].due <= vif.cycle && !fz && roll(b_stall)) p_b = 1;
+      vif.bvalid <= p_b;
+      vif.bid <= 0;
+      vif.bresp <= p_b ? bq[0].resp : 2'b00;
+      if (!p_r && arq.size() > 0) begin
+        if (r_first) begin
+          r_due = vif.cycle + $urandom_range(r_lat_max, 1);
+          r_first = 0;
+        end
+        if (vif.cycle >= r_due && !fz && roll(r_stall)) p_r = 1;
+      end
+      vif.rvalid <= p_r;
+      vif.rid <= 0;
+      if (p_r) begin
+        bit [31:0] a = arq[0].addr + 16 * r_beat;
+        vif.rdata <= mem.read16(a);
+        vif.rresp <= is_err(arq[0].addr, arq[0].len) ? err_resp : 2'b00;
+        vif.rlast <= (r_beat == arq[0].len - 1);
+      end else begin
+        vif.rdata <= 0;
+        vif.rresp <= 0;
+        vif.rlast <= 0;
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,674 @@
+package lrp_env_pkg;
+  import lrp_pkg::*;
+  import lrp_tb_common_pkg::*;
+  import lrp_plant_pkg::*;
+  import lrp_model_pkg::*;
+  import lrp_bfm_pkg::*;
+
+  // firmware
+
+  class firmware;
+    apb_master apb;
+    tb_memory mem;
+    bit [31:0] ring_base = 32'h0001_0000;
+    int ring_size = 64;
+    int head = 0;
+    bit [31:0] next_buf = 32'h0100_0000;
+
+    function new(apb_master apb, tb_memory mem);
+      this.apb = apb;
+      this.mem = mem;
+    endfunction
+
+    function bit [31:0] alloc(int bytes);
+      bit [31:0] a = next_buf;
+      next_buf += (bytes + 32'hfff) & ~32'hfff;
+      next_buf += 32'h1000;
+      return a;
+    endfunction
+
+    task setup_ring(int size = 64);
+      ring_size = size;
+      head = 0;
+      apb.write(REG_DMA_BASE, ring_base);
+      apb.write(REG_DMA_SIZE, size);
+      apb.write(REG_DESC_HEAD, 0);
+    endtask
+
+    // free slots as the hardware tail says
+    task wait_room();
+      bit [31:0] tail;
+      forever begin
+        apb.read(REG_DESC_TAIL, tail);
+        if ((head + 1) % ring_size != tail) break;
+        repeat (200) @(posedge apb.vif.clk);
+      end
+    endtask
+
+    task post(bit [31:0] addr, bit [31:0] len, bit [31:0] type_word);
+      bit [31:0] d = ring_base + 16 * head;
+      wait_room();
+      mem.write32(d, addr);
+      mem.write32(d + 4, len);
+      mem.write32(d + 8, type_word);
+      mem.write32(d + 12, 32'hdead_0000 | head);
+      head = (head + 1) % ring_size;
+      apb.write(REG_DESC_HEAD, head);
+    endtask
+
+    task post_point(bit dump = 0);
+      int len = POINT_REC_BYTES + (dump ? DUMP_BYTES : 0);
+      bit [31:0] a = alloc(len);
+      // fill the buffer so stale bytes are visible
+      for (int i = 0; i < POINT_REC_BYTES; i += 16) mem.write16(a + i, {4{32'hcccc_cccc}}, '1);
+      post(a, len, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)} & 32'h0fff_fff1 | 1);
+    endtask
+
+    task post_table(lrp_table t);
+      bit [31:0] a = alloc(TBL_IMAGE_BYTES);
+      for (int i = 0; i < TABLE_WORDS; i++) mem.write32(a + 4 * i, t.w[i]);
+      post(a, TBL_IMAGE_BYTES, {28'h0, 4'(DESC_TYPE_TABLE)});
+    endtask
+
+    // table from the plant drift: offsets and gain deviations per breakpoint
+    function lrp_table make_table(lrp_plant plant, int t_base, int t_shift, int walk_scale = 8);
+      lrp_table t = new();
+      real keep = plant.temp_c;
+      for (int k = 0; k < 16; k++) begin
+        int code = t_base + k * (1 << t_shift);
+        plant.temp_c = real'(code) / 4095.0 * 165.0 - 40.0;
+        for (int ch = 0; ch < 66; ch++) begin
+          real off16 = (plant.measured_ns(ch, 0.0) - plant.measured_ns(64, 0.0)) / 0.0625 * 16.0;
+          real g = (plant.measured_ns(ch, 1000.0) - plant.measured_ns(ch, 0.0)) / 1000.0;
+          int gd = int'((1.0 / g - 1.0) * 524288.0);
+          if (ch >= 64) off16 = (plant.measured_ns(ch, plant.ref_ns)) / 0.0625 * 16.0;
+          if (off16 > 32767.0) off16 = 32767.0;
+          if (off16 < -32768.0) off16 = -32768.0;
+          if (gd > 32767) gd = 32767;
+          if (gd < -32768) gd = -32768;
+          t.set_row(ch, k, int'(off16), gd);
+        end
+      end
+      plant.temp_c = keep;
+      for (int j = 0; j < 32; j++) t.set_walk(j, walk_scale * (31 - j) + $urandom_range(3, 0));
+      return t;
+    endfunction
+
+    function lrp_table random_table();
+      lrp_table t = new();
+      foreach (t.w[i]) t.w[i] = $urandom;
+      // keep gains within a few percent so ranges stay sane
+      for (int i = 0; i < 1056; i++) t.w[i][31:16] = 16'($signed($urandom_range(8000, 0)) - 4000);
+      return t;
+    endfunction
+  endclass
+
+  // scoreboard
+
+  class scoreboard;
+    lrp_model model;
+    tb_memory mem;
+    int unsigned points_checked = 0;
+    int unsigned records_checked = 0;
+    int unsigned writebacks = 0;
+    int unsigned dumps_checked = 0;
+    longint worst_latency = 0;
+    longint worst_wb_latency = 0;
+    bit print_records = 0;
+
+    function new(lrp_model model, tb_memory mem);
+      this.model = model;
+      this.mem = mem;
+    endfunction
+
+    function bit in_ring(bit [31:0] a);
+      bit [31:0] base = model.regs[REG_DMA_BASE];
+      int size = model.regs[REG_DMA_SIZE][15:0];
+      return a >= base && a < base + 16 * size;
+    endfunction
+
+    function dv_point owner(bit [31:0] a, bit errored);
+      dv_point q[$];
+      q = errored ? model.err_points : model.claim_q;
+      foreach (q[i]) begin
+        int len = POINT_REC_BYTES + (q[i].cfg.dump ? DUMP_BYTES : 0);
+        if (a >= q[i].buf_addr && a < q[i].buf_addr + len) return q[i];
+      end
+      return null;
+    endfunction
+
+    function string rec_diff(dv_point p, int ch, bit [31:0] a);
+      byte unsigned got[64];
+      string s;
+      int first = -1;
+      for (int i = 0; i < 64; i++) begin
+        got[i] = mem.read8(a + i);
+        if (got[i] != p.rec[ch][i] && first < 0) first = i;
+      end
+      if (first < 0) return "";
+      s = $sformatf("point %0d channel %0d record differs from byte %0d\n", p.num, ch, first);
+      s = {s, "  field      expected   seen\n"};
+      s = {s, $sformatf("  point      %8h   %8h\n", le(p.rec[ch], 0, 4), le(got, 0, 4))};
+      s = {s, $sformatf("  flags      %8h   %8h\n", le(p.rec[ch], 4, 2), le(got, 4, 2))};
+      s = {s, $sformatf("  chan/n     %8h   %8h\n", le(p.rec[ch], 6, 2), le(got, 6, 2))};
+      s = {s, $sformatf("  temp       %8h   %8h\n", le(p.rec[ch], 8, 2), le(got, 8, 2))};
+      s = {s, $sformatf("  bg         %8h   %8h\n", le(p.rec[ch], 10, 2), le(got, 10, 2))};
+      s = {s, $sformatf("  ref m/d    %8h   %8h\n", le(p.rec[ch], 12, 4), le(got, 12, 4))};
+      for (int e = 0; e < 4; e++) begin
+        s = {s, $sformatf("  e%0d range   %8h   %8h\n", e, le(p.rec[ch], 16+12*e, 4), le(got, 16+12*e, 4))};
+        s = {s, $sformatf("  e%0d time    %8h   %8h\n", e, le(p.rec[ch], 20+12*e, 4), le(got, 20+12*e, 4))};
+        s = {s, $sformatf("  e%0d sig/wid %8h   %8h\n", e, le(p.rec[ch], 24+12*e, 4), le(got, 24+12*e, 4))};
+      end
+      foreach (p.echoes[ch][i])
+      s = {s, $sformatf("  model candidate bin %0d f %0d s0 %0d s1x2 %0d dropped %0d\n",
+                        p.echoes[ch][i].pos, p.echoes[ch][i].f, p.echoes[ch][i].s0,
+                        p.echoes[ch][i].s1x2, p.echoes[ch][i].dropped)};
+      s = {s, $sformatf("  model bsum %0d t_ref %0d ref %0d/%0d have %0d%0d", p.bsum[ch], p.t_ref,
+                        p.ref_time[0], p.ref_time[1], p.have_ref[0], p.have_ref[1])};
+      return s;
+    endfunction
+
+    function longint le(byte unsigned b[64], int at, int n);
+      longint v = 0;
+      for (int i = n - 1; i >= 0; i--) v = (v << 8) | b[at+i];
+      return v;
+    endfunction
+
+    function void time_detail(dv_point p);
+      for (int ch = 0; ch < 64; ch++) begin
+        int k = 0;
+        foreach (p.echoes[ch][i]) begin
+          bit [31:0] got;
+          dv_echo e = p.echoes[ch][i];
+          string win = "";
+          if (e.dropped) continue;
+          got = mem.read32(p.buf_addr + 64 * ch + 20 + 12 * k);
+          if (got != e.time16) begin
+            for (int b = e.pos - 3; b <= e.pos + 3; b++)
+            if (b >= 0 && b < 1024) win = {win, $sformatf(" %0d:%0d/%0d", b, p.h[ch][b], p.r[ch][b])};
+            $display("time: point %0d ch %0d echo %0d bin %0d expected %0d seen %0d bsum %0d window%s",
+                     p.num, ch, k, e.pos, e.time16, got, p.bsum[ch], win);
+          end
+          k++;
+        end
+      end
+    endfunction
+
+    function void check_point(dv_point p, longint wb_cycle);
+      int bad = 0;
+      check(!p.tbl_unknown, $sformatf("point %0d delivered although no table was loaded", p.num));
+      for (int ch = 0; ch < 64; ch++) begin
+        string d = rec_diff(p, ch, p.buf_addr + 64 * ch);
+        check(p.rec_writes[ch] == 1, $sformatf("point %0d channel %0d record written %0d times",
+                                               p.num, ch, p.rec_writes[ch]));
+        records_checked++;
+        if (d != "") begin
+          bad++;
+          if (bad <= 3) fail(d);
+        end else tb_checks++;
+      end
+      if (bad > 0) begin
+        int nf[8];
+        string names[8] = '{"header", "flags", "echo count", "bg", "range", "time", "signal", "width"};
+        string msg = $sformatf("point %0d: %0d of 64 records differ; fields:", p.num, bad);
+        foreach (nf[i]) nf[i] = 0;
+        for (int ch = 0; ch < 64; ch++) begin
+          bit [31:0] a = p.buf_addr + 64 * ch;
+          for (int i = 0; i < 64; i++) begin
+            int f;
+            if (mem.read8(a + i) == p.rec[ch][i]) continue;
+            if (i < 4 || i == 6 || (i >= 8 && i < 10) || i >= 12 && i < 16) f = 0;
+            else if (i < 6) f = 1;
+            else if (i == 7) f = 2;
+            else if (i < 12) f = 3;
+            else case ((i - 16) % 12)
+              0, 1, 2, 3: f = 4;
+              4, 5, 6, 7: f = 5;
+              8, 9: f = 6;
+              default: f = 7;
+            endcase
+            nf[f]++;
+          end
+        end
+        foreach (nf[i]) if (nf[i] > 0) msg = {msg, $sformatf(" %s %0d bytes", names[i], nf[i])};
+        if ($test$plusargs("dbg_time")) time_detail(p);
+        fail(msg);
+      end
+      if (p.cfg.dump) begin
+        int dbad = 0;
+        for (int ch = 0; ch < 66; ch++)
+        for (int b = 0; b < 1024; b++) begin
+          bit [31:0] got = mem.read32(p.buf_addr + 4096 + 4096 * ch + 4 * b);
+          bit [31:0] exp = model.dump_word(p, ch, b);
+          if (got != exp) begin
+            dbad++;
+            if (dbad <= 5)
+              fail($sformatf("point %0d dump channel %0d bin %0d: expected %08h seen %08h", p.num,
+                             ch, b, exp, got));
+          end
+        end
+        check(dbad == 0, $sformatf("point %0d dump: %0d words differ", p.num, dbad));
+        dumps_checked++;
+      end
+      if (p.last_rec_cycle - p.close_cycle > worst_latency)
+        worst_latency = p.last_rec_cycle - p.close_cycle;
+      if (wb_cycle - p.close_cycle > worst_wb_latency) worst_wb_latency = wb_cycle - p.close_cycle;
+      p.state = PT_DONE;
+      points_checked++;
+    endfunction
+
+    function void on_write(axi_wburst_t d);
+      if (in_ring(d.addr)) begin
+        dv_wb e;
+        check(d.len == 1, $sformatf("descriptor write-back at 0x%08h of %0d beats", d.addr, d.len));
+        if (model.wb_q.size() == 0) begin
+          fail($sformatf("unexpected descriptor write-back at 0x%08h: %032h", d.addr, d.data[0]));
+          return;
+        end
+        e = model.wb_q.pop_front();
+        writebacks++;
+        check(d.addr == e.addr, $sformatf("write-back at 0x%08h, expected descriptor 0x%08h",
+                                          d.addr, e.addr));
+        for (int k = 0; k < 3; k++)
+        check(d.data[0][32*k+:32] == e.w[k], $sformatf("write-back 0x%08h word %0d: %08h, expected %08h",
+                                                     d.addr, k, d.data[0][32*k+:32], e.w[k]));
+        if (e.check_point_field)
+          check(d.data[0][127:96] == e.w[3], $sformatf("write-back 0x%08h status %08h, expected %08h",
+                                                     d.addr, d.data[0][127:96], e.w[3]));
+        else
+          check(d.data[0][111:96] == e.w[3][15:0], $sformatf(
+                "write-back 0x%08h status %08h, expected low half %04h", d.addr, d.data[0][127:96],
+                e.w[3][15:0]));
+        model.int_must[IRQ_DESC_DONE] = 1;
+        if (e.pt != null && e.pt.state == PT_CLAIMED) begin
+          check(model.claim_q.size() > 0 && model.claim_q[0] == e.pt,
+                $sformatf("point %0d written back out of order", e.pt.num));
+          if (model.claim_q.size() > 0 && model.claim_q[0] == e.pt) void'(model.claim_q.pop_front());
+          check_point(e.pt, d.last_cycle);
+        end
+        return;
+      end
+      begin
+        dv_point p = owner(d.addr, d.resp != 0);
+        int off;
+        if (p == null) begin
+          fail($sformatf("write of %0d beats to 0x%08h owned by no claimed point", d.len, d.addr));
+          return;
+        end
+        off = d.addr - p.buf_addr;
+        check(d.aw_cycle > p.close_cycle, $sformatf("point %0d written at cycle %0d before its close %0d",
+                                                    p.num, d.aw_cycle, p.close_cycle));
+        if (off < POINT_REC_BYTES) begin
+          int ch = off / 64;
+          check(off % 64 == 0 && d.len == 4, $sformatf("record write at offset %0d of %0d beats", off,
+                                                       d.len));
+          for (int c = ch + 1; c < 64; c++)
+          check(p.rec_writes[c] == 0, $sformatf("point %0d record %0d written after record %0d",
+                                                p.num, ch, c));
+          p.rec_writes[ch]++;
+          p.last_rec_cycle = d.last_cycle;
+        end else begin
+          check(p.cfg.dump, $sformatf("point %0d: dump write at offset %0d without DUMP", p.num, off));
+        end
+      end
+    endfunction
+  endclass
+
+  // environment and tests
+
+  class lrp_env;
+    virtual lrp_tb_if vif;
+    tb_memory mem;
+    lrp_model model;
+    lrp_plant plant;
+    stream_driver stream;
+    temp_sensor temp;
+    apb_master apb;
+    axi_slave axi;
+    firmware fw;
+    scoreboard sb;
+    longint max_cycles = 400000;
+    bit stop_loop = 0;
+    bit [7:0] tag = 8'h10;
+    int unsigned table_loads = 0;
+    bit [31:0] last_apb_rdata;
+
+    function new(virtual lrp_tb_if vif);
+      this.vif = vif;
+      mem = new();
+      model = new(mem);
+      plant = new();
+      stream = new(vif);
+      temp = new(vif);
+      apb = new(vif);
+      axi = new(vif, mem);
+      fw = new(apb, mem);
+      sb = new(model, mem);
+    endfunction
+
+    // cycle loop
+
+    int unsigned rst_count = 0;
+
+    task run_loop();
+      bit live;
+      forever begin
+        @(posedge vif.clk);
+        model.now = vif.cycle;
+        if (!vif.rst_n) model.reset();
+        if (vif.rst_n) begin
+          // register writes of this cycle count for a point starting now, ARM only from the next
+          apb.sample();
+          monitor_apb();
+          // the code of the marker's cycle is what a point starting there latches
+          model.on_temp(vif.temp_code);
+          monitor_ports();
+          model.apply_arm();
+          stream.sample();
+          axi.sample();
+          monitor_axi();
+        end else begin
+          stream.sample();
+          apb.sample();
+          axi.sample();
+        end
+        // a factory run is seen to end by its interrupt, which its test enables
+        if (model.fact_pending && vif.irq && vif.rst_n) model.factory_done();
+        @(negedge vif.clk);
+        // reset is driven from here, so that an access can start in the first cycle after it
+        live = 1;
+        if (rst_count > 0) begin
+          rst_count--;
+          vif.rst_n <= (rst_count == 0);
+          live = (rst_count == 0);
+        end
+        stream.drive(live);
+        apb.drive(live);
+        axi.drive(live);
+        temp.drive();
+      end
+    endtask
+
+    task watchdog();
+      while (vif.cycle < max_cycles) @(posedge vif.clk);
+      $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
+    endtask
+
+    longint low_start = -1;
+
+    function void monitor_ports();
+      bit rdy = vif.tdc_ready[0];
+      if ($test$plusargs("dbg_ready")) begin
+        if (!rdy && low_start < 0) low_start = vif.cycle;
+        if (rdy && low_start >= 0) begin
+          if (vif.cycle - low_start > 20)
+            $display("ready low for %0d cycles from cycle %0d, markers sent %0d, model points %0d",
+                     vif.cycle - low_start, low_start, stream.sent_markers, model.points.size());
+          low_start = -1;
+        end
+      end
+      if (vif.mrk_valid && vif.mrk_ready) model.on_marker(vif.mrk_tag);
+      for (int l = 0; l < 4; l++) if (vif.tdc_valid[l] && rdy) model.on_event(vif.tdc_data[l]);
+    endfunction
+
+    function bit is_dynamic(bit [11:0] a);
+      return a == REG_STATUS || a == REG_TEMP_STATUS || a == REG_CAL_STATUS || a == REG_DESC_TAIL ||
+          a == REG_DROP_COUNT || a == REG_DMA_STATUS || a == REG_DMA_ERR_ADDR ||
+          a == REG_INT_STATUS || a == REG_HEALTH_STATUS || a == REG_HEALTH_CHAN ||
+          a == REG_TBL_DATA || (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE) ||
+          a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL;
+    endfunction
+
+    function void monitor_apb();
+      while (apb.completed.size() > 0) begin
+        apb_done_t d = apb.completed.pop_front();
+        if ($test$plusargs("dbg_apb"))
+          $display("apb cycle %0d %s 0x%03h %08h err %0d markers %0d", d.cycle, d.write ? "write" : "read",
+                   d.addr, d.write ? d.wdata : d.rdata, d.err, stream.sent_markers);
+        if (d.write) begin
+          bit exp = model.apb_write(d.addr, d.wdata);
+          check(d.err == exp, $sformatf("apb write 0x%03h = %08h: PSLVERR %0d, expected %0d", d.addr,
+                                        d.wdata, d.err, exp));
+        end else begin
+          bit [31:0] v;
+          bit known;
+          bit exp = model.apb_read(d.addr, v, known);
+          check(d.err == exp, $sformatf("apb read 0x%03h: PSLVERR %0d, expected %0d", d.addr, d.err,
+                                        exp));
+          if (!exp && known && !is_dynamic(d.addr))
+            check(d.rdata == v, $sformatf("apb read 0x%03h: %08h, expected %08h", d.addr, d.rdata, v));
+        end
+      end
+    endfunction
+
+    function void monitor_axi();
+      while (axi.rstart.size() > 0) begin
+        axi_rburst_t s = axi.rstart.pop_front();
+        foreach (model.table_bufs[i])
+        if (s.addr == model.table_bufs[i]) begin
+          model.table_load_begin(s.addr);
+          if ($test$plusargs("dbg_apb")) $display("table load of 0x%08h begins at cycle %0d", s.addr, vif.cycle);
+        end
+        if ($test$plusargs("dbg_apb") && s.len == 1)
+          $display("descriptor read 0x%08h at cycle %0d", s.addr, vif.cycle);
+      end
+      while (axi.rdone.size() > 0) begin
+        axi_rburst_t s = axi.rdone.pop_front();
+        foreach (model.table_bufs[i]) begin
+          bit [31:0] t = model.table_bufs[i];
+          if (s.addr <= t + TBL_IMAGE_BYTES - 16 && s.addr + 16 * s.len > t + TBL_IMAGE_BYTES - 16) begin
+            model.table_load_done(t);
+            table_loads++;
+            model.table_bufs.delete(i);
+            break;
+          end
+        end
+      end
+      while (axi.wdone.size() > 0) begin
+        if ($test$plusargs("dbg_apb") && axi.wdone[0].len == 1)
+          $display("write-back 0x%08h at cycle %0d", axi.wdone[0].addr, vif.cycle);
+        sb.on_write(axi.wdone.pop_front());
+      end
+    endfunction
+
+    // utilities
+
+    task cycles(int n);
+      repeat (n) @(posedge vif.clk);
+    endtask
+
+    task reset(int len = 20);
+      rst_count = len;
+      while (rst_count > 0) @(posedge vif.clk);
+      @(posedge vif.clk);
+    endtask
+
+    task wait_init();
+      bit [31:0] s;
+      int n = 0;
+      do begin
+        apb.read(REG_STATUS, s);
+        n++;
+        if (!s[2]) cycles(100);
+      end while (!s[2] && n < 60);
+      check(s[2], "STATUS.INIT_DONE never set");
+    endtask
+
+    task write(bit [11:0] a, bit [31:0] d);
+      apb.write(a, d);
+    endtask
+
+    task read(bit [11:0] a, output bit [31:0] d);
+      apb.read(a, d);
+    endtask
+
+    task expect_reg(bit [11:0] a, bit [31:0] exp, bit [31:0] mask = '1, string what = "");
+      bit [31:0] d;
+      apb.read(a, d);
+      check((d & mask) == (exp & mask), $sformatf("register 0x%03h %s: %08h, expected %08h (mask %08h)",
+                                                  a, what, d, exp, mask));
+    endtask
+
+    function void new_shot(bit [31:0] words[$], int gap = 0, bit marker = 1);
+      tb_shot s = new();
+      s.words = words;
+      s.tag = tag;
+      s.gap_before = gap;
+      s.send_marker = marker;
+      tag++;
+      stream.shots.push_back(s);
+    endfunction
+
+    function void plant_shots(int n, int gap = 0);
+      for (int i = 0; i < n; i++) begin
+        bit [31:0] w[$];
+        plant.gen_shot(tag, w);
+        new_shot(w, gap);
+      end
+    endfunction
+
+    function void sync_shot();
+      bit [31:0] none[$];
+      new_shot(none, 4);
+    endfunction
+
+    task wait_stream_idle(longint limit = 0);
+      while (!stream.idle()) @(posedge vif.clk);
+    endtask
+
+    task wait_markers(longint n);
+      while (stream.sent_markers < n) @(posedge vif.clk);
+    endtask
+
+    // the usual start: ring, table, configuration
+    task bring_up(bit [31:0] frame_cfg = 32'h0004_0020, bit [31:0] gate = 32'h03ff_0018,
+                  int ring = 64);
+      temp.code = plant.temp_code();
+      cycles(4);
+      wait_init();
+      fw.setup_ring(ring);
+      load_table(fw.make_table(plant, 0, 8));
+      write(REG_FRAME_CFG, frame_cfg);
+      write(REG_FRAME_GATE, gate);
+      write(REG_REF_WIN, {6'b0, 10'd400, 6'b0, 10'd0});
+    endtask
+
+    task load_table(lrp_table t);
+      int loads0 = table_loads;
+      fw.post_table(t);
+      while (table_loads == loads0 && vif.cycle < max_cycles) cycles(10);
+      // the write-back follows the last read
+      cycles(200);
+    endtask
+
+    task post_points(int n, bit dump = 0);
+      repeat (n) fw.post_point(dump);
+    endtask
+
+    task arm();
+      write(REG_CTRL, 1);
+      cycles(8);
+    endtask
+
+    // n points of shots, disarmed during the last one
+    task run_points(int npoints, int shots, int gap = 0, bit plant_events = 1);
+      longint m0 = stream.sent_markers;
+      arm();
+      sync_shot();
+      for (int p = 0; p < npoints; p++) begin
+        if (plant_events) plant_shots(shots, gap);
+        else for (int s = 0; s < shots; s++) begin
+          bit [31:0] none[$];
+          new_shot(none, gap);
+        end
+      end
+      wait_markers(m0 + 1 + (npoints - 1) * shots + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+    endtask
+
+    task quiesce(int limit = 60000);
+      longint t0 = vif.cycle;
+      while ((model.wb_q.size() > 0 || model.claim_q.size() > 0 || !stream.idle() ||
+              axi.b_outstanding > 0 || axi.arq.size() > 0) && vif.cycle - t0 < limit)
+        cycles(16);
+      // dropped points are still swept: wait until no context is in use and the DMA is idle
+      begin
+        bit [31:0] st;
+        do begin
+          cycles(64);
+          apb.read(REG_STATUS, st);
+        end while ((st[11:8] != 0 || st[6] || st[0]) && vif.cycle - t0 < limit);
+      end
+      cycles(200);
+      check(model.wb_q.size() == 0, $sformatf("%0d descriptor write-backs never seen (next at 0x%08h)",
+                                              model.wb_q.size(),
+                                              model.wb_q.size() ? model.wb_q[0].addr : 0));
+      check(model.claim_q.size() == 0, $sformatf("%0d claimed points never written back",
+                                                 model.claim_q.size()));
+    endtask
+
+    // counters and status against the model, when nothing moves
+    task check_counters(bit overrun_zero = 1);
+      string names[13] = '{"ACCEPTED", "TAG_ERR", "CHAN_ERR", "TDC_ERR", "GATED", "DISARMED",
+                           "SATURATED", "MARKER_ERR", "MARKER_DISARMED", "OVERRUN", "POINTS",
+                           "REF_MISSING", "REF_DOUBLE"};
+      bit [31:0] d;
+      for (int i = 0; i < 13; i++) begin
+        apb.read(12'(REG_CNT_ACCEPTED + 4 * i), d);
+        if (i == model.CNT_OVERRUN) begin
+          if (overrun_zero) check(d == 0, $sformatf("CNT_OVERRUN %0d, expected 0", d));
+          else $display("info: CNT_OVERRUN = %0d", d);
+        end else
+          check(d == model.sat32(model.cnt[i]), $sformatf("CNT_%s %0d, expected %0d", names[i], d,
+                                                         model.cnt[i]));
+      end
+      apb.read(REG_DROP_COUNT, d);
+      check(d == model.drop_count, $sformatf("DROP_COUNT %0d, expected %0d", d, model.drop_count));
+      apb.read(REG_DESC_TAIL, d);
+      check(d == model.tail, $sformatf("DESC_TAIL %0d, expected %0d", d, model.tail));
+      apb.read(REG_DMA_STATUS, d);
+      check(d[0] == model.halted, $sformatf("DMA_STATUS.HALTED %0d, expected %0d", d[0], model.halted));
+      check(d[1] == 0, "DMA_STATUS.BUSY set when idle");
+      check(d[2] == model.flush_refused, $sformatf("DMA_STATUS.FLUSH_REFUSED %0d, expected %0d", d[2],
+                                                   model.flush_refused));
+      apb.read(REG_INT_STATUS, d);
+      check((d & model.int_must) == model.int_must, $sformatf("INT_STATUS %03h lacks bits %03h", d,
+                                                              model.int_must));
+      check((d & ~(model.int_must | model.int_may | (overrun_zero ? 10'h0 : 10'h120))) == 0,
+            $sformatf("INT_STATUS %03h has unexpected bits (expected %03h)", d, model.int_must));
+      begin
+        bit [31:0] h;
+        apb.read(REG_HEALTH_STATUS, h);
+        check((h & model.health_must) == model.health_must &&
+              (h & ~(model.health_must | model.health_may | (overrun_zero ? 5'h0 : 5'h10))) == 0,
+              $sformatf("HEALTH_STATUS %02h, expected %02h (may %02h)", h, model.health_must,
+                        model.health_may));
+        apb.read(REG_HEALTH_CHAN, h);
+        check(h == model.health_chan, $sformatf("HEALTH_CHAN %0d, expected %0d", h, model.health_chan));
+      end
+      check(vif.irq == ((d & model.regs[REG_INT_ENABLE]) != 0), $sformatf(
+            "o_irq %0d with INT_STATUS %03h INT_ENABLE %03h", vif.irq, d, model.regs[REG_INT_ENABLE]));
+      apb.read(REG_STATUS, d);
+      check(d[0] == 0 && d[2] == 1 && d[11:8] == 0 && d[13:12] == 3,
+            $sformatf("STATUS %08h when idle, expected RUNNING 0, INIT_DONE 1, no context, both buffers free", d));
+    endtask
+
+    task finish();
+      $display("summary: points checked %0d, records %0d, dumps %0d, write-backs %0d, checks %0d, failures %0d",
+               sb.points_checked, sb.records_checked, sb.dumps_checked, sb.writebacks, tb_checks,
+               tb_errors);
+      if (sb.points_checked > 0)
+        $display("record latency: worst %0d cycles (%0.2f us) to the last record, %0d cycles (%0.2f us) to the write-back",
+                 sb.worst_latency, sb.worst_latency * CLK_NS / 1000.0, sb.worst_wb_latency,
+                 sb.worst_wb_latency * CLK_NS / 1000.0);
+      if (model.unmodeled != "") fail({"the model does not cover: ", model.unmodeled});
+      if (tb_errors == 0 && tb_checks > 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    endtask
+
+    `include "lrp_tests.svh"
+  endclass
+
+endpackage

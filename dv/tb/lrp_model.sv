@@ -1,0 +1,1349 @@
+package lrp_model_pkg;
+  import lrp_pkg::*;
+  import lrp_tb_common_pkg::*;
+
+  // point states at the memory side
+  typedef enum int {
+    PT_OPEN,
+    PT_CLAIMED,
+    PT_DROPPED,
+    PT_ERRORED,
+    PT_DONE
+  } pt_state_e;
+
+  class dv_echo;
+    int pos;
+    longint f;
+    longint s0;
+    longint s1x2;
+    bit dropped;
+    int time16;
+    int sig;
+    int width;
+    int range16;
+  endclass
+
+  class dv_point;
+    int num;
+    dv_cfg_t cfg;
+    int temp;
+    lrp_table tbl;
+    bit tbl_unknown;
+    bit factory;
+    bit factory_last;
+    longint start_cycle;
+    longint close_cycle;
+    bit tag_err;
+    bit marker_err;
+    bit event_err;
+    int shots_seen;
+
+    bit [9:0] h[66][1024];
+    bit [14:0] r[66][1024];
+    int unsigned sat_events[66];
+    int unsigned acc_events[66];
+    int unsigned accepted;
+    int unsigned saturated;
+    int ref_missing;
+    int ref_double;
+
+    // per-shot reference monitor
+    int ref_shot_n[2];
+    int ref_shot_min[2];
+    int ref_shot_max[2];
+
+    // results
+    bit ref_lost;
+    bit have_ref[2];
+    int ref_time[2];
+    int t_ref;
+    int t_use;
+    int t_nom;
+    bit drift;
+    longint nom4[2];
+    bit temp_clamped;
+    byte unsigned rec[64][64];
+    dv_echo echoes[64][$];
+    longint bsum[64];
+
+    // memory side
+    pt_state_e state = PT_OPEN;
+    int desc_idx;
+    bit [31:0] buf_addr;
+    longint last_rec_cycle;
+    int rec_writes[64];
+
+    function new(int num);
+      this.num = num;
+      foreach (h[ch, b]) begin
+        h[ch][b] = 0;
+        r[ch][b] = 0;
+      end
+      foreach (sat_events[ch]) begin
+        sat_events[ch] = 0;
+        acc_events[ch] = 0;
+      end
+      foreach (rec_writes[ch]) rec_writes[ch] = 0;
+      accepted = 0;
+      saturated = 0;
+      ref_missing = 0;
+      ref_double = 0;
+      shots_seen = 0;
+      ref_shot_reset();
+    endfunction
+
+    function void ref_shot_reset();
+      for (int i = 0; i < 2; i++) begin
+        ref_shot_n[i] = 0;
+        ref_shot_min[i] = 1024;
+        ref_shot_max[i] = -1;
+      end
+    endfunction
+  endclass
+
+  // expected descriptor write-back
+  class dv_wb;
+    bit [31:0] addr;
+    bit [31:0] w[4];
+    bit check_point_field;
+    dv_point pt;
+    bit is_table;
+  endclass
+
+  class lrp_model;
+    tb_memory mem;
+
+    // register file
+    bit [31:0] regs[bit [11:0]];
+    bit [9:0] int_must;
+    bit [9:0] int_may;
+    bit [4:0] health_must;
+    bit [4:0] health_may;
+
+    // framing
+    bit armed;
+    bit synced;
+    bit [7:0] open_tag;
+    dv_point cur;
+    int next_num;
+    int temp_now;
+    longint now;
+
+    // counters, in register order from 0x080
+    longint unsigned cnt[13];
+    longint unsigned drop_count;
+
+    // ring
+    int tail;
+    bit halted;
+    bit flush_refused;
+    bit [31:0] err_addr;
+    bit err_addr_valid;
+    dv_wb wb_q[$];
+    dv_point points[$];
+    dv_point claim_q[$];
+
+    // table
+    lrp_table active;
+    lrp_table shadow;
+    bit shadow_ready;
+    bit tbl_unknown;
+    bit [31:0] table_bufs[$];
+
+    // scenario counts, for tests that must reach a case
+    int unsigned stat[string];
+
+    function void note(string name);
+      if (stat.exists(name)) stat[name]++;
+      else stat[name] = 1;
+    endfunction
+
+    function int unsigned seen(string name);
+      return stat.exists(name) ? stat[name] : 0;
+    endfunction
+
+    // drift filter
+    bit track_valid;
+    longint track_f;
+
+    // test knobs
+    string unmodeled = "";
+
+    localparam int CNT_ACCEPTED = 0;
+    localparam int CNT_TAG_ERR = 1;
+    localparam int CNT_CHAN_ERR = 2;
+    localparam int CNT_TDC_ERR = 3;
+    localparam int CNT_GATED = 4;
+    localparam int CNT_DISARMED = 5;
+    localparam int CNT_SATURATED = 6;
+    localparam int CNT_MARKER_ERR = 7;
+    localparam int CNT_MARKER_DISARMED = 8;
+    localparam int CNT_OVERRUN = 9;
+    localparam int CNT_POINTS = 10;
+    localparam int CNT_REF_MISSING = 11;
+    localparam int CNT_REF_DOUBLE = 12;
+
+    function new(tb_memory mem);
+      this.mem = mem;
+      log_table();
+      reset();
+    endfunction
+
+    function void reset();
+      regs.delete();
+      regs[REG_CTRL] = 0;
+      regs[REG_FRAME_CFG] = 32'h0004_0020;
+      regs[REG_FRAME_GATE] = 32'h03ff_0000;
+      regs[REG_DET_TAPS0] = 32'h0100_0000;
+      regs[REG_DET_TAPS1] = 0;
+      regs[REG_DET_CFG] = 32'h0000_2250;
+      regs[REG_REF_WIN] = 32'h03ff_0000;
+      regs[REG_REF_CFG] = 4;
+      regs[REG_PILEUP_CFG] = 1;
+      regs[REG_CAL_CTRL] = 32'h0000_0340;
+      regs[REG_CAL_TARGET] = 0;
+      regs[REG_CAL_SHOTS] = 4096;
+      regs[REG_TRACK_CFG] = 32'h0000_0100;
+      regs[REG_TEMP_CFG] = 32'h0008_0000;
+      regs[REG_DMA_BASE] = 0;
+      regs[REG_DMA_SIZE] = 0;
+      regs[REG_DESC_HEAD] = 0;
+      regs[REG_INT_ENABLE] = 0;
+      regs[REG_HEALTH_CFG] = 32'h0000_ffff;
+      regs[REG_HEALTH_SAT] = 32'h0000_ffff;
+      regs[REG_TBL_ADDR] = 0;
+      int_must = 0;
+      int_may = 0;
+      health_must = 0;
+      health_may = 0;
+      health_chan = 0;
+      armed = 0;
+      arm_pending = 0;
+      synced = 0;
+      cur = null;
+      track_valid = 0;
+      track_f = 0;
+      next_num = 0;
+      foreach (cnt[i]) cnt[i] = 0;
+      drop_count = 0;
+      tail = 0;
+      halted = 0;
+      flush_refused = 0;
+      err_addr = 0;
+      err_addr_valid = 0;
+      wb_q.delete();
+      points.delete();
+      claim_q.delete();
+      active = null;
+      shadow = null;
+      shadow_ready = 0;
+      tbl_unknown = 0;
+      err_points.delete();
+      fact_req = 0;
+      fact_assign = 0;
+      fact_busy = 0;
+      fact_pending = 0;
+      fact_fail = 0;
+      table_bufs.delete();
+    endfunction
+
+    // registers
+
+    function bit is_defined(bit [11:0] a);
+      case (a)
+        REG_ID, REG_CTRL, REG_STATUS, REG_FRAME_CFG, REG_FRAME_GATE, REG_DET_TAPS0, REG_DET_TAPS1,
+        REG_DET_CFG, REG_REF_WIN, REG_REF_CFG, REG_PILEUP_CFG, REG_CAL_CTRL, REG_CAL_TARGET,
+        REG_CAL_SHOTS, REG_TRACK_CFG, REG_TEMP_CFG, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DMA_BASE,
+        REG_DMA_SIZE, REG_DESC_HEAD, REG_DESC_TAIL, REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR,
+        REG_INT_STATUS, REG_INT_ENABLE, REG_CNT_CLEAR, REG_HEALTH_CFG, REG_HEALTH_SAT,
+        REG_HEALTH_STATUS, REG_HEALTH_CHAN, REG_TBL_ADDR, REG_TBL_DATA, REG_CAL_FAIL0,
+        REG_CAL_FAIL1, REG_CAL_FAIL2:
+        return 1;
+        default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE && a[1:0] == 0);
+      endcase
+    endfunction
+
+    function bit is_ro(bit [11:0] a);
+      case (a)
+        REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL, REG_DROP_COUNT,
+        REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN, REG_TBL_DATA, REG_CAL_FAIL0,
+        REG_CAL_FAIL1, REG_CAL_FAIL2:
+        return 1;
+        default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE);
+      endcase
+    endfunction
+
+    // writable bits of a read-write register
+    function bit [31:0] rw_mask(bit [11:0] a);
+      case (a)
+        REG_CTRL: return 32'h1;
+        REG_FRAME_CFG: return 32'h0007_71ff;
+        REG_FRAME_GATE, REG_REF_WIN: return 32'h03ff_03ff;
+        REG_DET_TAPS0, REG_DET_TAPS1, REG_HEALTH_CFG: return 32'hffff_ffff;
+        REG_DET_CFG: return 32'h0000_3fff;
+        REG_REF_CFG: return 32'h0000_03ff;
+        REG_PILEUP_CFG: return 32'h0000_01ff;
+        REG_CAL_CTRL: return 32'h0000_07f2;
+        REG_CAL_TARGET, REG_TRACK_CFG, REG_HEALTH_SAT, REG_DMA_SIZE, REG_DESC_HEAD:
+        return 32'h0000_ffff;
+        REG_CAL_SHOTS: return 32'h000f_ffff;
+        REG_TEMP_CFG: return 32'h000f_0fff;
+        REG_DMA_BASE: return 32'hffff_fff0;
+        REG_INT_ENABLE: return 32'h0000_03ff;
+        REG_TBL_ADDR: return 32'h0001_07ff;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit dma_idle();
+      return (wb_q.size() == 0) && (claim_q.size() == 0);
+    endfunction
+
+    function bit in_flight();
+      return (cur != null) || !dma_idle();
+    endfunction
+
+    // value is legal for the register
+    function bit legal(bit [11:0] a, bit [31:0] d);
+      case (a)
+        REG_FRAME_CFG:
+        return d[8:0] >= 8 && d[8:0] <= 256 && !(d[13] && !d[12]) && d[18:16] >= 1 && d[18:16] <= 4;
+        REG_FRAME_GATE, REG_REF_WIN: return d[9:0] <= d[25:16];
+        REG_DET_CFG: return d[11:8] >= 1 && d[13:12] >= 1;
+        REG_PILEUP_CFG: return d[8:0] <= 256;
+        REG_CAL_CTRL: return d[7:4] <= 12;
+        REG_CAL_SHOTS: return d[19:0] >= 8;
+        REG_TEMP_CFG: return d[19:16] <= 8;
+        REG_DMA_BASE: return !armed && !in_flight();
+        REG_DMA_SIZE: return d[15:0] != 1 && !armed && !in_flight();
+        REG_DESC_HEAD: return d[15:0] < regs[REG_DMA_SIZE][15:0];
+        REG_TBL_ADDR: return d[10:0] < TABLE_WORDS;
+        default: return 1;
+      endcase
+    endfunction
+
+    // an apb write as seen at the port; returns the predicted PSLVERR
+    function bit apb_write(bit [11:0] a, bit [31:0] d);
+      if (!is_defined(a) || is_ro(a)) return 1;
+      if (!legal(a, d)) return 1;
+      case (a)
+        REG_CTRL: begin
+          // ARM acts from the next cycle, after the markers of this one
+          regs[REG_CTRL] = {31'b0, d[0]};
+          arm_pending = 1;
+          if (d[1]) ring_flush();
+          if (d[2]) err_clear();
+        end
+        REG_CAL_CTRL: begin
+          regs[a] = d & rw_mask(a);
+          if (d[0] && !fact_req && !fact_assign && !fact_busy) fact_req = 1;
+        end
+        REG_INT_STATUS: begin
+          int_must &= ~d[9:0];
+          int_may &= ~d[9:0];
+        end
+        REG_HEALTH_STATUS: begin
+          health_must &= ~d[4:0];
+          health_may &= ~d[4:0];
+        end
+        REG_CNT_CLEAR:
+        if (d[0]) begin
+          foreach (cnt[i]) cnt[i] = 0;
+          drop_count = 0;
+        end
+        REG_DESC_HEAD: begin
+          regs[a] = d & rw_mask(a);
+          dma_kick();
+        end
+        default: regs[a] = d & rw_mask(a);
+      endcase
+      return 0;
+    endfunction
+
+    bit arm_pending;
+
+    function void apply_arm();
+      bit d = regs[REG_CTRL][0];
+      if (!arm_pending) return;
+      arm_pending = 0;
+      if (d && !armed) begin
+        armed = 1;
+        synced = 0;
+      end else if (!d && armed) begin
+        armed = 0;
+        if (cur == null) synced = 0;
+      end
+    endfunction
+
+    // predicted read; known = 0 when the value depends on timing the model does not track
+    function bit apb_read(bit [11:0] a, output bit [31:0] v, output bit known);
+      known = 1;
+      v = 0;
+      if (!is_defined(a)) return 1;
+      if (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE) begin
+        v = sat32(cnt[(a-REG_CNT_ACCEPTED)/4]);
+        if (a == REG_CNT_OVERRUN) known = 0;
+        return 0;
+      end
+      case (a)
+        REG_ID: v = LRP_ID;
+        REG_STATUS: known = 0;
+        REG_TEMP_STATUS: known = 0;
+        REG_CAL_STATUS: known = 0;
+        REG_CAL_CTRL: v = regs[a] | (fact_req || fact_assign || fact_busy);
+        REG_CAL_FAIL0: v = fact_fail[31:0];
+        REG_CAL_FAIL1: v = fact_fail[63:32];
+        REG_CAL_FAIL2: v = {30'b0, fact_fail[65:64]};
+        REG_DESC_TAIL: v = tail;
+        REG_DROP_COUNT: v = sat32(drop_count);
+        REG_DMA_STATUS: v = {29'b0, flush_refused, !dma_idle(), halted};
+        REG_DMA_ERR_ADDR: v = err_addr;
+        REG_INT_STATUS: begin
+          v = int_must;
+          known = (int_may == 0);
+        end
+        REG_HEALTH_STATUS: begin
+          v = health_must;
+          known = (health_may == 0);
+        end
+        REG_HEALTH_CHAN: v = health_chan;
+        REG_TBL_DATA: known = 0;
+        REG_CNT_CLEAR: v = 0;
+        default: v = regs.exists(a) ? regs[a] : 0;
+      endcase
+      return 0;
+    endfunction
+
+    function bit [31:0] sat32(longint unsigned x);
+      return (x > 32'hffff_ffff) ? 32'hffff_ffff : x[31:0];
+    endfunction
+
+    function dv_cfg_t decode_cfg();
+      dv_cfg_t c;
+      bit [31:0] f = regs[REG_FRAME_CFG];
+      c.shots = f[8:0];
+      c.mode = f[12];
+      c.pileup = f[13];
+      c.dump = f[14];
+      c.echoes = f[18:16];
+      c.gate_lo = regs[REG_FRAME_GATE][9:0];
+      c.gate_hi = regs[REG_FRAME_GATE][25:16];
+      for (int k = 0; k < 4; k++) begin
+        c.taps[k] = regs[REG_DET_TAPS0][8*k+:8];
+        c.taps[k+4] = regs[REG_DET_TAPS1][8*k+:8];
+      end
+      c.k = regs[REG_DET_CFG][7:0];
+      c.pulse_width = regs[REG_DET_CFG][11:8];
+      c.window = regs[REG_DET_CFG][13:12];
+      c.ref_lo = regs[REG_REF_WIN][9:0];
+      c.ref_hi = regs[REG_REF_WIN][25:16];
+      c.ref_min = regs[REG_REF_CFG][9:0];
+      c.ns_floor = regs[REG_PILEUP_CFG][8:0];
+      c.track = regs[REG_CAL_CTRL][1];
+      c.track_shift = regs[REG_CAL_CTRL][7:4];
+      c.track_margin = regs[REG_TRACK_CFG][15:0];
+      c.walk_shift = regs[REG_CAL_CTRL][10:8];
+      c.t_base = regs[REG_TEMP_CFG][11:0];
+      c.t_shift = regs[REG_TEMP_CFG][19:16];
+      return c;
+    endfunction
+
+    // framing
+
+    function void on_temp(int code);
+      temp_now = code;
+    endfunction
+
+    function void start_point();
+      cur = new(next_num);
+      next_num++;
+      cur.cfg = decode_cfg();
+      cur.temp = temp_now;
+      cur.start_cycle = now;
+      if (shadow_ready) begin
+        active = shadow;
+        shadow_ready = 0;
+        tbl_unknown = 0;
+      end
+      if (active == null) begin
+        // table contents after reset are not specified: such a point must not be delivered
+        active = new();
+        foreach (active.w[i]) active.w[i] = 0;
+        tbl_unknown = 1;
+      end
+      cur.tbl = active;
+      cur.tbl_unknown = tbl_unknown;
+      // factory run bookkeeping
+      if (fact_req) begin
+        fact_req = 0;
+        fact_assign = 1;
+        fact_busy = 1;
+        fact_left = regs[REG_CAL_SHOTS][19:0];
+        fact_first = 1;
+      end
+      if (fact_assign) begin
+        cur.factory = 1;
+        if (fact_left <= cur.cfg.shots) begin
+          cur.factory_last = 1;
+          fact_assign = 0;
+        end else fact_left -= cur.cfg.shots;
+      end
+
+    endfunction
+
+    function void on_marker(bit [7:0] tag);
+      if (cur == null && !armed) begin
+        cnt[CNT_MARKER_DISARMED]++;
+        return;
+      end
+      if (cur == null) begin
+        cnt[CNT_MARKER_DISARMED]++;
+        synced = 1;
+        open_tag = tag + 8'd1;
+        start_point();
+        return;
+      end
+      if (tag != open_tag) begin
+        cnt[CNT_MARKER_ERR]++;
+        cur.marker_err = 1;
+      end
+      open_tag = tag + 8'd1;
+      ref_shot_end();
+      cur.shots_seen++;
+      if (cur.shots_seen == cur.cfg.shots) begin
+        dv_point p = cur;
+        close_point();
+        if (armed) start_point();
+        else begin
+          cur = null;
+          synced = 0;
+        end
+        claim(p);
+      end
+    endfunction
+
+    function void on_event(bit [31:0] w);
+      bit [1:0] flags = w[31:30];
+      bit [7:0] tag = w[29:22];
+      int ch = w[21:15];
+      int bin = w[14:5];
+      int res = w[4:0];
+      if (cur == null) begin
+        cnt[CNT_DISARMED]++;
+        return;
+      end
+      if (flags[0]) begin
+        cnt[CNT_TDC_ERR]++;
+        cur.event_err = 1;
+        return;
+      end
+      if (ch > 65) begin
+        cnt[CNT_CHAN_ERR]++;
+        cur.event_err = 1;
+        return;
+      end
+      if (tag != open_tag) begin
+        cnt[CNT_TAG_ERR]++;
+        cur.tag_err = 1;
+        return;
+      end
+      if (ch < 64) begin
+        if (bin > cur.cfg.gate_hi) begin
+          cnt[CNT_GATED]++;
+          return;
+        end
+        if (bin < cur.cfg.gate_lo) begin
+          if (cur.cfg.mode == 0) begin
+            cnt[CNT_GATED]++;
+            return;
+          end
+          bin = cur.cfg.gate_lo - 1;
+        end
+      end
+      cnt[CNT_ACCEPTED]++;
+      cur.accepted++;
+      cur.acc_events[ch]++;
+      if (cur.h[ch][bin] < 1023) begin
+        cur.h[ch][bin]++;
+        cur.r[ch][bin] += res;
+      end else begin
+        cnt[CNT_SATURATED]++;
+        cur.sat_events[ch]++;
+        cur.saturated++;
+      end
+      if (ch >= 64 && bin >= cur.cfg.ref_lo && bin <= cur.cfg.ref_hi) begin
+        int i = ch - 64;
+        cur.ref_shot_n[i]++;
+        if (bin < cur.ref_shot_min[i]) cur.ref_shot_min[i] = bin;
+        if (bin > cur.ref_shot_max[i]) cur.ref_shot_max[i] = bin;
+      end
+    endfunction
+
+    function void ref_shot_end();
+      for (int i = 0; i < 2; i++) begin
+        if (cur.ref_shot_n[i] == 0) begin
+          cur.ref_missing++;
+          cnt[CNT_REF_MISSING]++;
+        end else if (cur.cfg.mode == 0 &&
+                     cur.ref_shot_max[i] - cur.ref_shot_min[i] > cur.cfg.pulse_width) begin
+          cur.ref_double++;
+          cnt[CNT_REF_DOUBLE]++;
+        end
+      end
+      cur.ref_shot_reset();
+    endfunction
+
+    function void close_point();
+      cur.close_cycle = now;
+      cnt[CNT_POINTS]++;
+      if (cur.tag_err || cur.marker_err || cur.event_err) int_must[IRQ_EVENT_ERR] = 1;
+      process(cur);
+      if (cur.ref_lost || cur.ref_missing != 0 || cur.ref_double != 0) int_must[IRQ_REF_FAULT] = 1;
+      if (cur.ref_lost) health_set(3);
+      health_rates(cur);
+      points.push_back(cur);
+    endfunction
+
+    // health
+
+    int health_chan;
+
+    function void health_set(int bit_index);
+      if (!health_must[bit_index] && !health_may[bit_index]) int_must[IRQ_HEALTH] = 1;
+      health_must[bit_index] = 1;
+    endfunction
+
+    // rate and saturation checks at a close, 16-bit saturating counts
+    function void health_rates(dv_point p);
+      int hi = regs[REG_HEALTH_CFG][15:0];
+      int lo = regs[REG_HEALTH_CFG][31:16];
+      int trip = -1;
+      for (int ch = 0; ch < 64; ch++) begin
+        int n = (p.acc_events[ch] > 65535) ? 65535 : p.acc_events[ch];
+        if (n > hi) begin
+          health_set(0);
+          trip = ch;
+        end
+        if (n < lo) begin
+          health_set(1);
+          trip = ch;
+        end
+      end
+      if (trip >= 0) health_chan = trip;
+      // saturated events still in the bank FIFOs at the close count for the next point
+      if (p.saturated > regs[REG_HEALTH_SAT][15:0]) begin
+        if (!health_must[2]) health_may[2] = 1;
+        int_may[IRQ_HEALTH] = 1;
+      end
+    endfunction
+
+    // ring
+
+    function bit [31:0] desc_word(int idx, int k);
+      return mem.read32(regs[REG_DMA_BASE] + 16 * idx + 4 * k);
+    endfunction
+
+    // table descriptors at the head run when no point waits for a claim
+    function void dma_kick();
+      int size = regs[REG_DMA_SIZE][15:0];
+      while (!halted && size != 0 && tail != regs[REG_DESC_HEAD][15:0] &&
+             desc_word(tail, 2)[3:0] == DESC_TYPE_TABLE) begin
+        exec_table();
+      end
+    endfunction
+
+    function void exec_table();
+      int size = regs[REG_DMA_SIZE][15:0];
+      dv_wb wb = new();
+      bit [31:0] a = desc_word(tail, 0);
+      bit [31:0] len = desc_word(tail, 1);
+      bit [2:0] code = DESC_OK;
+      wb.addr = regs[REG_DMA_BASE] + 16 * tail;
+      for (int k = 0; k < 3; k++) wb.w[k] = desc_word(tail, k);
+      if (a[3:0] != 0) code = DESC_MISALIGNED;
+      else if (len < TBL_IMAGE_BYTES) code = DESC_SHORT;
+      wb.w[3] = {16'b0, 12'b0, code, 1'b1};
+      wb.check_point_field = 1;
+      wb.is_table = 1;
+      wb_q.push_back(wb);
+      if (code == DESC_OK) table_bufs.push_back(a);
+      tail = (tail + 1) % size;
+    endfunction
+
+    // a load begins when its first read is seen, and is ready after its last beat
+    function void table_load_begin(bit [31:0] a);
+      if (shadow_ready) shadow_ready = 0;
+    endfunction
+
+    function void table_load_done(bit [31:0] a);
+      lrp_table t = new();
+      for (int i = 0; i < TABLE_WORDS; i++) t.w[i] = mem.read32(a + 4 * i);
+      shadow = t;
+      shadow_ready = 1;
+      if (!armed || (cur == null)) begin
+        active = shadow;
+        shadow_ready = 0;
+        tbl_unknown = 0;
+      end
+    endfunction
+
+    function void drop(dv_point p);
+      p.state = PT_DROPPED;
+      drop_count++;
+      int_must[IRQ_DROP] = 1;
+    endfunction
+
+    function void claim(dv_point p);
+      int size = regs[REG_DMA_SIZE][15:0];
+      dma_kick();
+      if (halted || size == 0 || tail == regs[REG_DESC_HEAD][15:0]) begin
+        drop(p);
+        return;
+      end
+      begin
+        dv_wb wb = new();
+        bit [31:0] a = desc_word(tail, 0);
+        bit [31:0] len = desc_word(tail, 1);
+        bit [3:0] typ = desc_word(tail, 2)[3:0];
+        bit [2:0] code = DESC_OK;
+        int need = POINT_REC_BYTES + (p.cfg.dump ? DUMP_BYTES : 0);
+        if (typ != DESC_TYPE_POINT) code = DESC_WRONG_TYPE;
+        else if (a[5:0] != 0) code = DESC_MISALIGNED;
+        else if (len < need) code = DESC_SHORT;
+        wb.addr = regs[REG_DMA_BASE] + 16 * tail;
+        for (int k = 0; k < 3; k++) wb.w[k] = desc_word(tail, k);
+        wb.w[3] = {16'(p.num), 12'b0, code, 1'b1};
+        wb.check_point_field = 1;
+        wb.pt = p;
+        p.desc_idx = tail;
+        if (code != DESC_OK) begin
+          wb_q.push_back(wb);
+          tail = (tail + 1) % size;
+          drop(p);
+        end else if (mem_error_in(a, need)) begin
+          // the failing descriptor is neither written back nor consumed
+          p.state = PT_ERRORED;
+          p.buf_addr = a;
+          halted = 1;
+          int_must[IRQ_AXI_ERR] = 1;
+          if (!err_addr_valid) begin
+            err_addr = first_error_burst(a, need);
+            err_addr_valid = 1;
+          end
+          err_points.push_back(p);
+        end else begin
+          p.state = PT_CLAIMED;
+          p.buf_addr = a;
+          wb_q.push_back(wb);
+          claim_q.push_back(p);
+          tail = (tail + 1) % size;
+        end
+      end
+      dma_kick();
+    endfunction
+
+    // set by the environment: address ranges that answer with an error
+    bit [31:0] err_lo[$];
+    bit [31:0] err_hi[$];
+
+    dv_point err_points[$];
+
+    // records go out as 64-byte bursts in channel order
+    function bit [31:0] first_error_burst(bit [31:0] a, int len);
+      for (int off = 0; off < len; off += 64) if (mem_error_in(a + off, 64)) return a + off;
+      return a;
+    endfunction
+
+    function bit mem_error_in(bit [31:0] a, int len);
+      foreach (err_lo[i]) if (a + len > err_lo[i] && a <= err_hi[i]) return 1;
+      return 0;
+    endfunction
+
+    function void ring_flush();
+      if (!armed && cur == null && dma_idle()) begin
+        tail = regs[REG_DESC_HEAD][15:0];
+        flush_refused = 0;
+      end else flush_refused = 1;
+    endfunction
+
+    function void err_clear();
+      halted = 0;
+      dma_kick();
+    endfunction
+
+    // processing
+
+    // working counts of the channel being processed
+    int unsigned cw[1024];
+    bit floor_bin[1024];
+    bit any_floor;
+    bit any_csat;
+
+    function bit valid_bin(dv_cfg_t c, int b);
+      return b >= 0 && b <= 1023 && b >= c.gate_lo && b <= c.gate_hi && !floor_bin[b];
+    endfunction
+
+    // working count in 1/16 count
+    function longint cval(dv_point p, int ch, int b);
+      return cw[b];
+    endfunction
+
+    // lrp_log: -ln(x / 2^16) with 12 fractional bits, 16 bits wide
+    int unsigned log_b[65];
+
+    function void log_table();
+      for (int i = 0; i <= 64; i++)
+      log_b[i] = int'($floor($ln(1.0 + real'(i) / 64.0) / $ln(2.0) * 65536.0 + 0.5));
+    endfunction
+
+    function longint neg_ln(longint x);
+      longint e;
+      longint m;
+      longint f;
+      longint idx;
+      longint st;
+      longint t;
+      longint q;
+      longint z;
+      longint y;
+      int p;
+      if (x == 0) return 65535;
+      if (x >= 65536) begin
+        e = 0;
+        m = 0;
+      end else begin
+        p = 15;
+        while (!x[p]) p--;
+        e = 16 - p;
+        f = (x << e) - 65536;
+        m = f;
+      end
+      idx = m >> 10;
+      st = m & 1023;
+      t = log_b[idx] + (((log_b[idx+1] - log_b[idx]) * st + 512) >> 10);
+      q = (t * 45426) >> 12;
+      z = e * 726817 + (1 << 7) - q;
+      y = z >> 8;
+      return (y > 65535) ? 65535 : y;
+    endfunction
+
+    // pile-up stage: working counts, floor bins and saturation of one channel
+    function void working_counts(dv_point p, int ch);
+      longint run = 0;
+      any_floor = 0;
+      any_csat = 0;
+      for (int b = 0; b < 1024; b++) begin
+        longint hh = p.h[ch][b];
+        longint d = longint'(p.cfg.shots) - run;
+        floor_bin[b] = 0;
+        if (p.cfg.mode == 0 || p.cfg.pileup == 0) cw[b] = hh << 4;
+        else begin
+          if (d <= 0) cw[b] = 0;
+          else if (hh >= d) begin
+            cw[b] = 65535;
+            any_csat = 1;
+          end else begin
+            longint x = ((d - hh) * 65536) / d;
+            longint pp = longint'(p.cfg.shots) * neg_ln(x);
+            longint c = (pp + 128) >> 8;
+            cw[b] = (c > 65535) ? 65535 : c;
+          end
+          if (d < p.cfg.ns_floor) begin
+            floor_bin[b] = 1;
+            any_floor = 1;
+          end
+        end
+        run += hh;
+      end
+    endfunction
+
+    function longint isqrt(longint x);
+      longint lo = 0;
+      longint hi = 1 << 22;
+      while (lo < hi) begin
+        longint mid = (lo + hi + 1) / 2;
+        if (mid * mid <= x) lo = mid;
+        else hi = mid - 1;
+      end
+      return lo;
+    endfunction
+
+    // floor division for signed values
+    function longint fdiv(longint a, longint b);
+      longint q = a / b;
+      if ((a % b != 0) && ((a < 0) != (b < 0))) q = q - 1;
+      return q;
+    endfunction
+
+    // working count of a window bin, 0 when it is not used
+    function bit used_bin(dv_cfg_t c, int b, int d, int w);
+      return valid_bin(c, b) && d >= -w && d <= w;
+    endfunction
+
+    function longint rq(dv_point p, int ch, int b);
+      longint h = p.h[ch][b];
+      longint r = p.r[ch][b];
+      longint m;
+      if (p.cfg.mode == 0) return 16 * r;
+      if (h == 0) m = 0;
+      else if (r >= 32 * h) m = 2047;
+      else m = (64 * r) / h;
+      return (m * cval(p, ch, b)) / 64;
+    endfunction
+
+    // sgn(x) * floor((k |x| + s) / (2 s))
+    function longint round_div(longint x, longint k, longint s);
+      longint a = (x < 0) ? -x : x;
+      longint q = (k * a + s) / (2 * s);
+      return (x < 0) ? -q : q;
+    endfunction
+
+    function void centroid(dv_point p, int ch, int pos, int w, longint bsum, dv_echo e);
+      longint s0 = 0;
+      longint dd = 0;
+      longint rr = 0;
+      longint mm = 0;
+      longint t;
+      for (int d = -w; d <= w; d++) begin
+        int b = pos + d;
+        if (!used_bin(p.cfg, b, d, w)) continue;
+        s0 += 64 * cval(p, ch, b) - bsum;
+        dd += d * cval(p, ch, b);
+        rr += rq(p, ch, b);
+        mm += 64 * d + 31;
+      end
+      e.s0 = s0;
+      e.s1x2 = 4096 * dd + 128 * rr - mm * bsum;
+      if (s0 <= 0) begin
+        e.dropped = 1;
+        e.time16 = 0;
+        e.sig = 0;
+        e.width = 0;
+        return;
+      end
+      t = 512 * pos + round_div(e.s1x2, 16, s0);
+      if (t < 0) t = 0;
+      if (t > (1 << 20) - 1) t = (1 << 20) - 1;
+      e.time16 = t;
+      e.sig = ((s0 >> 10) > 65535) ? 65535 : (s0 >> 10);
+      e.width = fwhm(p, ch, pos, w, bsum);
+    endfunction
+
+    // one edge of the full width at half maximum, in 1/16 LSB
+    function longint half_edge(dv_point p, int ch, int pos, int w, longint bsum, int dir, longint v0);
+      longint vprev = v0;
+      for (int k = 1; k <= w; k++) begin
+        int b = pos + dir * k;
+        longint v;
+        if (!used_bin(p.cfg, b, dir * k, w)) return 512 * (k - 1);
+        v = 64 * cval(p, ch, b) - bsum;
+        if (2 * v < v0) return 512 * (k - 1) + (512 * (2 * vprev - v0)) / (2 * (vprev - v));
+        vprev = v;
+      end
+      return 512 * w;
+    endfunction
+
+    function int fwhm(dv_point p, int ch, int pos, int w, longint bsum);
+      longint v0;
+      if (!used_bin(p.cfg, pos, 0, w)) return 0;
+      v0 = 64 * cval(p, ch, pos) - bsum;
+      if (v0 <= 0) return 0;
+      return int'(half_edge(p, ch, pos, w, bsum, 1, v0) + half_edge(p, ch, pos, w, bsum, -1, v0));
+    endfunction
+
+    // table row interpolation with 4 extra fractional bits
+    function longint interp_row(int v0, int v1, int w, int sh);
+      return ((longint'(v0) <<< sh) + longint'(v1 - v0) * w) * 16 >>> sh;
+    endfunction
+
+    function void coeffs(dv_point p, int ch, output longint off4, output longint gain4);
+      int sh = p.cfg.t_shift;
+      int d = p.temp - p.cfg.t_base;
+      int k;
+      int w;
+      if (d < 0) begin
+        k = 0;
+        w = 0;
+      end else if (d >= (15 << sh)) begin
+        k = 15;
+        w = 0;
+      end else begin
+        k = d >> sh;
+        w = d & ((1 << sh) - 1);
+      end
+      if (k == 15) begin
+        off4 = longint'(p.tbl.offset(ch, 15)) * 16;
+        gain4 = longint'(p.tbl.gain_dev(ch, 15)) * 16;
+      end else begin
+        off4 = interp_row(p.tbl.offset(ch, k), p.tbl.offset(ch, k + 1), w, sh);
+        gain4 = interp_row(p.tbl.gain_dev(ch, k), p.tbl.gain_dev(ch, k + 1), w, sh);
+      end
+    endfunction
+
+    function bit temp_clamped(dv_point p);
+      int d = p.temp - p.cfg.t_base;
+      if (d < 0) note("temp_below_table");
+      else if (d > (15 << p.cfg.t_shift)) note("temp_above_table");
+      else if (d == (15 << p.cfg.t_shift)) note("temp_last_breakpoint");
+      else if ((d & ((1 << p.cfg.t_shift) - 1)) == 0) note("temp_on_breakpoint");
+      else note("temp_between_breakpoints");
+      return (d < 0) || (d > (15 << p.cfg.t_shift));
+    endfunction
+
+    // walk correction in 1/256 LSB
+    function longint walk(dv_point p, int sig);
+      longint u = (16 * longint'(sig)) / p.cfg.shots;
+      longint j = u >> p.cfg.walk_shift;
+      longint w = u & ((1 << p.cfg.walk_shift) - 1);
+      longint a;
+      longint b;
+      if (j >= 31) return 16 * longint'(p.tbl.walk(31));
+      a = p.tbl.walk(j);
+      b = p.tbl.walk(j + 1);
+      return 16 * a + fdiv(16 * (b - a) * w, 1 << p.cfg.walk_shift);
+    endfunction
+
+    function void reference(dv_point p);
+      longint nom4[2];
+      longint g4;
+      for (int i = 0; i < 2; i++) begin
+        int ch = 64 + i;
+        int best = -1;
+        int bestv = -1;
+        coeffs(p, ch, nom4[i], g4);
+        for (int b = p.cfg.ref_lo; b <= p.cfg.ref_hi; b++) begin
+          if (int'(p.h[ch][b]) > bestv) begin
+            bestv = p.h[ch][b];
+            best = b;
+          end
+        end
+        p.have_ref[i] = 0;
+        p.ref_time[i] = 0;
+        if (bestv >= p.cfg.ref_min && bestv >= 1) begin
+          longint hh = 0;
+          longint sd = 0;
+          longint sr = 0;
+          longint x;
+          longint t;
+          for (int d = -1; d <= 1; d++) begin
+            int b = best + d;
+            if (b < p.cfg.ref_lo || b > p.cfg.ref_hi || b < 0 || b > 1023) continue;
+            hh += p.h[ch][b];
+            sd += d * longint'(p.h[ch][b]);
+            sr += p.r[ch][b];
+          end
+          x = 32 * sd + sr;
+          t = 512 * best + round_div(x, 32, hh);
+          if (t < 0) t = 0;
+          if (t > (1 << 20) - 1) t = (1 << 20) - 1;
+          p.have_ref[i] = 1;
+          p.ref_time[i] = t;
+        end
+      end
+      p.nom4[0] = nom4[0];
+      p.nom4[1] = nom4[1];
+      p.ref_lost = 0;
+      if (p.have_ref[0] && p.have_ref[1])
+        p.t_ref = fdiv(longint'(p.ref_time[0]) + p.ref_time[1], 2);
+      else if (p.have_ref[0]) p.t_ref = p.ref_time[0] + fdiv(nom4[1] - nom4[0], 32);
+      else if (p.have_ref[1]) p.t_ref = p.ref_time[1] + fdiv(nom4[0] - nom4[1], 32);
+      else begin
+        p.ref_lost = 1;
+        p.t_ref = fdiv(nom4[0] + nom4[1], 32);
+      end
+      p.t_nom = fdiv(nom4[0] + nom4[1], 32);
+      note($sformatf("reference_%0d%0d", p.have_ref[0], p.have_ref[1]));
+
+      // drift filter, in sweep order, which is point order
+      p.drift = 0;
+      p.t_use = p.t_ref;
+      if (!p.cfg.track) track_valid = 0;
+      else if (!p.ref_lost) begin
+        longint d;
+        if (!track_valid) begin
+          track_f = 4096 * longint'(p.t_ref);
+          track_valid = 1;
+        end else track_f = track_f + ((4096 * longint'(p.t_ref) - track_f) >>> p.cfg.track_shift);
+        p.t_use = (track_f + 2048) >>> 12;
+        d = p.t_use - p.t_nom;
+        if (d < 0) d = -d;
+        p.drift = d > p.cfg.track_margin;
+        if (p.drift) int_must[IRQ_DRIFT] = 1;
+      end
+    endfunction
+
+    function void channel(dv_point p, int ch);
+      dv_cfg_t c = p.cfg;
+      longint f[1024];
+      longint bsum;
+      bit no_block = 1;
+      longint q;
+      longint thr;
+      longint tapsum = 0;
+      dv_echo list[$];
+      dv_echo kept[$];
+      bit sat = 0;
+
+      working_counts(p, ch);
+
+      // background
+      bsum = 0;
+      for (int j = 0; j < 16; j++) begin
+        longint s = 0;
+        bit fl = 0;
+        if (64 * j < c.gate_lo || 64 * j + 63 > c.gate_hi) continue;
+        for (int b = 64 * j; b < 64 * j + 64; b++) fl |= floor_bin[b];
+        if (fl) continue;
+        for (int b = 64 * j; b < 64 * j + 64; b++) s += cval(p, ch, b);
+        if (no_block || s < bsum) bsum = s;
+        no_block = 0;
+      end
+      if (no_block) bsum = 0;
+      p.bsum[ch] = bsum;
+      q = isqrt(bsum * 1024);
+      thr = bsum + ((c.k * q) >> 4);
+      foreach (c.taps[k]) tapsum += c.taps[k];
+
+      // matched filter
+      for (int b = 0; b < 1024; b++) begin
+        f[b] = 0;
+        for (int k = 0; k < 8; k++) begin
+          int x = b + k - 3;
+          if (valid_bin(c, x)) f[b] += c.taps[k] * cval(p, ch, x);
+        end
+        if (p.h[ch][b] == 1023) sat = 1;
+      end
+
+      // capture of local maxima
+      for (int b = c.gate_lo; b <= c.gate_hi; b++) begin
+        bit is_max = valid_bin(c, b);
+        bit weaker = 0;
+        if (valid_bin(c, b - 1) && !(f[b] >= f[b-1])) is_max = 0;
+        if (valid_bin(c, b + 1) && !(f[b] > f[b+1])) is_max = 0;
+        if (!is_max) continue;
+        foreach (list[i]) if (b - list[i].pos <= c.pulse_width && list[i].f >= f[b]) weaker = 1;
+        if (weaker) continue;
+        for (int i = list.size() - 1; i >= 0; i--)
+        if (b - list[i].pos <= c.pulse_width) list.delete(i);
+        if (list.size() == CANDIDATES) note("candidate_list_full");
+        if (list.size() < CANDIDATES) begin
+          dv_echo e = new();
+          e.pos = b;
+          e.f = f[b];
+          list.push_back(e);
+        end else begin
+          int wi = 0;
+          foreach (list[i])
+          if (list[i].f < list[wi].f || (list[i].f == list[wi].f && list[i].pos > list[wi].pos))
+            wi = i;
+          if (f[b] > list[wi].f) begin
+            list[wi].pos = b;
+            list[wi].f = f[b];
+          end
+        end
+      end
+
+      // threshold, merge, rank
+      for (int i = list.size() - 1; i >= 0; i--) if (64 * list[i].f < thr * tapsum) list.delete(i);
+      // strongest first, earlier bin first among equals
+      for (int i = 0; i < list.size(); i++)
+      for (int j = i + 1; j < list.size(); j++)
+      if (list[j].f > list[i].f || (list[j].f == list[i].f && list[j].pos < list[i].pos)) begin
+        dv_echo t = list[i];
+        list[i] = list[j];
+        list[j] = t;
+      end
+      foreach (list[i]) begin
+        bit near = 0;
+        foreach (kept[j]) if (list[i].pos - kept[j].pos <= c.pulse_width &&
+                                 kept[j].pos - list[i].pos <= c.pulse_width) near = 1;
+        if (!near && kept.size() < c.echoes) kept.push_back(list[i]);
+      end
+      kept.sort() with (item.pos);
+
+      // centroid and calibration
+      foreach (kept[i]) begin
+        string m = c.mode ? "fp" : "me";
+        if (kept[i].pos == 0) note("echo_at_bin_0");
+        if (kept[i].pos == 1023) note("echo_at_bin_1023");
+        if (kept[i].pos == c.gate_lo && c.gate_lo > 0) note({"echo_at_gate_lo_", m});
+        if (kept[i].pos == c.gate_hi && c.gate_hi < 1023) note({"echo_at_gate_hi_", m});
+        if (i > 0 && kept[i].pos - kept[i-1].pos <= c.pulse_width + 1) note("echoes_closest");
+        centroid(p, ch, kept[i].pos, c.window, bsum, kept[i]);
+        if (!kept[i].dropped) calibrate(p, ch, kept[i]);
+      end
+      p.echoes[ch] = kept;
+      if (kept.size() >= 3) note("three_or_more_echoes");
+      if (any_floor) note("floor_bin");
+      if (any_csat) note("pileup_saturated");
+      format(p, ch, kept, no_block, sat, any_floor, any_csat);
+    endfunction
+
+    function void calibrate(dv_point p, int ch, dv_echo e);
+      longint off4;
+      longint g4;
+      longint dt;
+      longint x;
+      coeffs(p, ch, off4, g4);
+      dt = longint'(e.time16) - p.t_use;
+      if (dt < -(1 << 20)) dt = -(1 << 20);
+      if (dt > (1 << 20) - 1) dt = (1 << 20) - 1;
+      x = 16 * dt + fdiv(g4 * dt, 1 << 19) - off4 - walk(p, e.sig);
+      e.range16 = fdiv(x + 8, 16);
+    endfunction
+
+    function void put(dv_point p, int ch, int at, int n, longint v);
+      for (int i = 0; i < n; i++) p.rec[ch][at+i] = v[8*i+:8];
+    endfunction
+
+    function void format(dv_point p, int ch, dv_echo kept[$], bit no_block, bit sat, bit fl, bit csat);
+      bit [15:0] flags = 0;
+      int n = 0;
+      bit dropped = 0;
+      longint bg = p.bsum[ch] >> 6;
+      foreach (p.rec[ch][i]) p.rec[ch][i] = 0;
+      foreach (kept[i]) begin
+        if (kept[i].dropped) begin
+          dropped = 1;
+          continue;
+        end
+        put(p, ch, 16 + 12 * n, 4, kept[i].range16);
+        put(p, ch, 20 + 12 * n, 4, kept[i].time16);
+        put(p, ch, 24 + 12 * n, 2, kept[i].sig);
+        put(p, ch, 26 + 12 * n, 2, kept[i].width);
+        n++;
+      end
+      flags[0] = p.ref_lost;
+      flags[1] = (p.ref_missing != 0) || (p.ref_double != 0);
+      flags[2] = p.temp_clamped;
+      flags[3] = p.drift;
+      flags[4] = sat;
+      flags[5] = no_block;
+      flags[6] = dropped;
+      flags[7] = p.tag_err;
+      flags[8] = p.marker_err;
+      flags[9] = p.event_err;
+      flags[12] = p.factory;
+      flags[10] = csat;
+      flags[11] = fl;
+      put(p, ch, 0, 4, p.num);
+      put(p, ch, 4, 2, flags);
+      p.rec[ch][6] = ch;
+      p.rec[ch][7] = n;
+      put(p, ch, 8, 2, p.temp);
+      put(p, ch, 10, 2, (bg > 65535) ? 65535 : bg);
+      p.rec[ch][12] = (p.ref_missing > 255) ? 255 : p.ref_missing;
+      p.rec[ch][13] = (p.ref_double > 255) ? 255 : p.ref_double;
+    endfunction
+
+    function void process(dv_point p);
+      if (p.tbl == null) return;
+      p.temp_clamped = temp_clamped(p);
+      reference(p);
+      for (int ch = 0; ch < 64; ch++) channel(p, ch);
+      if (p.factory) factory_point(p);
+    endfunction
+
+    // factory run
+
+    bit fact_req;
+    bit fact_assign;
+    bit fact_busy;
+    bit fact_first;
+    longint fact_left;
+    int fact_k;
+    bit fact_k_changed;
+    int fact_n;
+    longint fact_sum[66];
+    int fact_cnt[66];
+    bit [65:0] fact_fail;
+    bit fact_pending;
+    int fact_offset[66];
+
+    function void factory_point(dv_point p);
+      int sh = p.cfg.t_shift;
+      int d = p.temp - p.cfg.t_base;
+      int k;
+      if (fact_first) begin
+        foreach (fact_sum[i]) begin
+          fact_sum[i] = 0;
+          fact_cnt[i] = 0;
+        end
+        fact_n = 0;
+        fact_k_changed = 0;
+      end
+      if (d < 0) k = 0;
+      else begin
+        k = (d + ((1 << sh) >> 1)) >> sh;
+        if (k > 15) k = 15;
+      end
+      if (fact_first) fact_k = k;
+      else if (k != fact_k) fact_k_changed = 1;
+      fact_first = 0;
+      if (!p.ref_lost) begin
+        fact_n++;
+        for (int ch = 0; ch < 64; ch++) begin
+          int best = -1;
+          foreach (p.echoes[ch][i])
+          if (!p.echoes[ch][i].dropped && (best < 0 || p.echoes[ch][i].sig > p.echoes[ch][best].sig))
+            best = i;
+          if (best >= 0) begin
+            dv_echo e = p.echoes[ch][best];
+            longint off4;
+            longint g4;
+            longint dt;
+            coeffs(p, ch, off4, g4);
+            dt = longint'(e.time16) - p.t_use;
+            if (dt < -(1 << 20)) dt = -(1 << 20);
+            if (dt > (1 << 20) - 1) dt = (1 << 20) - 1;
+            fact_sum[ch] += fdiv(16 * dt + fdiv(g4 * dt, 1 << 19) - walk(p, e.sig) + 8, 16);
+            fact_cnt[ch]++;
+          end
+        end
+        for (int i = 0; i < 2; i++)
+        if (p.have_ref[i]) begin
+          fact_sum[64+i] += p.ref_time[i];
+          fact_cnt[64+i]++;
+        end
+      end
+      if (p.factory_last) begin
+        fact_fail = '1;
+        if (!fact_k_changed) begin
+          for (int ch = 0; ch < 66; ch++) begin
+            longint m;
+            fact_fail[ch] = (fact_cnt[ch] == 0) || (2 * fact_cnt[ch] < fact_n);
+            if (fact_fail[ch]) continue;
+            m = fdiv(fact_sum[ch], fact_cnt[ch]);
+            if (ch < 64) m = m - 16 * longint'(regs[REG_CAL_TARGET][15:0]);
+            if (m > 32767) m = 32767;
+            if (m < -32768) m = -32768;
+            fact_offset[ch] = m;
+          end
+        end
+        fact_pending = 1;
+      end
+    endfunction
+
+    // the results reach the active table when the run is seen to end
+    function void factory_done();
+      if (!fact_pending) return;
+      fact_pending = 0;
+      fact_busy = 0;
+      if (fact_k_changed) begin
+        int_must[IRQ_CAL_ERR] = 1;
+        return;
+      end
+      active = active.copy();
+      for (int ch = 0; ch < 66; ch++)
+      if (!fact_fail[ch]) active.w[16*ch+fact_k][15:0] = fact_offset[ch][15:0];
+      int_must[IRQ_CAL_DONE] = 1;
+    endfunction
+
+    // expected dump word of one bin
+    function bit [31:0] dump_word(dv_point p, int ch, int b);
+      return {1'b0, p.r[ch][b], 6'b0, p.h[ch][b]};
+    endfunction
+
+  endclass
+
+endpackage

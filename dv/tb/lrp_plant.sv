@@ -1,0 +1,161 @@
+package lrp_plant_pkg;
+  import lrp_tb_common_pkg::*;
+
+  localparam real TDC_LSB_NS = 0.0625;
+  localparam real WINDOW_NS = 2047.9;
+  localparam real PI = 3.14159265358979;
+
+  class lrp_plant;
+    // scene, per channel: surfaces as round-trip time and mean detections per shot
+    int n_surf[66];
+    real surf_ns[66][4];
+    real surf_photons[66][4];
+    real ambient_per_ns[66];
+
+    // optics and detector
+    real pulse_sigma_ns = 0.7;
+    real jitter_sigma_ns = 0.05;
+    real dead_time_ns = 4.0;
+    bit first_photon = 0;
+
+    // temperature and drift, x = (temp - 25) / 100
+    real temp_c = 25.0;
+    real off0_ns[66];
+    real off1_ns[66];
+    real off2_ns[66];
+    real gain1[66];
+    real gain2[66];
+
+    // reference path
+    real ref_ns = 12.0;
+    real ref_photons = 40.0;
+    real ref_drift_ns = 0.2;
+    bit ref_enable[2];
+    int ref_double_every = 0;
+
+    int unsigned shots = 0;
+
+    function new();
+      for (int ch = 0; ch < 66; ch++) begin
+        n_surf[ch] = 0;
+        ambient_per_ns[ch] = 0.0;
+        off0_ns[ch] = 0.2 + 1.0 * uniform();
+        off1_ns[ch] = 0.6 * (uniform() - 0.5);
+        off2_ns[ch] = 0.3 * (uniform() - 0.5);
+        gain1[ch] = 200.0e-6 * (uniform() - 0.5);
+        gain2[ch] = 100.0e-6 * (uniform() - 0.5);
+      end
+      ref_enable[0] = 1;
+      ref_enable[1] = 1;
+    endfunction
+
+    function real uniform();
+      return (real'($urandom) + 0.5) / 4294967296.0;
+    endfunction
+
+    function real gauss();
+      real u1 = uniform();
+      real u2 = uniform();
+      return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+    endfunction
+
+    function int poisson(real mean);
+      real limit;
+      real prod;
+      int n;
+      if (mean <= 0.0) return 0;
+      if (mean > 30.0) begin
+        n = int'(mean + $sqrt(mean) * gauss() + 0.5);
+        return (n < 0) ? 0 : n;
+      end
+      limit = $exp(-mean);
+      prod = uniform();
+      n = 0;
+      while (prod > limit) begin
+        n++;
+        prod = prod * uniform();
+      end
+      return n;
+    endfunction
+
+    function void add_surface(int ch, real range_m, real photons);
+      if (n_surf[ch] >= 4) return;
+      surf_ns[ch][n_surf[ch]] = 2.0 * range_m / 0.299792458;
+      surf_photons[ch][n_surf[ch]] = photons;
+      n_surf[ch]++;
+    endfunction
+
+    function void clear_scene();
+      foreach (n_surf[ch]) begin
+        n_surf[ch] = 0;
+        ambient_per_ns[ch] = 0.0;
+      end
+    endfunction
+
+    function int temp_code();
+      int code = int'((temp_c + 40.0) / 165.0 * 4095.0 + 0.5);
+      if (code < 0) code = 0;
+      if (code > 4095) code = 4095;
+      return code;
+    endfunction
+
+    // measured time of a true time on one channel
+    function real measured_ns(int ch, real t);
+      real x = (temp_c - 25.0) / 100.0;
+      real g = 1.0 + gain1[ch] * x + gain2[ch] * x * x;
+      real o = off0_ns[ch] + off1_ns[ch] * x + off2_ns[ch] * x * x;
+      if (ch >= 64) o = o + ref_drift_ns * x;
+      return t * g + o;
+    endfunction
+
+    function void channel_arrivals(int ch, real fire_ns, ref real t[$]);
+      int n;
+      t.delete();
+      if (ch < 64) begin
+        for (int s = 0; s < n_surf[ch]; s++) begin
+          n = poisson(surf_photons[ch][s]);
+          repeat (n) t.push_back(fire_ns + surf_ns[ch][s] + pulse_sigma_ns * gauss());
+        end
+      end else if (ref_enable[ch-64]) begin
+        n = poisson(ref_photons);
+        repeat (n) t.push_back(fire_ns + ref_ns + 0.4 * gauss());
+        if (ref_double_every > 0 && shots % ref_double_every == 0) begin
+          repeat (n) t.push_back(fire_ns + ref_ns + 30.0 + 0.4 * gauss());
+        end
+      end
+      n = poisson(ambient_per_ns[ch] * WINDOW_NS);
+      repeat (n) t.push_back(WINDOW_NS * uniform());
+      t.sort();
+    endfunction
+
+    // one shot: event words of every channel, in timestamp order
+    function void gen_shot(bit [7:0] tag, ref bit [31:0] words[$]);
+      real fire_ns = jitter_sigma_ns * gauss();
+      real t[$];
+      bit [31:0] ev[$];
+      real last;
+      real m;
+      int ts;
+      words.delete();
+      for (int ch = 0; ch < 66; ch++) begin
+        channel_arrivals(ch, fire_ns, t);
+        last = -1.0e9;
+        foreach (t[i]) begin
+          if (t[i] < last + dead_time_ns) continue;
+          last = t[i];
+          m = measured_ns(ch, t[i]);
+          if (m < 0.0 || m >= 2048.0) continue;
+          ts = int'($floor(m / TDC_LSB_NS));
+          if (ts > 32767) continue;
+          ev.push_back(ev_word(2'b00, tag, 7'(ch), 15'(ts)));
+          if (first_photon) break;
+        end
+      end
+      // order by timestamp as a serializer would deliver them
+      ev.sort() with (item[14:0]);
+      words = ev;
+      shots++;
+    endfunction
+  endclass
+
+endpackage

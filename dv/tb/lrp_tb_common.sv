@@ -1,0 +1,127 @@
+package lrp_tb_common_pkg;
+  import lrp_pkg::*;
+
+  localparam real CLK_NS = 1.876;
+  localparam int unsigned LATENCY_LIMIT_CYCLES = 13325;
+  localparam int unsigned TABLE_WORDS = 1072;
+
+  // errors raised by the testbench itself
+  int unsigned tb_errors = 0;
+  int unsigned tb_checks = 0;
+  int unsigned tb_max_errors = 20;
+
+  function automatic void fail(string msg);
+    tb_errors++;
+    $error("%s", msg);
+    if (tb_errors >= tb_max_errors) $fatal(1, "too many failures, stopping");
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    tb_checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic bit [31:0] ev_word(bit [1:0] flags, bit [7:0] tag, bit [6:0] chan,
+                                        bit [14:0] ts);
+    return {flags, tag, chan, ts};
+  endfunction
+
+  // one shot as the driver presents it
+  class tb_shot;
+    bit [31:0] words[$];
+    bit [7:0] tag;
+    bit send_marker = 1;
+    int unsigned gap_before = 0;
+  endclass
+
+  // one calibration table image
+  class lrp_table;
+    bit [31:0] w[TABLE_WORDS];
+
+    function void set_row(int ch, int k, int offset, int gain_dev);
+      w[ch*16+k] = {gain_dev[15:0], offset[15:0]};
+    endfunction
+
+    function void set_walk(int j, int value);
+      int word = 1056 + j / 2;
+      if (j % 2 == 0) w[word][15:0] = value[15:0];
+      else w[word][31:16] = value[15:0];
+    endfunction
+
+    function int offset(int ch, int k);
+      return $signed(w[ch*16+k][15:0]);
+    endfunction
+
+    function int gain_dev(int ch, int k);
+      return $signed(w[ch*16+k][31:16]);
+    endfunction
+
+    function int walk(int j);
+      bit [31:0] x = w[1056+j/2];
+      return (j % 2 == 0) ? int'($signed(x[15:0])) : int'($signed(x[31:16]));
+    endfunction
+
+    function lrp_table copy();
+      lrp_table t = new();
+      t.w = w;
+      return t;
+    endfunction
+  endclass
+
+  // shadowed configuration as latched at a point start
+  typedef struct {
+    int shots;
+    bit mode;
+    bit pileup;
+    bit dump;
+    int echoes;
+    int gate_lo;
+    int gate_hi;
+    int taps[8];
+    int k;
+    int pulse_width;
+    int window;
+    int ref_lo;
+    int ref_hi;
+    int ref_min;
+    int ns_floor;
+    bit track;
+    int track_shift;
+    int track_margin;
+    int walk_shift;
+    int t_base;
+    int t_shift;
+  } dv_cfg_t;
+
+  // sparse byte-addressed memory in 16-byte words
+  class tb_memory;
+    bit [127:0] m[bit [27:0]];
+
+    function bit [127:0] read16(bit [31:0] addr);
+      return m.exists(addr[31:4]) ? m[addr[31:4]] : '0;
+    endfunction
+
+    function void write16(bit [31:0] addr, bit [127:0] data, bit [15:0] strb);
+      bit [127:0] old = read16(addr);
+      for (int b = 0; b < 16; b++) if (strb[b]) old[8*b+:8] = data[8*b+:8];
+      m[addr[31:4]] = old;
+    endfunction
+
+    function bit [31:0] read32(bit [31:0] addr);
+      bit [127:0] x = read16(addr);
+      return x[32*addr[3:2]+:32];
+    endfunction
+
+    function void write32(bit [31:0] addr, bit [31:0] data);
+      bit [127:0] x = '0;
+      x[32*addr[3:2]+:32] = data;
+      write16(addr, x, 16'hf << (4 * addr[3:2]));
+    endfunction
+
+    function byte unsigned read8(bit [31:0] addr);
+      bit [127:0] x = read16(addr);
+      return x[8*addr[3:0]+:8];
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,70 @@
+`timescale 1ns / 1ps
+
+interface lrp_tb_if (
+  input logic clk
+);
+  import lrp_pkg::*;
+
+  logic rst_n;
+  longint cycle;
+
+  // event lanes and markers
+  logic [EV_LANES-1:0] tdc_valid;
+  logic [EV_LANES-1:0][31:0] tdc_data;
+  logic [EV_LANES-1:0] tdc_ready;
+  logic mrk_valid;
+  logic [TAG_W-1:0] mrk_tag;
+  logic mrk_ready;
+  logic [TEMP_W-1:0] temp_code;
+
+  // apb
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // axi write
+  logic awvalid;
+  logic awready;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+
+  // axi read
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic rvalid;
+  logic rready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+endinterface

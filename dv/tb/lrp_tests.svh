@@ -1,0 +1,1167 @@
+    // scenes
+
+    function void scene_surfaces(int min_surf, int max_surf, real min_ph, real max_ph,
+                                 real ambient = 0.002);
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        int n = $urandom_range(max_surf, min_surf);
+        real r = 8.0 + 20.0 * plant.uniform();
+        for (int s = 0; s < n; s++) begin
+          plant.add_surface(ch, r, min_ph + (max_ph - min_ph) * plant.uniform());
+          r = r + 10.0 + 60.0 * plant.uniform();
+        end
+        plant.ambient_per_ns[ch] = ambient;
+      end
+    endfunction
+
+    function bit [31:0] frame(int shots, int echoes, bit mode = 0, bit dump = 0);
+      return 32'(shots) | (32'(mode) << 12) | (32'(dump) << 14) | (32'(echoes) << 16);
+    endfunction
+
+    function bit [31:0] gate_reg(int lo, int hi);
+      return 32'(lo) | (32'(hi) << 16);
+    endfunction
+
+    // register access
+
+    task t_reg_access();
+      bit [11:0] undefined[] = '{12'h00c, 12'h04c, 12'h06c, 12'h078, 12'h07c, 12'h0b4, 12'h0b8,
+                                 12'h0d8, 12'h0dc, 12'h0ec, 12'h0f0, 12'h100, 12'h400, 12'hffc};
+      bit [11:0] ro[] = '{REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL,
+                          REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN,
+                          REG_TBL_DATA, REG_CAL_FAIL0, REG_CAL_FAIL1, REG_CAL_FAIL2,
+                          REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE};
+      bit [11:0] rw[] = '{REG_FRAME_CFG, REG_FRAME_GATE, REG_DET_TAPS0, REG_DET_TAPS1, REG_DET_CFG,
+                          REG_REF_WIN, REG_REF_CFG, REG_PILEUP_CFG, REG_CAL_TARGET, REG_CAL_SHOTS,
+                          REG_TRACK_CFG, REG_TEMP_CFG, REG_INT_ENABLE, REG_HEALTH_CFG,
+                          REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE};
+      bit [31:0] d;
+      lrp_table t;
+      max_cycles = 300000;
+      temp.code = 12'h5a3;
+      reset();
+      cycles(4);
+      wait_init();
+
+      // reset values
+      for (int a = 0; a < 12'h100; a += 4) if (model.is_defined(12'(a))) apb.read(12'(a), d);
+      expect_reg(REG_STATUS, 32'h0000_3004, 32'h0000_3f7f, "after reset");
+      expect_reg(REG_TEMP_STATUS, 32'h5a3, 32'hfff, "code now");
+      for (int i = 0; i < 13; i++) expect_reg(12'(REG_CNT_ACCEPTED + 4 * i), 0);
+      expect_reg(REG_DESC_TAIL, 0);
+      expect_reg(REG_DROP_COUNT, 0);
+      expect_reg(REG_DMA_STATUS, 0);
+      expect_reg(REG_DMA_ERR_ADDR, 0);
+      expect_reg(REG_INT_STATUS, 0);
+      expect_reg(REG_HEALTH_STATUS, 0);
+      expect_reg(REG_HEALTH_CHAN, 0);
+      expect_reg(REG_CAL_STATUS, 0);
+      expect_reg(REG_CAL_FAIL0, 0);
+      expect_reg(REG_CAL_FAIL1, 0);
+      expect_reg(REG_CAL_FAIL2, 0);
+      check(vif.irq == 0, "o_irq high after reset");
+
+      // undefined addresses and read-only registers
+      foreach (undefined[i]) begin
+        apb.read(undefined[i], d);
+        write(undefined[i], $urandom);
+      end
+      foreach (ro[i]) begin
+        write(ro[i], $urandom);
+        apb.read(ro[i], d);
+      end
+      expect_reg(REG_ID, LRP_ID);
+      expect_reg(REG_DESC_TAIL, 0);
+      expect_reg(REG_CNT_ACCEPTED, 0);
+
+      // read-write registers with legal values
+      repeat (6) begin
+        foreach (rw[i]) begin
+          bit [31:0] v = $urandom & model.rw_mask(rw[i]);
+          case (rw[i])
+            REG_FRAME_CFG: v = frame($urandom_range(256, 8), $urandom_range(4, 1),
+                                     $urandom_range(1, 0), $urandom_range(1, 0));
+            REG_FRAME_GATE, REG_REF_WIN: begin
+              int lo = $urandom_range(1023, 0);
+              v = gate_reg(lo, $urandom_range(1023, lo));
+            end
+            REG_DET_CFG: v = $urandom_range(255, 0) | ($urandom_range(15, 1) << 8) |
+                ($urandom_range(3, 1) << 12);
+            REG_PILEUP_CFG: v = $urandom_range(256, 0);
+            REG_CAL_SHOTS: v = $urandom_range(32'hfffff, 8);
+            REG_TEMP_CFG: v = $urandom_range(4095, 0) | ($urandom_range(8, 0) << 16);
+            REG_DMA_SIZE: v = $urandom_range(65535, 2);
+            REG_TBL_ADDR: v = $urandom_range(1071, 0) | ($urandom_range(1, 0) << 16);
+            default: ;
+          endcase
+          write(rw[i], v);
+          apb.read(rw[i], d);
+        end
+        write(REG_CAL_CTRL, ($urandom_range(12, 0) << 4) | ($urandom_range(7, 0) << 8));
+        apb.read(REG_CAL_CTRL, d);
+        check(d == model.regs[REG_CAL_CTRL], $sformatf("CAL_CTRL %08h, expected %08h", d,
+                                                      model.regs[REG_CAL_CTRL]));
+      end
+
+      // illegal values leave the register unchanged
+      write(REG_FRAME_CFG, frame(7, 4));
+      write(REG_FRAME_CFG, frame(257, 4));
+      write(REG_FRAME_CFG, frame(32, 0));
+      write(REG_FRAME_CFG, frame(32, 5));
+      write(REG_FRAME_CFG, frame(32, 4) | (1 << 13));
+      apb.read(REG_FRAME_CFG, d);
+      write(REG_FRAME_GATE, gate_reg(100, 99));
+      write(REG_REF_WIN, gate_reg(1023, 0));
+      apb.read(REG_FRAME_GATE, d);
+      apb.read(REG_REF_WIN, d);
+      write(REG_DET_CFG, 32'h0000_2050);
+      write(REG_DET_CFG, 32'h0000_0250);
+      apb.read(REG_DET_CFG, d);
+      write(REG_PILEUP_CFG, 257);
+      write(REG_CAL_CTRL, 13 << 4);
+      write(REG_CAL_SHOTS, 7);
+      write(REG_TEMP_CFG, 9 << 16);
+      write(REG_DMA_SIZE, 1);
+      apb.read(REG_PILEUP_CFG, d);
+      apb.read(REG_CAL_SHOTS, d);
+      apb.read(REG_TEMP_CFG, d);
+      apb.read(REG_DMA_SIZE, d);
+      write(REG_DMA_SIZE, 16);
+      write(REG_DESC_HEAD, 16);
+      write(REG_DESC_HEAD, 15);
+      apb.read(REG_DESC_HEAD, d);
+      write(REG_DESC_HEAD, 0);
+
+      // ring registers refuse writes while armed
+      write(REG_FRAME_CFG, frame(8, 4));
+      write(REG_FRAME_GATE, gate_reg(0, 1023));
+      write(REG_DMA_SIZE, 0);
+      write(REG_INT_ENABLE, 0);
+      write(REG_CTRL, 1);
+      write(REG_DMA_SIZE, 8);
+      write(REG_DMA_BASE, 32'h0002_0000);
+      apb.read(REG_DMA_SIZE, d);
+      apb.read(REG_CTRL, d);
+
+      // one point with the ring off: dropped, raising DROP and REF_FAULT
+      sync_shot();
+      for (int s = 0; s < 8; s++) begin
+        bit [31:0] none[$];
+        new_shot(none, 30);
+      end
+      wait_markers(2);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(model.int_must[IRQ_DROP], "model: the point was not dropped");
+      write(REG_INT_ENABLE, 1 << IRQ_DROP);
+      cycles(4);
+      check(vif.irq == 1, "o_irq low with INT_STATUS.DROP and INT_ENABLE.DROP set");
+      write(REG_INT_STATUS, 1 << IRQ_DROP);
+      cycles(4);
+      check(vif.irq == 0, "o_irq high after DROP was cleared by W1C");
+      apb.read(REG_INT_STATUS, d);
+      check(d == model.int_must, $sformatf("INT_STATUS %03h after W1C of DROP, expected %03h", d,
+                                           model.int_must));
+      write(REG_INT_STATUS, 10'h3ff);
+      expect_reg(REG_INT_STATUS, 0, '1, "after W1C of all bits");
+      apb.read(REG_HEALTH_STATUS, d);
+      check(d[3], $sformatf("HEALTH_STATUS %02h lacks REF_LOSS", d));
+      write(REG_HEALTH_STATUS, 5'h1f);
+      expect_reg(REG_HEALTH_STATUS, 0, '1, "after W1C");
+
+      // counters clear
+      expect_reg(REG_CNT_POINTS, 1);
+      write(REG_CNT_CLEAR, 1);
+      expect_reg(REG_CNT_POINTS, 0);
+      expect_reg(REG_CNT_REF_MISSING, 0);
+      expect_reg(REG_DROP_COUNT, 0);
+
+      // table read-back through TBL_ADDR and TBL_DATA
+      write(REG_DMA_SIZE, 0);
+      fw.setup_ring(8);
+      t = fw.random_table();
+      load_table(t);
+      foreach (undefined[i]) begin
+        int word = (i == 0) ? 0 : (i == 1) ? 1071 : (i == 2) ? 1056 : $urandom_range(1071, 0);
+        write(REG_TBL_ADDR, word);
+        apb.read(REG_TBL_DATA, d);
+        check(d == t.w[word], $sformatf("TBL_DATA word %0d: %08h, expected %08h", word, d, t.w[word]));
+      end
+      quiesce();
+      check_counters();
+    endtask
+
+    // first call
+
+    task t_first_call();
+      max_cycles = 400000;
+      reset();
+      scene_surfaces(2, 4, 3.0, 25.0);
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      post_points(6);
+      run_points(4, 32, 150);
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+    endtask
+
+    // throughput
+
+    task t_throughput();
+      int n = 5328;
+      real pct;
+      max_cycles = 500000;
+      reset();
+      bring_up(frame(32, 4), gate_reg(0, 1023));
+      post_points(4);
+      stream.idle_pct = 0;
+      stream.shot_period = 0;
+      stream.sparse_lanes = 0;
+      stream.share_pct = 100;
+      arm();
+      sync_shot();
+      for (int s = 0; s < 3 * 32; s++) begin
+        bit [31:0] w[$];
+        for (int i = 0; i < n; i++)
+        w.push_back(ev_word(0, tag, 7'($urandom_range(65, 0)), 15'($urandom)));
+        new_shot(w, 0);
+        if (s == 2 * 32 + 2) begin
+          wait_markers(1 + 2 * 32 + 1);
+          write(REG_CTRL, 0);
+        end
+      end
+      wait_stream_idle();
+      pct = 100.0 * real'(stream.ready_cycles) / real'(stream.busy_cycles);
+      $display("throughput: ready on %0d of %0d busy cycles (%0.3f%%), %0d events sent",
+               stream.ready_cycles, stream.busy_cycles, pct, stream.sent_events);
+      check(pct >= 99.5, $sformatf("ready high on %0.3f%% of cycles, below 99.5%%", pct));
+      quiesce(120000);
+      check_counters();
+      check(model.cnt[model.CNT_ACCEPTED] == stream.sent_events - 0 - model.cnt[model.CNT_DISARMED] -
+            model.cnt[model.CNT_GATED], "events sent but neither accumulated nor counted");
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+    endtask
+
+    // bank storms
+
+    task t_bank_storm();
+      max_cycles = 400000;
+      reset();
+      bring_up(frame(8, 4), gate_reg(0, 1023));
+      post_points(4);
+      stream.idle_pct = 0;
+      stream.shot_period = 0;
+      stream.sparse_lanes = 0;
+      arm();
+      sync_shot();
+      for (int s = 0; s < 3 * 8; s++) begin
+        bit [31:0] w[$];
+        int hot = 300 + (s / 8);
+        int n = 160 + $urandom_range(3, 0);
+        for (int i = 0; i < n; i++)
+        w.push_back(ev_word(0, tag, 7'd5, 15'({10'(hot), 5'($urandom)})));
+        // pairs to neighbouring bins and same-bank traffic in the same cycles
+        for (int i = 0; i < 40; i++) begin
+          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(500), 5'($urandom)})));
+          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(500), 5'($urandom)})));
+          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(501), 5'($urandom)})));
+          w.push_back(ev_word(0, tag, 7'd21, 15'({10'(500), 5'($urandom)})));
+        end
+        for (int i = 0; i < 20; i++) begin
+          w.push_back(ev_word(0, tag, 7'd64, 15'({10'(8), 5'($urandom)})));
+          w.push_back(ev_word(0, tag, 7'd65, 15'({10'(8), 5'($urandom)})));
+        end
+        new_shot(w, $urandom_range(1, 0) ? 0 : 20);
+        if (s == 2 * 8 + 2) begin
+          wait_markers(1 + 2 * 8 + 1);
+          write(REG_CTRL, 0);
+        end
+      end
+      wait_stream_idle();
+      quiesce(120000);
+      check_counters(0);
+      check(model.cnt[model.CNT_SATURATED] > 0, "bank_storm reached no saturation");
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+    endtask
+
+    task t_bank_storm_one_bank();
+      real pct;
+      max_cycles = 600000;
+      reset();
+      bring_up(frame(8, 4), gate_reg(0, 1023));
+      post_points(4);
+      stream.idle_pct = 0;
+      stream.shot_period = 0;
+      stream.sparse_lanes = 0;
+      arm();
+      sync_shot();
+      for (int s = 0; s < 3 * 8; s++) begin
+        bit [31:0] w[$];
+        for (int i = 0; i < 2000; i++) begin
+          int ch = 3 + 8 * $urandom_range(7, 0);
+          w.push_back(ev_word(0, tag, 7'(ch), 15'($urandom)));
+        end
+        new_shot(w, 0);
+        if (s == 2 * 8 + 2) begin
+          wait_markers(1 + 2 * 8 + 1);
+          write(REG_CTRL, 0);
+        end
+      end
+      wait_stream_idle();
+      pct = 100.0 * real'(stream.ready_cycles) / real'(stream.busy_cycles);
+      $display("bank storm: ready on %0.2f%% of busy cycles, %0d events sent", pct, stream.sent_events);
+      quiesce(120000);
+      check_counters(0);
+      check(stream.sent_events == model.cnt[model.CNT_ACCEPTED] + model.cnt[model.CNT_DISARMED],
+            $sformatf("events sent %0d, accepted %0d + disarmed %0d", stream.sent_events,
+                      model.cnt[model.CNT_ACCEPTED], model.cnt[model.CNT_DISARMED]));
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+    endtask
+
+    // latency
+
+    task t_latency();
+      max_cycles = 900000;
+      reset();
+      scene_surfaces(4, 4, 4.0, 12.0, 0.004);
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      axi.aw_stall = 10;
+      axi.w_stall = 10;
+      axi.b_stall = 10;
+      axi.ar_stall = 10;
+      axi.r_stall = 10;
+      post_points(6);
+      run_points(4, 32, 0);
+      quiesce();
+      check_counters();
+      $display("latency: worst %0d cycles (%0.2f us) from the last marker to the last record beat, limit %0d cycles (25 us)",
+               sb.worst_latency, sb.worst_latency * CLK_NS / 1000.0, LATENCY_LIMIT_CYCLES);
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+      check(sb.worst_latency <= LATENCY_LIMIT_CYCLES, $sformatf(
+            "record latency %0d cycles over the 25 us limit", sb.worst_latency));
+    endtask
+
+    // synthetic shots
+
+    // words of the shot being built
+    bit [31:0] w[$];
+
+    // events of one echo: n hits spread over bin-1..bin+1, residuals random
+    function void add_echo(int ch, int bin, int n, bit [1:0] flags = 0);
+      for (int i = 0; i < n; i++) begin
+        int b = bin;
+        int r = $urandom_range(99, 0);
+        if (r < 20) b = bin - 1;
+        else if (r < 40) b = bin + 1;
+        if (b < 0) b = 0;
+        if (b > 1023) b = 1023;
+        w.push_back(ev_word(flags, tag, 7'(ch), 15'({10'(b), 5'($urandom)})));
+      end
+    endfunction
+
+    function void add_ambient(int per_ch);
+      for (int ch = 0; ch < 64; ch++)
+      repeat (per_ch) w.push_back(ev_word(0, tag, 7'(ch), 15'($urandom)));
+    endfunction
+
+    function void add_ref(bit on64 = 1, bit on65 = 1);
+      if (on64) add_echo(64, 8, 3);
+      if (on65) add_echo(65, 9, 3);
+    endfunction
+
+    // random order within a shot, as lanes of several TDCs would mix them
+    function void shuffle_words();
+      for (int i = w.size() - 1; i > 0; i--) begin
+        int j = $urandom_range(i, 0);
+        bit [31:0] t = w[i];
+        w[i] = w[j];
+        w[j] = t;
+      end
+    endfunction
+
+    task wait_point_mid(int point_index, int shots);
+      wait_markers(1 + point_index * shots + shots / 2);
+    endtask
+
+    // reset in traffic
+
+    task t_reset_midtraffic();
+      bit [31:0] d;
+      bit [31:0] one[$];
+      max_cycles = 400000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      post_points(4);
+      arm();
+      sync_shot();
+      plant_shots(64, 100);
+      wait_markers(1 + 32 + 9);
+      cycles($urandom_range(50, 0));
+
+      // reset with traffic on every port; an access and an event are ready for the first cycle after it
+      stream.clear();
+      one.push_back(ev_word(0, 8'h00, 7'd3, 15'd4000));
+      new_shot(one, 0, 0);
+      apb_first_read();
+      reset(7);
+      cycles(4);
+      check(first_read_done && first_read_data == LRP_ID && !first_read_err,
+            $sformatf("access in the first cycle after reset: done %0d data %08h PSLVERR %0d",
+                      first_read_done, first_read_data, first_read_err));
+      wait_init();
+      wait_stream_idle();
+      cycles(20);
+      for (int i = 0; i < 13; i++)
+      expect_reg(12'(REG_CNT_ACCEPTED + 4 * i), (i == model.CNT_DISARMED) ? 1 : 0, '1, "after reset");
+      expect_reg(REG_DESC_TAIL, 0);
+      expect_reg(REG_INT_STATUS, 0);
+      expect_reg(REG_CTRL, 0);
+      expect_reg(REG_FRAME_CFG, 32'h0004_0020);
+      check(axi.wdone.size() == 0 && axi.b_outstanding == 0, "axi activity right after reset");
+
+      // and the block works again
+      scene_surfaces(1, 3, 3.0, 15.0);
+      fw.setup_ring(16);
+      load_table(fw.make_table(plant, 0, 8));
+      write(REG_FRAME_CFG, frame(16, 4));
+      write(REG_FRAME_GATE, gate_reg(24, 1023));
+      write(REG_REF_WIN, gate_reg(0, 400));
+      post_points(4);
+      run_points(2, 16, 100);
+      quiesce();
+      check_counters();
+      check(sb.points_checked >= 2, $sformatf("%0d points delivered after reset", sb.points_checked));
+    endtask
+
+    bit first_read_done;
+    bit [31:0] first_read_data;
+    bit first_read_err;
+
+    task apb_first_read();
+      apb_req_t r;
+      first_read_done = 0;
+      r.id = apb.next_id++;
+      r.write = 0;
+      r.addr = REG_ID;
+      r.data = 0;
+      apb.q.push_back(r);
+      fork
+        begin
+          while (!apb.results.exists(r.id)) @(posedge vif.clk);
+          first_read_data = apb.results[r.id].rdata;
+          first_read_err = apb.results[r.id].err;
+          first_read_done = 1;
+          apb.results.delete(r.id);
+        end
+      join_none
+    endtask
+
+    // ring and memory
+
+    task t_empty_ring();
+      max_cycles = 700000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023), 8);
+      post_points(2);
+      arm();
+      sync_shot();
+      plant_shots(5 * 16, 300);
+      wait_point_mid(3, 16);
+      post_points(1);
+      wait_markers(1 + 4 * 16 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(model.drop_count == 2, $sformatf("model dropped %0d points, the test expects 2", model.drop_count));
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+    endtask
+
+    task t_axi_stall();
+      max_cycles = 900000;
+      reset();
+      scene_surfaces(2, 4, 3.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      axi.aw_stall = 50;
+      axi.w_stall = 50;
+      axi.b_stall = 50;
+      axi.ar_stall = 50;
+      axi.r_stall = 50;
+      axi.b_lat_max = 40;
+      axi.r_lat_max = 60;
+      axi.freeze_period = 7000;
+      axi.freeze_len = 2500;
+      post_points(8);
+      run_points(6, 16, 60);
+      quiesce(200000);
+      check_counters(0);
+      check(sb.points_checked == 6, $sformatf("%0d points delivered, expected 6", sb.points_checked));
+    endtask
+
+    task t_axi_error();
+      bit [31:0] bad;
+      max_cycles = 700000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      post_points(1);
+      bad = fw.next_buf;
+      post_points(2);
+      axi.err_lo.push_back(bad);
+      axi.err_hi.push_back(bad + 4095);
+      axi.err_resp = $urandom_range(1, 0) ? 2'b10 : 2'b11;
+      model.err_lo.push_back(bad);
+      model.err_hi.push_back(bad + 4095);
+      arm();
+      sync_shot();
+      plant_shots(5 * 16, 300);
+      wait_point_mid(3, 16);
+      axi.err_lo.delete();
+      axi.err_hi.delete();
+      model.err_lo.delete();
+      model.err_hi.delete();
+      expect_reg(REG_DMA_STATUS, 1, 1, "while halted");
+      expect_reg(REG_DMA_ERR_ADDR, bad, '1, "after the error");
+      write(REG_CTRL, 32'h5);
+      wait_markers(1 + 4 * 16 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(model.drop_count == 1, $sformatf("model dropped %0d points, the test expects 1", model.drop_count));
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+    endtask
+
+    task t_bad_desc();
+      bit [31:0] a;
+      max_cycles = 700000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      // table descriptors that fail their checks run nothing
+      a = fw.alloc(8192);
+      fw.post(a + 8, TBL_IMAGE_BYTES, 2);
+      fw.post(a, TBL_IMAGE_BYTES - 16, 2);
+      post_points(1);
+      a = fw.alloc(8192);
+      fw.post(a, 4096, 32'h0000_1230);
+      fw.post(a, 4096, 32'habcd_0005);
+      fw.post(a, 4095, 1);
+      fw.post(a + 32, 8192, 1);
+      post_points(2);
+      run_points(6, 16, 200);
+      quiesce();
+      check_counters();
+      check(model.drop_count == 4, $sformatf("model dropped %0d points, the test expects 4", model.drop_count));
+      check(sb.points_checked == 2, $sformatf("%0d points delivered, expected 2", sb.points_checked));
+    endtask
+
+    // ingress errors
+
+    task t_event_errors();
+      bit [7:0] t0;
+      max_cycles = 600000;
+      reset();
+      scene_surfaces(1, 2, 3.0, 10.0);
+      bring_up(frame(16, 4), gate_reg(24, 1000));
+      post_points(6);
+      arm();
+      sync_shot();
+      // point 0: event errors
+      for (int s = 0; s < 16; s++) begin
+        plant.gen_shot(tag, w);
+        if (s % 3 == 0) begin
+          w.push_back(ev_word(2'b01, tag, 7'd5, 15'd9000));
+          w.push_back(ev_word(2'b11, tag, 7'd6, 15'd9000));
+          w.push_back(ev_word(2'b00, tag, 7'(66 + s), 15'd9000));
+          w.push_back(ev_word(2'b00, tag, 7'd127, 15'd100));
+          w.push_back(ev_word(2'b00, tag + 8'd3, 7'd7, 15'd9000));
+          w.push_back(ev_word(2'b10, tag, 7'd8, 15'd9000));
+          w.push_back(ev_word(2'b00, tag, 7'd9, 15'({10'd1010, 5'd3})));
+          w.push_back(ev_word(2'b00, tag, 7'd9, 15'({10'd3, 5'd3})));
+          w.push_back(ev_word(2'b00, tag, 7'd64, 15'({10'd1020, 5'd3})));
+          shuffle_words();
+        end
+        new_shot(w, 300);
+      end
+      // point 1: a marker out of sequence, expected tag follows it
+      for (int s = 0; s < 16; s++) begin
+        plant.gen_shot(tag, w);
+        if (s == 5) begin
+          tb_shot x = new();
+          x.words = w;
+          x.tag = tag + 8'd40;
+          x.gap_before = 300;
+          stream.shots.push_back(x);
+          tag = tag + 8'd41;
+        end else new_shot(w, 300);
+      end
+      // points 2 and 3 clean
+      plant_shots(2 * 16, 300);
+      wait_markers(1 + 3 * 16 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(model.cnt[model.CNT_TAG_ERR] > 0 && model.cnt[model.CNT_CHAN_ERR] > 0 &&
+            model.cnt[model.CNT_TDC_ERR] > 0 && model.cnt[model.CNT_MARKER_ERR] == 1 &&
+            model.cnt[model.CNT_GATED] > 0, "event_errors did not reach every error");
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+    endtask
+
+    task t_disarm_midtraffic();
+      max_cycles = 900000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      post_points(8);
+      arm();
+      sync_shot();
+      plant_shots(3 * 16 + 10, 150);
+      plant_shots(16 + 12, 150);
+      wait_markers(1 + 2 * 16 + 7);
+      write(REG_CTRL, 0);
+      wait_markers(1 + 3 * 16 + 4);
+      write(REG_CTRL, 1);
+      wait_markers(1 + 3 * 16 + 10 + 1 + 3);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(model.cnt[model.CNT_DISARMED] > 0 && model.cnt[model.CNT_MARKER_DISARMED] > 2,
+            "disarm_midtraffic saw no disarmed traffic");
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+    endtask
+
+    task t_flush_table();
+      lrp_table t;
+      max_cycles = 700000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023), 16);
+      post_points(4);
+      run_points(2, 16, 200);
+      quiesce();
+      // a flush while armed is refused, and the table behind the unused descriptors would never run
+      write(REG_CTRL, 1);
+      write(REG_CTRL, 3);
+      cycles(10);
+      expect_reg(REG_DMA_STATUS, 4, 4, "FLUSH_REFUSED");
+      write(REG_CTRL, 0);
+      cycles(50);
+      write(REG_CTRL, 2);
+      cycles(10);
+      expect_reg(REG_DMA_STATUS, 0, 4, "FLUSH_REFUSED after an accepted flush");
+      expect_reg(REG_DESC_TAIL, fw.head, '1, "after the flush");
+      t = fw.random_table();
+      load_table(t);
+      post_points(3);
+      run_points(2, 16, 200);
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+    endtask
+
+    // corner cases
+
+    task t_edges();
+      int lo;
+      int hi;
+      max_cycles = 900000;
+      reset();
+      bring_up(frame(16, 4), gate_reg(0, 1023));
+      write(REG_DET_TAPS0, 32'h0402_0100);
+      write(REG_DET_TAPS1, 32'h0000_0001);
+      post_points(8);
+      arm();
+      sync_shot();
+      for (int p = 0; p < 4; p++) begin
+        bit fp = (p >= 2);
+        lo = (p == 0) ? 0 : 24;
+        hi = (p == 0) ? 1023 : 1000;
+        for (int s = 0; s < 16; s++) begin
+          w.delete();
+          add_ambient(fp ? 0 : 1);
+          for (int ch = 0; ch < 64; ch += 4) begin
+            int e = (ch / 4) % 4;
+            int b = (e == 0) ? lo : (e == 1) ? lo + 1 : (e == 2) ? hi - 1 : hi;
+            if (ch >= 32) b = (e < 2) ? 0 + e : 1022 + e - 2;
+            if (fp) begin
+              if ($urandom_range(99, 0) < 60)
+                w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b), 5'($urandom)})));
+            end else add_echo(ch, b, 5);
+            if (!fp && ch < 32) add_echo(ch + 1, (e < 2) ? lo + 40 : hi - 40, 4);
+          end
+          add_ref();
+          shuffle_words();
+          new_shot(w, 200);
+        end
+        // the next point's configuration, written mid-point
+        if (p < 3) begin
+          wait_point_mid(p, 16);
+          write(REG_FRAME_GATE, gate_reg(24, 1000));
+          write(REG_FRAME_CFG, frame(16, 4, (p + 1 >= 2)));
+          write(REG_DET_CFG, 32'h0000_3250 + 32'((p % 3) << 12) - 32'h1000 * (p % 3));
+        end
+      end
+      wait_markers(1 + 3 * 16 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+      foreach (edge_cases[i])
+      check(model.seen(edge_cases[i]) > 0, $sformatf("edges never reached case %s", edge_cases[i]));
+    endtask
+
+    string edge_cases[] = '{"echo_at_bin_0", "echo_at_bin_1023", "echo_at_gate_lo_me", "echo_at_gate_hi_me",
+                            "echo_at_gate_lo_fp", "echo_at_gate_hi_fp"};
+
+    task t_close_echoes();
+      max_cycles = 700000;
+      reset();
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      write(REG_DET_CFG, 32'h0000_1150);
+      post_points(6);
+      arm();
+      sync_shot();
+      for (int p = 0; p < 3; p++) begin
+        for (int s = 0; s < 16; s++) begin
+          w.delete();
+          add_ambient(1);
+          for (int ch = 0; ch < 64; ch++) begin
+            int b = 100 + 11 * ch;
+            int gap = 1 + (ch % 3);
+            repeat (6) w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b), 5'($urandom)})));
+            repeat (4 + ch % 5) w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b + gap), 5'($urandom)})));
+          end
+          add_ref();
+          shuffle_words();
+          new_shot(w, 200);
+        end
+        if (p < 2) begin
+          wait_point_mid(p, 16);
+          write(REG_DET_CFG, 32'h0000_0150 | (32'(p + 2) << 12));
+          write(REG_DET_TAPS0, (p == 0) ? 32'h0101_0000 : 32'h0302_0100);
+          write(REG_DET_TAPS1, (p == 0) ? 32'h0000_0000 : 32'h0000_0102);
+        end
+      end
+      wait_markers(1 + 2 * 16 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+      check(model.seen("echoes_closest") > 0, "close_echoes kept no two echoes at the closest distance");
+    endtask
+
+    task t_temp_corners();
+      int codes[] = '{999, 1000, 1064, 1100, 1959, 1960, 1961, 4095, 0, 1032};
+      int n = codes.size();
+      max_cycles = 1200000;
+      reset();
+      scene_surfaces(1, 2, 4.0, 12.0);
+      bring_up(frame(8, 4), gate_reg(24, 1023));
+      write(REG_TEMP_CFG, 32'h0006_0000 | 1000);
+      load_table(fw.random_table());
+      post_points(n + 2);
+      temp.code = codes[0];
+      cycles(20);
+      arm();
+      sync_shot();
+      plant_shots(n * 8, 300);
+      for (int p = 1; p < n; p++) begin
+        wait_point_mid(p - 1, 8);
+        temp.code = codes[p];
+        if (p == n - 2) write(REG_TEMP_CFG, 32'h0000_0000 | 1017);
+      end
+      wait_markers(1 + (n - 1) * 8 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == n, $sformatf("%0d points delivered, expected %0d", sb.points_checked, n));
+      foreach (temp_cases[i])
+      check(model.seen(temp_cases[i]) > 0, $sformatf("temp_corners never reached case %s", temp_cases[i]));
+    endtask
+
+    string temp_cases[] = '{"temp_below_table", "temp_above_table", "temp_last_breakpoint",
+                            "temp_on_breakpoint", "temp_between_breakpoints"};
+
+    task t_table_midpoint();
+      int loads;
+      max_cycles = 1200000;
+      reset();
+      scene_surfaces(2, 3, 4.0, 15.0);
+      // a ring of five descriptors wraps during the test
+      bring_up(frame(16, 4), gate_reg(24, 1023), 5);
+      post_points(1);
+      arm();
+      sync_shot();
+      plant_shots(5 * 16, 300);
+      // a table posted behind the next point's descriptor lands early in the following point
+      for (int p = 0; p < 5; p++) begin
+        wait_point_mid(p, 16);
+        if (p == 4) write(REG_CTRL, 0);
+        fw.post_table(fw.random_table());
+        if (p == 2) fw.post_table(fw.random_table());
+        if (p < 4) post_points(1);
+      end
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 5, $sformatf("%0d points delivered, expected 5", sb.points_checked));
+    endtask
+
+    task t_cfg_every_point();
+      int npts = 10;
+      max_cycles = 1500000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 12.0);
+      bring_up(frame(8, 4), gate_reg(24, 1023), 64);
+      axi.aw_stall = 30;
+      axi.w_stall = 30;
+      axi.b_stall = 30;
+      axi.ar_stall = 30;
+      axi.r_stall = 30;
+      axi.freeze_period = 9000;
+      axi.freeze_len = 1500;
+      // points shorter than a sweep, so contexts and buffers run out
+      stream.shot_period = 0;
+      for (int i = 0; i < npts + 2; i++) begin
+        post_points(1);
+        fw.post_table(fw.random_table());
+      end
+      arm();
+      sync_shot();
+      plant_shots(npts * 8, 20);
+      while (stream.sent_markers < 1 + (npts - 1) * 8 + 1) begin
+        bit [31:0] v;
+        int lo = $urandom_range(40, 0);
+        case ($urandom_range(6, 0))
+          0: write(REG_FRAME_CFG, frame(8, $urandom_range(4, 1), $urandom_range(1, 0)));
+          1: write(REG_FRAME_GATE, gate_reg(lo, $urandom_range(1023, 900)));
+          2: write(REG_DET_TAPS0, $urandom & 32'h0f0f_0f0f);
+          3: write(REG_DET_TAPS1, $urandom & 32'h0f0f_0f0f);
+          4: write(REG_DET_CFG, $urandom_range(255, 0) | ($urandom_range(15, 1) << 8) |
+                   ($urandom_range(3, 1) << 12));
+          5: write(REG_CAL_CTRL, $urandom_range(7, 0) << 8 | (4 << 4));
+          default: write(REG_REF_CFG, $urandom_range(8, 1));
+        endcase
+        cycles($urandom_range(1500, 200));
+      end
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce(300000);
+      check_counters(0);
+      check(sb.points_checked == npts, $sformatf("%0d points delivered, expected %0d", sb.points_checked,
+                                                 npts));
+    endtask
+
+    task t_ref_one_lost();
+      max_cycles = 900000;
+      reset();
+      scene_surfaces(1, 3, 4.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      post_points(6);
+      arm();
+      sync_shot();
+      plant_shots(16, 300);
+      plant.ref_enable[1] = 0;
+      plant_shots(16, 300);
+      plant.ref_enable[1] = 1;
+      plant.ref_enable[0] = 0;
+      plant_shots(16, 300);
+      plant.ref_enable[0] = 1;
+      plant_shots(16, 300);
+      wait_markers(1 + 3 * 16 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+      check(model.seen("reference_10") > 0 && model.seen("reference_01") > 0 && model.seen("reference_11") > 0,
+            "ref_one_lost did not reach points with one reference channel each");
+    endtask
+
+    task t_ref_lost();
+      max_cycles = 900000;
+      reset();
+      scene_surfaces(1, 3, 4.0, 15.0);
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      post_points(6);
+      arm();
+      sync_shot();
+      plant_shots(16, 300);
+      plant.ref_enable[0] = 0;
+      plant.ref_enable[1] = 0;
+      plant_shots(16, 300);
+      plant.ref_enable[0] = 1;
+      plant.ref_enable[1] = 1;
+      plant_shots(2 * 16, 300);
+      wait_markers(1 + 3 * 16 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(model.points.size() > 1 && model.points[1].ref_lost, "model: point 1 is not REF_LOST");
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+    endtask
+
+    task t_shoulders();
+      max_cycles = 900000;
+      reset();
+      plant.clear_scene();
+      plant.pulse_sigma_ns = 1.6;
+      for (int ch = 0; ch < 64; ch++) begin
+        int n = 3 + ch % 2;
+        real r = 10.0 + 2.0 * (ch % 7);
+        plant.add_surface(ch, r, 40.0 + ch % 11);
+        plant.add_surface(ch, r + 0.9, 25.0);
+        plant.add_surface(ch, r + 25.0, 3.0);
+        if (n == 4) plant.add_surface(ch, r + 60.0, 2.0);
+        plant.ambient_per_ns[ch] = 0.02;
+      end
+      bring_up(frame(16, 4), gate_reg(24, 1023));
+      write(REG_DET_CFG, 32'h0000_2330);
+      post_points(6);
+      run_points(3, 16, 300);
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+      check(model.seen("candidate_list_full") > 0 && model.seen("three_or_more_echoes") > 0,
+            $sformatf("shoulders: candidate list full %0d times, %0d channels with three or more echoes",
+                      model.seen("candidate_list_full"), model.seen("three_or_more_echoes")));
+    endtask
+
+    // pile-up
+
+    task t_coates();
+      max_cycles = 900000;
+      reset();
+      scene_surfaces(1, 3, 0.3, 1.5, 0.0015);
+      plant.first_photon = 1;
+      bring_up(frame(32, 4, 1), gate_reg(24, 1023));
+      write(REG_FRAME_CFG, frame(32, 4, 1) | (1 << 13));
+      write(REG_PILEUP_CFG, 6);
+      write(REG_DET_TAPS0, 32'h0402_0100);
+      write(REG_DET_TAPS1, 32'h0000_0102);
+      post_points(6);
+      arm();
+      sync_shot();
+      plant_shots(32);
+      // brighter sun for the second point
+      for (int ch = 0; ch < 64; ch++) plant.ambient_per_ns[ch] = 0.004;
+      plant_shots(32);
+      for (int ch = 0; ch < 64; ch++) plant.ambient_per_ns[ch] = 0.0005;
+      plant_shots(32);
+      wait_markers(1 + 2 * 32 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+      check(model.seen("floor_bin") > 0, "coates reached no floor bin");
+    endtask
+
+    // drift tracking
+
+    task t_track_drift();
+      max_cycles = 1500000;
+      reset();
+      scene_surfaces(1, 2, 4.0, 12.0);
+      plant.ref_drift_ns = 2.0;
+      bring_up(frame(8, 4), gate_reg(24, 1023));
+      write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
+      write(REG_TRACK_CFG, 24);
+      post_points(12);
+      arm();
+      sync_shot();
+      for (int p = 0; p < 10; p++) begin
+        // the reference path warms up; point 6 has no reference at all
+        plant.temp_c = 25.0 + 12.0 * p;
+        plant.ref_enable[0] = (p != 6);
+        plant.ref_enable[1] = (p != 6);
+        plant_shots(8);
+      end
+      wait_markers(1 + 9 * 8 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 10, $sformatf("%0d points delivered, expected 10", sb.points_checked));
+      check(model.int_must[IRQ_DRIFT] && model.seen("reference_00") > 0,
+            "track_drift raised no DRIFT or had no point without a reference");
+    endtask
+
+    // factory calibration
+
+    task t_factory();
+      bit [31:0] d;
+      max_cycles = 2500000;
+      reset();
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        plant.surf_ns[ch][0] = 100.0;
+        // channel 17 sees nothing and must fail
+        plant.surf_photons[ch][0] = 8.0;
+        plant.n_surf[ch] = (ch == 17) ? 0 : 1;
+        plant.ambient_per_ns[ch] = (ch == 17) ? 0.0 : 0.001;
+      end
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      write(REG_CAL_TARGET, 1600);
+      write(REG_CAL_SHOTS, 128);
+      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
+      write(REG_CAL_CTRL, 32'h0000_0341);
+      expect_reg(REG_CAL_CTRL, 32'h0000_0341, '1, "with a factory run requested");
+      post_points(8);
+      arm();
+      sync_shot();
+      plant_shots(2 * 32);
+      // one point of the run without a reference
+      plant.ref_enable[0] = 0;
+      plant.ref_enable[1] = 0;
+      plant_shots(32);
+      plant.ref_enable[0] = 1;
+      plant.ref_enable[1] = 1;
+      plant_shots(4 * 32);
+      wait_markers(1 + 6 * 32 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 7, $sformatf("%0d points delivered, expected 7", sb.points_checked));
+      check(model.int_must[IRQ_CAL_DONE], "the factory run never ended");
+      check(model.fact_fail[17] && !model.fact_fail[0], "model: channel 17 should fail and channel 0 pass");
+      for (int i = 0; i < 3; i++) begin
+        bit [31:0] v;
+        bit known;
+        void'(model.apb_read(12'(REG_CAL_FAIL0 + 4 * i), v, known));
+        expect_reg(12'(REG_CAL_FAIL0 + 4 * i), v, '1, "after the run");
+      end
+      for (int ch = 0; ch < 66; ch += 5) begin
+        int word = 16 * ch + model.fact_k;
+        write(REG_TBL_ADDR, word);
+        apb.read(REG_TBL_DATA, d);
+        check(d == model.active.w[word], $sformatf("TBL_DATA word %0d after the run: %08h, expected %08h",
+                                                   word, d, model.active.w[word]));
+      end
+    endtask
+
+    // dump
+
+    task t_dump_late_desc();
+      max_cycles = 1500000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 12.0);
+      bring_up(frame(32, 4, 0, 1), gate_reg(24, 1023), 16);
+      arm();
+      sync_shot();
+      plant_shots(4 * 32);
+      // the first point finds the ring empty, the others get descriptors posted late
+      wait_point_mid(1, 32);
+      post_points(1, 1);
+      wait_markers(1 + 2 * 32 + 30);
+      post_points(2, 1);
+      wait_markers(1 + 3 * 32 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce(200000);
+      check_counters();
+      check(model.drop_count == 1, $sformatf("model dropped %0d points, the test expects 1", model.drop_count));
+      check(sb.dumps_checked == 3, $sformatf("%0d dumps checked, expected 3", sb.dumps_checked));
+    endtask
+
+    // model alone
+
+    // feeds the model directly and compares a clean echo with real arithmetic
+    task t_model_selftest();
+      lrp_table tb;
+      dv_point p;
+      real exp_t;
+      int ch = 5;
+      tb = new();
+      foreach (tb.w[i]) tb.w[i] = 0;
+      model.reset();
+      void'(model.apb_write(REG_DMA_BASE, 32'h1000));
+      void'(model.apb_write(REG_DMA_SIZE, 16));
+      void'(model.apb_write(REG_FRAME_CFG, frame(8, 4)));
+      void'(model.apb_write(REG_FRAME_GATE, gate_reg(24, 1023)));
+      mem.write32(32'h1000, 32'h0010_0000);
+      mem.write32(32'h1004, 4096);
+      mem.write32(32'h1008, 1);
+      void'(model.apb_write(REG_DESC_HEAD, 1));
+      model.table_bufs.push_back(32'h2000);
+      for (int i = 0; i < TABLE_WORDS; i++) mem.write32(32'h2000 + 4 * i, 0);
+      model.table_load_done(32'h2000);
+      void'(model.apb_write(REG_CTRL, 1));
+      model.apply_arm();
+      model.on_marker(8'd1);
+      for (int s = 0; s < 8; s++) begin
+        for (int i = 0; i < 10; i++) model.on_event(ev_word(0, 8'(2 + s), 7'(ch), 15'({10'd400, 5'd10})));
+        for (int i = 0; i < 5; i++) model.on_event(ev_word(0, 8'(2 + s), 7'(ch), 15'({10'd401, 5'd20})));
+        for (int i = 0; i < 3; i++) model.on_event(ev_word(0, 8'(2 + s), 7'd64, 15'({10'd10, 5'd16})));
+        for (int i = 0; i < 3; i++) model.on_event(ev_word(0, 8'(2 + s), 7'd65, 15'({10'd10, 5'd16})));
+        model.on_marker(8'(2 + s));
+      end
+      check(model.points.size() == 1, "model closed no point");
+      p = model.points[0];
+      // centroid of 80 hits at 400*32+10 and 40 at 401*32+20, background zero
+      exp_t = 16.0 * (80.0 * (400 * 32 + 10) + 40.0 * (401 * 32 + 20)) / 120.0;
+      $display("model: echoes %0d time16 %0d (real %0.2f) sig %0d width %0d t_ref %0d range %0d",
+               p.echoes[ch].size(), p.echoes[ch][0].time16, exp_t, p.echoes[ch][0].sig,
+               p.echoes[ch][0].width, p.t_ref, p.echoes[ch][0].range16);
+      // with no background an empty gate end is a zero maximum that passes and is dropped
+      check(p.echoes[ch].size() == 2 && p.echoes[ch][1].dropped && p.echoes[ch][1].pos == 1023,
+            "model: one echo and one dropped zero maximum expected");
+      check(p.echoes[ch][0].time16 - exp_t < 0.51 && exp_t - p.echoes[ch][0].time16 < 0.51,
+            "model: centroid off");
+      check(p.echoes[ch][0].sig == 120, "model: signal is not the hit count");
+      check(p.t_ref == 16 * (10 * 32 + 16), $sformatf("model: t_ref %0d", p.t_ref));
+      check(p.echoes[ch][0].range16 == p.echoes[ch][0].time16 - p.t_ref, "model: range with a zero table");
+      check(model.claim_q.size() == 1 && model.wb_q.size() == 1, "model: claim");
+      for (int c = 0; c < 64; c++)
+      if (c != ch) check(p.echoes[c].size() == 1 && p.echoes[c][0].dropped, "model: stray echo");
+      check(p.rec[ch][7] == 1 && p.rec[ch][4] == 8'h40 && p.rec[0][7] == 0, "model: record header");
+    endtask
+
+    // dispatch
+
+    task run_test(string name);
+      $display("test %s", name);
+      case (name)
+        "reg_access": t_reg_access();
+        "first_call": t_first_call();
+        "throughput": t_throughput();
+        "bank_storm": t_bank_storm();
+        "bank_storm_one_bank": t_bank_storm_one_bank();
+        "latency": t_latency();
+        "reset_midtraffic": t_reset_midtraffic();
+        "empty_ring": t_empty_ring();
+        "axi_stall": t_axi_stall();
+        "axi_error": t_axi_error();
+        "bad_desc": t_bad_desc();
+        "event_errors": t_event_errors();
+        "disarm_midtraffic": t_disarm_midtraffic();
+        "flush_table": t_flush_table();
+        "edges": t_edges();
+        "close_echoes": t_close_echoes();
+        "temp_corners": t_temp_corners();
+        "table_midpoint": t_table_midpoint();
+        "cfg_every_point": t_cfg_every_point();
+        "ref_one_lost": t_ref_one_lost();
+        "ref_lost": t_ref_lost();
+        "shoulders": t_shoulders();
+        "model_selftest": t_model_selftest();
+        "coates": t_coates();
+        "track_drift": t_track_drift();
+        "factory": t_factory();
+        "dump_late_desc": t_dump_late_desc();
+        default: fail($sformatf("unknown test %s", name));
+      endcase
+      finish();
+    endtask

@@ -1,0 +1,9 @@
+-f rtl/lrp_sim.f
++incdir+dv/tb
+dv/tb/lrp_tb_if.sv
+dv/tb/lrp_tb_common.sv
+dv/tb/lrp_plant.sv
+dv/tb/lrp_model.sv
+dv/tb/lrp_bfm.sv
+dv/tb/lrp_env.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,175 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import lrp_pkg::*;
+  import lrp_tb_common_pkg::*;
+  import lrp_env_pkg::*;
+
+  logic clk = 1'b0;
+  always #0.938 clk = ~clk;
+
+  lrp_tb_if vif (.clk(clk));
+
+  initial begin
+    vif.rst_n = 1'b0;
+    vif.tdc_valid = '0;
+    vif.tdc_data = '0;
+    vif.mrk_valid = 1'b0;
+    vif.mrk_tag = '0;
+    vif.temp_code = 12'd2048;
+    vif.psel = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite = 1'b0;
+    vif.paddr = '0;
+    vif.pwdata = '0;
+    vif.pstrb = '0;
+    vif.pprot = '0;
+    vif.awready = 1'b0;
+    vif.wready = 1'b0;
+    vif.bvalid = 1'b0;
+    vif.bid = '0;
+    vif.bresp = '0;
+    vif.arready = 1'b0;
+    vif.rvalid = 1'b0;
+    vif.rid = '0;
+    vif.rdata = '0;
+    vif.rresp = '0;
+    vif.rlast = 1'b0;
+  end
+
+  initial vif.cycle = 0;
+  always @(posedge clk) vif.cycle <= vif.cycle + 1;
+
+  lrp_top dut (
+    .i_clk(clk),
+    .i_rst_n(vif.rst_n),
+    .i_tdc_valid(vif.tdc_valid),
+    .i_tdc_data(vif.tdc_data),
+    .o_tdc_ready(vif.tdc_ready),
+    .i_mrk_valid(vif.mrk_valid),
+    .i_mrk_tag(vif.mrk_tag),
+    .o_mrk_ready(vif.mrk_ready),
+    .i_temp_code(vif.temp_code),
+    .i_psel(vif.psel),
+    .i_penable(vif.penable),
+    .i_pwrite(vif.pwrite),
+    .i_paddr(vif.paddr),
+    .i_pwdata(vif.pwdata),
+    .i_pstrb(vif.pstrb),
+    .i_pprot(vif.pprot),
+    .o_prdata(vif.prdata),
+    .o_pready(vif.pready),
+    .o_pslverr(vif.pslverr),
+    .o_irq(vif.irq),
+    .o_awvalid(vif.awvalid),
+    .i_awready(vif.awready),
+    .o_awid(vif.awid),
+    .o_awaddr(vif.awaddr),
+    .o_awlen(vif.awlen),
+    .o_awsize(vif.awsize),
+    .o_awburst(vif.awburst),
+    .o_awcache(vif.awcache),
+    .o_awprot(vif.awprot),
+    .o_wvalid(vif.wvalid),
+    .i_wready(vif.wready),
+    .o_wdata(vif.wdata),
+    .o_wstrb(vif.wstrb),
+    .o_wlast(vif.wlast),
+    .i_bvalid(vif.bvalid),
+    .o_bready(vif.bready),
+    .i_bid(vif.bid),
+    .i_bresp(vif.bresp),
+    .o_arvalid(vif.arvalid),
+    .i_arready(vif.arready),
+    .o_arid(vif.arid),
+    .o_araddr(vif.araddr),
+    .o_arlen(vif.arlen),
+    .o_arsize(vif.arsize),
+    .o_arburst(vif.arburst),
+    .o_arcache(vif.arcache),
+    .o_arprot(vif.arprot),
+    .i_rvalid(vif.rvalid),
+    .o_rready(vif.rready),
+    .i_rid(vif.rid),
+    .i_rdata(vif.rdata),
+    .i_rresp(vif.rresp),
+    .i_rlast(vif.rlast)
+  );
+
+  // cycles since reset release
+  int unsigned since_reset;
+  always @(posedge clk) begin
+    if (!vif.rst_n) since_reset <= 0;
+    else if (since_reset < 32'hffff_ffff) since_reset <= since_reset + 1;
+  end
+
+  // port rules
+  ready_lanes_equal :
+  assert property (@(posedge clk) vif.rst_n |-> (vif.tdc_ready == '0 || vif.tdc_ready == '1))
+  else fail($sformatf("o_tdc_ready lanes differ: %b", $sampled(vif.tdc_ready)));
+
+  ready_marker_equal :
+  assert property (@(posedge clk) vif.rst_n |-> vif.mrk_ready == vif.tdc_ready[0])
+  else fail("o_mrk_ready differs from o_tdc_ready");
+
+  ready_low_in_init :
+  assert property (@(posedge clk) (vif.cycle > 1 && (!vif.rst_n || since_reset < CLEAR_CYCLES)) |->
+                   (vif.tdc_ready == '0 && !vif.mrk_ready))
+  else fail($sformatf("ready high in reset or before the initial clear ends (reset %0b, cycle %0d after release)",
+               !$sampled(vif.rst_n), $sampled(since_reset)));
+
+  quiet_in_reset :
+  assert property (@(posedge clk) (vif.cycle > 1 && !vif.rst_n) |->
+                   (!vif.pready && !vif.awvalid && !vif.wvalid && !vif.arvalid && !vif.bready && !vif.rready))
+  else fail($sformatf("port active in reset: pready %0b awvalid %0b wvalid %0b arvalid %0b bready %0b rready %0b",
+               $sampled(vif.pready), $sampled(vif.awvalid), $sampled(vif.wvalid), $sampled(vif.arvalid),
+               $sampled(vif.bready), $sampled(vif.rready)));
+
+  outputs_known :
+  assert property (@(posedge clk) vif.rst_n |->
+                   !$isunknown({vif.tdc_ready, vif.mrk_ready, vif.pready, vif.irq, vif.awvalid,
+                                vif.wvalid, vif.arvalid, vif.bready, vif.rready}))
+  else fail("control output unknown");
+
+  apb_known :
+  assert property (@(posedge clk) (vif.rst_n && vif.psel && vif.penable && vif.pready) |->
+                   !$isunknown({vif.prdata, vif.pslverr}))
+  else fail("apb read data or PSLVERR unknown");
+
+  aw_stable :
+  assert property (@(posedge clk) disable iff (!vif.rst_n)
+                   (vif.awvalid && !vif.awready) |=> (vif.awvalid && $stable(vif.awaddr) && $stable(vif.awlen)))
+  else fail("AW dropped or changed before AWREADY");
+
+  w_stable :
+  assert property (@(posedge clk) disable iff (!vif.rst_n)
+                   (vif.wvalid && !vif.wready) |=> (vif.wvalid && $stable(vif.wdata) && $stable(vif.wlast)))
+  else fail("W dropped or changed before WREADY");
+
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!vif.rst_n)
+                   (vif.arvalid && !vif.arready) |=> (vif.arvalid && $stable(vif.araddr) && $stable(vif.arlen)))
+  else fail("AR dropped or changed before ARREADY");
+
+  axi_known :
+  assert property (@(posedge clk) vif.rst_n |->
+                   ((!vif.awvalid || !$isunknown({vif.awaddr, vif.awlen})) &&
+                    (!vif.wvalid || !$isunknown({vif.wdata, vif.wlast, vif.wstrb})) &&
+                    (!vif.arvalid || !$isunknown({vif.araddr, vif.arlen}))))
+  else fail("axi payload unknown while valid");
+
+  // test
+  lrp_env env;
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "first_call";
+    env = new(vif);
+    fork
+      env.run_loop();
+      env.watchdog();
+    join_none
+    env.run_test(test_name);
+  end
+
+endmodule
