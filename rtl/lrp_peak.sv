@@ -266,7 +266,7 @@ module lrp_peak
     end
   end
 
-  // local maximum
+  // local maximum, never at f = 0, which a lower right neighbour already excludes
   logic left_counts;
   logic right_counts;
   logic is_max;
@@ -286,7 +286,7 @@ module lrp_peak
   );
   assign is_max       = real_r[STAGE_DECIDE] && ok[STAGE_DECIDE]
                         && (!left_counts || f_decide_r >= f_compare_r)
-                        && (!right_counts || f_decide_r > f_next_r);
+                        && (right_counts ? f_decide_r > f_next_r : f_decide_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -120,8 +120,12 @@ of the eight taps.
 Local maxima
 ~~~~~~~~~~~~
 
-A valid bin ``b`` is a local maximum when ``f(b) >= f(b - 1)`` and ``f(b) > f(b + 1)``, where a condition
-on an invalid neighbour holds. Two adjacent valid bins are never both maxima.
+A valid bin ``b`` is a local maximum when ``f(b) > 0``, ``f(b) >= f(b - 1)`` and ``f(b) > f(b + 1)``, where
+a condition on an invalid neighbour holds. Two adjacent valid bins are never both maxima.
+
+The test ``f(b) > 0`` only matters where the right neighbour is invalid (at ``GATE_HI``, bin 1023 or before a
+floor bin). Without it, a channel with no signal would offer a candidate of height 0 there, which passes a
+threshold of 0.
 
 Capture
 ~~~~~~~
@@ -198,8 +202,8 @@ begins within 13 cycles and has bubbles among its first bins, which only the dum
 Each such bubble delays the channel end by one cycle. The items of a channel are finished long before the next
 channel ends, because channels on a lane are at least 1,024 cycles apart.
 
-A channel with ``TAPSUM = 0`` has ``f = 0`` everywhere, so only valid bins whose right neighbour is invalid are
-maxima, and all of them pass the threshold.
+A channel with ``TAPSUM = 0`` has ``f = 0`` everywhere, so it has no maxima and yields the single item with
+``has_echo = 0``. The same holds for a channel whose valid bins all have ``c = 0``.
 
 lrp_merge
 ---------

@@ -66,6 +66,9 @@ module tb_peak;
   int     cov_echo_limit = 0;
   int     cov_floor = 0;
   int     cov_no_block = 0;
+  int     directed_empty = 0;
+  int     directed_edge = 0;
+  int     directed_edge_echo = 0;
   int     latency_nominal = 0;
   longint first_item_t = 0;
 
@@ -261,6 +264,45 @@ module tb_peak;
       9: begin
         for (int b = 0; b < BINS; b++) ch.h[b] = 0;
       end
+      10: begin
+        // gate on block edges, the quietest block at one edge
+        n = urange(0, 6);
+        ch.cfg.gate_lo = BIN_W'(64 * n);
+        n = urange(n + 2, 15);
+        ch.cfg.gate_hi = BIN_W'(64 * n + 63);
+        for (int b = 0; b < BINS; b++) ch.h[b] = urange(8, 12);
+        n = urange(0, 1) == 0 ? int'(ch.cfg.gate_lo) : int'(ch.cfg.gate_hi) - 63;
+        for (int b = n; b < n + 64; b++) ch.h[b] = urange(0, 2);
+        add_pulse(ch.h, urange(int'(ch.cfg.gate_lo) + 80, int'(ch.cfg.gate_hi) - 80), urange(
+                  200, 400), 1, 0);
+      end
+      11: begin
+        // empty channel, gate up to the last bin
+        ch.cfg.gate_hi = '1;
+        for (int b = 0; b < BINS; b++) ch.h[b] = 0;
+      end
+      12: begin
+        // empty channel, gate ending below the last bin
+        ch.cfg.gate_hi = BIN_W'(urange(int'(ch.cfg.gate_lo), 1022));
+        for (int b = 0; b < BINS; b++) ch.h[b] = 0;
+      end
+      13: begin
+        // the only nonzero filter output is at GATE_HI, through tap 3 or tap 0
+        ch.cfg.gate_hi = urange(0, 1) == 0 ? '1 : BIN_W'(urange(int'(ch.cfg.gate_lo) + 3, 1022));
+        for (int k = 0; k < TAPS; k++) ch.cfg.taps[k] = '0;
+        n = urange(0, 1) == 0 ? 3 : 0;
+        ch.cfg.taps[n] = TAP_W'(urange(1, 255));
+        for (int b = 0; b < BINS; b++) ch.h[b] = 0;
+        ch.h[int'(ch.cfg.gate_hi)-3+n] = urange(1, 400);
+      end
+      14: begin
+        // all taps zero
+        for (int k = 0; k < TAPS; k++) ch.cfg.taps[k] = '0;
+        n = urange(1, 4);
+        for (int i = 0; i < n; i++) begin
+          add_pulse(ch.h, urange(0, 1023), urange(5, 600), urange(0, 4), urange(0, 1));
+        end
+      end
       default: begin
         n = urange(0, 6);
         for (int i = 0; i < n; i++) begin
@@ -334,6 +376,8 @@ module tb_peak;
   typedef struct {
     echo_cand_t item;
     longint t;
+    int kind;
+    int gate_hi;
   } exp_item_t;
 
   exp_item_t exp_item_q[$];
@@ -510,7 +554,7 @@ module tb_peak;
       if (!valid[b]) continue;
       lok = b == 0 || !valid[b-1] || f[b] >= f[b-1];
       rok = b == BINS - 1 || !valid[b+1] || f[b] > f[b+1];
-      if (!(lok && rok)) continue;
+      if (!(lok && rok && f[b] > 0)) continue;
       stronger_near = 0;
       foreach (list[i]) begin
         if (b - list[i].p <= int'(cf.pulse_width) && list[i].f >= f[b]) stronger_near = 1;
@@ -621,6 +665,8 @@ module tb_peak;
         end
       end
       e.t = o.last_t + PEAK_LATENCY + i;
+      e.kind = ch.kind;
+      e.gate_hi = int'(cf.gate_hi);
       exp_item_q.push_back(e);
     end
   endfunction
@@ -722,6 +768,26 @@ module tb_peak;
         end else if (cycle != first_item_t + e.item.idx) begin
           fail("items of a channel not on consecutive cycles");
         end
+        // channels without a nonzero filter output, and one with it at GATE_HI alone
+        if (e.kind == 11 || e.kind == 12 || e.kind == 14) begin
+          if (cand.has_echo)
+            fail($sformatf(
+                 "chan %0d: echo at %0d without a nonzero filter output", e.item.chan, cand.pos));
+          directed_empty++;
+          checks++;
+        end
+        if (e.kind == 13) begin
+          if (cand.has_echo && int'(cand.pos) != e.gate_hi)
+            fail($sformatf(
+                 "chan %0d: echo at %0d, the only nonzero filter output is at %0d",
+                 e.item.chan,
+                 cand.pos,
+                 e.gate_hi
+                 ));
+          if (cand.has_echo) directed_edge_echo++;
+          directed_edge++;
+          checks++;
+        end
         if (cand.has_echo) echoes_seen++;
         if (cand.last) channels_done++;
         checks++;
@@ -730,7 +796,8 @@ module tb_peak;
   end
 
   // sequence
-  int kinds_count[10];
+  localparam int KINDS = 15;
+  int kinds_count[KINDS];
 
   initial begin
     int channels;
@@ -747,8 +814,8 @@ module tb_peak;
     for (int i = 0; i < channels; i++) begin
       chan_t ch;
       int kind;
-      kind = i < 20 ? i % 10 : urange(0, 12);
-      if (kind > 9) kind = 0;
+      kind = i < 2 * KINDS ? i % KINDS : urange(0, KINDS + 2);
+      if (kind >= KINDS) kind = 0;
       kinds_count[kind]++;
       make_channel(ch, kind, index);
       index++;
@@ -777,6 +844,9 @@ module tb_peak;
     $display("channel end: below threshold %0d, echo limit hit %0d, no block %0d", cov_below_thr,
              cov_echo_limit, cov_no_block);
     $display("channels with the nominal item latency %0d", latency_nominal);
+    $display(
+        "directed: empty channel items %0d, GATE_HI-only items %0d (with an echo at GATE_HI %0d)",
+        directed_empty, directed_edge, directed_edge_echo);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
