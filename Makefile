@@ -48,6 +48,7 @@ help:
 	@echo "  check-tools  every tool the targets call is on PATH"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "  synth        synthesis of SYN_TOP=$(SYN_TOP) at the slow corner, reports in $(BUILD)/synth/"
+	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "variables:"
 	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
 	@echo "example: make test TEST=bank_storm SEED=3"
@@ -160,3 +161,17 @@ SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 synth: $(SYN_FILES) $(SYN_SDC)
 	@[[ -n "$(FLOW_HOME)" || "$(origin SYN_PLATFORM)" != file ]] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@$(call syn_run,$(SYN_TOP),$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(BUILD)/synth/$(SYN_TOP),$(SYN_TIMEOUT),$(SYN_THREADS),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
+
+# mutation run
+# Every row of MUTANT_TABLE is a deliberate fault, applied only to a copy of
+# rtl/ under BUILD/mutants and run against the row's unit test.
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
+MUTANTS ?=
+
+.PHONY: mutants
+
+mutants: $(MUTANT_TABLE) $(TEST_LIST)
+	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
+	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh $(MUTANT_TABLE) $(TEST_LIST) $(BUILD)/mutants \
+	  $(SEED) $(MUTANT_TIMEOUT) $(JOBS) $(MUTANTS)

@@ -1,0 +1,263 @@
+#!/usr/bin/env bash
+# Run the rows of the mutant table: each fault goes into its own copy of rtl/,
+# and the row's unit test runs on that copy through the test hook.
+# usage: SIM_TEST='HOOK' run.sh TABLE TEST_LIST OUT_DIR SEED TIMEOUT_S JOBS [ID ...]
+set -uo pipefail
+
+if (($# < 6)); then
+  echo "usage: SIM_TEST='HOOK' $0 TABLE TEST_LIST OUT_DIR SEED TIMEOUT_S JOBS [ID ...]" >&2
+  exit 2
+fi
+table=$1
+test_list=$2
+out_dir=$3
+seed=$4
+timeout_s=$5
+jobs=$6
+shift 6
+wanted=" $* "
+max_waivers=2
+
+cd "$(dirname "$0")/../.." || exit 2
+if [[ -z ${SIM_TEST:-} ]]; then
+  echo "SIM_TEST is not set: the test hook comes from tools/tools.mk" >&2
+  exit 2
+fi
+for input in "$table" "$test_list"; do
+  [[ -f $input ]] || { echo "missing input: $input" >&2; exit 2; }
+done
+
+# table rows
+declare -A row_file row_line row_class row_old row_new row_test row_waiver
+ids=()
+bad=0
+line_number=0
+while IFS= read -r raw || [[ -n $raw ]]; do
+  line_number=$((line_number + 1))
+  [[ -z $raw || $raw == \#* ]] && continue
+  IFS=$'\t' read -r -a cell <<< "$raw"
+  if [[ ${cell[0]} == id ]]; then
+    continue
+  fi
+  if ((${#cell[@]} < 8 || ${#cell[@]} > 9)) || [[ ! ${cell[0]} =~ ^[0-9]+$ ]] ||
+    [[ ! ${cell[2]} =~ ^[0-9]+$ ]] || [[ ${cell[3]} != control && ${cell[3]} != data ]]; then
+    echo "$table:$line_number: expected id, file, line, class, operator, old, new, test, waiver" >&2
+    bad=1
+    continue
+  fi
+  id=${cell[0]}
+  if [[ -n ${row_file[$id]+set} ]]; then
+    echo "$table:$line_number: row $id is listed twice" >&2
+    bad=1
+    continue
+  fi
+  row_file[$id]=${cell[1]}
+  row_line[$id]=${cell[2]}
+  row_class[$id]=${cell[3]}
+  row_old[$id]=${cell[5]}
+  row_new[$id]=${cell[6]}
+  row_test[$id]=${cell[7]}
+  row_waiver[$id]=${cell[8]:-}
+  if [[ $wanted == "  " || $wanted == *" $id "* ]]; then
+    ids+=("$id")
+  fi
+done < "$table"
+((bad)) && exit 2
+if ((${#ids[@]} == 0)); then
+  echo "no rows to run in $table" >&2
+  exit 2
+fi
+
+waivers=0
+for id in "${!row_waiver[@]}"; do
+  [[ -n ${row_waiver[$id]} ]] && waivers=$((waivers + 1))
+done
+
+# tests
+declare -A test_top test_files
+while read -r name top files expect; do
+  [[ -z $name || $name == \#* ]] && continue
+  test_top[$name]=$top
+  test_files[$name]=$files
+done < "$test_list"
+
+# file lists of a copy: every rtl/ path points into the copy
+rewrite_list() {
+  local source=$1 target=$2 copy=$3
+  awk -v copy="$copy" '{
+      for (i = 1; i <= NF; i++) {
+        if ($i ~ /^rtl\//) $i = copy "/" $i
+        else if ($i ~ /^(\+incdir\+|-I)rtl(\/|$)/) sub(/rtl/, copy "/rtl", $i)
+      }
+      print }' "$source" > "$target"
+}
+
+prepare_copy() {
+  local copy=$1 list=$2
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl "$copy/rtl"
+  local nested
+  while IFS= read -r nested; do
+    rewrite_list "$nested" "$nested.tmp" "$copy" && mv "$nested.tmp" "$nested"
+  done < <(find "$copy/rtl" -name '*.f')
+  rewrite_list "$list" "$copy/files.f" "$copy"
+  if grep -q -E '^[[:space:]]*-[fF][[:space:]]+[^r]' "$copy/files.f"; then
+    echo "nested file list outside rtl/ in $list" > "$copy/prepare.err"
+    return 1
+  fi
+}
+
+listed_in_copy() {
+  local copy=$1 file=$2
+  grep -q -x -F "$copy/$file" "$copy/files.f" ||
+    grep -q -x -F "$copy/$file" $(find "$copy/rtl" -name '*.f') /dev/null
+}
+
+mkdir -p "$out_dir"
+jobs_file=$out_dir/jobs.txt
+: > "$jobs_file"
+declare -A prepared base_of
+start=$SECONDS
+
+# one unmutated copy a test shows that the copy and its file list pass
+for id in "${ids[@]}"; do
+  test=${row_test[$id]}
+  [[ -n ${base_of[$test]+set} ]] && continue
+  base_of[$test]=$out_dir/base/$test
+  if [[ -z ${test_top[$test]+set} ]]; then
+    prepared[base.$test]="no test $test in $test_list"
+    continue
+  fi
+  if prepare_copy "$out_dir/base/$test" "${test_files[$test]}"; then
+    echo "$seed $out_dir/base/$test $timeout_s 1 $test ${test_top[$test]} $out_dir/base/$test/files.f pass" >> "$jobs_file"
+    prepared[base.$test]=ok
+  else
+    prepared[base.$test]=$(cat "$out_dir/base/$test/prepare.err" 2> /dev/null || echo "copy failed")
+  fi
+done
+
+# one copy a row, with its fault
+for id in "${ids[@]}"; do
+  copy=$out_dir/$id
+  test=${row_test[$id]}
+  file=${row_file[$id]}
+  if [[ -z ${test_top[$test]+set} ]]; then
+    prepared[$id]="error: no test $test in $test_list"
+    continue
+  fi
+  if ! prepare_copy "$copy" "${test_files[$test]}"; then
+    prepared[$id]="error: $(cat "$copy/prepare.err" 2> /dev/null)"
+    continue
+  fi
+  if [[ ! -f $copy/$file ]]; then
+    prepared[$id]="line gone: $file does not exist"
+    continue
+  fi
+  OLD=${row_old[$id]} NEW=${row_new[$id]} awk -v target="${row_line[$id]}" '
+      FNR == target {
+        text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+        if (text != ENVIRON["OLD"]) { found = 0; exit 3 }
+        match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; found = 1; next }
+      { print }
+      END { if (!found) exit 3 }' "$file" > "$copy/$file.tmp"
+  status=$?
+  if ((status != 0)); then
+    prepared[$id]="line gone: line ${row_line[$id]} of $file is no longer the old text"
+    continue
+  fi
+  mv "$copy/$file.tmp" "$copy/$file"
+  changed=$(diff "$file" "$copy/$file" | grep -c '^[<>]')
+  if ((changed != 2)); then
+    prepared[$id]="error: the copy differs from $file in $changed lines, not one"
+    continue
+  fi
+  if ! listed_in_copy "$copy" "$file"; then
+    prepared[$id]="error: $file is not in the file list of $test"
+    continue
+  fi
+  echo "$seed $copy $timeout_s 1 $test ${test_top[$test]} $copy/files.f pass" >> "$jobs_file"
+  prepared[$id]=ok
+done
+
+count=$(wc -l < "$jobs_file")
+echo "running $count simulation(s), $jobs at a time, time-out $timeout_s s"
+if ((count > 0)); then
+  # the hook is a command with its arguments, split here on purpose
+  # shellcheck disable=SC2086
+  xargs -P "$jobs" -L 1 $SIM_TEST < "$jobs_file" > "$out_dir/run.log" 2>&1 || true
+fi
+
+# verdicts of the hook: PASS, or FAIL and a reason
+verdict_of() {
+  local file=$1/$2.$seed.result
+  if [[ -s $file ]]; then head -n 1 "$file"; else echo "FAIL no verdict written"; fi
+}
+
+classify() {
+  local verdict=$1
+  case $verdict in
+    PASS) echo survived ;;
+    "FAIL wall-clock time-out"*) echo timeout ;;
+    "FAIL file list"* | "FAIL no verdict written") echo error ;;
+    # stopped without a checker message: the copy did not build
+    "FAIL simulator exit status"*) echo no-build ;;
+    "FAIL no TEST PASSED line") echo no-verdict ;;
+    FAIL*) echo killed ;;
+    *) echo error ;;
+  esac
+}
+
+results=$out_dir/results.tsv
+printf 'id\tfile:line\tclass\ttest\tresult\tdetail\n' > "$results"
+failed=0
+declare -A tally
+for id in "${ids[@]}"; do
+  test=${row_test[$id]}
+  detail=""
+  if [[ ${prepared[$id]} != ok ]]; then
+    result=${prepared[$id]%%:*}
+    detail=${prepared[$id]#*: }
+  elif [[ ${prepared[base.$test]:-} != ok ]]; then
+    result=error
+    detail="unmutated copy not run: ${prepared[base.$test]:-}"
+  else
+    base_verdict=$(verdict_of "$out_dir/base/$test" "$test")
+    verdict=$(verdict_of "$out_dir/$id" "$test")
+    if [[ $base_verdict != PASS ]]; then
+      result=error
+      detail="unmutated copy fails: ${base_verdict#FAIL }"
+    else
+      result=$(classify "$verdict")
+      detail=${verdict#FAIL }
+      [[ $verdict == PASS ]] && detail="test passes with the fault"
+    fi
+  fi
+  if [[ $result == survived && -n ${row_waiver[$id]} ]]; then
+    result=waived
+    detail=${row_waiver[$id]}
+  elif [[ $result != survived && -n ${row_waiver[$id]} ]]; then
+    detail="waiver on a row that did not survive; $detail"
+    failed=1
+  fi
+  [[ $result == killed || $result == waived ]] || failed=1
+  tally[$result]=$((${tally[$result]:-0} + 1))
+  printf '%s\t%s:%s\t%s\t%s\t%s\t%s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" \
+    "${row_class[$id]}" "$test" "$result" "${detail:0:100}" >> "$results"
+done
+
+column -t -s $'\t' "$results"
+echo
+summary=""
+for result in killed waived survived no-build timeout no-verdict "line gone" error; do
+  [[ -n ${tally[$result]:-} ]] && summary+="$result ${tally[$result]}, "
+done
+echo "mutants: ${summary%, } of ${#ids[@]} rows in $((SECONDS - start)) s (results in $results)"
+if ((waivers > max_waivers)); then
+  echo "the table waives $waivers rows, at most $max_waivers are allowed" >&2
+  failed=1
+fi
+if [[ -n ${tally[no-build]:-}${tally["line gone"]:-} ]]; then
+  echo "rows that do not build or whose line is gone leave the table, and a draw with a new seed adds rows" >&2
+fi
+exit $failed
