@@ -28,6 +28,10 @@ module lrp_cal_coef
 
   localparam int WALK_WORDS = WALK_ENTRIES / 2;
 
+  // a set of 64 words would stay in flops, so each half is given the depth of a macro and uses its first 64 words
+  localparam int MACRO_DEPTH = 256;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+
   logic [CONTEXTS-1:0][COEF_W-1:0] coef_rdata;
   logic [CONTEXTS-1:0][WALK_W-1:0] even_rdata;
   logic [CONTEXTS-1:0][WALK_W-1:0] odd_rdata;
@@ -43,16 +47,32 @@ module lrp_cal_coef
     assign walk_wr = i_walk_we && int'(i_walk_ctx) == c;
     assign rd      = i_rd && int'(i_rd_ctx) == c;
 
+    logic [MACRO_ADDR_W-1:0] coef_addr;
+
+    assign coef_addr = MACRO_ADDR_W'(coef_wr ? RX_CH_W'(i_coef_addr) : i_rd_chan);
+
     lrp_ram_sp #(
-        .DEPTH(RX_CHANNELS),
-        .WIDTH(COEF_W)
-    ) u_coef (
+        .DEPTH(MACRO_DEPTH),
+        .WIDTH(OFFS_I_W)
+    ) u_offset (
         .i_clk  (i_clk),
         .i_en   (coef_wr || rd),
         .i_we   (coef_wr),
-        .i_addr (coef_wr ? RX_CH_W'(i_coef_addr) : i_rd_chan),
-        .i_wdata(i_coef_data),
-        .o_rdata(coef_rdata[c])
+        .i_addr (coef_addr),
+        .i_wdata(i_coef_data[OFFS_I_W-1:0]),
+        .o_rdata(coef_rdata[c][OFFS_I_W-1:0])
+    );
+
+    lrp_ram_sp #(
+        .DEPTH(MACRO_DEPTH),
+        .WIDTH(GDEV_I_W)
+    ) u_gain (
+        .i_clk  (i_clk),
+        .i_en   (coef_wr || rd),
+        .i_we   (coef_wr),
+        .i_addr (coef_addr),
+        .i_wdata(i_coef_data[COEF_W-1:OFFS_I_W]),
+        .o_rdata(coef_rdata[c][COEF_W-1:OFFS_I_W])
     );
 
     lrp_ram_sp #(

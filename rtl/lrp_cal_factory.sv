@@ -37,7 +37,8 @@ module lrp_cal_factory
   localparam int SUM_W = 44;
   localparam int COUNT_W = 20;
   localparam int VALUE_W = 32;
-  localparam int MEAN_W = SUM_W + 1;
+  localparam int MAG_W = 22;
+  localparam int MEAN_W = MAG_W + 1;
   localparam int RX_CH_W = $clog2(RX_CHANNELS);
   localparam int BKPT_W = 4;
   localparam int D_W = TEMP_W + 2;
@@ -158,10 +159,44 @@ module lrp_cal_factory
     ref_shift_r <= i_ctx[i_ref.ctx].cfg.t_shift > 4'd8 ? 4'd8 : i_ctx[i_ref.ctx].cfg.t_shift;
   end
 
+  // breakpoint over three stages: difference, rounding, shift and check
+  logic                  bkpt2_valid_r;
+  logic                  bkpt2_have_r;
+  logic signed [D_W-1:0] bkpt2_delta_r;
+  logic        [D_W-1:0] bkpt2_half_r;
+  logic        [    3:0] bkpt2_shift_r;
+  logic                  bkpt3_valid_r;
+  logic                  bkpt3_have_r;
+  logic                  bkpt3_neg_r;
+  logic        [D_W-1:0] bkpt3_round_r;
+  logic        [    3:0] bkpt3_shift_r;
+
   assign temp_delta = $signed({2'b00, ref_temp_r}) - $signed({2'b00, ref_base_r});
-  assign temp_round = unsigned'(temp_delta) + ((D_W'(1) << ref_shift_r) >> 1);
-  assign nearest_wide = temp_round >> ref_shift_r;
-  assign nearest = temp_delta < 0 ? '0 : nearest_wide > D_W'(15) ? BKPT_W'(15) : BKPT_W'(nearest_wide);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bkpt2_valid_r <= 1'b0;
+      bkpt3_valid_r <= 1'b0;
+    end else begin
+      bkpt2_valid_r <= ref_take_r;
+      bkpt3_valid_r <= bkpt2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bkpt2_have_r  <= ref_have_r != '0;
+    bkpt2_delta_r <= temp_delta;
+    bkpt2_half_r  <= (D_W'(1) << ref_shift_r) >> 1;
+    bkpt2_shift_r <= ref_shift_r;
+    bkpt3_have_r  <= bkpt2_have_r;
+    bkpt3_neg_r   <= bkpt2_delta_r < 0;
+    bkpt3_round_r <= unsigned'(bkpt2_delta_r) + bkpt2_half_r;
+    bkpt3_shift_r <= bkpt2_shift_r;
+  end
+
+  assign temp_round = bkpt3_round_r;
+  assign nearest_wide = temp_round >> bkpt3_shift_r;
+  assign nearest = bkpt3_neg_r ? '0 : nearest_wide > D_W'(15) ? BKPT_W'(15) : BKPT_W'(nearest_wide);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,19 +207,19 @@ module lrp_cal_factory
       run_k_valid_r <= 1'b0;
       run_err_r     <= 1'b0;
       points_r      <= '0;
-    end else if (ref_take_r) begin
+    end else if (bkpt3_valid_r) begin
       run_k_valid_r <= 1'b1;
       if (run_k_valid_r && nearest != run_k_r) begin
         run_err_r <= 1'b1;
       end
-      if (ref_have_r != '0) begin
+      if (bkpt3_have_r) begin
         points_r <= points_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ref_take_r && !run_k_valid_r) begin
+    if (bkpt3_valid_r && !run_k_valid_r) begin
       run_k_r <= nearest;
     end
   end
@@ -194,7 +229,6 @@ module lrp_cal_factory
   logic [COUNT_W-1:0] rx_count_r   [ RX_CHANNELS];
   sum_t               ref_sum_r    [REF_CHANNELS];
   logic [COUNT_W-1:0] ref_count_r  [REF_CHANNELS];
-  sum_t               commit_sum;
   logic [COUNT_W-1:0] commit_count;
 
   // the old sum is read one cycle ahead of the add; a channel commits at most once a point
@@ -219,8 +253,64 @@ module lrp_cal_factory
     add_value_r <= commit_value_r;
   end
 
-  assign commit_sum   = add_sum_r + SUM_W'($signed(add_value_r));
-  assign commit_count = add_count_r + 1'b1;
+  // the sum is formed and written in two halves, the low half one cycle after the add, the high half with the
+  // carry one cycle after that
+  localparam int SUM_LO_W = SUM_W / 2;
+  localparam int SUM_HI_W = SUM_W - SUM_LO_W;
+
+  sum_t                add_value_ext;
+  logic [  SUM_LO_W:0] commit_lo;
+  logic                high_valid_r;
+  logic [ RX_CH_W-1:0] high_chan_r;
+  logic [SUM_HI_W-1:0] high_sum_r;
+  logic [SUM_HI_W-1:0] high_value_r;
+  logic [  SUM_LO_W:0] low_sum_r;
+  logic                write_valid_r;
+  logic [ RX_CH_W-1:0] write_chan_r;
+  logic [SUM_HI_W-1:0] write_high_r;
+
+  assign add_value_ext = SUM_W'($signed(add_value_r));
+  assign commit_lo     = {1'b0, add_sum_r[SUM_LO_W-1:0]} + {1'b0, add_value_ext[SUM_LO_W-1:0]};
+  assign commit_count  = add_count_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      high_valid_r  <= 1'b0;
+      write_valid_r <= 1'b0;
+    end else begin
+      high_valid_r  <= add_valid_r;
+      write_valid_r <= high_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    high_chan_r  <= add_chan_r;
+    high_sum_r   <= add_sum_r[SUM_W-1:SUM_LO_W];
+    high_value_r <= add_value_ext[SUM_W-1:SUM_LO_W];
+    low_sum_r    <= commit_lo;
+    write_chan_r <= high_chan_r;
+    write_high_r <= high_sum_r + high_value_r + SUM_HI_W'(low_sum_r[SUM_LO_W]);
+  end
+
+  // reference rows add a time below 2^20, so their high half only takes the carry
+  logic [REF_CHANNELS-1:0][SUM_LO_W:0] ref_lo;
+  logic [REF_CHANNELS-1:0]             ref_carry_r;
+
+  always_comb begin
+    for (int j = 0; j < REF_CHANNELS; j++) begin
+      ref_lo[j] = {1'b0, ref_sum_r[j][SUM_LO_W-1:0]} + (SUM_LO_W + 1)'(ref_time_r[j]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_carry_r <= '0;
+    end else begin
+      for (int j = 0; j < REF_CHANNELS; j++) begin
+        ref_carry_r[j] <= ref_take_r && ref_have_r[j] && ref_lo[j][SUM_LO_W];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (run_start) begin
@@ -234,13 +324,21 @@ module lrp_cal_factory
       end
     end else begin
       if (add_valid_r) begin
-        rx_sum_r[add_chan_r]   <= commit_sum;
         rx_count_r[add_chan_r] <= commit_count;
+      end
+      if (high_valid_r) begin
+        rx_sum_r[high_chan_r][SUM_LO_W-1:0] <= low_sum_r[SUM_LO_W-1:0];
+      end
+      if (write_valid_r) begin
+        rx_sum_r[write_chan_r][SUM_W-1:SUM_LO_W] <= write_high_r;
       end
       for (int j = 0; j < REF_CHANNELS; j++) begin
         if (ref_take_r && ref_have_r[j]) begin
-          ref_sum_r[j]   <= ref_sum_r[j] + SUM_W'(ref_time_r[j]);
-          ref_count_r[j] <= ref_count_r[j] + 1'b1;
+          ref_sum_r[j][SUM_LO_W-1:0] <= ref_lo[j][SUM_LO_W-1:0];
+          ref_count_r[j]             <= ref_count_r[j] + 1'b1;
+        end
+        if (ref_carry_r[j]) begin
+          ref_sum_r[j][SUM_W-1:SUM_LO_W] <= ref_sum_r[j][SUM_W-1:SUM_LO_W] + 1'b1;
         end
       end
     end
@@ -390,9 +488,9 @@ module lrp_cal_factory
   logic  [      3:0][CH_W-1:0] mean_chan_r;
   logic                        mean1_neg_r;
   logic                        mean1_up_r;
-  logic  [SUM_W-1:0]           mean1_mag_r;
+  logic  [MAG_W-1:0]           mean1_mag_r;
   logic                        mean2_neg_r;
-  logic  [SUM_W-1:0]           mean2_mag_r;
+  logic  [MAG_W-1:0]           mean2_mag_r;
   mean_t                       mean3_r;
   mean_t                       mean4_r;
 
@@ -414,9 +512,10 @@ module lrp_cal_factory
     mean_chan_r <= {mean_chan_r[2:0], div_tag[CH_W-1:0]};
     mean1_neg_r <= div_tag[CH_W];
     mean1_up_r  <= div_tag[CH_W] && div_rem != '0;
-    mean1_mag_r <= div_quo;
+    // a magnitude of 2^21 or more saturates the offset whatever the target, so it is held at 2^21
+    mean1_mag_r <= |div_quo[SUM_W-1:MAG_W-1] ? MAG_W'(2 ** (MAG_W - 1)) : div_quo[MAG_W-1:0];
     mean2_neg_r <= mean1_neg_r;
-    mean2_mag_r <= mean1_mag_r + SUM_W'(mean1_up_r);
+    mean2_mag_r <= mean1_mag_r + MAG_W'(mean1_up_r);
     mean3_r     <= mean2_neg_r ? -$signed({1'b0, mean2_mag_r}) : $signed({1'b0, mean2_mag_r});
     if (mean_chan_r[2] < CH_W'(RX_CHANNELS)) begin
       mean4_r <= mean3_r - $signed({{(MEAN_W - 20) {1'b0}}, i_target_t, 4'b0});
@@ -467,6 +566,11 @@ module lrp_cal_factory
   a_no_overlapping_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start_r && i_ctx[start_ctx_r].factory && state_r != FAC_IDLE |-> state_r == FAC_ACCUM);
+
+  a_commit_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid_r |->
+      !(add_valid_r && add_chan_r == commit_chan_r) && !(high_valid_r && high_chan_r == commit_chan_r)
+      && !(write_valid_r && write_chan_r == commit_chan_r));
 
   a_results_before_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == FAC_WRITE |-> mean_valid_r == '0);

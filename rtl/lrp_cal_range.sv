@@ -39,11 +39,12 @@ module lrp_cal_range
   localparam int U_W = SIG_W + 4;
   localparam int IDX_W = 5;
   localparam int WW_W = 7;
-  localparam int GLO_W = 11;
-  localparam int GHI_W = GDEV_I_W - GLO_W;
-  localparam int PLO_W = DT_W + GLO_W + 1;
-  localparam int PHI_W = DT_W + GHI_W;
-  localparam int S_W = 32;
+  localparam int LO_W = 11;
+  localparam int HI_DT_W = DT_W - LO_W;
+  localparam int HI_G_W = GDEV_I_W - LO_W;
+  localparam int W_SLICE = 3;
+  localparam int GDEV_SHIFT = 19;
+  localparam int T_W = 2 * LO_W + 2;
   localparam int X_W = 32;
   localparam int WD_W = WALK_W + 1;
   localparam int WP_W = WD_W + WW_W + 1;
@@ -52,9 +53,7 @@ module lrp_cal_range
   localparam int LATENCY = 1 + DIV_LAT + 9;
 
   typedef logic signed [DT_W-1:0] dt_t;
-  typedef logic signed [PLO_W-1:0] plo_t;
-  typedef logic signed [PHI_W-1:0] phi_t;
-  typedef logic signed [S_W-1:0] s_t;
+  typedef logic signed [T_W-1:0] t_t;
   typedef logic signed [X_W-1:0] x_t;
   typedef logic signed [OFFS_I_W-1:0] off_t;
   typedef logic signed [WD_W-1:0] wd_t;
@@ -241,7 +240,7 @@ module lrp_cal_range
     walk_shift2_r  <= walk_shift1_r;
   end
 
-  // stage 3: coefficients arrive, low gain product, walk difference
+  // stage 3: coefficients and walk entries arrive, walk difference
   logic signed [GDEV_I_W-1:0] gain_i;
   off_t                       off_i;
   logic        [  WALK_W-1:0] walk_lo;
@@ -252,19 +251,32 @@ module lrp_cal_range
   assign walk_lo = walk_idx2_r[0] ? i_walk_odd : i_walk_even;
   assign walk_hi = walk_idx2_r == IDX_W'(WALK_ENTRIES - 1) ? walk_lo : walk_idx2_r[0] ? i_walk_even : i_walk_odd;
 
-  plo_t                     plo3_r;
-  dt_t                      dt3_r;
-  logic signed [ GHI_W-1:0] ghi3_r;
-  off_t                     off3_r;
-  logic signed [WALK_W-1:0] wlo3_r;
-  wd_t                      wdiff3_r;
-  logic        [  WW_W-1:0] walk_weight3_r;
-  logic        [       2:0] walk_shift3_r;
+  // each of the four gain products has its own copy of its operands, to keep the fanout low
+  logic        [   LO_W-1:0] ll_dt3_r;
+  logic        [   LO_W-1:0] ll_gain3_r;
+  logic        [   LO_W-1:0] lh_dt3_r;
+  logic signed [ HI_G_W-1:0] lh_gain3_r;
+  logic signed [HI_DT_W-1:0] hl_dt3_r;
+  logic        [   LO_W-1:0] hl_gain3_r;
+  logic signed [HI_DT_W-1:0] hh_dt3_r;
+  logic signed [ HI_G_W-1:0] hh_gain3_r;
+  dt_t                       dt3_r;
+  off_t                      off3_r;
+  logic signed [ WALK_W-1:0] wlo3_r;
+  wd_t                       wdiff3_r;
+  logic        [   WW_W-1:0] walk_weight3_r;
+  logic        [        2:0] walk_shift3_r;
 
   always_ff @(posedge i_clk) begin
-    plo3_r         <= dt2_r * $signed({1'b0, gain_i[GLO_W-1:0]});
+    ll_dt3_r       <= dt2_r[LO_W-1:0];
+    ll_gain3_r     <= gain_i[LO_W-1:0];
+    lh_dt3_r       <= dt2_r[LO_W-1:0];
+    lh_gain3_r     <= gain_i[GDEV_I_W-1:LO_W];
+    hl_dt3_r       <= dt2_r[DT_W-1:LO_W];
+    hl_gain3_r     <= gain_i[LO_W-1:0];
+    hh_dt3_r       <= dt2_r[DT_W-1:LO_W];
+    hh_gain3_r     <= gain_i[GDEV_I_W-1:LO_W];
     dt3_r          <= dt2_r;
-    ghi3_r         <= gain_i[GDEV_I_W-1:GLO_W];
     off3_r         <= off_i;
     wlo3_r         <= walk_lo;
     wdiff3_r       <= $signed({walk_hi[WALK_W-1], walk_hi}) - $signed({walk_lo[WALK_W-1], walk_lo});
@@ -272,68 +284,93 @@ module lrp_cal_range
     walk_shift3_r  <= walk_shift2_r;
   end
 
-  // stage 4: high gain product, walk product
-  phi_t                          phi4_r;
-  logic signed [PLO_W-GLO_W-1:0] plo4_r;
-  dt_t                           dt4_r;
-  off_t                          off4_r;
-  logic signed [     WALK_W-1:0] wlo4_r;
-  wp_t                           wprod4_r;
-  logic        [            2:0] walk_shift4_r;
+  // stage 4: gain and time difference in halves, four products, walk product in two
+  logic        [2*LO_W-1:0] p_ll4_r;
+  logic signed [2*LO_W-1:0] p_lh4_r;
+  logic signed [2*LO_W-1:0] p_hl4_r;
+  logic signed [2*LO_W-3:0] p_hh4_r;
+  dt_t                      dt4_r;
+  off_t                     off4_r;
+  logic signed [WALK_W-1:0] wlo4_r;
+  wp_t                      wp_lo4_r;
+  wp_t                      wp_hi4_r;
+  logic        [       2:0] walk_shift4_r;
 
   always_ff @(posedge i_clk) begin
-    phi4_r        <= dt3_r * ghi3_r;
-    plo4_r        <= (PLO_W - GLO_W)'(plo3_r >>> GLO_W);
+    p_ll4_r       <= ll_dt3_r * ll_gain3_r;
+    p_lh4_r       <= $signed({1'b0, lh_dt3_r}) * lh_gain3_r;
+    p_hl4_r       <= hl_dt3_r * $signed({1'b0, hl_gain3_r});
+    p_hh4_r       <= hh_dt3_r * hh_gain3_r;
     dt4_r         <= dt3_r;
     off4_r        <= off3_r;
     wlo4_r        <= wlo3_r;
-    wprod4_r      <= wdiff3_r * $signed({1'b0, walk_weight3_r});
+    wp_lo4_r      <= wdiff3_r * $signed({1'b0, walk_weight3_r[W_SLICE-1:0]});
+    wp_hi4_r      <= wdiff3_r * $signed({1'b0, walk_weight3_r[WW_W-1:W_SLICE]});
     walk_shift4_r <= walk_shift3_r;
   end
 
-  // stage 5: gain product sum, interpolated walk
-  s_t   s5_r;
-  dt_t  dt5_r;
-  off_t off5_r;
-  wi_t  walk5_r;
+  // stage 5: cross products added, walk product combined
+  logic        [2*LO_W-1:0] p_ll5_r;
+  logic signed [  2*LO_W:0] p_mid5_r;
+  logic signed [2*LO_W-3:0] p_hh5_r;
+  dt_t                      dt5_r;
+  off_t                     off5_r;
+  logic signed [WALK_W-1:0] wlo5_r;
+  wp_t                      wprod5_r;
+  logic        [       2:0] walk_shift5_r;
 
   always_ff @(posedge i_clk) begin
-    s5_r <= S_W'(phi4_r) + S_W'(plo4_r);
-    dt5_r <= dt4_r;
-    off5_r <= off4_r;
-    walk5_r <= (WI_W'(wlo4_r) <<< INTERP_EXTRA) + WI_W'((WP_W + INTERP_EXTRA)'(wprod4_r) <<< INTERP_EXTRA >>> walk_shift4_r);
+    p_ll5_r       <= p_ll4_r;
+    p_mid5_r      <= (2 * LO_W + 1)'(p_lh4_r) + (2 * LO_W + 1)'(p_hl4_r);
+    p_hh5_r       <= p_hh4_r;
+    dt5_r         <= dt4_r;
+    off5_r        <= off4_r;
+    wlo5_r        <= wlo4_r;
+    wprod5_r      <= (wp_hi4_r <<< W_SLICE) + wp_lo4_r;
+    walk_shift5_r <= walk_shift4_r;
   end
 
-  // stage 6: gain times time difference
-  x_t   gx6_r;
+  // stage 6: middle and low terms, high term with the time difference, interpolated walk
+  t_t   t6_r;
+  x_t   hb6_r;
   off_t off6_r;
   wi_t  walk6_r;
 
   always_ff @(posedge i_clk) begin
-    gx6_r   <= (X_W'(dt5_r) <<< INTERP_EXTRA) + X_W'(s5_r >>> 8);
-    off6_r  <= off5_r;
-    walk6_r <= walk5_r;
+    t6_r <= T_W'(p_mid5_r) + T_W'(p_ll5_r >> LO_W);
+    hb6_r <= (X_W'(p_hh5_r) <<< (2 * LO_W - GDEV_SHIFT)) + X_W'($signed(
+        {dt5_r, ROUND_HALF[INTERP_EXTRA-1:0]}
+    ));
+    off6_r <= off5_r;
+    walk6_r <= (WI_W'(wlo5_r) <<< INTERP_EXTRA) + WI_W'((WP_W + INTERP_EXTRA)'(wprod5_r) <<< INTERP_EXTRA >>> walk_shift5_r);
   end
 
-  // stages 7 and 8: offset and walk
-  x_t  x7_r;
+  // stage 7: gain term complete, walk with offset
+  x_t  gx7_r;
   wi_t walk7_r;
-  x_t  x8_r;
-  x_t  uncal7_r;
-  x_t  uncal8_r;
+  x_t  walk_off7_r;
 
   always_ff @(posedge i_clk) begin
-    x7_r     <= gx6_r - X_W'(off6_r);
-    walk7_r  <= walk6_r;
-    x8_r     <= x7_r - X_W'(walk7_r);
-    uncal7_r <= gx6_r - X_W'(walk6_r);
-    uncal8_r <= uncal7_r;
+    gx7_r       <= hb6_r + X_W'(t6_r >>> (GDEV_SHIFT - LO_W));
+    walk7_r     <= walk6_r;
+    walk_off7_r <= X_W'(walk6_r) + X_W'(off6_r);
   end
 
-  // stage 9: rounding to 1/16 LSB
-  x_t range_rounded;
+  // stage 8: walk and offset taken off
+  x_t x8_r;
+  x_t uncal8_r;
 
-  assign range_rounded = (x8_r + ROUND_HALF) >>> INTERP_EXTRA;
+  always_ff @(posedge i_clk) begin
+    x8_r     <= gx7_r - walk_off7_r;
+    uncal8_r <= gx7_r - X_W'(walk7_r);
+  end
+
+  // stage 9: 1/16 LSB, the rounding half is already in
+  x_t range_rounded;
+  x_t uncal_rounded;
+
+  assign range_rounded = x8_r >>> INTERP_EXTRA;
+  assign uncal_rounded = uncal8_r >>> INTERP_EXTRA;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -356,7 +393,7 @@ module lrp_cal_range
     o_rec.sig         <= item_r[TAIL].sig;
     o_rec.width       <= item_r[TAIL].width;
     o_rec.range16     <= item_r[TAIL].has_echo ? range_rounded : '0;
-    o_uncal           <= (uncal8_r + ROUND_HALF) >>> INTERP_EXTRA;
+    o_uncal           <= uncal_rounded;
   end
 
 `ifndef SYNTHESIS

@@ -36,6 +36,7 @@ module lrp_cal_snap
   localparam int STEP_W = $clog2(STEPS + 1);
   localparam int D_W = TEMP_W + 1;
   localparam int W_W = 8;
+  localparam int W_HALF = W_W / 2;
   localparam int DIFF_W = OFFS_W + 1;
   localparam int PROD_W = DIFF_W + W_W;
   localparam logic [TBL_ADDR_W-1:0] WALK_BASE = TBL_ADDR_W'(TBL_ROWS);
@@ -296,11 +297,22 @@ module lrp_cal_snap
     int1_gain_r <= lower_r[31:16];
   end
 
-  // stage 2: products with the weight
+  // the weight drives four multipliers, so each pair gets its own copy
+  logic [W_W-1:0] off_weight_r;
+  logic [W_W-1:0] gain_weight_r;
+
+  always_ff @(posedge i_clk) begin
+    off_weight_r  <= weight_r;
+    gain_weight_r <= weight_r;
+  end
+
+  // stage 2: products with the two halves of the weight
   logic             int2_valid_r;
   logic  [CH_W-1:0] int2_chan_r;
-  prod_t            int2_off_prod_r;
-  prod_t            int2_gain_prod_r;
+  prod_t            int2_off_lo_r;
+  prod_t            int2_off_hi_r;
+  prod_t            int2_gain_lo_r;
+  prod_t            int2_gain_hi_r;
   logic  [    15:0] int2_off_r;
   logic  [    15:0] int2_gain_r;
 
@@ -313,37 +325,63 @@ module lrp_cal_snap
   end
 
   always_ff @(posedge i_clk) begin
-    int2_chan_r      <= int1_chan_r;
-    int2_off_prod_r  <= int1_off_diff_r * $signed({1'b0, weight_r});
-    int2_gain_prod_r <= int1_gain_diff_r * $signed({1'b0, weight_r});
-    int2_off_r       <= int1_off_r;
-    int2_gain_r      <= int1_gain_r;
+    int2_chan_r    <= int1_chan_r;
+    int2_off_lo_r  <= int1_off_diff_r * $signed({1'b0, off_weight_r[W_HALF-1:0]});
+    int2_off_hi_r  <= int1_off_diff_r * $signed({1'b0, off_weight_r[W_W-1:W_HALF]});
+    int2_gain_lo_r <= int1_gain_diff_r * $signed({1'b0, gain_weight_r[W_HALF-1:0]});
+    int2_gain_hi_r <= int1_gain_diff_r * $signed({1'b0, gain_weight_r[W_W-1:W_HALF]});
+    int2_off_r     <= int1_off_r;
+    int2_gain_r    <= int1_gain_r;
   end
 
-  // stage 3: scaled sum, 4 extra fractional bits
+  // stage 3: products complete
+  logic             int3_valid_r;
+  logic  [CH_W-1:0] int3_chan_r;
+  prod_t            int3_off_prod_r;
+  prod_t            int3_gain_prod_r;
+  logic  [    15:0] int3_off_r;
+  logic  [    15:0] int3_gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int3_valid_r <= 1'b0;
+    end else begin
+      int3_valid_r <= int2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    int3_chan_r      <= int2_chan_r;
+    int3_off_prod_r  <= (int2_off_hi_r <<< W_HALF) + int2_off_lo_r;
+    int3_gain_prod_r <= (int2_gain_hi_r <<< W_HALF) + int2_gain_lo_r;
+    int3_off_r       <= int2_off_r;
+    int3_gain_r      <= int2_gain_r;
+  end
+
+  // stage 4: scaled sum, 4 extra fractional bits
   value_t off_value;
   value_t gain_value;
 
   assign off_value = (OFFS_I_W'($signed(
-      int2_off_r
+      int3_off_r
   )) <<< INTERP_EXTRA) +
-      OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int2_off_prod_r) <<< INTERP_EXTRA >>> shift_r);
+      OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_r);
   assign gain_value = (GDEV_I_W'($signed(
-      int2_gain_r
+      int3_gain_r
   )) <<< INTERP_EXTRA) +
-      GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int2_gain_prod_r) <<< INTERP_EXTRA >>> shift_r);
+      GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_coef_we <= 1'b0;
     end else begin
-      o_coef_we <= int2_valid_r;
+      o_coef_we <= int3_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_coef_ctx  <= ctx_r;
-    o_coef_addr <= int2_chan_r;
+    o_coef_addr <= int3_chan_r;
     o_coef_data <= {gain_value, off_value};
   end
 
@@ -353,10 +391,10 @@ module lrp_cal_snap
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (int2_valid_r && int'(ctx_r) == c && int2_chan_r == CH_W'(RX_CHANNELS)) begin
+      if (int3_valid_r && int'(ctx_r) == c && int3_chan_r == CH_W'(RX_CHANNELS)) begin
         nom64_r[c] <= off_value;
       end
-      if (int2_valid_r && int'(ctx_r) == c && int2_chan_r == CH_W'(RX_CHANNELS + 1)) begin
+      if (int3_valid_r && int'(ctx_r) == c && int3_chan_r == CH_W'(RX_CHANNELS + 1)) begin
         nom65_r[c] <= off_value;
       end
     end

@@ -27,6 +27,8 @@ module lrp_cal_track
   localparam int NOM_W = OFFS_I_W + 1;
   localparam int DEV_W = TREF_W + 1;
   localparam int STAGES = 8;
+  localparam int LO_W = F_W / 2;
+  localparam int HI_W = F_W - LO_W;
 
   typedef logic signed [TREF_W-1:0] tref_t;
   typedef logic signed [F_W-1:0] filt_t;
@@ -127,7 +129,7 @@ module lrp_cal_track
     margin3_r  <= margin2_r;
   end
 
-  // stage 4: filter step
+  // stage 4: filter step, with f + 2^11 held so that rounding needs no add
   filt_t             filt_r;
   logic              filt_valid_r;
   filt_t             step4_r;
@@ -143,7 +145,7 @@ module lrp_cal_track
   logic  [     15:0] margin4_r;
   filt_t             t_ref_scaled3;
 
-  assign t_ref_scaled3 = F_W'(t_ref3_r) <<< FILT_FRAC;
+  assign t_ref_scaled3 = {t_ref3_r, 1'b1, (FILT_FRAC - 1)'(0)};
 
   always_ff @(posedge i_clk) begin
     step4_r    <= t_ref_scaled3 - filt_r;
@@ -184,20 +186,53 @@ module lrp_cal_track
     margin5_r  <= margin4_r;
   end
 
-  filt_t filt_next;
+  // filter update in two halves, the low half and its carry in stage 5, the high half in stage 6
+  logic [  LO_W:0] lo_sum5;
+  logic [LO_W-1:0] lo_next;
+  logic            load6_r;
+  logic            carry6_r;
+  logic            seed6_r;
+  logic [HI_W-1:0] delta_hi6_r;
+  logic [HI_W-1:0] seed_hi6_r;
+  logic [HI_W-1:0] hi_next;
 
-  assign filt_next = seed5_r ? F_W'(t_ref5_r) <<< FILT_FRAC : filt_r + delta5_r;
+  assign lo_sum5 = {1'b0, filt_r[LO_W-1:0]} + {1'b0, delta5_r[LO_W-1:0]};
+  assign lo_next = seed5_r ? {t_ref5_r[LO_W-FILT_FRAC-1:0], 1'b1, (FILT_FRAC - 1)'(0)} : lo_sum5[LO_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load6_r <= 1'b0;
+    end else begin
+      load6_r <= valid_r[5] && use5_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    carry6_r    <= lo_sum5[LO_W];
+    seed6_r     <= seed5_r;
+    delta_hi6_r <= delta5_r[F_W-1:LO_W];
+    seed_hi6_r  <= t_ref5_r[TREF_W-1:LO_W-FILT_FRAC];
+  end
+
+  assign hi_next = seed6_r ? seed_hi6_r : filt_r[F_W-1:LO_W] + delta_hi6_r + HI_W'(carry6_r);
 
   // the filter restarts after any point without tracking
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       filt_valid_r <= 1'b0;
       filt_r       <= '0;
-    end else if (valid_r[3] && !track3_r) begin
-      filt_valid_r <= 1'b0;
-    end else if (valid_r[5] && use5_r) begin
-      filt_valid_r <= 1'b1;
-      filt_r       <= filt_next;
+    end else begin
+      if (valid_r[3] && !track3_r) begin
+        filt_valid_r <= 1'b0;
+      end else if (valid_r[5] && use5_r) begin
+        filt_valid_r <= 1'b1;
+      end
+      if (valid_r[5] && use5_r) begin
+        filt_r[LO_W-1:0] <= lo_next;
+      end
+      if (load6_r) begin
+        filt_r[F_W-1:LO_W] <= hi_next;
+      end
     end
   end
 
@@ -231,11 +266,9 @@ module lrp_cal_track
   logic  [      7:0] missing7_r;
   logic  [      7:0] double7_r;
   logic  [     15:0] margin7_r;
-  filt_t             filt_half;
   tref_t             filt_rounded;
 
-  assign filt_half    = filt_r + F_W'(2 ** (FILT_FRAC - 1));
-  assign filt_rounded = TREF_W'(filt_half >>> FILT_FRAC);
+  assign filt_rounded = {hi_next, filt_r[LO_W-1:FILT_FRAC]};
 
   always_ff @(posedge i_clk) begin
     ctx7_r     <= ctx6_r;

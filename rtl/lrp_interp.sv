@@ -19,8 +19,9 @@ module lrp_interp
   localparam int RQ_W = 21;
   localparam int R_W = 24;
   localparam int S1_W = 35;
-  localparam int NUM_W = 38;
-  localparam int DEN_W = 26;
+  localparam int NUM_W = 37;
+  localparam int DEN_W = 22;
+  localparam int S0_USED_W = 25;
   localparam int QSAT_W = 22;
   localparam int T_W = 23;
   localparam int FRAC_W = 26;
@@ -29,7 +30,7 @@ module lrp_interp
   // stage of the main divider and the latencies around it
   localparam int RES_LAT = MEAN_BITS;
   localparam int EDGE_LAT = EDGE_BITS;
-  localparam int DIV_STAGE = 22;
+  localparam int DIV_STAGE = 23;
   localparam int LATENCY = DIV_STAGE + NUM_W + 3;
 
   typedef enum logic [1:0] {
@@ -194,8 +195,10 @@ module lrp_interp
   end
 
   // stage 2: background moment, centre-weighted sum, weight pairs, edge search
-  logic signed [BSUM_W+3:0] bg_dsum2;
-  logic        [BSUM_W+2:0] bg_count2;
+  logic        [BSUM_W+1:0] bg_dlo2;
+  logic signed [BSUM_W+1:0] bg_dhi2;
+  logic        [BSUM_W+1:0] bg_clo2;
+  logic        [BSUM_W-1:0] bg_chi2;
   diff_t                    diff2       [3];
   s0_t                      s0_pair2    [4];
   edge_t                    edge_right2;
@@ -206,9 +209,16 @@ module lrp_interp
   logic signed [   V_W-1:0] out_left2;
   logic                     peak_ok2;
 
-  // B * M = 64 B sum(d) + 31 B n, two narrow products instead of one
-  assign bg_dsum2  = $signed({1'b0, carry_r[2].item.bsum}) * dsum2_r;
-  assign bg_count2 = carry_r[2].item.bsum * count2_r;
+  // B * M = 64 B sum(d) + 31 B n, each product taken two bits of sum(d) or n at a time
+  always_comb begin
+    logic [BSUM_W+1:0] bsum;
+
+    bsum    = (BSUM_W + 2)'(carry_r[2].item.bsum);
+    bg_dlo2 = (dsum2_r[1] ? bsum << 1 : '0) + (dsum2_r[0] ? bsum : '0);
+    bg_dhi2 = $signed(dsum2_r[2] ? bsum : '0) - $signed(dsum2_r[3] ? bsum << 1 : '0);
+    bg_clo2 = (count2_r[1] ? bsum << 1 : '0) + (count2_r[0] ? bsum : '0);
+    bg_chi2 = count2_r[2] ? carry_r[2].item.bsum : '0;
+  end
 
   always_comb begin
     for (int k = 1; k <= 3; k++) begin
@@ -263,8 +273,10 @@ module lrp_interp
   end
 
   // stage 3
-  logic signed [BSUM_W+3:0] bg_dsum3_r;
-  logic        [BSUM_W+2:0] bg_count3_r;
+  logic        [BSUM_W+1:0] bg_dlo3_r;
+  logic signed [BSUM_W+1:0] bg_dhi3_r;
+  logic        [BSUM_W+1:0] bg_clo3_r;
+  logic        [BSUM_W-1:0] bg_chi3_r;
   diff_t                    diff3_r       [3];
   s0_t                      s0_pair3_r    [4];
   edge_t                    edge_right3_r;
@@ -277,8 +289,10 @@ module lrp_interp
   logic                     peak_ok3_r;
 
   always_ff @(posedge i_clk) begin
-    bg_dsum3_r    <= bg_dsum2;
-    bg_count3_r   <= bg_count2;
+    bg_dlo3_r     <= bg_dlo2;
+    bg_dhi3_r     <= bg_dhi2;
+    bg_clo3_r     <= bg_clo2;
+    bg_chi3_r     <= bg_chi2;
     diff3_r       <= diff2;
     s0_pair3_r    <= s0_pair2;
     edge_right3_r <= edge_right2;
@@ -315,18 +329,18 @@ module lrp_interp
   assign cross_left3  = peak_ok3_r && edge_left3_r.kind == EDGE_CROSS;
 
   // stage 4
-  bm_t               bg_part4_r;
-  logic [BSUM_W+2:0] bg_count4_r;
-  d_t                d_part4_r    [2];
-  s0_t               s0_quad4_r   [2];
-  logic [FRAC_W-1:0] num_right4_r;
-  logic [FRAC_W-1:0] den_right4_r;
-  logic [FRAC_W-1:0] num_left4_r;
-  logic [FRAC_W-1:0] den_left4_r;
+  logic signed [BSUM_W+3:0] bg_dsum4_r;
+  logic        [BSUM_W+2:0] bg_count4_r;
+  d_t                       d_part4_r    [2];
+  s0_t                      s0_quad4_r   [2];
+  logic        [FRAC_W-1:0] num_right4_r;
+  logic        [FRAC_W-1:0] den_right4_r;
+  logic        [FRAC_W-1:0] num_left4_r;
+  logic        [FRAC_W-1:0] den_left4_r;
 
   always_ff @(posedge i_clk) begin
-    bg_part4_r   <= (BM_W'(bg_dsum3_r) <<< 6) - BM_W'(bg_count3_r);
-    bg_count4_r  <= bg_count3_r;
+    bg_dsum4_r   <= $signed((BSUM_W + 4)'(bg_dlo3_r)) + ((BSUM_W + 4)'(bg_dhi3_r) <<< 2);
+    bg_count4_r  <= (BSUM_W + 3)'(bg_clo3_r) + ((BSUM_W + 3)'(bg_chi3_r) << 2);
     d_part4_r    <= d_part3;
     s0_quad4_r   <= s0_quad3;
     num_right4_r <= cross_right3 ? num_right3 : '0;
@@ -403,16 +417,20 @@ module lrp_interp
   assign s0_sum4 = s0_quad4_r[0] + s0_quad4_r[1];
 
   // stage 5
-  s0_t              s0_5_r;
-  d_t               d_5_r;
-  bm_t              bg_moment5_r;
-  logic             s0_sum_le0;
-  logic [SIG_W-1:0] s0_sig;
+  s0_t               s0_5_r;
+  d_t                d_5_r;
+  bm_t               bg_part5_r;
+  logic [BSUM_W+2:0] bg_count5_r;
+  bm_t               bg_moment6_r;
+  logic              s0_sum_le0;
+  logic [ SIG_W-1:0] s0_sig;
 
   always_ff @(posedge i_clk) begin
     s0_5_r       <= s0_sum4;
     d_5_r        <= d_sum4;
-    bg_moment5_r <= bg_part4_r + (BM_W'(bg_count4_r) << 5);
+    bg_part5_r   <= (BM_W'(bg_dsum4_r) <<< 6) - BM_W'(bg_count4_r);
+    bg_count5_r  <= bg_count4_r;
+    bg_moment6_r <= bg_part5_r + (BM_W'(bg_count5_r) << 5);
   end
 
   assign s0_sum_le0 = s0_5_r <= 0;
@@ -421,18 +439,21 @@ module lrp_interp
   // S0, D and B*M wait for the residual sum
   localparam int SUM_STAGE = 18;
   localparam int SUM_DELAY = SUM_STAGE - 5;
+  localparam int BM_DELAY = SUM_STAGE - 6;
 
   s0_t s0_dly_r       [SUM_DELAY];
   d_t  d_dly_r        [SUM_DELAY];
-  bm_t bg_moment_dly_r[SUM_DELAY];
+  bm_t bg_moment_dly_r[ BM_DELAY];
 
   always_ff @(posedge i_clk) begin
     s0_dly_r[0]        <= s0_5_r;
     d_dly_r[0]         <= d_5_r;
-    bg_moment_dly_r[0] <= bg_moment5_r;
+    bg_moment_dly_r[0] <= bg_moment6_r;
     for (int i = 1; i < SUM_DELAY; i++) begin
-      s0_dly_r[i]        <= s0_dly_r[i-1];
-      d_dly_r[i]         <= d_dly_r[i-1];
+      s0_dly_r[i] <= s0_dly_r[i-1];
+      d_dly_r[i]  <= d_dly_r[i-1];
+    end
+    for (int i = 1; i < BM_DELAY; i++) begin
       bg_moment_dly_r[i] <= bg_moment_dly_r[i-1];
     end
   end
@@ -508,32 +529,56 @@ module lrp_interp
   end
 
   // stages 18 to 21: first moment, magnitude and divider operands
-  logic signed [ S1_W-1:0] moment19_r;
-  logic signed [ S1_W-1:0] s1x2_20_r;
-  logic        [ S1_W-1:0] abs21_r;
-  logic                    neg21_r;
-  s0_t                     s0_19_r;
-  bm_t                     bm19_r;
-  s0_t                     s0_20_r;
-  s0_t                     s0_21_r;
-  logic        [NUM_W-1:0] num22_r;
-  logic        [DEN_W-1:0] den22_r;
-  logic                    neg22_r;
+  logic signed [     S1_W-1:0] moment19_r;
+  logic signed [     S1_W-1:0] s1x2_20_r;
+  logic        [     S1_W-1:0] abs21_r;
+  logic                        neg21_r;
+  s0_t                         s0_19_r;
+  bm_t                         bm19_r;
+  s0_t                         s0_20_r;
+  // S0 of a kept echo is positive and below 2^25, the top bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  s0_t                         s0_21_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [    NUM_W-1:0] scaled22_r;
+  logic        [    DEN_W-1:0] den22_r;
+  logic                        neg22_r;
+  logic        [    NUM_W-1:0] num23_r;
+  logic        [    DEN_W-1:0] den23_r;
+  logic                        neg23_r;
+
+  // a divisor of 2^22 or more is shifted into 22 bits together with the numerator
+  logic        [S0_USED_W-1:0] s0_used21;
+  logic        [          1:0] s0_shift21;
+
+  assign s0_used21 = S0_USED_W'(unsigned'(s0_21_r));
+
+  always_comb begin
+    s0_shift21 = '0;
+    for (int k = 1; k <= S0_USED_W - DEN_W; k++) begin
+      if (s0_used21[DEN_W-1+k]) begin
+        s0_shift21 = 2'(k);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     moment19_r <= (S1_W'(d_dly_r[SUM_DELAY-1]) <<< 12) + $signed(
         {{(S1_W - R_W - 7) {1'b0}}, r18_r, 7'b0}
     );
     s0_19_r <= s0_dly_r[SUM_DELAY-1];
-    bm19_r <= bg_moment_dly_r[SUM_DELAY-1];
+    bm19_r <= bg_moment_dly_r[BM_DELAY-1];
     s1x2_20_r <= moment19_r - S1_W'(bm19_r);
     s0_20_r <= s0_19_r;
     abs21_r <= s1x2_20_r < 0 ? -s1x2_20_r : s1x2_20_r;
     neg21_r <= s1x2_20_r < 0;
     s0_21_r <= s0_20_r;
-    num22_r <= NUM_W'({abs21_r, 4'b0}) + NUM_W'(unsigned'(s0_21_r));
-    den22_r <= DEN_W'({s0_21_r, 1'b0});
+    scaled22_r <= NUM_W'({abs21_r, 3'b0}) >> s0_shift21;
+    den22_r <= DEN_W'(s0_used21 >> s0_shift21);
     neg22_r <= neg21_r;
+    num23_r <= scaled22_r + NUM_W'(den22_r >> 1);
+    den23_r <= den22_r;
+    neg23_r <= neg22_r;
   end
 
   // item fields up to the divider
@@ -568,7 +613,7 @@ module lrp_interp
   tag_t                tag_in;
   tag_t                tag_out;
 
-  assign tag_in  = '{carry: carry_r[DIV_STAGE], neg: neg22_r};
+  assign tag_in  = '{carry: carry_r[DIV_STAGE], neg: neg23_r};
   assign tag_out = tag_t'(div_tag);
 
   lrp_div #(
@@ -579,8 +624,8 @@ module lrp_interp
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid_r[DIV_STAGE]),
-      .i_num  (num22_r),
-      .i_den  (den22_r),
+      .i_num  (num23_r),
+      .i_den  (den23_r),
       .i_tag  (tag_in),
       .o_valid(div_valid),
       .o_quo  (div_quo),

@@ -158,7 +158,8 @@ With the channel's offset_i and g_i from the snapshot:
 * range16 = floor((X + 8) / 16).
 
 X is the exact value of gain * dt - offset - walk with 4 extra fractional bits, and range16 is X rounded to
-1/16 LSB with halves up. The product g_i * dt is split as dt * g_i[10:0] and dt * g_i[20:11] over two stages.
+1/16 LSB with halves up. The product g_i * dt is split into dt * g_i[6:0], dt * g_i[13:7] and dt * g_i[20:14],
+which are combined over two stages.
 
 Record items
 ------------

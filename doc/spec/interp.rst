@@ -57,12 +57,14 @@ Time
 
 S0 <= 0 drops the echo: ``dropped = 1``, ``has_echo`` stays 1, and time16, sig and width are 0. Otherwise
 
-* q = sgn(S1x2) * floor((16 \|S1x2\| + S0) / (2 S0)), which is 8 S1x2 / S0 rounded to the nearest integer with
-  halves away from zero,
+* k = 0 for S0 < 2^22, otherwise the number of bits S0 has beyond 22 (1 to 3, S0 being at most 7 * 64 * 65535),
+* q = sgn(S1x2) * floor((floor(8 \|S1x2\| / 2^k) + floor(S0_k / 2)) / S0_k) with S0_k = floor(S0 / 2^k), which is
+  8 S1x2 / S0 rounded to the nearest integer with halves away from zero, the operands first cut to a 22-bit divisor,
 * time16 = 512 p + q, clamped to [0, 2^20 - 1],
 * sig = floor(S0 / 1024), saturated to 65535.
 
-The quotient is taken with lrp_div (38-bit numerator, 26-bit divisor).
+The quotient is taken with lrp_div (37-bit numerator, 22-bit divisor). For k = 0, q equals
+sgn(S1x2) * floor((16 \|S1x2\| + S0) / (2 S0)).
 
 Width
 -----

@@ -28,6 +28,7 @@ module tb_interp;
   int unsigned checks = 0;
   int unsigned dropped_seen = 0;
   int unsigned clamped_seen = 0;
+  int unsigned scaled_seen = 0;
   echo_meas_t expect_q[$];
 
   // model of the spec fragment
@@ -43,6 +44,7 @@ module tb_interp;
     bit used[7];
     longint v[7];
     longint s0, dsum, msum, rsum, s1x2, q, t, bsum, centre, width;
+    int shift;
     int inner[2];
     longint frac[2];
 
@@ -89,8 +91,13 @@ module tb_interp;
       return m;
     end
 
-    q = ((s1x2 < 0 ? -s1x2 : s1x2) * 16 + s0) / (2 * s0);
+    // divisor cut to 22 bits together with the numerator
+    shift = 0;
+    while ((s0 >> shift) >= (longint'(1) << 22)) shift++;
+    q = (((s1x2 < 0 ? -s1x2 : s1x2) * 8) >> shift) + ((s0 >> shift) / 2);
+    q = q / (s0 >> shift);
     if (s1x2 < 0) q = -q;
+    if (shift > 0) scaled_seen++;
     t = 512 * longint'(c.pos) + q;
     if (t < 0) t = 0;
     if (t > (1 << 20) - 1) t = (1 << 20) - 1;
@@ -272,8 +279,8 @@ module tb_interp;
       $error("%0d items never came out", expect_q.size());
       errors++;
     end
-    $display("tb_interp: %0d checks, %0d errors, %0d dropped, %0d clamped", checks, errors,
-             dropped_seen, clamped_seen);
+    $display("tb_interp: %0d checks, %0d errors, %0d dropped, %0d clamped, %0d scaled", checks,
+             errors, dropped_seen, clamped_seen, scaled_seen);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
