@@ -28,6 +28,7 @@ rtl/lrp_cal.sv
 rtl/lrp_dma_rec.sv
 rtl/lrp_dma_ring.sv
 rtl/lrp_dma_axi.sv
+rtl/lrp_dma_dump.sv
 rtl/lrp_dma.sv
 rtl/lrp_health.sv
 rtl/lrp_regs_count.sv

@@ -115,11 +115,29 @@ module lrp_dma
   logic b_fire;
   logic b_error;
   logic b_wb;
+  logic b_dump;
   logic b_point_end;
   logic [CTX_W-1:0] b_ctx;
   logic [AXI_ADDR_W-1:0] b_addr;
   logic wb_done;
   logic point_written;
+  logic b_ok;
+  logic rec_written;
+  logic dump_written;
+
+  // dump path
+  logic dump_start;
+  logic dump_idle;
+  logic dump_valid;
+  logic [AXI_ADDR_W-1:0] dump_addr;
+  logic [3:0] dump_len;
+  logic [CTX_W-1:0] dump_ctx;
+  logic dump_end;
+  logic dump_issue;
+  logic dump_streaming;
+  logic dump_beat_valid;
+  logic [AXI_DATA_W-1:0] dump_beat_data;
+  logic dump_beat_pop;
 
   // record buffer
   logic item_discard;
@@ -139,6 +157,10 @@ module lrp_dma
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] ctx_buf_nxt;
   logic [CONTEXTS-1:0] rel_pend_r;
   logic [CONTEXTS-1:0] rel_pend_nxt;
+  logic [CONTEXTS-1:0] dump_pend_r;
+  logic [CONTEXTS-1:0] dump_pend_nxt;
+  logic [CONTEXTS-1:0] rec_done_r;
+  logic [CONTEXTS-1:0] rec_done_nxt;
   logic release_nxt;
   logic [CTX_W-1:0] release_ctx_nxt;
   logic ctx_all_free;
@@ -175,13 +197,16 @@ module lrp_dma
   logic flush_ok;
   logic flush_accept;
 
-  assign flush_ok = !i_running && ring_idle && !rd_busy && !wb_busy && ctx_all_free;
+  assign flush_ok = !i_running && ring_idle && !rd_busy && !wb_busy && ctx_all_free && dump_idle;
   assign flush_accept = i_flush_req && flush_ok;
 
-  // write responses
+  // write responses: a point is written at the later of its last record and its last dump burst
   assign wb_done = b_fire && b_wb;
-  assign point_written = b_fire && !b_wb && b_point_end && !b_error && !halted_r &&
-      ctx_state_r[b_ctx] == CTX_WAIT;
+  assign b_ok = b_fire && !b_wb && b_point_end && !b_error && !halted_r;
+  assign rec_written = b_ok && !b_dump && ctx_state_r[b_ctx] == CTX_WAIT;
+  assign dump_written = b_ok && b_dump;
+  assign point_written = (rec_written && !dump_pend_r[b_ctx]) ||
+      (dump_written && rec_done_r[b_ctx]);
 
   lrp_dma_ring u_ring (
       .i_clk              (i_clk),
@@ -234,76 +259,87 @@ module lrp_dma
   );
 
   lrp_dma_axi u_axi (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_halted       (halted_r),
-      .i_halt_set     (halt_set),
-      .i_rd_req       (rd_req),
-      .i_rd_addr      (rd_req_addr),
-      .i_rd_len       (rd_req_len),
-      .i_rd_table     (rd_req_table),
-      .o_rd_free      (rd_free),
-      .o_rd_busy      (rd_busy),
-      .o_rd_table     (rd_table),
-      .o_rd_addr      (rd_addr),
-      .i_tbl_room     (tbl_room),
-      .o_r_fire       (r_fire),
-      .o_r_error      (r_error),
-      .i_wbq_valid    (wbq_valid),
-      .i_wbq_data     (wbq_data),
-      .i_wbq_point    (wbq_point),
-      .i_wbq_ctx      (wbq_ctx),
-      .i_wb_addr      (wb_addr),
-      .o_wb_issue     (wb_issue),
-      .o_wb_busy      (wb_busy),
-      .o_wb_point     (wb_point),
-      .o_wb_ctx       (wb_ctx),
-      .i_rec_valid    (rec_head_valid),
-      .i_rec_discard  (rec_head_discard),
-      .i_rec_point_end(rec_head_point_end),
-      .i_rec_ctx      (rec_head_ctx),
-      .i_rec_addr     (rec_head_addr),
-      .i_rec_data     (rec_beat_data),
-      .o_rec_beat     (rec_beat),
-      .o_rec_free     (rec_free),
-      .o_b_fire       (b_fire),
-      .o_b_error      (b_error),
-      .o_b_wb         (b_wb),
-      .o_b_point_end  (b_point_end),
-      .o_b_ctx        (b_ctx),
-      .o_b_addr       (b_addr),
-      .o_awvalid      (o_awvalid),
-      .i_awready      (i_awready),
-      .o_awid         (o_awid),
-      .o_awaddr       (o_awaddr),
-      .o_awlen        (o_awlen),
-      .o_awsize       (o_awsize),
-      .o_awburst      (o_awburst),
-      .o_awcache      (o_awcache),
-      .o_awprot       (o_awprot),
-      .o_wvalid       (o_wvalid),
-      .i_wready       (i_wready),
-      .o_wdata        (o_wdata),
-      .o_wstrb        (o_wstrb),
-      .o_wlast        (o_wlast),
-      .i_bvalid       (i_bvalid),
-      .o_bready       (o_bready),
-      .i_bid          (i_bid),
-      .i_bresp        (i_bresp),
-      .o_arvalid      (o_arvalid),
-      .i_arready      (i_arready),
-      .o_arid         (o_arid),
-      .o_araddr       (o_araddr),
-      .o_arlen        (o_arlen),
-      .o_arsize       (o_arsize),
-      .o_arburst      (o_arburst),
-      .o_arcache      (o_arcache),
-      .o_arprot       (o_arprot),
-      .i_rvalid       (i_rvalid),
-      .o_rready       (o_rready),
-      .i_rid          (i_rid),
-      .i_rresp        (i_rresp),
-      .i_rlast        (i_rlast)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_halted         (halted_r),
+      .i_halt_set       (halt_set),
+      .i_rd_req         (rd_req),
+      .i_rd_addr        (rd_req_addr),
+      .i_rd_len         (rd_req_len),
+      .i_rd_table       (rd_req_table),
+      .o_rd_free        (rd_free),
+      .o_rd_busy        (rd_busy),
+      .o_rd_table       (rd_table),
+      .o_rd_addr        (rd_addr),
+      .i_tbl_room       (tbl_room),
+      .o_r_fire         (r_fire),
+      .o_r_error        (r_error),
+      .i_wbq_valid      (wbq_valid),
+      .i_wbq_data       (wbq_data),
+      .i_wbq_point      (wbq_point),
+      .i_wbq_ctx        (wbq_ctx),
+      .i_wb_addr        (wb_addr),
+      .o_wb_issue       (wb_issue),
+      .o_wb_busy        (wb_busy),
+      .o_wb_point       (wb_point),
+      .o_wb_ctx         (wb_ctx),
+      .i_rec_valid      (rec_head_valid),
+      .i_rec_discard    (rec_head_discard),
+      .i_rec_point_end  (rec_head_point_end),
+      .i_rec_ctx        (rec_head_ctx),
+      .i_rec_addr       (rec_head_addr),
+      .i_rec_data       (rec_beat_data),
+      .o_rec_beat       (rec_beat),
+      .o_rec_free       (rec_free),
+      .i_dump_valid     (dump_valid),
+      .i_dump_addr      (dump_addr),
+      .i_dump_len       (dump_len),
+      .i_dump_ctx       (dump_ctx),
+      .i_dump_end       (dump_end),
+      .o_dump_issue     (dump_issue),
+      .o_dump_streaming (dump_streaming),
+      .i_dump_beat_valid(dump_beat_valid),
+      .i_dump_beat_data (dump_beat_data),
+      .o_dump_beat_pop  (dump_beat_pop),
+      .o_b_fire         (b_fire),
+      .o_b_error        (b_error),
+      .o_b_wb           (b_wb),
+      .o_b_dump         (b_dump),
+      .o_b_point_end    (b_point_end),
+      .o_b_ctx          (b_ctx),
+      .o_b_addr         (b_addr),
+      .o_awvalid        (o_awvalid),
+      .i_awready        (i_awready),
+      .o_awid           (o_awid),
+      .o_awaddr         (o_awaddr),
+      .o_awlen          (o_awlen),
+      .o_awsize         (o_awsize),
+      .o_awburst        (o_awburst),
+      .o_awcache        (o_awcache),
+      .o_awprot         (o_awprot),
+      .o_wvalid         (o_wvalid),
+      .i_wready         (i_wready),
+      .o_wdata          (o_wdata),
+      .o_wstrb          (o_wstrb),
+      .o_wlast          (o_wlast),
+      .i_bvalid         (i_bvalid),
+      .o_bready         (o_bready),
+      .i_bid            (i_bid),
+      .i_bresp          (i_bresp),
+      .o_arvalid        (o_arvalid),
+      .i_arready        (i_arready),
+      .o_arid           (o_arid),
+      .o_araddr         (o_araddr),
+      .o_arlen          (o_arlen),
+      .o_arsize         (o_arsize),
+      .o_arburst        (o_arburst),
+      .o_arcache        (o_arcache),
+      .o_arprot         (o_arprot),
+      .i_rvalid         (i_rvalid),
+      .o_rready         (o_rready),
+      .i_rid            (i_rid),
+      .i_rresp          (i_rresp),
+      .i_rlast          (i_rlast)
   );
 
   // items of points not claimed, or after a halt, go through the buffer marked for discard
@@ -328,12 +364,42 @@ module lrp_dma
       .i_head_free     (rec_free)
   );
 
+  // histogram dump
+  assign dump_start = claim_take && i_ctx[claim_sel].cfg.dump;
+
+  lrp_dma_dump u_dump (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_live_start (dump_start),
+      .i_live_ctx   (claim_sel),
+      .i_ctx_buf    (ctx_buf_r),
+      .i_halted     (halted_r),
+      .i_halt_set   (halt_set),
+      .i_sweep      (i_sweep),
+      .i_sweep_data (i_sweep_data),
+      .i_ref_data   (i_ref_data),
+      .o_dump_ok    (o_dump_ok),
+      .o_burst_valid(dump_valid),
+      .o_burst_addr (dump_addr),
+      .o_burst_len  (dump_len),
+      .o_burst_ctx  (dump_ctx),
+      .o_burst_end  (dump_end),
+      .i_burst_issue(dump_issue),
+      .i_streaming  (dump_streaming),
+      .o_beat_valid (dump_beat_valid),
+      .o_beat_data  (dump_beat_data),
+      .i_beat_pop   (dump_beat_pop),
+      .o_idle       (dump_idle)
+  );
+
   always_comb begin
     logic rel_found;
 
     ctx_state_nxt = ctx_state_r;
     ctx_buf_nxt = ctx_buf_r;
     rel_pend_nxt = rel_pend_r;
+    dump_pend_nxt = dump_pend_r;
+    rec_done_nxt = rec_done_r;
     release_nxt = 1'b0;
     release_ctx_nxt = o_release_ctx;
     halted_nxt = halted_r;
@@ -347,6 +413,16 @@ module lrp_dma
     if (claim_take) begin
       ctx_state_nxt[claim_sel] = CTX_LIVE;
       ctx_buf_nxt[claim_sel]   = claim_buf;
+      dump_pend_nxt[claim_sel] = i_ctx[claim_sel].cfg.dump;
+      rec_done_nxt[claim_sel]  = 1'b0;
+    end
+
+    // last record and last dump burst written
+    if (rec_written) begin
+      rec_done_nxt[b_ctx] = 1'b1;
+    end
+    if (dump_written) begin
+      dump_pend_nxt[b_ctx] = 1'b0;
     end
 
     // record items: channel 63 closes the point
@@ -393,6 +469,7 @@ module lrp_dma
     // halt, applied over everything above
     if (halt_set) begin
       halted_nxt = 1'b1;
+      dump_pend_nxt = '0;
       for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
         if (ctx_state_nxt[ctx] == CTX_LIVE) begin
           ctx_state_nxt[ctx] = CTX_ABORT;
@@ -420,6 +497,8 @@ module lrp_dma
     if (!i_rst_n) begin
       ctx_state_r <= {CONTEXTS{CTX_FREE}};
       rel_pend_r <= '0;
+      dump_pend_r <= '0;
+      rec_done_r <= '0;
       o_ctx_release <= 1'b0;
       o_release_ctx <= '0;
       o_rec_pop <= 1'b0;
@@ -432,6 +511,8 @@ module lrp_dma
     end else begin
       ctx_state_r <= ctx_state_nxt;
       rel_pend_r <= rel_pend_nxt;
+      dump_pend_r <= dump_pend_nxt;
+      rec_done_r <= rec_done_nxt;
       o_ctx_release <= release_nxt;
       o_release_ctx <= release_ctx_nxt;
       o_rec_pop <= rec_free;
@@ -453,16 +534,7 @@ module lrp_dma
   assign o_evt_drop = o_claim_drop;
   assign o_halted = halted_r;
   assign o_err_addr = err_addr_r;
-  assign o_busy = !ring_idle || rd_busy || wb_busy || ctx_claimed;
-
-  // dump is not built: dump points are written as records only
-  assign o_dump_ok = 1'b1;
-
-  // lint waiver: the dump inputs are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{i_sweep, i_sweep_data, i_ref_data};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign o_busy = !ring_idle || rd_busy || wb_busy || ctx_claimed || !dump_idle;
 
 `ifndef SYNTHESIS
   a_item_owner :
@@ -480,6 +552,10 @@ module lrp_dma
   a_claim_on_free_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_take || claim_reject |-> ctx_state_r[claim_sel] == CTX_FREE);
+
+  a_dump_end_of_claimed_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dump_written |-> dump_pend_r[b_ctx] && ctx_state_r[b_ctx] inside {CTX_LIVE, CTX_WAIT});
 
   a_write_back_of_waiting_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

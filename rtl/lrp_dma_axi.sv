@@ -33,9 +33,20 @@ module lrp_dma_axi
     input  logic [AXI_DATA_W-1:0] i_rec_data,
     output logic [           1:0] o_rec_beat,
     output logic                  o_rec_free,
+    input  logic                  i_dump_valid,
+    input  logic [AXI_ADDR_W-1:0] i_dump_addr,
+    input  logic [           3:0] i_dump_len,
+    input  logic [     CTX_W-1:0] i_dump_ctx,
+    input  logic                  i_dump_end,
+    output logic                  o_dump_issue,
+    output logic                  o_dump_streaming,
+    input  logic                  i_dump_beat_valid,
+    input  logic [AXI_DATA_W-1:0] i_dump_beat_data,
+    output logic                  o_dump_beat_pop,
     output logic                  o_b_fire,
     output logic                  o_b_error,
     output logic                  o_b_wb,
+    output logic                  o_b_dump,
     output logic                  o_b_point_end,
     output logic [     CTX_W-1:0] o_b_ctx,
     output logic [AXI_ADDR_W-1:0] o_b_addr,
@@ -79,8 +90,15 @@ module lrp_dma_axi
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_MOD = 4'b0011;
 
+  typedef enum logic [1:0] {
+    SRC_WB,
+    SRC_REC,
+    SRC_DUMP
+  } src_e;
+
   typedef struct packed {
     logic is_wb;
+    logic is_dump;
     logic point_end;
     logic [CTX_W-1:0] ctx;
     logic [AXI_ADDR_W-1:0] addr;
@@ -128,10 +146,12 @@ module lrp_dma_axi
   // write channel
   logic ws_busy_r;
   logic ws_busy_nxt;
-  logic ws_wb_r;
-  logic ws_wb_nxt;
-  logic [1:0] ws_beat_r;
-  logic [1:0] ws_beat_nxt;
+  src_e ws_src_r;
+  src_e ws_src_nxt;
+  logic [3:0] ws_beat_r;
+  logic [3:0] ws_beat_nxt;
+  logic [3:0] ws_len_r;
+  logic [3:0] ws_len_nxt;
   logic aw_free;
   logic w_free;
   logic aw_valid_nxt;
@@ -142,6 +162,25 @@ module lrp_dma_axi
   logic w_last_nxt;
   logic bt_push;
   btrack_t bt_push_entry;
+
+  // The tracking entry is written into the free tail slot in every cycle, chosen without
+  // AWREADY, and only the push moves the tail. This keeps AWREADY off the entry registers.
+  always_comb begin
+    bt_push_entry = '0;
+    if (wb_ready && !i_halted) begin
+      bt_push_entry.is_wb = 1'b1;
+      bt_push_entry.addr  = i_wb_addr;
+    end else if (i_rec_valid) begin
+      bt_push_entry.point_end = i_rec_point_end;
+      bt_push_entry.ctx = i_rec_ctx;
+      bt_push_entry.addr = i_rec_addr;
+    end else begin
+      bt_push_entry.is_dump = 1'b1;
+      bt_push_entry.point_end = i_dump_end;
+      bt_push_entry.ctx = i_dump_ctx;
+      bt_push_entry.addr = i_dump_addr;
+    end
+  end
 
   // handshakes
   assign aw_free = !o_awvalid || i_awready;
@@ -170,8 +209,9 @@ module lrp_dma_axi
     bt_tail_nxt = bt_tail_r;
     bt_count_nxt = bt_count_r;
     ws_busy_nxt = ws_busy_r;
-    ws_wb_nxt = ws_wb_r;
+    ws_src_nxt = ws_src_r;
     ws_beat_nxt = ws_beat_r;
+    ws_len_nxt = ws_len_r;
     aw_valid_nxt = o_awvalid && !i_awready;
     aw_addr_nxt = o_awaddr;
     aw_len_nxt = o_awlen;
@@ -179,9 +219,10 @@ module lrp_dma_axi
     w_data_nxt = o_wdata;
     w_last_nxt = o_wlast;
     bt_push = 1'b0;
-    bt_push_entry = '0;
     o_rec_free = 1'b0;
     o_wb_issue = 1'b0;
+    o_dump_issue = 1'b0;
+    o_dump_beat_pop = 1'b0;
 
     // read address
     if (i_rd_req) begin
@@ -206,23 +247,21 @@ module lrp_dma_axi
       end
     end
 
-    // write-back first, then records in order
+    // write-back first, then records in order, then dump bursts
     if (!ws_busy_r) begin
       if (wb_ready && !i_halted && aw_free && !bt_full) begin
         aw_valid_nxt = 1'b1;
         aw_addr_nxt = i_wb_addr;
         aw_len_nxt = 8'd0;
         bt_push = 1'b1;
-        bt_push_entry.is_wb = 1'b1;
-        bt_push_entry.addr = i_wb_addr;
         wb_busy_nxt = 1'b1;
         wb_point_nxt = i_wbq_point;
         wb_ctx_nxt = i_wbq_ctx;
         wb_data_nxt = i_wbq_data;
         o_wb_issue = 1'b1;
         ws_busy_nxt = 1'b1;
-        ws_wb_nxt = 1'b1;
-        ws_beat_nxt = 2'd0;
+        ws_src_nxt = SRC_WB;
+        ws_beat_nxt = '0;
       end else if (i_rec_valid) begin
         if (i_rec_discard || i_halted) begin
           o_rec_free = 1'b1;
@@ -231,33 +270,58 @@ module lrp_dma_axi
           aw_addr_nxt = i_rec_addr;
           aw_len_nxt = 8'(RECORD_BEATS - 1);
           bt_push = 1'b1;
-          bt_push_entry.point_end = i_rec_point_end;
-          bt_push_entry.ctx = i_rec_ctx;
-          bt_push_entry.addr = i_rec_addr;
           ws_busy_nxt = 1'b1;
-          ws_wb_nxt = 1'b0;
-          ws_beat_nxt = 2'd0;
+          ws_src_nxt = SRC_REC;
+          ws_beat_nxt = '0;
         end
+      end else if (i_dump_valid && aw_free && !bt_full) begin
+        aw_valid_nxt = 1'b1;
+        aw_addr_nxt = i_dump_addr;
+        aw_len_nxt = {4'h0, i_dump_len};
+        bt_push = 1'b1;
+        o_dump_issue = 1'b1;
+        ws_busy_nxt = 1'b1;
+        ws_src_nxt = SRC_DUMP;
+        ws_beat_nxt = '0;
+        ws_len_nxt = i_dump_len;
       end
     end else if (w_free) begin
-      w_valid_nxt = 1'b1;
-      if (ws_wb_r) begin
-        w_data_nxt  = wb_data_r;
-        w_last_nxt  = 1'b1;
-        ws_busy_nxt = 1'b0;
-      end else begin
-        w_data_nxt  = i_rec_data;
-        w_last_nxt  = ws_beat_r == 2'(RECORD_BEATS - 1);
-        ws_beat_nxt = ws_beat_r + 1'b1;
-        if (ws_beat_r == 2'(RECORD_BEATS - 1)) begin
+      case (ws_src_r)
+        SRC_WB: begin
+          w_valid_nxt = 1'b1;
+          w_data_nxt  = wb_data_r;
+          w_last_nxt  = 1'b1;
           ws_busy_nxt = 1'b0;
-          o_rec_free  = 1'b1;
         end
-      end
+        SRC_REC: begin
+          w_valid_nxt = 1'b1;
+          w_data_nxt  = i_rec_data;
+          w_last_nxt  = ws_beat_r == 4'(RECORD_BEATS - 1);
+          ws_beat_nxt = ws_beat_r + 1'b1;
+          if (ws_beat_r == 4'(RECORD_BEATS - 1)) begin
+            ws_busy_nxt = 1'b0;
+            o_rec_free  = 1'b1;
+          end
+        end
+        default: begin
+          if (i_dump_beat_valid) begin
+            w_valid_nxt = 1'b1;
+            w_data_nxt = i_dump_beat_data;
+            w_last_nxt = ws_beat_r == ws_len_r;
+            ws_beat_nxt = ws_beat_r + 1'b1;
+            o_dump_beat_pop = 1'b1;
+            if (ws_beat_r == ws_len_r) begin
+              ws_busy_nxt = 1'b0;
+            end
+          end
+        end
+      endcase
     end
 
-    if (bt_push) begin
+    if (!bt_full) begin
       bt_nxt[bt_tail_r] = bt_push_entry;
+    end
+    if (bt_push) begin
       bt_tail_nxt = bt_tail_r + 1'b1;
     end
     bt_count_nxt = bt_count_r + (BT_W + 1)'(bt_push) - (BT_W + 1)'(o_b_fire);
@@ -283,8 +347,9 @@ module lrp_dma_axi
       bt_tail_r  <= '0;
       bt_count_r <= '0;
       ws_busy_r  <= 1'b0;
-      ws_wb_r    <= 1'b0;
+      ws_src_r   <= SRC_WB;
       ws_beat_r  <= '0;
+      ws_len_r   <= '0;
       o_awvalid  <= 1'b0;
       o_wvalid   <= 1'b0;
       o_bready   <= 1'b0;
@@ -299,8 +364,9 @@ module lrp_dma_axi
       bt_tail_r  <= bt_tail_nxt;
       bt_count_r <= bt_count_nxt;
       ws_busy_r  <= ws_busy_nxt;
-      ws_wb_r    <= ws_wb_nxt;
+      ws_src_r   <= ws_src_nxt;
       ws_beat_r  <= ws_beat_nxt;
+      ws_len_r   <= ws_len_nxt;
       o_awvalid  <= aw_valid_nxt;
       o_wvalid   <= w_valid_nxt;
       o_bready   <= 1'b1;
@@ -340,8 +406,10 @@ module lrp_dma_axi
   assign o_wb_busy = wb_busy_r;
   assign o_wb_point = wb_point_r;
   assign o_wb_ctx = wb_ctx_r;
-  assign o_rec_beat = ws_beat_r;
+  assign o_rec_beat = ws_beat_r[1:0];
+  assign o_dump_streaming = ws_busy_r && ws_src_r == SRC_DUMP;
   assign o_b_wb = bt_head.is_wb;
+  assign o_b_dump = bt_head.is_dump;
   assign o_b_point_end = bt_head.point_end;
   assign o_b_ctx = bt_head.ctx;
   assign o_b_addr = bt_head.addr;

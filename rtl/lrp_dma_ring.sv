@@ -56,6 +56,7 @@ module lrp_dma_ring
   localparam int unsigned TBL_BEATS_W = 9;
   localparam int unsigned MAX_BURST = 16;
   localparam logic [31:0] POINT_MIN_BYTES = POINT_REC_BYTES;
+  localparam logic [31:0] DUMP_MIN_BYTES = POINT_REC_BYTES + DUMP_BYTES;
   localparam logic [31:0] TABLE_MIN_BYTES = TBL_IMAGE_BYTES;
 
   typedef enum logic [1:0] {
@@ -66,6 +67,7 @@ module lrp_dma_ring
   } eng_e;
 
   typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
     logic [31:0] w0;
     logic [31:0] w1;
     logic [31:0] w2;
@@ -90,8 +92,8 @@ module lrp_dma_ring
   // descriptor addresses
   logic [AXI_ADDR_W-1:0] fetch_addr;
 
+  // an entry keeps its descriptor address, so the write-back needs no add
   assign fetch_addr = {i_ring_base[AXI_ADDR_W-1:4], 4'b0000} + {12'h000, next_r, 4'b0000};
-  assign o_wb_addr  = {i_ring_base[AXI_ADDR_W-1:4], 4'b0000} + {12'h000, tail_r, 4'b0000};
 
   // held descriptor
   logic desc_valid_r;
@@ -137,6 +139,9 @@ module lrp_dma_ring
   tbl_wr_t tbl_wr_nxt;
   logic [TBL_BEATS_W-1:0] tbl_edge_beats;
   logic [TBL_BEATS_W-1:0] tbl_len;
+  logic [TBL_BEATS_W-1:0] tbl_len_r;
+  logic tbl_len_ok_r;
+  logic tbl_moved;
 
   // write-back queue
   wbq_t [WBQ_DEPTH-1:0] wbq_r;
@@ -157,6 +162,11 @@ module lrp_dma_ring
 
   assign wbq_full = wbq_count_r == (WBQ_W + 1)'(WBQ_DEPTH);
   assign wbq_head = wbq_r[wbq_head_r];
+
+  // a dump point also needs room for the 66 histograms
+  logic [31:0] point_min;
+
+  assign point_min = i_ctx[claim_ctx_r].cfg.dump ? DUMP_MIN_BYTES : POINT_MIN_BYTES;
 
   // table burst length, never across 4 KB
   assign tbl_edge_beats = TBL_BEATS_W'(256) - TBL_BEATS_W'(tbl_addr_r[11:4]);
@@ -284,7 +294,7 @@ module lrp_dma_ring
             code = DESC_WRONG_TYPE;
           end else if (desc_w0_r[5:0] != 6'd0) begin
             code = DESC_MISALIGNED;
-          end else if (desc_w1_r < POINT_MIN_BYTES) begin
+          end else if (desc_w1_r < point_min) begin
             code = DESC_SHORT;
           end
           if (!wbq_full) begin
@@ -320,13 +330,13 @@ module lrp_dma_ring
           next_nxt = next_inc;
           desc_valid_nxt = 1'b0;
           eng_nxt = ENG_IDLE;
-        end else if (i_rd_free && tbl_beats_r != '0) begin
+        end else if (i_rd_free && tbl_beats_r != '0 && tbl_len_ok_r) begin
           o_rd_req = 1'b1;
           o_rd_addr = tbl_addr_r;
-          o_rd_len = 8'(tbl_len - 1'b1);
+          o_rd_len = 8'(tbl_len_r - 1'b1);
           o_rd_table = 1'b1;
-          tbl_addr_nxt = tbl_addr_r + {19'h00000, tbl_len, 4'b0000};
-          tbl_beats_nxt = tbl_beats_r - tbl_len;
+          tbl_addr_nxt = tbl_addr_r + {19'h00000, tbl_len_r, 4'b0000};
+          tbl_beats_nxt = tbl_beats_r - tbl_len_r;
         end
       end
 
@@ -353,6 +363,7 @@ module lrp_dma_ring
     end
 
     if (enqueue) begin
+      enq_entry.addr = fetch_addr;
       enq_entry.w0 = desc_w0_r;
       enq_entry.w1 = desc_w1_r;
       enq_entry.w2 = desc_w2_r;
@@ -456,8 +467,20 @@ module lrp_dma_ring
     end
   end
 
+  // the burst length is taken from a register, one cycle after the address and count settle
+  assign tbl_moved = tbl_start_nxt || (eng_r == ENG_TABLE && o_rd_req);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_len_ok_r <= 1'b0;
+    end else begin
+      tbl_len_ok_r <= !tbl_moved;
+    end
+  end
+
   // payload registers
   always_ff @(posedge i_clk) begin
+    tbl_len_r <= tbl_len;
     desc_w0_r <= desc_w0_nxt;
     desc_w1_r <= desc_w1_nxt;
     desc_w2_r <= desc_w2_nxt;
@@ -478,6 +501,7 @@ module lrp_dma_ring
   assign o_wbq_data = {wbq_head.w3, wbq_head.w2, wbq_head.w1, wbq_head.w0};
   assign o_wbq_point = wbq_head.is_point;
   assign o_wbq_ctx = wbq_head.ctx;
+  assign o_wb_addr = wbq_head.addr;
 
   // lint waiver: the base's low bits are not used
   /* verilator lint_off UNUSEDSIGNAL */

@@ -3,8 +3,9 @@ DMA, descriptor ring and health monitor
 
 lrp_dma moves every result of the device through one 128-bit AXI4 master. It fetches
 descriptors from a ring in memory, writes the 64 channel records of each point into the
-buffer of a POINT descriptor, loads table images named by TABLE descriptors into the shadow
-calibration table, and writes each descriptor back with its status.
+buffer of a POINT descriptor, followed in DUMP mode by the 66 raw histograms, loads table
+images named by TABLE descriptors into the shadow calibration table, and writes each
+descriptor back with its status.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -19,6 +20,8 @@ calibration table, and writes each descriptor back with its status.
      - AXI address, data and response channels, write response tracking
    * - lrp_dma_rec
      - record buffer and record assembly
+   * - lrp_dma_dump
+     - histogram gathering, dump credit, dump bursts
 
 lrp_health watches event rates, saturation, reference loss and overrun per point.
 
@@ -88,7 +91,7 @@ Checks are made in the order of the table, and the first that fails gives the co
      - ``w0[5:0] != 0``
      - MISALIGNED
    * - POINT
-     - ``w1 < 4096``
+     - ``w1 < 4096``, or ``w1 < 274432`` when ``cfg.dump`` of the claiming context is set
      - SHORT
    * - TABLE
      - ``w0[3:0] != 0``
@@ -99,8 +102,8 @@ Checks are made in the order of the table, and the first that fails gives the co
 
 A POINT descriptor with any code other than OK is written back with that code, and the point
 that claimed it is dropped and counted. A TABLE descriptor that fails a check is written back
-with its code and not executed. DUMP mode is not built yet, so a DUMP point needs only 4,096
-bytes and its histograms are not written (see Dump mode).
+with its code and not executed. A dump point needs 4,096 bytes of records and 270,336 bytes of
+histograms (see Dump mode).
 
 Claims
 ------
@@ -217,8 +220,10 @@ engine waits while the queue is full. An entry becomes ready:
 
 * for a TABLE descriptor, when its load is done or its check failed;
 * for a POINT descriptor with an error code, when it is taken up;
-* for a claimed POINT descriptor, at the B response of the record of channel 63, which is the
-  last record of the point because write responses return in order.
+* for a claimed POINT descriptor without dump, at the B response of the record of channel 63,
+  which is the last record of the point because write responses return in order;
+* for a claimed dump point, at the later of that B response and the B response of its last
+  dump burst (channel 63, bins 960 to 1,023).
 
 Write-backs are issued one at a time from the head of the queue, and only while the ring is
 not halted. After the B response of a write-back with OKAY, the next cycle shows
@@ -258,13 +263,18 @@ AXI behaviour
    * - write-back
      - AW/W
      - 1 beat at the descriptor address
+   * - histogram dump
+     - AW/W
+     - 16 beats, or two bursts at a 4 KB boundary (Dump mode)
 
 AxID is 0, AxSIZE 4, AxBURST INCR, AxCACHE ``4'b0011``, AxPROT 0 and WSTRB all ones.
 ``o_awvalid``, ``o_wvalid`` and ``o_arvalid`` and their payloads come from registers. One read
 burst is outstanding at most. Up to four write bursts are outstanding (address issued and B
 response not yet received). A write burst's address and its data are sent in the same order,
-and the data of one burst is sent before the data of the next. When a write-back entry is
-ready and a record is also waiting, the write-back goes first. ``o_bready`` is high at all
+and the data of one burst is sent before the data of the next. A burst is chosen only when
+no burst data is being sent, in this order: a ready write-back, a waiting record, a dump
+burst. The data of a dump burst may have gaps (``o_wvalid`` low) while its beats are read
+from the dump buffer. ``o_bready`` is high at all
 times out of reset. ``o_rready`` is high while a descriptor beat is awaited and, during a
 table load, while the beat buffer holds no word that is still to be written.
 
@@ -311,8 +321,9 @@ Busy
 ----
 
 ``o_busy`` is high while a claim is pending, the descriptor engine is not idle, the
-write-back queue is not empty, a write-back is in flight, or a claimed point is not yet
-written back.
+write-back queue is not empty, a write-back is in flight, a claimed point is not yet
+written back, or the dump path holds data, credit or a live point. A RING_FLUSH also needs
+the dump path idle.
 
 Order at shared resources
 -------------------------
@@ -326,7 +337,8 @@ Order at shared resources
      - a pending claim goes before the look-ahead; TABLE descriptors at ``NEXT`` run before
        the claim continues
    * - AW/W
-     - a ready write-back goes before a waiting record; a discarded record uses no bus cycle
+     - a ready write-back goes before a waiting record, and a record before a dump burst; a
+       discarded record or dump burst uses no bus cycle
    * - halt and other events in one cycle
      - the halt is applied after them (a point claimed in the halt cycle is aborted, an entry
        queued in that cycle is removed)
@@ -336,9 +348,79 @@ Order at shared resources
 Dump mode
 ---------
 
-Dump mode is not built yet. ``o_dump_ok`` is always high, ``i_sweep``, ``i_sweep_data`` and
-``i_ref_data`` are not used, and a point with ``cfg.dump`` set is handled exactly as a point
-without it: records only, and a buffer of 4,096 bytes is enough.
+A point is a dump point when ``i_ctx[ctx].cfg.dump`` is set and its claim is taken without
+drop. Its histograms are written after its records. Channel ``ch`` (0 to 65) occupies the
+4,096 bytes at ``w0 + 4096 + 4096 ch``, and bin ``b`` is the 32-bit word at offset ``4 b``.
+
+.. list-table:: Dump word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 9:0
+     - count
+   * - 15:10
+     - 0
+   * - 30:16
+     - residual sum
+   * - 31
+     - 0
+
+Gathering
+~~~~~~~~~
+
+The sweep presents the bins of slot ``s`` in order 0 to 1,023, channel ``8 s + l`` on lane
+``l`` of ``i_sweep_data``, and channels 64 and 65 on ``i_ref_data`` with the bins of slot 0.
+The DMA takes a bin from ``i_sweep`` only when the bin was credited (Dump credit). The four
+bins ``4 k .. 4 k + 3`` of one lane form one 16-byte beat, bin ``4 k + j`` in word ``j``
+(bytes ``4 j .. 4 j + 3``). Sixteen such groups, bins ``64 n .. 64 n + 63`` of a slot, form
+block ``n`` of the slot. A block holds 16 beats for each of 10 lanes in slot 0 and of 8 lanes
+in slots 1 to 7.
+
+The DMA holds two groups of four bins in registers and two blocks in RAM. A complete group is
+copied into the RAM at one lane per cycle. Once its last group is copied, a block is written
+out, lane by lane in the order 0 to 7 and then 64, 65, each lane of block ``n`` of slot ``s``
+as one burst of 16 beats at ``w0 + 4096 (ch + 1) + 256 n``. The RAM of a block is free for
+the block after next when its last beat has been read towards the W channel.
+
+Burst split
+~~~~~~~~~~~
+
+A burst of 16 beats crosses a 4 KB boundary only when ``w0[7:6] != 0`` and
+``(w0[11:8] + n) mod 16 = 15``. This burst is split in two: ``16 - 4 w0[7:6]`` beats at its
+address, then ``4 w0[7:6]`` beats at the 4 KB boundary. Each channel has at most one split.
+
+Dump credit
+~~~~~~~~~~~
+
+``o_dump_ok`` comes from a register. A dump point is live from the cycle of its
+``o_claim_ack`` up to and including the cycle in which its last bin (slot 7, bin 1,023)
+arrives on ``i_sweep``.
+While no point is live ``o_dump_ok`` is high. Two counters, in bins, bound the data in flight:
+the gather space G (8 after reset) and the RAM space R (128 after reset).
+
+* In a cycle with ``o_dump_ok`` high and a live point, one bin is counted as issued: G and R
+  decrease by one.
+* Four cycles later, when ``i_sweep`` carries the bin of that cycle, the bin is taken. When it
+  carries no bin, the count is returned: G and R increase by one. A bin whose cycle was not
+  counted is ignored.
+* G increases by 4 when a group has been copied into the RAM, and R by 64 when the last beat
+  of a block has been read.
+
+``o_dump_ok`` is high in the next cycle when no point is live then, or when G and R, after
+the changes of the cycle, are both non-zero. The sweep can therefore never deliver a bin
+for which there is no room, whatever the stalls on AXI. With the W channel as the limit
+(8 beats per 4 bins in slots 1 to 7, 10 in slot 0), a dump sweep takes about twice as long as
+a sweep without dump when the bus does not stall.
+
+Dropped and aborted dump points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dump point that is dropped at its claim (empty ring, halt, SHORT or another descriptor
+error) is never live: ``o_dump_ok`` stays high, its bins are ignored and nothing is written
+to its buffer. A dump point aborted by a halt keeps being gathered and read out at the
+normal rate, so its sweep still completes, but its data and every block held at the halt are
+discarded instead of being sent, also after the halt is cleared.
 
 Health monitor
 --------------

@@ -233,6 +233,10 @@ module tb_lrp_dma;
   } burst_t;
 
   burst_t aw_q[$];
+  longint last_item_cycle[CONTEXTS];
+  int rec_watch[logic [31:0]];
+  logic [31:0] pend_rec63_addr;
+  longint rec_latency_q[$];
   logic [127:0] w_beats[$];
   int w_len_q[$];
   int w_cur_len = 0;
@@ -277,6 +281,10 @@ module tb_lrp_dma;
         len   = w_len_q.pop_front();
         check(len == burst.len, "w beats match awlen");
         err = in_err(burst.addr) || in_wr_err(burst.addr);
+        if (rec_watch.exists(burst.addr)) begin
+          rec_latency_q.push_back(cycle - last_item_cycle[rec_watch[burst.addr]]);
+          rec_watch.delete(burst.addr);
+        end
         for (int k = 0; k < len; k++) begin
           logic [127:0] beat;
           beat = w_beats.pop_front();
@@ -355,10 +363,47 @@ module tb_lrp_dma;
     logic [31:0] w[4];
     bit is_point;
     int ctx;
+    bit dump;
+    int point;
     logic [7:0] recs[64][64];
   } wb_exp_t;
 
+  // histograms of dump points, by point number
+  typedef bin_t hist_arr_t[CHANNELS*BINS];
+  hist_arr_t hists[int];
+  int dump_words_checked = 0;
+  bit dump_hold_allowed = 0;
+  int dump_ok_low_cycles = 0;
+
+  function automatic logic [31:0] dump_word(input bin_t bin);
+    return {1'b0, bin.rsum, 6'b000000, bin.cnt};
+  endfunction
+
+  function automatic int dump_mismatches(input logic [31:0] buf_addr, input int point);
+    int bad;
+    bad = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int b = 0; b < BINS; b++) begin
+        logic [31:0] addr;
+        logic [31:0] got;
+        logic [31:0] want;
+        addr = buf_addr + 32'd4096 + 32'(4096 * ch) + 32'(4 * b);
+        got  = mem_word(addr);
+        want = dump_word(hists[point][ch*BINS+b]);
+        if (got != want) begin
+          if (bad < 4) begin
+            $display("dump ch %0d bin %0d at %08x: %08x expected %08x", ch, b, addr, got, want);
+          end
+          bad++;
+        end
+        dump_words_checked++;
+      end
+    end
+    return bad;
+  endfunction
+
   wb_exp_t wb_q[$];
+  longint wb_latency_q[$];
   int desc_done_count = 0;
   int drop_count = 0;
   int exp_drops = 0;
@@ -369,6 +414,8 @@ module tb_lrp_dma;
   bit [CONTEXTS-1:0] in_flight = '0;
   int in_flight_max = 0;
   int claim_acks = 0;
+  int evt_count_axi_err = 0;
+  longint dump_sweep_q[$];
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -407,6 +454,13 @@ module tb_lrp_dma;
               end
             end
             check(bad == 0, $sformatf("records of descriptor %0d byte-exact", exp.idx));
+            if (exp.dump) begin
+              check(dump_mismatches(exp.w[0], exp.point) == 0, $sformatf(
+                    "histograms of descriptor %0d word-exact", exp.idx));
+            end
+            if (!exp.dump) begin
+              wb_latency_q.push_back(cycle - last_item_cycle[exp.ctx]);
+            end
             release_ok[exp.ctx] = 1'b1;
           end
         end
@@ -432,6 +486,9 @@ module tb_lrp_dma;
         release_ok[release_ctx] = 1'b0;
         ctx_used[release_ctx]   = 1'b0;
       end
+      if (evt_axi_err) begin
+        evt_count_axi_err++;
+      end
       if (drop_inc) begin
         drop_count++;
         check(evt_drop, "drop event with the count");
@@ -440,7 +497,10 @@ module tb_lrp_dma;
         credits++;
         check(credits <= 4, "record credit returned once");
       end
-      check(dump_ok, "dump_ok high");
+      check(dump_ok || dump_hold_allowed, "dump_ok high outside a claimed dump sweep");
+      if (!dump_ok) begin
+        dump_ok_low_cycles++;
+      end
     end
   end
 
@@ -600,6 +660,9 @@ module tb_lrp_dma;
         if (arm_release && ch == 63 && chans[ch].items[k].last) begin
           release_ok[c] = 1'b1;
         end
+        if (ch == 63 && chans[ch].items[k].last) begin
+          last_item_cycle[c] = cycle + 1;
+        end
         if ($urandom % 3 == 0) begin
           @(posedge i_clk);
           rec_valid <= 1'b0;
@@ -622,11 +685,13 @@ module tb_lrp_dma;
 
   // items of claimed points not yet sent, by context
   chan_items_t pend_chans[CONTEXTS][64];
+  int claimed_point[CONTEXTS];
   wb_exp_t last_exp;
 
   // claim of one point; expect: 0 claimed, 1 dropped
   task automatic claim_point(input bit expect_drop, input logic [31:0] desc_w[3],
-                             input logic [2:0] wb_code, input bit wb_expected, output int c);
+                             input logic [2:0] wb_code, input bit wb_expected, output int c,
+                             input bit dump = 0);
     wb_exp_t exp;
     logic [11:0] temp;
     int wait_cycles;
@@ -642,12 +707,16 @@ module tb_lrp_dma;
     @(posedge i_clk);
     ctx[c].point <= 32'(point_number) | 32'h5a00_0000;
     ctx[c].temp <= temp;
-    ctx[c].cfg.dump <= 1'($urandom);
+    ctx[c].cfg.dump <= dump;
     @(posedge i_clk);
     claim_req <= 1'b1;
     claim_ctx <= CTX_W'(c);
     do @(posedge i_clk); while (!claim_ack);
     claim_req <= 1'b0;
+    // dump credit may hold the sweep from the claim on
+    if (dump && !claim_drop) begin
+      dump_hold_allowed = 1;
+    end
     check(claim_drop == expect_drop, $sformatf(
           "point %0d claim drop %0d, expected %0d", point_number, claim_drop, expect_drop));
     if (expect_drop) begin
@@ -660,6 +729,18 @@ module tb_lrp_dma;
     exp.w[3] = {16'(point_number), 12'h0, wb_code, 1'b1};
     exp.is_point = !expect_drop;
     exp.ctx = c;
+    exp.dump = dump && !expect_drop;
+    pend_rec63_addr = desc_w[0] + 32'(64 * 63);
+    exp.point = point_number;
+    claimed_point[c] = point_number;
+    if (dump) begin
+      hist_arr_t h;
+      foreach (h[k]) begin
+        h[k].cnt  = CNT_W'($urandom);
+        h[k].rsum = RSUM_W'($urandom);
+      end
+      hists[point_number] = h;
+    end
     for (int ch = 0; ch < 64; ch++) begin
       pend_chans[c][ch] = gen_chan(c, ch);
       if (!expect_drop) begin
@@ -686,6 +767,121 @@ module tb_lrp_dma;
     int c;
     claim_point(expect_drop, desc_w, wb_code, wb_expected, c);
     send_point(c, expect_drop || no_release);
+  endtask
+
+  // sweep model: a bin decided in cycle c is on the sweep outputs in cycle c + 4; a dump point's bin
+  // issues only when dump_ok is high in the deciding cycle
+  localparam int unsigned SWEEP_PIPE = 3;
+
+  typedef struct {
+    sweep_t pos;
+    bin_t [RX_BANKS-1:0] data;
+    bin_t [REF_CHANNELS-1:0] ref_bins;
+  } sweep_beat_t;
+
+  sweep_beat_t sweep_pipe[SWEEP_PIPE];
+  bit sweep_on = 0;
+  bit sweep_dump = 0;
+  int sweep_ctx = 0;
+  int sweep_point = 0;
+  int sweep_pos = 0;
+  int bubble_pct = 20;
+  bit sweep_wait_slot = 0;
+  longint sweep_cycles = 0;
+
+  always @(posedge i_clk) begin
+    sweep_beat_t next;
+    next.pos = '0;
+    next.data = '0;
+    next.ref_bins = '0;
+    if (sweep_on) begin
+      bit issue;
+      issue = ($urandom % 100) >= bubble_pct;
+      // the channel credit of bin 0 of a slot, held now and then
+      if (sweep_pos % BINS == 0 && $urandom % 8 == 0) begin
+        issue = 0;
+      end
+      if (sweep_dump && !dump_ok) begin
+        issue = 0;
+      end
+      if (issue) begin
+        int slot;
+        int b;
+        slot = sweep_pos / BINS;
+        b = sweep_pos % BINS;
+        next.pos.valid = 1'b1;
+        next.pos.ctx = CTX_W'(sweep_ctx);
+        next.pos.slot = SLOT_W'(slot);
+        next.pos.bin = BIN_W'(b);
+        next.pos.first = b == 0;
+        next.pos.last = b == BINS - 1;
+        if (hists.exists(sweep_point)) begin
+          for (int l = 0; l < RX_BANKS; l++) begin
+            next.data[l] = hists[sweep_point][(8*slot+l)*BINS+b];
+          end
+          if (slot == 0) begin
+            for (int r = 0; r < REF_CHANNELS; r++) begin
+              next.ref_bins[r] = hists[sweep_point][(RX_CHANNELS+r)*BINS+b];
+            end
+          end
+        end else begin
+          for (int l = 0; l < RX_BANKS; l++) begin
+            next.data[l] = bin_t'($urandom);
+          end
+        end
+        sweep_pos++;
+        if (sweep_pos == SLOTS * BINS) begin
+          sweep_on <= 1'b0;
+        end
+      end
+      sweep_cycles++;
+    end
+    sweep <= sweep_pipe[SWEEP_PIPE-1].pos;
+    sweep_data <= sweep_pipe[SWEEP_PIPE-1].data;
+    ref_data <= sweep_pipe[SWEEP_PIPE-1].ref_bins;
+    for (int k = SWEEP_PIPE - 1; k > 0; k--) begin
+      sweep_pipe[k] = sweep_pipe[k-1];
+    end
+    sweep_pipe[0] = next;
+  end
+
+  // one sweep of the point in context c, started after its claim
+  task automatic run_sweep(input int c, input bit dump, input bit live);
+    @(posedge i_clk);
+    sweep_ctx = c;
+    sweep_point = claimed_point[c];
+    sweep_dump = dump;
+    sweep_pos = 0;
+    sweep_cycles = 0;
+    dump_hold_allowed = live;
+    sweep_on <= 1'b1;
+    if (live) begin
+      rec_watch[pend_rec63_addr] = c;
+    end
+    @(posedge i_clk);
+    while (sweep_on) @(posedge i_clk);
+    repeat (SWEEP_PIPE + 2) @(posedge i_clk);
+    dump_hold_allowed = 0;
+  endtask
+
+  // claim, then sweep and items together
+  task automatic run_dump_point(input bit expect_drop, input logic [31:0] desc_w[3],
+                                input logic [2:0] wb_code, input bit wb_expected,
+                                input bit dump = 1, output longint cycles);
+    int c;
+    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, dump);
+    fork
+      run_sweep(c, dump, dump && !expect_drop);
+      send_point(c, expect_drop);
+    join
+    cycles = sweep_cycles;
+  endtask
+
+  task automatic new_dump_desc(input logic [31:0] addr, output logic [31:0] desc[3]);
+    desc[0] = addr;
+    desc[1] = 32'(POINT_REC_BYTES + DUMP_BYTES) + ($urandom % 2) * 32'd16;
+    desc[2] = 32'h0000_0001 | (32'($urandom) & 32'hffff_fff0);
+    post_desc(desc[0], desc[1], desc[2]);
   endtask
 
   // records of a point in memory, byte-exact
@@ -1098,14 +1294,112 @@ module tb_lrp_dma;
     run_point(0, d, DESC_OK, 1);
     wait_idle("point after flush");
 
+    // dump points: buffers at every 64-byte phase of a 256-byte line and at several 4 KB phases,
+    // with and without sweep bubbles; the next claim comes while the last blocks still drain
+    for (int p = 0; p < 4; p++) begin
+      longint sc;
+      new_dump_desc(32'h0100_0000 + 32'(p) * 32'h0005_0000 + 32'(p) * 32'h0340, d);
+      publish_head();
+      bubble_pct = (p % 2 == 0) ? 20 : 0;
+      run_dump_point(0, d, DESC_OK, 1, 1, sc);
+      $display("dump point at %08x: sweep %0d cycles", d[0], sc);
+      dump_sweep_q.push_back(sc);
+    end
+    bubble_pct = 0;
+    new_point_desc(d);
+    publish_head();
+    begin
+      longint sc;
+      run_dump_point(0, d, DESC_OK, 1, 0, sc);
+      $display("point without dump: sweep %0d cycles", sc);
+      check(sc < 8192 + 8192 / 4, "a point without dump is not held by the dump");
+    end
+    wait_idle("dump points");
+
+    // dropped dump point (empty ring): nothing written and the sweep never held
+    begin
+      longint sc;
+      n = aw_count;
+      bubble_pct = 0;
+      run_dump_point(1, no_desc, 0, 0, 1, sc);
+      wait_idle("dropped dump point");
+      check(aw_count == n, "no write for a dropped dump point");
+      check(sc < 8192 + 8192 / 4, $sformatf("dropped dump point swept in %0d cycles", sc));
+    end
+
+    // dump descriptor long enough for the records only: SHORT, dropped, nothing written
+    begin
+      longint sc;
+      logic [31:0] ds[3];
+      int written;
+      ds = '{32'h0200_0000, 32'(POINT_REC_BYTES + DUMP_BYTES - 64), 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      n = aw_count;
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc);
+      wait_idle("short dump descriptor");
+      check(aw_count == n + 1, "only the write-back for a short dump descriptor");
+      written = 0;
+      for (int k = 0; k < (POINT_REC_BYTES + DUMP_BYTES) / 16; k++) begin
+        if (mem.exists(28'(ds[0] / 16 + k))) written++;
+      end
+      check(written == 0, $sformatf("%0d beats written into a short dump buffer", written));
+      check(sc < 8192 + 8192 / 4, $sformatf("short dump point swept in %0d cycles", sc));
+    end
+
+    // dump point aborted by an error on a dump burst: the sweep completes, nothing more written
+    begin
+      longint sc;
+      int c_d;
+      new_dump_desc(32'h0300_0040, d);
+      publish_head();
+      err_lo = d[0] + 32'd4096 + 32'd4096 * 10;
+      err_hi = err_lo + 32'd255;
+      n = evt_count_axi_err;
+      bubble_pct = 10;
+      claim_point(0, d, DESC_OK, 0, c_d, 1);
+      fork
+        run_sweep(c_d, 1, 1);
+        send_point(c_d, 1);
+      join
+      wait_idle("aborted dump point");
+      check(halted && evt_count_axi_err == n + 1, "dump burst error halts once");
+      check(err_addr >= err_lo && err_addr <= err_hi, $sformatf("dump error address %08x", err_addr
+            ));
+      check(int'(desc_tail) == desc_fetch_idx, "tail stays after a dump error");
+      check(!mem.exists(28'((d[0] + 32'd4096 * 60) / 16)), "no dump write after the halt");
+      err_lo = 32'hffff_ffff;
+      err_hi = 32'h0;
+      pulse_clear();
+      repeat (3) @(posedge i_clk);
+      check(!halted, "dump error cleared");
+      bubble_pct = 30;
+      run_dump_point(0, d, DESC_OK, 1, 1, sc);
+      wait_idle("dump point after error clear");
+    end
+
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
     check(wb_q.size() == 0, "every write-back seen");
     check(credits == 4, "every credit returned");
     check(!halted, "not halted at the end");
 
+    check(dump_words_checked >= 5 * CHANNELS * BINS, "dump words checked");
+    begin
+      longint lat_max;
+      lat_max = 0;
+      foreach (wb_latency_q[k]) if (wb_latency_q[k] > lat_max) lat_max = wb_latency_q[k];
+      $display("last item to write-back, points without dump: max %0d cycles over %0d points",
+               lat_max, wb_latency_q.size());
+      lat_max = 0;
+      foreach (rec_latency_q[k]) if (rec_latency_q[k] > lat_max) lat_max = rec_latency_q[k];
+      $display("last item to last record in memory, dump points: max %0d cycles over %0d points",
+               lat_max, rec_latency_q.size());
+    end
     $display(
         "checks %0d, errors %0d, write-backs %0d, drops %0d, table loads %0d, claims %0d, cycles %0d",
         checks, errors, desc_done_count, drop_count, tbl_loads, claim_acks, cycle);
+    $display("dump words checked %0d, dump_ok low cycles %0d", dump_words_checked,
+             dump_ok_low_cycles);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,0 +1,661 @@
+module lrp_dma_dump
+  import lrp_pkg::*;
+(
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_live_start,
+    input  logic   [       CTX_W-1:0]                 i_live_ctx,
+    input  logic   [    CONTEXTS-1:0][AXI_ADDR_W-1:0] i_ctx_buf,
+    input  logic                                      i_halted,
+    input  logic                                      i_halt_set,
+    input  sweep_t                                    i_sweep,
+    input  bin_t   [    RX_BANKS-1:0]                 i_sweep_data,
+    input  bin_t   [REF_CHANNELS-1:0]                 i_ref_data,
+    output logic                                      o_dump_ok,
+    output logic                                      o_burst_valid,
+    output logic   [  AXI_ADDR_W-1:0]                 o_burst_addr,
+    output logic   [             3:0]                 o_burst_len,
+    output logic   [       CTX_W-1:0]                 o_burst_ctx,
+    output logic                                      o_burst_end,
+    input  logic                                      i_burst_issue,
+    input  logic                                      i_streaming,
+    output logic                                      o_beat_valid,
+    output logic   [  AXI_DATA_W-1:0]                 o_beat_data,
+    input  logic                                      i_beat_pop,
+    output logic                                      o_idle
+);
+
+  localparam int unsigned SWEEP_LAT = 4;
+  localparam int unsigned LANES = RX_BANKS + REF_CHANNELS;
+  localparam int unsigned DLANE_W = 4;
+  localparam int unsigned WORDS = 4;
+  localparam int unsigned GROUP_BINS = 4;
+  localparam int unsigned GROUPS = 2;
+  localparam int unsigned BLOCK_BINS = 64;
+  localparam int unsigned BLOCK_BEATS = BLOCK_BINS / WORDS;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned RAM_DEPTH = 256;
+  localparam int unsigned RAM_ADDR_W = 8;
+  localparam int unsigned BEAT_FIFO_DEPTH = 4;
+  localparam int unsigned GATH_W = 4;
+  localparam int unsigned SPACE_W = 8;
+  localparam logic [DLANE_W-1:0] LAST_LANE_REF = DLANE_W'(LANES - 1);
+  localparam logic [DLANE_W-1:0] LAST_LANE_RX = DLANE_W'(RX_BANKS - 1);
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
+  localparam logic [CH_W-1:0] REF_PAGE0 = CH_W'(RX_CHANNELS + 1);
+  localparam logic [CH_W-1:0] REF_PAGE1 = CH_W'(RX_CHANNELS + 2);
+
+  typedef logic [WORDS-1:0][HIST_W-1:0] beat_t;
+
+  typedef struct packed {
+    logic stale;
+    logic [CTX_W-1:0] ctx;
+    logic [SLOT_W-1:0] slot;
+    logic [3:0] blk;
+  } blk_meta_t;
+
+  typedef enum logic [2:0] {
+    GEN_IDLE,
+    GEN_PAGE,
+    GEN_ADDR,
+    GEN_HOLD,
+    GEN_DROP
+  } gen_e;
+
+  function automatic logic [DLANE_W-1:0] last_lane(input logic [SLOT_W-1:0] slot);
+    return slot == '0 ? LAST_LANE_REF : LAST_LANE_RX;
+  endfunction
+
+  // live dump point and credit history
+  logic live_r;
+  logic live_nxt;
+  logic [CTX_W-1:0] live_ctx_r;
+  logic ok_eff;
+  logic [SWEEP_LAT-1:0] ok_hist_r;
+  logic arrive_take;
+  logic arrive_return;
+  logic arrive_end;
+
+  assign ok_eff = o_dump_ok && live_r;
+  assign arrive_take = i_sweep.valid && ok_hist_r[SWEEP_LAT-1];
+  assign arrive_return = !i_sweep.valid && ok_hist_r[SWEEP_LAT-1];
+  assign arrive_end = arrive_take && i_sweep.last && i_sweep.slot == LAST_SLOT;
+
+  // data of a point aborted by a halt is marked stale, and its bursts are discarded
+  logic abort_r;
+  logic abort_nxt;
+
+  always_comb begin
+    abort_nxt = abort_r;
+    if (i_live_start) begin
+      abort_nxt = 1'b0;
+    end
+    if (i_halt_set) begin
+      abort_nxt = 1'b1;
+    end
+  end
+
+  always_comb begin
+    live_nxt = live_r;
+    if (arrive_end) begin
+      live_nxt = 1'b0;
+    end
+    if (i_live_start) begin
+      live_nxt = 1'b1;
+    end
+  end
+
+  // input stage
+  logic in_take_r;
+  sweep_t in_pos_r;
+  logic [LANES-1:0][HIST_W-1:0] in_bins_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_take_r <= 1'b0;
+    end else begin
+      in_take_r <= arrive_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_pos_r <= i_sweep;
+    for (int lane = 0; lane < RX_BANKS; lane++) begin
+      in_bins_r[lane] <= i_sweep_data[lane];
+    end
+    for (int lane = 0; lane < REF_CHANNELS; lane++) begin
+      in_bins_r[RX_BANKS+lane] <= i_ref_data[lane];
+    end
+  end
+
+  // gather groups of four bins
+  logic [GROUPS-1:0][LANES-1:0][WORDS-1:0][HIST_W-1:0] gat_data_r;
+  logic [GROUPS-1:0][LANES-1:0][WORDS-1:0][HIST_W-1:0] gat_data_nxt;
+  logic [GROUPS-1:0] gat_full_r;
+  logic [GROUPS-1:0] gat_full_nxt;
+  logic [GROUPS-1:0][CTX_W-1:0] gat_ctx_r;
+  logic [GROUPS-1:0][CTX_W-1:0] gat_ctx_nxt;
+  logic [GROUPS-1:0][SLOT_W-1:0] gat_slot_r;
+  logic [GROUPS-1:0][SLOT_W-1:0] gat_slot_nxt;
+  logic [GROUPS-1:0][7:0] gat_beat_r;
+  logic [GROUPS-1:0][7:0] gat_beat_nxt;
+  logic [GROUPS-1:0] gat_stale_r;
+  logic [GROUPS-1:0] gat_stale_nxt;
+  logic fill_r;
+  logic fill_nxt;
+
+  // serializer into the ram half being filled
+  logic ser_r;
+  logic ser_nxt;
+  logic [DLANE_W-1:0] ser_lane_r;
+  logic [DLANE_W-1:0] ser_lane_nxt;
+  logic wr_half_r;
+  logic wr_half_nxt;
+  logic ser_go;
+  logic ser_lane_last;
+  logic grp_done;
+
+  // blocks held in the ram halves
+  logic [HALVES-1:0] blk_ready_r;
+  logic [HALVES-1:0] blk_ready_nxt;
+  logic [HALVES-1:0] gen_pend_r;
+  logic [HALVES-1:0] gen_pend_nxt;
+  blk_meta_t [HALVES-1:0] blk_meta_r;
+  blk_meta_t [HALVES-1:0] blk_meta_nxt;
+
+  // reader towards the beat queue
+  logic rd_half_r;
+  logic rd_half_nxt;
+  logic [DLANE_W-1:0] rd_lane_r;
+  logic [DLANE_W-1:0] rd_lane_nxt;
+  logic [3:0] rd_beat_r;
+  logic [3:0] rd_beat_nxt;
+  logic [2:0] reserved_r;
+  logic [2:0] reserved_nxt;
+  logic [1:0] rd_pipe_r;
+  logic [1:0] rd_pipe_half_r;
+  logic rd_go;
+  logic blk_free;
+  logic gen_done;
+  logic gen_half_r;
+
+  // credits
+  logic [GATH_W-1:0] gath_space_r;
+  logic [GATH_W-1:0] gath_space_nxt;
+  logic [GATH_W-1:0] gath_step;
+  logic [SPACE_W-1:0] ram_space_r;
+  logic [SPACE_W-1:0] ram_space_nxt;
+  logic [SPACE_W-1:0] ram_step;
+
+  // beat queue
+  logic beat_push;
+  beat_t beat_in;
+  beat_t beat_out;
+  logic beat_full;
+  logic beat_empty;
+  logic beat_pop;
+  logic drop_pop;
+  logic [$clog2(BEAT_FIFO_DEPTH):0] beat_level;
+
+  assign ser_go = gat_full_r[ser_r];
+  assign ser_lane_last = ser_lane_r == last_lane(gat_slot_r[ser_r]);
+  assign rd_go = blk_ready_r[rd_half_r] && reserved_r != 3'(BEAT_FIFO_DEPTH);
+
+  always_comb begin
+    gat_data_nxt = gat_data_r;
+    gat_full_nxt = gat_full_r;
+    gat_ctx_nxt = gat_ctx_r;
+    gat_slot_nxt = gat_slot_r;
+    gat_beat_nxt = gat_beat_r;
+    gat_stale_nxt = gat_stale_r;
+    fill_nxt = fill_r;
+    ser_nxt = ser_r;
+    ser_lane_nxt = ser_lane_r;
+    wr_half_nxt = wr_half_r;
+    grp_done = 1'b0;
+    blk_ready_nxt = blk_ready_r;
+    gen_pend_nxt = gen_pend_r;
+    blk_meta_nxt = blk_meta_r;
+    rd_half_nxt = rd_half_r;
+    rd_lane_nxt = rd_lane_r;
+    rd_beat_nxt = rd_beat_r;
+    blk_free = 1'b0;
+
+    // gather
+    if (in_take_r) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        gat_data_nxt[fill_r][lane][in_pos_r.bin[1:0]] = in_bins_r[lane];
+      end
+      if (in_pos_r.bin[1:0] == 2'(GROUP_BINS - 1)) begin
+        gat_full_nxt[fill_r] = 1'b1;
+        gat_ctx_nxt[fill_r] = in_pos_r.ctx;
+        gat_slot_nxt[fill_r] = in_pos_r.slot;
+        gat_beat_nxt[fill_r] = in_pos_r.bin[BIN_W-1:2];
+        gat_stale_nxt[fill_r] = abort_r;
+        fill_nxt = !fill_r;
+      end
+    end
+
+    // serialize one lane per cycle
+    if (ser_go) begin
+      if (ser_lane_last) begin
+        ser_lane_nxt = '0;
+        gat_full_nxt[ser_r] = 1'b0;
+        ser_nxt = !ser_r;
+        grp_done = 1'b1;
+        if (gat_beat_r[ser_r][3:0] == 4'(BLOCK_BEATS - 1)) begin
+          blk_ready_nxt[wr_half_r] = 1'b1;
+          gen_pend_nxt[wr_half_r] = 1'b1;
+          blk_meta_nxt[wr_half_r].stale = gat_stale_r[ser_r];
+          blk_meta_nxt[wr_half_r].ctx = gat_ctx_r[ser_r];
+          blk_meta_nxt[wr_half_r].slot = gat_slot_r[ser_r];
+          blk_meta_nxt[wr_half_r].blk = gat_beat_r[ser_r][7:4];
+          wr_half_nxt = !wr_half_r;
+        end
+      end else begin
+        ser_lane_nxt = ser_lane_r + 1'b1;
+      end
+    end
+
+    if (gen_done) begin
+      gen_pend_nxt[gen_half_r] = 1'b0;
+    end
+
+    // a halt marks every group and block held
+    if (i_halt_set) begin
+      gat_stale_nxt = '1;
+      for (int half = 0; half < HALVES; half++) begin
+        blk_meta_nxt[half].stale = 1'b1;
+      end
+    end
+
+    // read one beat per cycle
+    if (rd_go) begin
+      rd_beat_nxt = rd_beat_r + 1'b1;
+      if (rd_beat_r == 4'(BLOCK_BEATS - 1)) begin
+        rd_lane_nxt = rd_lane_r + 1'b1;
+        if (rd_lane_r == last_lane(blk_meta_r[rd_half_r].slot)) begin
+          rd_lane_nxt = '0;
+          blk_ready_nxt[rd_half_r] = 1'b0;
+          rd_half_nxt = !rd_half_r;
+          blk_free = 1'b1;
+        end
+      end
+    end
+  end
+
+  // credit steps, each counter moves by one mux and one narrow add
+  always_comb begin
+    case ({
+      grp_done, arrive_return, ok_eff
+    })
+      3'b000:  gath_step = GATH_W'(0);
+      3'b001:  gath_step = GATH_W'(-1);
+      3'b010:  gath_step = GATH_W'(1);
+      3'b011:  gath_step = GATH_W'(0);
+      3'b100:  gath_step = GATH_W'(GROUP_BINS);
+      3'b101:  gath_step = GATH_W'(GROUP_BINS - 1);
+      3'b110:  gath_step = GATH_W'(GROUP_BINS + 1);
+      default: gath_step = GATH_W'(GROUP_BINS);
+    endcase
+    case ({
+      blk_free, arrive_return, ok_eff
+    })
+      3'b000:  ram_step = SPACE_W'(0);
+      3'b001:  ram_step = SPACE_W'(-1);
+      3'b010:  ram_step = SPACE_W'(1);
+      3'b011:  ram_step = SPACE_W'(0);
+      3'b100:  ram_step = SPACE_W'(BLOCK_BINS);
+      3'b101:  ram_step = SPACE_W'(BLOCK_BINS - 1);
+      3'b110:  ram_step = SPACE_W'(BLOCK_BINS + 1);
+      default: ram_step = SPACE_W'(BLOCK_BINS);
+    endcase
+  end
+
+  assign gath_space_nxt = gath_space_r + gath_step;
+  assign ram_space_nxt  = ram_space_r + ram_step;
+
+  // queue room counts the reads still in the ram pipeline
+  always_comb begin
+    case ({
+      rd_go, beat_pop
+    })
+      2'b10:   reserved_nxt = reserved_r + 3'd1;
+      2'b01:   reserved_nxt = reserved_r - 3'd1;
+      default: reserved_nxt = reserved_r;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+      abort_r <= 1'b0;
+      ok_hist_r <= '0;
+      o_dump_ok <= 1'b1;
+      gat_full_r <= '0;
+      fill_r <= 1'b0;
+      ser_r <= 1'b0;
+      ser_lane_r <= '0;
+      wr_half_r <= 1'b0;
+      blk_ready_r <= '0;
+      gen_pend_r <= '0;
+      rd_half_r <= 1'b0;
+      rd_lane_r <= '0;
+      rd_beat_r <= '0;
+      reserved_r <= '0;
+      rd_pipe_r <= '0;
+      gath_space_r <= GATH_W'(GROUPS * GROUP_BINS);
+      ram_space_r <= SPACE_W'(HALVES * BLOCK_BINS);
+    end else begin
+      live_r <= live_nxt;
+      abort_r <= abort_nxt;
+      ok_hist_r <= {ok_hist_r[SWEEP_LAT-2:0], ok_eff};
+      o_dump_ok <= !live_nxt || (gath_space_nxt != '0 && ram_space_nxt != '0);
+      gat_full_r <= gat_full_nxt;
+      fill_r <= fill_nxt;
+      ser_r <= ser_nxt;
+      ser_lane_r <= ser_lane_nxt;
+      wr_half_r <= wr_half_nxt;
+      blk_ready_r <= blk_ready_nxt;
+      gen_pend_r <= gen_pend_nxt;
+      rd_half_r <= rd_half_nxt;
+      rd_lane_r <= rd_lane_nxt;
+      rd_beat_r <= rd_beat_nxt;
+      reserved_r <= reserved_nxt;
+      rd_pipe_r <= {rd_pipe_r[0], rd_go};
+      gath_space_r <= gath_space_nxt;
+      ram_space_r <= ram_space_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_live_start) begin
+      live_ctx_r <= i_live_ctx;
+    end
+    gat_data_r <= gat_data_nxt;
+    gat_ctx_r <= gat_ctx_nxt;
+    gat_slot_r <= gat_slot_nxt;
+    gat_beat_r <= gat_beat_nxt;
+    gat_stale_r <= gat_stale_nxt;
+    blk_meta_r <= blk_meta_nxt;
+    rd_pipe_half_r <= {rd_pipe_half_r[0], rd_half_r};
+  end
+
+  // ram halves, one sub-array per word of a beat
+  beat_t [HALVES-1:0] ram_rdata;
+  beat_t ser_beat;
+
+  always_comb begin
+    ser_beat = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (ser_lane_r == DLANE_W'(lane)) begin
+        ser_beat = gat_data_r[ser_r][lane];
+      end
+    end
+  end
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
+    logic ram_en;
+    logic ram_we;
+    logic [RAM_ADDR_W-1:0] ram_addr;
+    logic wr_here;
+    logic rd_here;
+
+    assign wr_here  = ser_go && wr_half_r == 1'(half);
+    assign rd_here  = rd_go && rd_half_r == 1'(half);
+    assign ram_en   = wr_here || rd_here;
+    assign ram_we   = wr_here;
+    assign ram_addr = wr_here ? {ser_lane_r, gat_beat_r[ser_r][3:0]} : {rd_lane_r, rd_beat_r};
+
+    for (genvar word = 0; word < WORDS; word++) begin : g_word
+      lrp_ram_sp #(
+          .DEPTH(RAM_DEPTH),
+          .WIDTH(HIST_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (ram_en),
+          .i_we   (ram_we),
+          .i_addr (ram_addr),
+          .i_wdata(ser_beat[word]),
+          .o_rdata(ram_rdata[half][word])
+      );
+    end
+
+`ifndef SYNTHESIS
+    a_one_access :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_here && rd_here));
+`endif
+  end
+
+  // beat queue
+  assign beat_push = rd_pipe_r[1];
+  assign beat_in   = ram_rdata[rd_pipe_half_r[1]];
+  assign beat_pop  = i_beat_pop || drop_pop;
+
+  lrp_fifo #(
+      .WIDTH(WORDS * HIST_W),
+      .DEPTH(BEAT_FIFO_DEPTH)
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (beat_push),
+      .i_data (beat_in),
+      .o_full (beat_full),
+      .i_pop  (beat_pop),
+      .o_data (beat_out),
+      .o_empty(beat_empty),
+      .o_level(beat_level)
+  );
+
+  // dump word: count in 9:0, residual sum in 30:16
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      bin_t bin;
+      bin = beat_out[word];
+      o_beat_data[32*word+:32] = {1'b0, bin.rsum, 6'b000000, bin.cnt};
+    end
+  end
+
+  assign o_beat_valid = !beat_empty;
+
+  // burst generator
+  gen_e gen_r;
+  gen_e gen_nxt;
+  logic gen_half_nxt;
+  logic [DLANE_W-1:0] gen_lane_r;
+  logic [DLANE_W-1:0] gen_lane_nxt;
+  logic gen_part_r;
+  logic gen_part_nxt;
+  blk_meta_t gen_meta_r;
+  logic [AXI_ADDR_W-1:0] gen_buf_r;
+  logic [CH_W+3:0] page_r;
+  logic [CH_W+3:0] page_nxt;
+  logic [CH_W-1:0] page_chan;
+  logic [3:0] split_page;
+  logic split;
+  logic [AXI_ADDR_W-1:0] head_addr_nxt;
+  logic [3:0] head_len_nxt;
+  logic head_end_nxt;
+  logic [3:0] drop_left_r;
+  logic [3:0] drop_left_nxt;
+  logic gen_advance;
+  logic discard;
+  logic [1:0] buf_quarter;
+
+  // a buffer that is not 256-byte aligned splits one burst per channel at the 4 KB boundary
+  assign buf_quarter = gen_buf_r[7:6];
+  assign split_page = gen_buf_r[11:8] + gen_meta_r.blk;
+  assign split = split_page == 4'hF && buf_quarter != 2'b00;
+  assign discard = i_halted || gen_meta_r.stale;
+
+  always_comb begin
+    if (gen_lane_r == DLANE_W'(RX_BANKS)) begin
+      page_chan = REF_PAGE0;
+    end else if (gen_lane_r == DLANE_W'(RX_BANKS + 1)) begin
+      page_chan = REF_PAGE1;
+    end else begin
+      page_chan = {1'b0, gen_meta_r.slot, gen_lane_r[2:0]} + 1'b1;
+    end
+  end
+
+  always_comb begin
+    head_addr_nxt = (gen_part_r ? {gen_buf_r[AXI_ADDR_W-1:8], 8'h00} : gen_buf_r) +
+        {13'h0000, page_r, 8'h00};
+    if (gen_part_r) begin
+      head_len_nxt = {buf_quarter - 2'd1, 2'b11};
+    end else if (split) begin
+      head_len_nxt = {~buf_quarter, 2'b11};
+    end else begin
+      head_len_nxt = 4'(BLOCK_BEATS - 1);
+    end
+    head_end_nxt = gen_meta_r.slot == LAST_SLOT && gen_meta_r.blk == 4'hF &&
+        gen_lane_r == LAST_LANE_RX && (gen_part_r || !split);
+  end
+
+  always_comb begin
+    gen_nxt = gen_r;
+    gen_half_nxt = gen_half_r;
+    gen_lane_nxt = gen_lane_r;
+    gen_part_nxt = gen_part_r;
+    page_nxt = page_r;
+    drop_left_nxt = drop_left_r;
+    gen_advance = 1'b0;
+    gen_done = 1'b0;
+    drop_pop = 1'b0;
+    o_burst_valid = 1'b0;
+
+    case (gen_r)
+      GEN_IDLE: begin
+        if (gen_pend_r[gen_half_r]) begin
+          gen_lane_nxt = '0;
+          gen_part_nxt = 1'b0;
+          gen_nxt = GEN_PAGE;
+        end
+      end
+
+      GEN_PAGE: begin
+        page_nxt = gen_part_r ? page_r + 1'b1 : {page_chan, gen_meta_r.blk};
+        gen_nxt  = GEN_ADDR;
+      end
+
+      GEN_ADDR: begin
+        gen_nxt = GEN_HOLD;
+      end
+
+      GEN_HOLD: begin
+        o_burst_valid = !discard;
+        if (i_burst_issue) begin
+          gen_advance = 1'b1;
+        end else if (discard && !i_streaming) begin
+          drop_left_nxt = o_burst_len;
+          gen_nxt = GEN_DROP;
+        end
+      end
+
+      GEN_DROP: begin
+        if (!beat_empty) begin
+          drop_pop = 1'b1;
+          drop_left_nxt = drop_left_r - 1'b1;
+          if (drop_left_r == '0) begin
+            gen_advance = 1'b1;
+          end
+        end
+      end
+
+      default: begin
+        gen_nxt = GEN_IDLE;
+      end
+    endcase
+
+    if (gen_advance) begin
+      gen_nxt = GEN_PAGE;
+      if (!gen_part_r && split) begin
+        gen_part_nxt = 1'b1;
+      end else if (gen_lane_r == last_lane(gen_meta_r.slot)) begin
+        gen_done = 1'b1;
+        gen_half_nxt = !gen_half_r;
+        gen_nxt = GEN_IDLE;
+      end else begin
+        gen_lane_nxt = gen_lane_r + 1'b1;
+        gen_part_nxt = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_r <= GEN_IDLE;
+      gen_half_r <= 1'b0;
+      gen_lane_r <= '0;
+      gen_part_r <= 1'b0;
+      drop_left_r <= '0;
+    end else begin
+      gen_r <= gen_nxt;
+      gen_half_r <= gen_half_nxt;
+      gen_lane_r <= gen_lane_nxt;
+      gen_part_r <= gen_part_nxt;
+      drop_left_r <= drop_left_nxt;
+    end
+  end
+
+  // block fields and buffer, latched when the generator takes up a block
+  always_ff @(posedge i_clk) begin
+    if (gen_r == GEN_IDLE) begin
+      gen_meta_r <= blk_meta_r[gen_half_r];
+      gen_meta_r.stale <= blk_meta_r[gen_half_r].stale || i_halt_set;
+      gen_buf_r <= i_ctx_buf[blk_meta_r[gen_half_r].ctx];
+    end else if (i_halt_set) begin
+      gen_meta_r.stale <= 1'b1;
+    end
+    page_r <= page_nxt;
+    if (gen_r == GEN_ADDR) begin
+      o_burst_addr <= head_addr_nxt;
+      o_burst_len  <= head_len_nxt;
+      o_burst_end  <= head_end_nxt;
+    end
+  end
+
+  assign o_burst_ctx = gen_meta_r.ctx;
+
+  assign o_idle = !live_r && ok_hist_r == '0 && !in_take_r && gat_full_r == '0 &&
+      blk_ready_r == '0 && gen_pend_r == '0 && gen_r == GEN_IDLE && reserved_r == '0;
+
+  // lint waiver: the level, full flag and the sweep flags not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{beat_full, beat_level, in_pos_r.valid, in_pos_r.first, in_pos_r.last,
+      i_sweep.first};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  a_credited_bin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r && i_sweep.valid && i_sweep.ctx == live_ctx_r |-> ok_hist_r[SWEEP_LAT-1]);
+
+  a_gather_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take_r |-> !gat_full_r[fill_r]);
+
+  a_block_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ser_go && ser_lane_last && gat_beat_r[ser_r][3:0] == 4'(BLOCK_BEATS - 1)
+      |-> !blk_ready_r[wr_half_r] && !gen_pend_r[wr_half_r]);
+
+  a_credit_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gath_space_r <= GATH_W'(GROUPS * GROUP_BINS) &&
+      ram_space_r <= SPACE_W'(HALVES * BLOCK_BINS));
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
+
+  a_one_popper :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_beat_pop && drop_pop));
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> !beat_empty);
+
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_issue |-> o_burst_valid);
+`endif
+
+endmodule
