@@ -64,6 +64,16 @@ package lrp_env_pkg;
       post(a, len, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)} & 32'h0fff_fff1 | 1);
     endtask
 
+    // a descriptor written to memory without moving DESC_HEAD
+    function void put(bit [31:0] addr, bit [31:0] len, bit [31:0] type_word);
+      bit [31:0] d = ring_base + 16 * head;
+      mem.write32(d, addr);
+      mem.write32(d + 4, len);
+      mem.write32(d + 8, type_word);
+      mem.write32(d + 12, 32'hdead_0000 | head);
+      head = (head + 1) % ring_size;
+    endfunction
+
     task post_table(lrp_table t);
       bit [31:0] a = alloc(TBL_IMAGE_BYTES);
       for (int i = 0; i < TABLE_WORDS; i++) mem.write32(a + 4 * i, t.w[i]);
@@ -112,6 +122,7 @@ package lrp_env_pkg;
     int unsigned records_checked = 0;
     int unsigned writebacks = 0;
     int unsigned dumps_checked = 0;
+    int unsigned empty_checked = 0;
     longint worst_latency = 0;
     longint worst_wb_latency = 0;
     bit print_records = 0;
@@ -194,9 +205,25 @@ package lrp_env_pkg;
       end
     endfunction
 
+    // a channel with no count inside the gate has nothing to report, whatever the model says
+    function void check_empty(dv_point p);
+      for (int ch = 0; ch < 64; ch++) begin
+        bit empty = 1;
+        bit [15:0] flags;
+        for (int b = p.cfg.gate_lo; b <= p.cfg.gate_hi; b++) if (p.h[ch][b] != 0) empty = 0;
+        if (!empty) continue;
+        flags = {mem.read8(p.buf_addr + 64 * ch + 5), mem.read8(p.buf_addr + 64 * ch + 4)};
+        check(!flags[6] && mem.read8(p.buf_addr + 64 * ch + 7) == 0,
+              $sformatf("point %0d empty channel %0d: flags %04h, %0d echoes", p.num, ch, flags,
+                        mem.read8(p.buf_addr + 64 * ch + 7)));
+        empty_checked++;
+      end
+    endfunction
+
     function void check_point(dv_point p, longint wb_cycle);
       int bad = 0;
       check(!p.tbl_unknown, $sformatf("point %0d delivered although no table was loaded", p.num));
+      check_empty(p);
       for (int ch = 0; ch < 64; ch++) begin
         string d = rec_diff(p, ch, p.buf_addr + 64 * ch);
         check(p.rec_writes[ch] == 1, $sformatf("point %0d channel %0d record written %0d times",
@@ -331,6 +358,7 @@ package lrp_env_pkg;
     bit stop_loop = 0;
     bit [7:0] tag = 8'h10;
     int unsigned table_loads = 0;
+    int unsigned table_starts = 0;
     bit [31:0] last_apb_rdata;
 
     function new(virtual lrp_tb_if vif);
@@ -447,6 +475,7 @@ package lrp_env_pkg;
         foreach (model.table_bufs[i])
         if (s.addr == model.table_bufs[i]) begin
           model.table_load_begin(s.addr);
+          table_starts++;
           if ($test$plusargs("dbg_apb")) $display("table load of 0x%08h begins at cycle %0d", s.addr, vif.cycle);
         end
         if ($test$plusargs("dbg_apb") && s.len == 1)

@@ -1116,7 +1116,8 @@ package lrp_model_pkg;
 
       // capture of local maxima
       for (int b = c.gate_lo; b <= c.gate_hi; b++) begin
-        bit is_max = valid_bin(c, b);
+        // a maximum must have some height, so an empty channel yields no candidate
+        bit is_max = valid_bin(c, b) && f[b] > 0;
         bit weaker = 0;
         if (valid_bin(c, b - 1) && !(f[b] >= f[b-1])) is_max = 0;
         if (valid_bin(c, b + 1) && !(f[b] > f[b+1])) is_max = 0;
@@ -1325,9 +1326,12 @@ package lrp_model_pkg;
     endfunction
 
     // the results reach the active table when the run is seen to end
+    longint fact_done_cycle = -1;
+
     function void factory_done();
       if (!fact_pending) return;
       fact_pending = 0;
+      fact_done_cycle = now;
       fact_busy = 0;
       if (fact_k_changed) begin
         int_must[IRQ_CAL_ERR] = 1;

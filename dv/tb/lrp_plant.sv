@@ -31,6 +31,7 @@ package lrp_plant_pkg;
     real ref_photons = 40.0;
     real ref_drift_ns = 0.2;
     bit ref_enable[2];
+    real ref_extra_ns[2];
     int ref_double_every = 0;
 
     int unsigned shots = 0;
@@ -47,6 +48,8 @@ package lrp_plant_pkg;
       end
       ref_enable[0] = 1;
       ref_enable[1] = 1;
+      ref_extra_ns[0] = 0.0;
+      ref_extra_ns[1] = 0.0;
     endfunction
 
     function real uniform();
@@ -118,7 +121,7 @@ package lrp_plant_pkg;
         end
       end else if (ref_enable[ch-64]) begin
         n = poisson(ref_photons);
-        repeat (n) t.push_back(fire_ns + ref_ns + 0.4 * gauss());
+        repeat (n) t.push_back(fire_ns + ref_ns + ref_extra_ns[ch-64] + 0.4 * gauss());
         if (ref_double_every > 0 && shots % ref_double_every == 0) begin
           repeat (n) t.push_back(fire_ns + ref_ns + 30.0 + 0.4 * gauss());
         end

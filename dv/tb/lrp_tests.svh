@@ -716,6 +716,7 @@
       check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
       foreach (edge_cases[i])
       check(model.seen(edge_cases[i]) > 0, $sformatf("edges never reached case %s", edge_cases[i]));
+      check(sb.empty_checked > 0, "edges had no empty channel");
     endtask
 
     string edge_cases[] = '{"echo_at_bin_0", "echo_at_bin_1023", "echo_at_gate_lo_me", "echo_at_gate_hi_me",
@@ -1115,9 +1116,8 @@
       $display("model: echoes %0d time16 %0d (real %0.2f) sig %0d width %0d t_ref %0d range %0d",
                p.echoes[ch].size(), p.echoes[ch][0].time16, exp_t, p.echoes[ch][0].sig,
                p.echoes[ch][0].width, p.t_ref, p.echoes[ch][0].range16);
-      // with no background an empty gate end is a zero maximum that passes and is dropped
-      check(p.echoes[ch].size() == 2 && p.echoes[ch][1].dropped && p.echoes[ch][1].pos == 1023,
-            "model: one echo and one dropped zero maximum expected");
+      // an empty gate end has f = 0 and is no maximum
+      check(p.echoes[ch].size() == 1 && !p.echoes[ch][0].dropped, "model: exactly one echo expected");
       check(p.echoes[ch][0].time16 - exp_t < 0.51 && exp_t - p.echoes[ch][0].time16 < 0.51,
             "model: centroid off");
       check(p.echoes[ch][0].sig == 120, "model: signal is not the hit count");
@@ -1125,14 +1125,412 @@
       check(p.echoes[ch][0].range16 == p.echoes[ch][0].time16 - p.t_ref, "model: range with a zero table");
       check(model.claim_q.size() == 1 && model.wb_q.size() == 1, "model: claim");
       for (int c = 0; c < 64; c++)
-      if (c != ch) check(p.echoes[c].size() == 1 && p.echoes[c][0].dropped, "model: stray echo");
-      check(p.rec[ch][7] == 1 && p.rec[ch][4] == 8'h40 && p.rec[0][7] == 0, "model: record header");
+      if (c != ch) check(p.echoes[c].size() == 0, "model: candidate in an empty channel");
+      check(p.rec[ch][7] == 1 && p.rec[ch][4] == 8'h00 && p.rec[0][7] == 0 && p.rec[0][4] == 8'h00,
+            "model: record header");
+    endtask
+
+    // second review cases
+
+    function int rec_u16(dv_point p, int ch, int at);
+      return {mem.read8(p.buf_addr + 64 * ch + at + 1), mem.read8(p.buf_addr + 64 * ch + at)};
+    endfunction
+
+    function int rec_i32(dv_point p, int ch, int at);
+      return mem.read32(p.buf_addr + 64 * ch + at);
+    endfunction
+
+    // first bin of a channel whose N - S falls below the floor, 1024 when none does
+    function int floor_start(dv_point p, int ch, int ns_floor);
+      int run = 0;
+      for (int b = 0; b < 1024; b++) begin
+        if (p.cfg.shots - run < ns_floor) return b;
+        run += p.h[ch][b];
+      end
+      return 1024;
+    endfunction
+
+    // the echo with the largest signal as written, -1 when the record has none
+    function int strongest_bin(dv_point p, int ch);
+      int n = mem.read8(p.buf_addr + 64 * ch + 7);
+      int best = -1;
+      int best_sig = -1;
+      for (int i = 0; i < n && i < 4; i++) begin
+        int sig = rec_u16(p, ch, 24 + 12 * i);
+        if (sig > best_sig) begin
+          best_sig = sig;
+          best = rec_i32(p, ch, 20 + 12 * i) >> 9;
+        end
+      end
+      return best;
+    endfunction
+
+    function int strongest_index(dv_point p, int ch);
+      int n = mem.read8(p.buf_addr + 64 * ch + 7);
+      int best = -1;
+      int best_sig = -1;
+      for (int i = 0; i < n && i < 4; i++)
+      if (rec_u16(p, ch, 24 + 12 * i) > best_sig) begin
+        best_sig = rec_u16(p, ch, 24 + 12 * i);
+        best = i;
+      end
+      return best;
+    endfunction
+
+    task t_bright_sun();
+      dv_point pt[2];
+      int floor_flags[2] = '{0, 0};
+      int tail_strongest[2] = '{0, 0};
+      int zero_bg[2] = '{0, 0};
+      int on_surface = 0;
+      int floored = 0;
+      max_cycles = 900000;
+      reset();
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        plant.add_surface(ch, 12.0 + 0.1 * ch, 0.5);
+        // about 0.01 detections per bin and shot, so every shot has fired by about bin 400
+        plant.ambient_per_ns[ch] = 0.004;
+      end
+      plant.first_photon = 1;
+      bring_up(frame(32, 4, 1), gate_reg(0, 1023));
+      write(REG_FRAME_CFG, frame(32, 4, 1) | (1 << 13));
+      write(REG_PILEUP_CFG, 4);
+      write(REG_DET_TAPS0, 32'h0402_0100);
+      write(REG_DET_TAPS1, 32'h0000_0102);
+      post_points(4);
+      arm();
+      sync_shot();
+      plant_shots(2 * 32);
+      // the same scene without the floor in the second point
+      wait_point_mid(0, 32);
+      write(REG_PILEUP_CFG, 0);
+      wait_markers(1 + 32 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 2, $sformatf("%0d points delivered, expected 2", sb.points_checked));
+      if (sb.points_checked != 2) return;
+      pt[0] = model.points[0];
+      pt[1] = model.points[1];
+      check(pt[0].cfg.ns_floor == 4 && pt[1].cfg.ns_floor == 0, "bright_sun: NS_FLOOR not 4 then 0");
+
+      // the records as written, against the floor that the scene reaches
+      for (int i = 0; i < 2; i++)
+      for (int ch = 0; ch < 64; ch++) begin
+        int fs = floor_start(pt[i], ch, 4);
+        int sb_bin = strongest_bin(pt[i], ch);
+        int surf = int'(plant.measured_ns(ch, plant.surf_ns[ch][0]) / 2.0);
+        bit [15:0] flags = rec_u16(pt[i], ch, 4);
+        if (i == 0 && fs < 1024) floored++;
+        if (flags[11]) floor_flags[i]++;
+        if (i == 0) check(flags[11] == (fs < 1024), $sformatf(
+              "bright_sun channel %0d: FLOOR_HIT %0d, N - S falls below 4 at bin %0d", ch, flags[11], fs));
+        // the centroid of a maximum just below the floor may reach the first floor bin
+        if (sb_bin >= 0 && sb_bin > fs) tail_strongest[i]++;
+        if (rec_u16(pt[i], ch, 10) == 0) zero_bg[i]++;
+        if (i == 0 && sb_bin >= surf - 3 && sb_bin <= surf + 3) on_surface++;
+      end
+      $display("bright_sun: channels reaching the floor %0d; FLOOR_HIT %0d / %0d; strongest echo in the tail %0d / %0d; BG = 0 in %0d / %0d; floor point strongest on the surface %0d",
+               floored, floor_flags[0], floor_flags[1], tail_strongest[0], tail_strongest[1], zero_bg[0],
+               zero_bg[1], on_surface);
+      check(floored >= 48, $sformatf("bright_sun: only %0d channels reach N - S < 4", floored));
+      check(tail_strongest[0] == 0, $sformatf("bright_sun: %0d channels with the floor have their strongest echo in the tail",
+                                              tail_strongest[0]));
+      // a block just above the floor may hold no detection at all, so a few channels can still have BG = 0
+      check(zero_bg[0] <= 24, $sformatf("bright_sun: %0d channels with the floor have BG = 0", zero_bg[0]));
+      check(on_surface >= 32, $sformatf("bright_sun: strongest echo on the surface in only %0d channels", on_surface));
+      check(floor_flags[1] == 0, "bright_sun: FLOOR_HIT without a floor");
+      check(tail_strongest[1] > 0 && zero_bg[1] >= 48, $sformatf(
+            "bright_sun: without the floor no visible difference (tail echoes %0d, BG = 0 in %0d channels)",
+            tail_strongest[1], zero_bg[1]));
+    endtask
+
+    task t_flush_during_table();
+      lrp_table t;
+      bit [31:0] a;
+      bit [31:0] d;
+      int loads0;
+      int starts0;
+      max_cycles = 600000;
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      // descriptors 0 to 2 are table loads, so the tail stands at 3
+      bring_up(frame(16, 4), gate_reg(24, 1023), 16);
+      load_table(fw.random_table());
+      load_table(fw.make_table(plant, 0, 8));
+      expect_reg(REG_DESC_TAIL, 3, '1, "after three table loads");
+
+      // descriptor 3 a TABLE, 4 and 5 POINT, handed over at once
+      axi.r_stall = 85;
+      axi.r_lat_max = 40;
+      t = fw.random_table();
+      a = fw.alloc(TBL_IMAGE_BYTES);
+      for (int i = 0; i < TABLE_WORDS; i++) mem.write32(a + 4 * i, t.w[i]);
+      fw.put(a, TBL_IMAGE_BYTES, 2);
+      for (int i = 0; i < 2; i++) begin
+        bit [31:0] b = fw.alloc(POINT_REC_BYTES);
+        for (int j = 0; j < POINT_REC_BYTES; j += 16) mem.write16(b + j, {4{32'hcccc_cccc}}, '1);
+        fw.put(b, POINT_REC_BYTES, 1);
+      end
+      loads0 = table_loads;
+      starts0 = table_starts;
+      write(REG_DESC_HEAD, fw.head);
+      check(fw.head == 6, "flush_during_table: head is not 6");
+
+      // flush while the image is read
+      while (table_starts == starts0 && vif.cycle < max_cycles) cycles(1);
+      cycles(30);
+      write(REG_CTRL, 2);
+      check(table_loads == loads0, "flush_during_table: the load ended before the flush");
+      cycles(4);
+      expect_reg(REG_DMA_STATUS, 4, 4, "FLUSH_REFUSED during a table load");
+      check(model.flush_refused, "model: the flush was not refused");
+
+      // the load runs to its end and is written back, the tail moves on
+      while (table_loads == loads0 && vif.cycle < max_cycles) cycles(10);
+      axi.r_stall = 0;
+      quiesce();
+      expect_reg(REG_DESC_TAIL, 4, '1, "after the table load");
+      expect_reg(REG_DMA_STATUS, 4, 4, "FLUSH_REFUSED until the next accepted flush");
+      foreach (t.w[i])
+      if (i % 97 == 0 || i == TABLE_WORDS - 1) begin
+        write(REG_TBL_ADDR, i);
+        apb.read(REG_TBL_DATA, d);
+        check(d == t.w[i], $sformatf("TBL_DATA word %0d after the load: %08h, expected %08h", i, d, t.w[i]));
+      end
+
+      // idle now, so a flush is accepted
+      write(REG_CTRL, 2);
+      cycles(4);
+      expect_reg(REG_DMA_STATUS, 0, 4, "FLUSH_REFUSED after an accepted flush");
+      expect_reg(REG_DESC_TAIL, 6, '1, "after the accepted flush");
+      check(model.tail == 6 && !model.flush_refused, "model: flush not accepted");
+
+      // and the ring still works
+      post_points(2);
+      run_points(1, 16, 200);
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 1, $sformatf("%0d points delivered, expected 1", sb.points_checked));
+      check(sb.writebacks == 5, $sformatf("%0d write-backs, expected 5", sb.writebacks));
+    endtask
+
+    // scene of point pt in factory_ref_lost; point 2 has no reference and every surface 2 m further
+    function void ref_lost_scene(int pt);
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        bit lit = 1;
+        if (ch == 17) lit = (pt == 2);
+        if (ch == 20) lit = (pt <= 2);
+        if (ch == 21) lit = (pt >= 3);
+        if (!lit) continue;
+        plant.add_surface(ch, 15.0 + 0.05 * ch + ((pt == 2) ? 2.0 : 0.0), 8.0);
+        plant.ambient_per_ns[ch] = 0.001;
+      end
+      plant.ref_enable[0] = (pt != 2);
+      plant.ref_enable[1] = (pt != 2);
+    endfunction
+
+    task factory_results(string what);
+      bit [31:0] d;
+      bit [31:0] v;
+      bit known;
+      for (int i = 0; i < 3; i++) begin
+        void'(model.apb_read(12'(REG_CAL_FAIL0 + 4 * i), v, known));
+        expect_reg(12'(REG_CAL_FAIL0 + 4 * i), v, '1, what);
+      end
+      for (int ch = 0; ch < 66; ch++) begin
+        int word = 16 * ch + model.fact_k;
+        write(REG_TBL_ADDR, word);
+        apb.read(REG_TBL_DATA, d);
+        check(d == model.active.w[word], $sformatf("TBL_DATA word %0d (channel %0d) %s: %08h, expected %08h",
+                                                   word, ch, what, d, model.active.w[word]));
+      end
+    endtask
+
+    task t_factory_ref_lost();
+      bit [31:0] d;
+      max_cycles = 1600000;
+      reset();
+      ref_lost_scene(0);
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      write(REG_CAL_TARGET, 1600);
+      write(REG_CAL_SHOTS, 6 * 32);
+      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
+      write(REG_CAL_CTRL, 32'h0000_0341);
+      post_points(8);
+      arm();
+      sync_shot();
+      for (int p = 0; p < 6; p++) begin
+        ref_lost_scene(p);
+        plant_shots(32);
+      end
+      wait_markers(1 + 5 * 32 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 6, $sformatf("%0d points delivered, expected 6", sb.points_checked));
+      check(model.int_must[IRQ_CAL_DONE], "the factory run never ended");
+      check(model.points.size() == 6 && model.points[2].ref_lost && !model.points[1].ref_lost,
+            "model: point 2 alone should be REF_LOST");
+      check(model.fact_n == 5, $sformatf("model: %0d points with a reference, expected 5", model.fact_n));
+      factory_results("after a run with a REF_LOST point");
+      // with the lost point counted, channel 20 would pass and every mean would move
+      apb.read(REG_CAL_FAIL0, d);
+      check(d[17] && d[20] && !d[21] && !d[0], $sformatf(
+            "CAL_FAIL0 %08h: expected channels 17 and 20 failed, 0 and 21 written", d));
+    endtask
+
+    task t_factory_ref_rows();
+      bit [31:0] d;
+      int row[2];
+      int diffs[$];
+      dv_point a;
+      dv_point b;
+      max_cycles = 1600000;
+      reset();
+      scene_surfaces(1, 1, 8.0, 12.0, 0.001);
+      // channel 65 sees the laser 6 ns later than channel 64
+      plant.ref_extra_ns[1] = 6.0;
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      // on breakpoint 6, so the nominal times are exactly the factory rows
+      temp.code = 6 * 256;
+      write(REG_CAL_TARGET, 1600);
+      write(REG_CAL_SHOTS, 64);
+      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
+      write(REG_CAL_CTRL, 32'h0000_0341);
+      post_points(7);
+      arm();
+      sync_shot();
+      plant_shots(4 * 32);
+      plant.ref_enable[1] = 0;
+      plant_shots(32);
+      wait_markers(1 + 4 * 32 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters();
+      check(sb.points_checked == 5, $sformatf("%0d points delivered, expected 5", sb.points_checked));
+      check(model.int_must[IRQ_CAL_DONE], "the factory run never ended");
+      check(model.fact_k == 6, $sformatf("model: factory breakpoint %0d, expected 6", model.fact_k));
+      factory_results("after the run");
+      for (int i = 0; i < 2; i++) begin
+        write(REG_TBL_ADDR, 16 * (64 + i) + 6);
+        apb.read(REG_TBL_DATA, d);
+        row[i] = $signed(d[15:0]);
+      end
+      // 6 ns is 96 LSB, 1536 in 1/16 LSB
+      check(row[1] - row[0] > 1536 - 160 && row[1] - row[0] < 1536 + 160, $sformatf(
+            "reference rows 64 and 65 are %0d and %0d, not 6 ns apart", row[0], row[1]));
+      if (model.points.size() < 5) return;
+      a = model.points[3];
+      b = model.points[4];
+      check(a.have_ref[0] && a.have_ref[1] && b.have_ref[0] && !b.have_ref[1],
+            "model: point 3 should have both references and point 4 only channel 64");
+      check(a.tbl.offset(64, 6) == row[0] && a.tbl.offset(65, 6) == row[1],
+            "model: point 3 does not use the factory rows");
+      // range of the strongest echo of each channel, the median change over the channels
+      for (int ch = 0; ch < 64; ch++) begin
+        int ia = strongest_index(a, ch);
+        int ib = strongest_index(b, ch);
+        if (ia < 0 || ib < 0) continue;
+        diffs.push_back(rec_i32(b, ch, 16 + 12 * ib) - rec_i32(a, ch, 16 + 12 * ia));
+      end
+      check(diffs.size() >= 48, $sformatf("only %0d channels with an echo in points 3 and 4", diffs.size()));
+      foreach (model.points[i])
+      $display("factory_ref_rows: point %0d reference times %0d %0d (have %0d%0d) t_ref %0d",
+               i, model.points[i].ref_time[0], model.points[i].ref_time[1], model.points[i].have_ref[0],
+               model.points[i].have_ref[1], model.points[i].t_ref);
+      if (diffs.size() > 0) begin
+        int med;
+        diffs.sort();
+        med = diffs[diffs.size() / 2];
+        $display("factory_ref_rows: rows %0d %0d, median range change with channel 65 lost %0d/16 LSB over %0d channels",
+                 row[0], row[1], med, diffs.size());
+        // with the mean time in both rows the loss would move every range by half the difference, about 768
+        check(med < 128 && med > -128, $sformatf("ranges moved by %0d/16 LSB when channel 65 was lost", med));
+        check(a.t_ref - b.t_ref < 128 && b.t_ref - a.t_ref < 128, $sformatf(
+              "model: t_ref moved from %0d to %0d when channel 65 was lost", a.t_ref, b.t_ref));
+      end
+    endtask
+
+    // factory results, a point start and a pending table swap close together
+    task t_factory_atomic();
+      lrp_table tb;
+      dv_point p3;
+      int period = 1040 + $urandom_range(80, 0);
+      int written = 0;
+      longint lead;
+      bit match_active = 1;
+      bit match_swapped = 1;
+      bit [31:0] d;
+      int words[$];
+      max_cycles = 700000;
+      reset();
+      scene_surfaces(1, 1, 8.0, 12.0, 0.001);
+      bring_up(frame(8, 4), gate_reg(24, 1023));
+      write(REG_CAL_TARGET, 1600);
+      write(REG_CAL_SHOTS, 16);
+      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
+      // the second table waits behind the descriptors of points 0 and 1 and loads during point 2
+      tb = fw.make_table(plant, 0, 8, 3);
+      for (int i = 0; i < 1056; i++) tb.w[i][15:0] = tb.w[i][15:0] + 16'd40;
+      post_points(2);
+      fw.post_table(tb);
+      post_points(3);
+      write(REG_CAL_CTRL, 32'h0000_0341);
+      stream.shot_period = period;
+      arm();
+      sync_shot();
+      plant_shots(4 * 8);
+      wait_markers(1 + 3 * 8 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters(0);
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+      check(model.int_must[IRQ_CAL_DONE], "the factory run never ended");
+      if (model.points.size() < 4 || model.fact_done_cycle < 0) return;
+      p3 = model.points[3];
+      check(p3.tbl.w[16 * 3] == tb.w[16 * 3] && model.points[2].tbl.w[16 * 3] != tb.w[16 * 3],
+            "model: the second table should reach point 3 and not point 2");
+      foreach (model.fact_fail[ch]) if (!model.fact_fail[ch]) written++;
+      check(written > 60, $sformatf("model: only %0d channels written by the factory run", written));
+      lead = model.fact_done_cycle - p3.start_cycle;
+      $display("factory_atomic: shot period %0d, point 3 started %0d cycles before the results were seen, group of %0d channels",
+               period, lead, written);
+
+      // the active copy afterwards, against the table with the results and the plain second table
+      for (int ch = 0; ch < 66; ch++) words.push_back(16 * ch + model.fact_k);
+      for (int ch = 0; ch < 66; ch += 7) words.push_back(16 * ch + (model.fact_k + 1) % 16);
+      words.push_back(1056);
+      words.push_back(1071);
+      foreach (words[i]) begin
+        write(REG_TBL_ADDR, words[i]);
+        apb.read(REG_TBL_DATA, d);
+        if (d != model.active.w[words[i]]) match_active = 0;
+        if (d != p3.tbl.w[words[i]]) match_swapped = 0;
+      end
+      // a start well before the group lets the group write the new active copy; a start after the group swaps
+      // the results away; in between either is allowed, a mix never
+      if (lead > 3 * written + 200) check(match_active, "factory_atomic: active table lacks factory offsets");
+      else if (lead < 0) check(match_swapped, "factory_atomic: active table is not the second table");
+      else check(match_active || match_swapped, "factory_atomic: active table is a mix");
+      $display("factory_atomic: active table %s", match_active ? "holds the results" :
+               match_swapped ? "is the second table without the results" : "is mixed");
     endtask
 
     // dispatch
 
-    task run_test(string name);
-      $display("test %s", name);
+    task run_test(string full_name);
+      string name = full_name;
+      // a variant from a random start state runs the body of its base test
+      if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_rinit")
+        name = name.substr(0, name.len() - 7);
+      $display("test %s", full_name);
       case (name)
         "reg_access": t_reg_access();
         "first_call": t_first_call();
@@ -1161,6 +1559,11 @@
         "track_drift": t_track_drift();
         "factory": t_factory();
         "dump_late_desc": t_dump_late_desc();
+        "bright_sun": t_bright_sun();
+        "flush_during_table": t_flush_during_table();
+        "factory_ref_lost": t_factory_ref_lost();
+        "factory_ref_rows": t_factory_ref_rows();
+        "factory_atomic": t_factory_atomic();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
