@@ -33,6 +33,10 @@ if [[ ! -f $file_list ]]; then
 fi
 
 command=(poppy sim -f "$file_list" --top "$top" --seed "$seed" --threads "$threads" "+test=$name")
+# variants named *_rinit start every register and RAM of the design from random values
+if [[ $name == *_rinit ]]; then
+  command+=(--two-state=random:"$seed" --two-state-module lrp_top)
+fi
 echo "# ${command[*]}" > "$log"
 
 # the whole process group is killed on time-out, so no compile or run is left behind
