@@ -1,0 +1,308 @@
+module lrp_cover_hist_bank #(
+    parameter int LEVEL_BITS = 6,
+    parameter int HITS_BITS  = 3,
+    parameter int DISTANCES  = 4
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [LEVEL_BITS-1:0] fifo_level,
+    input logic                  issue,
+    input logic                  issue_fence,
+    input logic [ HITS_BITS-1:0] issue_hits,
+    input logic                  head_waits,
+    input logic                  stage2_update,
+    input logic [ DISTANCES-1:0] stage2_forward,
+    input logic                  stage3_update,
+    input logic                  near_full,
+    input logic [ HITS_BITS-1:0] fit,
+    input logic [ HITS_BITS-1:0] saturated
+);
+
+  // entry fifo
+  c_bank_fifo_28 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fifo_level >= LEVEL_BITS'(28));
+
+  // same-bin merge
+  c_merge_4_hits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && !issue_fence && issue_hits == HITS_BITS'(4));
+
+  // saturation reached part way through a merged group
+  c_saturation_in_group :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage3_update && near_full && fit != '0 && saturated != '0);
+
+  // forwarding, by distance in cycles
+  c_forward_distance_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage2_update && stage2_forward == DISTANCES'(1));
+
+  c_forward_distance_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage2_update && stage2_forward == DISTANCES'(2));
+
+  c_forward_distance_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage2_update && stage2_forward == DISTANCES'(4));
+
+  c_forward_distance_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage2_update && stage2_forward == DISTANCES'(8));
+
+  // sub-array busy with a write
+  c_subarray_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) head_waits);
+
+endmodule
+
+module lrp_cover_hist_sweep (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic held_by_credit
+);
+
+  c_sweep_held_by_credit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) held_by_credit);
+
+endmodule
+
+module lrp_cover_seq #(
+    parameter int CONTEXT_COUNT = 4
+) (
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic [$clog2(CONTEXT_COUNT):0] in_use
+);
+
+  c_context_pool_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_use == ($clog2(CONTEXT_COUNT) + 1)'(CONTEXT_COUNT));
+
+endmodule
+
+module lrp_cover_dma_ring (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic empty_drop,
+    input logic table_done
+);
+
+  c_ring_empty_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) empty_drop);
+
+  c_table_descriptor_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) table_done);
+
+endmodule
+
+module lrp_cover_dma (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic flush_done,
+    input logic flush_refused,
+    input logic halt_set
+);
+
+  c_ring_flush_accepted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) flush_done);
+
+  c_ring_flush_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) flush_refused);
+
+  c_axi_error_halt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) halt_set);
+
+endmodule
+
+module lrp_cover_ref (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       ref_valid,
+    input logic [1:0] ref_have
+);
+
+  c_ref_lost_point :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ref_valid && ref_have == 2'b00);
+
+  c_one_ref_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ref_valid && (ref_have == 2'b01 || ref_have == 2'b10));
+
+endmodule
+
+module lrp_cover_cal_snap (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic below_table,
+    input logic above_table
+);
+
+  c_temp_clamped_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) below_table);
+
+  c_temp_clamped_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) above_table);
+
+endmodule
+
+module lrp_cover_cal_table (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic swap_at_start
+);
+
+  c_table_swap_at_point_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) swap_at_start);
+
+endmodule
+
+module lrp_cover_cal_factory (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic done
+);
+
+  c_factory_run_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done);
+
+endmodule
+
+module lrp_cover_cal (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic drift
+);
+
+  c_drift_flag :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) drift);
+
+endmodule
+
+module lrp_cover_merge #(
+    parameter int BIN_BITS = 10
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                echo_valid,
+    input logic [BIN_BITS-1:0] echo_bin
+);
+
+  c_echo_at_bin_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) echo_valid && echo_bin == '0);
+
+  c_echo_at_bin_1023 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) echo_valid && echo_bin == '1);
+
+endmodule
+
+module lrp_cover_peak_post (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       emit_first,
+    input logic [2:0] echoes,
+    input logic [2:0] kept
+);
+
+  c_four_of_four_echoes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_first && echoes == 3'd4 && kept == 3'd4);
+
+endmodule
+
+bind lrp_hist_bank lrp_cover_hist_bank #(
+    .LEVEL_BITS($bits(fifo_level)),
+    .HITS_BITS ($bits(fit)),
+    .DISTANCES ($bits(s2_fwd_r))
+) u_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .fifo_level    (fifo_level),
+    .issue         (issue),
+    .issue_fence   (head_r.fence),
+    .issue_hits    (head_r.hits),
+    .head_waits    (head_valid_r && head_wait_r),
+    .stage2_update (s2_valid_r && !s2_fence_r),
+    .stage2_forward(s2_fwd_r),
+    .stage3_update (s3_valid_r && !s3_fence_r),
+    .near_full     (near_full),
+    .fit           (fit),
+    .saturated     (saturated)
+);
+
+bind lrp_hist_sweep lrp_cover_hist_sweep u_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .held_by_credit(active_r && bin_r == '0 && !i_chan_credit)
+);
+
+bind lrp_seq lrp_cover_seq #(
+    .CONTEXT_COUNT(lrp_pkg::CONTEXTS)
+) u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .in_use (o_ctx_in_use)
+);
+
+bind lrp_dma_ring lrp_cover_dma_ring u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .empty_drop(eng_r == ENG_IDLE && claim_pend_r && !i_halted && ring_empty),
+    .table_done(o_tbl_load_done)
+);
+
+bind lrp_dma lrp_cover_dma u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .flush_done   (o_flush_done),
+    .flush_refused(o_flush_refused),
+    .halt_set     (halt_set)
+);
+
+bind lrp_ref lrp_cover_ref u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .ref_valid(o_ref_valid),
+    .ref_have (o_ref.have)
+);
+
+bind lrp_cal_snap lrp_cover_cal_snap u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .below_table(state_r == SNAP_SETUP && temp_delta < 0),
+    .above_table(state_r == SNAP_SETUP && temp_delta >= 0 && unsigned'(temp_delta) > top_delta)
+);
+
+bind lrp_cal_table lrp_cover_cal_table u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .swap_at_start(swap_at_start)
+);
+
+bind lrp_cal_factory lrp_cover_cal_factory u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .done   (o_done)
+);
+
+bind lrp_cal lrp_cover_cal u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .drift  (o_drift)
+);
+
+bind lrp_merge lrp_cover_merge #(
+    .BIN_BITS(lrp_pkg::BIN_W)
+) u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .echo_valid(o_valid && o_cand.has_echo),
+    .echo_bin  (o_cand.pos)
+);
+
+bind lrp_peak_post lrp_cover_peak_post u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .emit_first(state_r == POST_EMIT && emit_r == '0),
+    .echoes    (echoes_r),
+    .kept      (3'(keep_r))
+);

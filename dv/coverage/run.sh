@@ -1,0 +1,118 @@
+#!/usr/bin/env bash
+# Build the top-level testbench once with coverage, run the selected tests in
+# parallel, each into its own coverage file, and merge them.
+# usage: run.sh SELECTED OUT_DIR SEED TIMEOUT_S JOBS TOP FILE_LIST [SOURCE ...]
+# SELECTED holds one test a line: name, top, file list, expectation.
+set -uo pipefail
+
+if (($# < 7)); then
+  echo "usage: $0 SELECTED OUT_DIR SEED TIMEOUT_S JOBS TOP FILE_LIST [SOURCE ...]" >&2
+  exit 2
+fi
+selected=$1
+out_dir=$2
+seed=$3
+timeout_s=$4
+jobs=$5
+top=$6
+file_list=$7
+shift 7
+sources=("$@")
+
+cd "$(dirname "$0")/../.." || exit 2
+verilator=${VERILATOR:-verilator}
+verilator_coverage=${VERILATOR_COVERAGE:-verilator_coverage}
+for input in "$selected" "$file_list" "${sources[@]}"; do
+  [[ -f $input ]] || { echo "missing input: $input" >&2; exit 2; }
+done
+[[ -s $selected ]] || { echo "no tests selected in $selected" >&2; exit 1; }
+
+# build
+# Registers start at zero unless a test asks for random values (the *_rinit
+# variants), which needs unique initial values in the model.
+obj_dir=$out_dir/obj
+build_log=$out_dir/build.log
+rm -f "$out_dir/merged.dat"
+mkdir -p "$out_dir/run"
+echo "building $top from $file_list ${sources[*]} with line, branch and user coverage"
+build_start=$SECONDS
+if ! "$verilator" --binary --timing --assert --coverage-line --coverage-user \
+  --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  --top-module "$top" -f "$file_list" "${sources[@]}" \
+  -Mdir "$obj_dir" -j "$jobs" -MAKEFLAGS "OPT_FAST=-O2" > "$build_log" 2>&1; then
+  grep -E '^%Error' "$build_log" | head -n 20 >&2
+  echo "build failed, log in $build_log" >&2
+  exit 1
+fi
+binary=$obj_dir/V$top
+[[ -x $binary ]] || { echo "no binary $binary after the build" >&2; exit 1; }
+echo "built in $((SECONDS - build_start)) s"
+
+# one test: its verdict goes to NAME.result, its coverage to NAME.dat
+run_one() {
+  local name=$1
+  local log=$out_dir/run/$name.log
+  local data=$out_dir/run/$name.dat
+  local result=$out_dir/run/$name.result
+  local extra=()
+  local start=$SECONDS
+  rm -f "$log" "$data" "$result"
+  if [[ $name == *_rinit ]]; then
+    extra=(+verilator+rand+reset+2)
+  fi
+  timeout --kill-after=10 "$timeout_s" "$binary" "+test=$name" "+verilator+seed+$seed" \
+    "${extra[@]}" "+verilator+coverage+file+$data" < /dev/null > "$log" 2>&1
+  local status=$?
+  local verdict=PASS
+  local failure
+  failure=$(grep -m 1 -E '%Error|ERROR|FATAL|[Aa]ssertion failed|TEST FAILED' "$log")
+  if ((status == 124 || status == 137)); then
+    verdict="FAIL wall-clock time-out after $timeout_s s"
+  elif [[ -n $failure ]]; then
+    verdict="FAIL ${failure:0:120}"
+  elif ((status != 0)); then
+    verdict="FAIL exit status $status"
+  elif ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$' "$log"; then
+    verdict="FAIL no TEST PASSED line"
+  elif [[ ! -s $data ]]; then
+    verdict="FAIL no coverage file written"
+  fi
+  echo "$verdict" > "$result"
+  printf '%-5s %s (%s s)\n' "${verdict%% *}" "$name" "$((SECONDS - start))"
+}
+export -f run_one
+export out_dir seed timeout_s binary
+
+count=$(wc -l < "$selected")
+echo "running $count test(s) at seed $seed, $jobs at a time"
+run_start=$SECONDS
+awk '{ print $1 }' "$selected" | xargs -P "$jobs" -I {} bash -c 'run_one "$1"' _ {}
+echo "ran in $((SECONDS - run_start)) s"
+
+# verdicts
+failed=0
+data_files=()
+while read -r name rest; do
+  verdict=$(cat "$out_dir/run/$name.result" 2> /dev/null || echo "FAIL no verdict written")
+  if [[ $verdict != PASS ]]; then
+    echo "test $name failed under coverage: ${verdict#FAIL }" >&2
+    failed=$((failed + 1))
+  fi
+  [[ -s $out_dir/run/$name.dat ]] && data_files+=("$out_dir/run/$name.dat")
+done < "$selected"
+
+# merge what was written, so that a failed test still shows its coverage
+if ((${#data_files[@]} == 0)); then
+  echo "no coverage file was written" >&2
+  exit 1
+fi
+if ! "$verilator_coverage" --write "$out_dir/merged.dat" "${data_files[@]}" > "$out_dir/merge.log" 2>&1; then
+  cat "$out_dir/merge.log" >&2
+  exit 1
+fi
+echo "merged ${#data_files[@]} coverage file(s) into $out_dir/merged.dat"
+if ((failed > 0)); then
+  echo "$failed test(s) failed under coverage" >&2
+  exit 3
+fi
+exit 0
