@@ -560,16 +560,27 @@ module lrp_regs
 
   // pulses after the access cycle
   logic flush_req_r;
+  logic flush_held_r;
+  logic flush_held_late_r;
   logic err_clear_r;
   logic [HEALTH_W-1:0] health_clear_r;
+  logic flush_write;
+
+  // a closed point waiting for its claim holds a context the dma does not see yet
+  assign flush_write = write && i_paddr == REG_CTRL && i_pwdata[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_req_r <= 1'b0;
+      flush_held_r <= 1'b0;
+      flush_held_late_r <= 1'b0;
       err_clear_r <= 1'b0;
       health_clear_r <= '0;
     end else begin
-      flush_req_r <= write && i_paddr == REG_CTRL && i_pwdata[1];
+      flush_req_r <= flush_write && ctx_in_use == '0;
+      flush_held_r <= flush_write && ctx_in_use != '0;
+      // same answer time as a refusal from the dma
+      flush_held_late_r <= flush_held_r;
       err_clear_r <= write && i_paddr == REG_CTRL && i_pwdata[2];
       health_clear_r <= (write && i_paddr == REG_HEALTH_STATUS) ? i_pwdata[HEALTH_W-1:0] : '0;
     end
@@ -594,7 +605,7 @@ module lrp_regs
       end
       if (i_flush_done) begin
         flush_refused_r <= 1'b0;
-      end else if (i_flush_refused) begin
+      end else if (i_flush_refused || flush_held_late_r) begin
         flush_refused_r <= 1'b1;
       end
     end
