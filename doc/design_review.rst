@@ -1,0 +1,137 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked
+concrete cases through it and reported the faults they could show. The plan was fixed for each one. The table
+keeps the failing case, its severity, the fix and the test or run that covers it. A test name refers to
+``make test TEST=<name>``. The state of each test (passing, or listed in ``doc/known_issues.rst``) is given in
+the known-issues list, not here.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - high
+     - Point contexts were tied to the two histogram buffers. With SHOTS = 8 in DUMP mode, or with long AXI stalls,
+       a new point overwrote the context of a point whose sweep was still running, so its later channels used the
+       wrong gates, temperature and table.
+     - A pool of four contexts, freed at write-back or drop. A point starts only with a free buffer and a free
+       context, and ingress decides this during the last shot of the previous point.
+     - ``cfg_every_point``
+   * - R2
+     - high
+     - In DUMP mode the descriptor was claimed at the first record, long after the sweep had to emit dump data.
+       The sweep waited for credit that never came and the block hung.
+     - The descriptor is claimed, or the point dropped, before the sweep issues its first bin, in every mode.
+       Dump credit exists only after the claim.
+     - ``empty_ring``; the DUMP variant waits for the dump path (known-issues list)
+   * - R3
+     - high
+     - The walk table was read from the active table while a point was processed, so a table load landing in
+       mid-point mixed old offsets and gains with new walk entries.
+     - The walk table swaps with the rest of the table and is copied into each point's coefficient set.
+     - ``table_midpoint``
+   * - R4
+     - high
+     - A registered ready that only kept room for four entries let a bank FIFO overflow when four events per
+       cycle went to four bins of one bank.
+     - Ready counts the entries still inside ingress and keeps room for four beyond them. Bank FIFOs are 32 deep.
+     - ``bank_storm_one_bank``; FIFO overflow assertion in ``lrp_hist``
+   * - R5
+     - high
+     - The centroid window included bins outside 0..1023, blanked bins and the FIRST_PHOTON fold bin, moving
+       echoes near the edges by up to several LSB.
+     - Window bins carry a valid bit. Invalid bins add nothing to any sum or to the width, and only in-gate bins
+       can be maxima.
+     - ``edges``
+   * - R6
+     - high
+     - The drift filter truncated, so it lagged a rising drift by up to 2^s - 1 steps, 59 ps at s = 4.
+     - The filter keeps extra fractional bits and is rounded where it is used.
+     - filter unit test in ``dv/unit/cal``; the calibration sweep test is in the test plan
+   * - R7
+     - high
+     - A 16-bit gain near 1.0 left up to 31 ps of rounding at long range, the whole bias budget.
+     - The table stores the gain as a deviation with 2^-19 steps, and the interpolated gain keeps at least 20
+       fractional bits.
+     - range unit test in ``dv/unit/cal``
+   * - R8
+     - medium
+     - A merged update that crosses 1,023 must add only the residuals of the hits that fit, but the entry held
+       only their sum.
+     - Update entries carry each hit's residual in lane order.
+     - ``bank_storm``; ``dv/unit/hist``
+   * - R9
+     - medium
+     - A TABLE descriptor posted behind unused POINT descriptors while disarmed never ran.
+     - CTRL.RING_FLUSH hands the unused descriptors back while disarmed.
+     - ``flush_table``
+   * - R10
+     - medium
+     - With one reference channel lost, the mean of the remaining one moved the reference time by half the
+       difference of the two channels.
+     - The missing channel's time is estimated from the present one with the difference of their nominal times.
+     - ``ref_one_lost``
+   * - R11
+     - medium
+     - Shoulder maxima of strong echoes filled the eight candidate slots and pushed out a weaker real surface.
+     - Candidates within PULSE_WIDTH bins of a stronger one merge into it at capture.
+     - ``shoulders``; ``dv/unit/peak``
+
+Second review
+-------------
+
+A second reading of the plan and the requirements found the cases below. Nothing was run by the reviewer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - S1
+     - high
+     - In bright ambient light with FIRST_PHOTON and Coates, every shot has fired early in the histogram. The last
+       bins see N - S = 1 or 0, so one ambient photon saturates the corrected count and becomes the strongest
+       echo, and the empty tail drives the background minimum and the threshold to zero.
+     - PILEUP_CFG.NS_FLOOR: bins with N - S below the floor are invalid for the filter and peak search, blocks
+       that contain them are left out of the background minimum, and the channel is flagged FLOOR_HIT.
+     - test plan: ``bright_sun`` (waits for the Coates path)
+   * - S2
+     - high
+     - RING_FLUSH accepted while a TABLE descriptor was being loaded handed the descriptor back to firmware while
+       the hardware still read its image and later wrote it back, corrupting ring ownership.
+     - RING_FLUSH is refused while any descriptor is fetched, executed or written back, or a point is in flight.
+     - ``flush_table``; ``dv/unit/dma``
+   * - S3
+     - high
+     - Factory calibration counted points without a reference time, adding the nominal-versus-true reference
+       error of those points into every channel's offset.
+     - Points flagged REF_LOST are left out of every factory sum and count, so they count against the
+       half-the-points rule.
+     - test plan: ``factory_ref_lost`` (waits for factory mode)
+   * - S4
+     - high
+     - Factory mode wrote the point's mean reference time into both reference rows, so a later loss of one
+       reference channel shifted every range by half the channels' difference.
+     - Each reference channel's own time is summed and counted separately and written to its own row.
+     - test plan: ``factory_ref_rows`` (waits for factory mode)
+   * - S5
+     - medium
+     - Factory results written to the active table across a point start gave that point a snapshot with some new
+       and some old offsets, and a pending table swap in between left the table mixed for good.
+     - Factory results are collected first and written as one uninterrupted group. Table swaps and coefficient
+       snapshots wait until the group is complete.
+     - test plan: ``factory_atomic`` (waits for factory mode)

@@ -1,0 +1,1038 @@
+Lahnstein-LRP interface specification
+=====================================
+
+Lahnstein-LRP is the digital half of a direct time-of-flight lidar receiver. It takes TDC timestamps of 66 channels
+on four event lanes, accumulates them over a point of SHOTS laser shots into histograms of 1,024 bins of 2 ns per
+channel, and reduces the histogram of every receive channel to at most four calibrated echoes. Channels 0 to 63 are
+receive channels. Channels 64 and 65 are reference channels, which see the outgoing laser pulse through an internal
+optical path and give the reference time of the point. The results of a point are written to memory as 64 records of
+64 bytes through a descriptor ring. Firmware controls the block through APB registers and one interrupt.
+
+Times are given in TDC LSB (62.5 ps) or in 1/16 LSB (3.906 ps). A bin is 32 LSB, or 512 in 1/16 LSB. All multi-byte
+values in memory are little endian.
+
+Data flow
+---------
+
+.. code-block:: text
+
+   events x4 --+
+   markers ----+--> ingress --> 10 bank FIFOs --> histogram banks (two buffers each)
+   temp code --+       |                               | sweep, bin by bin
+                       v                               v
+               sequencer, contexts      8 lanes: pile-up --> background, filter, candidates
+                       |                               |
+   APB, irq <----> registers, health                   v
+                                              merge (channel order) --> centroid
+                                                                          |
+               reference banks --> reference time --------------------> calibration
+                                                                          |
+                                        table image, descriptors <--> DMA --> records,
+                                                                   AXI4     dump
+
+Ingress checks every event, frames the shots into points and pushes histogram updates into the FIFOs of ten banks
+(eight receive banks and two reference banks). Every bank has two buffers. While one point accumulates into one
+buffer, the buffer of the previous point is swept bin by bin and cleared. Each of eight processing lanes takes the
+bins of its bank, corrects pile-up, estimates background and threshold, filters the counts and holds echo
+candidates. The channel results are put into channel order, measured (centroid, signal count and width), calibrated
+against the reference time and the point's coefficients, formatted as records and written through the AXI master.
+
+Each point owns a context, which holds its configuration, temperature code, point number, buffer, factory bits and
+coefficient set. There are four contexts, so up to four points can be in flight at once (accumulating, closed,
+sweeping and draining). Everything a point produces depends only on its own context.
+
+Clocking and reset
+------------------
+
+The block has one clock, ``i_clk`` (533 MHz, 1.876 ns), and one synchronous active-low reset, ``i_rst_n``. The APB
+and AXI ports are synchronous to ``i_clk``, and every input is sampled on its rising edge. Cycle 0 is the first
+cycle in which ``i_rst_n`` is high.
+
+The block has a single reset domain, so the reset acts on the whole block. It returns every register to its reset
+value, clears every counter, INT_STATUS and HEALTH_STATUS, empties every FIFO and pipeline, frees all four contexts
+and leaves ingress disarmed. The point number restarts at 0 and the buffer alternation at buffer 0. The DMA forgets
+every descriptor, DESC_TAIL becomes 0 and the ring is not halted. AXI transactions outstanding at the reset are
+abandoned, so the memory side must be reset with the block. Copy 0 of the calibration table becomes the active copy,
+SHADOW_READY becomes 0 and the drift filter invalid. The table contents are undefined after reset, so a table must
+be loaded before its values are relied on. In cycles 0 to 2,047 every histogram buffer is cleared (the initial
+clear), and INIT_DONE reads 1 from cycle 2,048.
+
+.. table:: Ports in and after reset
+
+   ==========================================  ========  ==============================================================
+   Port                                        In reset  After reset
+   ==========================================  ========  ==============================================================
+   ``o_tdc_ready``, ``o_mrk_ready``            low       low during the initial clear, high at the earliest in cycle
+                                                         2,049
+   ``o_pready``                                low       an access whose setup cycle is cycle 0 is served normally and
+                                                         sees the reset values
+   ``o_awvalid``, ``o_wvalid``, ``o_arvalid``  low       low until descriptor activity begins
+   ``o_bready``, ``o_rready``                  low       ``o_bready`` high from cycle 0, ``o_rready`` high only while
+                                                         read data is awaited
+   ``o_irq``                                   low       low until an enabled interrupt bit is set
+   ==========================================  ========  ==============================================================
+
+No port accepts a transfer while ``i_rst_n`` is low, and the event and marker ports accept none until the initial
+clear has ended.
+
+Ports
+-----
+
+.. table:: Event, marker and temperature ports
+
+   ===============  ===  ======  ============================================
+   Name             Dir  Width   Description
+   ===============  ===  ======  ============================================
+   ``i_clk``        in   1       clock
+   ``i_rst_n``      in   1       synchronous reset, active low
+   ``i_tdc_valid``  in   4       event valid, one bit per lane
+   ``i_tdc_data``   in   4 x 32  event word per lane
+   ``o_tdc_ready``  out  4       event ready, registered, all four bits equal
+   ``i_mrk_valid``  in   1       shot marker valid
+   ``i_mrk_tag``    in   8       shot tag of the marker
+   ``o_mrk_ready``  out  1       marker ready, equal to ``o_tdc_ready[0]``
+   ``i_temp_code``  in   12      die temperature code, sampled every cycle
+   ===============  ===  ======  ============================================
+
+.. table:: APB4 slave and interrupt
+
+   =======================================  ===  ======  =============================================================
+   Name                                     Dir  Width   Description
+   =======================================  ===  ======  =============================================================
+   ``i_psel``, ``i_penable``, ``i_pwrite``  in   1 each  APB control
+   ``i_paddr``                              in   12      byte address, bits [1:0] ignored
+   ``i_pwdata``                             in   32      write data
+   ``i_pstrb``                              in   4       ignored, every write writes the whole register
+   ``i_pprot``                              in   3       ignored
+   ``o_prdata``                             out  32      read data
+   ``o_pready``                             out  1       transfer done
+   ``o_pslverr``                            out  1       access refused, valid with ``o_pready``
+   ``o_irq``                                out  1       level interrupt, high when INT_STATUS & INT_ENABLE is nonzero
+   =======================================  ===  ======  =============================================================
+
+The AXI4 master carries no AxLOCK, AxQOS, AxREGION, user or WID signals.
+
+.. table:: AXI4 master
+
+   ============================  ===  =====  ====================================================
+   Name                          Dir  Width  Description
+   ============================  ===  =====  ====================================================
+   ``o_awvalid``, ``o_arvalid``  out  1      address valid
+   ``i_awready``, ``i_arready``  in   1      address ready
+   ``o_awid``, ``o_arid``        out  4      always 0
+   ``o_awaddr``, ``o_araddr``    out  32     burst start address, 16-byte aligned
+   ``o_awlen``, ``o_arlen``      out  8      beats minus one, 0 to 15
+   ``o_awsize``, ``o_arsize``    out  3      always 4 (16 bytes)
+   ``o_awburst``, ``o_arburst``  out  2      always INCR
+   ``o_awcache``, ``o_arcache``  out  4      always 4'b0011
+   ``o_awprot``, ``o_arprot``    out  3      always 0
+   ``o_wvalid``                  out  1      write data valid
+   ``i_wready``                  in   1      write data ready
+   ``o_wdata``                   out  128    write data, byte 0 of a beat in [7:0]
+   ``o_wstrb``                   out  16     always all ones
+   ``o_wlast``                   out  1      last beat of a burst
+   ``i_bvalid``                  in   1      write response valid
+   ``o_bready``                  out  1      write response ready
+   ``i_bid``                     in   4      write response ID
+   ``i_bresp``                   in   2      write response, SLVERR or DECERR is an error
+   ``i_rvalid``                  in   1      read data valid
+   ``o_rready``                  out  1      read data ready
+   ``i_rid``                     in   4      read ID
+   ``i_rdata``                   in   128    read data
+   ``i_rresp``                   in   2      read response, SLVERR or DECERR is an error
+   ``i_rlast``                   in   1      last beat of a burst
+   ============================  ===  =====  ====================================================
+
+Events and markers
+------------------
+
+An event transfers on lane l in a cycle with ``i_tdc_valid[l]`` and ``o_tdc_ready[l]`` high. Within one cycle lane
+order 0 to 3 is the arrival order. The lanes are independent, so any subset can carry an event in a cycle.
+
+.. table:: Event word
+
+   =======  ========  =============================================================================
+   Bits     Field     Meaning
+   =======  ========  =============================================================================
+   [31]     flag1     the TDC dropped later events of this channel in this shot, informational only
+   [30]     flag0     TDC conversion error
+   [29:22]  tag       shot tag
+   [21:15]  channel   0 to 63 receive, 64 and 65 reference, 66 to 127 illegal
+   [14:5]   bin       timestamp bits [14:5], 2 ns bins 0 to 1,023
+   [4:0]    residual  timestamp bits [4:0], 62.5 ps steps within the bin
+   =======  ========  =============================================================================
+
+The timestamp counts 62.5 ps steps from the fire time of its shot. A marker transfers in a cycle with
+``i_mrk_valid`` and ``o_mrk_ready`` high and carries the tag of one shot. The source must keep this ordering
+contract:
+
+* there is exactly one marker per shot, and tags count up by one per shot, modulo 256;
+* the marker of a shot is presented only after every event of that shot has been transferred;
+* events of the next shot may transfer in the same cycle as the marker, and they belong to the next shot.
+
+The marker of shot k therefore closes shot k. A source that breaks the contract causes tag and marker errors.
+
+Shot framing and point sequencing
+---------------------------------
+
+In this section ARM(t) is the value of CTRL.ARM at the start of cycle t, so a write of ARM counts from the cycle
+after its access cycle.
+
+Framing
+~~~~~~~
+
+Ingress is in one of three states. The state changes at the end of a cycle and the change is decided with ARM of
+that cycle.
+
+=====  ==================================  =========================================================================
+State  Meaning                             Leaves it
+=====  ==================================  =========================================================================
+IDLE   disarmed                            to SYNC at the end of a cycle t with ARM(t) = 1
+SYNC   armed, waiting for the sync marker  to IDLE when ARM(t) = 0. A marker accepted with ARM(t) = 1 is the sync
+                                           marker, starts point 0 and moves to RUN
+RUN    a point is open                     the marker of the point's SHOTS-th shot closes the point. With ARM(t) = 1
+                                           the next point starts at once and ingress stays in RUN. Otherwise ingress
+                                           goes to IDLE
+=====  ==================================  =========================================================================
+
+The sync marker is counted in CNT_MARKER_DISARMED and only sets the open tag (below). Point 0 consists of the shots
+after it, including the events transferred in its own cycle. A marker accepted in IDLE, or in SYNC with ARM(t) = 0,
+is counted in CNT_MARKER_DISARMED and does nothing else. STATUS.RUNNING is high in SYNC and RUN, STATUS.SYNCED in
+RUN.
+
+Clearing ARM therefore ends acquisition at the next point close. A point that has started always completes. In SYNC
+the clear takes effect at once. A closing marker accepted with ARM(t) = 1 while no start is possible (which needs
+ARM to have been low in the cycle before) moves ingress to SYNC instead, and the next marker syncs again.
+
+Tags and event checks
+~~~~~~~~~~~~~~~~~~~~~
+
+The open tag is the tag of the open shot. The sync marker and every marker accepted in RUN set it to the marker's
+tag plus one, modulo 256. A marker accepted in RUN whose tag differs from the open tag before it is a marker error.
+It counts in CNT_MARKER_ERR and sets the point flag MARKER_ERR of the point whose shot it closes. It still closes
+the open shot and counts as one shot of the point. An event is checked against the open tag as it stands after the
+marker of its own cycle.
+
+Every transferred event has exactly one outcome. The conditions are tested in the order of the table, and GATE_LO,
+GATE_HI and MODE are those of the point the event belongs to.
+
+.. table:: Event outcomes
+
+   =====  ========================================  ========================================  ============  ==========
+   Order  Condition                                 Outcome                                   Counter       Point flag
+   =====  ========================================  ========================================  ============  ==========
+   1      disarmed: ingress in IDLE or SYNC         discarded                                 CNT_DISARMED
+          outside the sync marker's cycle, or the
+          cycle of a closing marker that starts
+          no point
+   2      flag0 set                                 discarded                                 CNT_TDC_ERR   EVENT_ERR
+   3      channel above 65                          discarded                                 CNT_CHAN_ERR  EVENT_ERR
+   4      tag differs from the open tag             discarded                                 CNT_TAG_ERR   TAG_ERR
+   5      channel below 64 and bin > GATE_HI        discarded                                 CNT_GATED
+   6      channel below 64, bin < GATE_LO,          discarded                                 CNT_GATED
+          MULTI_EVENT
+   7      channel below 64, bin < GATE_LO,          accumulated into bin GATE_LO - 1 with     CNT_ACCEPTED
+          FIRST_PHOTON                              its residual
+   8      otherwise                                 accumulated                               CNT_ACCEPTED
+   =====  ========================================  ========================================  ============  ==========
+
+Flag1 alone has no effect. Reference channels are never gated. With GATE_LO = 0 rule 7 never applies.
+
+Points and contexts
+~~~~~~~~~~~~~~~~~~~
+
+A point is SHOTS shots of its own configuration (8 to 256). It closes at the marker of its SHOTS-th shot, and the
+next point starts with the shot after it. The point start cycle is the cycle after the cycle of the marker that
+starts the point (the sync marker or the closing marker of the previous point). In the point start cycle the point's
+context latches:
+
+* every shadowed register as it stands in that cycle, so a write whose access cycle is the marker cycle or earlier
+  belongs to the starting point, and a write in the point start cycle or later belongs to the next one;
+* the value of ``i_temp_code`` in that cycle;
+* the point number, which counts points started since reset from 0;
+* the buffer index, which alternates between 0 and 1 from point to point across disarm and rearm;
+* the factory bits (Factory calibration).
+
+The point flags TAG_ERR, MARKER_ERR and EVENT_ERR collect the errors of the point's events and markers. They are
+complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points.
+
+A point can start only when its buffer is free and a context is free. A buffer is free from the cycle after the last
+clear of its sweep. A context is freed when the DMA has received the B response of the point's descriptor
+write-back, or has discarded the last record of a dropped or aborted point. The free context with the lowest number
+is taken.
+
+Backpressure
+~~~~~~~~~~~~
+
+``o_tdc_ready`` and ``o_mrk_ready`` are one register. They are high in cycle t+1 exactly when all of these held in
+cycle t:
+
+* ``i_rst_n`` high and the initial clear complete;
+* for every bank b, the bank FIFO occupancy at the start of cycle t plus the entries of bank b still inside ingress
+  is at most 27. Every event transferred in cycle a whose channel (0 to 65, before any check or merge) maps to bank
+  b counts from cycle a up to the cycle before its push. The entries pushed into bank b in cycle t count, and a
+  fence counts in the two cycles before its push;
+* no marker that closed a point was accepted in cycle t, because the fence needs a cycle of its own;
+* ingress is not start-blocked. It is start-blocked when ARM(t) = 1, no start is possible, and either it is in SYNC
+  after cycle t, or it is in RUN and the next accepted marker will close the point.
+
+During the last shot of a point ready therefore stays low until a buffer and a context are free. Each cycle in which
+ready is low while ingress is start-blocked in RUN counts once in CNT_OVERRUN and sets HEALTH_STATUS.OVERRUN. The
+first such cycle after a point start raises IRQ_OVERRUN. Start-blocking in SYNC is not an overrun. No accepted event
+is ever lost.
+
+The bank FIFO figures behind the rule are given under Histogram accumulation.
+
+Histogram accumulation
+----------------------
+
+Receive channel c is held in bank ``c mod 8``, slot ``c / 8``. Channel 64 is held in bank 8 and channel 65 in bank
+9. A bin holds a 10-bit count, saturating at 1,023, and a 15-bit sum of the residuals of its counted hits.
+
+The accumulated events of one cycle that have the same channel and bin (after the fold of rule 7) are merged into
+one update of 1 to 4 hits, which keeps their residuals in lane order. For an update of h hits with residuals r0 to
+r(h-1) on a bin holding (cnt, rsum), let ``k = min(h, 1023 - cnt)``. The bin becomes
+``(cnt + k, rsum + r0 + ... + r(k-1))``, and the other ``h - k`` hits count in CNT_SATURATED without adding their
+residuals. The hits are therefore applied in lane order while the count is below 1,023. Updates of one bin take
+effect in transfer order, so the final value of a bin equals the sequential application of its events in transfer
+order, lane order within a cycle.
+
+Each bank has a FIFO of 32 entries. The updates of one cycle for one bank are pushed in the lane order of their
+first events, and the events of cycle t are pushed in cycle t+3. For a marker that closes a point in cycle t, a
+fence entry is pushed into every bank FIFO in cycle t+3 and the updates of the events of cycle t follow in cycle
+t+4, so the fence lies between the last updates of the closing point and the first of the next. A bank takes one
+entry per cycle from its FIFO. An entry pushed into an empty FIFO of an idle bank is taken two cycles later. The
+bank skips a cycle when the entry at the head must read the sub-array (bin bits [1:0], same buffer) that the entry
+taken four cycles earlier writes in that cycle, unless the head entry's bin is still in the bank's pipeline, in
+which case it takes the pipeline value and never waits.
+
+The sweep of a closed point starts when its fence has left every bank, the previous sweep has ended and the DMA has
+answered the point's claim (Ring and claims). Points are swept in the order in which they closed. The sweep reads
+slots 0 to 7 and within a slot bins 0 to 1,023 of the eight receive banks in lockstep, 8,192 bins, and the two
+reference banks with the bins of slot 0. Every bin is cleared as it is swept, and the buffer is free from the cycle
+after the last clear. Bin 0 of a slot is read only when the lanes have room for a new channel, and in DUMP mode each
+bin only when the dump path has room, so the sweep may pause but never loses a bin.
+
+Processing
+----------
+
+Every receive channel of a point is processed once, with the configuration of the point's context. Lane l processes
+channel 8 s + l of slot s bin by bin, h being the count and r the residual sum of a bin. Every channel yields a
+result, with no echo when none passes, and the results are put back into channel order.
+
+A bin is valid when it lies in [GATE_LO, GATE_HI] and is not a floor bin (below). Bins outside 0 to 1,023 are
+invalid. In FIRST_PHOTON mode the fold bin GATE_LO - 1 is therefore invalid, but its count still enters the running
+sum of the pile-up correction.
+
+.. table:: Number formats
+
+   =======================  =====================================================================
+   Quantity                 Format
+   =======================  =====================================================================
+   working count c          unsigned 16 bits, 4 fractional bits (1/16 count)
+   running sum S            unsigned 20 bits, whole counts
+   block sum, background B  unsigned 22 bits, sum of c over 64 bins, read as 1/1024 count per bin
+   root q                   unsigned 16 bits
+   threshold T              unsigned 23 bits, 1/1024 count per bin
+   filter output f          unsigned 27 bits
+   =======================  =====================================================================
+
+Pile-up correction
+~~~~~~~~~~~~~~~~~~
+
+In MULTI_EVENT mode, and in FIRST_PHOTON mode with PILEUP = NONE, ``c = 16 h``. In FIRST_PHOTON mode with
+PILEUP = COATES the Coates estimate ``-N ln(1 - h / (N - S))`` is formed, with N = SHOTS and S the sum of h over
+bins 0 to b-1 of the channel (every bin, valid or not). With D = N - S as a signed value, the cases are tested in
+order:
+
+=========  ==================  ==========
+Case       c                   PILEUP_SAT
+=========  ==================  ==========
+D <= 0     0                   no
+h >= D     65535               yes
+otherwise  steps 1 to 4 below  no
+=========  ==================  ==========
+
+1. ``x = floor(65536 (D - h) / D)``, a fraction with 16 fractional bits (256 to 65536).
+2. ``y = -ln(x / 65536)`` with 12 fractional bits, 16 bits, as computed by the logarithm below.
+3. ``p = N y``.
+4. ``c = min(floor((p + 128) / 256), 65535)``.
+
+The logarithm is table based and exact as follows. For x = 65536, y = 0. Otherwise let e be the number of positions
+x must be shifted left to bring its leading one to bit 16 (1 to 8), m the 16 bits below that leading one,
+i = m[15:10] and s = m[9:0]. With ``base(i) = round(2^16 log2(1 + i/64))`` (i = 0 to 64),
+``slope(i) = base(i+1) - base(i)``,
+
+* ``L = floor((1024 base(i) + 512 + slope(i) s) / 1024)``, log2 of the mantissa in 2^-16,
+* ``G = floor(45426 L / 4096)``, its natural logarithm in 2^-20,
+* ``y = floor((726817 e + 128 - G) / 256)``.
+
+A bin is a floor bin when the mode is COATES and D < NS_FLOOR (signed compare). A floor bin keeps its c but is
+invalid for background, filter and window, and it sets FLOOR_HIT of its channel.
+
+Background and threshold
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel is split into 16 blocks of bins [64 j, 64 j + 63]. Block j is included when ``64 j >= GATE_LO``,
+``64 j + 63 <= GATE_HI`` and none of its bins is a floor bin. B is the smallest sum of c over an included block.
+With no block included, B = 0 and the channel has NO_BG. The threshold is
+
+* ``q = floor(sqrt(1024 B))``,
+* ``T = B + floor(K q / 16)``, with K the Q4.4 field DET_CFG.K.
+
+Filter and candidates
+~~~~~~~~~~~~~~~~~~~~~
+
+With c'(x) = c(x) for a valid bin and 0 otherwise, the filter output of bin b is
+``f(b) = sum over k = 0..7 of TAP_k c'(b + k - 3)``. The taps are unsigned bytes (DET_TAPS0 and DET_TAPS1) and
+TAPSUM is their sum. A valid bin b is a local maximum when ``f(b) > 0``, ``f(b) >= f(b-1)`` and ``f(b) > f(b+1)``,
+where the condition on an invalid neighbour holds. A channel without signal, or with TAPSUM = 0, therefore has no
+maximum.
+
+The candidate list holds up to eight entries (p, f) and is empty at the start of each channel. Local maxima are
+offered in ascending bin order. A held entry (p_h, f_h) is near a new maximum (p, f) when
+``p - p_h <= PULSE_WIDTH``.
+
+1. If a near entry has ``f_h >= f``, the new maximum is dropped.
+2. Otherwise a near entry, if any, is removed and the new maximum is inserted.
+3. Otherwise, with fewer than eight entries held, the new maximum is inserted.
+4. Otherwise the weakest entry (lowest f, on a tie the latest bin) is replaced when the new f is larger, and the new
+   maximum is dropped when it is not.
+
+Held entries are therefore always more than PULSE_WIDTH bins apart, and at most one entry is near. Each inserted
+entry keeps a window of bins p-3 to p+3 with, per bin, a valid bit and its h, r and c (all zero for an invalid bin).
+
+Echo selection
+~~~~~~~~~~~~~~
+
+At the end of the channel an entry passes when ``64 f >= T TAPSUM``. Passing entries are never within PULSE_WIDTH of
+each other, because of the capture rule, so no merge is left to do. The n = min(passing, ECHOES) entries with the
+largest f are kept, on a tie the earlier bin first, and they are measured in ascending bin order.
+
+A channel has the SATURATED flag when any of its bins, valid or not, has h = 1,023, and PILEUP_SAT when any bin has
+a saturated c.
+
+Centroid, signal and width
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each kept entry at bin p is measured over the window bins p + d with ``|d| <= W`` (W = DET_CFG.WINDOW) that are
+valid. Such a bin is used. Every sum below runs over the used bins, and c_q is c in 1/16 count.
+
+The residual term r'_q is 16 r in MULTI_EVENT mode. In FIRST_PHOTON mode it is ``floor(m c_q / 64)`` with the mean
+residual ``m = floor(64 r / h)`` (1/64 LSB, 0 for h = 0, saturated to 2047), which scales the residual sum to the
+corrected count.
+
+====  ===========================  ==================
+Name  Definition                   Unit
+====  ===========================  ==================
+v_d   ``64 c_q - B``               1/1024 count
+S0    sum of v_d                   1/1024 count
+Sdc   sum of ``d c_q``             1/16 count x bin
+M     sum of ``64 d + 31``
+R     sum of r'_q                  1/16 count x LSB
+S1x2  ``4096 Sdc + 128 R - M B``   1/2048 count x LSB
+====  ===========================  ==================
+
+All sums are exact. S1x2 is 2048 times the moment ``sum(32 d c + r' - bg (32 d + 15.5))`` with bg = B / 1024. An
+echo with S0 <= 0 is dropped. It takes no echo slot in the record and sets ECHO_DROPPED. Otherwise
+
+* ``j = max(0, bits(S0) - 22)``, where bits(S0) is the bit length of S0, so j is 0 to 3,
+* ``z = sgn(S1x2) floor((floor(8 |S1x2| / 2^j) + floor(S0_j / 2)) / S0_j)`` with ``S0_j = floor(S0 / 2^j)``,
+* ``time16 = 512 p + z``, clamped to [0, 2^20 - 1],
+* ``sig = floor(S0 / 1024)``, saturated to 65535.
+
+z is 8 S1x2 / S0 rounded half away from zero, with both operands first cut so that the divisor fits 22 bits. For
+j = 0 it equals ``sgn(S1x2) floor((16 |S1x2| + S0) / (2 S0))`` exactly.
+
+The width is the full width at half maximum of the used values v_d around the centre value V = v_0. It is 0 when the
+centre bin is not used or V <= 0. Otherwise the right edge is found from the smallest k in 1..W for which bin +k is
+unused or ``2 v_k < V``:
+
+=============  ========================================================================================
+Case           Right edge e_R in 1/512 bin
+=============  ========================================================================================
+no such k      512 W
+bin +k unused  512 (k - 1)
+2 v_k < V      ``512 (k - 1) + floor(512 a / b)`` with ``a = 2 v_(k-1) - V``, ``b = 2 (v_(k-1) - v_k)``
+=============  ========================================================================================
+
+The left edge e_L is found in the same way from bins -k, and ``width = e_R + e_L`` in 1/16 LSB.
+
+Reference time
+--------------
+
+The reference channels are swept with slot 0. For each reference channel the largest count h in [REF_LO, REF_HI] is
+found, the earliest bin on a tie. The channel has a time when that count is at least REF_MIN and at least 1. The
+centroid uses bin p and its neighbours p-1 and p+1 when they lie in [REF_LO, REF_HI] and in 0 to 1,023. With H the
+sum of the used counts, ``Hd = h(p+1) - h(p-1)`` over the used neighbours and Hr the sum of the used residual sums,
+
+* ``X = 32 Hd + Hr``,
+* ``z = sgn(X) floor((32 |X| + H) / (2 H))``,
+* ``t = 512 p + z``, clamped to [0, 2^20 - 1].
+
+This is the centroid arithmetic above with B = 0, W = 1 and MULTI_EVENT weighting, in every mode.
+
+With nom64 and nom65 the interpolated offsets of rows 64 and 65 of the point's coefficient set (1/256 LSB,
+Coefficient snapshot), the reference time t_ref of the point in 1/16 LSB is:
+
+====================  =====================================  ========
+Channels with a time  t_ref                                  REF_LOST
+====================  =====================================  ========
+both                  ``floor((t64 + t65) / 2)``             0
+64 only               ``t64 + floor((nom65 - nom64) / 32)``  0
+65 only               ``t65 + floor((nom64 - nom65) / 32)``  0
+none                  ``floor((nom64 + nom65) / 32)``        1
+====================  =====================================  ========
+
+A lone channel thus stands in for the mean with the nominal difference of the two channels, and a point without a
+reference uses the nominal reference time, ``t_nom = floor((nom64 + nom65) / 32)``. The reference time of another
+point is never used.
+
+The reference events are also watched shot by shot. For each reference channel and shot the monitor notes whether an
+accumulated event with a bin in [REF_LO, REF_HI] was seen, and the smallest and largest such bin. At the close of
+the shot, a channel with no such event counts one missing pulse. In MULTI_EVENT mode a channel whose largest and
+smallest bin differ by more than PULSE_WIDTH counts one double pulse. The counts of a point saturate at 255 and go
+into the record header. Every counted case increments CNT_REF_MISSING or CNT_REF_DOUBLE and raises IRQ_REF_FAULT,
+and a nonzero count sets REF_FAULT on the point. Events transferred in the cycle of a marker belong to the next
+shot.
+
+Calibration
+-----------
+
+Table
+~~~~~
+
+The table image is 1,072 words of 32 bits. Word ``16 ch + k`` holds ``{gain_dev[15:0], offset[15:0]}`` of channel ch
+(0 to 65) at breakpoint k (0 to 15). Word ``1056 + j`` holds ``{walk[2j+1], walk[2j]}`` (j = 0 to 15). Offsets and
+walk entries are signed, in 1/16 LSB. The gain is ``1 + g 2^-19`` with g signed. Rows 64 and 65 hold the nominal
+reference times of the two channels as their offsets, and their gains are unused. Breakpoint k lies at temperature
+code ``T_BASE + k 2^T_SHIFT``.
+
+The table has two copies, active and shadow. A swap exchanges their roles and copies nothing.
+
+Coefficient snapshot
+~~~~~~~~~~~~~~~~~~~~
+
+At each point start, after any swap of that start, the point's coefficient set is filled from the active copy. With
+``d = temp - T_BASE`` (signed), S = T_SHIFT and ``L = 15 2^S``:
+
+=========  ==========  =============  ============
+Case       Row k       Weight w       TEMP_CLAMPED
+=========  ==========  =============  ============
+d < 0      0           0              1
+d > L      15          0              1
+d = L      15          0              0
+otherwise  ``d >> S``  ``d mod 2^S``  0
+=========  ==========  =============  ============
+
+For the offset and the gain deviation alike, with a the value of row k and b that of row min(k+1, 15), the set holds
+``16 a + floor(16 (b - a) w / 2^S)``, 21 bits signed. The interpolated offset is thus in 1/256 LSB and the
+interpolated gain is ``1 + g_i 2^-23``. The 32 walk entries are copied unchanged. The point uses only this set, so a
+table load or swap never mixes two tables within a point.
+
+Drift filter
+~~~~~~~~~~~~
+
+The filter value f (34 bits signed, 1/65536 LSB) has a valid bit. Both are cleared by reset, and the valid bit also
+by every point with TRACK = 0. Points are handled in sweep order. The time used for the ranges of a point is t_use:
+
+* TRACK = 0: ``t_use = t_ref`` and DRIFT = 0.
+* TRACK = 1 and REF_LOST: ``t_use = t_ref``, the filter is neither used nor changed and DRIFT = 0.
+* TRACK = 1 with a reference: ``f := 4096 t_ref`` when the filter is not valid (it becomes valid), else
+  ``f := f + ((4096 t_ref - f) >> TRACK_SHIFT)`` with an arithmetic (flooring) shift. Then
+  ``t_use = (f + 2048) >> 12`` and DRIFT = ``|t_use - t_nom| > TRACK_MARGIN``.
+
+A point with DRIFT sets the flag in all its records and raises IRQ_DRIFT once.
+
+Range
+~~~~~
+
+The walk argument is the signal per shot in 1/16 count, ``u = floor(16 sig / SHOTS)``, with index
+``j = u >> WALK_SHIFT`` and weight ``w = u mod 2^WALK_SHIFT``. For j >= 31 the walk is ``16 walk[31]``. Otherwise
+``walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT)`` in 1/256 LSB. With the channel's offset_i
+and g_i:
+
+* ``dt = time16 - t_use``, saturated to [-2^20, 2^20 - 1],
+* ``X = 16 dt + floor(g_i dt / 2^19) - offset_i - walk_i`` (1/256 LSB),
+* ``range16 = floor((X + 8) / 16)``.
+
+Table loads, swaps and read-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A TABLE descriptor writes its image into the shadow copy, word by word in ascending order. The load clears
+SHADOW_READY at its start, which cancels a pending swap, and sets it after its last word. A load ended by an AXI
+error leaves SHADOW_READY at 0, so an incomplete image is never swapped in. A ready shadow becomes active at the
+next point start, unless a load starts in that same cycle. While ingress is neither in SYNC nor in RUN, no snapshot
+is pending and no point start or load start occurs in the cycle, a ready shadow becomes active at once. Each swap
+clears SHADOW_READY.
+
+TBL_DATA returns word TBL_ADDR.WORD of the active (TBL_ADDR.SHADOW = 0) or shadow copy, as the copies stand when the
+read reaches the RAM. Table writes and snapshot reads go first, so the read may wait.
+
+Factory calibration
+~~~~~~~~~~~~~~~~~~~
+
+Writing CAL_CTRL.FACTORY = 1 requests a run. The run begins at the next point start and covers CAL_SHOTS shots
+rounded up to whole points. With R set to CAL_SHOTS at the first point, a point of SHOTS S is the last of the run
+when R <= S, and otherwise R := R - S. The points of the run carry the FACTORY record flag and are processed with
+their own snapshots like any other point. The run ends after its last point has been calibrated, also when
+acquisition was disarmed and rearmed in between. Its sums are formed whether or not the records are written.
+
+Points flagged REF_LOST are left out of every sum and count, and N is the number of the run's points with a
+reference. For each receive channel, every such point in which the channel has an echo that was not dropped adds
+``v = floor((16 dt + floor(g_i dt / 2^19) - walk_i + 8) / 16)`` of its strongest echo (largest sig, the first on a
+tie) to the channel's sum and one to its count. v is the range of the echo without its offset, in 1/16 LSB, with dt
+and walk_i as in the Range section. Row 64 + j sums the time t of reference channel j over the points with a
+reference in which that channel had a time, and counts those points.
+
+Each point of the run gives the breakpoint nearest to its temperature, ``k = min(15, (d + 2^S / 2) >> S)`` for
+d >= 0 and k = 0 for d < 0, with d and S as in the Coefficient snapshot (2^S / 2 is 0 for S = 0). REF_LOST points
+take part in this check. When every point gives the k of the first point, each channel with ``count >= 1`` and
+``2 count >= N`` gets the offset ``m - 16 TARGET_T`` (receive channels) or m (rows 64 and 65), with
+``m = floor(sum / count)``, saturated to 16 bits signed. The offset replaces the offset half of word 16 ch + k of
+the active copy, and the gain half is kept. TARGET_T is read when the offsets are formed. CAL_FAIL then shows the
+channels not written and IRQ_CAL_DONE is raised. When the breakpoint changed during the run, nothing is written, all
+66 bits of CAL_FAIL are set, CAL_STATUS.FACTORY_ERR is set and IRQ_CAL_ERR is raised. CAL_FAIL holds until the end
+of the next run.
+
+The offsets are written as one group once no snapshot is queued or running. Until the group is complete no queued
+snapshot starts and no swap takes effect. A point that starts meanwhile still takes a ready shadow (which clears
+SHADOW_READY), and its snapshot runs after the group, from the copy that is active after that swap. A TABLE load
+must not write the shadow while such a deferred swap waits, so firmware must post no TABLE descriptor while a
+factory run is requested or busy. FACTORY_BUSY is high from the second cycle after the start cycle of the run's
+first point until the group is written or the error is raised.
+
+DMA and the descriptor ring
+---------------------------
+
+Descriptor
+~~~~~~~~~~
+
+.. table:: Descriptor (16 bytes)
+
+   ====  =======  ===========================================================================================
+   Word  Bits     Field
+   ====  =======  ===========================================================================================
+   w0    [31:0]   buffer address
+   w1    [31:0]   buffer length in bytes
+   w2    [3:0]    type: 1 POINT, 2 TABLE, any other value is a wrong type
+   w2    [31:4]   kept, written back as read
+   w3    [0]      DONE, written as 1
+   w3    [3:1]    code: 0 OK, 1 WRONG_TYPE, 2 SHORT, 3 MISALIGNED
+   w3    [15:4]   written as 0
+   w3    [31:16]  bits [15:0] of the point number for a descriptor taken by a point, 0 for a TABLE descriptor
+   ====  =======  ===========================================================================================
+
+The write-back is one 16-byte beat to the descriptor's address with w0 to w2 as they were read and the new w3. The
+checks are made in the order below, and the first that fails gives the code.
+
+.. table:: Descriptor checks
+
+   ========  ========================================  ==========
+   Taken as  Condition                                 Code
+   ========  ========================================  ==========
+   POINT     type is neither 1 nor 2                   WRONG_TYPE
+   POINT     ``w0[5:0] != 0``                          MISALIGNED
+   POINT     ``w1 < 4096``, or ``w1 < 274432`` for a   SHORT
+             DUMP point
+   TABLE     ``w0[3:0] != 0``                          MISALIGNED
+   TABLE     ``w1 < 4288``                             SHORT
+   ========  ========================================  ==========
+
+Ring and claims
+~~~~~~~~~~~~~~~
+
+Descriptor i lies at ``DMA_BASE + 16 i`` for i in 0 to SIZE-1. Firmware owns DESC_HEAD and the descriptors from
+DESC_HEAD up to DESC_TAIL - 1, the hardware owns DESC_TAIL and the descriptors from DESC_TAIL up to DESC_HEAD - 1.
+Indices wrap from SIZE-1 to 0, and the ring is empty when DESC_HEAD = DESC_TAIL, so at most SIZE-1 descriptors can
+be posted. Firmware posts descriptors by writing them and then advancing DESC_HEAD, and must not change a
+hardware-owned descriptor. Descriptors are taken up and written back strictly in ring order. DMA_SIZE = 0 turns the
+ring off.
+
+Every point is claimed in sweep order before the first bin of its sweep, in every mode. A claim takes the oldest
+descriptor not yet taken up:
+
+1. If the ring is halted or holds no descriptor not yet taken up, the point is dropped.
+2. A TABLE descriptor is executed (table load) and the claim goes back to step 1.
+3. A POINT descriptor that passes its checks is taken by the point, whose records (and dump) go to its buffer.
+4. Any other descriptor is taken with its error code and written back at once, and the point is dropped.
+
+A dropped point increments DROP_COUNT and raises IRQ_DROP. It is still swept and its buffer cleared, and nothing of
+it is written. A TABLE descriptor also executes when no claim is waiting, at once and whatever ARM is. A TABLE
+descriptor posted behind unused POINT descriptors waits until points have taken them, and while disarmed firmware
+can hand those back with a ring flush first. The DMA may read the next POINT descriptor ahead of its claim, and it
+keeps that copy until it is used, the ring is flushed, an error is cleared or DMA_BASE or DMA_SIZE change.
+
+Point buffer
+~~~~~~~~~~~~
+
+The record of receive channel c is written at ``w0 + 64 c`` as one 4-beat burst, in channel order. Beat k carries
+bytes 16k to 16k+15 of the record, byte 0 in ``o_wdata[7:0]``.
+
+.. table:: Record (64 bytes)
+
+   ==============  ===========  ====================================================================
+   Bytes           Field        Content
+   ==============  ===========  ====================================================================
+   0..3            POINT        point number
+   4..5            FLAGS        record flags, below
+   6               CHANNEL      0 to 63
+   7               ECHO_COUNT   bits [2:0], number of echoes that were kept and not dropped (0 to 4)
+   8..9            TEMP         temperature code of the point, 12 bits
+   10..11          BG           ``floor(B / 64)`` (1/16 count per bin), which fits 16 bits
+   12              REF_MISSING  missing reference pulses of the point, saturated at 255
+   13              REF_DOUBLE   double reference pulses of the point, saturated at 255
+   14..15                       0
+   16+12i..19+12i  RANGE        echo i, range16, signed
+   20+12i..23+12i  TIME         echo i, time16, zero extended
+   24+12i..25+12i  SIGNAL       echo i, sig
+   26+12i..27+12i  WIDTH        echo i, width
+   ==============  ===========  ====================================================================
+
+Echoes fill slots 0 to ECHO_COUNT-1 in ascending order of their peak bins, and the unused slots are zero.
+
+.. table:: Record flags
+
+   ======  ============  ============================================================
+   Bit     Name          Set when
+   ======  ============  ============================================================
+   0       REF_LOST      the point had no reference time
+   1       REF_FAULT     the point counted a missing or double reference pulse
+   2       TEMP_CLAMPED  the point's temperature lay outside the table
+   3       DRIFT         the drift filter left the margin in this point
+   4       SATURATED     a bin of the channel has count 1,023
+   5       NO_BG         no background block was included
+   6       ECHO_DROPPED  an echo of the channel had S0 <= 0
+   7       TAG_ERR       the point had a tag error
+   8       MARKER_ERR    the point had a marker error
+   9       EVENT_ERR     the point had a flag0 or channel error
+   10      PILEUP_SAT    a bin of the channel had h >= N - S in the Coates correction
+   11      FLOOR_HIT     the channel had a floor bin
+   12      FACTORY       the point belongs to a factory run
+   15..13                0
+   ======  ============  ============================================================
+
+In DUMP mode the histogram of channel ch (0 to 65) follows at ``w0 + 4096 + 4096 ch``, one 32-bit word per bin in
+bin order. A word holds the count in [9:0] and the residual sum in [30:16], the other bits 0. The 64 bins ``64 n``
+to ``64 n + 63`` of a channel form block n and are written as one burst of 16 beats at
+``w0 + 4096 (ch + 1) + 256 n``, bins 4k to 4k+3 in beat k. Blocks go out in sweep order (slot by slot, block by
+block, channels 8 s to 8 s + 7 and then 64 and 65 in slot 0). A block that would cross a 4 KB boundary, which
+happens when ``w0[7:6] != 0`` and ``(w0[11:8] + n) mod 16 = 15``, is split into ``16 - 4 w0[7:6]`` beats at its
+address and ``4 w0[7:6]`` beats at the boundary. A DUMP sweep issues a bin only when the dump path has room, so it
+takes about twice as long as a sweep without dump when the bus does not stall.
+
+Table image
+~~~~~~~~~~~
+
+A TABLE buffer holds the image at w0, table word j at bytes ``4j`` to ``4j + 3`` (4,288 bytes). It is read as 268
+beats in INCR bursts of ``min(16, beats left, 256 - addr[11:4])`` beats, so no burst crosses a 4 KB boundary.
+
+Write-back and AXI behaviour
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A descriptor is written back after the B responses of all its data writes (records and dump of a POINT, or the last
+table word of a TABLE). A descriptor with an error code is written back when taken. Write-backs go in ring order,
+one at a time. In the cycle after the OKAY B response of a write-back, DESC_TAIL has advanced by one and
+IRQ_DESC_DONE is raised.
+
+==================  =======  ===========================================================================
+Transfer            Channel  Burst
+==================  =======  ===========================================================================
+descriptor read     AR, R    one beat at the descriptor's address
+table image         AR, R    up to 16 beats, never across a 4 KB boundary
+record              AW, W    four beats at ``w0 + 64 c``
+histogram dump      AW, W    up to 16 beats, never across a 4 KB boundary
+write-back          AW, W    one beat at the descriptor's address
+==================  =======  ===========================================================================
+
+At most one read burst and four write bursts (address issued, B not yet received) are outstanding. Write data
+follows the order of the write addresses, and the beats of a burst are not interleaved with another burst. A new
+burst is chosen only when no burst data is being sent, in the order of a ready write-back, a waiting record and a
+dump burst. The beats of a dump burst may have gaps (``o_wvalid`` low). ``o_bready`` is high at all times out of
+reset.
+
+AXI errors
+~~~~~~~~~~
+
+A SLVERR or DECERR response (``resp[1]`` set) on R or B halts the ring. In the next cycle RING_HALTED is set,
+DMA_ERR_ADDR holds the start address of the failing burst and IRQ_AXI_ERR is raised. A later error response while
+halted changes nothing. At the halt:
+
+* the descriptor in work is abandoned, and the rest of a read burst is accepted and discarded;
+* no further write-back is issued, so the failing descriptor and every later one stay unwritten and DESC_TAIL does
+  not move, while a write-back already issued completes normally;
+* every point that holds a descriptor and is not yet written back is aborted. Its remaining records and dump data
+  are discarded, its context is released, and it is not counted in DROP_COUNT.
+
+While halted, every claim drops its point (counted), no descriptor is read and records are discarded. CTRL.ERR_CLEAR
+ends the halt once no write-back and no read burst is outstanding, and the DMA then resumes at DESC_TAIL, so the
+failing descriptor is read again. ERR_CLEAR while not halted does nothing.
+
+Ring flush
+~~~~~~~~~~
+
+CTRL.RING_FLUSH hands every hardware-owned descriptor back unused by setting DESC_TAIL to DESC_HEAD. It is accepted
+only when ingress is neither in SYNC nor in RUN, no context is in use, no claim is pending and no descriptor is
+being read, executed (a table load included) or written back. Otherwise it is refused and DMA_STATUS.FLUSH_REFUSED
+is set, which stays set until the next accepted flush. A descriptor read ahead for a future claim does not refuse a
+flush, and it is forgotten. A flush may be accepted while the ring is halted. The result shows in the cycle after
+the flush request, which is two cycles after the access cycle of the CTRL write.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte offsets. Bits not listed read as 0 and are ignored on write. An access to an
+undefined offset, a write to a read-only register or a write of an illegal value ends with PSLVERR and has no
+effect. Shadowed registers (access shadow) are read-write, read back the last written value at once and take effect
+at the next point start (Points and contexts). A locked register is read-write while it is not locked.
+
+.. table:: Register map
+
+   ============  =============  ======  ============================================================================
+   Offset        Name           Access  Fields [bits] (reset value)
+   ============  =============  ======  ============================================================================
+   0x000         ID             RO      0x4C520100
+   0x004         CTRL           RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
+                                        action, both read 0
+   0x008         STATUS         RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],
+                                        FACTORY_BUSY [5], DMA_BUSY [6], number of contexts in use [11:8], free
+                                        buffers [13:12] (one bit per buffer)
+   0x010         FRAME_CFG      shadow  SHOTS [8:0] (32), MODE [12] (0, 0 MULTI_EVENT, 1 FIRST_PHOTON), PILEUP [13]
+                                        (0, 0 NONE, 1 COATES), DUMP [14] (0), ECHOES [18:16] (4)
+   0x014         FRAME_GATE     shadow  GATE_LO [9:0] (0), GATE_HI [25:16] (1023)
+   0x018         DET_TAPS0      shadow  TAP_k in [8k+7:8k] for k = 0 to 3 (TAP_3 = 1, the others 0)
+   0x01C         DET_TAPS1      shadow  TAP_(4+k) in [8k+7:8k] for k = 0 to 3 (0)
+   0x020         DET_CFG        shadow  K [7:0] (0x50, Q4.4), PULSE_WIDTH [11:8] (2), WINDOW [13:12] (2)
+   0x024         REF_WIN        shadow  REF_LO [9:0] (0), REF_HI [25:16] (1023)
+   0x028         REF_CFG        shadow  REF_MIN [9:0] (4)
+   0x02C         PILEUP_CFG     shadow  NS_FLOOR [8:0] (1)
+   0x030         CAL_CTRL       RW      FACTORY [0] (0), not shadowed. TRACK [1] (0), TRACK_SHIFT [7:4] (4) and
+                                        WALK_SHIFT [10:8] (3), shadowed
+   0x034         CAL_TARGET     RW      TARGET_T [15:0] (0), unsigned, TDC LSB
+   0x038         CAL_SHOTS      RW      shots of a factory run [19:0] (4096)
+   0x03C         TRACK_CFG      shadow  TRACK_MARGIN [15:0] (0x0100), 1/16 LSB
+   0x040         TEMP_CFG       shadow  T_BASE [11:0] (0), T_SHIFT [19:16] (8)
+   0x044         TEMP_STATUS    RO      ``i_temp_code`` of the previous cycle [11:0], temperature code of the last
+                                        started point [27:16] (0)
+   0x048         CAL_STATUS     RO      FACTORY_BUSY [0], SHADOW_READY [1], FACTORY_ERR [2] (0)
+   0x050         DMA_BASE       locked  BASE [31:4] (0), ring base address
+   0x054         DMA_SIZE       locked  SIZE [15:0] (0), descriptors in the ring, 0 turns the ring off
+   0x058         DESC_HEAD      RW      HEAD [15:0] (0)
+   0x05C         DESC_TAIL      RO      TAIL [15:0] (0)
+   0x060         DROP_COUNT     RO      dropped points, 32 bits saturating (0)
+   0x064         DMA_STATUS     RO      HALTED [0], BUSY [1], FLUSH_REFUSED [2] (0)
+   0x068         DMA_ERR_ADDR   RO      start address of the failing burst (0)
+   0x070         INT_STATUS     W1C     interrupt bits [9:0] (0)
+   0x074         INT_ENABLE     RW      enable bits [9:0] (0)
+   0x080..0x0B0  counters       RO      32 bits saturating (0), listed below
+   0x0BC         CNT_CLEAR      WO      a write with bit 0 = 1 clears every counter and DROP_COUNT, reads 0
+   0x0C0         HEALTH_CFG     RW      RATE_HI [15:0] (0xFFFF), RATE_LO [31:16] (0)
+   0x0C4         HEALTH_SAT     RW      SAT_THR [15:0] (0xFFFF)
+   0x0C8         HEALTH_STATUS  W1C     RATE_HIGH [0], RATE_LOW [1], SATURATION [2], REF_LOSS [3], OVERRUN [4] (0)
+   0x0CC         HEALTH_CHAN    RO      channel of the latest rate trip [6:0] (0)
+   0x0D0         TBL_ADDR       RW      WORD [10:0] (0), SHADOW [16] (0, the active copy)
+   0x0D4         TBL_DATA       RO      table word at TBL_ADDR
+   0x0E0..0x0E8  CAL_FAIL0..2   RO      channels not written by the last factory run, bits [31:0], [63:32] and
+                                        [65:64] (0)
+   ============  =============  ======  ============================================================================
+
+A write is refused with PSLVERR in these cases, besides a write to a read-only register:
+
+=============  ================================================================================================
+Register       Refused write
+=============  ================================================================================================
+FRAME_CFG      SHOTS outside 8 to 256, ECHOES outside 1 to 4, or PILEUP = COATES with MODE = MULTI_EVENT
+FRAME_GATE     GATE_LO > GATE_HI
+DET_CFG        PULSE_WIDTH = 0 or WINDOW = 0
+REF_WIN        REF_LO > REF_HI
+PILEUP_CFG     NS_FLOOR > 256
+CAL_CTRL       TRACK_SHIFT > 12
+CAL_SHOTS      a value below 8
+TEMP_CFG       T_SHIFT > 8
+DMA_BASE       any write while locked
+DMA_SIZE       SIZE = 1, or any write while locked
+DESC_HEAD      HEAD >= DMA_SIZE
+TBL_ADDR       WORD >= 1072
+=============  ================================================================================================
+
+With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless ARM = 0, ingress is
+in IDLE, no context is in use and DMA_BUSY is 0. Writing them does not move DESC_HEAD or DESC_TAIL, so firmware
+changes them with the ring empty and then writes DESC_HEAD and requests RING_FLUSH to bring both indices below the
+new size. DMA_BUSY is high while a claim is pending, a descriptor is read, executed or waits for its write-back, or
+a point holds a descriptor.
+
+CAL_CTRL.FACTORY reads 1 from the write that requests a run until FACTORY_BUSY falls at its end. Writing FACTORY as
+1 while it reads 1, or writing it as 0, have no effect on the run. FACTORY_ERR is cleared when the next run begins.
+STATUS.SHADOW_READY and CAL_STATUS.SHADOW_READY are the same bit, as are the two FACTORY_BUSY bits.
+
+.. table:: Counters
+
+   ======  ===================  ==================================================
+   Offset  Name                 Counts
+   ======  ===================  ==================================================
+   0x080   CNT_ACCEPTED         events accumulated (rules 7 and 8)
+   0x084   CNT_TAG_ERR          events with a tag error
+   0x088   CNT_CHAN_ERR         events with a channel above 65
+   0x08C   CNT_TDC_ERR          events with flag0
+   0x090   CNT_GATED            events outside the gate and discarded
+   0x094   CNT_DISARMED         events discarded while disarmed
+   0x098   CNT_SATURATED        hits not added because their bin was full
+   0x09C   CNT_MARKER_ERR       markers with a tag out of sequence
+   0x0A0   CNT_MARKER_DISARMED  markers while disarmed, sync markers included
+   0x0A4   CNT_OVERRUN          cycles with ready held low for a buffer or context
+   0x0A8   CNT_POINTS           points closed
+   0x0AC   CNT_REF_MISSING      missing reference pulses
+   0x0B0   CNT_REF_DOUBLE       double reference pulses
+   ======  ===================  ==================================================
+
+Counters are updated a fixed number of cycles after their events. An event transferred in cycle t, and a point
+closed by a marker in cycle t, are counted from cycle t+4. A write of bit 0 = 1 to CNT_CLEAR takes effect at the end
+of the cycle after its access cycle. Every counter and DROP_COUNT then holds only the increment it takes in that
+cycle, so an increment that meets the clear is kept.
+
+APB timing
+~~~~~~~~~~
+
+A register is read in the setup cycle of an access (PSEL high, PENABLE low), and the access completes in the next
+cycle without a wait state. A TBL_DATA read holds PREADY low until the table word has been read. A write takes
+effect at the end of its access cycle (PSEL, PENABLE and PREADY high), and the requests of CTRL.RING_FLUSH,
+CTRL.ERR_CLEAR and HEALTH_STATUS are issued in the cycle after it. PSLVERR is valid with PREADY, and PRDATA is zero
+for writes and while PREADY is low.
+
+Interrupts
+~~~~~~~~~~
+
+An INT_STATUS bit is set at the end of a cycle in which its event occurs, and cleared by a write of 1 whose access
+cycle has no event for that bit. ``o_irq`` follows INT_STATUS & INT_ENABLE one cycle later.
+
+===  =========  ==============================================================================
+Bit  Name       Event
+===  =========  ==============================================================================
+0    DESC_DONE  OKAY B response of a descriptor write-back
+1    DROP       a point dropped (not an aborted one)
+2    AXI_ERR    the ring halted on an error response
+3    DRIFT      a point with DRIFT
+4    REF_FAULT  a point without reference time, or a missing or double reference pulse counted
+5    HEALTH     a HEALTH_STATUS bit went from 0 to 1
+6    CAL_DONE   a factory run wrote its results
+7    CAL_ERR    a factory run ended with an error
+8    OVERRUN    the first overrun cycle after a point start
+9    EVENT_ERR  a point closed with TAG_ERR, MARKER_ERR or EVENT_ERR
+===  =========  ==============================================================================
+
+Health monitor
+~~~~~~~~~~~~~~
+
+The monitor counts, per point and in 16 bits saturating, the accumulated events of each receive channel and the
+saturated hits of the point. At the point close the channel counts are compared with RATE_HI and RATE_LO as they
+stand in the cycle after the close. The saturated count is compared with SAT_THR when the point's fence has left
+every bank, because a bank reports a saturated hit only when it writes the bin. Both comparisons use exactly the
+events and hits of the point.
+
+.. table:: HEALTH_STATUS
+
+   ===  ==========  ==============================================
+   Bit  Name        Set when
+   ===  ==========  ==============================================
+   0    RATE_HIGH   a receive channel's count in a point > RATE_HI
+   1    RATE_LOW    a receive channel's count in a point < RATE_LO
+   2    SATURATION  the saturated count of a point > SAT_THR
+   3    REF_LOSS    a point had no reference time
+   4    OVERRUN     a cycle counted in CNT_OVERRUN
+   ===  ==========  ==============================================
+
+The bits are sticky until cleared by a write of 1. HEALTH_CHAN holds the highest channel number that tripped a rate
+check at the latest close with a trip.
+
+Errors
+------
+
+Every error case is listed below with what the block does and where it is visible.
+
+===========================================  ====================================  ==================================
+Case                                         Action                                Visible as
+===========================================  ====================================  ==================================
+event with flag0 or a channel above 65       discarded                             CNT_TDC_ERR or CNT_CHAN_ERR,
+                                                                                   EVENT_ERR, IRQ_EVENT_ERR
+event tag not that of the open shot          discarded                             CNT_TAG_ERR, TAG_ERR, IRQ_EVENT_ERR
+marker tag out of sequence                   closes the shot, tag resynchronised   CNT_MARKER_ERR, MARKER_ERR,
+                                                                                   IRQ_EVENT_ERR
+event or marker while disarmed               discarded                             CNT_DISARMED, CNT_MARKER_DISARMED
+receive event outside the gate               discarded, or folded (FIRST_PHOTON)   CNT_GATED
+hit into a full bin                          not added                             CNT_SATURATED, SATURATED,
+                                                                                   HEALTH_STATUS.SATURATION
+no buffer or context for the next point      ready low from the last shot on       CNT_OVERRUN, IRQ_OVERRUN,
+                                                                                   HEALTH_STATUS.OVERRUN
+Coates bin with h >= N - S                   c = 65535                             PILEUP_SAT
+Coates bin with N - S < NS_FLOOR             bin invalid for detection             FLOOR_HIT
+no background block                          B = 0                                 NO_BG
+echo with S0 <= 0                            echo left out                         ECHO_DROPPED
+missing or double reference pulse            counted                               REF_MISSING, REF_DOUBLE, REF_FAULT,
+                                                                                   counters, IRQ_REF_FAULT
+no reference time                            nominal reference time used           REF_LOST, IRQ_REF_FAULT,
+                                                                                   HEALTH_STATUS.REF_LOSS
+temperature outside the table                end row used                          TEMP_CLAMPED
+drift beyond TRACK_MARGIN                    none                                  DRIFT, IRQ_DRIFT
+ring empty, off or halted at a claim         point dropped                         DROP_COUNT, IRQ_DROP
+POINT descriptor wrong, misaligned, short    written back with code, point         status code, DROP_COUNT, IRQ_DROP
+                                             dropped
+TABLE descriptor misaligned or short         written back with code, not executed  status code
+AXI SLVERR or DECERR                         ring halted, points in flight         RING_HALTED, DMA_ERR_ADDR,
+                                             aborted                               IRQ_AXI_ERR
+factory channel with too few points          offset not written                    CAL_FAIL
+factory breakpoint changed during a run      nothing written                       FACTORY_ERR, CAL_FAIL, IRQ_CAL_ERR
+channel rate outside RATE_LO to RATE_HI      none                                  HEALTH_STATUS, HEALTH_CHAN
+APB access refused (Registers)               no effect                             PSLVERR
+===========================================  ====================================  ==================================
+
+Contention
+----------
+
+This section gives the outcome wherever two requests meet on one resource in one cycle, or the order in which they
+take effect.
+
+===================  ==================================  ===========================================================
+Resource             Requests                            Outcome
+===================  ==================================  ===========================================================
+histogram bin        hits from several lanes             merged into one update, hits applied in lane order while
+                                                         the count is below 1,023
+histogram bin        updates in consecutive cycles       the later update sees the result of the earlier one, so the
+                                                         order is the transfer order
+bank FIFO            up to four pushes                   pushed in the lane order of the updates' first events, and
+                                                         the ready rule keeps room for them
+buffer               the next point and the sweep of     the point cannot start until the buffer is free, and ready
+                     its buffer                          is held low meanwhile
+context              a release and a point start         the released context is free from the next cycle and is not
+                                                         taken by that start
+table                a load start and a point start      the load wins, so there is no swap at that start and the
+                                                         shadow is rewritten
+table                a load start while the shadow is    the pending swap is cancelled and the shadow rewritten
+                     ready
+table                a table load and factory writes     the load writes the shadow and the factory group the active
+                                                         copy, so they never meet
+table                a swap or snapshot and the factory  the swap or snapshot waits until the group is written
+                     group
+table                a TBL_DATA read and table writes    the read waits with PREADY low
+                     or snapshot reads
+descriptor           firmware and hardware               ownership follows DESC_HEAD and DESC_TAIL, and firmware
+                                                         never writes a hardware-owned descriptor
+descriptor           a claim and the read-ahead          the claim goes first
+descriptor           a flush and any descriptor or       the flush is refused and FLUSH_REFUSED is set
+                     point activity
+AW and W             a write-back, a record and a dump   a write-back goes first, then a record, then a dump burst
+                     burst
+ring                 an error response and other events  the halt is applied after them, so a point claimed in that
+                                                         cycle is aborted
+shadowed register    a write and a point start           a write whose access cycle is the point start cycle belongs
+                                                         to the next point
+CTRL.ARM             a write and a closing marker        the write counts from the next cycle, so the next point
+                                                         starts
+DESC_HEAD            a write and a claim                 the claim uses the value before the write
+DMA_BASE, DMA_SIZE   a write and DMA activity            the write is refused with PSLVERR (locked)
+CAL_CTRL.FACTORY     a write of 1 and the end of a run   the write has no effect, because FACTORY still reads 1
+INT_STATUS bit       its event and a W1C write           the bit stays set
+HEALTH_STATUS bit    its event and a W1C write           the bit stays set
+counter, DROP_COUNT  an increment and CNT_CLEAR          the counter holds the increment
+shot                 a reference event and the marker    the event belongs to the next shot
+health counts        an event and the point close        the event counts towards the next point
+===================  ==================================  ===========================================================
