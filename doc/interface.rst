@@ -100,7 +100,7 @@ Ports
    Name                                     Dir  Width   Description
    =======================================  ===  ======  =============================================================
    ``i_psel``, ``i_penable``, ``i_pwrite``  in   1 each  APB control
-   ``i_paddr``                              in   12      byte address, bits [1:0] ignored
+   ``i_paddr``                              in   12      byte address, an offset with bits [1:0] set is undefined
    ``i_pwdata``                             in   32      write data
    ``i_pstrb``                              in   4       ignored, every write writes the whole register
    ``i_pprot``                              in   3       ignored
@@ -646,7 +646,8 @@ Descriptor i lies at ``DMA_BASE + 16 i`` for i in 0 to SIZE-1. Firmware owns DES
 DESC_HEAD up to DESC_TAIL - 1, the hardware owns DESC_TAIL and the descriptors from DESC_TAIL up to DESC_HEAD - 1.
 Indices wrap from SIZE-1 to 0, and the ring is empty when DESC_HEAD = DESC_TAIL, so at most SIZE-1 descriptors can
 be posted. Firmware posts descriptors by writing them and then advancing DESC_HEAD, and must not change a
-hardware-owned descriptor. Descriptors are taken up and written back strictly in ring order. DMA_SIZE = 0 turns the
+hardware-owned descriptor. DESC_HEAD only moves forward: a write that takes it back over hardware-owned descriptors
+is not checked, and the ring's contents are then undefined. Descriptors are taken up and written back strictly in ring order. DMA_SIZE = 0 turns the
 ring off.
 
 Every point is claimed in sweep order before the first bin of its sweep, in every mode. A claim takes the oldest
