@@ -33,7 +33,7 @@ First review
        The sweep waited for credit that never came and the block hung.
      - The descriptor is claimed, or the point dropped, before the sweep issues its first bin, in every mode.
        Dump credit exists only after the claim.
-     - ``empty_ring``; the DUMP variant waits for the dump path (known-issues list)
+     - ``dump_late_desc``; ``empty_ring``
    * - R3
      - high
      - The walk table was read from the active table while a point was processed, so a table load landing in
@@ -57,19 +57,19 @@ First review
      - high
      - The drift filter truncated, so it lagged a rising drift by up to 2^s - 1 steps, 59 ps at s = 4.
      - The filter keeps extra fractional bits and is rounded where it is used.
-     - filter unit test in ``dv/unit/cal``; the calibration sweep test is in the test plan
+     - ``track_drift``; filter checks in ``cal_cal``
    * - R7
      - high
      - A 16-bit gain near 1.0 left up to 31 ps of rounding at long range, the whole bias budget.
      - The table stores the gain as a deviation with 2^-19 steps, and the interpolated gain keeps at least 20
        fractional bits.
-     - range unit test in ``dv/unit/cal``
+     - range checks in ``cal_cal``; ``temp_corners``
    * - R8
      - medium
      - A merged update that crosses 1,023 must add only the residuals of the hits that fit, but the entry held
        only their sum.
      - Update entries carry each hit's residual in lane order.
-     - ``bank_storm``; ``dv/unit/hist``
+     - ``bank_storm``; ``hist_unit``
    * - R9
      - medium
      - A TABLE descriptor posted behind unused POINT descriptors while disarmed never ran.
@@ -85,7 +85,7 @@ First review
      - medium
      - Shoulder maxima of strong echoes filled the eight candidate slots and pushed out a weaker real surface.
      - Candidates within PULSE_WIDTH bins of a stronger one merge into it at capture.
-     - ``shoulders``; ``dv/unit/peak``
+     - ``shoulders``; ``lanes_peak``
 
 Second review
 -------------
@@ -108,30 +108,31 @@ A second reading of the plan and the requirements found the cases below. Nothing
        echo, and the empty tail drives the background minimum and the threshold to zero.
      - PILEUP_CFG.NS_FLOOR: bins with N - S below the floor are invalid for the filter and peak search, blocks
        that contain them are left out of the background minimum, and the channel is flagged FLOOR_HIT.
-     - test plan: ``bright_sun`` (waits for the Coates path)
+     - ``bright_sun``
    * - S2
      - high
      - RING_FLUSH accepted while a TABLE descriptor was being loaded handed the descriptor back to firmware while
        the hardware still read its image and later wrote it back, corrupting ring ownership.
      - RING_FLUSH is refused while any descriptor is fetched, executed or written back, or a point is in flight.
-     - ``flush_table``; ``dv/unit/dma``
+     - ``flush_during_table``; ``flush_table``; ``dma_unit``
    * - S3
      - high
      - Factory calibration counted points without a reference time, adding the nominal-versus-true reference
        error of those points into every channel's offset.
      - Points flagged REF_LOST are left out of every factory sum and count, so they count against the
        half-the-points rule.
-     - test plan: ``factory_ref_lost`` (waits for factory mode)
+     - ``factory_ref_lost``
    * - S4
      - high
      - Factory mode wrote the point's mean reference time into both reference rows, so a later loss of one
        reference channel shifted every range by half the channels' difference.
      - Each reference channel's own time is summed and counted separately and written to its own row.
-     - test plan: ``factory_ref_rows`` (waits for factory mode)
+     - ``factory_ref_rows``
    * - S5
      - medium
      - Factory results written to the active table across a point start gave that point a snapshot with some new
        and some old offsets, and a pending table swap in between left the table mixed for good.
      - Factory results are collected first and written as one uninterrupted group. Table swaps and coefficient
-       snapshots wait until the group is complete.
-     - test plan: ``factory_atomic`` (waits for factory mode)
+       snapshots wait until the group is complete. Firmware must not post a table load during a factory run,
+       because a swap after the group would replace the factory results.
+     - ``factory_atomic``

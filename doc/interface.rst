@@ -277,8 +277,9 @@ cycle t:
   after cycle t, or it is in RUN and the next accepted marker will close the point.
 
 During the last shot of a point ready therefore stays low until a buffer and a context are free. Each cycle in which
-ready is low while ingress is start-blocked in RUN counts once in CNT_OVERRUN and sets HEALTH_STATUS.OVERRUN. The
-first such cycle after a point start raises IRQ_OVERRUN. Start-blocking in SYNC is not an overrun. No accepted event
+ready is low because ingress was start-blocked in RUN in the cycle before counts once in CNT_OVERRUN and sets
+HEALTH_STATUS.OVERRUN. This includes the last low cycle, whose start-block has already ended. The first such cycle
+after a point start raises IRQ_OVERRUN. Start-blocking in SYNC is not an overrun. No accepted event
 is ever lost.
 
 The bank FIFO figures behind the rule are given under Histogram accumulation.

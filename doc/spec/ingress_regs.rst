@@ -195,8 +195,8 @@ all of the following held in cycle t:
 * not start-blocked. Ingress is start-blocked when ``i_arm`` is high, no start is possible, and either the state
   after cycle t is SYNC, or it is RUN and the next accepted marker will close the point.
 
-Every cycle in which ready is low while ingress is start-blocked in RUN sets ``o_cnt.overrun`` in that cycle
-(CNT_OVERRUN), regardless of the other conditions. Start-blocking in SYNC is not an overrun.
+Every cycle in which ready is low because ingress was start-blocked in RUN in the cycle before sets
+``o_cnt.overrun`` in that cycle (CNT_OVERRUN), regardless of the other conditions. Start-blocking in SYNC is not an overrun.
 
 Outputs for the monitors
 ------------------------
