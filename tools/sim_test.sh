@@ -37,6 +37,11 @@ command=(poppy sim -f "$file_list" --top "$top" --seed "$seed" --threads "$threa
 if [[ $name == *_rinit ]]; then
   command+=(--two-state=random:"$seed" --two-state-module lrp_top)
 fi
+# a test with a post-check is told where its outputs go
+post=dv/post/$name.sh
+if [[ -e $post ]]; then
+  command+=("+out_dir=$out_dir")
+fi
 echo "# ${command[*]}" > "$log"
 
 # the whole process group is killed on time-out, so no compile or run is left behind
@@ -57,5 +62,27 @@ if ((status != 0)); then
 fi
 if ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$' "$log"; then
   finish "FAIL no TEST PASSED line"
+fi
+
+# post-check of a passing simulation, within what is left of the time limit
+if [[ -e $post ]]; then
+  [[ -x $post ]] || finish "FAIL post-check failed: $post is not executable"
+  left=$((timeout_s - SECONDS))
+  ((left > 0)) || finish "FAIL wall-clock time-out after $timeout_s s before the post-check"
+  post_log=$out_dir/$name.$seed.post
+  echo "# $post $seed $out_dir" >> "$log"
+  timeout --kill-after=10 "$left" "$post" "$seed" "$out_dir" < /dev/null > "$post_log" 2>&1
+  status=$?
+  cat "$post_log" >> "$log"
+  if ((status == 124 || status == 137)); then
+    finish "FAIL wall-clock time-out after $timeout_s s in the post-check"
+  fi
+  if ((status != 0)); then
+    reason=$(grep -m 1 -E '^FAIL' "$post_log")
+    finish "FAIL post-check failed with exit status $status${reason:+: ${reason:0:100}}"
+  fi
+  if ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$' "$post_log"; then
+    finish "FAIL post-check failed: no TEST PASSED line"
+  fi
 fi
 finish PASS
