@@ -1523,6 +1523,10 @@
                match_swapped ? "is the second table without the results" : "is mixed");
     endtask
 
+    `include "lrp_test_cal_accuracy.svh"
+    `include "lrp_test_accuracy.svh"
+    `include "lrp_test_ctx_pool_full.svh"
+
     // dispatch
 
     task run_test(string full_name);
@@ -1564,6 +1568,10 @@
         "factory_ref_lost": t_factory_ref_lost();
         "factory_ref_rows": t_factory_ref_rows();
         "factory_atomic": t_factory_atomic();
+        "cal_accuracy": t_cal_accuracy();
+        "accuracy": t_accuracy(full_name, 0);
+        "accuracy_multi": t_accuracy(full_name, 1);
+        "ctx_pool_full": t_ctx_pool_full();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
