@@ -31,6 +31,9 @@ module lrp_hist_bank
   localparam int INDEX_W = SLOT_W + BIN_W;
   localparam int PSUM_W = RES_W + 2;
   localparam int FIFO_LEVEL_W = $clog2(FIFO_DEPTH) + 1;
+  localparam int FWD_DIST = 4;
+  localparam int ROOM_W = 3;
+  localparam int ROOM_CASES = 1 << ROOM_W;
 
   if (BINS_P < 2 * SUBARRAYS || BINS_P > BINS || (BINS_P & (BINS_P - 1)) != 0 || SLOTS_P < 1 ||
       SLOTS_P > SLOTS || (SLOTS_P & (SLOTS_P - 1)) != 0 || FIFO_LEVEL_W > LEVEL_W ||
@@ -84,6 +87,12 @@ module lrp_hist_bank
   assign head_sub  = head_r.bin[1:0];
   assign head_addr = word_of(head_r.slot, head_r.bin);
 
+  // matches of the head with the updates in flight, found when it enters the issue register:
+  // bit d-1 marks the update issued d cycles earlier
+  logic [FWD_DIST-1:0] head_match_r;
+  logic head_read_r;
+  logic head_wait_r;
+
   // stage 1: prefix sums
   logic s1_valid_r;
   logic s1_fence_r;
@@ -92,9 +101,9 @@ module lrp_hist_bank
   addr_t s1_addr_r;
   logic [HITS_W-1:0] s1_hits_r;
   logic [EV_LANES-1:0][RES_W-1:0] s1_res_r;
-  logic [2:0] s1_fwd_r;
+  logic [FWD_DIST-1:0] s1_fwd_r;
 
-  // stage 2: add with saturation
+  // stage 2: old value base and saturation candidates
   logic s2_valid_r;
   logic s2_fence_r;
   logic s2_buf_r;
@@ -102,53 +111,75 @@ module lrp_hist_bank
   addr_t s2_addr_r;
   logic [HITS_W-1:0] s2_hits_r;
   logic [EV_LANES:0][PSUM_W-1:0] s2_psum_r;
-  logic [2:0] s2_fwd_r;
+  logic [FWD_DIST-1:0] s2_fwd_r;
 
-  // stage 3: write back
-  logic s3_write_r;
+  // stage 3: saturating add
+  logic s3_valid_r;
   logic s3_fence_r;
   logic s3_buf_r;
   sub_t s3_sub_r;
   addr_t s3_addr_r;
-  bin_t s3_data_r;
-  logic [HITS_W-1:0] s3_sat_r;
+  bin_t s3_base_r;
+  logic s3_base_full_r;
+  logic [HITS_W-1:0] s3_hits_r;
+  logic [PSUM_W-1:0] s3_psum_all_r;
+  logic [ROOM_CASES-1:0][HITS_W-1:0] s3_fit_r;
+  logic [ROOM_CASES-1:0][PSUM_W-1:0] s3_fit_psum_r;
+  logic [ROOM_CASES-1:0][HITS_W-1:0] s3_sat_r;
+
+  // stage 4: write back
+  logic s4_write_r;
+  logic s4_fence_r;
+  logic s4_buf_r;
+  sub_t s4_sub_r;
+  addr_t s4_addr_r;
+  bin_t s4_data_r;
+  bin_t s4_loop_r;
+  logic s4_loop_full_r;
+  logic [HITS_W-1:0] s4_sat_r;
 
   // values written one and two cycles ago, for forwarding
-  bin_t s4_data_r;
   bin_t s5_data_r;
+  bin_t s6_data_r;
 
-  // in-flight match and sub-array wait
-  logic match1;
-  logic match2;
-  logic match3;
-  logic need_read;
-  logic wait_write;
+  // issue
   logic issue;
-  logic [2:0] fwd_sel;
+  logic head_read;
 
-  assign match1 = s1_valid_r && !s1_fence_r && s1_buf_r == head_r.buf_sel && s1_sub_r == head_sub &&
-      s1_addr_r == head_addr;
-  assign match2 = s2_valid_r && !s2_fence_r && s2_buf_r == head_r.buf_sel && s2_sub_r == head_sub &&
-      s2_addr_r == head_addr;
-  assign match3 = s3_write_r && s3_buf_r == head_r.buf_sel && s3_sub_r == head_sub &&
-      s3_addr_r == head_addr;
-
-  assign need_read = head_valid_r && !head_r.fence && !match1 && !match2 && !match3;
-  assign wait_write = need_read && s3_write_r && s3_buf_r == head_r.buf_sel && s3_sub_r == head_sub;
-  assign issue = head_valid_r && !wait_write;
+  assign issue = head_valid_r && !head_wait_r;
+  assign head_read = head_valid_r && head_read_r && !head_wait_r;
   assign fifo_pop = !fifo_empty && (!head_valid_r || issue);
 
-  // newest match wins
-  always_comb begin
-    fwd_sel = 3'b000;
-    if (match1) begin
-      fwd_sel = 3'b001;
-    end else if (match2) begin
-      fwd_sel = 3'b010;
-    end else if (match3) begin
-      fwd_sel = 3'b100;
-    end
-  end
+  // matches for the entry that holds the issue register next cycle
+  logic next_fence;
+  logic next_buf;
+  logic [SLOT_W-1:0] next_slot;
+  logic [BIN_W-1:0] next_bin;
+  sub_t next_sub;
+  addr_t next_addr;
+  logic [FWD_DIST-1:0] next_match;
+  logic next_conflict;
+  logic next_read;
+
+  assign next_fence = fifo_pop ? fifo_head.fence : head_r.fence;
+  assign next_buf = fifo_pop ? fifo_head.buf_sel : head_r.buf_sel;
+  assign next_slot = fifo_pop ? fifo_head.slot : head_r.slot;
+  assign next_bin = fifo_pop ? fifo_head.bin : head_r.bin;
+  assign next_sub = next_bin[1:0];
+  assign next_addr = word_of(next_slot, next_bin);
+
+  assign next_match[0] = issue && !head_r.fence && head_r.buf_sel == next_buf &&
+      head_sub == next_sub && head_addr == next_addr;
+  assign next_match[1] = s1_valid_r && !s1_fence_r && s1_buf_r == next_buf &&
+      s1_sub_r == next_sub && s1_addr_r == next_addr;
+  assign next_match[2] = s2_valid_r && !s2_fence_r && s2_buf_r == next_buf &&
+      s2_sub_r == next_sub && s2_addr_r == next_addr;
+  assign next_match[3] = s3_valid_r && !s3_fence_r && s3_buf_r == next_buf &&
+      s3_sub_r == next_sub && s3_addr_r == next_addr;
+
+  // the update now in stage 3 writes next cycle
+  assign next_conflict = s3_valid_r && !s3_fence_r && s3_buf_r == next_buf && s3_sub_r == next_sub;
+  assign next_read = !next_fence && next_match == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,6 +194,21 @@ module lrp_hist_bank
   always_ff @(posedge i_clk) begin
     if (fifo_pop) begin
       head_r <= fifo_head;
+    end
+    head_match_r <= next_match;
+    head_read_r  <= next_read;
+    head_wait_r  <= next_read && next_conflict;
+  end
+
+  // newest match wins
+  logic [FWD_DIST-1:0] fwd_sel;
+
+  always_comb begin
+    fwd_sel = '0;
+    for (int distance = FWD_DIST - 1; distance >= 0; distance--) begin
+      if (head_valid_r && head_match_r[distance]) begin
+        fwd_sel = FWD_DIST'(1) << distance;
+      end
     end
   end
 
@@ -185,19 +231,20 @@ module lrp_hist_bank
     s1_fwd_r   <= fwd_sel;
   end
 
-  // stage 2
+  // prefix sums in two adder levels
   logic [EV_LANES:0][PSUM_W-1:0] psum;
+  logic [PSUM_W-1:0] pair_low;
+  logic [PSUM_W-1:0] pair_high;
 
-  always_comb begin
-    logic [PSUM_W-1:0] sum;
-    sum = '0;
-    psum[0] = '0;
-    for (int lane = 0; lane < EV_LANES; lane++) begin
-      sum = sum + PSUM_W'(s1_res_r[lane]);
-      psum[lane+1] = sum;
-    end
-  end
+  assign pair_low  = PSUM_W'(s1_res_r[0]) + PSUM_W'(s1_res_r[1]);
+  assign pair_high = PSUM_W'(s1_res_r[2]) + PSUM_W'(s1_res_r[3]);
+  assign psum[0]   = '0;
+  assign psum[1]   = PSUM_W'(s1_res_r[0]);
+  assign psum[2]   = pair_low;
+  assign psum[3]   = pair_low + PSUM_W'(s1_res_r[2]);
+  assign psum[4]   = pair_low + pair_high;
 
+  // stage 2
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
@@ -219,64 +266,113 @@ module lrp_hist_bank
   // sub-arrays, [buffer][sub-array]
   bin_t [BUFFERS-1:0][SUBARRAYS-1:0] ram_rdata;
 
-  // old value
-  bin_t old;
-  logic [CNT_W-1:0] room;
-  logic [HITS_W-1:0] fit;
-  logic [PSUM_W-1:0] fit_psum;
-  bin_t updated;
-  logic [HITS_W-1:0] saturated;
+  // old value, zero when the previous update hits the same bin
+  bin_t base;
 
   always_comb begin
     case (s2_fwd_r)
-      3'b001:  old = s3_data_r;
-      3'b010:  old = s4_data_r;
-      3'b100:  old = s5_data_r;
-      default: old = ram_rdata[s2_buf_r][s2_sub_r];
+      4'b0001: base = '0;
+      4'b0010: base = s4_data_r;
+      4'b0100: base = s5_data_r;
+      4'b1000: base = s6_data_r;
+      default: base = ram_rdata[s2_buf_r][s2_sub_r];
     endcase
   end
 
-  // saturating add, hits applied in lane order
-  assign room = ~old.cnt;
+  // saturation candidates for a room of 0..7, and the full entry for more room
+  logic [ROOM_CASES-1:0][HITS_W-1:0] fit_case;
+  logic [ROOM_CASES-1:0][PSUM_W-1:0] fit_psum_case;
+  logic [ROOM_CASES-1:0][HITS_W-1:0] sat_case;
+  logic [PSUM_W-1:0] psum_all;
+
+  assign psum_all = s2_hits_r > HITS_W'(EV_LANES) ? s2_psum_r[EV_LANES] : s2_psum_r[s2_hits_r];
 
   always_comb begin
-    if (room[CNT_W-1:HITS_W] == '0 && room[HITS_W-1:0] < s2_hits_r) begin
-      fit = room[HITS_W-1:0];
-    end else begin
-      fit = s2_hits_r;
+    for (int room = 0; room < ROOM_CASES; room++) begin
+      if (HITS_W'(room) < s2_hits_r) begin
+        fit_case[room] = HITS_W'(room);
+        fit_psum_case[room] = s2_psum_r[room>EV_LANES?EV_LANES : room];
+        sat_case[room] = s2_hits_r - HITS_W'(room);
+      end else begin
+        fit_case[room] = s2_hits_r;
+        fit_psum_case[room] = psum_all;
+        sat_case[room] = '0;
+      end
     end
   end
-
-  assign fit_psum = fit > HITS_W'(EV_LANES) ? s2_psum_r[EV_LANES] : s2_psum_r[fit];
-  assign updated.cnt = old.cnt + CNT_W'(fit);
-  assign updated.rsum = old.rsum + RSUM_W'(fit_psum);
-  assign saturated = s2_hits_r - fit;
 
   // stage 3
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_write_r <= 1'b0;
-      s3_fence_r <= 1'b0;
-      s3_sat_r   <= '0;
+      s3_valid_r <= 1'b0;
     end else begin
-      s3_write_r <= s2_valid_r && !s2_fence_r;
-      s3_fence_r <= s2_valid_r && s2_fence_r;
-      s3_sat_r   <= s2_valid_r && !s2_fence_r ? saturated : '0;
+      s3_valid_r <= s2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s3_buf_r  <= s2_buf_r;
-    s3_sub_r  <= s2_sub_r;
-    s3_addr_r <= s2_addr_r;
-    s3_data_r <= updated;
-    s4_data_r <= s3_data_r;
-    s5_data_r <= s4_data_r;
+    s3_fence_r     <= s2_fence_r;
+    s3_buf_r       <= s2_buf_r;
+    s3_sub_r       <= s2_sub_r;
+    s3_addr_r      <= s2_addr_r;
+    s3_base_r      <= base;
+    s3_base_full_r <= &base.cnt[CNT_W-1:ROOM_W];
+    s3_hits_r      <= s2_hits_r;
+    s3_psum_all_r  <= psum_all;
+    s3_fit_r       <= fit_case;
+    s3_fit_psum_r  <= fit_psum_case;
+    s3_sat_r       <= sat_case;
   end
 
-  assign o_fence_retire = s3_fence_r;
-  assign o_fence_buf = s3_buf_r;
-  assign o_sat = s3_sat_r;
+  // saturating add: a room below 8 selects a candidate, more room takes the whole entry
+  logic [CNT_W-1:0] old_cnt;
+  logic [RSUM_W-1:0] old_rsum;
+  logic near_full;
+  logic [ROOM_W-1:0] room_left;
+  logic [HITS_W-1:0] fit;
+  logic [PSUM_W-1:0] fit_psum;
+  logic [HITS_W-1:0] saturated;
+  bin_t updated;
+
+  // The loop copy of the previous result is zero unless this update forwards it, and the base is
+  // zero if it does, so that the old value is an OR without a select on the loop through stage 4.
+  assign old_cnt = s3_base_r.cnt | s4_loop_r.cnt;
+  assign old_rsum = s3_base_r.rsum | s4_loop_r.rsum;
+  assign near_full = s3_base_full_r || s4_loop_full_r;
+  assign room_left = ~old_cnt[ROOM_W-1:0];
+  assign fit = near_full ? s3_fit_r[room_left] : s3_hits_r;
+  assign fit_psum = near_full ? s3_fit_psum_r[room_left] : s3_psum_all_r;
+  assign saturated = near_full ? s3_sat_r[room_left] : '0;
+  assign updated.cnt = old_cnt + CNT_W'(fit);
+  assign updated.rsum = old_rsum + RSUM_W'(fit_psum);
+
+  // stage 4
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_write_r <= 1'b0;
+      s4_fence_r <= 1'b0;
+      s4_sat_r   <= '0;
+    end else begin
+      s4_write_r <= s3_valid_r && !s3_fence_r;
+      s4_fence_r <= s3_valid_r && s3_fence_r;
+      s4_sat_r   <= s3_valid_r && !s3_fence_r ? saturated : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_buf_r <= s3_buf_r;
+    s4_sub_r <= s3_sub_r;
+    s4_addr_r <= s3_addr_r;
+    s4_data_r <= updated;
+    s4_loop_r <= s2_fwd_r[0] ? updated : '0;
+    s4_loop_full_r <= s2_fwd_r[0] && &updated.cnt[CNT_W-1:ROOM_W];
+    s5_data_r <= s4_data_r;
+    s6_data_r <= s5_data_r;
+  end
+
+  assign o_fence_retire = s4_fence_r;
+  assign o_fence_buf = s4_buf_r;
+  assign o_sat = s4_sat_r;
 
   // sweep read, clear two cycles later, data one cycle after that
   sub_t  sweep_sub;
@@ -339,8 +435,8 @@ module lrp_hist_bank
       addr_t ram_addr;
       bin_t  ram_wdata;
 
-      assign upd_read[b][s] = issue && need_read && head_r.buf_sel == 1'(b) && head_sub == 2'(s);
-      assign upd_write[b][s] = s3_write_r && s3_buf_r == 1'(b) && s3_sub_r == 2'(s);
+      assign upd_read[b][s] = head_read && head_r.buf_sel == 1'(b) && head_sub == 2'(s);
+      assign upd_write[b][s] = s4_write_r && s4_buf_r == 1'(b) && s4_sub_r == 2'(s);
       assign sweep_read[b][s] = i_sweep_read && i_sweep_buf == 1'(b) && sweep_sub == 2'(s);
       assign sweep_clear[b][s] = sweep_d2_valid_r && sweep_d2_buf_r == 1'(b) &&
           sweep_d2_sub_r == 2'(s);
@@ -355,7 +451,7 @@ module lrp_hist_bank
           ram_addr = ram_addr | head_addr;
         end
         if (upd_write[b][s]) begin
-          ram_addr = ram_addr | s3_addr_r;
+          ram_addr = ram_addr | s4_addr_r;
         end
         if (sweep_read[b][s]) begin
           ram_addr = ram_addr | sweep_addr;
@@ -371,7 +467,7 @@ module lrp_hist_bank
       always_comb begin
         ram_wdata = '0;
         if (upd_write[b][s]) begin
-          ram_wdata = s3_data_r;
+          ram_wdata = s4_data_r;
         end else if (init_write) begin
           ram_wdata = i_init_data;
         end
@@ -412,7 +508,8 @@ module lrp_hist_bank
     end
   end
 
-  assign o_idle = fifo_empty && !head_valid_r && !s1_valid_r && !s2_valid_r && !s3_write_r && !s3_fence_r;
+  assign o_idle = fifo_empty && !head_valid_r && !s1_valid_r && !s2_valid_r && !s3_valid_r &&
+      !s4_write_r && !s4_fence_r;
 
 `ifndef SYNTHESIS
   logic [EV_LANES-1:0] push_hits_bad;
@@ -442,7 +539,42 @@ module lrp_hist_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r && head_r.fence |-> issue);
 
   a_fence_no_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_write_r && s3_fence_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s4_write_r && s4_fence_r));
+
+  // precomputed matches against a direct comparison with the stages
+  logic [FWD_DIST-1:0] direct_match;
+  logic direct_conflict;
+
+  assign direct_match[0] = s1_valid_r && !s1_fence_r && s1_buf_r == head_r.buf_sel &&
+      s1_sub_r == head_sub && s1_addr_r == head_addr;
+  assign direct_match[1] = s2_valid_r && !s2_fence_r && s2_buf_r == head_r.buf_sel &&
+      s2_sub_r == head_sub && s2_addr_r == head_addr;
+  assign direct_match[2] = s3_valid_r && !s3_fence_r && s3_buf_r == head_r.buf_sel &&
+      s3_sub_r == head_sub && s3_addr_r == head_addr;
+  assign direct_match[3] = s4_write_r && s4_buf_r == head_r.buf_sel && s4_sub_r == head_sub &&
+      s4_addr_r == head_addr;
+  assign direct_conflict = s4_write_r && s4_buf_r == head_r.buf_sel && s4_sub_r == head_sub;
+
+  a_match_precomputed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r |-> head_match_r == direct_match);
+
+  a_read_precomputed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r |-> head_read_r == (!head_r.fence && direct_match == '0));
+
+  a_wait_precomputed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r |-> head_wait_r == (head_read_r && direct_conflict));
+
+  a_one_old_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && !s3_fence_r |-> s3_base_r == '0 || s4_loop_r == '0);
+
+  a_full_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && !s3_fence_r |-> s3_base_full_r == &s3_base_r.cnt[CNT_W-1:ROOM_W] &&
+      s4_loop_full_r == &s4_loop_r.cnt[CNT_W-1:ROOM_W]);
 
   a_pop_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({fifo_pop, issue}));

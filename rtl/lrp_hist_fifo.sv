@@ -21,13 +21,14 @@ module lrp_hist_fifo #(
     $error("lrp_hist_fifo: DEPTH must be a power of two of at least 2 and at least PUSHES");
   end
 
-  logic [ ADDR_W-1:0]             write_ptr_r;
+  logic [ ADDR_W-1:0]             tail_r;
   logic [ ADDR_W-1:0]             read_ptr_r;
   logic [LEVEL_W-1:0]             level_r;
+  logic [LEVEL_W-1:0]             stored_r;
   logic [LEVEL_W-1:0]             room;
   logic                           pop;
 
-  // pushes are packed in lane order; a push beyond the room is dropped and flagged below
+  // slots are handed out in lane order at the push; a push beyond the room is dropped and flagged below
   logic [ PUSHES-1:0]             accept;
   logic [ PUSHES-1:0][ADDR_W-1:0] slot;
   logic [COUNT_W-1:0]             push_count;
@@ -41,7 +42,7 @@ module lrp_hist_fifo #(
     push_count = '0;
     for (int lane = 0; lane < PUSHES; lane++) begin
       accept[lane] = i_push[lane] && seen < room;
-      slot[lane]   = write_ptr_r + ADDR_W'(seen);
+      slot[lane]   = tail_r + ADDR_W'(seen);
       if (i_push[lane]) begin
         seen = seen + 1'b1;
       end
@@ -51,18 +52,42 @@ module lrp_hist_fifo #(
     end
   end
 
-  // pointers
+  // staging: the pushes of a cycle are written into the storage one cycle later, so that the
+  // port timing does not reach the storage write enables
+  logic [ PUSHES-1:0]             stage_valid_r;
+  logic [ PUSHES-1:0][ADDR_W-1:0] stage_slot_r;
+  logic [ PUSHES-1:0][ WIDTH-1:0] stage_data_r;
+  logic [COUNT_W-1:0]             stage_count_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_ptr_r <= '0;
-      read_ptr_r  <= '0;
-      level_r     <= '0;
+      stage_valid_r <= '0;
+      stage_count_r <= '0;
     end else begin
-      write_ptr_r <= write_ptr_r + ADDR_W'(push_count);
+      stage_valid_r <= accept;
+      stage_count_r <= push_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_slot_r <= slot;
+    stage_data_r <= i_data;
+  end
+
+  // pointers; level counts the staged entries, stored only those in the storage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r     <= '0;
+      read_ptr_r <= '0;
+      level_r    <= '0;
+      stored_r   <= '0;
+    end else begin
+      tail_r <= tail_r + ADDR_W'(push_count);
       if (pop) begin
         read_ptr_r <= read_ptr_r + 1'b1;
       end
-      level_r <= level_r + LEVEL_W'(push_count) - LEVEL_W'(pop);
+      level_r  <= level_r + LEVEL_W'(push_count) - LEVEL_W'(pop);
+      stored_r <= stored_r + LEVEL_W'(stage_count_r) - LEVEL_W'(pop);
     end
   end
 
@@ -71,13 +96,25 @@ module lrp_hist_fifo #(
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < PUSHES; lane++) begin
-      if (accept[lane]) begin
-        mem_r[slot[lane]] <= i_data[lane];
+      if (stage_valid_r[lane]) begin
+        mem_r[stage_slot_r[lane]] <= stage_data_r[lane];
       end
     end
   end
 
-  assign o_data  = mem_r[read_ptr_r];
+  // head, taken from the staging when the storage holds nothing older
+  logic [WIDTH-1:0] stage_first;
+
+  always_comb begin
+    stage_first = stage_data_r[PUSHES-1];
+    for (int lane = PUSHES - 2; lane >= 0; lane--) begin
+      if (stage_valid_r[lane]) begin
+        stage_first = stage_data_r[lane];
+      end
+    end
+  end
+
+  assign o_data  = stored_r != '0 ? mem_r[read_ptr_r] : stage_first;
   assign o_empty = level_r == '0;
   assign o_level = level_r;
 
@@ -103,12 +140,21 @@ module lrp_hist_fifo #(
   a_level_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH));
 
+  a_level_covers_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      level_r == stored_r + LEVEL_W'(stage_count_r));
+
   logic [ADDR_W-1:0] level_end;
 
   assign level_end = read_ptr_r + ADDR_W'(level_r);
 
   a_level_matches_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_end == write_ptr_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_end == tail_r);
+
+  a_stage_first_at_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stored_r == '0 && stage_valid_r != '0 |-> stage_slot_r[0] == read_ptr_r ||
+      !stage_valid_r[0]);
 `endif
 
 endmodule

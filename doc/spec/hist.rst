@@ -90,7 +90,7 @@ The pipeline issues one entry per cycle, except for the sub-array waits describe
 Update pipeline
 ---------------
 
-An update issued in cycle t goes through four stages:
+An update issued in cycle t goes through five stages:
 
 .. list-table::
    :header-rows: 1
@@ -106,19 +106,25 @@ An update issued in cycle t goes through four stages:
      - prefix sums of the residuals
    * - t+2
      - 2
-     - take the old value (read data or forwarded value), add with saturation
+     - select the old value (read data or a result forwarded from distance 2, 3 or 4), saturation
+       candidates for every room below 8
    * - t+3
      - 3
+     - take the result forwarded from distance 1 if any, add with saturation
+   * - t+4
+     - 4
      - write the new value back, report saturated hits
 
-An update is in flight from its issue until its write, so in cycle t the updates issued in cycles t-1, t-2 and
-t-3 are in flight. When the entry at the head matches an update in flight (same buffer and same bin), it does not
-read the RAM. It takes as its old value the result of the matching update that was issued last, which covers
-distances of one, two and three cycles. When there is no match, the entry reads the RAM. Since the update issued
-in cycle t-3 writes its sub-array in cycle t, a head entry that has to read and targets the same buffer and
+An update is in flight from its issue until its write, so in cycle t the updates issued in cycles t-1 to t-4 are
+in flight. When the entry at the head matches an update in flight (same buffer and same bin), it does not read
+the RAM. It takes as its old value the result of the matching update that was issued last, which covers
+distances of one to four cycles. When there is no match, the entry reads the RAM. Since the update issued in
+cycle t-4 writes its sub-array in cycle t, a head entry that has to read and targets the same buffer and
 sub-array as that write waits one cycle. Nothing is issued in that cycle. A head entry that forwards never waits.
+The distance counts cycles, not updates, so a cycle without an issue (a wait or an empty issue register) also
+counts.
 
-Saturation is applied in stage 2. With old value (cnt, rsum), hits h and residuals r0..r3:
+Saturation is applied in stage 3. With old value (cnt, rsum), hits h and residuals r0..r3:
 
 * ``room = 1023 - cnt``
 * ``k = min(h, room)``
@@ -127,7 +133,7 @@ Saturation is applied in stage 2. With old value (cnt, rsum), hits h and residua
 * saturated hits ``s = h - k``
 
 The hits of the entry are therefore applied in ascending lane order until the bin is full. A hit that does not
-fit is counted as saturated, and its residual is not added. ``o_sat_events[bank]`` is s in the write cycle t+3
+fit is counted as saturated, and its residual is not added. ``o_sat_events[bank]`` is s in the write cycle t+4
 of the update, and 0 in every cycle without a write. h = 0 and h = 5..7 are illegal (an assertion fails). An entry
 with h = 0 is written back unchanged, and h = 5..7 is applied as if r4..r6 were zero.
 
@@ -135,10 +141,10 @@ Fences
 ------
 
 A fence entry (``fence`` = 1) carries the buffer select of the point it closes. It never reads, writes or waits.
-It passes the stages like an update and retires from its bank in the cycle when it reaches stage 3, by which time
+It passes the stages like an update and retires from its bank in the cycle when it reaches stage 4, by which time
 every entry issued before it in that bank has been written. When the fence of buffer b has retired from all ten
 banks, ``o_fence_done`` is high for one cycle, the cycle after the last bank's retirement, with
-``o_fence_buf`` = b. A fence entry pushed in cycle p into idle banks thus gives ``o_fence_done`` in cycle p+6.
+``o_fence_buf`` = b. A fence entry pushed in cycle p into idle banks thus gives ``o_fence_done`` in cycle p+7.
 
 Buffer ownership
 ----------------
@@ -293,17 +299,41 @@ Formal proof
 ------------
 
 ``dv/formal/hist`` holds a SymbiYosys proof that the update pipeline loses and duplicates no increment. The harness
-instantiates two banks of one slot of 16 bins (sub-arrays of 4 words) with 32-entry FIFOs. Free inputs drive up to
-four entries per bank and cycle, limited to the FIFO room, with hits 1 to 4, any residuals, fences and both buffers.
-Each bank tracks one bin and buffer, chosen freely in the reset cycle. The initial clear writes a freely chosen word
-(the bank's ``i_init_data``, tied to zero in lrp_hist), so the tracked bin can start close to saturation. The
-harness keeps a shadow of the tracked bin, updated with the saturation rule above as entries are pushed. When the
-bank is idle it may read the bin through the sweep port, and three cycles later the data must equal the shadow.
-It also checks that every fence pushed has retired once the bank is idle, and that ``o_sat`` never exceeds 4.
+instantiates one bank of one slot of 8 bins (sub-arrays of 2 words, so the initial clear takes two cycles) with a
+4-entry FIFO. Free inputs drive up to four entries per cycle, limited to the FIFO room, with hits 1 to 4, any
+residuals, fences and both buffers. The harness tracks one bin and buffer, chosen freely in the reset cycle. The
+initial clear writes a freely chosen word (the bank's ``i_init_data``, tied to zero in lrp_hist), so the tracked
+bin can start close to saturation.
 
-The proof is a bounded model check of depth 16 cycles from reset (engine abc bmc3, under a minute). Deeper runs did
-not finish within 5 minutes. Because the reset and the initial clear take five cycles, this depth covers read-backs
-after at most two updates, which includes forwarding at distance one and saturation from the preset value. Longer
-sequences (forwarding at distances two and three, sub-array waits) are covered by running the same harness in the
-simulator with random inputs (``dv/formal/hist/tb_lrp_hist_fv.sv``), where each property is also written as a
-concurrent assertion.
+The harness applies the saturation rule above to two shadows of the tracked bin. The first is updated as entries
+are pushed. When the bank is idle, the harness may read the bin through the sweep port, and three cycles later
+the data must equal this shadow. The second is updated as entries issue, and the value that every update of the
+tracked bin computes in stage 3 must equal it. The harness also checks that every fence pushed has retired once
+the bank is idle, and that ``o_sat`` never exceeds 4. The bank's own proof assertions (one access per sub-array
+and cycle, no read of a sub-array that is being written) are part of every task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Depth
+     - Covers
+   * - pipeline
+     - bounded model check from reset (abc bmc3), read-back check left out
+     - 20 cycles
+     - stage-3 results after forwarding at distance 2, 3 and 4 and after a sub-array wait, reached at steps 11,
+       12, 13 and 14
+   * - readback
+     - bounded model check from reset (abc bmc3), every property
+     - 15 cycles
+     - read-backs after up to two updates, including forwarding at distance 1 and saturation from the preset
+   * - cover
+     - cover traces (smtbmc)
+     - 20 cycles
+     - read-backs after forwarding at distance 2, 3 and 4 and after a wait, reached at steps 16 to 19
+
+The three tasks take about four minutes together (``make formal``). Deeper read-back runs did not finish within
+several minutes, which is why the result check at stage 3 carries the deeper sequences. Longer runs with two banks
+of 16 bins and 32-entry FIFOs are simulated with random inputs (``dv/formal/hist/tb_lrp_hist_fv.sv``), where every
+property and cover point is also written as a concurrent assertion or cover property.

@@ -3,7 +3,9 @@ module lrp_hist_fv
 #(
     parameter int FV_BANKS = 2,
     parameter int FV_BINS = 16,
-    parameter int FV_FIFO_DEPTH = BANK_FIFO_DEPTH
+    parameter int FV_FIFO_DEPTH = BANK_FIFO_DEPTH,
+    parameter int FV_LANES = EV_LANES,
+    parameter int FV_RES_BITS = RES_W
 ) (
     input logic                              i_clk,
     input logic [FV_BANKS-1:0][EV_LANES-1:0] i_push_valid,
@@ -21,6 +23,7 @@ module lrp_hist_fv
 
 `ifndef FORMAL
   int failures = 0;
+  int covered[5] = '{default: 0};
 `endif
 
   // reset cycles, then running; the simulator needs a second one to sample known values
@@ -29,6 +32,25 @@ module lrp_hist_fv
 `else
   localparam int RESET_CYCLES = 2;
 `endif
+
+  // saturating add of one entry, hits in lane order
+  function automatic bin_t add_entry(bin_t value, upd_t entry);
+    logic [CNT_W-1:0] room;
+    logic [CNT_W-1:0] taken;
+    logic [RSUM_W-1:0] added;
+    bin_t result;
+    room  = CNT_W'(1023) - value.cnt;
+    taken = CNT_W'(entry.hits) < room ? CNT_W'(entry.hits) : room;
+    added = '0;
+    for (int hit = 0; hit < EV_LANES; hit++) begin
+      if (CNT_W'(hit) < taken) begin
+        added = added + RSUM_W'(entry.res[hit]);
+      end
+    end
+    result.cnt  = value.cnt + taken;
+    result.rsum = value.rsum + added;
+    return result;
+  endfunction
 
   logic [RESET_CYCLES-1:0] reset_r = '0;
   logic rst_n_r;
@@ -94,10 +116,12 @@ module lrp_hist_fv
         if (!i_push[k][lane].fence) begin
           push[lane].bin  = BIN_W'(i_push[k][lane].bin[BIN_BITS-1:0]);
           push[lane].hits = HITS_W'(i_push[k][lane].hits[1:0]) + 1'b1;
-          push[lane].res  = i_push[k][lane].res;
+          for (int hit = 0; hit < EV_LANES; hit++) begin
+            push[lane].res[hit] = RES_W'(i_push[k][lane].res[hit][FV_RES_BITS-1:0]);
+          end
         end
         push_valid[lane] = 1'b0;
-        if (i_push_valid[k][lane] && rst_n_r && !init_r && !window && !check_start &&
+        if (i_push_valid[k][lane] && lane < FV_LANES && rst_n_r && !init_r && !window && !check_start &&
             count < FIFO_DEPTH - int'(level)) begin
           push_valid[lane] = 1'b1;
           count++;
@@ -135,6 +159,23 @@ module lrp_hist_fv
         .o_idle        (idle)
     );
 
+    // how the updates of the tracked bin since the last read-back were served: forwarded at
+    // distance 2, 3 or 4, or issued after a sub-array wait
+    localparam int SEEN_W = 4;
+
+    logic tracked_s2;
+    logic tracked_head;
+    logic [SEEN_W-1:0] seen_r;
+    logic [SEEN_W-1:0] seen;
+    logic [SEEN_W-1:0] expect_seen_r;
+
+    assign tracked_s2 = u_bank.s2_valid_r && !u_bank.s2_fence_r && u_bank.s2_buf_r == track_buf_r &&
+        {u_bank.s2_addr_r, u_bank.s2_sub_r} == track_bin_r;
+    assign tracked_head = u_bank.head_valid_r && !u_bank.head_r.fence &&
+        u_bank.head_r.buf_sel == track_buf_r && u_bank.head_r.bin[BIN_BITS-1:0] == track_bin_r;
+    assign seen = seen_r | {tracked_head && u_bank.head_wait_r,
+                            tracked_s2 ? u_bank.s2_fwd_r[3:1] : 3'b000};
+
     // shadow of the tracked bin, saturating in lane order
     bin_t shadow_r;
     bin_t shadow;
@@ -144,9 +185,6 @@ module lrp_hist_fv
     logic [15:0] fences_pushed;
 
     always_comb begin
-      logic [ CNT_W-1:0] room;
-      logic [ CNT_W-1:0] taken;
-      logic [RSUM_W-1:0] added;
       shadow = shadow_r;
       fences_pushed = fences_pushed_r;
       for (int lane = 0; lane < EV_LANES; lane++) begin
@@ -155,21 +193,45 @@ module lrp_hist_fv
         end
         if (push_valid[lane] && !push[lane].fence && push[lane].buf_sel == track_buf_r &&
             push[lane].bin[BIN_BITS-1:0] == track_bin_r) begin
-          room  = CNT_W'(1023) - shadow.cnt;
-          taken = CNT_W'(push[lane].hits) < room ? CNT_W'(push[lane].hits) : room;
-          added = '0;
-          for (int hit = 0; hit < EV_LANES; hit++) begin
-            if (CNT_W'(hit) < taken) begin
-              added = added + RSUM_W'(push[lane].res[hit]);
-            end
-          end
-          shadow.cnt  = shadow.cnt + taken;
-          shadow.rsum = shadow.rsum + added;
+          shadow = add_entry(shadow, push[lane]);
         end
       end
     end
 
     assign check_start = i_check[k] && rst_n_r && !init_r && idle && !window;
+
+    // The same shadow applied in issue order gives the result every update of the tracked bin must
+    // compute in stage 3. This local check reaches deeper than the read-back.
+    localparam int RESULT_STAGE = 3;
+
+    logic tracked_issue;
+    bin_t issued_r;
+    bin_t issued;
+    logic [RESULT_STAGE-1:0] result_valid_r;
+    bin_t [RESULT_STAGE-1:0] result_r;
+    logic waited_r;
+    logic [RESULT_STAGE-1:0] result_waited_r;
+    logic [2:0] result_fwd_r;
+
+    assign tracked_issue = u_bank.issue && tracked_head;
+    assign issued = tracked_issue ? add_entry(issued_r, u_bank.head_r) : issued_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n_r) begin
+        issued_r <= i_preset[k];
+        result_valid_r <= '0;
+      end else begin
+        issued_r <= check_start ? '0 : issued;
+        result_valid_r <= {result_valid_r[RESULT_STAGE-2:0], tracked_issue};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      result_r <= {result_r[RESULT_STAGE-2:0], issued};
+      waited_r <= u_bank.head_valid_r && u_bank.head_wait_r;
+      result_waited_r <= {result_waited_r[RESULT_STAGE-2:0], tracked_issue && waited_r};
+      result_fwd_r <= u_bank.s2_fwd_r[3:1];
+    end
 
     always_ff @(posedge i_clk) begin
       if (!rst_n_r) begin
@@ -179,7 +241,9 @@ module lrp_hist_fv
         check_d2_r <= 1'b0;
         fences_pushed_r <= '0;
         fences_retired_r <= '0;
+        seen_r <= '0;
       end else begin
+        seen_r <= check_start ? '0 : seen;
         shadow_r <= check_start ? '0 : shadow;
         check_rd_r <= check_start;
         check_d1_r <= check_rd_r;
@@ -192,6 +256,7 @@ module lrp_hist_fv
     always_ff @(posedge i_clk) begin
       if (check_start) begin
         expect_r <= shadow;
+        expect_seen_r <= seen;
       end
     end
 
@@ -203,11 +268,40 @@ module lrp_hist_fv
     p_fences :
     assert property (@(posedge i_clk) !rst_n_r || !idle || fences_pushed_r == fences_retired_r);
 
+    p_result :
+    assert property (@(posedge i_clk) !rst_n_r || !result_valid_r[RESULT_STAGE-1] ||
+        u_bank.updated == result_r[RESULT_STAGE-1]);
+
     p_sat_range :
     assert property (@(posedge i_clk) !rst_n_r || sat <= HITS_W'(EV_LANES));
 
     c_saturated :
-    cover property (@(posedge i_clk) check_d2_r && expect_r.cnt == '1);
+    cover property (@(posedge i_clk) rst_n_r && check_d2_r && expect_r.cnt == '1);
+
+    c_forward_2 :
+    cover property (@(posedge i_clk) rst_n_r && check_d2_r && expect_seen_r[0]);
+
+    c_forward_3 :
+    cover property (@(posedge i_clk) rst_n_r && check_d2_r && expect_seen_r[1]);
+
+    c_forward_4 :
+    cover property (@(posedge i_clk) rst_n_r && check_d2_r && expect_seen_r[2]);
+
+    c_wait :
+    cover property (@(posedge i_clk) rst_n_r && check_d2_r && expect_seen_r[3]);
+
+    c_result_forward_2 :
+    cover property (@(posedge i_clk) rst_n_r && result_valid_r[RESULT_STAGE-1] && result_fwd_r[0]);
+
+    c_result_forward_3 :
+    cover property (@(posedge i_clk) rst_n_r && result_valid_r[RESULT_STAGE-1] && result_fwd_r[1]);
+
+    c_result_forward_4 :
+    cover property (@(posedge i_clk) rst_n_r && result_valid_r[RESULT_STAGE-1] && result_fwd_r[2]);
+
+    c_result_wait :
+    cover property (@(posedge i_clk) rst_n_r && result_valid_r[RESULT_STAGE-1] &&
+        result_waited_r[RESULT_STAGE-1]);
 `else
     p_value :
     assert property (@(posedge i_clk) check_d2_r |-> sweep_data == expect_r)
@@ -217,9 +311,29 @@ module lrp_hist_fv
     assert property (@(posedge i_clk) disable iff (!rst_n_r) idle |-> fences_pushed_r == fences_retired_r)
     else failures++;
 
+    p_result :
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
+        result_valid_r[RESULT_STAGE-1] |-> u_bank.updated == result_r[RESULT_STAGE-1])
+    else failures++;
+
     p_sat_range :
     assert property (@(posedge i_clk) disable iff (!rst_n_r) sat <= HITS_W'(EV_LANES))
     else failures++;
+
+    c_saturated :
+    cover property (@(posedge i_clk) check_d2_r && expect_r.cnt == '1) covered[0]++;
+
+    c_forward_2 :
+    cover property (@(posedge i_clk) check_d2_r && expect_seen_r[0]) covered[1]++;
+
+    c_forward_3 :
+    cover property (@(posedge i_clk) check_d2_r && expect_seen_r[1]) covered[2]++;
+
+    c_forward_4 :
+    cover property (@(posedge i_clk) check_d2_r && expect_seen_r[2]) covered[3]++;
+
+    c_wait :
+    cover property (@(posedge i_clk) check_d2_r && expect_seen_r[3]) covered[4]++;
 `endif
   end
 

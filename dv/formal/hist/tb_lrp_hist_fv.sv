@@ -81,7 +81,11 @@ module tb_lrp_hist_fv;
     $display(
         "read-back checks %0d (saturated %0d, other counts above 1 %0d), failed assertions %0d",
         checks, saturated_checks, busy_checks, u_fv.failures);
-    if (u_fv.failures == 0 && checks > 0 && saturated_checks > 0 && busy_checks > 0) begin
+    $display("covers: saturated %0d, forwarded at distance 2/3/4 %0d/%0d/%0d, waited %0d",
+             u_fv.covered[0], u_fv.covered[1], u_fv.covered[2], u_fv.covered[3], u_fv.covered[4]);
+    if (u_fv.failures == 0 && checks > 0 && saturated_checks > 0 && busy_checks > 0 &&
+        u_fv.covered[0] > 0 && u_fv.covered[1] > 0 && u_fv.covered[2] > 0 &&
+        u_fv.covered[3] > 0 && u_fv.covered[4] > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("formal harness properties failed or did not run");

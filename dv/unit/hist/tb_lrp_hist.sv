@@ -93,6 +93,7 @@ module tb_lrp_hist;
   stage_t st1_m[BANKS];
   stage_t st2_m[BANKS];
   stage_t st3_m[BANKS];
+  stage_t st4_m[BANKS];
 
   int cycle_after_reset;
   bit fence_seen_m[BUFFERS][BANKS];
@@ -113,7 +114,7 @@ module tb_lrp_hist;
   sbin_t out_m;
 
   // coverage of the model
-  int cov_fwd[4];
+  int cov_fwd[5];
   int cov_wait;
   int cov_sat_full;
   int cov_sat_part;
@@ -139,6 +140,7 @@ module tb_lrp_hist;
       st1_m[bank] = '{default: 0};
       st2_m[bank] = '{default: 0};
       st3_m[bank] = '{default: 0};
+      st4_m[bank] = '{default: 0};
       for (int b = 0; b < BUFFERS; b++) begin
         fence_seen_m[b][bank] = 0;
         for (int s = 0; s < SLOTS; s++) begin
@@ -202,7 +204,7 @@ module tb_lrp_hist;
     bit retire;
     stage_t issued;
     upd_t h;
-    retire = st3_m[bank].valid && st3_m[bank].fence;
+    retire = st4_m[bank].valid && st4_m[bank].fence;
     issue  = 0;
     issued = '{default: 0};
     if (head_valid_m[bank]) begin
@@ -218,7 +220,10 @@ module tb_lrp_hist;
       end else if (same_bin(st3_m[bank], bank, h)) begin
         issue = 1;
         cov_fwd[3]++;
-      end else if (same_sub(st3_m[bank], h)) begin
+      end else if (same_bin(st4_m[bank], bank, h)) begin
+        issue = 1;
+        cov_fwd[4]++;
+      end else if (same_sub(st4_m[bank], h)) begin
         issue = 0;
         cov_wait++;
       end else begin
@@ -235,6 +240,7 @@ module tb_lrp_hist;
       end
     end
     pop = fifo_m[bank].size() > 0 && (!head_valid_m[bank] || issue);
+    st4_m[bank] = st3_m[bank];
     st3_m[bank] = st2_m[bank];
     st2_m[bank] = st1_m[bank];
     st1_m[bank] = issued;
@@ -274,10 +280,10 @@ module tb_lrp_hist;
                fifo_level[bank], fifo_m[bank].size());
       end
       if (!ok(
-              sat_events[bank], st3_m[bank].valid && !st3_m[bank].fence ? st3_m[bank].sat : 0
+              sat_events[bank], st4_m[bank].valid && !st4_m[bank].fence ? st4_m[bank].sat : 0
           ) && errors < 30) begin
         $error("cycle %0d: sat_events[%0d] got %0d expected %0d", cycle_after_reset, bank,
-               sat_events[bank], st3_m[bank].sat);
+               sat_events[bank], st4_m[bank].sat);
       end
     end
     check("fence_done", fence_done, fence_done_m);
@@ -339,7 +345,7 @@ module tb_lrp_hist;
 
     // banks
     for (int bank = 0; bank < BANKS; bank++) begin
-      retire_buf[bank] = st3_m[bank].buf_sel;
+      retire_buf[bank] = st4_m[bank].buf_sel;
       retire[bank] = bank_step(bank, upd_valid[bank], upd[bank]);
     end
 
@@ -690,8 +696,8 @@ module tb_lrp_hist;
 
     $display("cycles %0d, checks %0d, swept bin checks %0d, errors %0d", cycles, checks,
              bin_checks, errors);
-    $display("issue: read %0d, forwarded at distance 1/2/3: %0d/%0d/%0d, sub-array waits %0d",
-             cov_fwd[0], cov_fwd[1], cov_fwd[2], cov_fwd[3], cov_wait);
+    $display("issue: read %0d, forwarded at distance 1/2/3/4: %0d/%0d/%0d/%0d, sub-array waits %0d",
+             cov_fwd[0], cov_fwd[1], cov_fwd[2], cov_fwd[3], cov_fwd[4], cov_wait);
     $display("saturation: fully saturated entries %0d, partly saturated %0d", cov_sat_full,
              cov_sat_part);
     $display(
@@ -699,7 +705,8 @@ module tb_lrp_hist;
         cov_fence, cov_sweeps[0], cov_sweeps[1], cov_credit_stall, cov_dump_stall, cov_resets);
 
     // the stimulus must have reached every case it is meant to cover
-    if (cov_fwd[1] == 0 || cov_fwd[2] == 0 || cov_fwd[3] == 0 || cov_wait == 0 || cov_sat_full == 0 ||
+    if (cov_fwd[1] == 0 || cov_fwd[2] == 0 || cov_fwd[3] == 0 || cov_fwd[4] == 0 || cov_wait == 0 ||
+        cov_sat_full == 0 ||
         cov_sat_part == 0 || cov_sweeps[0] < 2 || cov_sweeps[1] < 2 || cov_credit_stall == 0 ||
         cov_dump_stall == 0 || cov_resets == 0) begin
       $error("stimulus missed a case it must cover");
