@@ -49,6 +49,8 @@ help:
 	@echo "  clean        remove $(BUILD)/"
 	@echo "  synth        synthesis of SYN_TOP=$(SYN_TOP) at the slow corner, reports in $(BUILD)/synth/"
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
+	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
+	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
 	@echo "variables:"
 	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
 	@echo "example: make test TEST=bank_storm SEED=3"
@@ -175,3 +177,61 @@ mutants: $(MUTANT_TABLE) $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh $(MUTANT_TABLE) $(TEST_LIST) $(BUILD)/mutants \
 	  $(SEED) $(MUTANT_TIMEOUT) $(JOBS) $(MUTANTS)
+
+# coverage
+# The top-level testbench is built once with line, branch and user coverage and
+# the cover points of COV_BIND bound in. Every top-level test expected to pass
+# runs at SEED, and the merged result must reach COV_MIN percent of the lines and
+# branches of rtl/ and hit every cover point, except shortfalls listed in COV_KNOWN.
+COV_DIR ?= $(BUILD)/cov
+COV_TOP ?= tb_top
+COV_FILES ?= dv/tb/tb.f
+COV_BIND ?= dv/coverage/lrp_cover.sv
+COV_EXCLUDE ?= dv/coverage/exclusions.txt
+COV_KNOWN ?= dv/coverage/known.txt
+COV_MIN ?= 90
+COV_TIMEOUT ?= $(TEST_TIMEOUT)
+
+.PHONY: coverage
+
+coverage: $(TEST_LIST) $(COV_FILES) $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN)
+	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
+	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null && command -v python3 > /dev/null \
+	  || { echo "coverage needs $(VERILATOR), verilator_coverage and python3 on PATH" >&2; exit 1; }
+	@mkdir -p $(COV_DIR)
+	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' > $(COV_DIR)/selected.txt
+	@status=0; \
+	VERILATOR=$(VERILATOR) bash dv/coverage/run.sh $(COV_DIR)/selected.txt $(COV_DIR) $(SEED) $(COV_TIMEOUT) \
+	  $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND) || status=$$?; \
+	if [[ -s $(COV_DIR)/merged.dat ]]; then \
+	  python3 dv/coverage/summary.py $(COV_DIR)/merged.dat $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN) $(COV_MIN) \
+	    | tee $(COV_DIR)/summary.txt || status=1; \
+	fi; \
+	exit $$status
+
+# formal proof
+# Every task of FORMAL_SBY runs in FORMAL_DIR. The run passes only if sby exits
+# with 0 and each task ends with its PASS line.
+FORMAL_SBY ?= dv/formal/hist/hist.sby
+FORMAL_DIR ?= $(BUILD)/formal
+FORMAL_TIMEOUT ?= 3600
+
+.PHONY: formal
+
+formal: $(FORMAL_SBY)
+	@command -v sby > /dev/null && command -v yosys > /dev/null || { echo "formal needs sby and yosys on PATH" >&2; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@name=$$(basename $(FORMAL_SBY) .sby); \
+	tasks=$$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF && $$1 !~ /^#/ { print $$1 }' $(FORMAL_SBY)); \
+	[[ -n "$$tasks" ]] || { echo "no tasks in $(FORMAL_SBY)" >&2; exit 1; }; \
+	status=0; \
+	timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$$name $(FORMAL_SBY) > $(FORMAL_DIR)/$$name.log 2>&1 || status=$$?; \
+	for task in $$tasks; do \
+	  if grep -q "\] DONE (PASS, rc=0)" $(FORMAL_DIR)/$${name}_$$task/logfile.txt 2> /dev/null; then \
+	    echo "$$name $$task: PASS"; \
+	  else \
+	    echo "$$name $$task: FAIL, see $(FORMAL_DIR)/$${name}_$$task/logfile.txt"; status=1; \
+	  fi; \
+	done; \
+	[[ $$status -eq 0 ]] || echo "formal proof failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; \
+	exit $$status
