@@ -1387,6 +1387,7 @@
     task t_factory_ref_rows();
       bit [31:0] d;
       int row[2];
+      int apart;
       int diffs[$];
       dv_point a;
       dv_point b;
@@ -1422,9 +1423,12 @@
         apb.read(REG_TBL_DATA, d);
         row[i] = $signed(d[15:0]);
       end
-      // 6 ns is 96 LSB, 1536 in 1/16 LSB
-      check(row[1] - row[0] > 1536 - 160 && row[1] - row[0] < 1536 + 160, $sformatf(
-            "reference rows 64 and 65 are %0d and %0d, not 6 ns apart", row[0], row[1]));
+      // the two channels also differ by their own plant offsets, up to 1 ns
+      apart = int'((plant.measured_ns(65, plant.ref_ns + plant.ref_extra_ns[1]) -
+                    plant.measured_ns(64, plant.ref_ns + plant.ref_extra_ns[0])) / TDC_LSB_NS * 16.0);
+      check(apart > 1536 - 320 && apart < 1536 + 320, $sformatf("plant reference channels %0d/16 LSB apart", apart));
+      check(row[1] - row[0] > apart - 64 && row[1] - row[0] < apart + 64, $sformatf(
+            "reference rows 64 and 65 are %0d and %0d, not %0d/16 LSB apart", row[0], row[1], apart));
       if (model.points.size() < 5) return;
       a = model.points[3];
       b = model.points[4];
@@ -1448,8 +1452,8 @@
         int med;
         diffs.sort();
         med = diffs[diffs.size() / 2];
-        $display("factory_ref_rows: rows %0d %0d, median range change with channel 65 lost %0d/16 LSB over %0d channels",
-                 row[0], row[1], med, diffs.size());
+        $display("factory_ref_rows: rows %0d %0d (plant %0d apart), %s %0d/16 LSB over %0d channels",
+                 row[0], row[1], apart, "median range change with channel 65 lost", med, diffs.size());
         // with the mean time in both rows the loss would move every range by half the difference, about 768
         check(med < 128 && med > -128, $sformatf("ranges moved by %0d/16 LSB when channel 65 was lost", med));
         check(a.t_ref - b.t_ref < 128 && b.t_ref - a.t_ref < 128, $sformatf(
