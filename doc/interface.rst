@@ -341,23 +341,26 @@ sum of the pile-up correction.
 Pile-up correction
 ~~~~~~~~~~~~~~~~~~
 
-In MULTI_EVENT mode, and in FIRST_PHOTON mode with PILEUP = NONE, ``c = 16 h``. In FIRST_PHOTON mode with
-PILEUP = COATES the Coates estimate ``-N ln(1 - h / (N - S))`` is formed, with N = SHOTS and S the sum of h over
-bins 0 to b-1 of the channel (every bin, valid or not). With D = N - S as a signed value, the cases are tested in
-order:
+Every bin gets two corrected counts. The working count c is used by background, filter, candidates and threshold.
+The fine count cf (unsigned 20 bits, 8 fractional bits, 1/256 count) is used only by the centroid, signal and width.
 
-=========  ==================  ==========
-Case       c                   PILEUP_SAT
-=========  ==================  ==========
-D <= 0     0                   no
-h >= D     65535               yes
-otherwise  steps 1 to 4 below  no
-=========  ==================  ==========
+In MULTI_EVENT mode, and in FIRST_PHOTON mode with PILEUP = NONE, ``c = 16 h`` and ``cf = 256 h``. In FIRST_PHOTON
+mode with PILEUP = COATES the Coates estimate ``-N ln(1 - h / (N - S))`` is formed, with N = SHOTS and S the sum of h
+over bins 0 to b-1 of the channel (every bin, valid or not). With D = N - S as a signed value, the cases are tested
+in order:
+
+=========  ==================  ==================  ==========
+Case       c                   cf                  PILEUP_SAT
+=========  ==================  ==================  ==========
+D <= 0     0                   0                   no
+h >= D     65535               2^20 - 1            yes
+otherwise  steps 1 to 4 below  steps 1 to 4 below  no
+=========  ==================  ==================  ==========
 
 1. ``x = floor(65536 (D - h) / D)``, a fraction with 16 fractional bits (256 to 65536).
-2. ``y = -ln(x / 65536)`` with 12 fractional bits, 16 bits, as computed by the logarithm below.
-3. ``p = N y``.
-4. ``c = min(floor((p + 128) / 256), 65535)``.
+2. ``y = -ln(x / 65536)`` with 16 fractional bits, 20 bits, as computed by the logarithm below.
+3. ``p = N y``, in 2^-16 count.
+4. ``c = min(floor((p + 2048) / 4096), 65535)`` and ``cf = min(floor((p + 128) / 256), 2^20 - 1)``.
 
 The logarithm is table based and exact as follows. For x = 65536, y = 0. Otherwise let e be the number of positions
 x must be shifted left to bring its leading one to bit 16 (1 to 8), m the 16 bits below that leading one,
@@ -366,7 +369,7 @@ i = m[15:10] and s = m[9:0]. With ``base(i) = round(2^16 log2(1 + i/64))`` (i = 
 
 * ``L = floor((1024 base(i) + 512 + slope(i) s) / 1024)``, log2 of the mantissa in 2^-16,
 * ``G = floor(45426 L / 4096)``, its natural logarithm in 2^-20,
-* ``y = floor((726817 e + 128 - G) / 256)``.
+* ``y = floor((726817 e + 8 - G) / 16)``.
 
 A bin is a floor bin when the mode is COATES and D < NS_FLOOR (signed compare). A floor bin keeps its c but is
 invalid for background, filter and window, and it sets FLOOR_HIT of its channel.
@@ -401,7 +404,7 @@ offered in ascending bin order. A held entry (p_h, f_h) is near a new maximum (p
    maximum is dropped when it is not.
 
 Held entries are therefore always more than PULSE_WIDTH bins apart, and at most one entry is near. Each inserted
-entry keeps a window of bins p-3 to p+3 with, per bin, a valid bit and its h, r and c (all zero for an invalid bin).
+entry keeps a window of bins p-3 to p+3 with, per bin, a valid bit and its h, r and cf (all zero for an invalid bin).
 
 Echo selection
 ~~~~~~~~~~~~~~
@@ -417,22 +420,22 @@ Centroid, signal and width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each kept entry at bin p is measured over the window bins p + d with ``|d| <= W`` (W = DET_CFG.WINDOW) that are
-valid. Such a bin is used. Every sum below runs over the used bins, and c_q is c in 1/16 count.
+valid. Such a bin is used. Every sum below runs over the used bins and takes the fine count cf of each bin.
 
-The residual term r'_q is 16 r in MULTI_EVENT mode. In FIRST_PHOTON mode it is ``floor(m c_q / 64)`` with the mean
+The residual term r'_f is 256 r in MULTI_EVENT mode. In FIRST_PHOTON mode it is ``floor(m cf / 64)`` with the mean
 residual ``m = floor(64 r / h)`` (1/64 LSB, 0 for h = 0, saturated to 2047), which scales the residual sum to the
 corrected count.
 
-====  ===========================  ==================
+====  ===========================  ===================
 Name  Definition                   Unit
-====  ===========================  ==================
-v_d   ``64 c_q - B``               1/1024 count
+====  ===========================  ===================
+v_d   ``4 cf - B``                 1/1024 count
 S0    sum of v_d                   1/1024 count
-Sdc   sum of ``d c_q``             1/16 count x bin
+Sdc   sum of ``d cf``              1/256 count x bin
 M     sum of ``64 d + 31``
-R     sum of r'_q                  1/16 count x LSB
-S1x2  ``4096 Sdc + 128 R - M B``   1/2048 count x LSB
-====  ===========================  ==================
+R     sum of r'_f                  1/256 count x LSB
+S1x2  ``256 Sdc + 8 R - M B``      1/2048 count x LSB
+====  ===========================  ===================
 
 All sums are exact. S1x2 is 2048 times the moment ``sum(32 d c + r' - bg (32 d + 15.5))`` with bg = B / 1024. An
 echo with S0 <= 0 is dropped. It takes no echo slot in the record and sets ECHO_DROPPED. Otherwise

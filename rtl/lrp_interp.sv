@@ -12,12 +12,12 @@ module lrp_interp
 
   localparam int V_W = 24;
   localparam int S0_W = 27;
-  localparam int E_W = 17;
-  localparam int D_W = 20;
+  localparam int E_W = CF_W + 1;
+  localparam int D_W = 24;
   localparam int BM_W = 32;
   localparam int MEAN_BITS = 11;
-  localparam int RQ_W = 21;
-  localparam int R_W = 24;
+  localparam int RQ_W = 25;
+  localparam int R_W = 28;
   localparam int S1_W = 35;
   localparam int NUM_W = 37;
   localparam int DEN_W = 22;
@@ -94,7 +94,7 @@ module lrp_interp
   logic [WIN_BINS-1:0]             wvalid1_r;
   logic [WIN_BINS-1:0][ CNT_W-1:0] wh1_r;
   logic [WIN_BINS-1:0][RSUM_W-1:0] wr1_r;
-  logic [WIN_BINS-1:0][   C_W-1:0] wc1_r;
+  logic [WIN_BINS-1:0][  CF_W-1:0] wc1_r;
   logic [         1:0]             window1_r;
   logic                            fp1_r;
 
@@ -118,13 +118,14 @@ module lrp_interp
   end
 
   // stage 1: used bins and background-corrected values
-  logic        [WIN_BINS-1:0]          used1;
-  value_t                              value1 [WIN_BINS];
-  logic        [WIN_BINS-1:0][C_W-1:0] cused1;
-  logic        [WIN_BINS-1:0]          hzero1;
-  logic        [WIN_BINS-1:0]          rsat1;
-  logic signed [         3:0]          dsum1;
-  logic        [         2:0]          count1;
+  logic        [WIN_BINS-1:0]           used1;
+  value_t                               value1    [WIN_BINS];
+  logic        [WIN_BINS-1:0][CF_W-1:0] cused1;
+  logic        [WIN_BINS-1:0][CF_W-1:0] operand1;
+  logic        [WIN_BINS-1:0][    15:0] mean_num1;
+  logic        [WIN_BINS-1:0][    15:0] mean_den1;
+  logic signed [         3:0]           dsum1;
+  logic        [         2:0]           count1;
 
   always_comb begin
     dsum1  = '0;
@@ -132,10 +133,25 @@ module lrp_interp
     for (int i = 0; i < WIN_BINS; i++) begin
       used1[i] = wvalid1_r[i] && (i >= 3 - int'(window1_r)) && (i <= 3 + int'(window1_r));
       value1[i] = used1[i] ?
-          $signed({2'b00, wc1_r[i], 6'b0}) - $signed({2'b00, carry_r[1].item.bsum}) : '0;
+          $signed({2'b00, wc1_r[i], 2'b0}) - $signed({2'b00, carry_r[1].item.bsum}) : '0;
       cused1[i] = used1[i] ? wc1_r[i] : '0;
-      hzero1[i] = wh1_r[i] == '0;
-      rsat1[i] = {1'b0, wr1_r[i]} >= {1'b0, wh1_r[i], 5'b0};
+      if (!fp1_r) begin
+        operand1[i]  = used1[i] ? CF_W'({wr1_r[i], 4'b0}) : '0;
+        mean_num1[i] = 16'd1;
+        mean_den1[i] = 16'd2;
+      end else if (!used1[i] || wh1_r[i] == '0) begin
+        operand1[i]  = cused1[i];
+        mean_num1[i] = '0;
+        mean_den1[i] = 16'd1;
+      end else if ({1'b0, wr1_r[i]} >= {1'b0, wh1_r[i], 5'b0}) begin
+        operand1[i]  = cused1[i];
+        mean_num1[i] = 16'd2047;
+        mean_den1[i] = 16'd2048;
+      end else begin
+        operand1[i]  = cused1[i];
+        mean_num1[i] = 16'(wr1_r[i]);
+        mean_den1[i] = {1'b0, wh1_r[i], 5'b0};
+      end
       if (used1[i]) begin
         dsum1  = dsum1 + 4'(i - 3);
         count1 = count1 + 1'b1;
@@ -144,52 +160,40 @@ module lrp_interp
   end
 
   // stage 2
-  logic        [WIN_BINS-1:0]             used2_r;
-  value_t                                 value2_r     [WIN_BINS];
-  logic        [WIN_BINS-1:0][   C_W-1:0] cused2_r;
-  logic        [WIN_BINS-1:0][ CNT_W-1:0] wh2_r;
-  logic        [WIN_BINS-1:0][RSUM_W-1:0] wr2_r;
-  logic        [WIN_BINS-1:0]             mean_zero2_r;
-  logic        [WIN_BINS-1:0]             mean_sat2_r;
-  logic signed [         3:0]             dsum2_r;
-  logic        [         2:0]             count2_r;
-  logic        [         1:0]             window2_r;
-  logic                                   fp2_r;
+  logic        [WIN_BINS-1:0]           used2_r;
+  value_t                               value2_r    [WIN_BINS];
+  logic        [WIN_BINS-1:0][CF_W-1:0] cused2_r;
+  logic        [WIN_BINS-1:0][CF_W-1:0] operand2_r;
+  logic        [WIN_BINS-1:0][    15:0] mean_num2_r;
+  logic        [WIN_BINS-1:0][    15:0] mean_den2_r;
+  logic signed [         3:0]           dsum2_r;
+  logic        [         2:0]           count2_r;
+  logic        [         1:0]           window2_r;
 
   always_ff @(posedge i_clk) begin
-    used2_r   <= used1;
-    value2_r  <= value1;
-    cused2_r  <= cused1;
-    wh2_r     <= wh1_r;
-    wr2_r     <= wr1_r;
-    dsum2_r   <= dsum1;
-    count2_r  <= count1;
-    window2_r <= window1_r;
-    fp2_r     <= fp1_r;
-    for (int i = 0; i < WIN_BINS; i++) begin
-      mean_zero2_r[i] <= !used1[i] || hzero1[i];
-      mean_sat2_r[i]  <= used1[i] && !hzero1[i] && rsat1[i];
-    end
+    used2_r     <= used1;
+    value2_r    <= value1;
+    cused2_r    <= cused1;
+    operand2_r  <= operand1;
+    mean_num2_r <= mean_num1;
+    mean_den2_r <= mean_den1;
+    dsum2_r     <= dsum1;
+    count2_r    <= count1;
+    window2_r   <= window1_r;
   end
 
-  // mean residual per used bin, FIRST_PHOTON only
+  // mean residual per bin
+  // MULTI_EVENT divides 1 by 2, so the product below scales its operand 16 r by 1024 / 64
   logic [WIN_BINS-1:0][MEAN_BITS-1:0] mean13;
 
   for (genvar i = 0; i < WIN_BINS; i++) begin : g_mean
-    logic [15:0] mean_num;
-    logic [15:0] mean_den;
-
-    // the forced cases come out of the divider itself: 0 / 1 and 2047 / 2048
-    assign mean_num = mean_zero2_r[i] ? '0 : mean_sat2_r[i] ? 16'd2047 : 16'(wr2_r[i]);
-    assign mean_den = mean_zero2_r[i] ? 16'd1 : mean_sat2_r[i] ? 16'd2048 : {1'b0, wh2_r[i], 5'b0};
-
     lrp_interp_frac #(
         .WIDTH    (16),
         .FRAC_BITS(MEAN_BITS)
     ) u_mean (
         .i_clk(i_clk),
-        .i_num(mean_num),
-        .i_den(mean_den),
+        .i_num(mean_num2_r[i]),
+        .i_den(mean_den2_r[i]),
         .o_quo(mean13[i])
     );
   end
@@ -203,10 +207,6 @@ module lrp_interp
   s0_t                      s0_pair2    [4];
   edge_t                    edge_right2;
   edge_t                    edge_left2;
-  logic signed [   V_W-1:0] in_right2;
-  logic signed [   V_W-1:0] out_right2;
-  logic signed [   V_W-1:0] in_left2;
-  logic signed [   V_W-1:0] out_left2;
   logic                     peak_ok2;
 
   // B * M = 64 B sum(d) + 31 B n, each product taken two bits of sum(d) or n at a time
@@ -240,10 +240,6 @@ module lrp_interp
     peak_ok2    = used2_r[3] && value2_r[3] > 0;
     edge_right2 = '{kind: EDGE_OPEN, inner: window2_r};
     edge_left2  = '{kind: EDGE_OPEN, inner: window2_r};
-    in_right2   = '0;
-    out_right2  = '0;
-    in_left2    = '0;
-    out_left2   = '0;
     found_r     = 1'b0;
     found_l     = 1'b0;
     for (int k = 1; k <= 3; k++) begin
@@ -254,8 +250,6 @@ module lrp_interp
         end else if (twice(value2_r[3+k]) < centre) begin
           found_r     = 1'b1;
           edge_right2 = '{kind: EDGE_CROSS, inner: 2'(k - 1)};
-          in_right2   = value2_r[3+k-1];
-          out_right2  = value2_r[3+k];
         end
       end
       if (!found_l && k <= int'(window2_r)) begin
@@ -265,8 +259,6 @@ module lrp_interp
         end else if (twice(value2_r[3-k]) < centre) begin
           found_l    = 1'b1;
           edge_left2 = '{kind: EDGE_CROSS, inner: 2'(k - 1)};
-          in_left2   = value2_r[3-k+1];
-          out_left2  = value2_r[3-k];
         end
       end
     end
@@ -277,15 +269,11 @@ module lrp_interp
   logic signed [BSUM_W+1:0] bg_dhi3_r;
   logic        [BSUM_W+1:0] bg_clo3_r;
   logic        [BSUM_W-1:0] bg_chi3_r;
-  diff_t                    diff3_r       [3];
-  s0_t                      s0_pair3_r    [4];
+  diff_t                    diff3_r       [       3];
+  s0_t                      s0_pair3_r    [       4];
   edge_t                    edge_right3_r;
   edge_t                    edge_left3_r;
-  logic signed [   V_W-1:0] in_right3_r;
-  logic signed [   V_W-1:0] out_right3_r;
-  logic signed [   V_W-1:0] in_left3_r;
-  logic signed [   V_W-1:0] out_left3_r;
-  logic signed [   V_W-1:0] centre3_r;
+  value_t                   value3_r      [WIN_BINS];
   logic                     peak_ok3_r;
 
   always_ff @(posedge i_clk) begin
@@ -297,30 +285,32 @@ module lrp_interp
     s0_pair3_r    <= s0_pair2;
     edge_right3_r <= edge_right2;
     edge_left3_r  <= edge_left2;
-    in_right3_r   <= in_right2;
-    out_right3_r  <= out_right2;
-    in_left3_r    <= in_left2;
-    out_left3_r   <= out_left2;
-    centre3_r     <= value2_r[3];
+    value3_r      <= value2_r;
     peak_ok3_r    <= peak_ok2;
   end
 
   // stage 3: partial sums and edge fractions
-  d_t                d_part3    [2];
-  s0_t               s0_quad3   [2];
-  logic [FRAC_W-1:0] num_right3;
-  logic [FRAC_W-1:0] den_right3;
-  logic [FRAC_W-1:0] num_left3;
-  logic [FRAC_W-1:0] den_left3;
+  d_t                     d_part3    [2];
+  s0_t                    s0_quad3   [2];
+  logic [2:0][FRAC_W-1:0] num_right3;
+  logic [2:0][FRAC_W-1:0] den_right3;
+  logic [2:0][FRAC_W-1:0] num_left3;
+  logic [2:0][FRAC_W-1:0] den_left3;
 
   assign d_part3[0]  = D_W'(diff3_r[0]) + (D_W'(diff3_r[1]) <<< 1);
   assign d_part3[1]  = D_W'(diff3_r[2]) + (D_W'(diff3_r[2]) <<< 1);
   assign s0_quad3[0] = s0_pair3_r[0] + s0_pair3_r[1];
   assign s0_quad3[1] = s0_pair3_r[2] + s0_pair3_r[3];
-  assign num_right3  = (FRAC_W'(in_right3_r) <<< 1) - FRAC_W'(centre3_r);
-  assign den_right3  = (FRAC_W'(in_right3_r) - FRAC_W'(out_right3_r)) <<< 1;
-  assign num_left3   = (FRAC_W'(in_left3_r) <<< 1) - FRAC_W'(centre3_r);
-  assign den_left3   = (FRAC_W'(in_left3_r) - FRAC_W'(out_left3_r)) <<< 1;
+
+  // one fraction per crossing position, the edge search picks one a stage later
+  always_comb begin
+    for (int k = 1; k <= 3; k++) begin
+      num_right3[k-1] = (FRAC_W'(value3_r[3+k-1]) <<< 1) - FRAC_W'(value3_r[3]);
+      den_right3[k-1] = (FRAC_W'(value3_r[3+k-1]) - FRAC_W'(value3_r[3+k])) <<< 1;
+      num_left3[k-1]  = (FRAC_W'(value3_r[3-k+1]) <<< 1) - FRAC_W'(value3_r[3]);
+      den_left3[k-1]  = (FRAC_W'(value3_r[3-k+1]) - FRAC_W'(value3_r[3-k])) <<< 1;
+    end
+  end
 
   logic cross_right3;
   logic cross_left3;
@@ -329,38 +319,74 @@ module lrp_interp
   assign cross_left3  = peak_ok3_r && edge_left3_r.kind == EDGE_CROSS;
 
   // stage 4
-  logic signed [BSUM_W+3:0] bg_dsum4_r;
-  logic        [BSUM_W+2:0] bg_count4_r;
-  d_t                       d_part4_r    [2];
-  s0_t                      s0_quad4_r   [2];
-  logic        [FRAC_W-1:0] num_right4_r;
-  logic        [FRAC_W-1:0] den_right4_r;
-  logic        [FRAC_W-1:0] num_left4_r;
-  logic        [FRAC_W-1:0] den_left4_r;
+  logic signed [BSUM_W+3:0]             bg_dsum4_r;
+  logic        [BSUM_W+2:0]             bg_count4_r;
+  d_t                                   d_part4_r     [2];
+  s0_t                                  s0_quad4_r    [2];
+  logic        [       2:0][FRAC_W-1:0] num_right4_r;
+  logic        [       2:0][FRAC_W-1:0] den_right4_r;
+  logic        [       2:0][FRAC_W-1:0] num_left4_r;
+  logic        [       2:0][FRAC_W-1:0] den_left4_r;
+  logic        [       2:0]             pick_right4_r;
+  logic        [       2:0]             pick_left4_r;
 
   always_ff @(posedge i_clk) begin
     bg_dsum4_r   <= $signed((BSUM_W + 4)'(bg_dlo3_r)) + ((BSUM_W + 4)'(bg_dhi3_r) <<< 2);
     bg_count4_r  <= (BSUM_W + 3)'(bg_clo3_r) + ((BSUM_W + 3)'(bg_chi3_r) << 2);
     d_part4_r    <= d_part3;
     s0_quad4_r   <= s0_quad3;
-    num_right4_r <= cross_right3 ? num_right3 : '0;
-    den_right4_r <= cross_right3 ? den_right3 : FRAC_W'(1);
-    num_left4_r  <= cross_left3 ? num_left3 : '0;
-    den_left4_r  <= cross_left3 ? den_left3 : FRAC_W'(1);
+    num_right4_r <= num_right3;
+    den_right4_r <= den_right3;
+    num_left4_r  <= num_left3;
+    den_left4_r  <= den_left3;
+    for (int k = 0; k < 3; k++) begin
+      pick_right4_r[k] <= cross_right3 && edge_right3_r.inner == 2'(k);
+      pick_left4_r[k]  <= cross_left3 && edge_left3_r.inner == 2'(k);
+    end
+  end
+
+  // stage 5: fraction operands of the crossing, 0 / 1 without one
+  logic [FRAC_W-1:0] num_right5;
+  logic [FRAC_W-1:0] den_right5;
+  logic [FRAC_W-1:0] num_left5;
+  logic [FRAC_W-1:0] den_left5;
+  logic [FRAC_W-1:0] num_right5_r;
+  logic [FRAC_W-1:0] den_right5_r;
+  logic [FRAC_W-1:0] num_left5_r;
+  logic [FRAC_W-1:0] den_left5_r;
+
+  always_comb begin
+    num_right5 = '0;
+    den_right5 = (|pick_right4_r) ? '0 : FRAC_W'(1);
+    num_left5  = '0;
+    den_left5  = (|pick_left4_r) ? '0 : FRAC_W'(1);
+    for (int k = 0; k < 3; k++) begin
+      num_right5 = num_right5 | (pick_right4_r[k] ? num_right4_r[k] : '0);
+      den_right5 = den_right5 | (pick_right4_r[k] ? den_right4_r[k] : '0);
+      num_left5  = num_left5 | (pick_left4_r[k] ? num_left4_r[k] : '0);
+      den_left5  = den_left5 | (pick_left4_r[k] ? den_left4_r[k] : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    num_right5_r <= num_right5;
+    den_right5_r <= den_right5;
+    num_left5_r  <= num_left5;
+    den_left5_r  <= den_left5;
   end
 
   // edge fractions, 1/512 bin
-  logic [EDGE_BITS-1:0] frac_right13;
-  logic [EDGE_BITS-1:0] frac_left13;
+  logic [EDGE_BITS-1:0] frac_right14;
+  logic [EDGE_BITS-1:0] frac_left14;
 
   lrp_interp_frac #(
       .WIDTH    (FRAC_W),
       .FRAC_BITS(EDGE_BITS)
   ) u_frac_right (
       .i_clk(i_clk),
-      .i_num(num_right4_r),
-      .i_den(den_right4_r),
-      .o_quo(frac_right13)
+      .i_num(num_right5_r),
+      .i_den(den_right5_r),
+      .o_quo(frac_right14)
   );
 
   lrp_interp_frac #(
@@ -368,13 +394,13 @@ module lrp_interp
       .FRAC_BITS(EDGE_BITS)
   ) u_frac_left (
       .i_clk(i_clk),
-      .i_num(num_left4_r),
-      .i_den(den_left4_r),
-      .o_quo(frac_left13)
+      .i_num(num_left5_r),
+      .i_den(den_left5_r),
+      .o_quo(frac_left14)
   );
 
   // edge kinds and peak check wait for the fractions
-  localparam int EDGE_DELAY = 4 + EDGE_LAT - 3;
+  localparam int EDGE_DELAY = 5 + EDGE_LAT - 3;
 
   logic  [EDGE_DELAY-1:0] peak_ok_dly_r;
   edge_t [EDGE_DELAY-1:0] edge_right_dly_r;
@@ -386,25 +412,25 @@ module lrp_interp
     edge_left_dly_r  <= {edge_left_dly_r[EDGE_DELAY-2:0], edge_left3_r};
   end
 
-  // stage 13: width
+  // stage 14: width
   logic  [WIDTH_W-1:0] width_sum;
-  edge_t               edge_right13;
-  edge_t               edge_left13;
-  logic                peak_ok13;
+  edge_t               edge_right14;
+  edge_t               edge_left14;
+  logic                peak_ok14;
 
-  assign edge_right13 = edge_right_dly_r[EDGE_DELAY-1];
-  assign edge_left13  = edge_left_dly_r[EDGE_DELAY-1];
-  assign peak_ok13    = peak_ok_dly_r[EDGE_DELAY-1];
+  assign edge_right14 = edge_right_dly_r[EDGE_DELAY-1];
+  assign edge_left14  = edge_left_dly_r[EDGE_DELAY-1];
+  assign peak_ok14    = peak_ok_dly_r[EDGE_DELAY-1];
 
   always_comb begin
     width_sum = '0;
-    if (peak_ok13) begin
-      width_sum = (WIDTH_W'(edge_right13.inner) + WIDTH_W'(edge_left13.inner)) << EDGE_BITS;
-      if (edge_right13.kind == EDGE_CROSS) begin
-        width_sum = width_sum + WIDTH_W'(frac_right13);
+    if (peak_ok14) begin
+      width_sum = (WIDTH_W'(edge_right14.inner) + WIDTH_W'(edge_left14.inner)) << EDGE_BITS;
+      if (edge_right14.kind == EDGE_CROSS) begin
+        width_sum = width_sum + WIDTH_W'(frac_right14);
       end
-      if (edge_left13.kind == EDGE_CROSS) begin
-        width_sum = width_sum + WIDTH_W'(frac_left13);
+      if (edge_left14.kind == EDGE_CROSS) begin
+        width_sum = width_sum + WIDTH_W'(frac_left14);
       end
     end
   end
@@ -436,105 +462,93 @@ module lrp_interp
   assign s0_sum_le0 = s0_5_r <= 0;
   assign s0_sig = s0_sum_le0 ? '0 : s0_5_r[S0_W-1:10] > (S0_W - 10)'(16'hffff) ? 16'hffff : SIG_W'(s0_5_r[S0_W-1:10]);
 
-  // S0, D and B*M wait for the residual sum
-  localparam int SUM_STAGE = 18;
-  localparam int SUM_DELAY = SUM_STAGE - 5;
-  localparam int BM_DELAY = SUM_STAGE - 6;
-
-  s0_t s0_dly_r       [SUM_DELAY];
-  d_t  d_dly_r        [SUM_DELAY];
-  bm_t bg_moment_dly_r[ BM_DELAY];
+  // moment without the residual term, 256 D - B * M
+  logic signed [S1_W-1:0] moment7_r;
+  d_t                     d6_r;
 
   always_ff @(posedge i_clk) begin
-    s0_dly_r[0]        <= s0_5_r;
-    d_dly_r[0]         <= d_5_r;
-    bg_moment_dly_r[0] <= bg_moment6_r;
-    for (int i = 1; i < SUM_DELAY; i++) begin
+    d6_r      <= d_5_r;
+    moment7_r <= (S1_W'(d6_r) <<< 8) - S1_W'(bg_moment6_r);
+  end
+
+  // S0 and the moment wait for the residual sum
+  localparam int SUM_STAGE = 19;
+  localparam int S0_DELAY = SUM_STAGE - 5;
+  localparam int MOMENT_DELAY = SUM_STAGE - 7;
+
+  s0_t                    s0_dly_r    [    S0_DELAY];
+  logic signed [S1_W-1:0] moment_dly_r[MOMENT_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    s0_dly_r[0]     <= s0_5_r;
+    moment_dly_r[0] <= moment7_r;
+    for (int i = 1; i < S0_DELAY; i++) begin
       s0_dly_r[i] <= s0_dly_r[i-1];
-      d_dly_r[i]  <= d_dly_r[i-1];
     end
-    for (int i = 1; i < BM_DELAY; i++) begin
-      bg_moment_dly_r[i] <= bg_moment_dly_r[i-1];
+    for (int i = 1; i < MOMENT_DELAY; i++) begin
+      moment_dly_r[i] <= moment_dly_r[i-1];
     end
   end
 
-  // residual inputs wait for the mean residual
+  // residual operands wait for the mean residual
   localparam int RES_DELAY = RES_LAT;
 
-  logic [RES_DELAY-1:0][WIN_BINS-1:0][   C_W-1:0] cused_dly_r;
-  logic [RES_DELAY-1:0][WIN_BINS-1:0][RSUM_W-1:0] rused_dly_r;
-
-  logic [RES_DELAY-1:0]                           fp_dly_r;
-  logic [ WIN_BINS-1:0][  RSUM_W-1:0]             rused2;
-
-  always_comb begin
-    for (int i = 0; i < WIN_BINS; i++) begin
-      rused2[i] = used2_r[i] ? wr2_r[i] : '0;
-    end
-  end
+  logic [RES_DELAY-1:0][WIN_BINS-1:0][CF_W-1:0] operand_dly_r;
 
   always_ff @(posedge i_clk) begin
-    cused_dly_r <= {cused_dly_r[RES_DELAY-2:0], cused2_r};
-    rused_dly_r <= {rused_dly_r[RES_DELAY-2:0], rused2};
-
-    fp_dly_r    <= {fp_dly_r[RES_DELAY-2:0], fp2_r};
+    operand_dly_r <= {operand_dly_r[RES_DELAY-2:0], operand2_r};
   end
 
-  // stages 13 and 14: residual products in two parts, FIRST_PHOTON only
-  localparam int PROD_W = MEAN_BITS + C_W;
+  // stages 14 to 16: residual product floor(m * X / 64) from four slices per bin
+  // with m = 64 m_hi + m_lo and X = 1024 X_hi + X_lo it is
+  // 1024 m_hi X_hi + m_hi X_lo + 16 m_lo X_hi + floor(m_lo X_lo / 64)
   localparam int MEAN_LO = 6;
+  localparam int MEAN_HI = MEAN_BITS - MEAN_LO;
+  localparam int OP_LO = CF_W / 2;
+  localparam int OP_HI = CF_W - OP_LO;
+  localparam int PAIR_W = CF_W + 1;
 
-  logic [WIN_BINS-1:0][          MEAN_LO+C_W-1:0] part_lo14_r;
-  logic [WIN_BINS-1:0][MEAN_BITS-MEAN_LO+C_W-1:0] part_hi14_r;
-  logic [WIN_BINS-1:0][               RSUM_W-1:0] rused14_r;
-  logic                                           fp14_r;
-  logic [WIN_BINS-1:0][               PROD_W-1:0] product15_r;
-  logic [WIN_BINS-1:0][               RSUM_W-1:0] rused15_r;
-  logic                                           fp15_r;
+  logic [WIN_BINS-1:0][MEAN_HI+OP_HI-1:0] hi_hi14_r;
+  logic [WIN_BINS-1:0][MEAN_HI+OP_LO-1:0] hi_lo14_r;
+  logic [WIN_BINS-1:0][MEAN_LO+OP_HI-1:0] lo_hi14_r;
+  logic [WIN_BINS-1:0][MEAN_LO+OP_LO-1:0] lo_lo14_r;
+  logic [WIN_BINS-1:0][         RQ_W-1:0] upper15_r;
+  logic [WIN_BINS-1:0][       PAIR_W-1:0] lower15_r;
+  logic [WIN_BINS-1:0][         RQ_W-1:0] rq16_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < WIN_BINS; i++) begin
-      part_lo14_r[i] <= mean13[i][MEAN_LO-1:0] * cused_dly_r[RES_DELAY-1][i];
-      part_hi14_r[i] <= mean13[i][MEAN_BITS-1:MEAN_LO] * cused_dly_r[RES_DELAY-1][i];
-      product15_r[i] <= (PROD_W'(part_hi14_r[i]) << MEAN_LO) + PROD_W'(part_lo14_r[i]);
-    end
-    rused14_r <= rused_dly_r[RES_DELAY-1];
-    fp14_r    <= fp_dly_r[RES_DELAY-1];
-    rused15_r <= rused14_r;
-    fp15_r    <= fp14_r;
-  end
-
-  // stage 15: residual term per bin
-  logic [WIN_BINS-1:0][RQ_W-1:0] rq15;
-
-  always_comb begin
-    for (int i = 0; i < WIN_BINS; i++) begin
-      rq15[i] = fp15_r ? RQ_W'(product15_r[i] >> 6) : RQ_W'({rused15_r[i], 4'b0});
+      logic [CF_W-1:0] operand;
+      operand = operand_dly_r[RES_DELAY-1][i];
+      hi_hi14_r[i] <= mean13[i][MEAN_BITS-1:MEAN_LO] * operand[CF_W-1:OP_LO];
+      hi_lo14_r[i] <= mean13[i][MEAN_BITS-1:MEAN_LO] * operand[OP_LO-1:0];
+      lo_hi14_r[i] <= mean13[i][MEAN_LO-1:0] * operand[CF_W-1:OP_LO];
+      lo_lo14_r[i] <= mean13[i][MEAN_LO-1:0] * operand[OP_LO-1:0];
+      upper15_r[i] <= (RQ_W'(hi_hi14_r[i]) << OP_LO) + RQ_W'(hi_lo14_r[i]);
+      lower15_r[i] <= (PAIR_W'(lo_hi14_r[i]) << (OP_LO - MEAN_LO)) + PAIR_W'(lo_lo14_r[i] >> MEAN_LO);
+      rq16_r[i] <= upper15_r[i] + RQ_W'(lower15_r[i]);
     end
   end
 
-  // stages 16 and 17: residual adder tree
-  logic [    3:0][R_W-1:0] rq16_r;
-  logic [    1:0][R_W-1:0] rq17_r;
-  logic [R_W-1:0]          r18_r;
+  // stages 17 to 19: residual adder tree
+  logic [    3:0][R_W-1:0] rq17_r;
+  logic [    1:0][R_W-1:0] rq18_r;
+  logic [R_W-1:0]          r19_r;
 
   always_ff @(posedge i_clk) begin
-    rq16_r[0] <= R_W'(rq15[0]) + R_W'(rq15[1]);
-    rq16_r[1] <= R_W'(rq15[2]) + R_W'(rq15[3]);
-    rq16_r[2] <= R_W'(rq15[4]) + R_W'(rq15[5]);
-    rq16_r[3] <= R_W'(rq15[6]);
-    rq17_r[0] <= rq16_r[0] + rq16_r[1];
-    rq17_r[1] <= rq16_r[2] + rq16_r[3];
-    r18_r     <= rq17_r[0] + rq17_r[1];
+    rq17_r[0] <= R_W'(rq16_r[0]) + R_W'(rq16_r[1]);
+    rq17_r[1] <= R_W'(rq16_r[2]) + R_W'(rq16_r[3]);
+    rq17_r[2] <= R_W'(rq16_r[4]) + R_W'(rq16_r[5]);
+    rq17_r[3] <= R_W'(rq16_r[6]);
+    rq18_r[0] <= rq17_r[0] + rq17_r[1];
+    rq18_r[1] <= rq17_r[2] + rq17_r[3];
+    r19_r     <= rq18_r[0] + rq18_r[1];
   end
 
-  // stages 18 to 21: first moment, magnitude and divider operands
-  logic signed [     S1_W-1:0] moment19_r;
+  // stages 20 to 23: first moment, magnitude and divider operands
   logic signed [     S1_W-1:0] s1x2_20_r;
   logic        [     S1_W-1:0] abs21_r;
   logic                        neg21_r;
-  s0_t                         s0_19_r;
-  bm_t                         bm19_r;
   s0_t                         s0_20_r;
   // S0 of a kept echo is positive and below 2^25, the top bits are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -563,13 +577,8 @@ module lrp_interp
   end
 
   always_ff @(posedge i_clk) begin
-    moment19_r <= (S1_W'(d_dly_r[SUM_DELAY-1]) <<< 12) + $signed(
-        {{(S1_W - R_W - 7) {1'b0}}, r18_r, 7'b0}
-    );
-    s0_19_r <= s0_dly_r[SUM_DELAY-1];
-    bm19_r <= bg_moment_dly_r[BM_DELAY-1];
-    s1x2_20_r <= moment19_r - S1_W'(bm19_r);
-    s0_20_r <= s0_19_r;
+    s1x2_20_r <= moment_dly_r[MOMENT_DELAY-1] + $signed({{(S1_W - R_W - 3) {1'b0}}, r19_r, 3'b0});
+    s0_20_r <= s0_dly_r[S0_DELAY-1];
     abs21_r <= s1x2_20_r < 0 ? -s1x2_20_r : s1x2_20_r;
     neg21_r <= s1x2_20_r < 0;
     s0_21_r <= s0_20_r;
@@ -589,7 +598,7 @@ module lrp_interp
         carry_r[s].drop <= carry_r[s-1].item.has_echo && s0_sum_le0;
         carry_r[s].sig  <= s0_sig;
       end
-    end else if (s == 14) begin : g_width
+    end else if (s == 15) begin : g_width
       always_ff @(posedge i_clk) begin
         carry_r[s]       <= carry_r[s-1];
         carry_r[s].width <= width_sum;
@@ -728,8 +737,8 @@ module lrp_interp
       div_valid && tag_out.carry.item.has_echo && !tag_out.carry.drop |-> !div_zero);
 
   a_edge_fraction_below_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[4] |->
-      num_right4_r < den_right4_r && num_left4_r < den_left4_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[5] |->
+      num_right5_r < den_right5_r && num_left5_r < den_left5_r);
 `endif
 
 endmodule

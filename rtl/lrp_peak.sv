@@ -33,6 +33,7 @@ module lrp_peak
     logic [CNT_W-1:0] h;
     logic [RSUM_W-1:0] r;
     logic [C_W-1:0] c;
+    logic [CF_W-1:0] cf;
   } stage_t;
 
   typedef struct packed {
@@ -151,6 +152,7 @@ module lrp_peak
     in_stage.h   = i_bin.h;
     in_stage.r   = i_bin.r;
     in_stage.c   = i_bin.c;
+    in_stage.cf  = i_bin.cf;
   end
 
   always_ff @(posedge i_clk) begin
@@ -174,6 +176,7 @@ module lrp_peak
       stage_r[0].h   <= in_stage.h;
       stage_r[0].r   <= in_stage.r;
       stage_r[0].c   <= in_stage.c;
+      stage_r[0].cf  <= in_stage.cf;
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s].par <= stage_r[s-1].par;
         stage_r[s].ok  <= ok[s-1];
@@ -182,6 +185,7 @@ module lrp_peak
         stage_r[s].h   <= stage_r[s-1].h;
         stage_r[s].r   <= stage_r[s-1].r;
         stage_r[s].c   <= stage_r[s-1].c;
+        stage_r[s].cf  <= stage_r[s-1].cf;
       end
     end
   end
@@ -430,7 +434,7 @@ module lrp_peak
   logic [WIN_BINS-1:0]             win_valid;
   logic [WIN_BINS-1:0][ CNT_W-1:0] win_h;
   logic [WIN_BINS-1:0][RSUM_W-1:0] win_r;
-  logic [WIN_BINS-1:0][   C_W-1:0] win_c;
+  logic [WIN_BINS-1:0][  CF_W-1:0] win_c;
 
   assign win_write = step && ins_r;
 
@@ -444,7 +448,7 @@ module lrp_peak
       );
       win_h[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].h : '0;
       win_r[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].r : '0;
-      win_c[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].c : '0;
+      win_c[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].cf : '0;
     end
   end
 

@@ -13,7 +13,7 @@ module lrp_peak_post
     input  logic       [          WIN_BINS-1:0]                         i_win_valid,
     input  logic       [          WIN_BINS-1:0][             CNT_W-1:0] i_win_h,
     input  logic       [          WIN_BINS-1:0][            RSUM_W-1:0] i_win_r,
-    input  logic       [          WIN_BINS-1:0][               C_W-1:0] i_win_c,
+    input  logic       [          WIN_BINS-1:0][              CF_W-1:0] i_win_c,
     // candidate list at channel end
     input  logic                                                        i_end_valid,
     input  logic                                                        i_end_bank,
@@ -54,7 +54,7 @@ module lrp_peak_post
   logic [WIN_BINS-1:0]             win_valid_r[BANKS_W];
   logic [WIN_BINS-1:0][ CNT_W-1:0] win_h_r    [BANKS_W];
   logic [WIN_BINS-1:0][RSUM_W-1:0] win_r_r    [BANKS_W];
-  logic [WIN_BINS-1:0][   C_W-1:0] win_c_r    [BANKS_W];
+  logic [WIN_BINS-1:0][  CF_W-1:0] win_c_r    [BANKS_W];
 
   always_ff @(posedge i_clk) begin
     if (i_win_write) begin

@@ -12,13 +12,13 @@ module lrp_pileup
   localparam int unsigned REM_W = 21;
   localparam int unsigned FRAC_W = 16;
   localparam int unsigned QUO_W = SHOTS_W + FRAC_W;
-  localparam int unsigned LOG_FRAC = 12;
-  localparam int unsigned LOG_W = 16;
-  localparam int unsigned ROUND_SHIFT = LOG_FRAC - C_FRAC;
+  localparam int unsigned LOG_FRAC = 16;
+  localparam int unsigned LOG_W = 20;
   localparam int unsigned DIV_LATENCY = QUO_W;
   localparam int unsigned LOG_LATENCY = 6;
   localparam int unsigned ARITH_LATENCY = DIV_LATENCY + LOG_LATENCY;
   localparam logic [C_W-1:0] C_MAX = '1;
+  localparam logic [CF_W-1:0] CF_MAX = '1;
 
   // input register
   typedef struct packed {
@@ -76,38 +76,6 @@ module lrp_pileup
     end
   end
 
-  typedef struct packed {
-    sweep_t pos;
-    logic [CNT_W-1:0] h;
-    logic [RSUM_W-1:0] r;
-    logic coates;
-    logic [SHOTS_W-1:0] ns_floor;
-    logic signed [REM_W-1:0] remain;
-  } rem_stage_t;
-
-  rem_stage_t rem_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rem_r.pos.valid <= 1'b0;
-    end else begin
-      rem_r.pos.valid <= in_r.pos.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rem_r.pos.ctx <= in_r.pos.ctx;
-    rem_r.pos.slot <= in_r.pos.slot;
-    rem_r.pos.bin <= in_r.pos.bin;
-    rem_r.pos.first <= in_r.pos.first;
-    rem_r.pos.last <= in_r.pos.last;
-    rem_r.h <= in_r.h;
-    rem_r.r <= in_r.r;
-    rem_r.coates <= in_r.coates;
-    rem_r.ns_floor <= in_r.ns_floor;
-    rem_r.remain <= remain_cur;
-  end
-
   // case split
   typedef struct packed {
     sweep_t pos;
@@ -126,17 +94,17 @@ module lrp_pileup
   logic [SHOTS_W-1:0] case_den;
   logic [SHOTS_W-1:0] remain_minus_h;
 
-  assign case_zero = rem_r.remain <= 0;
-  assign case_sat = !case_zero && REM_W'(rem_r.h) >= rem_r.remain;
-  assign case_floor = rem_r.coates && rem_r.remain < $signed(REM_W'(rem_r.ns_floor));
+  assign case_zero = remain_cur <= 0;
+  assign case_sat = !case_zero && REM_W'(in_r.h) >= remain_cur;
+  assign case_floor = in_r.coates && remain_cur < $signed(REM_W'(in_r.ns_floor));
   // only used for 0 < N - S <= SHOTS and h < N - S, where nine bits hold it
-  assign remain_minus_h = rem_r.remain[SHOTS_W-1:0] - SHOTS_W'(rem_r.h);
+  assign remain_minus_h = remain_cur[SHOTS_W-1:0] - SHOTS_W'(in_r.h);
 
   // feed 1 / 1 when the quotient is not used, so the log reads 1.0
   always_comb begin
-    if (rem_r.coates && !case_zero && !case_sat) begin
+    if (in_r.coates && !case_zero && !case_sat) begin
       case_num = remain_minus_h;
-      case_den = rem_r.remain[SHOTS_W-1:0];
+      case_den = remain_cur[SHOTS_W-1:0];
     end else begin
       case_num = SHOTS_W'(1);
       case_den = SHOTS_W'(1);
@@ -151,19 +119,19 @@ module lrp_pileup
     if (!i_rst_n) begin
       split_r.pos.valid <= 1'b0;
     end else begin
-      split_r.pos.valid <= rem_r.pos.valid;
+      split_r.pos.valid <= in_r.pos.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    split_r.pos.ctx <= rem_r.pos.ctx;
-    split_r.pos.slot <= rem_r.pos.slot;
-    split_r.pos.bin <= rem_r.pos.bin;
-    split_r.pos.first <= rem_r.pos.first;
-    split_r.pos.last <= rem_r.pos.last;
-    split_r.h <= rem_r.h;
-    split_r.r <= rem_r.r;
-    split_r.coates <= rem_r.coates;
+    split_r.pos.ctx <= in_r.pos.ctx;
+    split_r.pos.slot <= in_r.pos.slot;
+    split_r.pos.bin <= in_r.pos.bin;
+    split_r.pos.first <= in_r.pos.first;
+    split_r.pos.last <= in_r.pos.last;
+    split_r.h <= in_r.h;
+    split_r.r <= in_r.r;
+    split_r.coates <= in_r.coates;
     split_r.zero <= case_zero;
     split_r.sat <= case_sat;
     split_r.floor_bin <= case_floor;
@@ -267,11 +235,17 @@ module lrp_pileup
     shots_r <= i_ctx[side_r[SHOTS_STAGE].pos.ctx].cfg.shots;
   end
 
-  // scale by N in two parts split at the rounding point, the rounding constant rides in the lower one
-  localparam int unsigned HALF_W = ROUND_SHIFT;
-  localparam int unsigned HALF_PROD_W = SHOTS_W + HALF_W;
-  localparam int unsigned SUM_W = HALF_PROD_W + 1;
-  localparam logic [HALF_PROD_W-1:0] ROUND_ONE = HALF_PROD_W'(1 << (ROUND_SHIFT - 1));
+  // scale by N in three slices of y; the rounding constants ride in the lowest slice
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned TOP_W = LOG_W - 2 * SLICE_W;
+  localparam int unsigned LOW_W = SHOTS_W + SLICE_W + 1;
+  localparam int unsigned MID_W = SHOTS_W + SLICE_W;
+  localparam int unsigned TOP_PROD_W = SHOTS_W + TOP_W;
+  localparam int unsigned PART_W = MID_W + 1;
+  localparam int unsigned FULL_W = TOP_PROD_W + SLICE_W + 1;
+  localparam int unsigned C_SHIFT = LOG_FRAC - SLICE_W - C_FRAC;
+  localparam logic [LOW_W-1:0] ROUND_C = LOW_W'(1) << (LOG_FRAC - C_FRAC - 1);
+  localparam logic [LOW_W-1:0] ROUND_CF = LOW_W'(1) << (LOG_FRAC - CF_FRAC - 1);
 
   typedef struct packed {
     sweep_t pos;
@@ -283,9 +257,11 @@ module lrp_pileup
     logic floor_bin;
   } out_t;
 
-  out_t                   mul_r;
-  logic [HALF_PROD_W-1:0] prod_lo_r;
-  logic [HALF_PROD_W-1:0] prod_hi_r;
+  out_t                  mul_r;
+  logic [     LOW_W-1:0] low_c_r;
+  logic [     LOW_W-1:0] low_f_r;
+  logic [     MID_W-1:0] mid_r;
+  logic [TOP_PROD_W-1:0] top_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -307,27 +283,69 @@ module lrp_pileup
     mul_r.zero <= side_r[ARITH_LATENCY-1].zero;
     mul_r.sat <= side_r[ARITH_LATENCY-1].sat;
     mul_r.floor_bin <= side_r[ARITH_LATENCY-1].floor_bin;
-    prod_lo_r <= HALF_PROD_W'(shots_r) * HALF_PROD_W'(log_y[HALF_W-1:0]) + ROUND_ONE;
-    prod_hi_r <= HALF_PROD_W'(shots_r) * HALF_PROD_W'(log_y[LOG_W-1:HALF_W]);
+    low_c_r <= LOW_W'(shots_r) * LOW_W'(log_y[SLICE_W-1:0]) + ROUND_C;
+    low_f_r <= LOW_W'(shots_r) * LOW_W'(log_y[SLICE_W-1:0]) + ROUND_CF;
+    mid_r <= MID_W'(shots_r) * MID_W'(log_y[2*SLICE_W-1:SLICE_W]);
+    top_r <= TOP_PROD_W'(shots_r) * TOP_PROD_W'(log_y[LOG_W-1:2*SLICE_W]);
   end
 
-  // round, saturate and select
-  logic [SUM_W-1:0] rounded;
-  logic [  C_W-1:0] coates_c;
-  logic [  C_W-1:0] work_c;
+  // middle slice plus the carry out of the lowest
+  out_t                  sum_r;
+  logic [    PART_W-1:0] part_c_r;
+  logic [    PART_W-1:0] part_f_r;
+  logic [TOP_PROD_W-1:0] top2_r;
 
-  assign rounded  = SUM_W'(prod_hi_r) + SUM_W'(prod_lo_r >> ROUND_SHIFT);
-  assign coates_c = |rounded[SUM_W-1:C_W] ? C_MAX : rounded[C_W-1:0];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_r.pos.valid <= 1'b0;
+    end else begin
+      sum_r.pos.valid <= mul_r.pos.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sum_r.pos.ctx <= mul_r.pos.ctx;
+    sum_r.pos.slot <= mul_r.pos.slot;
+    sum_r.pos.bin <= mul_r.pos.bin;
+    sum_r.pos.first <= mul_r.pos.first;
+    sum_r.pos.last <= mul_r.pos.last;
+    sum_r.h <= mul_r.h;
+    sum_r.r <= mul_r.r;
+    sum_r.coates <= mul_r.coates;
+    sum_r.zero <= mul_r.zero;
+    sum_r.sat <= mul_r.sat;
+    sum_r.floor_bin <= mul_r.floor_bin;
+    part_c_r <= PART_W'(mid_r) + (low_c_r >> SLICE_W);
+    part_f_r <= PART_W'(mid_r) + (low_f_r >> SLICE_W);
+    top2_r <= top_r;
+  end
+
+  // top slice, saturate and select
+  logic [FULL_W-C_SHIFT-1:0] full_c;
+  logic [FULL_W-1:0] full_f;
+  logic [C_W-1:0] coates_c;
+  logic [CF_W-1:0] coates_cf;
+  logic [C_W-1:0] work_c;
+  logic [CF_W-1:0] work_cf;
+
+  assign full_c = (part_c_r >> C_SHIFT) + ((FULL_W - C_SHIFT)'(top2_r) << (SLICE_W - C_SHIFT));
+  assign full_f = FULL_W'(part_f_r) + (FULL_W'(top2_r) << SLICE_W);
+  assign coates_c = |full_c[FULL_W-C_SHIFT-1:C_W] ? C_MAX : full_c[C_W-1:0];
+  assign coates_cf = |full_f[FULL_W-1:CF_W] ? CF_MAX : full_f[CF_W-1:0];
 
   always_comb begin
-    if (!mul_r.coates) begin
-      work_c = C_W'({mul_r.h, C_FRAC'(0)});
-    end else if (mul_r.zero) begin
-      work_c = '0;
-    end else if (mul_r.sat) begin
-      work_c = C_MAX;
+    if (!sum_r.coates) begin
+      work_c  = C_W'({sum_r.h, C_FRAC'(0)});
+      work_cf = CF_W'({sum_r.h, CF_FRAC'(0)});
+    end else if (sum_r.zero) begin
+      work_c  = '0;
+      work_cf = '0;
+    end else if (sum_r.sat) begin
+      work_c  = C_MAX;
+      work_cf = CF_MAX;
     end else begin
-      work_c = coates_c;
+      work_c  = coates_c;
+      work_cf = coates_cf;
     end
   end
 
@@ -335,21 +353,22 @@ module lrp_pileup
     if (!i_rst_n) begin
       o_bin.pos.valid <= 1'b0;
     end else begin
-      o_bin.pos.valid <= mul_r.pos.valid;
+      o_bin.pos.valid <= sum_r.pos.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_bin.pos.ctx <= mul_r.pos.ctx;
-    o_bin.pos.slot <= mul_r.pos.slot;
-    o_bin.pos.bin <= mul_r.pos.bin;
-    o_bin.pos.first <= mul_r.pos.first;
-    o_bin.pos.last <= mul_r.pos.last;
-    o_bin.h <= mul_r.h;
-    o_bin.r <= mul_r.r;
+    o_bin.pos.ctx <= sum_r.pos.ctx;
+    o_bin.pos.slot <= sum_r.pos.slot;
+    o_bin.pos.bin <= sum_r.pos.bin;
+    o_bin.pos.first <= sum_r.pos.first;
+    o_bin.pos.last <= sum_r.pos.last;
+    o_bin.h <= sum_r.h;
+    o_bin.r <= sum_r.r;
     o_bin.c <= work_c;
-    o_bin.c_sat <= mul_r.coates && !mul_r.zero && mul_r.sat;
-    o_bin.floor_hit <= mul_r.floor_bin;
+    o_bin.cf <= work_cf;
+    o_bin.c_sat <= sum_r.coates && !sum_r.zero && sum_r.sat;
+    o_bin.floor_hit <= sum_r.floor_bin;
   end
 
 `ifndef SYNTHESIS

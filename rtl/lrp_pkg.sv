@@ -49,6 +49,9 @@ package lrp_pkg;
   // working count c, unsigned, C_FRAC fractional bits
   localparam int unsigned C_W = 16;
   localparam int unsigned C_FRAC = 4;
+  // fine count cf for the centroid, CF_FRAC fractional bits
+  localparam int unsigned CF_W = 20;
+  localparam int unsigned CF_FRAC = 8;
   localparam int unsigned TAP_W = 8;
   localparam int unsigned FILT_W = 27;
   // block sum of c over 64 bins, read as background in 1/1024 count per bin
@@ -147,6 +150,7 @@ package lrp_pkg;
     logic [CNT_W-1:0] h;
     logic [RSUM_W-1:0] r;
     logic [C_W-1:0] c;
+    logic [CF_W-1:0] cf;
     logic c_sat;
     logic floor_hit;
   } lane_bin_t;
@@ -182,7 +186,7 @@ package lrp_pkg;
     logic [WIN_BINS-1:0] wvalid;
     logic [WIN_BINS-1:0][CNT_W-1:0] wh;
     logic [WIN_BINS-1:0][RSUM_W-1:0] wr;
-    logic [WIN_BINS-1:0][C_W-1:0] wc;
+    logic [WIN_BINS-1:0][CF_W-1:0] wc;
   } echo_cand_t;
 
   // measured echo after lrp_interp

@@ -11,8 +11,8 @@ Inputs
 
 Every item (``echo_cand_t``) carries the peak bin p, the background block sum B (``bsum``, 22 bits, read as
 background in 1/1024 count per bin) and a window of seven bins p-3..p+3. Window entry i (0..6) holds bin
-b = p + d with d = i - 3: raw count h (10 bits), raw residual sum r (15 bits), working count c (16 bits,
-1/16 count, written c_q below) and a valid bit. The configuration comes from the item's context: WINDOW (W, 1..3)
+b = p + d with d = i - 3: raw count h (10 bits), raw residual sum r (15 bits), fine count cf (``wc``, 20 bits,
+1/256 count) and a valid bit. The configuration comes from the item's context: WINDOW (W, 1..3)
 and MODE.
 
 A window bin is *used* when its valid bit is set and \|d\| <= W. Unused bins contribute nothing to any sum, to the
@@ -22,13 +22,13 @@ used whenever its valid bit is set.
 Residual term
 -------------
 
-The residual term r'_q is the residual sum scaled to the working count, in 1/16 count times TDC LSB.
+The residual term r'_f is the residual sum scaled to the fine count, in 1/256 count times TDC LSB.
 
 ==============  ==========================================================================================
-MODE            r'_q
+MODE            r'_f
 ==============  ==========================================================================================
-MULTI_EVENT     16 r
-FIRST_PHOTON    floor(m * c_q / 64), with the mean residual m = floor(64 r / h) (11 bits, 1/64 LSB);
+MULTI_EVENT     256 r
+FIRST_PHOTON    floor(m * cf / 64), with the mean residual m = floor(64 r / h) (11 bits, 1/64 LSB);
                 m = 0 when h = 0. If r >= 32 h (not possible for a histogram bin) m saturates to 2047.
 ==============  ==========================================================================================
 
@@ -40,24 +40,25 @@ All sums are exact signed integers.
 =========  ===================================================  ==================================
 name       definition                                            unit
 =========  ===================================================  ==================================
-v_d        64 c_q - B                                            1/1024 count
+v_d        4 cf - B                                              1/1024 count
 S0         sum of v_d                                            1/1024 count
 n          number of used bins                                   (0..7)
-D          sum of d * c_q                                        1/16 count times bin
+D          sum of d * cf                                         1/256 count times bin
 M          sum of (64 d + 31)                                    (-291..508)
-R          sum of r'_q                                           1/16 count times LSB
-S1x2       4096 D + 128 R - M * B                                1/2048 count times LSB
+R          sum of r'_f                                           1/256 count times LSB
+S1x2       256 D + 8 R - M * B                                   1/2048 count times LSB
 =========  ===================================================  ==================================
 
 S1x2 equals 2048 times the moment sum(32 d c + r' - bg (32 d + 15.5)) of the plan, with bg = B / 1024 and counts in
-whole units, so no precision is lost before the division.
+whole units, so no precision is lost before the division. In MULTI_EVENT mode cf is 16 c, so 4 cf equals 64 c
+exactly.
 
 Time
 ----
 
 S0 <= 0 drops the echo: ``dropped = 1``, ``has_echo`` stays 1, and time16, sig and width are 0. Otherwise
 
-* k = 0 for S0 < 2^22, otherwise the number of bits S0 has beyond 22 (1 to 3, S0 being at most 7 * 64 * 65535),
+* k = 0 for S0 < 2^22, otherwise the number of bits S0 has beyond 22 (1 to 3, S0 being at most 7 * 4 * (2^20 - 1)),
 * q = sgn(S1x2) * floor((floor(8 \|S1x2\| / 2^k) + floor(S0_k / 2)) / S0_k) with S0_k = floor(S0 / 2^k), which is
   8 S1x2 / S0 rounded to the nearest integer with halves away from zero, the operands first cut to a 22-bit divisor,
 * time16 = 512 p + q, clamped to [0, 2^20 - 1],

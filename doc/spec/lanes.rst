@@ -22,6 +22,8 @@ Number formats
      - unsigned 10 bits, unsigned 15 bits, as swept
    * - working count ``c``
      - unsigned 16 bits, 4 fractional bits (1/16 count)
+   * - fine count ``cf``
+     - unsigned 20 bits, 8 fractional bits (1/256 count)
    * - running sum ``S``
      - unsigned 20 bits, whole counts
    * - block sum, background ``B``
@@ -45,12 +47,13 @@ running sum ``S``.
 lrp_pileup
 ----------
 
-lrp_pileup keeps the running sum of raw counts of the channel and forms the working count of each bin. For
-bin ``b``, ``S(b)`` is the sum of ``h`` over bins 0 to ``b - 1`` of the same channel (``S(0) = 0``). Bubbles
-do not change ``S``.
+lrp_pileup keeps the running sum of raw counts of the channel and forms two corrected counts of each bin: the
+working count ``c``, which lrp_bg and the filter, maximum and candidate logic of lrp_peak use, and the fine count
+``cf``, which only travels in the candidate window to lrp_interp. For bin ``b``, ``S(b)`` is the sum of ``h`` over
+bins 0 to ``b - 1`` of the same channel (``S(0) = 0``). Bubbles do not change ``S``.
 
-With ``MODE = MULTI_EVENT``, or ``MODE = FIRST_PHOTON`` and ``PILEUP = NONE``, the working count is
-``c = h << 4``, and ``c_sat`` and ``floor_hit`` are 0.
+With ``MODE = MULTI_EVENT``, or ``MODE = FIRST_PHOTON`` and ``PILEUP = NONE``, the counts are ``c = h << 4`` and
+``cf = h << 8``, and ``c_sat`` and ``floor_hit`` are 0.
 
 With ``MODE = FIRST_PHOTON`` and ``PILEUP = COATES`` the Coates estimate ``c = -N ln(1 - h / (N - S))``
 is formed, with ``N = SHOTS``. Let ``D = N - S`` as a signed integer.
@@ -60,14 +63,18 @@ is formed, with ``N = SHOTS``. Let ``D = N - S`` as a signed integer.
 
    * - case (checked in this order)
      - ``c``
+     - ``cf``
      - ``c_sat``
    * - ``D <= 0``
      - 0
      - 0
+     - 0
    * - ``h >= D``
      - 65535
+     - 1048575
      - 1
    * - otherwise
+     - Coates arithmetic below
      - Coates arithmetic below
      - 0
 
@@ -75,16 +82,19 @@ The Coates arithmetic has four steps.
 
 1. ``x = floor((D - h) * 65536 / D)``, an unsigned fraction with 16 fractional bits (``256 <= x <= 65536``),
    from lrp_div.
-2. ``y = -ln(x / 65536)`` with 12 fractional bits, 16 bits wide, from lrp_log (its rounding is given in
-   doc/spec/arith.rst).
-3. ``p = N * y`` (25 bits).
-4. ``c = min((p + 128) >> 8, 65535)``.
+2. ``y = -ln(x / 65536)`` with 16 fractional bits, 20 bits wide, from lrp_log with ``IN_FRAC = 16``,
+   ``OUT_FRAC = 16`` and ``OUT_W = 20`` (its rounding is given in doc/spec/arith.rst). ``y`` is at most
+   ``-ln(256 / 65536)``, so it never saturates.
+3. ``p = N * y``, in 2^-16 count (27 bits).
+4. ``c = min((p + 2048) >> 12, 65535)`` and ``cf = min((p + 128) >> 8, 1048575)``.
+
+Both counts are rounded from the same exact product ``p``.
 
 The bin is a floor bin, ``floor_hit = 1``, when ``D < NS_FLOOR`` (signed compare). This holds in the
 COATES mode only. A floor bin still carries its ``c`` as computed above.
 
-The output ``o_bin`` carries ``pos``, ``h`` and ``r`` of the input unchanged together with ``c``, ``c_sat``
-and ``floor_hit``. The latency is 36 cycles in every mode: the bin presented in cycle ``t`` appears on
+The output ``o_bin`` carries ``pos``, ``h`` and ``r`` of the input unchanged together with ``c``, ``cf``,
+``c_sat`` and ``floor_hit``. The latency is 36 cycles in every mode: the bin presented in cycle ``t`` appears on
 ``o_bin`` in cycle ``t + 36``, and a bubble stays a bubble.
 
 lrp_bg
@@ -193,8 +203,8 @@ consecutive cycles. With ``n > 0`` there are ``n`` items with ``has_echo = 1`` a
    * - ``pos``
      - bin ``p`` of the echo
    * - ``wvalid[k]``, ``wh[k]``, ``wr[k]``, ``wc[k]``
-     - bin ``p - 3 + k`` for ``k = 0..6``: its valid bit, and its ``h``, ``r`` and ``c``; all four are 0 when
-       the bin is invalid
+     - bin ``p - 3 + k`` for ``k = 0..6``: its valid bit, and its ``h``, ``r`` and fine count ``cf``; all four
+       are 0 when the bin is invalid
 
 The first item of a channel appears on ``o_cand`` 8 cycles after the later of the channel end step and the
 ``o_bg`` result. This is 30 cycles after the bin 1023 of the channel was on ``i_bin``, unless the next channel

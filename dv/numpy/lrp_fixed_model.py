@@ -11,11 +11,12 @@ import numpy as np
 BINS = 1024
 BLOCK = 64
 C_MAX = 65535
+CF_MAX = (1 << 20) - 1
 TIME_MAX = (1 << 20) - 1
 
 LOG_IN_FRAC = 16
-LOG_OUT_FRAC = 12
-LOG_OUT_W = 16
+LOG_OUT_FRAC = 16
+LOG_OUT_W = 20
 LN2_Q16 = 45426
 LN2_Q20 = 726817
 
@@ -34,10 +35,10 @@ def log_table():
 LOG_BASE, LOG_SLOPE = log_table()
 
 
-def neg_log(x):
-    """y = -ln(x / 2^16) in 2^-12, 16 bits saturating, for an array of integers x (0 to 2^16)."""
+def neg_log(x, out_frac=LOG_OUT_FRAC, out_w=LOG_OUT_W):
+    """y = -ln(x / 2^16) in 2^-out_frac, out_w bits saturating, for an array of integers x (0 to 2^16)."""
     x = np.asarray(x, dtype=np.int64)
-    y = np.full(x.shape, (1 << LOG_OUT_W) - 1, dtype=np.int64)
+    y = np.full(x.shape, (1 << out_w) - 1, dtype=np.int64)
     live = x > 0
 
     # normalise
@@ -55,32 +56,35 @@ def neg_log(x):
     ln_mant = (log2_mant * LN2_Q16) >> 12
 
     # exponent term, rounding, saturation
-    z = exponent * LN2_Q20 + (1 << (19 - LOG_OUT_FRAC)) - ln_mant
-    value = z >> (20 - LOG_OUT_FRAC)
-    value = np.minimum(value, (1 << LOG_OUT_W) - 1)
+    z = exponent * LN2_Q20 + (1 << (19 - out_frac)) - ln_mant
+    value = z >> (20 - out_frac)
+    value = np.minimum(value, (1 << out_w) - 1)
     y[live] = value[live]
     return y
 
 
 def pileup(h, shots, mode, coates, ns_floor):
-    """Working counts c (1/16 count), c_sat and floor bits of one channel."""
+    """Working counts c (1/16 count), fine counts cf (1/256 count), c_sat and floor bits of one channel."""
     h = np.asarray(h, dtype=np.int64)
     if mode == 0 or not coates:
         zeros = np.zeros(BINS, dtype=bool)
-        return h << 4, zeros, zeros.copy()
+        return h << 4, h << 8, zeros, zeros.copy()
 
     running = np.concatenate(([0], np.cumsum(h)[:-1]))
     d = shots - running
     c = np.zeros(BINS, dtype=np.int64)
+    cf = np.zeros(BINS, dtype=np.int64)
     sat = (d > 0) & (h >= d)
     work = (d > 0) & (h < d)
     safe_d = np.where(work, d, 1)
     x = ((safe_d - np.where(work, h, 0)) << 16) // safe_d
-    y = neg_log(x)
-    c[work] = np.minimum((shots * y[work] + 128) >> 8, C_MAX)
+    product = shots * neg_log(x)
+    c[work] = np.minimum((product[work] + (1 << 11)) >> 12, C_MAX)
+    cf[work] = np.minimum((product[work] + (1 << 7)) >> 8, CF_MAX)
     c[sat] = C_MAX
+    cf[sat] = CF_MAX
     floor_hit = d < ns_floor
-    return c, sat, floor_hit
+    return c, cf, sat, floor_hit
 
 
 def valid_bins(cfg, floor_hit):
@@ -153,8 +157,8 @@ def select(held, passes, echoes):
 
 
 def detect(h, cfg, pileup_fn=pileup):
-    """Shared detection front end. Returns (c, valid, bsum, no_block, thr, peaks, flags)."""
-    c, sat, floor_hit = pileup_fn(h, cfg.shots, cfg.mode, cfg.pileup, cfg.ns_floor)
+    """Shared detection front end. Returns (c, cf, valid, bsum, no_block, thr, peaks, flags)."""
+    c, cf, sat, floor_hit = pileup_fn(h, cfg.shots, cfg.mode, cfg.pileup, cfg.ns_floor)
     valid = valid_bins(cfg, floor_hit)
     bsum, no_block, thr = background(c, floor_hit, cfg)
     tapsum = sum(cfg.taps)
@@ -167,19 +171,20 @@ def detect(h, cfg, pileup_fn=pileup):
         "floor_hit": bool(floor_hit.any()),
         "pileup_sat": bool(sat.any()),
     }
-    return c, valid, bsum, no_block, thr, peaks, flags
+    return c, cf, valid, bsum, no_block, thr, peaks, flags
 
 
-def residual_term(r, h, c_q, mode):
+def residual_term(r, h, cf, mode):
+    """r'_f in 1/256 count times LSB."""
     if mode == 0:
-        return 16 * r
+        return 256 * r
     if h == 0:
         mean = 0
     elif r >= 32 * h:
         mean = 2047
     else:
         mean = (64 * r) // h
-    return (mean * c_q) // 64
+    return (mean * cf) // 64
 
 
 def edge(v, used, window, side):
@@ -195,23 +200,23 @@ def edge(v, used, window, side):
     return 512 * window
 
 
-def centroid(p, h, r, c, valid, bsum, cfg):
-    """(dropped, time16, sig, width) of the echo at bin p."""
+def centroid(p, h, r, cf, valid, bsum, cfg):
+    """(dropped, time16, sig, width) of the echo at bin p, from the fine counts cf of the window."""
     used = [False] * 7
-    hw, rw, cw = [0] * 7, [0] * 7, [0] * 7
+    hw, rw, fw = [0] * 7, [0] * 7, [0] * 7
     for i in range(7):
         b = p - 3 + i
         if 0 <= b < BINS and valid[b]:
-            hw[i], rw[i], cw[i] = int(h[b]), int(r[b]), int(c[b])
+            hw[i], rw[i], fw[i] = int(h[b]), int(r[b]), int(cf[b])
             used[i] = abs(i - 3) <= cfg.window
-    v = [64 * cw[i] - bsum if used[i] else 0 for i in range(7)]
+    v = [4 * fw[i] - bsum if used[i] else 0 for i in range(7)]
     s0 = sum(v)
     if s0 <= 0:
         return True, 0, 0, 0
-    dsum = sum((i - 3) * cw[i] for i in range(7) if used[i])
+    dsum = sum((i - 3) * fw[i] for i in range(7) if used[i])
     msum = sum(64 * (i - 3) + 31 for i in range(7) if used[i])
-    rsum = sum(residual_term(rw[i], hw[i], cw[i], cfg.mode) for i in range(7) if used[i])
-    s1x2 = 4096 * dsum + 128 * rsum - msum * bsum
+    rsum = sum(residual_term(rw[i], hw[i], fw[i], cfg.mode) for i in range(7) if used[i])
+    s1x2 = 256 * dsum + 8 * rsum - msum * bsum
     j = max(0, s0.bit_length() - 22)
     divisor = s0 >> j
     mag = (((8 * abs(s1x2)) >> j) + (divisor >> 1)) // divisor
@@ -229,11 +234,11 @@ def channel(h, r, cfg):
     """Record fields of one receive channel: flags dict, bg, list of (time16, sig, width)."""
     h = np.asarray(h, dtype=np.int64)
     r = np.asarray(r, dtype=np.int64)
-    c, valid, bsum, no_block, thr, peaks, flags = detect(h, cfg)
+    _, cf, valid, bsum, no_block, thr, peaks, flags = detect(h, cfg)
     echoes = []
     dropped = False
     for p in peaks:
-        gone, time16, sig, width = centroid(p, h, r, c, valid, bsum, cfg)
+        gone, time16, sig, width = centroid(p, h, r, cf, valid, bsum, cfg)
         if gone:
             dropped = True
         else:

@@ -773,11 +773,16 @@ package lrp_model_pkg;
 
     // processing
 
-    // working counts of the channel being processed
+    // working and fine counts of the channel being processed
     int unsigned cw[1024];
+    int unsigned cfw[1024];
     bit floor_bin[1024];
     bit any_floor;
     bit any_csat;
+
+    localparam int LOG_OUT_FRAC = 16;
+    localparam int LOG_OUT_W = 20;
+    localparam longint CF_MAX = (1 << CF_W) - 1;
 
     function bit valid_bin(dv_cfg_t c, int b);
       return b >= 0 && b <= 1023 && b >= c.gate_lo && b <= c.gate_hi && !floor_bin[b];
@@ -788,7 +793,12 @@ package lrp_model_pkg;
       return cw[b];
     endfunction
 
-    // lrp_log: -ln(x / 2^16) with 12 fractional bits, 16 bits wide
+    // fine count in 1/256 count
+    function longint cfval(dv_point p, int ch, int b);
+      return cfw[b];
+    endfunction
+
+    // lrp_log: -ln(x / 2^16) with out_frac fractional bits, out_w bits wide
     int unsigned log_b[65];
 
     function void log_table();
@@ -796,7 +806,7 @@ package lrp_model_pkg;
       log_b[i] = int'($floor($ln(1.0 + real'(i) / 64.0) / $ln(2.0) * 65536.0 + 0.5));
     endfunction
 
-    function longint neg_ln(longint x);
+    function longint neg_ln(longint x, int out_frac = LOG_OUT_FRAC, int out_w = LOG_OUT_W);
       longint e;
       longint m;
       longint f;
@@ -806,8 +816,9 @@ package lrp_model_pkg;
       longint q;
       longint z;
       longint y;
+      longint y_max = (longint'(1) << out_w) - 1;
       int p;
-      if (x == 0) return 65535;
+      if (x == 0) return y_max;
       if (x >= 65536) begin
         e = 0;
         m = 0;
@@ -822,12 +833,12 @@ package lrp_model_pkg;
       st = m & 1023;
       t = log_b[idx] + (((log_b[idx+1] - log_b[idx]) * st + 512) >> 10);
       q = (t * 45426) >> 12;
-      z = e * 726817 + (1 << 7) - q;
-      y = z >> 8;
-      return (y > 65535) ? 65535 : y;
+      z = e * 726817 + (longint'(1) << (19 - out_frac)) - q;
+      y = z >> (20 - out_frac);
+      return (y > y_max) ? y_max : y;
     endfunction
 
-    // pile-up stage: working counts, floor bins and saturation of one channel
+    // pile-up stage: working and fine counts, floor bins and saturation of one channel
     function void working_counts(dv_point p, int ch);
       longint run = 0;
       any_floor = 0;
@@ -836,17 +847,24 @@ package lrp_model_pkg;
         longint hh = p.h[ch][b];
         longint d = longint'(p.cfg.shots) - run;
         floor_bin[b] = 0;
-        if (p.cfg.mode == 0 || p.cfg.pileup == 0) cw[b] = hh << 4;
-        else begin
-          if (d <= 0) cw[b] = 0;
-          else if (hh >= d) begin
+        if (p.cfg.mode == 0 || p.cfg.pileup == 0) begin
+          cw[b] = hh << 4;
+          cfw[b] = hh << 8;
+        end else begin
+          if (d <= 0) begin
+            cw[b] = 0;
+            cfw[b] = 0;
+          end else if (hh >= d) begin
             cw[b] = 65535;
+            cfw[b] = CF_MAX;
             any_csat = 1;
           end else begin
             longint x = ((d - hh) * 65536) / d;
             longint pp = longint'(p.cfg.shots) * neg_ln(x);
-            longint c = (pp + 128) >> 8;
+            longint c = (pp + (1 << 11)) >> 12;
+            longint cf = (pp + (1 << 7)) >> 8;
             cw[b] = (c > 65535) ? 65535 : c;
+            cfw[b] = (cf > CF_MAX) ? CF_MAX : cf;
           end
           if (d < p.cfg.ns_floor) begin
             floor_bin[b] = 1;
@@ -880,15 +898,16 @@ package lrp_model_pkg;
       return valid_bin(c, b) && d >= -w && d <= w;
     endfunction
 
+    // residual term r'_f in 1/256 count times LSB
     function longint rq(dv_point p, int ch, int b);
       longint h = p.h[ch][b];
       longint r = p.r[ch][b];
       longint m;
-      if (p.cfg.mode == 0) return 16 * r;
+      if (p.cfg.mode == 0) return 256 * r;
       if (h == 0) m = 0;
       else if (r >= 32 * h) m = 2047;
       else m = (64 * r) / h;
-      return (m * cval(p, ch, b)) / 64;
+      return (m * cfval(p, ch, b)) / 64;
     endfunction
 
     // sgn(x) * floor((k |x| + s) / (2 s))
@@ -896,6 +915,23 @@ package lrp_model_pkg;
       longint a = (x < 0) ? -x : x;
       longint q = (k * a + s) / (2 * s);
       return (x < 0) ? -q : q;
+    endfunction
+
+    // window value v_d in 1/1024 count
+    function longint vval(dv_point p, int ch, int b, longint bsum);
+      return 4 * cfval(p, ch, b) - bsum;
+    endfunction
+
+    // 8 s1x2 / s0 rounded half away from zero, both cut until s0 fits 22 bits
+    function longint centre_offset(longint s1x2, longint s0);
+      longint a = (s1x2 < 0) ? -s1x2 : s1x2;
+      int j = 0;
+      longint s0j;
+      longint q;
+      while ((s0 >> j) >= (longint'(1) << 22)) j++;
+      s0j = s0 >> j;
+      q = (((8 * a) >> j) + (s0j >> 1)) / s0j;
+      return (s1x2 < 0) ? -q : q;
     endfunction
 
     function void centroid(dv_point p, int ch, int pos, int w, longint bsum, dv_echo e);
@@ -907,13 +943,13 @@ package lrp_model_pkg;
       for (int d = -w; d <= w; d++) begin
         int b = pos + d;
         if (!used_bin(p.cfg, b, d, w)) continue;
-        s0 += 64 * cval(p, ch, b) - bsum;
-        dd += d * cval(p, ch, b);
+        s0 += vval(p, ch, b, bsum);
+        dd += d * cfval(p, ch, b);
         rr += rq(p, ch, b);
         mm += 64 * d + 31;
       end
       e.s0 = s0;
-      e.s1x2 = 4096 * dd + 128 * rr - mm * bsum;
+      e.s1x2 = 256 * dd + 8 * rr - mm * bsum;
       if (s0 <= 0) begin
         e.dropped = 1;
         e.time16 = 0;
@@ -921,7 +957,8 @@ package lrp_model_pkg;
         e.width = 0;
         return;
       end
-      t = 512 * pos + round_div(e.s1x2, 16, s0);
+      if (s0 >= (1 << 22)) note("centroid_cut_divisor");
+      t = 512 * pos + centre_offset(e.s1x2, s0);
       if (t < 0) t = 0;
       if (t > (1 << 20) - 1) t = (1 << 20) - 1;
       e.time16 = t;
@@ -936,7 +973,7 @@ package lrp_model_pkg;
         int b = pos + dir * k;
         longint v;
         if (!used_bin(p.cfg, b, dir * k, w)) return 512 * (k - 1);
-        v = 64 * cval(p, ch, b) - bsum;
+        v = vval(p, ch, b, bsum);
         if (2 * v < v0) return 512 * (k - 1) + (512 * (2 * vprev - v0)) / (2 * (vprev - v));
         vprev = v;
       end
@@ -946,7 +983,7 @@ package lrp_model_pkg;
     function int fwhm(dv_point p, int ch, int pos, int w, longint bsum);
       longint v0;
       if (!used_bin(p.cfg, pos, 0, w)) return 0;
-      v0 = 64 * cval(p, ch, pos) - bsum;
+      v0 = vval(p, ch, pos, bsum);
       if (v0 <= 0) return 0;
       return int'(half_edge(p, ch, pos, w, bsum, 1, v0) + half_edge(p, ch, pos, w, bsum, -1, v0));
     endfunction

@@ -69,7 +69,7 @@ module tb_interp;
       used[i] = c.wvalid[i] && (d <= win) && (d >= -win);
       v[i] = 0;
       if (!used[i]) continue;
-      v[i] = 64 * longint'(c.wc[i]) - bsum;
+      v[i] = 4 * longint'(c.wc[i]) - bsum;
       s0 += v[i];
       dsum += d * longint'(c.wc[i]);
       msum += 64 * d + 31;
@@ -80,11 +80,11 @@ module tb_interp;
         else mean = (64 * longint'(c.wr[i])) / longint'(c.wh[i]);
         rq = (mean * longint'(c.wc[i])) / 64;
       end else begin
-        rq = 16 * longint'(c.wr[i]);
+        rq = 256 * longint'(c.wr[i]);
       end
       rsum += rq;
     end
-    s1x2 = 4096 * dsum + 128 * rsum - msum * bsum;
+    s1x2 = 256 * dsum + 8 * rsum - msum * bsum;
 
     if (s0 <= 0) begin
       m.dropped = 1'b1;
@@ -168,7 +168,7 @@ module tb_interp;
           if (h > 1023) h = 1023;
           c.wh[i] = CNT_W'(h);
           c.wr[i] = RSUM_W'(h * $urandom_range(0, 31));
-          c.wc[i] = C_W'(h * 16 + $urandom_range(0, 15));
+          c.wc[i] = CF_W'(h * 256 + $urandom_range(0, 255));
           c.wvalid[i] = $urandom_range(0, 15) != 0;
         end
         c.wvalid[3] = $urandom_range(0, 30) != 0;
@@ -183,7 +183,7 @@ module tb_interp;
           if (h < 0) h = 0;
           c.wh[i] = CNT_W'(h);
           c.wr[i] = RSUM_W'(h * $urandom_range(0, 31));
-          c.wc[i] = C_W'(h * 16 + $urandom_range(0, 15));
+          c.wc[i] = CF_W'(h * 256 + $urandom_range(0, 255));
           c.wvalid[i] = 1'($urandom_range(0, 1));
         end
       end
@@ -194,7 +194,7 @@ module tb_interp;
         for (int i = 0; i < 7; i++) begin
           c.wh[i] = CNT_W'($urandom());
           c.wr[i] = RSUM_W'($urandom());
-          c.wc[i] = C_W'($urandom());
+          c.wc[i] = CF_W'($urandom());
           c.wvalid[i] = 1'($urandom());
         end
       end

@@ -357,6 +357,7 @@ module tb_peak;
     int h[BINS];
     int r[BINS];
     int c[BINS];
+    int cf[BINS];
     bit c_sat[BINS];
     bit floor_hit[BINS];
     longint last_t;
@@ -388,6 +389,47 @@ module tb_peak;
     return -real'(n) * $ln(1.0 - real'(h) / d);
   endfunction
 
+  // -ln(x / 65536) in 2^-16, 20 bits, by the table rules of the logarithm
+  function automatic longint log_table(input int i);
+    return longint'($floor($ln(1.0 + real'(i) / 64.0) / $ln(2.0) * 65536.0 + 0.5));
+  endfunction
+
+  function automatic longint log_model(input longint x);
+    longint e, m, index, step, t, q, z, y;
+    int lead;
+    if (x == 0) return (longint'(1) << 20) - 1;
+    if (x >= 65536) begin
+      e = 0;
+      m = 0;
+    end else begin
+      lead = 0;
+      for (int k = 0; k < 16; k++) if (x[k]) lead = k;
+      e = 16 - lead;
+      m = (x << e) - 65536;
+    end
+    index = m >> 10;
+    step = m % 1024;
+    t = log_table(int'(index)) +
+        ((log_table(int'(index) + 1) - log_table(int'(index))) * step + 512) / 1024;
+    q = (t * 45426) / 4096;
+    z = e * 726817 + 8 - q;
+    y = z / 16;
+    if (y >= (longint'(1) << 20)) y = (longint'(1) << 20) - 1;
+    return y;
+  endfunction
+
+  // working count and fine count of a Coates bin, 0 < h < d
+  function automatic void coates_model(input int n, input int d, input int h, output int c,
+                                       output int cf);
+    longint x, p;
+    x = (longint'(d - h) * 65536) / longint'(d);
+    p = longint'(n) * log_model(x);
+    c = int'((p + 2048) >> 12);
+    if (c > 65535) c = 65535;
+    cf = int'((p + 128) >> 8);
+    if (cf > (1 << 20) - 1) cf = (1 << 20) - 1;
+  endfunction
+
   always @(posedge i_clk) begin
     if (i_rst_n && lane_bin.pos.valid) begin
       sent_t s;
@@ -397,6 +439,7 @@ module tb_peak;
       int    d;
       bit    coates;
       int    exp_c;
+      int    exp_cf;
       bit    exp_sat;
       bit    exp_floor;
       if (sent_q.size() == 0) begin
@@ -417,25 +460,45 @@ module tb_peak;
         coates = cf.mode == MODE_FIRST_PHOTON && cf.pileup == PILEUP_COATES;
         exp_sat = 0;
         exp_floor = coates && d < int'(cf.ns_floor);
-        exp_c = -1;
-        if (!coates) exp_c = s.h * 16;
-        else if (d <= 0) exp_c = 0;
-        else if (s.h >= d) begin
+        if (!coates) begin
+          exp_c  = s.h * 16;
+          exp_cf = s.h * 256;
+        end else if (d <= 0) begin
+          exp_c  = 0;
+          exp_cf = 0;
+        end else if (s.h >= d) begin
           exp_c   = 65535;
+          exp_cf  = (1 << 20) - 1;
           exp_sat = 1;
-        end
-        if (exp_c >= 0) begin
-          if (int'(lane_bin.c) != exp_c)
-            fail($sformatf("bin %0d: c %0d, expected %0d", b, lane_bin.c, exp_c));
         end else begin
+          coates_model(int'(cf.shots), d, s.h, exp_c, exp_cf);
+        end
+        if (int'(lane_bin.c) != exp_c || int'(lane_bin.cf) != exp_cf)
+          fail($sformatf(
+               "bin %0d: c %0d cf %0d, expected %0d %0d", b, lane_bin.c, lane_bin.cf, exp_c, exp_cf
+               ));
+        // independent check of the Coates values against the real formula
+        if (coates && d > 0 && s.h < d) begin
           real cr;
           real tol;
           real diff;
+          real diff_fine;
           cr   = coates_real(int'(cf.shots), pile_s, s.h);
           tol  = 0.005 * cr > 0.5 ? 0.005 * cr : 0.5;
           diff = real'(lane_bin.c) / 16.0 - cr;
           if (diff < 0) diff = -diff;
+          diff_fine = real'(lane_bin.cf) / 256.0 - cr;
+          if (diff_fine < 0) diff_fine = -diff_fine;
           coates_bins++;
+          if (diff_fine > tol) begin
+            fail($sformatf(
+                 "bin %0d: Coates cf %0d/256 = %f, expected %f",
+                 b,
+                 lane_bin.cf,
+                 real'(lane_bin.cf) / 256.0,
+                 cr
+                 ));
+          end
           if (diff > tol) begin
             fail($sformatf(
                  "bin %0d: Coates c %0d/16 = %f, expected %f (N %0d S %0d h %0d)",
@@ -464,6 +527,7 @@ module tb_peak;
         obs.h[b] = int'(lane_bin.h);
         obs.r[b] = int'(lane_bin.r);
         obs.c[b] = int'(lane_bin.c);
+        obs.cf[b] = int'(lane_bin.cf);
         obs.c_sat[b] = lane_bin.c_sat;
         obs.floor_hit[b] = lane_bin.floor_hit;
         if (lane_bin.pos.last) begin
@@ -660,7 +724,7 @@ module tb_peak;
             e.item.wvalid[k] = 1'b1;
             e.item.wh[k] = CNT_W'(o.h[x]);
             e.item.wr[k] = RSUM_W'(o.r[x]);
-            e.item.wc[k] = C_W'(o.c[x]);
+            e.item.wc[k] = CF_W'(o.cf[x]);
           end
         end
       end
