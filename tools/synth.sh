@@ -50,6 +50,11 @@ else
 fi
 printf '%s\n' "${sources[@]}" > "$out_dir/sources.txt"
 
+# kept units only exist in a run of the whole design
+if [[ $top != "$design_top" ]]; then
+  export SYN_KEEP=""
+fi
+
 echo "synth $top: ${#sources[@]} source(s), search $search_dir, limit ${timeout_s} s, $threads thread(s), memories up to $memory_max_bits bits"
 start=$(date +%s)
 status=0

@@ -8,6 +8,12 @@ foreach lib $libs {
 }
 set_dont_use $dont_use
 
+# units kept whole, so that equal registers of different instances are not merged into one
+# with a high fanout
+if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYN_KEEP)
+}
+
 read_rtl -top $top -library_dir $search_dir {*}$sources
 set_reset_inputs $reset
 set_thread_count $threads
