@@ -157,12 +157,14 @@ SYN_CELL_LIBS ?= $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYN_MACRO_LIBS ?= $(MACROS:%=$(SYN_LIB_DIR)/%.lib)
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# units built in place in a run of the whole design
+SYN_KEEP ?= lrp_pileup lrp_bg lrp_peak lrp_interp lrp_cal lrp_hist_bank
 
 .PHONY: synth
 
 synth: $(SYN_FILES) $(SYN_SDC)
 	@[[ -n "$(FLOW_HOME)" || "$(origin SYN_PLATFORM)" != file ]] || { echo "FLOW_HOME is not set" >&2; exit 1; }
-	@$(call syn_run,$(SYN_TOP),$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(BUILD)/synth/$(SYN_TOP),$(SYN_TIMEOUT),$(SYN_THREADS),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
+	@SYN_KEEP='$(SYN_KEEP)' $(call syn_run,$(SYN_TOP),$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(BUILD)/synth/$(SYN_TOP),$(SYN_TIMEOUT),$(SYN_THREADS),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
 
 # mutation run
 # Every row of MUTANT_TABLE is a deliberate fault, applied only to a copy of
