@@ -536,7 +536,7 @@ module tb_lrp_dma;
     end
   end
 
-  // descriptor helpers
+  // descriptor set-up
   logic [15:0] head_model = '0;
 
   task automatic post_desc(input logic [31:0] w0, input logic [31:0] w1, input logic [31:0] w2);
