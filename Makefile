@@ -169,6 +169,8 @@ synth: $(SYN_FILES) $(SYN_SDC)
 # mutation run
 # Every row of MUTANT_TABLE is a deliberate fault, applied only to a copy of
 # rtl/ under BUILD/mutants and run against the row's unit test.
+# A surviving row passes only when it is waived or its equivalence proof
+# (dv/mutants/prove.sh) holds, and the run repeats that proof.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
 MUTANTS ?=

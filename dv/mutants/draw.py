@@ -6,7 +6,7 @@ control and data, and shuf picks the lines of each class with a random source
 derived from the seed, so a draw can be repeated. The fault of a row is the
 first operator of OPERATORS, starting at the row's id and wrapping around,
 that applies to its line. An existing table is never rewritten: a draw only
-appends rows, up to the wanted number of each class.
+adds rows, up to the wanted number of each class.
 """
 
 import argparse
@@ -19,16 +19,19 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path("dv/mutants/mutants.tsv")
-COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "survivor"]
 
 HEADER = """\
 # Mutation table: deliberate test bugs. Each row is one planted one-line fault
 # in the RTL, applied by dv/mutants/run.sh only to a copy of rtl/ under the build
 # folder, never to the design itself. A row must be caught by its test.
 # Rows are drawn by dv/mutants/draw.py and never edited: a row leaves only when it
-# does not build or its line is gone, and a later draw with a new seed adds rows.
-# A survivor that is proved equivalent may carry a reason in the waiver column
-# (at most two rows).
+# does not build or its line is gone, and moves to the list of removed rows at the
+# end. A later draw with a new seed adds rows.
+# The survivor column stays empty unless the row survives its test. It then reads
+# "equivalent: reason" for a row whose module dv/mutants/prove.sh proves equal to
+# the design, or "waived: reason" for at most two rows the specification cannot
+# tell apart from the design.
 """
 
 # unit test of each source file, first match wins
@@ -506,15 +509,22 @@ def shuf(items, count, source):
     return [index[p] for p in picked]
 
 
+REMOVED_TITLE = "# removed rows: id, reason, file:line"
+
+
 def read_table(path):
-    rows, seeds = [], []
+    """Rows, seeds drawn, removed rows as (id, file, line), and the text."""
+    rows, seeds, removed = [], [], []
     if not path.exists():
-        return rows, seeds, None
+        return rows, seeds, removed, None
     for raw in path.read_text().splitlines():
         if raw.startswith("#"):
             m = re.match(r"# draw seed (\d+)", raw)
             if m:
                 seeds.append(int(m.group(1)))
+            m = re.match(r"# (\d+)\t[^\t]+\t(\S+):(\d+)$", raw)
+            if m:
+                removed.append((int(m.group(1)), m.group(2), int(m.group(3))))
             continue
         if not raw.strip():
             continue
@@ -522,7 +532,7 @@ def read_table(path):
         if cells[0] == "id":
             continue
         rows.append(dict(zip(COLUMNS, cells)))
-    return rows, seeds, path.read_text()
+    return rows, seeds, removed, path.read_text()
 
 
 def main():
@@ -541,11 +551,13 @@ def main():
         return
 
     table = ROOT / TABLE
-    rows, seeds, existing = read_table(table)
+    rows, seeds, removed, existing = read_table(table)
     if args.seed in seeds:
         sys.exit(f"seed {args.seed} was drawn before: a new draw needs a new seed")
-    taken = {(r["file"], int(r["line"])) for r in rows}
-    next_id = max((int(r["id"]) for r in rows), default=0) + 1
+    # a line is drawn once, and an id is used once, even after its row was removed
+    taken = {(r["file"], int(r["line"])) for r in rows} | {(f, n) for _, f, n in removed}
+    ids = [int(r["id"]) for r in rows] + [i for i, _, _ in removed]
+    next_id = max(ids, default=0) + 1
 
     added = []
     with tempfile.TemporaryDirectory() as tmp:
@@ -569,7 +581,7 @@ def main():
                 break
         new_rows.append({"id": str(row_id), "file": c["file"], "line": str(c["line"]),
                          "class": c["class"], "operator": op, "old": c["old"], "new": c["ops"][op],
-                         "test": test_of(c["file"]), "waiver": ""})
+                         "test": test_of(c["file"]), "survivor": ""})
 
     if not new_rows:
         print("the table already holds the wanted rows")
@@ -583,9 +595,11 @@ def main():
         # the seed line goes with the other header comments
         head, _, body = text.partition("id\t")
         text = head + marker + "id\t" + body
+    # new rows go ahead of the removed rows
+    body, mark, tail = text.partition(REMOVED_TITLE + "\n")
     for r in new_rows:
-        text += "\t".join(r[c] for c in COLUMNS) + "\n"
-    table.write_text(text)
+        body += "\t".join(r[c] for c in COLUMNS) + "\n"
+    table.write_text(body + mark + tail)
     print(f"added rows {first} to {last} to {TABLE} with seed {args.seed}")
 
 

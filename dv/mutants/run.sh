@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Run the rows of the mutant table: each fault goes into its own copy of rtl/,
-# and the row's unit test runs on that copy through the test hook.
+# and the row's unit test runs on that copy through the test hook. A surviving
+# row passes only as "equivalent", proved again here by prove.sh, or as one of
+# at most two "waived" rows.
 # usage: SIM_TEST='HOOK' run.sh TABLE TEST_LIST OUT_DIR SEED TIMEOUT_S JOBS [ID ...]
 set -uo pipefail
 
@@ -28,7 +30,7 @@ for input in "$table" "$test_list"; do
 done
 
 # table rows
-declare -A row_file row_line row_class row_old row_new row_test row_waiver
+declare -A row_file row_line row_class row_old row_new row_test row_survivor
 ids=()
 bad=0
 line_number=0
@@ -41,7 +43,7 @@ while IFS= read -r raw || [[ -n $raw ]]; do
   fi
   if ((${#cell[@]} < 8 || ${#cell[@]} > 9)) || [[ ! ${cell[0]} =~ ^[0-9]+$ ]] ||
     [[ ! ${cell[2]} =~ ^[0-9]+$ ]] || [[ ${cell[3]} != control && ${cell[3]} != data ]]; then
-    echo "$table:$line_number: expected id, file, line, class, operator, old, new, test, waiver" >&2
+    echo "$table:$line_number: expected id, file, line, class, operator, old, new, test, survivor" >&2
     bad=1
     continue
   fi
@@ -57,7 +59,11 @@ while IFS= read -r raw || [[ -n $raw ]]; do
   row_old[$id]=${cell[5]}
   row_new[$id]=${cell[6]}
   row_test[$id]=${cell[7]}
-  row_waiver[$id]=${cell[8]:-}
+  row_survivor[$id]=${cell[8]:-}
+  if [[ -n ${row_survivor[$id]} && ! ${row_survivor[$id]} =~ ^(equivalent|waived):\ [^[:space:]] ]]; then
+    echo "$table:$line_number: the survivor column reads 'equivalent: reason' or 'waived: reason'" >&2
+    bad=1
+  fi
   if [[ $wanted == "  " || $wanted == *" $id "* ]]; then
     ids+=("$id")
   fi
@@ -69,8 +75,8 @@ if ((${#ids[@]} == 0)); then
 fi
 
 waivers=0
-for id in "${!row_waiver[@]}"; do
-  [[ -n ${row_waiver[$id]} ]] && waivers=$((waivers + 1))
+for id in "${!row_survivor[@]}"; do
+  [[ ${row_survivor[$id]} == waived:* ]] && waivers=$((waivers + 1))
 done
 
 # tests
@@ -208,6 +214,23 @@ classify() {
   esac
 }
 
+# proofs of the surviving rows marked equivalent, all at once
+proofs=()
+for id in "${ids[@]}"; do
+  [[ ${row_survivor[$id]} == equivalent:* && ${prepared[$id]} == ok ]] || continue
+  [[ $(verdict_of "$out_dir/$id" "${row_test[$id]}") == PASS ]] || continue
+  rm -f "$out_dir/prove.$id.status"
+  (
+    bash dv/mutants/prove.sh "$table" "$test_list" "$out_dir" "$id" > "$out_dir/prove.$id.log" 2>&1
+    echo $? > "$out_dir/prove.$id.status"
+  ) &
+  proofs+=("$id")
+done
+if ((${#proofs[@]} > 0)); then
+  echo "proving rows ${proofs[*]} equivalent"
+  wait
+fi
+
 results=$out_dir/results.tsv
 printf 'id\tfile:line\tclass\ttest\tresult\tdetail\n' > "$results"
 failed=0
@@ -233,14 +256,23 @@ for id in "${ids[@]}"; do
       [[ $verdict == PASS ]] && detail="test passes with the fault"
     fi
   fi
-  if [[ $result == survived && -n ${row_waiver[$id]} ]]; then
+  survivor=${row_survivor[$id]}
+  if [[ $result == survived && $survivor == waived:* ]]; then
     result=waived
-    detail=${row_waiver[$id]}
-  elif [[ $result != survived && -n ${row_waiver[$id]} ]]; then
-    detail="waiver on a row that did not survive; $detail"
+    detail=${survivor#waived: }
+  elif [[ $result == survived && $survivor == equivalent:* ]]; then
+    # the claim holds only while the proof does
+    if [[ $(cat "$out_dir/prove.$id.status" 2> /dev/null) == 0 ]]; then
+      result=equivalent
+      detail=${survivor#equivalent: }
+    else
+      detail="no equivalence proof: $(tail -n 1 "$out_dir/prove.$id.log")"
+    fi
+  elif [[ $result != survived && -n $survivor ]]; then
+    detail="${survivor%%:*} row that did not survive; $detail"
     failed=1
   fi
-  [[ $result == killed || $result == waived ]] || failed=1
+  [[ $result == killed || $result == waived || $result == equivalent ]] || failed=1
   tally[$result]=$((${tally[$result]:-0} + 1))
   printf '%s\t%s:%s\t%s\t%s\t%s\t%s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" \
     "${row_class[$id]}" "$test" "$result" "${detail:0:100}" >> "$results"
@@ -249,7 +281,7 @@ done
 column -t -s $'\t' "$results"
 echo
 summary=""
-for result in killed waived survived no-build timeout no-verdict "line gone" error; do
+for result in killed equivalent waived survived no-build timeout no-verdict "line gone" error; do
   [[ -n ${tally[$result]:-} ]] && summary+="$result ${tally[$result]}, "
 done
 echo "mutants: ${summary%, } of ${#ids[@]} rows in $((SECONDS - start)) s (results in $results)"

@@ -490,6 +490,8 @@ module tb_lrp_ingress;
     e = expected[t];
     check(tdc_ready === {EV_LANES{m_ready}} && mrk_ready === m_ready, $sformatf(
           "ready %b, model %b", tdc_ready, m_ready));
+    check(running === (m_state != M_IDLE) && synced === (m_state == M_RUN), $sformatf(
+          "running %b synced %b, model state %0d", running, synced, m_state));
     check(point_start === e.point_start, "point start");
     if (e.point_start) begin
       check(point_ctx == CTX_W'(e.point_ctx) && point_buf == e.point_buf[0],
@@ -652,6 +654,7 @@ module tb_lrp_ingress;
   int next_shot_events;
   bit mrk_pending;
   bit arm_random;
+  bit arm_start;
   bit uniform_only;
   logic [31:0] lane_word[EV_LANES];
   bit lane_busy[EV_LANES];
@@ -826,6 +829,11 @@ module tb_lrp_ingress;
       gen_fixup(took, mrk_took);
       gen_drive(took, mrk_took);
       env_drive();
+      // arming goes through the model step of the cycle it is sampled in
+      if (arm_start) begin
+        arm = 1'b1;
+        arm_start = 1'b0;
+      end
       if (arm_random && $urandom_range(2999) == 0) arm = !arm;
       if (!arm && arm_random && $urandom_range(199) == 0) arm = 1;
       if (!measure && $urandom_range(499) == 0) cfg = random_cfg();
@@ -896,6 +904,7 @@ module tb_lrp_ingress;
     gen_tag = 0;
     fifo_stall = 0;
     arm = 1'b0;
+    arm_start = 1'b0;
     cfg = random_cfg();
     mrk_tag = '0;
     tdc_data = '0;
@@ -918,7 +927,7 @@ module tb_lrp_ingress;
     hot_bin = 100;
     storm_bank = -1;
     do_reset();
-    arm = 1'b1;
+    arm_start = 1'b1;
     for (int phase = 0; phase < 8; phase++) begin
       hot_chan = $urandom_range(CHANNELS - 1);
       hot_bin = $urandom_range(1022);
@@ -948,7 +957,7 @@ module tb_lrp_ingress;
     sweep_span = 0;
     release_span = 10;
     fifo_stall = 0;
-    arm = 1'b1;
+    arm_start = 1'b1;
     run(THROUGHPUT_CYCLES, 1'b1);
     $display("tb_lrp_ingress: throughput ready high on %0d of %0d cycles (%0.3f %%)", ready_cycles,
              measured_cycles, 100.0 * ready_cycles / measured_cycles);
@@ -960,7 +969,7 @@ module tb_lrp_ingress;
     drain_percent = 75;
     ready_cycles = 0;
     measured_cycles = 0;
-    arm = 1'b1;
+    arm_start = 1'b1;
     run(THROUGHPUT_CYCLES / 2, 1'b1);
     $display("tb_lrp_ingress: at 75 %% retirement ready high on %0.3f %% of cycles",
              100.0 * ready_cycles / measured_cycles);
