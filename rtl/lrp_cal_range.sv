@@ -251,15 +251,16 @@ module lrp_cal_range
   assign walk_lo = walk_idx2_r[0] ? i_walk_odd : i_walk_even;
   assign walk_hi = walk_idx2_r == IDX_W'(WALK_ENTRIES - 1) ? walk_lo : walk_idx2_r[0] ? i_walk_even : i_walk_odd;
 
-  // each of the four gain products has its own copy of its operands, to keep the fanout low
-  logic        [   LO_W-1:0] ll_dt3_r;
-  logic        [   LO_W-1:0] ll_gain3_r;
-  logic        [   LO_W-1:0] lh_dt3_r;
-  logic signed [ HI_G_W-1:0] lh_gain3_r;
-  logic signed [HI_DT_W-1:0] hl_dt3_r;
-  logic        [   LO_W-1:0] hl_gain3_r;
-  logic signed [HI_DT_W-1:0] hh_dt3_r;
-  logic signed [ HI_G_W-1:0] hh_gain3_r;
+  // each of the four gain products has its own copy of its operands to keep the fanout low,
+  // and the copies carry keep because synthesis would join equal registers again
+  (* keep *)logic        [   LO_W-1:0] ll_dt3_r;
+  (* keep *)logic        [   LO_W-1:0] ll_gain3_r;
+  (* keep *)logic        [   LO_W-1:0] lh_dt3_r;
+  (* keep *)logic signed [ HI_G_W-1:0] lh_gain3_r;
+  (* keep *)logic signed [HI_DT_W-1:0] hl_dt3_r;
+  (* keep *)logic        [   LO_W-1:0] hl_gain3_r;
+  (* keep *)logic signed [HI_DT_W-1:0] hh_dt3_r;
+  (* keep *)logic signed [ HI_G_W-1:0] hh_gain3_r;
   dt_t                       dt3_r;
   off_t                      off3_r;
   logic signed [ WALK_W-1:0] wlo3_r;

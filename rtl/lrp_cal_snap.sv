@@ -83,7 +83,9 @@ module lrp_cal_snap
   logic        [       3:0] row_lo_r;
   logic        [       3:0] row_hi_r;
   logic        [   W_W-1:0] weight_r;
-  logic        [       3:0] shift_r;
+  // one shift copy for each of the two scaled sums, kept apart from its twin
+  (* keep *)logic        [       3:0] shift_off_r;
+  (* keep *)logic        [       3:0] shift_gain_r;
   logic        [       3:0] drain_r;
   logic                     last_step;
 
@@ -162,7 +164,8 @@ module lrp_cal_snap
 
   always_ff @(posedge i_clk) begin
     if (state_r == SNAP_SETUP) begin
-      shift_r <= setup_shift;
+      shift_off_r  <= setup_shift;
+      shift_gain_r <= setup_shift;
       if (temp_delta < 0) begin
         row_lo_r <= 4'd0;
         row_hi_r <= 4'd0;
@@ -297,9 +300,9 @@ module lrp_cal_snap
     int1_gain_r <= lower_r[31:16];
   end
 
-  // the weight drives four multipliers, so each pair gets its own copy
-  logic [W_W-1:0] off_weight_r;
-  logic [W_W-1:0] gain_weight_r;
+  // the weight drives four multipliers, so each pair gets its own copy, kept apart from its twin
+  (* keep *)logic [W_W-1:0] off_weight_r;
+  (* keep *)logic [W_W-1:0] gain_weight_r;
 
   always_ff @(posedge i_clk) begin
     off_weight_r  <= weight_r;
@@ -365,11 +368,11 @@ module lrp_cal_snap
   assign off_value = (OFFS_I_W'($signed(
       int3_off_r
   )) <<< INTERP_EXTRA) +
-      OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_r);
+      OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_off_r);
   assign gain_value = (GDEV_I_W'($signed(
       int3_gain_r
   )) <<< INTERP_EXTRA) +
-      GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_r);
+      GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_gain_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

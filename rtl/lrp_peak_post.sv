@@ -136,7 +136,11 @@ module lrp_peak_post
   localparam int unsigned PART_W = SLICE_W + TAPSUM_W;
   localparam int unsigned LOW_SUM_W = PART_W + SLICE_W;
 
-  logic [  TAPSUM_W-1:0]                 tapsum_r;
+  logic [  TAPSUM_W-1:0]                 tapsum;
+  // one tap sum copy for each product slice, kept apart from its twins to keep the fanout low
+  (* keep *)logic [  TAPSUM_W-1:0]                 tapsum_lo_r;
+  (* keep *)logic [  TAPSUM_W-1:0]                 tapsum_mid_r;
+  (* keep *)logic [  TAPSUM_W-1:0]                 tapsum_hi_r;
   logic [    PART_W-1:0]                 part_lo_r;
   logic [    PART_W-1:0]                 part_mid_r;
   logic [    PART_W-1:0]                 part_hi_r;
@@ -203,18 +207,22 @@ module lrp_peak_post
     end
   end
 
+  assign tapsum = TAPSUM_W'(taps_r[0]) + TAPSUM_W'(taps_r[1]) + TAPSUM_W'(taps_r[2])
+      + TAPSUM_W'(taps_r[3]) + TAPSUM_W'(taps_r[4]) + TAPSUM_W'(taps_r[5])
+      + TAPSUM_W'(taps_r[6]) + TAPSUM_W'(taps_r[7]);
+
   // the tap sum is formed while the buffer waits for its background
   always_ff @(posedge i_clk) begin
     case (state_r)
       POST_IDLE: begin
-        tapsum_r <= TAPSUM_W'(taps_r[0]) + TAPSUM_W'(taps_r[1]) + TAPSUM_W'(taps_r[2])
-                  + TAPSUM_W'(taps_r[3]) + TAPSUM_W'(taps_r[4]) + TAPSUM_W'(taps_r[5])
-                  + TAPSUM_W'(taps_r[6]) + TAPSUM_W'(taps_r[7]);
+        tapsum_lo_r  <= tapsum;
+        tapsum_mid_r <= tapsum;
+        tapsum_hi_r  <= tapsum;
       end
       POST_MUL: begin
-        part_lo_r  <= PART_W'(bg_thr_r[SLICE_W-1:0]) * PART_W'(tapsum_r);
-        part_mid_r <= PART_W'(bg_thr_r[2*SLICE_W-1:SLICE_W]) * PART_W'(tapsum_r);
-        part_hi_r  <= PART_W'(bg_thr_r[THR_W-1:2*SLICE_W]) * PART_W'(tapsum_r);
+        part_lo_r  <= PART_W'(bg_thr_r[SLICE_W-1:0]) * PART_W'(tapsum_lo_r);
+        part_mid_r <= PART_W'(bg_thr_r[2*SLICE_W-1:SLICE_W]) * PART_W'(tapsum_mid_r);
+        part_hi_r  <= PART_W'(bg_thr_r[THR_W-1:2*SLICE_W]) * PART_W'(tapsum_hi_r);
       end
       POST_ADD: begin
         low_sum_r  <= LOW_SUM_W'(part_lo_r) + (LOW_SUM_W'(part_mid_r) << SLICE_W);

@@ -229,10 +229,20 @@ module lrp_pileup
   // shots of the bin one stage before the product
   localparam int unsigned SHOTS_STAGE = ARITH_LATENCY - 2;
 
-  logic [SHOTS_W-1:0] shots_r;
+  // one copy of N for each product slice, kept apart so that no copy drives more than one slice
+  logic [SHOTS_W-1:0] shots_stage;
+  (* keep *)logic [SHOTS_W-1:0] shots_low_c_r;
+  (* keep *)logic [SHOTS_W-1:0] shots_low_f_r;
+  (* keep *)logic [SHOTS_W-1:0] shots_mid_r;
+  (* keep *)logic [SHOTS_W-1:0] shots_top_r;
+
+  assign shots_stage = i_ctx[side_r[SHOTS_STAGE].pos.ctx].cfg.shots;
 
   always_ff @(posedge i_clk) begin
-    shots_r <= i_ctx[side_r[SHOTS_STAGE].pos.ctx].cfg.shots;
+    shots_low_c_r <= shots_stage;
+    shots_low_f_r <= shots_stage;
+    shots_mid_r   <= shots_stage;
+    shots_top_r   <= shots_stage;
   end
 
   // scale by N in three slices of y; the rounding constants ride in the lowest slice
@@ -283,10 +293,10 @@ module lrp_pileup
     mul_r.zero <= side_r[ARITH_LATENCY-1].zero;
     mul_r.sat <= side_r[ARITH_LATENCY-1].sat;
     mul_r.floor_bin <= side_r[ARITH_LATENCY-1].floor_bin;
-    low_c_r <= LOW_W'(shots_r) * LOW_W'(log_y[SLICE_W-1:0]) + ROUND_C;
-    low_f_r <= LOW_W'(shots_r) * LOW_W'(log_y[SLICE_W-1:0]) + ROUND_CF;
-    mid_r <= MID_W'(shots_r) * MID_W'(log_y[2*SLICE_W-1:SLICE_W]);
-    top_r <= TOP_PROD_W'(shots_r) * TOP_PROD_W'(log_y[LOG_W-1:2*SLICE_W]);
+    low_c_r <= LOW_W'(shots_low_c_r) * LOW_W'(log_y[SLICE_W-1:0]) + ROUND_C;
+    low_f_r <= LOW_W'(shots_low_f_r) * LOW_W'(log_y[SLICE_W-1:0]) + ROUND_CF;
+    mid_r <= MID_W'(shots_mid_r) * MID_W'(log_y[2*SLICE_W-1:SLICE_W]);
+    top_r <= TOP_PROD_W'(shots_top_r) * TOP_PROD_W'(log_y[LOG_W-1:2*SLICE_W]);
   end
 
   // middle slice plus the carry out of the lowest

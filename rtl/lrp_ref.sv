@@ -489,6 +489,9 @@ module lrp_ref
   logic [REF_CHANNELS-1:0][BIN_W-1:0] all_max;
   logic [REF_CHANNELS-1:0]            missing_case;
   logic [REF_CHANNELS-1:0]            double_case;
+  logic [REF_CHANNELS-1:0]            spread_shot;
+  logic [REF_CHANNELS-1:0]            spread_sum;
+  logic [REF_CHANNELS-1:0][      1:0] spread_cross;
 
   always_comb begin
     for (int ch = 0; ch < REF_CHANNELS; ch++) begin
@@ -498,10 +501,30 @@ module lrp_ref
       all_max[ch]  = !shot_seen_r[ch] ? sum_max_r[ch] :
           !sum_seen_r[ch] || shot_max_r[ch] > sum_max_r[ch] ? shot_max_r[ch] : sum_max_r[ch];
       missing_case[ch] = sum_close_r && !all_seen[ch];
-      double_case[ch]  = sum_close_r && all_seen[ch] && sum_multi_r &&
-          (BIN_W + 1)'(all_max[ch]) - (BIN_W + 1)'(all_min[ch]) > (BIN_W + 1)'(sum_pw_r);
+      double_case[ch]  = sum_close_r && sum_multi_r && (
+          (shot_seen_r[ch] && spread_shot[ch]) ||
+          (sum_seen_r[ch] && spread_sum[ch]) ||
+          (shot_seen_r[ch] && sum_seen_r[ch] && (spread_cross[ch][0] || spread_cross[ch][1])));
     end
   end
+
+  // the spread of the merged bounds exceeds the pulse width iff one pair of bounds does,
+  // so the four pairs are tested side by side instead of after the merge
+  always_comb begin
+    for (int ch = 0; ch < REF_CHANNELS; ch++) begin
+      spread_shot[ch] = wider(shot_max_r[ch], shot_min_r[ch], sum_pw_r);
+      spread_sum[ch] = wider(sum_max_r[ch], sum_min_r[ch], sum_pw_r);
+      spread_cross[ch][0] = wider(shot_max_r[ch], sum_min_r[ch], sum_pw_r);
+      spread_cross[ch][1] = wider(sum_max_r[ch], shot_min_r[ch], sum_pw_r);
+    end
+  end
+
+  function automatic logic wider(logic [BIN_W-1:0] high, logic [BIN_W-1:0] low,
+                                 logic [PW_W-1:0] width);
+    logic signed [BIN_W+1:0] spread;
+    spread = $signed((BIN_W + 2)'(high)) - $signed((BIN_W + 2)'(low));
+    return spread > $signed((BIN_W + 2)'(width));
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

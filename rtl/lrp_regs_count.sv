@@ -95,21 +95,29 @@ module lrp_regs_count
   end
 
   // saturating counters
+  localparam int unsigned LOW_W = 8;
+  localparam int unsigned HIGH_W = 32 - LOW_W;
+
   for (genvar n = 0; n < COUNTERS; n++) begin : g_counter
     logic [31:0] value_r;
-    logic [32:0] sum;
+    logic [LOW_W:0] low_sum;
+    logic [HIGH_W:0] high_next;
+    logic [31:0] sum;
 
-    assign sum = {1'b0, value_r} + 33'(increment_r[n]);
+    // carry select: the high part is incremented beside the low sum, so no carry runs through all 32 bits
+    assign low_sum = {1'b0, value_r[LOW_W-1:0]} + (LOW_W + 1)'(increment_r[n]);
+    assign high_next = {1'b0, value_r[31:LOW_W]} + (HIGH_W + 1)'(1);
+    assign sum = low_sum[LOW_W] ? {high_next[HIGH_W-1:0], low_sum[LOW_W-1:0]} : {value_r[31:LOW_W], low_sum[LOW_W-1:0]};
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         value_r <= '0;
       end else if (clear_r) begin
         value_r <= 32'(increment_r[n]);
-      end else if (sum[32]) begin
+      end else if (low_sum[LOW_W] && high_next[HIGH_W]) begin
         value_r <= '1;
       end else begin
-        value_r <= sum[31:0];
+        value_r <= sum;
       end
     end
 
