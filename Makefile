@@ -194,6 +194,9 @@ COV_BIND ?= dv/coverage/lrp_cover.sv
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
+# cal_accuracy runs 306 points of 256 shots and takes over ten minutes under
+# coverage; factory, temp_corners and track_drift reach the same calibration logic
+COV_SKIP ?= cal_accuracy
 COV_TIMEOUT ?= $(TEST_TIMEOUT)
 
 .PHONY: coverage
@@ -203,7 +206,10 @@ coverage: $(TEST_LIST) $(COV_FILES) $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN)
 	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null && command -v python3 > /dev/null \
 	  || { echo "coverage needs $(VERILATOR), verilator_coverage and python3 on PATH" >&2; exit 1; }
 	@mkdir -p $(COV_DIR)
-	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' > $(COV_DIR)/selected.txt
+	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' \
+	  | awk -v skip='$(COV_SKIP)' 'BEGIN { n = split(skip, names, " "); for (i = 1; i <= n; i++) left[names[i]] = 1 } \
+	    ($$1 in left) { print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } { print }' \
+	  > $(COV_DIR)/selected.txt
 	@status=0; \
 	VERILATOR=$(VERILATOR) bash dv/coverage/run.sh $(COV_DIR)/selected.txt $(COV_DIR) $(SEED) $(COV_TIMEOUT) \
 	  $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND) || status=$$?; \

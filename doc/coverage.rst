@@ -32,25 +32,27 @@ hit, unless ``dv/coverage/known.txt`` lists the shortfall, in which case it is p
 Results
 -------
 
-Measured by ``make coverage`` at seed 1 on 34 top-level tests, all passing. The run took 5 minutes 37 seconds on
-8 cores of a loaded machine: 174 s to build and 161 s to run the tests.
+Measured by ``make coverage`` at seed 1 on 37 top-level tests, all passing. ``cal_accuracy`` is left out of the
+run (``COV_SKIP`` in the Makefile): it runs 306 points of 256 shots and takes more than ten minutes under
+coverage, and ``factory``, ``temp_corners`` and ``track_drift`` reach the same calibration logic. The run took
+about 11 minutes on 8 cores of a loaded machine, most of it the build.
 
-==========================   ===============   =================
+============================ ================= =================
 File                         Lines             Branches
-==========================   ===============   =================
+============================ ================= =================
 ``lrp_bg.sv``                81/81 100.0%      32/32 100.0%
 ``lrp_cal_coef.sv``          3/3 100.0%        2/2 100.0%
 ``lrp_cal_factory.sv``       229/233 98.3%     110/115 95.7%
 ``lrp_cal_range.sv``         134/134 100.0%    19/19 100.0%
-``lrp_cal_snap.sv``          146/146 100.0%    53/54 98.1%
+``lrp_cal_snap.sv``          147/147 100.0%    53/54 98.1%
 ``lrp_cal_table.sv``         47/47 100.0%      29/29 100.0%
-``lrp_cal_track.sv``         137/137 100.0%    34/35 97.1%
+``lrp_cal_track.sv``         138/138 100.0%    32/33 97.0%
 ``lrp_div.sv``               13/13 100.0%      4/4 100.0%
 ``lrp_dma.sv``               97/101 96.0%      35/38 92.1%
 ``lrp_dma_axi.sv``           169/169 100.0%    37/38 97.4%
 ``lrp_dma_dump.sv``          244/263 92.8%     78/94 83.0%
 ``lrp_dma_rec.sv``           85/85 100.0%      20/20 100.0%
-``lrp_dma_ring.sv``          247/251 98.4%     67/72 93.1%
+``lrp_dma_ring.sv``          247/251 98.4%     68/72 94.4%
 ``lrp_fifo.sv``              12/12 100.0%      8/8 100.0%
 ``lrp_health.sv``            84/84 100.0%      22/24 91.7%
 ``lrp_hist.sv``              90/90 100.0%      48/48 100.0%
@@ -59,21 +61,21 @@ File                         Lines             Branches
 ``lrp_hist_sweep.sv``        53/53 100.0%      15/15 100.0%
 ``lrp_ingress.sv``           255/258 98.8%     71/73 97.3%
 ``lrp_ingress_merge.sv``     36/36 100.0%      8/8 100.0%
-``lrp_interp.sv``            250/250 100.0%    72/73 98.6%
+``lrp_interp.sv``            257/261 98.5%     61/63 96.8%
 ``lrp_interp_frac.sv``       6/6 100.0%        2/2 100.0%
-``lrp_log.sv``               99/100 99.0%      71/72 98.6%
+``lrp_log.sv``               100/100 100.0%    72/72 100.0%
 ``lrp_merge.sv``             48/48 100.0%      23/23 100.0%
-``lrp_peak.sv``              196/196 100.0%    72/72 100.0%
+``lrp_peak.sv``              199/199 100.0%    72/72 100.0%
 ``lrp_peak_post.sv``         123/123 100.0%    46/46 100.0%
-``lrp_pileup.sv``            136/136 100.0%    28/28 100.0%
+``lrp_pileup.sv``            151/151 100.0%    30/30 100.0%
 ``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
-``lrp_ref.sv``               227/227 100.0%    91/94 96.8%
-``lrp_regs.sv``              334/335 99.7%     96/97 99.0%
-``lrp_regs_count.sv``        38/38 100.0%      6/6 100.0%
+``lrp_ref.sv``               237/237 100.0%    91/94 96.8%
+``lrp_regs.sv``              338/339 99.7%     96/97 99.0%
+``lrp_regs_count.sv``        39/39 100.0%      8/8 100.0%
 ``lrp_seq.sv``               70/70 100.0%      29/29 100.0%
 ``lrp_sqrt.sv``              12/12 100.0%      4/4 100.0%
-Total                        3910/3946 99.1%   1315/1358 96.8%
-==========================   ===============   =================
+total                        3953/3992 99.0%   1308/1350 96.9%
+============================ ================= =================
 
 Cover points
 ------------
@@ -86,33 +88,31 @@ Cover point                     Unit                      Hits     Condition
 ``c_bank_fifo_28``              ``lrp_hist_bank``         4631     bank FIFO holds 28 entries or more
 ``c_merge_4_hits``              ``lrp_hist_bank``         960      an update with four same-bin hits issues
 ``c_saturation_in_group``       ``lrp_hist_bank``         2        a merged group fills the bin part way through
-``c_forward_distance_1``        ``lrp_hist_bank``         1954     old value forwarded from the update one cycle ahead
-``c_forward_distance_2``        ``lrp_hist_bank``         580      forwarded from two cycles ahead
+``c_forward_distance_1``        ``lrp_hist_bank``         1957     old value forwarded from the update one cycle ahead
+``c_forward_distance_2``        ``lrp_hist_bank``         582      forwarded from two cycles ahead
 ``c_forward_distance_3``        ``lrp_hist_bank``         3378     forwarded from three cycles ahead
-``c_forward_distance_4``        ``lrp_hist_bank``         557      forwarded from four cycles ahead (stage 4 write)
-``c_subarray_wait``             ``lrp_hist_bank``         148429   the head waits a cycle for a write to its sub-array
-``c_sweep_held_by_credit``      ``lrp_hist_sweep``        11452    sweep held at a slot start for channel credit
-``c_context_pool_full``         ``lrp_seq``               0        all four contexts in use
+``c_forward_distance_4``        ``lrp_hist_bank``         562      forwarded from four cycles ahead (stage 4 write)
+``c_subarray_wait``             ``lrp_hist_bank``         286369   the head waits a cycle for a write to its sub-array
+``c_sweep_held_by_credit``      ``lrp_hist_sweep``        13204    sweep held at a slot start for channel credit
+``c_context_pool_full``         ``lrp_seq``               260      all four contexts in use
 ``c_ring_empty_drop``           ``lrp_dma_ring``          4        point dropped because the ring is empty
-``c_table_descriptor_done``     ``lrp_dma_ring``          57       TABLE descriptor executed to the end
+``c_table_descriptor_done``     ``lrp_dma_ring``          76       TABLE descriptor executed to the end
 ``c_ring_flush_accepted``       ``lrp_dma``               2        RING_FLUSH accepted
 ``c_ring_flush_refused``        ``lrp_dma``               2        RING_FLUSH refused
 ``c_axi_error_halt``            ``lrp_dma``               1        AXI error response halts the DMA
-``c_ref_lost_point``            ``lrp_ref``               12       point with both reference channels lost
-``c_one_ref_lost``              ``lrp_ref``               3        point with one reference channel lost
-``c_temp_clamped_low``          ``lrp_cal_snap``          3        temperature below the table, clamped
-``c_temp_clamped_high``         ``lrp_cal_snap``          2        temperature above the table, clamped
-``c_table_swap_at_point_start`` ``lrp_cal_table``         12       shadow table swapped in at a point start
+``c_ref_lost_point``            ``lrp_ref``               17       point with both reference channels lost
+``c_one_ref_lost``              ``lrp_ref``               6        point with one reference channel lost
+``c_temp_clamped_low``          ``lrp_cal_snap``          5        temperature below the table, clamped
+``c_temp_clamped_high``         ``lrp_cal_snap``          7        temperature above the table, clamped
+``c_table_swap_at_point_start`` ``lrp_cal_table``         28       shadow table swapped in at a point start
 ``c_factory_run_done``          ``lrp_cal_factory``       4        factory run completed without error
 ``c_drift_flag``                ``lrp_cal``               8        reference drift beyond the margin
 ``c_echo_at_bin_0``             ``lrp_merge``             5        echo reported at bin 0
-``c_echo_at_bin_1023``          ``lrp_merge``             11       echo reported at bin 1023
-``c_four_of_four_echoes``       ``lrp_peak_post``         8006     ECHOES=4 and four echoes kept
+``c_echo_at_bin_1023``          ``lrp_merge``             12       echo reported at bin 1023
+``c_four_of_four_echoes``       ``lrp_peak_post``         8934     ECHOES=4 and four echoes kept
 =============================== ========================= ======== ===============================================
 
-``c_context_pool_full`` is missed and listed in ``dv/coverage/known.txt``. No top-level test has all four contexts
-in use at once, and the close of a point that finds no free context or buffer (the frame state returning to
-``FRAME_SYNC`` in ``lrp_ingress``) is not reached either.
+Every cover point is hit. ``c_context_pool_full`` is reached by ``ctx_pool_full``.
 
 Exclusions
 ----------
@@ -124,23 +124,23 @@ run, so a shifted line is never excluded by accident.
 =============================== ====================================================================================
 Lines                           Reason
 =============================== ====================================================================================
-``lrp_cal_snap.sv:114-115``     ``default`` item: all four values of the 2-bit ``snap_state_e`` are named states
+``lrp_cal_snap.sv:116-117``     ``default`` item: all four values of the 2-bit ``snap_state_e`` are named states
 ``lrp_dma_ring.sv:343-344``     ``default`` item: all four values of the 2-bit ``eng_e`` are named states
 ``lrp_ingress.sv:179-180``      ``default`` item: the frame state is reset and only assigned named states, so
                                 value 3 never occurs
-``lrp_peak_post.sv:201``        ``default`` item: the post state is reset and only assigned named states, so
+``lrp_peak_post.sv:205``        ``default`` item: the post state is reset and only assigned named states, so
                                 value 7 never occurs
-``lrp_peak_post.sv:244``        ``default`` item of the datapath case on the same state register
+``lrp_peak_post.sv:252``        ``default`` item of the datapath case on the same state register
 ``lrp_seq.sv:202-203``          ``default`` item: both values of the 1-bit ``seq_e`` are named states
-``lrp_regs_count.sv:109-110``   saturation of the 32-bit event counters, which needs 2^32 counted events (about
+``lrp_regs_count.sv:117-118``   saturation of the 32-bit event counters, which needs 2^32 counted events (about
                                 8 s of traffic at full rate) and is beyond any simulation
 =============================== ====================================================================================
 
 Lines and branches not hit
 --------------------------
 
-Outside ``lrp_dma_dump.sv``, whose histogram dump is new, 44 points are not hit. Most are error and limit cases
-that no test drives: an AXI read error and the context release paths it leads to (``lrp_dma.sv``), a table load
+The 39 lines and 42 branches not hit are mostly error and limit cases that no test drives, and parts of the
+histogram dump's error handling in ``lrp_dma_dump.sv``: an AXI read error and the context release paths it leads to (``lrp_dma.sv``), a table load
 crossing a 4 KB boundary and a full write-back queue (``lrp_dma_ring.sv``), a factory run that ends in error
 (``lrp_cal_factory.sv``, ``lrp_regs.sv``), shifts above their clamp (``T_SHIFT`` above 8, ``TRACK_SHIFT`` above
 12), saturation of the health rate counters and of the reference missing and double counts, and the
