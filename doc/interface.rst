@@ -537,16 +537,20 @@ table load or swap never mixes two tables within a point.
 Drift filter
 ~~~~~~~~~~~~
 
-The filter value f (34 bits signed, 1/65536 LSB) has a valid bit. Both are cleared by reset, and the valid bit also
-by every point with TRACK = 0. Points are handled in sweep order. The time used for the ranges of a point is t_use:
+The filter follows the deviation of the measured reference time from the nominal reference time of the point's
+coefficient set, ``e = t_ref - t_nom`` (1/16 LSB, Reference time). The table therefore follows a change of
+temperature at once, and the filter removes only the slow residual. The filter value f (34 bits signed, 1/65536 LSB)
+has a valid bit. Both are cleared by reset, and the valid bit also by every point with TRACK = 0. Points are handled
+in sweep order. The time used for the ranges of a point is t_use:
 
 * TRACK = 0: ``t_use = t_ref`` and DRIFT = 0.
 * TRACK = 1 and REF_LOST: ``t_use = t_ref``, the filter is neither used nor changed and DRIFT = 0.
-* TRACK = 1 with a reference: ``f := 4096 t_ref`` when the filter is not valid (it becomes valid), else
-  ``f := f + ((4096 t_ref - f) >> TRACK_SHIFT)`` with an arithmetic (flooring) shift. Then
-  ``t_use = (f + 2048) >> 12`` and DRIFT = ``|t_use - t_nom| > TRACK_MARGIN``.
+* TRACK = 1 with a reference: ``f := 4096 e`` when the filter is not valid (it becomes valid), else
+  ``f := f + ((4096 e - f) >> TRACK_SHIFT)`` with an arithmetic (flooring) shift. Then ``d = (f + 2048) >> 12``
+  (flooring), ``t_use = t_nom + d`` and DRIFT = ``|d| > TRACK_MARGIN``.
 
-A point with DRIFT sets the flag in all its records and raises IRQ_DRIFT once.
+The filter keeps 12 fractional bits below 1/16 LSB, so it does not lag a steady drift by whole steps at any
+TRACK_SHIFT. A point with DRIFT sets the flag in all its records and raises IRQ_DRIFT once.
 
 Range
 ~~~~~
@@ -569,6 +573,11 @@ error leaves SHADOW_READY at 0, so an incomplete image is never swapped in. A re
 next point start, unless a load starts in that same cycle. While ingress is neither in SYNC nor in RUN, no snapshot
 is pending and no point start or load start occurs in the cycle, a ready shadow becomes active at once. Each swap
 clears SHADOW_READY.
+
+A load never writes a copy that a queued or running snapshot still has to read. A point's snapshot reads the copy
+that was active at the point start, and when starts come closer together than a snapshot takes, the snapshots are
+queued. The first word of a load is therefore not written until every snapshot queued or running in the cycle of
+the load start has ended. The load start itself (SHADOW_READY cleared, pending swap cancelled) is not delayed.
 
 TBL_DATA returns word TBL_ADDR.WORD of the active (TBL_ADDR.SHADOW = 0) or shadow copy, as the copies stand when the
 read reaches the RAM. Table writes and snapshot reads go first, so the read may wait.
@@ -601,9 +610,9 @@ of the next run.
 
 The offsets are written as one group once no snapshot is queued or running. Until the group is complete no queued
 snapshot starts and no swap takes effect. A point that starts meanwhile still takes a ready shadow (which clears
-SHADOW_READY), and its snapshot runs after the group, from the copy that is active after that swap. A TABLE load
-must not write the shadow while such a deferred swap waits, so firmware must post no TABLE descriptor while a
-factory run is requested or busy. FACTORY_BUSY is high from the second cycle after the start cycle of the run's
+SHADOW_READY), and its snapshot runs after the group, from the copy that is active after that swap. A TABLE descriptor taken while CAL_CTRL.FACTORY reads 1 (a run requested or
+busy) is not executed and is written back with code CAL_BUSY, so a load can never replace the results of a run.
+Firmware posts it again after the run. FACTORY_BUSY is high from the second cycle after the start cycle of the run's
 first point until the group is written or the error is raised.
 
 DMA and the descriptor ring
@@ -622,7 +631,7 @@ Descriptor
    w2    [3:0]    type: 1 POINT, 2 TABLE, any other value is a wrong type
    w2    [31:4]   kept, written back as read
    w3    [0]      DONE, written as 1
-   w3    [3:1]    code: 0 OK, 1 WRONG_TYPE, 2 SHORT, 3 MISALIGNED
+   w3    [3:1]    code: 0 OK, 1 WRONG_TYPE, 2 SHORT, 3 MISALIGNED, 4 CAL_BUSY
    w3    [15:4]   written as 0
    w3    [31:16]  bits [15:0] of the point number for a descriptor taken by a point, 0 for a TABLE descriptor
    ====  =======  ===========================================================================================
@@ -641,6 +650,8 @@ checks are made in the order below, and the first that fails gives the code.
              DUMP point
    TABLE     ``w0[3:0] != 0``                          MISALIGNED
    TABLE     ``w1 < 4288``                             SHORT
+   TABLE     CAL_CTRL.FACTORY reads 1 when the TABLE   CAL_BUSY
+             descriptor is taken
    ========  ========================================  ==========
 
 Ring and claims
@@ -817,8 +828,8 @@ at the next point start (Points and contexts). A locked register is read-write w
    0x038         CAL_SHOTS      RW      shots of a factory run [19:0] (4096)
    0x03C         TRACK_CFG      shadow  TRACK_MARGIN [15:0] (0x0100), 1/16 LSB
    0x040         TEMP_CFG       shadow  T_BASE [11:0] (0), T_SHIFT [19:16] (8)
-   0x044         TEMP_STATUS    RO      ``i_temp_code`` of the previous cycle [11:0], temperature code of the last
-                                        started point [27:16] (0)
+   0x044         TEMP_STATUS    RO      ``i_temp_code`` of the previous cycle [11:0] (0 in cycle 0), temperature code
+                                        of the last started point [27:16] (0)
    0x048         CAL_STATUS     RO      FACTORY_BUSY [0], SHADOW_READY [1], FACTORY_ERR [2] (0)
    0x050         DMA_BASE       locked  BASE [31:4] (0), ring base address
    0x054         DMA_SIZE       locked  SIZE [15:0] (0), descriptors in the ring, 0 turns the ring off
@@ -833,12 +844,17 @@ at the next point start (Points and contexts). A locked register is read-write w
    0x0BC         CNT_CLEAR      WO      a write with bit 0 = 1 clears every counter and DROP_COUNT, reads 0
    0x0C0         HEALTH_CFG     RW      RATE_HI [15:0] (0xFFFF), RATE_LO [31:16] (0)
    0x0C4         HEALTH_SAT     RW      SAT_THR [15:0] (0xFFFF)
-   0x0C8         HEALTH_STATUS  W1C     RATE_HIGH [0], RATE_LOW [1], SATURATION [2], REF_LOSS [3], OVERRUN [4] (0)
-   0x0CC         HEALTH_CHAN    RO      channel of the latest rate trip [6:0] (0)
+   0x0C8         HEALTH_STATUS  W1C     RATE_HIGH [0], RATE_LOW [1], SATURATION [2], REF_LOSS [3], OVERRUN [4],
+                                        STUCK [5] (0)
+   0x0CC         HEALTH_CHAN    RO      RATE_CHAN [6:0] (0), channel of the latest rate trip. STUCK_CHAN [14:8] (0),
+                                        channel of the latest stuck check that left a channel in the map
    0x0D0         TBL_ADDR       RW      WORD [10:0] (0), SHADOW [16] (0, the active copy)
    0x0D4         TBL_DATA       RO      table word at TBL_ADDR
+   0x0D8         HEALTH_STUCK   RW      STUCK_POINTS [3:0] (4), STUCK_MIN [25:16] (8), stuck-channel check
    0x0E0..0x0E8  CAL_FAIL0..2   RO      channels not written by the last factory run, bits [31:0], [63:32] and
                                         [65:64] (0)
+   0x0F0         STUCK_MAP0     RO      stuck receive channels 31 to 0, one bit each (0)
+   0x0F4         STUCK_MAP1     RO      stuck receive channels 63 to 32, one bit each (0)
    ============  =============  ======  ============================================================================
 
 A write is refused with PSLVERR in these cases, besides a write to a read-only register:
@@ -858,6 +874,7 @@ DMA_BASE       any write while locked
 DMA_SIZE       SIZE = 1, or any write while locked
 DESC_HEAD      HEAD >= DMA_SIZE
 TBL_ADDR       WORD >= 1072
+HEALTH_STUCK   STUCK_POINTS = 0
 =============  ================================================================================================
 
 With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless ARM = 0, ingress is
@@ -944,10 +961,23 @@ events and hits of the point.
    2    SATURATION  the saturated count of a point > SAT_THR
    3    REF_LOSS    a point had no reference time
    4    OVERRUN     a cycle counted in CNT_OVERRUN
+   5    STUCK       a stuck check left a channel in the stuck map
    ===  ==========  ==============================================
 
-The bits are sticky until cleared by a write of 1. HEALTH_CHAN holds the highest channel number that tripped a rate
-check at the latest close with a trip.
+The bits are sticky until cleared by a write of 1. HEALTH_CHAN.RATE_CHAN holds the highest channel number that
+tripped a rate check at the latest close with a trip.
+
+The stuck-channel check looks at the swept histogram of every receive channel of every point, dropped and aborted
+points included. With T the sum of the counts of the channel's 1,024 bins and M the largest count, the channel is
+stuck in the point when T = 0 (no accumulated event) or when ``T >= STUCK_MIN`` and M = T (every accumulated event
+in one bin, as from a TDC code stuck at one value). Each receive channel has a count n of its consecutive stuck
+points, from 0 to 15 and cleared by reset. A stuck point sets ``n := min(n + 1, 15)``, any other point sets n := 0.
+The channel is in the stuck map (STUCK_MAP0 and STUCK_MAP1) while ``n >= STUCK_POINTS``, so it enters the map at the
+STUCK_POINTS-th stuck point in a row and leaves it after the first point that is not stuck. A change of STUCK_POINTS
+acts on the map at once. Every check that leaves its channel in the map sets HEALTH_STATUS.STUCK and writes the
+channel number to HEALTH_CHAN.STUCK_CHAN. Channels are checked in channel order as their results are put back into
+channel order, so the checks of a point are complete before the write-back of its descriptor is issued, and a later
+point's checks can follow at once.
 
 Errors
 ------
@@ -981,7 +1011,8 @@ drift beyond TRACK_MARGIN                    none                               
 ring empty, off or halted at a claim         point dropped                         DROP_COUNT, IRQ_DROP
 POINT descriptor wrong, misaligned, short    written back with code, point         status code, DROP_COUNT, IRQ_DROP
                                              dropped
-TABLE descriptor misaligned or short         written back with code, not executed  status code
+TABLE descriptor misaligned or short, or     written back with code, not executed  status code
+taken during a factory run
 AXI SLVERR or DECERR                         ring halted, points in flight         RING_HALTED, DMA_ERR_ADDR,
                                              aborted                               IRQ_AXI_ERR
 factory channel with too few points          offset not written                    CAL_FAIL
@@ -1017,6 +1048,10 @@ table                a table load and factory writes     the load writes the sha
                                                          copy, so they never meet
 table                a swap or snapshot and the factory  the swap or snapshot waits until the group is written
                      group
+table                a table load and snapshots queued   the load's first write waits until every snapshot queued
+                     or running at its start             or running at the load start has ended
+descriptor           a TABLE descriptor and a factory    the descriptor is written back with CAL_BUSY and not
+                     run requested or busy               executed
 table                a TBL_DATA read and table writes    the read waits with PREADY low
                      or snapshot reads
 descriptor           firmware and hardware               ownership follows DESC_HEAD and DESC_TAIL, and firmware
