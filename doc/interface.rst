@@ -975,9 +975,10 @@ points, from 0 to 15 and cleared by reset. A stuck point sets ``n := min(n + 1, 
 The channel is in the stuck map (STUCK_MAP0 and STUCK_MAP1) while ``n >= STUCK_POINTS``, so it enters the map at the
 STUCK_POINTS-th stuck point in a row and leaves it after the first point that is not stuck. A change of STUCK_POINTS
 acts on the map at once. Every check that leaves its channel in the map sets HEALTH_STATUS.STUCK and writes the
-channel number to HEALTH_CHAN.STUCK_CHAN. Channels are checked in channel order as their results are put back into
-channel order, so the checks of a point are complete before the write-back of its descriptor is issued, and a later
-point's checks can follow at once.
+channel number to HEALTH_CHAN.STUCK_CHAN. A channel is checked as its sweep ends, the eight
+channels of a slot in one cycle, and among the checks of one cycle STUCK_CHAN takes the highest channel number that
+is left in the map. The checks of a point are therefore complete before the write-back of its descriptor is issued,
+and the next point's checks may follow soon after.
 
 Errors
 ------
