@@ -314,6 +314,7 @@ package lrp_pkg;
   localparam logic [2:0] DESC_WRONG_TYPE = 3'd1;
   localparam logic [2:0] DESC_SHORT = 3'd2;
   localparam logic [2:0] DESC_MISALIGNED = 3'd3;
+  localparam logic [2:0] DESC_CAL_BUSY = 3'd4;
 
   // apb register offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -363,9 +364,12 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_HEALTH_CHAN = 12'h0cc;
   localparam logic [APB_ADDR_W-1:0] REG_TBL_ADDR = 12'h0d0;
   localparam logic [APB_ADDR_W-1:0] REG_TBL_DATA = 12'h0d4;
+  localparam logic [APB_ADDR_W-1:0] REG_HEALTH_STUCK = 12'h0d8;
   localparam logic [APB_ADDR_W-1:0] REG_CAL_FAIL0 = 12'h0e0;
   localparam logic [APB_ADDR_W-1:0] REG_CAL_FAIL1 = 12'h0e4;
   localparam logic [APB_ADDR_W-1:0] REG_CAL_FAIL2 = 12'h0e8;
+  localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP0 = 12'h0f0;
+  localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP1 = 12'h0f4;
 
   localparam logic [31:0] LRP_ID = 32'h4c52_0100;
 
