@@ -14,6 +14,10 @@ MACRO_MODELS ?= $(MACROS:%=rtl/model/%.sv)
 
 # lint
 LINT_WAIVERS ?= rtl/lint.vlt
+TB_TOP ?= tb_top
+TB_FILES ?= dv/tb/tb.f
+TB_LINT_WAIVERS ?= dv/tb/lint.vlt
+TB_TIMESCALE ?= 1ns/1ps
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_FLAGS ?= --lint-only -Wall --quiet
@@ -38,11 +42,11 @@ endif
 TOOLS := $(VERILATOR) $(SLANG) bash awk grep xargs timeout nproc tee wc
 include tools/tools.mk
 
-.PHONY: help lint lint-syn lint-sim test elab check-tools clean
+.PHONY: help lint lint-syn lint-sim lint-tb test elab check-tools clean
 
 help:
 	@echo "targets:"
-	@echo "  lint         verilator -Wall and slang on $(SYN_FILES) and $(SIM_FILES)"
+	@echo "  lint         verilator -Wall and slang on $(SYN_FILES), $(SIM_FILES) and the testbench $(TB_FILES)"
 	@echo "  test         every test of $(TEST_LIST) at SEED, or TEST=name alone"
 	@echo "  elab         synthesis reads $(SYN_FILES): no latch, loop, undriven or multiply driven net"
 	@echo "  check-tools  every tool the targets call is on PATH"
@@ -66,7 +70,7 @@ check-tools:
 # lint
 # The synthesis build leaves the macros undefined. The models resolve them as
 # library files, so a module missing from the build is still reported.
-lint: lint-syn lint-sim
+lint: lint-syn lint-sim lint-tb
 
 lint-syn: $(SYN_FILES) $(MACRO_MODELS) $(LINT_WAIVERS)
 	@echo "lint $(SYN_FILES) (top $(TOP), macros from $(MACRO_MODELS))"
@@ -77,6 +81,14 @@ lint-sim: $(SIM_FILES) $(LINT_WAIVERS)
 	@echo "lint $(SIM_FILES) (top $(TOP))"
 	$(VERILATOR) $(VERILATOR_FLAGS) --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_FILES)
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -f $(SIM_FILES)
+
+# The testbench is linted with its own waivers, and with the default warnings
+# of slang, whose extra width warnings would flag the model's int arithmetic.
+lint-tb: $(TB_FILES) $(LINT_WAIVERS) $(TB_LINT_WAIVERS)
+	@echo "lint $(TB_FILES) (top $(TB_TOP))"
+	$(VERILATOR) $(VERILATOR_FLAGS) --timing --timescale $(TB_TIMESCALE) --top-module $(TB_TOP) \
+	  $(LINT_WAIVERS) $(TB_LINT_WAIVERS) -f $(TB_FILES)
+	$(SLANG) -q -Werror --error-limit 0 --timescale $(TB_TIMESCALE) --top $(TB_TOP) -f $(TB_FILES)
 
 # elaboration check
 elab: $(SYN_FILES) $(MACRO_MODELS)
@@ -135,7 +147,7 @@ clean:
 	rm -rf $(BUILD)
 
 # inputs that must already exist
-$(sort $(SYN_FILES) $(SIM_FILES) $(MACRO_MODELS) $(LINT_WAIVERS) $(TEST_LIST)):
+$(sort $(SYN_FILES) $(SIM_FILES) $(MACRO_MODELS) $(LINT_WAIVERS) $(TB_FILES) $(TB_LINT_WAIVERS) $(TEST_LIST)):
 	@echo "missing input: $@" >&2
 	@exit 1
 

@@ -153,22 +153,9 @@ package lrp_model_pkg;
     // scenario counts, for tests that must reach a case
     int unsigned stat[string];
 
-    function void note(string name);
-      if (stat.exists(name)) stat[name]++;
-      else stat[name] = 1;
-    endfunction
-
-    function int unsigned seen(string name);
-      return stat.exists(name) ? stat[name] : 0;
-    endfunction
-
-    // drift filter
     bit track_valid;
     longint track_f;
-
-    // test knobs
     string unmodeled = "";
-
     localparam int CNT_ACCEPTED = 0;
     localparam int CNT_TAG_ERR = 1;
     localparam int CNT_CHAN_ERR = 2;
@@ -182,6 +169,48 @@ package lrp_model_pkg;
     localparam int CNT_POINTS = 10;
     localparam int CNT_REF_MISSING = 11;
     localparam int CNT_REF_DOUBLE = 12;
+    bit arm_pending;
+    int health_chan;
+    bit [31:0] err_lo[$];
+    bit [31:0] err_hi[$];
+    dv_point err_points[$];
+    int unsigned cw[1024];
+    int unsigned cfw[1024];
+    bit floor_bin[1024];
+    bit any_floor;
+    bit any_csat;
+    localparam int LOG_OUT_FRAC = 16;
+    localparam int LOG_OUT_W = 20;
+    localparam longint CF_MAX = (1 << CF_W) - 1;
+    int unsigned log_b[65];
+    bit fact_req;
+    bit fact_assign;
+    bit fact_busy;
+    bit fact_first;
+    longint fact_left;
+    int fact_k;
+    bit fact_k_changed;
+    int fact_n;
+    longint fact_sum[66];
+    int fact_cnt[66];
+    bit [65:0] fact_fail;
+    bit fact_pending;
+    int fact_offset[66];
+    longint fact_done_cycle = -1;
+
+    function void note(string name);
+      if (stat.exists(name)) stat[name]++;
+      else stat[name] = 1;
+    endfunction
+
+    function int unsigned seen(string name);
+      return stat.exists(name) ? stat[name] : 0;
+    endfunction
+
+    // drift filter
+
+    // test knobs
+
 
     function new(tb_memory mem);
       this.mem = mem;
@@ -360,7 +389,6 @@ package lrp_model_pkg;
       return 0;
     endfunction
 
-    bit arm_pending;
 
     function void apply_arm();
       bit d = regs[REG_CTRL][0];
@@ -606,7 +634,6 @@ package lrp_model_pkg;
 
     // health
 
-    int health_chan;
 
     function void health_set(int bit_index);
       if (!health_must[bit_index] && !health_may[bit_index]) int_must[IRQ_HEALTH] = 1;
@@ -743,10 +770,7 @@ package lrp_model_pkg;
     endfunction
 
     // set by the environment: address ranges that answer with an error
-    bit [31:0] err_lo[$];
-    bit [31:0] err_hi[$];
 
-    dv_point err_points[$];
 
     // records go out as 64-byte bursts in channel order
     function bit [31:0] first_error_burst(bit [31:0] a, int len);
@@ -774,15 +798,7 @@ package lrp_model_pkg;
     // processing
 
     // working and fine counts of the channel being processed
-    int unsigned cw[1024];
-    int unsigned cfw[1024];
-    bit floor_bin[1024];
-    bit any_floor;
-    bit any_csat;
 
-    localparam int LOG_OUT_FRAC = 16;
-    localparam int LOG_OUT_W = 20;
-    localparam longint CF_MAX = (1 << CF_W) - 1;
 
     function bit valid_bin(dv_cfg_t c, int b);
       return b >= 0 && b <= 1023 && b >= c.gate_lo && b <= c.gate_hi && !floor_bin[b];
@@ -799,7 +815,6 @@ package lrp_model_pkg;
     endfunction
 
     // lrp_log: -ln(x / 2^16) with out_frac fractional bits, out_w bits wide
-    int unsigned log_b[65];
 
     function void log_table();
       for (int i = 0; i <= 64; i++)
@@ -1284,19 +1299,6 @@ package lrp_model_pkg;
 
     // factory run
 
-    bit fact_req;
-    bit fact_assign;
-    bit fact_busy;
-    bit fact_first;
-    longint fact_left;
-    int fact_k;
-    bit fact_k_changed;
-    int fact_n;
-    longint fact_sum[66];
-    int fact_cnt[66];
-    bit [65:0] fact_fail;
-    bit fact_pending;
-    int fact_offset[66];
 
     function void factory_point(dv_point p);
       int sh = p.cfg.t_shift;
@@ -1363,7 +1365,6 @@ package lrp_model_pkg;
     endfunction
 
     // the results reach the active table when the run is seen to end
-    longint fact_done_cycle = -1;
 
     function void factory_done();
       if (!fact_pending) return;

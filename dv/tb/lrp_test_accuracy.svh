@@ -128,6 +128,7 @@
       string path;
       string dir;
       int fd;
+      int seed;
       int written = 0;
       max_cycles = 6000000;
       for (int i = 0; i < ACCURACY_MULTI_POINTS; i++) plan.push_back(accuracy_config(i, 0));
@@ -136,7 +137,8 @@
       // dump file from +dump, else NAME.SEED.dump in +out_dir or build/test
       if (!$value$plusargs("dump=%s", path)) begin
         if (!$value$plusargs("out_dir=%s", dir)) dir = "build/test";
-        path = $sformatf("%s/%s.%0d.dump", dir, test, $get_initial_random_seed());
+        check($value$plusargs("seed=%d", seed), "no +seed on the command line");
+        path = $sformatf("%s/%s.%0d.dump", dir, test, seed);
       end
       dir = accuracy_dir(path);
       check($system($sformatf("mkdir -p '%s'", dir)) == 0, $sformatf("cannot create the folder %s", dir));

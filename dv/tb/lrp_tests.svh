@@ -1,3 +1,13 @@
+    // test state
+    bit [31:0] w[$];  // words of the shot being built
+    bit first_read_done;
+    bit [31:0] first_read_data;
+    bit first_read_err;
+    string edge_cases[] = '{"echo_at_bin_0", "echo_at_bin_1023", "echo_at_gate_lo_me", "echo_at_gate_hi_me",
+                            "echo_at_gate_lo_fp", "echo_at_gate_hi_fp"};
+    string temp_cases[] = '{"temp_below_table", "temp_above_table", "temp_last_breakpoint",
+                            "temp_on_breakpoint", "temp_between_breakpoints"};
+
     // scenes
 
     function void scene_surfaces(int min_surf, int max_surf, real min_ph, real max_ph,
@@ -345,9 +355,6 @@
 
     // synthetic shots
 
-    // words of the shot being built
-    bit [31:0] w[$];
-
     // events of one echo: n hits spread over bin-1..bin+1, residuals random
     function void add_echo(int ch, int bin, int n, bit [1:0] flags = 0);
       for (int i = 0; i < n; i++) begin
@@ -435,10 +442,6 @@
       check_counters();
       check(sb.points_checked >= 2, $sformatf("%0d points delivered after reset", sb.points_checked));
     endtask
-
-    bit first_read_done;
-    bit [31:0] first_read_data;
-    bit first_read_err;
 
     task apb_first_read();
       apb_req_t r;
@@ -719,9 +722,6 @@
       check(sb.empty_checked > 0, "edges had no empty channel");
     endtask
 
-    string edge_cases[] = '{"echo_at_bin_0", "echo_at_bin_1023", "echo_at_gate_lo_me", "echo_at_gate_hi_me",
-                            "echo_at_gate_lo_fp", "echo_at_gate_hi_fp"};
-
     task t_close_echoes();
       max_cycles = 700000;
       reset();
@@ -789,9 +789,6 @@
       foreach (temp_cases[i])
       check(model.seen(temp_cases[i]) > 0, $sformatf("temp_corners never reached case %s", temp_cases[i]));
     endtask
-
-    string temp_cases[] = '{"temp_below_table", "temp_above_table", "temp_last_breakpoint",
-                            "temp_on_breakpoint", "temp_between_breakpoints"};
 
     task t_table_midpoint();
       int loads;
