@@ -946,7 +946,7 @@ Health monitor
 ~~~~~~~~~~~~~~
 
 The monitor counts, per point and in 16 bits saturating, the accumulated events of each receive channel and the
-saturated hits of the point. At the point close the channel counts are compared with RATE_HI and RATE_LO as they
+saturated hits of the point (every hit counted in CNT_SATURATED, reference channels included). At the point close the channel counts are compared with RATE_HI and RATE_LO as they
 stand in the cycle after the close. The saturated count is compared with SAT_THR when the point's fence has left
 every bank, because a bank reports a saturated hit only when it writes the bin. Both comparisons use exactly the
 events and hits of the point.
