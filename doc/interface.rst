@@ -540,10 +540,14 @@ Drift filter
 The filter follows the deviation of the measured reference time from the nominal reference time of the point's
 coefficient set, ``e = t_ref - t_nom`` (1/16 LSB, Reference time). The table therefore follows a change of
 temperature at once, and the filter removes only the slow residual. The filter value f (34 bits signed, 1/65536 LSB)
-has a valid bit. Both are cleared by reset, and the valid bit also by every point with TRACK = 0. Points are handled
-in sweep order. The time used for the ranges of a point is t_use:
+has a valid bit. Both are cleared by reset, and the valid bit also by every point with TRACK = 0 and every point of
+a factory run. The table epoch counts the swaps and the written factory result groups. Each coefficient set notes
+the epoch of the copy it was read from, and the filter notes the epoch of the set of its last update. A point whose
+set has another epoch than the filter's finds the filter not valid, because f holds a deviation from the old
+nominal times. Points are handled in sweep order. The time used for the ranges of a point is t_use:
 
-* TRACK = 0: ``t_use = t_ref`` and DRIFT = 0.
+* TRACK = 0, or a point of a factory run: ``t_use = t_ref`` and DRIFT = 0. A factory run thus averages against
+  the reference time of each point.
 * TRACK = 1 and REF_LOST: ``t_use = t_ref``, the filter is neither used nor changed and DRIFT = 0.
 * TRACK = 1 with a reference: ``f := 4096 e`` when the filter is not valid (it becomes valid), else
   ``f := f + ((4096 e - f) >> TRACK_SHIFT)`` with an arithmetic (flooring) shift. Then ``d = (f + 2048) >> 12``
