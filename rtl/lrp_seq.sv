@@ -48,6 +48,8 @@ module lrp_seq
   logic [CONTEXTS-1:0] busy_r;
   ctx_t [CONTEXTS-1:0] ctx_r;
   logic [ POINT_W-1:0] point_count_r;
+  logic [ POINT_W-1:0] point_number;
+  logic                point_started_r;
   logic [  TEMP_W-1:0] last_temp_r;
 
   always_comb begin
@@ -97,11 +99,24 @@ module lrp_seq
     end
   end
 
+  // The count takes a start one cycle late, so the start, which arrives late in the cycle, only
+  // enables registers and never feeds the increment. A start in the cycle after another adds one.
+  assign point_number = point_started_r ? point_count_r + 1'b1 : point_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      point_count_r   <= '0;
+      point_started_r <= 1'b0;
+    end else begin
+      point_started_r <= i_point_start;
+      point_count_r   <= point_number;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
       ctx_r <= '0;
-      point_count_r <= '0;
       last_temp_r <= '0;
     end else begin
       if (i_ctx_release) begin
@@ -111,12 +126,11 @@ module lrp_seq
         busy_r[i_point_ctx] <= 1'b1;
         ctx_r[i_point_ctx].cfg <= i_cfg;
         ctx_r[i_point_ctx].temp <= i_temp_code;
-        ctx_r[i_point_ctx].point <= point_count_r;
+        ctx_r[i_point_ctx].point <= point_number;
         ctx_r[i_point_ctx].buf_sel <= i_point_buf;
         ctx_r[i_point_ctx].factory <= factory_point;
         ctx_r[i_point_ctx].factory_last <= factory_point && factory_last;
         ctx_r[i_point_ctx].flags <= '0;
-        point_count_r <= point_count_r + 1'b1;
         last_temp_r <= i_temp_code;
       end
       if (i_point_close) begin
