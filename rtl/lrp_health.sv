@@ -1,23 +1,32 @@
 module lrp_health
   import lrp_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic [            15:0]             i_rate_hi,
-    input  logic [            15:0]             i_rate_lo,
-    input  logic [            15:0]             i_sat_thr,
-    input  logic [    EV_LANES-1:0]             i_acc_valid,
-    input  logic [    EV_LANES-1:0][  CH_W-1:0] i_acc_chan,
-    input  logic [       BANKS-1:0][HITS_W-1:0] i_sat_events,
-    input  logic                                i_point_close,
-    input  logic                                i_fence_done,
-    input  logic                                i_ref_valid,
-    input  logic [REF_CHANNELS-1:0]             i_ref_have,
-    input  logic                                i_overrun,
-    input  logic [             4:0]             i_clear,
-    output logic [             4:0]             o_status,
-    output logic [        CH_W-1:0]             o_chan,
-    output logic                                o_evt
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic   [            15:0]             i_rate_hi,
+    input  logic   [            15:0]             i_rate_lo,
+    input  logic   [            15:0]             i_sat_thr,
+    input  logic   [    EV_LANES-1:0]             i_acc_valid,
+    input  logic   [    EV_LANES-1:0][  CH_W-1:0] i_acc_chan,
+    input  logic   [       BANKS-1:0][HITS_W-1:0] i_sat_events,
+    input  logic                                  i_point_close,
+    input  logic                                  i_fence_done,
+    input  logic                                  i_ref_valid,
+    input  logic   [REF_CHANNELS-1:0]             i_ref_have,
+    input  logic                                  i_overrun,
+    // the sweep's context and the residual sums are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sweep_t                                i_sweep,
+    input  bin_t   [    RX_BANKS-1:0]             i_sweep_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic   [     STUCK_W-1:0]             i_stuck_thr,
+    input  logic   [       CNT_W-1:0]             i_stuck_min,
+    input  logic   [    HEALTH_W-1:0]             i_clear,
+    output logic   [    HEALTH_W-1:0]             o_status,
+    output logic   [        CH_W-1:0]             o_chan,
+    output logic   [        CH_W-1:0]             o_stuck_chan,
+    output logic   [ RX_CHANNELS-1:0]             o_stuck_map,
+    output logic                                  o_evt
 );
 
   localparam int unsigned RATE_W = 16;
@@ -30,6 +39,7 @@ module lrp_health
   localparam int unsigned ST_SATURATION = 2;
   localparam int unsigned ST_REF_LOSS = 3;
   localparam int unsigned ST_OVERRUN = 4;
+  localparam int unsigned ST_STUCK = 5;
 
   // per-channel increments and thresholds of this cycle
   logic [RX_CHANNELS-1:0][INC_W-1:0] inc_nxt;
@@ -156,9 +166,165 @@ module lrp_health
     end
   end
 
+  // stuck channels: sum and largest count of every swept channel, all lanes in lockstep
+  localparam int unsigned SUM_W = CNT_W + 1;
+  localparam logic [SUM_W-1:0] SUM_MAX = '1;
+  localparam logic [STUCK_W-1:0] STUCK_MAX = '1;
+  localparam int unsigned LANE_BITS = $clog2(RX_BANKS);
+
+  logic in_valid_r;
+  logic in_first_r;
+  logic in_last_r;
+  logic [SLOT_W-1:0] in_slot_r;
+  logic [RX_BANKS-1:0][CNT_W-1:0] in_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      in_first_r <= 1'b0;
+      in_last_r  <= 1'b0;
+      in_slot_r  <= '0;
+      in_cnt_r   <= '0;
+    end else begin
+      in_valid_r <= i_sweep.valid;
+      in_first_r <= i_sweep.first;
+      in_last_r  <= i_sweep.last;
+      in_slot_r  <= i_sweep.slot;
+      for (int lane = 0; lane < RX_BANKS; lane++) begin
+        in_cnt_r[lane] <= i_sweep_data[lane].cnt;
+      end
+    end
+  end
+
+  // the sum saturates above every possible largest count, which keeps M = T exact
+  logic [RX_BANKS-1:0][SUM_W-1:0] sum_r;
+  logic [RX_BANKS-1:0][CNT_W-1:0] peak_r;
+  logic [RX_BANKS-1:0][SUM_W-1:0] sum_nxt;
+  logic [RX_BANKS-1:0][CNT_W-1:0] peak_nxt;
+  logic chan_end_r;
+  logic [SLOT_W-1:0] end_slot_r;
+
+  always_comb begin
+    logic [SUM_W-1:0] base;
+    logic [  SUM_W:0] total;
+    for (int lane = 0; lane < RX_BANKS; lane++) begin
+      base = in_first_r ? '0 : sum_r[lane];
+      total = {1'b0, base} + (SUM_W + 1)'(in_cnt_r[lane]);
+      sum_nxt[lane] = total[SUM_W] ? SUM_MAX : total[SUM_W-1:0];
+      if (in_first_r || in_cnt_r[lane] > peak_r[lane]) begin
+        peak_nxt[lane] = in_cnt_r[lane];
+      end else begin
+        peak_nxt[lane] = peak_r[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_r      <= '0;
+      peak_r     <= '0;
+      chan_end_r <= 1'b0;
+      end_slot_r <= '0;
+    end else begin
+      chan_end_r <= in_valid_r && in_last_r;
+      end_slot_r <= in_slot_r;
+      if (in_valid_r) begin
+        sum_r  <= sum_nxt;
+        peak_r <= peak_nxt;
+      end
+    end
+  end
+
+  // stuck in this point
+  logic [RX_BANKS-1:0] stuck_r;
+  logic check_r;
+  logic [SLOT_W-1:0] check_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stuck_r      <= '0;
+      check_r      <= 1'b0;
+      check_slot_r <= '0;
+    end else begin
+      check_r      <= chan_end_r;
+      check_slot_r <= end_slot_r;
+      if (chan_end_r) begin
+        for (int lane = 0; lane < RX_BANKS; lane++) begin
+          stuck_r[lane] <= sum_r[lane] == '0
+              || (sum_r[lane] >= SUM_W'(i_stuck_min) && SUM_W'(peak_r[lane]) == sum_r[lane]);
+        end
+      end
+    end
+  end
+
+  // consecutive stuck points per channel
+  logic [RX_CHANNELS-1:0][STUCK_W-1:0] run_r;
+  logic [RX_CHANNELS-1:0][STUCK_W-1:0] run_nxt;
+  logic [RX_CHANNELS-1:0] checked;
+  logic [RX_CHANNELS-1:0] kept;
+  logic [RX_BANKS-1:0] kept_lane;
+
+  always_comb begin
+    for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+      checked[chan] = check_r && check_slot_r == SLOT_W'(chan / RX_BANKS);
+      if (!stuck_r[chan%RX_BANKS]) begin
+        run_nxt[chan] = '0;
+      end else if (run_r[chan] == STUCK_MAX) begin
+        run_nxt[chan] = STUCK_MAX;
+      end else begin
+        run_nxt[chan] = run_r[chan] + 1'b1;
+      end
+      kept[chan] = checked[chan] && run_nxt[chan] >= i_stuck_thr;
+    end
+    kept_lane = '0;
+    for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+      kept_lane[chan%RX_BANKS] = kept_lane[chan%RX_BANKS] | kept[chan];
+    end
+  end
+
+  logic [RX_BANKS-1:0] kept_r;
+  logic kept_any_r;
+  logic [SLOT_W-1:0] kept_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r       <= '0;
+      kept_r      <= '0;
+      kept_any_r  <= 1'b0;
+      kept_slot_r <= '0;
+    end else begin
+      for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+        if (checked[chan]) begin
+          run_r[chan] <= run_nxt[chan];
+        end
+      end
+      kept_r      <= kept_lane;
+      kept_any_r  <= kept_lane != '0;
+      kept_slot_r <= check_slot_r;
+    end
+  end
+
+  always_comb begin
+    for (int chan = 0; chan < RX_CHANNELS; chan++) begin
+      o_stuck_map[chan] = run_r[chan] >= i_stuck_thr;
+    end
+  end
+
+  // highest lane left in the map
+  logic [LANE_BITS-1:0] kept_top;
+
+  always_comb begin
+    kept_top = '0;
+    for (int lane = 0; lane < RX_BANKS; lane++) begin
+      if (kept_r[lane]) begin
+        kept_top = LANE_BITS'(lane);
+      end
+    end
+  end
+
   // sticky status, a set wins over a clear
-  logic [4:0] set_vec;
-  logic [4:0] status_nxt;
+  logic [HEALTH_W-1:0] set_vec;
+  logic [HEALTH_W-1:0] status_nxt;
 
   always_comb begin
     set_vec = '0;
@@ -167,19 +333,24 @@ module lrp_health
     set_vec[ST_SATURATION] = sat_eval_r && sat_high_r;
     set_vec[ST_REF_LOSS] = ref_loss_r;
     set_vec[ST_OVERRUN] = overrun_r;
+    set_vec[ST_STUCK] = kept_any_r;
     status_nxt = (o_status & ~i_clear) | set_vec;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_status <= '0;
-      o_chan   <= '0;
-      o_evt    <= 1'b0;
+      o_status     <= '0;
+      o_chan       <= '0;
+      o_stuck_chan <= '0;
+      o_evt        <= 1'b0;
     end else begin
       o_status <= status_nxt;
       o_evt    <= (status_nxt & ~o_status) != '0;
       if (eval_r && trip_any) begin
         o_chan <= trip_chan;
+      end
+      if (kept_any_r) begin
+        o_stuck_chan <= CH_W'({kept_slot_r, kept_top});
       end
     end
   end
@@ -197,6 +368,32 @@ module lrp_health
 
   a_chan_receive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan < CH_W'(RX_CHANNELS));
+
+  a_stuck_chan_receive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stuck_chan < CH_W'(RX_CHANNELS));
+
+  a_stuck_points_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stuck_thr != '0);
+
+  a_sweep_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_sweep.valid
+  ) && (!i_sweep.valid || !$isunknown(
+      {i_sweep.first, i_sweep.last, i_sweep.slot}
+  )));
+
+  for (genvar lane = 0; lane < RX_BANKS; lane++) begin : g_sum_check
+    a_sum_bounds_peak :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) SUM_W'(peak_r[lane]) <= sum_r[lane]);
+  end
+
+  a_kept_in_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_any_r && $stable(
+      i_stuck_thr
+  ) |-> kept_r == o_stuck_map[kept_slot_r*RX_BANKS+:RX_BANKS]);
+
+  a_stuck_sets_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_any_r |=> o_status[ST_STUCK]);
 `endif
 
 endmodule

@@ -386,4 +386,8 @@ package lrp_pkg;
   localparam int unsigned IRQ_EVENT_ERR = 9;
   localparam int unsigned IRQ_W = 10;
 
+  // health monitor
+  localparam int unsigned HEALTH_W = 6;
+  localparam int unsigned STUCK_W = 4;
+
 endpackage

@@ -82,20 +82,25 @@ module lrp_regs
     output logic      [            15:0]             o_rate_hi,
     output logic      [            15:0]             o_rate_lo,
     output logic      [            15:0]             o_sat_thr,
-    input  logic      [             4:0]             i_health_status,
-    output logic      [             4:0]             o_health_clear,
+    output logic      [     STUCK_W-1:0]             o_stuck_thr,
+    output logic      [       CNT_W-1:0]             o_stuck_min,
+    input  logic      [    HEALTH_W-1:0]             i_health_status,
+    output logic      [    HEALTH_W-1:0]             o_health_clear,
     input  logic      [        CH_W-1:0]             i_health_chan,
+    input  logic      [        CH_W-1:0]             i_stuck_chan,
+    input  logic      [ RX_CHANNELS-1:0]             i_stuck_map,
     input  logic                                     i_evt_health
 );
 
   localparam int unsigned CAL_SHOTS_W = 20;
-  localparam int unsigned HEALTH_W = 5;
   localparam logic [SHOTS_W-1:0] SHOTS_MIN = SHOTS_W'(8);
   localparam logic [SHOTS_W-1:0] SHOTS_MAX = SHOTS_W'(256);
   localparam logic [SHOTS_W-1:0] NS_FLOOR_MAX = SHOTS_W'(256);
   localparam logic [3:0] TRACK_SHIFT_MAX = 4'd12;
   localparam logic [3:0] T_SHIFT_MAX = 4'd8;
   localparam logic [CAL_SHOTS_W-1:0] CAL_SHOTS_MIN = CAL_SHOTS_W'(8);
+  localparam logic [STUCK_W-1:0] STUCK_POINTS_RESET = STUCK_W'(4);
+  localparam logic [CNT_W-1:0] STUCK_MIN_RESET = CNT_W'(8);
 
   // counter indices, in register order
   localparam int unsigned CNT_DROP = 13;
@@ -137,6 +142,8 @@ module lrp_regs
   logic [15:0] rate_hi_r;
   logic [15:0] rate_lo_r;
   logic [15:0] sat_thr_r;
+  logic [STUCK_W-1:0] stuck_points_r;
+  logic [CNT_W-1:0] stuck_min_r;
   logic [TBL_ADDR_W-1:0] tbl_addr_r;
   logic tbl_shadow_r;
   logic [TEMP_W-1:0] temp_r;
@@ -361,6 +368,20 @@ module lrp_regs
       end
       REG_HEALTH_CHAN: begin
         read_data[CH_W-1:0] = i_health_chan;
+        read_data[CH_W+7:8] = i_stuck_chan;
+        read_only = 1'b1;
+      end
+      REG_HEALTH_STUCK: begin
+        read_data[STUCK_W-1:0] = stuck_points_r;
+        read_data[CNT_W+15:16] = stuck_min_r;
+        illegal = i_pwdata[STUCK_W-1:0] == '0;
+      end
+      REG_STUCK_MAP0: begin
+        read_data = i_stuck_map[31:0];
+        read_only = 1'b1;
+      end
+      REG_STUCK_MAP1: begin
+        read_data = i_stuck_map[63:32];
         read_only = 1'b1;
       end
       REG_TBL_ADDR: begin
@@ -472,6 +493,8 @@ module lrp_regs
       rate_hi_r <= 16'hffff;
       rate_lo_r <= '0;
       sat_thr_r <= 16'hffff;
+      stuck_points_r <= STUCK_POINTS_RESET;
+      stuck_min_r <= STUCK_MIN_RESET;
       tbl_addr_r <= '0;
       tbl_shadow_r <= 1'b0;
     end else if (write) begin
@@ -547,6 +570,10 @@ module lrp_regs
         end
         REG_HEALTH_SAT: begin
           sat_thr_r <= i_pwdata[15:0];
+        end
+        REG_HEALTH_STUCK: begin
+          stuck_points_r <= i_pwdata[STUCK_W-1:0];
+          stuck_min_r <= i_pwdata[CNT_W+15:16];
         end
         REG_TBL_ADDR: begin
           tbl_addr_r   <= i_pwdata[TBL_ADDR_W-1:0];
@@ -708,6 +735,8 @@ module lrp_regs
   assign o_rate_hi = rate_hi_r;
   assign o_rate_lo = rate_lo_r;
   assign o_sat_thr = sat_thr_r;
+  assign o_stuck_thr = stuck_points_r;
+  assign o_stuck_min = stuck_min_r;
 
 `ifndef SYNTHESIS
   a_pready_low_in_reset :
@@ -726,7 +755,7 @@ module lrp_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       shots_r >= SHOTS_MIN && shots_r <= SHOTS_MAX && gate_lo_r <= gate_hi_r
       && ref_lo_r <= ref_hi_r && echoes_r != 3'd0 && pulse_width_r != '0 && window_r != '0
-      && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT));
+      && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT) && stuck_points_r != '0);
 
   a_apb_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_psel, i_penable}));

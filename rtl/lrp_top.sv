@@ -199,9 +199,13 @@ module lrp_top
   logic       [            15:0]               rate_hi;
   logic       [            15:0]               rate_lo;
   logic       [            15:0]               sat_thr;
-  logic       [             4:0]               health_status;
-  logic       [             4:0]               health_clear;
+  logic       [     STUCK_W-1:0]               stuck_thr;
+  logic       [       CNT_W-1:0]               stuck_min;
+  logic       [    HEALTH_W-1:0]               health_status;
+  logic       [    HEALTH_W-1:0]               health_clear;
   logic       [        CH_W-1:0]               health_chan;
+  logic       [        CH_W-1:0]               stuck_chan;
+  logic       [ RX_CHANNELS-1:0]               stuck_map;
   logic                                        evt_health;
 
   // ingress
@@ -462,9 +466,15 @@ module lrp_top
       .i_ref_valid  (ref_valid),
       .i_ref_have   (ref_res.have),
       .i_overrun    (cnt_inc.overrun),
+      .i_sweep      (sweep),
+      .i_sweep_data (sweep_data),
+      .i_stuck_thr  (stuck_thr),
+      .i_stuck_min  (stuck_min),
       .i_clear      (health_clear),
       .o_status     (health_status),
       .o_chan       (health_chan),
+      .o_stuck_chan (stuck_chan),
+      .o_stuck_map  (stuck_map),
       .o_evt        (evt_health)
   );
 
@@ -548,9 +558,13 @@ module lrp_top
       .o_rate_hi        (rate_hi),
       .o_rate_lo        (rate_lo),
       .o_sat_thr        (sat_thr),
+      .o_stuck_thr      (stuck_thr),
+      .o_stuck_min      (stuck_min),
       .i_health_status  (health_status),
       .o_health_clear   (health_clear),
       .i_health_chan    (health_chan),
+      .i_stuck_chan     (stuck_chan),
+      .i_stuck_map      (stuck_map),
       .i_evt_health     (evt_health)
   );
 

@@ -22,9 +22,15 @@ module tb_lrp_health;
   logic ref_valid = 1'b0;
   logic [REF_CHANNELS-1:0] ref_have = '0;
   logic overrun = 1'b0;
-  logic [4:0] clear = '0;
-  logic [4:0] status;
+  sweep_t sweep = '0;
+  bin_t [RX_BANKS-1:0] sweep_data = '0;
+  logic [STUCK_W-1:0] stuck_thr = STUCK_W'(4);
+  logic [CNT_W-1:0] stuck_min = CNT_W'(8);
+  logic [HEALTH_W-1:0] clear = '0;
+  logic [HEALTH_W-1:0] status;
   logic [CH_W-1:0] chan;
+  logic [CH_W-1:0] stuck_chan;
+  logic [RX_CHANNELS-1:0] stuck_map;
   logic evt;
 
   lrp_health u_dut (
@@ -41,9 +47,15 @@ module tb_lrp_health;
       .i_ref_valid  (ref_valid),
       .i_ref_have   (ref_have),
       .i_overrun    (overrun),
+      .i_sweep      (sweep),
+      .i_sweep_data (sweep_data),
+      .i_stuck_thr  (stuck_thr),
+      .i_stuck_min  (stuck_min),
       .i_clear      (clear),
       .o_status     (status),
       .o_chan       (chan),
+      .o_stuck_chan (stuck_chan),
+      .o_stuck_map  (stuck_map),
       .o_evt        (evt)
   );
 
@@ -53,6 +65,12 @@ module tb_lrp_health;
   int trips = 0;
   int sat_trips = 0;
   int fence_decided = 0;
+  int stuck_sets = 0;
+  int stuck_exits = 0;
+  int stuck_full_runs = 0;
+  int wrap_traps = 0;
+  int thr_moves = 0;
+  int full_channels = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -82,14 +100,38 @@ module tb_lrp_health;
   bit close_d2;
   bit fence_d1;
   bit fence_d2;
-  logic [4:0] set_rate_d1;
-  logic [4:0] set_sat_d1;
+  logic [HEALTH_W-1:0] set_rate_d1;
+  logic [HEALTH_W-1:0] set_sat_d1;
   logic [CH_W-1:0] chan_rate_d1;
   bit trip_d1;
-  logic [4:0] set_ref_d1;
-  logic [4:0] exp_status;
+  logic [HEALTH_W-1:0] set_ref_d1;
+  logic [HEALTH_W-1:0] exp_status;
   logic [CH_W-1:0] exp_chan;
+  logic [CH_W-1:0] exp_stuck_chan;
   bit exp_evt;
+
+  // Stuck checks in flight. A channel ending at edge e is classified with STUCK_MIN at edge e + 2,
+  // counted with STUCK_POINTS at edge e + 3 and reaches HEALTH_STATUS at edge e + 4, the
+  // latencies of the design's pipeline.
+  localparam int unsigned STUCK_CLASSIFY_AT = 2;
+  localparam int unsigned STUCK_COUNT_AT = 3;
+  localparam int unsigned STUCK_STATUS_AT = 4;
+
+  typedef struct {
+    int edge_at;
+    int slot;
+    int total[RX_BANKS];
+    int largest[RX_BANKS];
+    bit stuck[RX_BANKS];
+    bit kept[RX_BANKS];
+  } stuck_check_t;
+
+  stuck_check_t stuck_queue[$];
+  int lane_total[RX_BANKS];
+  int lane_largest[RX_BANKS];
+  int run[RX_CHANNELS];
+  logic [RX_CHANNELS-1:0] map_before;
+  logic [STUCK_W-1:0] thr_before;
 
   function automatic int sat16(input int value);
     return value > 65535 ? 65535 : value;
@@ -111,17 +153,36 @@ module tb_lrp_health;
       set_ref_d1 = '0;
       exp_status = '0;
       exp_chan = '0;
+      exp_stuck_chan = '0;
       exp_evt = 0;
+      stuck_queue.delete();
+      foreach (run[c]) run[c] = 0;
+      foreach (lane_total[l]) begin
+        lane_total[l]   = 0;
+        lane_largest[l] = 0;
+      end
+      map_before = '0;
+      thr_before = stuck_thr;
     end else begin
-      logic [4:0] set_now;
-      logic [4:0] next_status;
+      logic [HEALTH_W-1:0] set_now;
+      logic [HEALTH_W-1:0] next_status;
+      logic [RX_CHANNELS-1:0] exp_map;
       int inc[64];
       int sat_inc;
 
       cycle++;
       check(status == exp_status, $sformatf("status %b expected %b", status, exp_status));
       check(chan == exp_chan, $sformatf("chan %0d expected %0d", chan, exp_chan));
+      check(stuck_chan == exp_stuck_chan, $sformatf(
+            "stuck chan %0d expected %0d", stuck_chan, exp_stuck_chan));
       check(evt == exp_evt, $sformatf("evt %0d expected %0d", evt, exp_evt));
+
+      // the map follows STUCK_POINTS at once
+      foreach (run[c]) exp_map[c] = run[c] >= int'(stuck_thr);
+      check(stuck_map == exp_map, $sformatf("stuck map %h expected %h", stuck_map, exp_map));
+      if (stuck_thr != thr_before && exp_map != map_before) thr_moves++;
+      map_before = exp_map;
+      thr_before = stuck_thr;
 
       // rate results of a close and saturation results of a fence two cycles back
       set_now = set_ref_d1;
@@ -158,6 +219,7 @@ module tb_lrp_health;
         // saturation that arrived between close and fence decided the outcome
         if ((snap_sat > sat_thr_snap) != (sat_at_close > sat_thr_snap)) fence_decided++;
       end
+      stuck_step(set_now);
       next_status = (exp_status & ~clear) | set_now;
       exp_evt = (next_status & ~exp_status) != 0;
       exp_status = next_status;
@@ -194,6 +256,211 @@ module tb_lrp_health;
       set_ref_d1 = '0;
       set_ref_d1[3] = ref_valid && ref_have == 0;
       set_ref_d1[4] = overrun;
+      stuck_sweep_in();
+    end
+  end
+
+  // sum and largest count of each lane's channel, from this edge's sweep inputs
+  function automatic void stuck_sweep_in();
+    stuck_check_t entry;
+    if (!sweep.valid) return;
+    for (int l = 0; l < RX_BANKS; l++) begin
+      int count;
+      count = int'(sweep_data[l].cnt);
+      if (sweep.first) begin
+        lane_total[l]   = count;
+        lane_largest[l] = count;
+      end else begin
+        lane_total[l] += count;
+        if (count > lane_largest[l]) lane_largest[l] = count;
+      end
+    end
+    if (!sweep.last) return;
+    entry.edge_at = cycle;
+    entry.slot = int'(sweep.slot);
+    for (int l = 0; l < RX_BANKS; l++) begin
+      entry.total[l] = lane_total[l];
+      entry.largest[l] = lane_largest[l];
+      entry.stuck[l] = 0;
+      entry.kept[l] = 0;
+    end
+    stuck_queue.push_back(entry);
+  endfunction
+
+  // classify, count and report the checks that reach their stage at this edge
+  function automatic void stuck_step(ref logic [HEALTH_W-1:0] set_now);
+    for (int i = 0; i < stuck_queue.size(); i++) begin
+      int age;
+      age = cycle - stuck_queue[i].edge_at;
+      if (age == STUCK_CLASSIFY_AT) begin
+        for (int l = 0; l < RX_BANKS; l++) begin
+          int total;
+          int largest;
+          total = stuck_queue[i].total[l];
+          largest = stuck_queue[i].largest[l];
+          stuck_queue[i].stuck[l] = total == 0 || (total >= int'(stuck_min) && largest == total);
+          // an 11-bit sum that wrapped instead of saturating would call this channel stuck
+          if (total >= 2048 && total % 2048 == largest && largest >= int'(stuck_min)) wrap_traps++;
+        end
+      end
+      if (age == STUCK_COUNT_AT) begin
+        for (int l = 0; l < RX_BANKS; l++) begin
+          int c;
+          c = RX_BANKS * stuck_queue[i].slot + l;
+          if (stuck_queue[i].stuck[l]) begin
+            run[c] = run[c] < 15 ? run[c] + 1 : 15;
+            if (run[c] == 15) stuck_full_runs++;
+          end else begin
+            if (run[c] >= int'(stuck_thr)) stuck_exits++;
+            run[c] = 0;
+          end
+          stuck_queue[i].kept[l] = run[c] >= int'(stuck_thr);
+        end
+      end
+      if (age == STUCK_STATUS_AT) begin
+        for (int l = 0; l < RX_BANKS; l++) begin
+          if (stuck_queue[i].kept[l]) begin
+            set_now[5] = 1'b1;
+            exp_stuck_chan = CH_W'(RX_BANKS * stuck_queue[i].slot + l);
+          end
+        end
+        if (set_now[5]) stuck_sets++;
+      end
+    end
+    while (stuck_queue.size() != 0 && cycle - stuck_queue[0].edge_at >= STUCK_STATUS_AT) begin
+      void'(stuck_queue.pop_front());
+    end
+  endfunction
+
+  // sweep: points of eight slots, each lane one channel per slot, bins with gaps
+  typedef enum int {
+    PATTERN_EMPTY,
+    PATTERN_ONE_BIN,
+    PATTERN_WRAP,
+    PATTERN_SPREAD,
+    PATTERN_LARGE
+  } pattern_e;
+
+  bit sweep_stop = 0;
+  int sweep_points = 0;
+  pattern_e pattern[RX_CHANNELS];
+  int pattern_left[RX_CHANNELS];
+  int one_bin_value[RX_CHANNELS];
+
+  function automatic pattern_e pick_pattern();
+    int roll;
+    roll = $urandom % 100;
+    if (roll < 25) return PATTERN_EMPTY;
+    if (roll < 55) return PATTERN_ONE_BIN;
+    if (roll < 65) return PATTERN_WRAP;
+    if (roll < 90) return PATTERN_SPREAD;
+    return PATTERN_LARGE;
+  endfunction
+
+  // counts of one channel in one point, len bins
+  function automatic void fill_channel(input int c, input int len, ref int counts[]);
+    int where;
+    counts = new[len];
+    foreach (counts[b]) counts[b] = 0;
+    case (pattern[c])
+      PATTERN_ONE_BIN: begin
+        where = $urandom % len;
+        counts[where] = one_bin_value[c];
+        // now and then a stray hit elsewhere breaks the run
+        if (len > 1 && $urandom % 8 == 0) counts[(where+1)%len] += 1;
+      end
+      PATTERN_WRAP: begin
+        // largest m, and m + 2048 in all, so an 11-bit sum that wraps reads m
+        int m;
+        int k;
+        int parts[$];
+        m = 300 + $urandom % 724;
+        k = 2048 / m;
+        parts.push_back(m);
+        for (int i = 0; i < k; i++) parts.push_back(m);
+        parts.push_back(2048 % m);
+        parts.shuffle();
+        foreach (parts[i]) if (i < len) counts[i] = parts[i];
+      end
+      PATTERN_SPREAD: begin
+        foreach (counts[b]) counts[b] = $urandom % 3;
+      end
+      PATTERN_LARGE: begin
+        foreach (counts[b]) counts[b] = ($urandom % 3 == 0) ? 700 + $urandom % 324 : $urandom % 4;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task automatic sweep_point();
+    int len;
+    int counts[RX_BANKS][];
+    for (int c = 0; c < RX_CHANNELS; c++) begin
+      if (pattern_left[c] == 0) begin
+        pattern[c] = pick_pattern();
+        pattern_left[c] = 1 + $urandom % 20;
+        // single-bin counts around STUCK_MIN, or anywhere
+        one_bin_value[c] = ($urandom % 2 == 0) ? int'(stuck_min) - 2 + $urandom % 5 : $urandom % 1024;
+        if (one_bin_value[c] < 0) one_bin_value[c] = 0;
+        if (one_bin_value[c] > 1023) one_bin_value[c] = 1023;
+      end
+      pattern_left[c]--;
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      case ($urandom % 100)
+        0: begin
+          len = BINS;
+          full_channels++;
+        end
+        1, 2, 3, 4, 5, 6, 7, 8, 9, 10: len = 1 + $urandom % 3;
+        default: len = 8 + $urandom % 17;
+      endcase
+      for (int l = 0; l < RX_BANKS; l++) fill_channel(RX_BANKS * slot + l, len, counts[l]);
+      for (int b = 0; b < len; b++) begin
+        // pauses as the lanes or the dump path hold the sweep
+        if ($urandom % 5 == 0) begin
+          sweep.valid <= 1'b0;
+          repeat (1 + $urandom % 3) @(posedge i_clk);
+        end
+        sweep.valid <= 1'b1;
+        sweep.ctx   <= CTX_W'($urandom);
+        sweep.slot  <= SLOT_W'(slot);
+        sweep.bin   <= BIN_W'(b);
+        sweep.first <= b == 0;
+        sweep.last  <= b == len - 1;
+        for (int l = 0; l < RX_BANKS; l++) begin
+          sweep_data[l].cnt  <= CNT_W'(counts[l][b]);
+          sweep_data[l].rsum <= RSUM_W'($urandom);
+        end
+        @(posedge i_clk);
+      end
+      sweep.valid <= 1'b0;
+      if ($urandom % 2 == 0) @(posedge i_clk);
+    end
+    sweep_points++;
+  endtask
+
+  initial begin
+    foreach (pattern_left[c]) pattern_left[c] = 0;
+    @(posedge i_clk iff i_rst_n);
+    while (!sweep_stop) begin
+      sweep_point();
+      sweep.valid <= 1'b0;
+      repeat ($urandom % 30) @(posedge i_clk);
+    end
+  end
+
+  // thresholds of the stuck check, moved at any time
+  initial begin
+    @(posedge i_clk iff i_rst_n);
+    while (!sweep_stop) begin
+      @(posedge i_clk);
+      if ($urandom % 600 == 0) begin
+        stuck_min <= ($urandom % 4 == 0) ? CNT_W'($urandom) : CNT_W'($urandom % 40);
+      end
+      if ($urandom % 900 == 0) begin
+        stuck_thr <= ($urandom % 3 == 0) ? STUCK_W'(1 + $urandom % 15) : STUCK_W'(1 + $urandom % 5);
+      end
     end
   end
 
@@ -258,12 +525,19 @@ module tb_lrp_health;
       ref_valid <= ($urandom % 200) == 0;
       ref_have <= REF_CHANNELS'($urandom);
       overrun <= ($urandom % 500) == 0;
-      clear <= ($urandom % 40 == 0) ? 5'($urandom) : '0;
+      clear <= ($urandom % 40 == 0) ? HEALTH_W'($urandom) : '0;
     end
+    sweep_stop = 1;
     $display(
         "checks %0d, errors %0d, rate trips %0d, saturation trips %0d, decided at the fence %0d",
         checks, errors, trips, sat_trips, fence_decided);
-    if (errors == 0 && checks > 0 && trips > 0 && sat_trips > 0 && fence_decided > 0) begin
+    $display(
+        "stuck: points %0d, full channels %0d, status sets %0d, map exits %0d, runs at 15 %0d, wrap traps %0d, threshold moves %0d",
+        sweep_points, full_channels, stuck_sets, stuck_exits, stuck_full_runs, wrap_traps,
+        thr_moves);
+    if (errors == 0 && checks > 0 && trips > 0 && sat_trips > 0 && fence_decided > 0
+        && stuck_sets > 0 && stuck_exits > 0 && stuck_full_runs > 0 && wrap_traps > 0
+        && thr_moves > 0 && full_channels > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED");

@@ -82,9 +82,13 @@ module tb_lrp_regs;
   logic [15:0] rate_hi;
   logic [15:0] rate_lo;
   logic [15:0] sat_thr;
-  logic [4:0] health_status;
-  logic [4:0] health_clear;
+  logic [STUCK_W-1:0] stuck_thr;
+  logic [CNT_W-1:0] stuck_min;
+  logic [HEALTH_W-1:0] health_status;
+  logic [HEALTH_W-1:0] health_clear;
   logic [CH_W-1:0] health_chan;
+  logic [CH_W-1:0] stuck_chan;
+  logic [RX_CHANNELS-1:0] stuck_map;
   logic evt_health;
 
   lrp_regs u_dut (
@@ -166,9 +170,13 @@ module tb_lrp_regs;
       .o_rate_hi        (rate_hi),
       .o_rate_lo        (rate_lo),
       .o_sat_thr        (sat_thr),
+      .o_stuck_thr      (stuck_thr),
+      .o_stuck_min      (stuck_min),
       .i_health_status  (health_status),
       .o_health_clear   (health_clear),
       .i_health_chan    (health_chan),
+      .i_stuck_chan     (stuck_chan),
+      .i_stuck_map      (stuck_map),
       .i_evt_health     (evt_health)
   );
 
@@ -246,13 +254,16 @@ module tb_lrp_regs;
     add('h0BC, "CNT_CLEAR", K_WO, 0, 0);
     add('h0C0, "HEALTH_CFG", K_RW, 32'h0000_FFFF, 32'hFFFF_FFFF);
     add('h0C4, "HEALTH_SAT", K_RW, 32'hFFFF, 32'hFFFF);
-    add('h0C8, "HEALTH_STATUS", K_W1C, 0, 32'h1F);
+    add('h0C8, "HEALTH_STATUS", K_W1C, 0, 32'h3F);
     add('h0CC, "HEALTH_CHAN", K_RO, 0, 0);
     add('h0D0, "TBL_ADDR", K_RW, 0, 32'h0001_07FF);
     add('h0D4, "TBL_DATA", K_RO, 0, 0);
+    add('h0D8, "HEALTH_STUCK", K_RW, 32'h0008_0004, 32'h03FF_000F);
     add('h0E0, "CAL_FAIL0", K_RO, 0, 0);
     add('h0E4, "CAL_FAIL1", K_RO, 0, 0);
     add('h0E8, "CAL_FAIL2", K_RO, 0, 0);
+    add('h0F0, "STUCK_MAP0", K_RO, 0, 0);
+    add('h0F4, "STUCK_MAP1", K_RO, 0, 0);
   endfunction
 
   function automatic int find(int offset);
@@ -317,6 +328,7 @@ module tb_lrp_regs;
       model_factory_err = 0;
       model_flush_refused = 0;
     end else begin
+
       check(ctx_free == model_ctx_free() && ctx_next == CTX_W'(model_ctx_next()), $sformatf(
             "ctx_free %b ctx_next %0d, expected %b %0d",
             ctx_free,
@@ -382,6 +394,7 @@ module tb_lrp_regs;
       'h054: return !locked && d[15:0] != 1;
       'h058: return d[15:0] < model['h054][15:0];
       'h0D0: return d[10:0] < 1072;
+      'h0D8: return d[3:0] != 0;
       default: return 1;
     endcase
   endfunction
@@ -498,8 +511,10 @@ module tb_lrp_regs;
       'h05C: return {16'b0, desc_tail};
       'h064: return {29'b0, model_flush_refused, dma_busy, dma_halted};
       'h068: return dma_err_addr;
-      'h0C8: return {27'b0, health_status};
-      'h0CC: return {25'b0, health_chan};
+      'h0C8: return {26'b0, health_status};
+      'h0CC: return {17'b0, stuck_chan, 1'b0, health_chan};
+      'h0F0: return stuck_map[31:0];
+      'h0F4: return stuck_map[63:32];
       'h0E0: return cal_fail[31:0];
       'h0E4: return cal_fail[63:32];
       'h0E8: return {30'b0, cal_fail[65:64]};
@@ -551,6 +566,8 @@ module tb_lrp_regs;
     ref_double_inc = 0;
     health_status = 0;
     health_chan = 0;
+    stuck_chan = 0;
+    stuck_map = '0;
     evt_health = 0;
     temp_code = 0;
   endtask
@@ -590,6 +607,25 @@ module tb_lrp_regs;
     end
     check(cfg == model_cfg(), "reset configuration");
     check(ctx_free && ctx_next == 0 && !irq && !claim_req && !sweep_start, "reset outputs");
+  endtask
+
+  // TEMP_STATUS reads 0 in cycle 0 although the code was not 0 during reset
+  task automatic test_temp_reset();
+    rst_n = 1'b0;
+    psel = 0;
+    penable = 0;
+    idle_inputs();
+    temp_code = 12'hABC;
+    repeat (3) @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+    apb(0, 'h044, 0);
+    check(last_rdata == 0 && !last_err, $sformatf(
+          "TEMP_STATUS read in cycle 0: %h, expected 0", last_rdata));
+    temp_code = 12'h5A5;
+    apb(0, 'h044, 0);
+    check(last_rdata == 32'h0000_0ABC, $sformatf(
+          "TEMP_STATUS read in cycle 2: %h, expected the code of cycle 1", last_rdata));
   endtask
 
   task automatic test_address_space();
@@ -635,6 +671,7 @@ module tb_lrp_regs;
         'h054:   d[15:0] = 16'($urandom_range(0, 3));
         'h058:   d[15:0] = 16'($urandom_range(0, 20));
         'h0D0:   d[10:0] = 11'($urandom_range(1060, 1080));
+        'h0D8:   d[3:0] = 4'($urandom_range(0, 2));
         default: ;
       endcase
     end
@@ -665,7 +702,8 @@ module tb_lrp_regs;
     check(
         target_t == model['h034][15:0] && ring_base == model['h050] && ring_size == model['h054][15:0]
           && desc_head == model['h058][15:0] && rate_hi == model['h0C0][15:0]
-          && rate_lo == model['h0C0][31:16] && sat_thr == model['h0C4][15:0],
+          && rate_lo == model['h0C0][31:16] && sat_thr == model['h0C4][15:0]
+          && stuck_thr == model['h0D8][3:0] && stuck_min == model['h0D8][25:16],
         "direct register outputs");
     // locks on the ring registers
     reg_write('h004, 1);
@@ -704,6 +742,8 @@ module tb_lrp_regs;
       dma_err_addr = $urandom();
       health_status = $urandom();
       health_chan = $urandom();
+      stuck_chan = $urandom();
+      stuck_map = {$urandom(), $urandom()};
       cal_fail = {$urandom(), $urandom(), $urandom()};
       temp_code = $urandom();
       // sticky flags, never set and cleared in one cycle
@@ -848,9 +888,11 @@ module tb_lrp_regs;
     @(negedge clk);
     psel = 0;
     penable = 0;
-    check(health_clear == 5'h15, "health clear pulse after the access cycle");
+    check(health_clear == 6'h15, "health clear pulse after the access cycle");
     @(negedge clk);
     check(health_clear == 0, "health clear is one cycle");
+    reg_write('h0C8, 32'hFFFF_FFE0);
+    check(health_clear == 6'h20, "STUCK is cleared by a write of 1 to bit 5");
   endtask
 
   // counters
@@ -1264,6 +1306,7 @@ module tb_lrp_regs;
     errors = 0;
     points_started = 0;
     build_map();
+    test_temp_reset();
     test_reset_values();
     test_address_space();
     test_read_write();
