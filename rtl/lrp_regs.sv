@@ -149,6 +149,7 @@ module lrp_regs
   logic [TEMP_W-1:0] temp_r;
   logic factory_err_r;
   logic flush_refused_r;
+  logic flush_refused_nxt;
   logic [COUNTERS-1:0][31:0] counter_r;
   logic [2**CNT_INDEX_W-1:0][31:0] counter_table;
 
@@ -340,7 +341,8 @@ module lrp_regs
       REG_DMA_STATUS: begin
         read_data[0] = i_dma_halted;
         read_data[1] = i_dma_busy;
-        read_data[2] = flush_refused_r;
+        // the outcome of a flush shows in the cycle it arrives
+        read_data[2] = flush_refused_nxt;
         read_only = 1'b1;
       end
       REG_DMA_ERR_ADDR: begin
@@ -586,38 +588,44 @@ module lrp_regs
   end
 
   // pulses after the access cycle
-  logic flush_req_r;
+  logic flush_write_r;
   logic flush_held_r;
-  logic flush_held_late_r;
   logic err_clear_r;
   logic [HEALTH_W-1:0] health_clear_r;
   logic flush_write;
 
-  // a closed point waiting for its claim holds a context the dma does not see yet
   assign flush_write = write && i_paddr == REG_CTRL && i_pwdata[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_req_r <= 1'b0;
+      flush_write_r <= 1'b0;
       flush_held_r <= 1'b0;
-      flush_held_late_r <= 1'b0;
       err_clear_r <= 1'b0;
       health_clear_r <= '0;
     end else begin
-      flush_req_r <= flush_write && ctx_in_use == '0;
-      flush_held_r <= flush_write && ctx_in_use != '0;
-      // same answer time as a refusal from the dma
-      flush_held_late_r <= flush_held_r;
+      flush_write_r <= flush_write;
+      flush_held_r <= flush_write_r && ctx_in_use != '0;
       err_clear_r <= write && i_paddr == REG_CTRL && i_pwdata[2];
       health_clear_r <= (write && i_paddr == REG_HEALTH_STATUS) ? i_pwdata[HEALTH_W-1:0] : '0;
     end
   end
 
-  assign o_flush_req = flush_req_r;
+  // A closed point waiting for its claim holds a context that the dma does not see yet, so such
+  // a request is refused here, with the contexts of the request cycle and at the dma's answer time.
+  assign o_flush_req = flush_write_r && ctx_in_use == '0;
   assign o_err_clear = err_clear_r;
   assign o_health_clear = health_clear_r;
 
   // status flags
+  always_comb begin
+    flush_refused_nxt = flush_refused_r;
+    if (i_flush_done) begin
+      flush_refused_nxt = 1'b0;
+    end else if (i_flush_refused || flush_held_r) begin
+      flush_refused_nxt = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       temp_r <= '0;
@@ -630,11 +638,7 @@ module lrp_regs
       end else if (i_evt_cal_err) begin
         factory_err_r <= 1'b1;
       end
-      if (i_flush_done) begin
-        flush_refused_r <= 1'b0;
-      end else if (i_flush_refused || flush_held_late_r) begin
-        flush_refused_r <= 1'b1;
-      end
+      flush_refused_r <= flush_refused_nxt;
     end
   end
 
@@ -756,6 +760,11 @@ module lrp_regs
       shots_r >= SHOTS_MIN && shots_r <= SHOTS_MAX && gate_lo_r <= gate_hi_r
       && ref_lo_r <= ref_hi_r && echoes_r != 3'd0 && pulse_width_r != '0 && window_r != '0
       && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT) && stuck_points_r != '0);
+
+  a_flush_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_flush_done, i_flush_refused, flush_held_r}
+  ));
 
   a_apb_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_psel, i_penable}));

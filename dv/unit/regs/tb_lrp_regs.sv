@@ -287,6 +287,9 @@ module tb_lrp_regs;
   int model_factory_left;
   bit model_factory_err;
   bit model_flush_refused;
+  // a RING_FLUSH request in this cycle, and a refusal for contexts in use answered in this cycle
+  bit model_flush_pending;
+  bit model_flush_held;
 
   function automatic int model_in_use();
     int n;
@@ -327,7 +330,19 @@ module tb_lrp_regs;
       model_factory_left = 0;
       model_factory_err = 0;
       model_flush_refused = 0;
+      model_flush_pending = 0;
+      model_flush_held = 0;
     end else begin
+      bit flush_access;
+      // the request reaches the dma only with no context in use in the request cycle
+      check(flush_req == (model_flush_pending && model_in_use() == 0), $sformatf(
+            "flush request %b, expected %b", flush_req, model_flush_pending && model_in_use() == 0
+            ));
+      if (flush_done) model_flush_refused = 0;
+      else if (flush_refused || model_flush_held) model_flush_refused = 1;
+      model_flush_held = model_flush_pending && model_in_use() != 0;
+      flush_access = psel && penable && pready && pwrite && paddr == 'h004 && pwdata[1];
+      model_flush_pending = flush_access;
 
       check(ctx_free == model_ctx_free() && ctx_next == CTX_W'(model_ctx_next()), $sformatf(
             "ctx_free %b ctx_next %0d, expected %b %0d",
@@ -342,8 +357,6 @@ module tb_lrp_regs;
         if (model_busy[c]) check(ctx[c] == model_ctx[c], $sformatf("context %0d contents", c));
       end
 
-      if (flush_done) model_flush_refused = 0;
-      else if (flush_refused) model_flush_refused = 1;
       if (point_start && model_factory_req) model_factory_err = 0;
       else if (evt_cal_err) model_factory_err = 1;
 
@@ -509,7 +522,14 @@ module tb_lrp_regs;
       'h044: return {4'b0, model_last_temp, 4'b0, model_temp_prev};
       'h048: return {29'b0, model_factory_err, shadow_ready, factory_busy};
       'h05C: return {16'b0, desc_tail};
-      'h064: return {29'b0, model_flush_refused, dma_busy, dma_halted};
+      // an outcome arriving in the setup cycle is already read
+      'h064: begin
+        bit refused;
+        refused = model_flush_refused;
+        if (flush_done) refused = 0;
+        else if (flush_refused || model_flush_held) refused = 1;
+        return {29'b0, refused, dma_busy, dma_halted};
+      end
       'h068: return dma_err_addr;
       'h0C8: return {26'b0, health_status};
       'h0CC: return {17'b0, stuck_chan, 1'b0, health_chan};
@@ -1301,6 +1321,119 @@ module tb_lrp_regs;
     check(d == read_expected && !d[2], "FLUSH_REFUSED cleared by an accepted flush");
   endtask
 
+  // Flush requests against contexts and dma answers, cycle by cycle. The testbench answers a
+  // request in the next cycle as the dma would, accepting or refusing it at random, and reads
+  // DMA_STATUS with random setup cycles, often in the cycle an outcome arrives.
+  int flush_outcomes[3];
+  int flush_back_to_back;
+  int flush_read_on_outcome;
+
+  task automatic test_flush();
+    typedef enum int {
+      APB_IDLE,
+      APB_SETUP,
+      APB_ACCESS
+    } apb_phase_e;
+    apb_phase_e phase;
+    bit write_now;
+    bit request_before;
+    bit last_was_write;
+    int access_at;
+    int cycle;
+    phase = APB_IDLE;
+    request_before = 0;
+    last_was_write = 0;
+    access_at = -10;
+    idle_inputs();
+    init_done = 1;
+    for (cycle = 0; cycle < 6000; cycle++) begin
+      @(negedge clk);
+      // dma answer to the request of the cycle before
+      flush_done = request_before && $urandom_range(1);
+      flush_refused = request_before && !flush_done;
+      if (request_before) flush_outcomes[flush_done?0 : 1]++;
+      if (model_flush_held) flush_outcomes[2]++;
+      // contexts come and go, so some requests meet contexts in use
+      point_start = 0;
+      ctx_release = 0;
+      if (ctx_free && $urandom_range(9) == 0) begin
+        point_start = 1;
+        point_ctx   = ctx_next;
+        point_buf   = $urandom();
+      end else begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (model_busy[c] && $urandom_range(5) == 0) begin
+            ctx_release = 1;
+            release_ctx = CTX_W'(c);
+            break;
+          end
+        end
+      end
+      // apb: flush writes and DMA_STATUS reads, back to back or with gaps
+      case (phase)
+        APB_SETUP: begin
+          penable = 1;
+          check(pready === 1'b1 && !pslverr, "flush test access");
+          if (!pwrite) begin
+            check(prdata == read_expected, $sformatf(
+                  "DMA_STATUS %h, expected %h", prdata, read_expected));
+          end else begin
+            access_at = cycle;
+          end
+          phase = APB_ACCESS;
+        end
+        APB_ACCESS: phase = APB_IDLE;
+        default: ;
+      endcase
+      if (phase == APB_IDLE) begin
+        psel = 0;
+        penable = 0;
+        if ($urandom_range(2) != 0) begin
+          write_now = $urandom_range(2) == 0;
+          if (last_was_write && cycle - access_at == 2) flush_back_to_back++;
+          psel   = 1;
+          pwrite = write_now;
+          paddr  = write_now ? 'h004 : 'h064;
+          pwdata = write_now ? 32'h2 : 32'h0;
+          if (!write_now) begin
+            read_expected = expected_read('h064);
+            if (flush_done || flush_refused || model_flush_held) flush_read_on_outcome++;
+          end
+          last_was_write = write_now;
+          phase = APB_SETUP;
+        end
+      end
+      request_before = flush_req;
+    end
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    flush_done = 0;
+    flush_refused = 0;
+    point_start = 0;
+    // free every context
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (model_busy[c]) begin
+        ctx_release = 1;
+        release_ctx = CTX_W'(c);
+        @(negedge clk);
+      end
+    end
+    ctx_release = 0;
+    @(negedge clk);
+    check(
+        flush_outcomes[0] > 20 && flush_outcomes[1] > 20 && flush_outcomes[2] > 20
+          && flush_back_to_back > 20 && flush_read_on_outcome > 20,
+        $sformatf(
+        "flush cases: accepted %0d, refused %0d, refused for contexts %0d, back to back %0d, read on arrival %0d",
+        flush_outcomes[0],
+        flush_outcomes[1],
+        flush_outcomes[2],
+        flush_back_to_back,
+        flush_read_on_outcome
+        ));
+  endtask
+
   initial begin
     checks = 0;
     errors = 0;
@@ -1320,6 +1453,7 @@ module tb_lrp_regs;
     test_sweeps();
     test_factory();
     test_table_and_pulses();
+    test_flush();
     if (errors == 0 && checks > 0) begin
       $display("tb_lrp_regs: %0d checks", checks);
       $display("TEST PASSED");
