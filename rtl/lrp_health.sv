@@ -149,21 +149,34 @@ module lrp_health
     end
   end
 
-  // highest channel that tripped
+  // Highest set bit of eight (bit 0 gives index 0 like no bit at all), built as a tree because a
+  // chain over 64 channels misses the clock.
+  function automatic logic [2:0] top_of_eight(input logic [7:1] bits);
+    logic [3:1] half;
+    top_of_eight[2] = bits[7:4] != '0;
+    half = top_of_eight[2] ? bits[7:5] : bits[3:1];
+    top_of_eight[1] = half[3:2] != '0;
+    top_of_eight[0] = top_of_eight[1] ? half[3] : half[1];
+  endfunction
+
+  // highest channel that tripped, by slot and then lane
   logic [RX_CHANNELS-1:0] trip;
   logic trip_any;
   logic [CH_W-1:0] trip_chan;
+  logic [SLOTS-1:0] trip_slot;
+  logic [SLOTS-1:0][2:0] trip_lane;
+  logic [2:0] trip_top;
 
   assign trip = high_r | low_r;
-  assign trip_any = trip != '0;
+  assign trip_any = trip_slot != '0;
 
   always_comb begin
-    trip_chan = '0;
-    for (int chan = 0; chan < RX_CHANNELS; chan++) begin
-      if (trip[chan]) begin
-        trip_chan = CH_W'(chan);
-      end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      trip_slot[slot] = trip[slot*RX_BANKS+:RX_BANKS] != '0;
+      trip_lane[slot] = top_of_eight(trip[slot*RX_BANKS+1+:RX_BANKS-1]);
     end
+    trip_top  = top_of_eight(trip_slot[SLOTS-1:1]);
+    trip_chan = CH_W'({trip_top, trip_lane[trip_top]});
   end
 
   // stuck channels: sum and largest count of every swept channel, all lanes in lockstep
@@ -313,14 +326,7 @@ module lrp_health
   // highest lane left in the map
   logic [LANE_BITS-1:0] kept_top;
 
-  always_comb begin
-    kept_top = '0;
-    for (int lane = 0; lane < RX_BANKS; lane++) begin
-      if (kept_r[lane]) begin
-        kept_top = LANE_BITS'(lane);
-      end
-    end
-  end
+  assign kept_top = top_of_eight(kept_r[RX_BANKS-1:1]);
 
   // sticky status, a set wins over a clear
   logic [HEALTH_W-1:0] set_vec;
