@@ -1060,6 +1060,14 @@ descriptor           firmware and hardware               ownership follows DESC_
 descriptor           a claim and the read-ahead          the claim goes first
 descriptor           a flush and any descriptor or       the flush is refused and FLUSH_REFUSED is set
                      point activity
+DMA_STATUS           flush requests of successive CTRL   each request has exactly one outcome, decided with the
+                     writes                              state of its request cycle (the cycle after the access
+                                                         cycle) and shown from the next cycle, in which a DMA_STATUS
+                                                         read already sees it. An accepted flush clears
+                                                         FLUSH_REFUSED and a refused one sets it. Accesses are at
+                                                         least two cycles apart, so two outcomes never fall in one
+                                                         cycle, and FLUSH_REFUSED gives the outcome of the latest
+                                                         request that has shown
 AW and W             a write-back, a record and a dump   a write-back goes first, then a record, then a dump burst
                      burst
 ring                 an error response and other events  the halt is applied after them, so a point claimed in that

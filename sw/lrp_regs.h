@@ -49,9 +49,12 @@
 #define LRP_HEALTH_CHAN             0x0CCu
 #define LRP_TBL_ADDR                0x0D0u
 #define LRP_TBL_DATA                0x0D4u
+#define LRP_HEALTH_STUCK            0x0D8u
 #define LRP_CAL_FAIL0               0x0E0u
 #define LRP_CAL_FAIL1               0x0E4u
 #define LRP_CAL_FAIL2               0x0E8u
+#define LRP_STUCK_MAP0              0x0F0u
+#define LRP_STUCK_MAP1              0x0F4u
 
 #define LRP_ID_VALUE                0x4C520100u
 
@@ -207,8 +210,20 @@
 #define LRP_HEALTH_STATUS_SATURATION  (1u << 2)
 #define LRP_HEALTH_STATUS_REF_LOSS    (1u << 3)
 #define LRP_HEALTH_STATUS_OVERRUN     (1u << 4)
-#define LRP_HEALTH_CHAN_SHIFT         0u
-#define LRP_HEALTH_CHAN_MASK          0x0000007Fu
+#define LRP_HEALTH_STATUS_STUCK       (1u << 5)
+#define LRP_HEALTH_STATUS_ALL         0x0000003Fu
+#define LRP_HEALTH_CHAN_RATE_SHIFT    0u
+#define LRP_HEALTH_CHAN_RATE_MASK     0x0000007Fu
+#define LRP_HEALTH_CHAN_STUCK_SHIFT   8u
+#define LRP_HEALTH_CHAN_STUCK_MASK    0x00007F00u
+#define LRP_HEALTH_STUCK_POINTS_SHIFT 0u
+#define LRP_HEALTH_STUCK_POINTS_MASK  0x0000000Fu
+#define LRP_HEALTH_STUCK_MIN_SHIFT    16u
+#define LRP_HEALTH_STUCK_MIN_MASK     0x03FF0000u
+
+/* STUCK_MAP0 holds receive channels 31 to 0, STUCK_MAP1 channels 63 to 32 */
+#define LRP_STUCK_MAP(c)            (LRP_STUCK_MAP0 + 4u * ((c) / 32u))
+#define LRP_STUCK_MAP_BIT(c)        (1u << ((c) % 32u))
 
 /* calibration table read-back */
 #define LRP_TBL_ADDR_WORD_SHIFT     0u

@@ -23,7 +23,7 @@ descriptor back with its status.
    * - lrp_dma_dump
      - histogram gathering, dump credit, dump bursts
 
-lrp_health watches event rates, saturation, reference loss and overrun per point.
+lrp_health watches event rates, saturation, reference loss, overrun and stuck channels per point.
 
 All state is reset synchronously by ``i_rst_n``. In reset the AXI master drives
 ``o_awvalid``, ``o_wvalid``, ``o_arvalid``, ``o_bready`` and ``o_rready`` low.
@@ -483,6 +483,9 @@ time it takes to drain its 32-entry FIFO (at most two cycles per entry).
    * - 4
      - OVERRUN
      - ``i_overrun``
+   * - 5
+     - STUCK
+     - a stuck check left its channel in the stuck map
 
 The bits are sticky. ``i_clear`` clears the bits it names in the cycle it is presented, and a
 bit that is set in the same cycle stays set. ``o_evt`` is high for one cycle when any bit of
@@ -495,3 +498,45 @@ For an ``i_point_close`` in cycle ``t`` the rate results show in ``o_status`` an
 in cycle ``t + 3``, and for an ``i_fence_done`` in cycle ``t`` the saturation result shows in
 cycle ``t + 3``. REF_LOSS and OVERRUN inputs in cycle ``t`` show in cycle ``t + 2``. A clear
 in cycle ``t`` shows in cycle ``t + 1``.
+
+The highest tripped channel is found by slot and then by lane, each as a tree of eight,
+because a priority chain over 64 channels misses the clock in the whole design.
+
+Stuck channels
+~~~~~~~~~~~~~~
+
+The stuck check reads the sweep outputs of lrp_hist, ``i_sweep`` and the counts of
+``i_sweep_data``, for every point that is swept, dropped and aborted points included. The
+eight lanes sweep their channels in lockstep, so channels ``8 s`` to ``8 s + 7`` of slot
+``s`` start with the same bin (``first``) and end in the same cycle (``last``). Each lane
+keeps the sum T of its channel's counts and the largest count M, both restarted by
+``first``. T saturates at 2,047 in 11 bits. Because M is at most 1,023, a saturated T never
+equals M, so the test M = T stays exact.
+
+A channel is stuck in the point when T = 0, or when ``T >= i_stuck_min`` and M = T. Each
+receive channel has a 4-bit count n of its consecutive stuck points, 0 after reset. A stuck
+channel sets ``n := min(n + 1, 15)`` and any other sets n := 0. ``o_stuck_map[c]`` is
+``n >= i_stuck_thr`` without a register, so a new STUCK_POINTS acts on the map from the
+cycle after the write. A check whose new n is at least ``i_stuck_thr`` keeps its channel in
+the map. It sets STUCK, and ``o_stuck_chan`` takes the highest channel kept by the checks of
+that cycle.
+
+.. list-table:: Stuck check of slot ``s`` whose last bin is on ``i_sweep`` in cycle ``t``
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t + 1
+     - sweep outputs registered
+   * - t + 2
+     - T and M of the eight channels complete
+   * - t + 3
+     - stuck or not, decided with ``i_stuck_min`` of cycle t + 2
+   * - t + 4
+     - n of the eight channels and ``o_stuck_map`` updated, kept channels decided with
+       ``i_stuck_thr`` of cycle t + 3
+   * - t + 5
+     - STUCK in ``o_status``, ``o_stuck_chan`` and ``o_evt``
+
+The last check of a point therefore ends a few cycles after the sweep, long before the
+write-back of its descriptor, which waits for the records of the last slot.

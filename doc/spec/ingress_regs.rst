@@ -251,8 +251,8 @@ value ends with PSLVERR high and has no effect.
    * - 0x004
      - CTRL
      - RW
-     - ARM [0] (0); RING_FLUSH [1] write 1 pulses ``o_flush_req``, reads 0; ERR_CLEAR [2] write 1 pulses
-       ``o_err_clear``, reads 0
+     - ARM [0] (0); RING_FLUSH [1] write 1 requests a ring flush (below), reads 0; ERR_CLEAR [2] write 1
+       pulses ``o_err_clear``, reads 0
      -
    * - 0x008
      - STATUS
@@ -328,7 +328,8 @@ value ends with PSLVERR high and has no effect.
    * - 0x044
      - TEMP_STATUS
      - RO
-     - code now [11:0] (``i_temp_code`` of the previous cycle); code of the last started point [27:16] (0)
+     - code now [11:0] (``i_temp_code`` of the previous cycle, 0 in the first cycle after reset); code of
+       the last started point [27:16] (0)
      -
    * - 0x048
      - CAL_STATUS
@@ -403,12 +404,12 @@ value ends with PSLVERR high and has no effect.
    * - 0x0C8
      - HEALTH_STATUS
      - W1C
-     - [4:0] ``i_health_status``; a write pulses ``o_health_clear`` with the written bits [4:0]
+     - [5:0] ``i_health_status``; a write pulses ``o_health_clear`` with the written bits [5:0]
      -
    * - 0x0CC
      - HEALTH_CHAN
      - RO
-     - [6:0] ``i_health_chan``
+     - RATE_CHAN [6:0] ``i_health_chan``; STUCK_CHAN [14:8] ``i_stuck_chan``
      -
    * - 0x0D0
      - TBL_ADDR
@@ -420,17 +421,27 @@ value ends with PSLVERR high and has no effect.
      - RO
      - table word at TBL_ADDR
      -
+   * - 0x0D8
+     - HEALTH_STUCK
+     - RW
+     - STUCK_POINTS [3:0] (4), drives ``o_stuck_thr``; STUCK_MIN [25:16] (8), drives ``o_stuck_min``
+     - STUCK_POINTS = 0
    * - 0x0E0..0x0E8
      - CAL_FAIL0..2
      - RO
      - ``i_cal_fail`` bits [31:0], [63:32], [65:64]
      -
+   * - 0x0F0, 0x0F4
+     - STUCK_MAP0, STUCK_MAP1
+     - RO
+     - ``i_stuck_map`` bits [31:0] and [63:32]
+     -
 
 DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is
 in use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started and while
 ``i_factory_busy`` is high. Writing FACTORY = 1 while it reads 1 has no further effect. FACTORY_ERR is set by
-``i_evt_cal_err`` and cleared when the next run starts. FLUSH_REFUSED is set by ``i_flush_refused`` and cleared by
-``i_flush_done``. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY are ``i_factory_busy``.
+``i_evt_cal_err`` and cleared when the next run starts. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY are
+``i_factory_busy``.
 
 The counters at 0x080..0x0B0 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
 MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING and REF_DOUBLE, in this order. They count the ``i_cnt`` fields,
@@ -447,8 +458,20 @@ access has no wait state. In that first cycle the register is read, the legality
 TBL_DATA read issues ``o_tbl_rd_req`` in the next cycle. A TBL_DATA read holds PREADY low until the cycle after
 ``i_tbl_rd_valid``. A write takes effect at the end of the access cycle (PSEL, PENABLE and PREADY high). PSLVERR is valid with PREADY,
 PRDATA is zero for writes and whenever PREADY is low. The pulses
-``o_flush_req``, ``o_err_clear`` and ``o_health_clear`` are high in the cycle after the access cycle. PREADY is
+``o_err_clear`` and ``o_health_clear`` are high in the cycle after the access cycle. PREADY is
 low in reset, and an access whose setup cycle is the first cycle after reset is served normally.
+
+Ring flush
+----------
+
+A write of RING_FLUSH = 1 makes the cycle after its access cycle the request cycle. When no context is in use in
+that cycle, ``o_flush_req`` is high in it and lrp_dma answers in the next cycle with ``i_flush_done`` or
+``i_flush_refused``. Otherwise ``o_flush_req`` stays low, because a closed point that waits for its claim holds a
+context that lrp_dma does not see yet, and lrp_regs refuses the flush itself, also in the cycle after the request
+cycle. Every request therefore has exactly one outcome, two cycles after the access cycle. An accepted flush clears
+FLUSH_REFUSED and a refused one sets it, and DMA_STATUS read in the outcome's cycle already shows it. Accesses are
+at least two cycles apart, so the outcomes of two requests never fall in one cycle. Should ``i_flush_done`` meet a
+refusal anyway, the accepted flush wins, and an assertion flags the case.
 
 Writes at a point boundary
 --------------------------
