@@ -63,6 +63,7 @@ module lrp_regs
     input  logic                                     i_evt_drop,
     input  logic                                     i_evt_axi_err,
     output logic                                     o_factory_start,
+    output logic                                     o_factory_reads,
     output logic      [            15:0]             o_target_t,
     input  logic                                     i_shadow_ready,
     input  logic                                     i_factory_busy,
@@ -732,6 +733,7 @@ module lrp_regs
   end
 
   assign o_arm = arm_r;
+  assign o_factory_reads = factory_reads;
   assign o_target_t = target_r;
   assign o_ring_base = {ring_base_r, 4'b0000};
   assign o_ring_size = ring_size_r;

@@ -70,6 +70,7 @@ module lrp_seq
   // factory bookkeeping
   logic factory_req_r;
   logic factory_run_r;
+  logic factory_started_r;
   logic [CAL_SHOTS_W-1:0] factory_left_r;
   logic factory_first;
   logic factory_point;
@@ -81,14 +82,18 @@ module lrp_seq
   assign factory_left = factory_first ? i_cal_shots : factory_left_r;
   assign factory_last = factory_left <= CAL_SHOTS_W'(i_cfg.shots);
   assign o_factory_start = i_point_start && factory_first;
-  assign o_factory_pending = factory_req_r || factory_run_r;
+  // The cycle after the start is covered too, because a run of one point leaves no run flag and
+  // lrp_cal raises FACTORY_BUSY only in the second cycle after the start.
+  assign o_factory_pending = factory_req_r || factory_run_r || factory_started_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      factory_req_r  <= 1'b0;
-      factory_run_r  <= 1'b0;
-      factory_left_r <= '0;
+      factory_req_r     <= 1'b0;
+      factory_run_r     <= 1'b0;
+      factory_started_r <= 1'b0;
+      factory_left_r    <= '0;
     end else begin
+      factory_started_r <= o_factory_start;
       if (i_point_start && factory_point) begin
         factory_req_r  <= 1'b0;
         factory_run_r  <= !factory_last;

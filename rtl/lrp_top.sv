@@ -539,6 +539,7 @@ module lrp_top
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
       .o_factory_start  (factory_start),
+      .o_factory_reads  (),
       .o_target_t       (target_t),
       .i_shadow_ready   (shadow_ready),
       .i_factory_busy   (factory_busy),

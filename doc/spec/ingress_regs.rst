@@ -438,8 +438,10 @@ value ends with PSLVERR high and has no effect.
      -
 
 DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is
-in use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started and while
-``i_factory_busy`` is high. Writing FACTORY = 1 while it reads 1 has no further effect. FACTORY_ERR is set by
+in use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started, in the cycle
+after its first point starts (which covers a run of one point until lrp_cal raises ``i_factory_busy``) and while
+``i_factory_busy`` is high. ``o_factory_reads`` carries this value for the CAL_BUSY check of lrp_dma. Writing
+FACTORY = 1 while it reads 1 has no further effect. FACTORY_ERR is set by
 ``i_evt_cal_err`` and cleared when the next run starts. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY are
 ``i_factory_busy``.
 

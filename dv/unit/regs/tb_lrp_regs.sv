@@ -63,6 +63,7 @@ module tb_lrp_regs;
   logic evt_drop;
   logic evt_axi_err;
   logic factory_start;
+  logic factory_reads;
   logic [15:0] target_t;
   logic shadow_ready;
   logic factory_busy;
@@ -151,6 +152,7 @@ module tb_lrp_regs;
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
       .o_factory_start  (factory_start),
+      .o_factory_reads  (factory_reads),
       .o_target_t       (target_t),
       .i_shadow_ready   (shadow_ready),
       .i_factory_busy   (factory_busy),
@@ -283,6 +285,7 @@ module tb_lrp_regs;
   logic [TEMP_W-1:0] model_temp_prev;
   logic [TEMP_W-1:0] model_last_temp;
   bit model_factory_req;
+  bit model_factory_started;
   bit model_factory_run;
   int model_factory_left;
   bit model_factory_err;
@@ -308,7 +311,7 @@ module tb_lrp_regs;
   endfunction
 
   function automatic bit model_factory_reads();
-    return model_factory_req || model_factory_run || factory_busy;
+    return model_factory_req || model_factory_run || model_factory_started || factory_busy;
   endfunction
 
   // one clock edge of the model, with the stimulus of the ending cycle
@@ -327,6 +330,7 @@ module tb_lrp_regs;
       model_last_temp = '0;
       model_factory_req = 0;
       model_factory_run = 0;
+      model_factory_started = 0;
       model_factory_left = 0;
       model_factory_err = 0;
       model_flush_refused = 0;
@@ -353,6 +357,10 @@ module tb_lrp_regs;
             ));
       check(factory_start == (point_start && model_factory_req), $sformatf(
             "factory_start %b, expected %b", factory_start, point_start && model_factory_req));
+      check(factory_reads == model_factory_reads(), $sformatf(
+            "factory_reads %b, expected %b", factory_reads, model_factory_reads()));
+      // FACTORY still reads 1 in the cycle after the start, before lrp_cal reports busy
+      model_factory_started = point_start && model_factory_req;
       foreach (model_busy[c]) begin
         if (model_busy[c]) check(ctx[c] == model_ctx[c], $sformatf("context %0d contents", c));
       end
@@ -1252,6 +1260,44 @@ module tb_lrp_regs;
     reg_write('h070, 32'h3FF);
   endtask
 
+  // a run of one point, and a request in the cycle after its start, which must not count
+  task automatic test_factory_one_point();
+    int c;
+    reg_write('h010, 32'h0004_0020);
+    reg_write('h038, 16);
+    reg_write('h030, 32'h341);
+    // the start in cycle t, and a CAL_CTRL write whose access cycle is t + 1
+    c = int'(ctx_next);
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    psel = 1;
+    pwrite = 1;
+    paddr = 'h030;
+    pwdata = 32'h341;
+    @(posedge clk);
+    check(factory_start, "one-point run starts");
+    @(negedge clk);
+    point_start = 0;
+    penable = 1;
+    check(factory_reads && pready, "FACTORY reads 1 in the cycle after the start");
+    check(ctx[c].factory && ctx[c].factory_last, "the only point is the last of its run");
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    // lrp_cal reports busy from the second cycle after the start
+    factory_busy = 1;
+    repeat (5) @(negedge clk);
+    factory_busy = 0;
+    ctx_release  = 1;
+    release_ctx  = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    check(!factory_reads, "FACTORY reads 0 after the run");
+    started_point(0, 0, "a request in the cycle after the start starts no run");
+  endtask
+
   // start a point, free its context in the next cycle
   task automatic started_point(input bit factory, input bit factory_last, input string what);
     int c;
@@ -1452,6 +1498,7 @@ module tb_lrp_regs;
     test_contexts();
     test_sweeps();
     test_factory();
+    test_factory_one_point();
     test_table_and_pulses();
     test_flush();
     if (errors == 0 && checks > 0) begin
