@@ -15,13 +15,16 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - Whole-design setup timing
-     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate, but the netlist timing with
-       ideal clocks and fan-out wire loads gives a worst slack of -98.9 ps (total -412 ps over 18 of the 200
-       worst endpoints), on a 37-bit add in ``lrp_interp``, the point counter of the sequencer, a range product and
-       the nominal reference snapshot. Every unit synthesized alone meets the clock on both figures. Two attempts
-       were made: keeping the large units whole in the run (from -263 ps), then duplicating high-fanout operand
-       registers and splitting adds (from -138.6 ps). The figure moves by tens of picoseconds from run to run,
-       because the tool trades spare time for area against its estimate.
+     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (+8 ps), but the netlist timing
+       with ideal clocks and fan-out wire loads gives a worst slack of -139.8 ps (total -2,148 ps over 25 of the
+       200 worst endpoints), on the nominal reference snapshot of ``lrp_cal``, the log product of the pile-up
+       correction, a 37-bit add in ``lrp_interp`` and the drift filter. The run before it gave -69.9 ps with the
+       range product, the same add and the rate channel of the health monitor in front. Every unit synthesized
+       alone meets the clock on both figures. Three attempts were made: keeping the large units whole in the run
+       (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from -138.6 ps), then
+       taking the point start out of the point counter's increment and building the health monitor's highest-channel
+       search as a tree, which removed both from the 200 worst endpoints. The figure moves by tens of picoseconds
+       from run to run, because the tool trades spare time for area against its estimate.
 
 Sign-off steps not run
 ----------------------
@@ -91,11 +94,17 @@ Verification
   differences at nonzero interpolation weight are weakly covered.
 * The unit test of ``lrp_regs`` checks INT_STATUS through a hierarchical reference, with the expected value from
   its own model.
+* The unit test of ``lrp_health`` sweeps channels of 1 to 24 bins, and of 1,024 bins in about one slot of a hundred,
+  because the stuck check uses only the first and last marks of a channel. Its expected timing of a stuck check
+  (five cycles from the last bin to HEALTH_STATUS) is the design's own pipeline depth, which the specification
+  leaves open.
 * ``ctx_pool_full`` reaches four contexts in use only while a dropped point drains, because a claimed point cannot
   finish its sweep before the claimed point ahead of it is released. A start held back by the context pool alone,
   with the next buffer free, was never seen.
-* Several same-cycle priorities are not specified and not tested: FLUSH_DONE and FLUSH_REFUSED in one cycle, and
-  CAL_ERR in the cycle a factory run starts. The reset value of TEMP_STATUS's current-code field is 0.
+* CAL_ERR in the cycle a factory run starts is a same-cycle priority that is neither specified nor tested.
+* The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
+  apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
+  assertion flags the case.
 * The mutation table (``make mutants``) has 30 standing rows: 27 are killed, 2 are proved equivalent with eqy
   and 1 is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
   requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the
