@@ -290,15 +290,24 @@ module tb_lrp_regs;
   int model_factory_left;
   bit model_factory_err;
   bit model_flush_refused;
-  // a RING_FLUSH request in this cycle, and a refusal for contexts in use answered in this cycle
+  // a RING_FLUSH request in this cycle, and a refusal for unclaimed contexts answered in this cycle
   bit model_flush_pending;
   bit model_flush_held;
+  // contexts whose claim has been answered, and closed points in claim order
+  bit model_claimed[CONTEXTS];
+  int model_close_order[$];
 
   function automatic int model_in_use();
     int n;
     n = 0;
     foreach (model_busy[c]) n += int'(model_busy[c]);
     return n;
+  endfunction
+
+  // a context that the dma does not account for yet
+  function automatic bit model_unclaimed();
+    foreach (model_busy[c]) if (model_busy[c] && !model_claimed[c]) return 1;
+    return 0;
   endfunction
 
   function automatic bit model_ctx_free();
@@ -336,15 +345,19 @@ module tb_lrp_regs;
       model_flush_refused = 0;
       model_flush_pending = 0;
       model_flush_held = 0;
+      foreach (model_claimed[c]) model_claimed[c] = 0;
+      model_close_order.delete();
     end else begin
       bit flush_access;
-      // the request reaches the dma only with no context in use in the request cycle
-      check(flush_req == (model_flush_pending && model_in_use() == 0), $sformatf(
-            "flush request %b, expected %b", flush_req, model_flush_pending && model_in_use() == 0
-            ));
+      // the request reaches the dma only with every context in use claimed in the request cycle
+      check(flush_req == (model_flush_pending && !model_unclaimed()), $sformatf(
+            "flush request %b, expected %b", flush_req, model_flush_pending && !model_unclaimed()));
       if (flush_done) model_flush_refused = 0;
       else if (flush_refused || model_flush_held) model_flush_refused = 1;
-      model_flush_held = model_flush_pending && model_in_use() != 0;
+      model_flush_held = model_flush_pending && model_unclaimed();
+      if (claim_req && (claim_ack || claim_drop) && model_close_order.size() != 0) begin
+        model_claimed[model_close_order.pop_front()] = 1;
+      end
       flush_access = psel && penable && pready && pwrite && paddr == 'h004 && pwdata[1];
       model_flush_pending = flush_access;
 
@@ -390,7 +403,11 @@ module tb_lrp_regs;
           model_factory_left = left - shots;
         end
       end
-      if (point_close) model_ctx[close_ctx].flags = close_flags;
+      if (point_start) model_claimed[point_ctx] = 0;
+      if (point_close) begin
+        model_ctx[close_ctx].flags = close_flags;
+        model_close_order.push_back(close_ctx);
+      end
     end
   endfunction
 
@@ -1386,6 +1403,21 @@ module tb_lrp_regs;
     bit last_was_write;
     int access_at;
     int cycle;
+    int open_ctx;
+    int next_buf;
+    bit buf_taken[BUFFERS];
+    int ctx_buf[CONTEXTS];
+    int fence_at[$];
+    int fence_of[$];
+    int sweep_left;
+    int swept_buf;
+    int answer_in;
+    open_ctx = -1;
+    next_buf = 0;
+    buf_taken = '{default: 0};
+    sweep_left = 0;
+    swept_buf = 0;
+    answer_in = -1;
     phase = APB_IDLE;
     request_before = 0;
     last_was_write = 0;
@@ -1399,20 +1431,54 @@ module tb_lrp_regs;
       flush_refused = request_before && !flush_done;
       if (request_before) flush_outcomes[flush_done?0 : 1]++;
       if (model_flush_held) flush_outcomes[2]++;
-      // contexts come and go, so some requests meet contexts in use
+      // points start, close, get their fence, claim and sweep, and are released after the claim
       point_start = 0;
+      point_close = 0;
+      fence_done  = 0;
       ctx_release = 0;
-      if (ctx_free && $urandom_range(9) == 0) begin
+      claim_ack   = 0;
+      claim_drop  = 0;
+      if (open_ctx < 0 && ctx_free && !buf_taken[next_buf] && $urandom_range(7) == 0) begin
         point_start = 1;
-        point_ctx   = ctx_next;
-        point_buf   = $urandom();
-      end else begin
-        for (int c = 0; c < CONTEXTS; c++) begin
-          if (model_busy[c] && $urandom_range(5) == 0) begin
-            ctx_release = 1;
-            release_ctx = CTX_W'(c);
-            break;
-          end
+        point_ctx = ctx_next;
+        point_buf = next_buf[0];
+        open_ctx = int'(ctx_next);
+        ctx_buf[open_ctx] = next_buf;
+        buf_taken[next_buf] = 1;
+        next_buf = 1 - next_buf;
+      end else if (open_ctx >= 0 && $urandom_range(9) == 0) begin
+        point_close = 1;
+        close_ctx   = CTX_W'(open_ctx);
+        fence_at.push_back(cycle + $urandom_range(3, 20));
+        fence_of.push_back(ctx_buf[open_ctx]);
+        open_ctx = -1;
+      end
+      if (fence_at.size() != 0 && fence_at[0] <= cycle) begin
+        fence_done = 1;
+        fence_buf  = fence_of[0][0];
+        void'(fence_at.pop_front());
+        void'(fence_of.pop_front());
+      end
+      if (sweep_start) begin
+        sweep_left = $urandom_range(5, 30);
+        swept_buf  = int'(sweep_buf);
+      end
+      if (sweep_left > 0) begin
+        sweep_left--;
+        if (sweep_left == 0) buf_taken[swept_buf] = 0;
+      end
+      sweep_busy = sweep_left > 0;
+      if (claim_req && answer_in < 0) answer_in = $urandom_range(4);
+      if (answer_in == 0) begin
+        if ($urandom_range(1)) claim_ack = 1;
+        else claim_drop = 1;
+      end
+      if (answer_in >= 0) answer_in--;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (model_busy[c] && model_claimed[c] && $urandom_range(15) == 0) begin
+          ctx_release = 1;
+          release_ctx = CTX_W'(c);
+          break;
         end
       end
       // apb: flush writes and DMA_STATUS reads, back to back or with gaps
