@@ -667,12 +667,16 @@ module lrp_regs
     irq_clear = (write && i_paddr == REG_INT_STATUS) ? i_pwdata[IRQ_W-1:0] : '0;
   end
 
+  logic irq_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       int_status_r   <= '0;
       overrun_seen_r <= 1'b0;
+      irq_r          <= 1'b0;
     end else begin
       int_status_r <= (int_status_r & ~irq_clear) | irq_set;
+      irq_r <= (int_status_r & int_enable_r) != '0;
       if (i_point_start) begin
         overrun_seen_r <= 1'b0;
       end else if (i_cnt.overrun) begin
@@ -681,7 +685,8 @@ module lrp_regs
     end
   end
 
-  assign o_irq = (int_status_r & int_enable_r) != '0;
+  // one cycle behind INT_STATUS and INT_ENABLE, and low in reset like the other outputs
+  assign o_irq = irq_r && i_rst_n;
 
   // counters
   logic counter_clear;

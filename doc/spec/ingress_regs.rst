@@ -487,8 +487,8 @@ Interrupts
 ----------
 
 ``INT_STATUS[i]`` is set at the end of a cycle in which its event is high, and cleared by a write of 1 whose
-access cycle has no event for that bit. ``o_irq`` is high when ``INT_STATUS & INT_ENABLE`` is nonzero, from the
-cycle after the register changes.
+access cycle has no event for that bit. ``o_irq`` is a register, high in the cycle after a cycle in which
+``INT_STATUS & INT_ENABLE`` is nonzero, and it is held low while ``i_rst_n`` is low.
 
 .. list-table::
    :header-rows: 1

@@ -293,6 +293,8 @@ module tb_lrp_regs;
   // a RING_FLUSH request in this cycle, and a refusal for unclaimed contexts answered in this cycle
   bit model_flush_pending;
   bit model_flush_held;
+  // o_irq follows INT_STATUS & INT_ENABLE one cycle later
+  bit model_irq;
   // contexts whose claim has been answered, and closed points in claim order
   bit model_claimed[CONTEXTS];
   int model_close_order[$];
@@ -330,6 +332,9 @@ module tb_lrp_regs;
     int left;
     int shots;
     model_temp_prev = temp_code;
+    check(irq === (model_irq && rst_n === 1'b1), $sformatf(
+          "o_irq %b, expected %b", irq, model_irq && rst_n === 1'b1));
+    model_irq = rst_n === 1'b1 && (u_dut.int_status_r & IRQ_W'(model['h074])) != 0;
     if (rst_n !== 1'b1) begin
       foreach (model_busy[c]) begin
         model_busy[c] = 0;
