@@ -257,9 +257,13 @@ The point flags TAG_ERR, MARKER_ERR and EVENT_ERR collect the errors of the poin
 complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points.
 
 A point can start only when its buffer is free and a context is free. A buffer is free from the cycle after the last
-clear of its sweep. A context is freed when the DMA has received the B response of the point's descriptor
-write-back, or has discarded the last record of a dropped or aborted point. The free context with the lowest number
-is taken.
+clear of its sweep. A context is released in the cycle in which the DMA receives the B response of the point's
+descriptor write-back, discards the last record of a dropped or aborted point, or aborts a point whose records are
+all written. It is still in use in the two cycles after that cycle and free from the third, for the point start
+(decided in the cycle of the starting marker), STATUS, the lock of DMA_BASE and DMA_SIZE and the ring flush. The
+releases of one cycle take effect one per cycle, lowest context first, so a context released together with
+others, or while earlier releases wait, becomes free correspondingly later. The free context with the lowest
+number is taken.
 
 Backpressure
 ~~~~~~~~~~~~
@@ -1039,8 +1043,9 @@ bank FIFO            up to four pushes                   pushed in the lane orde
                                                          the ready rule keeps room for them
 buffer               the next point and the sweep of     the point cannot start until the buffer is free, and ready
                      its buffer                          is held low meanwhile
-context              a release and a point start         the released context is free from the next cycle and is not
-                                                         taken by that start
+context              a release and a point start         a context released in cycle X (Points and contexts) is free
+                                                         from cycle X+3, so a point whose starting marker is
+                                                         accepted in X+2 or earlier does not take it
 table                a load start and a point start      the load wins, so there is no swap at that start and the
                                                          shadow is rewritten
 table                a load start while the shadow is    the pending swap is cancelled and the shadow rewritten

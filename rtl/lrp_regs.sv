@@ -156,7 +156,6 @@ module lrp_regs
 
   // sequencer
   logic [CTX_W:0] ctx_in_use;
-  logic ctx_unclaimed;
   logic [TEMP_W-1:0] last_temp;
   logic factory_req;
   logic factory_pending;
@@ -172,7 +171,6 @@ module lrp_regs
       .o_ctx_free       (o_ctx_free),
       .o_ctx_next       (o_ctx_next),
       .o_ctx_in_use     (ctx_in_use),
-      .o_ctx_unclaimed  (ctx_unclaimed),
       .o_last_temp      (last_temp),
       .i_point_start    (i_point_start),
       .i_point_ctx      (i_point_ctx),
@@ -607,16 +605,15 @@ module lrp_regs
       health_clear_r <= '0;
     end else begin
       flush_write_r <= flush_write;
-      flush_held_r <= flush_write_r && ctx_unclaimed;
+      flush_held_r <= flush_write_r && ctx_in_use != '0;
       err_clear_r <= write && i_paddr == REG_CTRL && i_pwdata[2];
       health_clear_r <= (write && i_paddr == REG_HEALTH_STATUS) ? i_pwdata[HEALTH_W-1:0] : '0;
     end
   end
 
-  // A point that has not been claimed yet holds a context that the dma does not see, so such a
-  // request is refused here, in the request cycle and answered at the dma's answer time. Claimed
-  // contexts are left to the dma, which frees them at the B response, earlier than the release.
-  assign o_flush_req = flush_write_r && !ctx_unclaimed;
+  // A closed point waiting for its claim holds a context that the dma does not see yet, so the
+  // pool decides here, with the contexts of the request cycle and at the dma's answer time.
+  assign o_flush_req = flush_write_r && ctx_in_use == '0;
   assign o_err_clear = err_clear_r;
   assign o_health_clear = health_clear_r;
 

@@ -12,7 +12,6 @@ module lrp_seq
     output logic                        o_ctx_free,
     output logic      [      CTX_W-1:0] o_ctx_next,
     output logic      [        CTX_W:0] o_ctx_in_use,
-    output logic                        o_ctx_unclaimed,
     output logic      [     TEMP_W-1:0] o_last_temp,
     input  logic                        i_point_start,
     input  logic      [      CTX_W-1:0] i_point_ctx,
@@ -47,7 +46,6 @@ module lrp_seq
 
   // context pool
   logic [CONTEXTS-1:0] busy_r;
-  logic [CONTEXTS-1:0] claimed_r;
   ctx_t [CONTEXTS-1:0] ctx_r;
   logic [ POINT_W-1:0] point_count_r;
   logic [ POINT_W-1:0] point_number;
@@ -227,27 +225,11 @@ module lrp_seq
     end
   end
 
-  // contexts whose claim the dma has answered, so that the dma accounts for them
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      claimed_r <= '0;
-    end else begin
-      if (i_point_start) begin
-        claimed_r[i_point_ctx] <= 1'b0;
-      end
-      if (claim_answer) begin
-        claimed_r[head_ctx] <= 1'b1;
-      end
-    end
-  end
-
-  assign o_ctx_unclaimed = (busy_r & ~claimed_r) != '0;
-
-  assign o_claim_req = state_r == SEQ_CLAIM;
-  assign o_claim_ctx = head_ctx;
+  assign o_claim_req   = state_r == SEQ_CLAIM;
+  assign o_claim_ctx   = head_ctx;
   assign o_sweep_start = sweep_start_r;
-  assign o_sweep_buf = sweep_buf_r;
-  assign o_sweep_ctx = sweep_ctx_r;
+  assign o_sweep_buf   = sweep_buf_r;
+  assign o_sweep_ctx   = sweep_ctx_r;
 
 `ifndef SYNTHESIS
   a_start_on_free_context :
@@ -267,10 +249,6 @@ module lrp_seq
       o_claim_req && !(i_claim_ack || i_claim_drop) |=> o_claim_req && $stable(
       o_claim_ctx
   ));
-
-  a_claim_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim_answer |-> busy_r[head_ctx] && !claimed_r[head_ctx]);
 
   a_sweep_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_start |=> !o_sweep_start);

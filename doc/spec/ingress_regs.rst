@@ -466,15 +466,16 @@ low in reset, and an access whose setup cycle is the first cycle after reset is 
 Ring flush
 ----------
 
-A write of RING_FLUSH = 1 makes the cycle after its access cycle the request cycle. A context is unclaimed from its
-``i_point_start`` until the ``i_claim_ack`` or ``i_claim_drop`` of its claim, and lrp_dma does not know it in that
-time. When no context is unclaimed in the request cycle, ``o_flush_req`` is high in it and lrp_dma answers in the
-next cycle with ``i_flush_done`` or ``i_flush_refused``, judging claimed contexts by its own state, which frees a
-context at the B response of its write-back, two cycles before ``i_ctx_release``. Otherwise ``o_flush_req`` stays
-low and lrp_regs refuses the flush itself, also in the cycle after the request cycle. Every request therefore has exactly one outcome, two cycles after the access cycle. An accepted flush clears
-FLUSH_REFUSED and a refused one sets it, and DMA_STATUS read in the outcome's cycle already shows it. Accesses are
-at least two cycles apart, so the outcomes of two requests never fall in one cycle. Should ``i_flush_done`` meet a
-refusal anyway, the accepted flush wins, and an assertion flags the case.
+A write of RING_FLUSH = 1 makes the cycle after its access cycle the request cycle. When no context is in use in
+that cycle, ``o_flush_req`` is high in it and lrp_dma answers in the next cycle with ``i_flush_done`` or
+``i_flush_refused``. Otherwise ``o_flush_req`` stays low, because a closed point that waits for its claim holds a
+context that lrp_dma does not see yet, and lrp_regs refuses the flush itself, also in the cycle after the request
+cycle. A context is in use until the end of its ``i_ctx_release`` cycle, which lrp_dma sends two cycles after it
+frees the context at the B response of the write-back. Every request therefore has exactly one outcome, two cycles
+after the access cycle. An accepted flush clears FLUSH_REFUSED and a refused one sets it, and DMA_STATUS read in the
+outcome's cycle already shows it. Accesses are at least two cycles apart, so the outcomes of two requests never fall
+in one cycle. Should ``i_flush_done`` meet a refusal anyway, the accepted flush wins, and an assertion flags the
+case.
 
 Writes at a point boundary
 --------------------------

@@ -290,7 +290,7 @@ module tb_lrp_regs;
   int model_factory_left;
   bit model_factory_err;
   bit model_flush_refused;
-  // a RING_FLUSH request in this cycle, and a refusal for unclaimed contexts answered in this cycle
+  // a RING_FLUSH request in this cycle, and a refusal for contexts in use answered in this cycle
   bit model_flush_pending;
   bit model_flush_held;
   // o_irq follows INT_STATUS & INT_ENABLE one cycle later
@@ -304,12 +304,6 @@ module tb_lrp_regs;
     n = 0;
     foreach (model_busy[c]) n += int'(model_busy[c]);
     return n;
-  endfunction
-
-  // a context that the dma does not account for yet
-  function automatic bit model_unclaimed();
-    foreach (model_busy[c]) if (model_busy[c] && !model_claimed[c]) return 1;
-    return 0;
   endfunction
 
   function automatic bit model_ctx_free();
@@ -354,12 +348,13 @@ module tb_lrp_regs;
       model_close_order.delete();
     end else begin
       bit flush_access;
-      // the request reaches the dma only with every context in use claimed in the request cycle
-      check(flush_req == (model_flush_pending && !model_unclaimed()), $sformatf(
-            "flush request %b, expected %b", flush_req, model_flush_pending && !model_unclaimed()));
+      // the request reaches the dma only with no context in use in the request cycle
+      check(flush_req == (model_flush_pending && model_in_use() == 0), $sformatf(
+            "flush request %b, expected %b", flush_req, model_flush_pending && model_in_use() == 0
+            ));
       if (flush_done) model_flush_refused = 0;
       else if (flush_refused || model_flush_held) model_flush_refused = 1;
-      model_flush_held = model_flush_pending && model_unclaimed();
+      model_flush_held = model_flush_pending && model_in_use() != 0;
       if (claim_req && (claim_ack || claim_drop) && model_close_order.size() != 0) begin
         model_claimed[model_close_order.pop_front()] = 1;
       end
@@ -1417,6 +1412,7 @@ module tb_lrp_regs;
     int sweep_left;
     int swept_buf;
     int answer_in;
+    bit start_now;
     open_ctx = -1;
     next_buf = 0;
     buf_taken = '{default: 0};
@@ -1443,7 +1439,9 @@ module tb_lrp_regs;
       ctx_release = 0;
       claim_ack   = 0;
       claim_drop  = 0;
-      if (open_ctx < 0 && ctx_free && !buf_taken[next_buf] && $urandom_range(7) == 0) begin
+      // quiet spells let every context drain, so that requests also meet an empty pool
+      start_now   = (cycle / 300) % 2 == 0 && $urandom_range(7) == 0;
+      if (open_ctx < 0 && ctx_free && !buf_taken[next_buf] && start_now) begin
         point_start = 1;
         point_ctx = ctx_next;
         point_buf = next_buf[0];
@@ -1480,7 +1478,7 @@ module tb_lrp_regs;
       end
       if (answer_in >= 0) answer_in--;
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (model_busy[c] && model_claimed[c] && $urandom_range(15) == 0) begin
+        if (model_busy[c] && model_claimed[c] && $urandom_range(7) == 0) begin
           ctx_release = 1;
           release_ctx = CTX_W'(c);
           break;
