@@ -107,7 +107,8 @@ Ports
    ``o_prdata``                             out  32      read data
    ``o_pready``                             out  1       transfer done
    ``o_pslverr``                            out  1       access refused, valid with ``o_pready``
-   ``o_irq``                                out  1       level interrupt, high when INT_STATUS & INT_ENABLE is nonzero
+   ``o_irq``                                out  1       level interrupt, high in the cycle after INT_STATUS &
+                                                         INT_ENABLE is nonzero (Interrupts)
    =======================================  ===  ======  =============================================================
 
 The AXI4 master carries no AxLOCK, AxQOS, AxREGION, user or WID signals.
