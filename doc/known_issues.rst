@@ -20,16 +20,17 @@ Failing tests and missed targets
        it passes at seed 1. The top-level model also has no stuck check yet, so a top-level test in which a
        channel stays empty for STUCK_POINTS points in a row would see HEALTH_STATUS.STUCK it does not expect.
    * - Whole-design setup timing
-     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (+8 ps), but the netlist timing
-       with ideal clocks and fan-out wire loads gives a worst slack of -139.8 ps (total -2,148 ps over 25 of the
-       200 worst endpoints), on the nominal reference snapshot of ``lrp_cal``, the log product of the pile-up
-       correction, a 37-bit add in ``lrp_interp`` and the drift filter. The run before it gave -69.9 ps with the
-       range product, the same add and the rate channel of the health monitor in front. Every unit synthesized
-       alone meets the clock on both figures. Three attempts were made: keeping the large units whole in the run
-       (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from -138.6 ps), then
-       taking the point start out of the point counter's increment and building the health monitor's highest-channel
-       search as a tree, which removed both from the 200 worst endpoints. The figure moves by tens of picoseconds
-       from run to run, because the tool trades spare time for area against its estimate.
+     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (+13 ps), but the netlist timing
+       with ideal clocks and fan-out wire loads gives a worst slack of -122.3 ps (total -394 ps over 10 of the 200
+       worst endpoints), on a 37-bit add in ``lrp_interp`` and the log product of the pile-up correction. Two
+       runs before it on nearly the same design gave -69.9 ps and -139.8 ps, with the range product, the nominal
+       reference snapshot of ``lrp_cal`` and its drift filter also among the failing endpoints. Every unit
+       synthesized alone meets the clock on both figures. Three attempts were made: keeping the large units whole
+       in the run (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from
+       -138.6 ps), then taking the point start out of the point counter's increment and building the health
+       monitor's highest-channel search as a tree, which removed both from the 200 worst endpoints. The figure
+       moves by tens of picoseconds from run to run, because the tool trades spare time for area against its
+       estimate.
 
 Sign-off steps not run
 ----------------------
