@@ -107,7 +107,8 @@ Ports
    ``o_prdata``                             out  32      read data
    ``o_pready``                             out  1       transfer done
    ``o_pslverr``                            out  1       access refused, valid with ``o_pready``
-   ``o_irq``                                out  1       level interrupt, high when INT_STATUS & INT_ENABLE is nonzero
+   ``o_irq``                                out  1       level interrupt, high in the cycle after INT_STATUS &
+                                                         INT_ENABLE is nonzero (Interrupts)
    =======================================  ===  ======  =============================================================
 
 The AXI4 master carries no AxLOCK, AxQOS, AxREGION, user or WID signals.
@@ -257,9 +258,13 @@ The point flags TAG_ERR, MARKER_ERR and EVENT_ERR collect the errors of the poin
 complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points.
 
 A point can start only when its buffer is free and a context is free. A buffer is free from the cycle after the last
-clear of its sweep. A context is freed when the DMA has received the B response of the point's descriptor
-write-back, or has discarded the last record of a dropped or aborted point. The free context with the lowest number
-is taken.
+clear of its sweep. A context is released in the cycle in which the DMA receives the B response of the point's
+descriptor write-back, discards the last record of a dropped or aborted point, or aborts a point whose records are
+all written. It is still in use in the two cycles after that cycle and free from the third, for the point start
+(decided in the cycle of the starting marker), STATUS, the lock of DMA_BASE and DMA_SIZE and the ring flush. The
+releases of one cycle take effect one per cycle, lowest context first, so a context released together with
+others, or while earlier releases wait, becomes free correspondingly later. The free context with the lowest
+number is taken.
 
 Backpressure
 ~~~~~~~~~~~~
@@ -1043,8 +1048,9 @@ bank FIFO            up to four pushes                   pushed in the lane orde
                                                          the ready rule keeps room for them
 buffer               the next point and the sweep of     the point cannot start until the buffer is free, and ready
                      its buffer                          is held low meanwhile
-context              a release and a point start         the released context is free from the next cycle and is not
-                                                         taken by that start
+context              a release and a point start         a context released in cycle X (Points and contexts) is free
+                                                         from cycle X+3, so a point whose starting marker is
+                                                         accepted in X+2 or earlier does not take it
 table                a load start and a point start      the load wins, so there is no swap at that start and the
                                                          shadow is rewritten
 table                a load start while the shadow is    the pending swap is cancelled and the shadow rewritten
@@ -1064,6 +1070,14 @@ descriptor           firmware and hardware               ownership follows DESC_
 descriptor           a claim and the read-ahead          the claim goes first
 descriptor           a flush and any descriptor or       the flush is refused and FLUSH_REFUSED is set
                      point activity
+DMA_STATUS           flush requests of successive CTRL   each request has exactly one outcome, decided with the
+                     writes                              state of its request cycle (the cycle after the access
+                                                         cycle) and shown from the next cycle, in which a DMA_STATUS
+                                                         read already sees it. An accepted flush clears
+                                                         FLUSH_REFUSED and a refused one sets it. Accesses are at
+                                                         least two cycles apart, so two outcomes never fall in one
+                                                         cycle, and FLUSH_REFUSED gives the outcome of the latest
+                                                         request that has shown
 AW and W             a write-back, a record and a dump   a write-back goes first, then a record, then a dump burst
                      burst
 ring                 an error response and other events  the halt is applied after them, so a point claimed in that
