@@ -4,7 +4,10 @@ module lrp_merge
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic       [PROC_LANES-1:0] i_cand_valid,
-    input  echo_cand_t [PROC_LANES-1:0] i_cand,
+    input  echo_item_t [PROC_LANES-1:0] i_cand,
+    output logic       [PROC_LANES-1:0] o_win_read,
+    output win_ptr_t   [PROC_LANES-1:0] o_win_read_ptr,
+    input  echo_win_t  [PROC_LANES-1:0] i_win_data,
     input  logic                        i_slot_issue,
     output logic                        o_chan_credit,
     input  logic                        i_ref_valid,
@@ -14,7 +17,7 @@ module lrp_merge
     output echo_cand_t                  o_cand
 );
 
-  localparam int unsigned ITEM_W = $bits(echo_cand_t);
+  localparam int unsigned ITEM_W = $bits(echo_item_t);
   localparam int unsigned LANE_FIFO_DEPTH = 2 * MAX_ECHOES;
   localparam int unsigned LEVEL_BITS = $clog2(LANE_FIFO_DEPTH) + 1;
   localparam int unsigned LANE_ID_W = $clog2(PROC_LANES);
@@ -28,7 +31,7 @@ module lrp_merge
   logic       [PROC_LANES-1:0]                 fifo_full;
   logic       [PROC_LANES-1:0]                 fifo_empty;
   logic       [PROC_LANES-1:0]                 fifo_pop;
-  echo_cand_t [PROC_LANES-1:0]                 fifo_head;
+  echo_item_t [PROC_LANES-1:0]                 fifo_head;
 
   // lint waiver: the channel credits bound the occupancy, the level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -53,7 +56,7 @@ module lrp_merge
         .o_level(fifo_level[lane])
     );
 
-    assign fifo_head[lane] = echo_cand_t'(head_bits);
+    assign fifo_head[lane] = echo_item_t'(head_bits);
   end
 
   // forwarding decision
@@ -61,7 +64,7 @@ module lrp_merge
   logic                          mid_r;
   logic       [REC_CREDIT_W-1:0] rec_credit_r;
   logic       [    CONTEXTS-1:0] ref_done_r;
-  echo_cand_t                    head;
+  echo_item_t                    head;
   logic                          forward;
   logic                          chan_done;
   logic                          chan_start;
@@ -114,6 +117,40 @@ module lrp_merge
     end
   end
 
+  // window read, one cycle after the forwarding decision
+  logic                       read_valid_r;
+  logic       [LANE_ID_W-1:0] read_lane_r;
+  logic                       chan_left;
+
+  // lint waiver: the window pointer of the item has gone to the lane a cycle before
+  /* verilator lint_off UNUSEDSIGNAL */
+  echo_item_t                 read_item_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+      o_win_read   <= '0;
+    end else begin
+      read_valid_r <= forward;
+      for (int lane = 0; lane < PROC_LANES; lane++) begin
+        o_win_read[lane] <= forward && head.has_echo && lane_r == LANE_ID_W'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (forward) begin
+      read_lane_r            <= lane_r;
+      read_item_r            <= head;
+      o_win_read_ptr[lane_r] <= head.win;
+    end
+  end
+
+  // the window store of a lane holds two channels, one per credit, so a bank is free again
+  // once the last echo of its channel has left
+  assign chan_left = read_valid_r && read_item_r.last;
+
   // channel credit per lane
   logic [PROC_LANES-1:0][CHAN_CREDIT_W-1:0] chan_credit_r;
   logic [PROC_LANES-1:0]                    lane_has_credit;
@@ -125,9 +162,9 @@ module lrp_merge
       end
     end else begin
       for (int lane = 0; lane < PROC_LANES; lane++) begin
-        if (i_slot_issue && !(chan_done && lane_r == LANE_ID_W'(lane))) begin
+        if (i_slot_issue && !(chan_left && read_lane_r == LANE_ID_W'(lane))) begin
           chan_credit_r[lane] <= chan_credit_r[lane] - 1'b1;
-        end else if (!i_slot_issue && chan_done && lane_r == LANE_ID_W'(lane)) begin
+        end else if (!i_slot_issue && chan_left && read_lane_r == LANE_ID_W'(lane)) begin
           chan_credit_r[lane] <= chan_credit_r[lane] + 1'b1;
         end
       end
@@ -143,17 +180,32 @@ module lrp_merge
   assign o_chan_credit = &lane_has_credit;
 
   // output register
+  echo_win_t window;
+
+  assign window = i_win_data[read_lane_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= forward;
+      o_valid <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (forward) begin
-      o_cand <= head;
+    if (read_valid_r) begin
+      o_cand.ctx      <= read_item_r.ctx;
+      o_cand.chan     <= read_item_r.chan;
+      o_cand.last     <= read_item_r.last;
+      o_cand.has_echo <= read_item_r.has_echo;
+      o_cand.idx      <= read_item_r.idx;
+      o_cand.flags    <= read_item_r.flags;
+      o_cand.bsum     <= read_item_r.bsum;
+      o_cand.pos      <= read_item_r.pos;
+      o_cand.wvalid   <= window.wvalid;
+      o_cand.wh       <= window.wh;
+      o_cand.wr       <= window.wr;
+      o_cand.wc       <= window.wc;
     end
   end
 
@@ -180,6 +232,12 @@ module lrp_merge
   a_no_pop_beyond_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rec_pop |-> rec_credit_r != REC_CREDIT_W'(REC_CREDITS) || chan_start);
+
+  a_one_window_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_win_read));
+
+  a_window_read_with_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_read != '0 |-> read_valid_r);
 
   a_forward_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(forward));

@@ -9,7 +9,10 @@ module lrp_peak
     input  lane_bin_t                 i_bin,
     input  bg_res_t                   i_bg,
     output logic                      o_cand_valid,
-    output echo_cand_t                o_cand
+    output echo_item_t                o_cand,
+    input  logic                      i_win_read,
+    input  win_ptr_t                  i_win_read_ptr,
+    output echo_win_t                 o_win_data
 );
 
   // bin stages, newest first: the filter centre sits at STAGE_FILTER, the capture at STAGE_CAPTURE
@@ -494,7 +497,10 @@ module lrp_peak
       .i_end_list_ptr  (end_list_ptr),
       .i_bg            (i_bg),
       .o_cand_valid    (o_cand_valid),
-      .o_cand          (o_cand)
+      .o_cand          (o_cand),
+      .i_win_read      (i_win_read),
+      .i_win_read_ptr  (i_win_read_ptr),
+      .o_win_data      (o_win_data)
   );
 
 `ifndef SYNTHESIS

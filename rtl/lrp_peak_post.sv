@@ -27,7 +27,11 @@ module lrp_peak_post
     // background of the channel
     input  bg_res_t                                                     i_bg,
     output logic                                                        o_cand_valid,
-    output echo_cand_t                                                  o_cand
+    output echo_item_t                                                  o_cand,
+    // window read by the merge
+    input  logic                                                        i_win_read,
+    input  win_ptr_t                                                    i_win_read_ptr,
+    output echo_win_t                                                   o_win_data
 );
 
   localparam int unsigned PTR_W = $clog2(CANDIDATES);
@@ -51,6 +55,8 @@ module lrp_peak_post
   } post_state_e;
 
   // window store, one bank per channel parity, one array per field to keep each store small
+  // a bank is written again only after the merge has forwarded the last echo of its previous
+  // channel, because the merge returns the channel credit of the lane only then
   logic [WIN_BINS-1:0]             win_valid_r[BANKS_W];
   logic [WIN_BINS-1:0][ CNT_W-1:0] win_h_r    [BANKS_W];
   logic [WIN_BINS-1:0][RSUM_W-1:0] win_r_r    [BANKS_W];
@@ -62,6 +68,17 @@ module lrp_peak_post
       win_h_r[{i_win_bank, i_win_ptr}]     <= i_win_h;
       win_r_r[{i_win_bank, i_win_ptr}]     <= i_win_r;
       win_c_r[{i_win_bank, i_win_ptr}]     <= i_win_c;
+    end
+  end
+
+  // read port, zero when idle
+  always_comb begin
+    o_win_data = '0;
+    if (i_win_read) begin
+      o_win_data.wvalid = win_valid_r[i_win_read_ptr];
+      o_win_data.wh     = win_h_r[i_win_read_ptr];
+      o_win_data.wr     = win_r_r[i_win_read_ptr];
+      o_win_data.wc     = win_c_r[i_win_read_ptr];
     end
   end
 
@@ -256,8 +273,7 @@ module lrp_peak_post
 
   // item of the current output position
   logic       [PTR_W-1:0] pick;
-  logic       [  PTR_W:0] pick_slot;
-  echo_cand_t             item;
+  echo_item_t             item;
 
   always_comb begin
     pick = '0;
@@ -266,7 +282,6 @@ module lrp_peak_post
         pick = PTR_W'(i);
       end
     end
-    pick_slot = {bank_r, ptr_r[pick]};
 
     item = '0;
     item.ctx = ctx_r;
@@ -279,10 +294,8 @@ module lrp_peak_post
     item.bsum = bg_bsum_r;
     if (keep_r != '0) begin
       item.pos = bin_r[pick];
-      item.wvalid = win_valid_r[pick_slot];
-      item.wh = win_h_r[pick_slot];
-      item.wr = win_r_r[pick_slot];
-      item.wc = win_c_r[pick_slot];
+      item.win.bank = bank_r;
+      item.win.slot = ptr_r[pick];
     end
   end
 
@@ -299,6 +312,13 @@ module lrp_peak_post
   end
 
 `ifndef SYNTHESIS
+  a_read_other_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_write && i_win_read |-> i_win_bank != i_win_read_ptr.bank);
+
+  a_read_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_win_read));
+
   a_post_free_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> !full_r);
 

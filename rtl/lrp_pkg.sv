@@ -189,6 +189,33 @@ package lrp_pkg;
     logic [WIN_BINS-1:0][CF_W-1:0] wc;
   } echo_cand_t;
 
+  // window of an echo, kept in the window store of its lane
+  typedef struct packed {
+    logic [WIN_BINS-1:0] wvalid;
+    logic [WIN_BINS-1:0][CNT_W-1:0] wh;
+    logic [WIN_BINS-1:0][RSUM_W-1:0] wr;
+    logic [WIN_BINS-1:0][CF_W-1:0] wc;
+  } echo_win_t;
+
+  // window store entry: bank by channel parity, slot by candidate
+  typedef struct packed {
+    logic bank;
+    logic [$clog2(CANDIDATES)-1:0] slot;
+  } win_ptr_t;
+
+  // lane result item towards the merge, which reads the window when it forwards the item
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [CH_W-1:0] chan;
+    logic last;
+    logic has_echo;
+    logic [1:0] idx;
+    ch_flags_t flags;
+    logic [BSUM_W-1:0] bsum;
+    logic [BIN_W-1:0] pos;
+    win_ptr_t win;
+  } echo_item_t;
+
   // measured echo after lrp_interp
   typedef struct packed {
     logic [CTX_W-1:0] ctx;

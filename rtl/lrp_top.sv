@@ -138,7 +138,10 @@ module lrp_top
   lane_bin_t  [  PROC_LANES-1:0]               lane_bin;
   bg_res_t    [  PROC_LANES-1:0]               lane_bg;
   logic       [  PROC_LANES-1:0]               cand_valid;
-  echo_cand_t [  PROC_LANES-1:0]               cand;
+  echo_item_t [  PROC_LANES-1:0]               cand;
+  logic       [  PROC_LANES-1:0]               win_read;
+  win_ptr_t   [  PROC_LANES-1:0]               win_read_ptr;
+  echo_win_t  [  PROC_LANES-1:0]               win_data;
 
   // shared back end
   logic                                        merged_valid;
@@ -288,29 +291,35 @@ module lrp_top
     lrp_peak #(
         .LANE(lane)
     ) u_peak (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_ctx       (ctx),
-        .i_bin       (lane_bin[lane]),
-        .i_bg        (lane_bg[lane]),
-        .o_cand_valid(cand_valid[lane]),
-        .o_cand      (cand[lane])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_ctx         (ctx),
+        .i_bin         (lane_bin[lane]),
+        .i_bg          (lane_bg[lane]),
+        .o_cand_valid  (cand_valid[lane]),
+        .o_cand        (cand[lane]),
+        .i_win_read    (win_read[lane]),
+        .i_win_read_ptr(win_read_ptr[lane]),
+        .o_win_data    (win_data[lane])
     );
   end
 
   // in-order merge of lane results
   lrp_merge u_merge (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cand_valid (cand_valid),
-      .i_cand       (cand),
-      .i_slot_issue (slot_issue),
-      .o_chan_credit(chan_credit),
-      .i_ref_valid  (ref_valid),
-      .i_ref_ctx    (ref_res.ctx),
-      .i_rec_pop    (rec_pop),
-      .o_valid      (merged_valid),
-      .o_cand       (merged)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cand_valid  (cand_valid),
+      .i_cand        (cand),
+      .o_win_read    (win_read),
+      .o_win_read_ptr(win_read_ptr),
+      .i_win_data    (win_data),
+      .i_slot_issue  (slot_issue),
+      .o_chan_credit (chan_credit),
+      .i_ref_valid   (ref_valid),
+      .i_ref_ctx     (ref_res.ctx),
+      .i_rec_pop     (rec_pop),
+      .o_valid       (merged_valid),
+      .o_cand        (merged)
   );
 
   lrp_interp u_interp (

@@ -13,7 +13,10 @@ module tb_merge;
   always #1 i_clk = ~i_clk;
 
   logic       [PROC_LANES-1:0] cand_valid;
-  echo_cand_t [PROC_LANES-1:0] cand;
+  echo_item_t [PROC_LANES-1:0] cand;
+  logic       [PROC_LANES-1:0] win_read;
+  win_ptr_t   [PROC_LANES-1:0] win_read_ptr;
+  echo_win_t  [PROC_LANES-1:0] win_data;
   logic                        slot_issue;
   logic                        chan_credit;
   logic                        ref_valid;
@@ -23,17 +26,20 @@ module tb_merge;
   echo_cand_t                  out_cand;
 
   lrp_merge u_merge (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cand_valid (cand_valid),
-      .i_cand       (cand),
-      .i_slot_issue (slot_issue),
-      .o_chan_credit(chan_credit),
-      .i_ref_valid  (ref_valid),
-      .i_ref_ctx    (ref_ctx),
-      .i_rec_pop    (rec_pop),
-      .o_valid      (out_valid),
-      .o_cand       (out_cand)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cand_valid  (cand_valid),
+      .i_cand        (cand),
+      .o_win_read    (win_read),
+      .o_win_read_ptr(win_read_ptr),
+      .i_win_data    (win_data),
+      .i_slot_issue  (slot_issue),
+      .o_chan_credit (chan_credit),
+      .i_ref_valid   (ref_valid),
+      .i_ref_ctx     (ref_ctx),
+      .i_rec_pop     (rec_pop),
+      .o_valid       (out_valid),
+      .o_cand        (out_cand)
   );
 
   longint cycle = 0;
@@ -102,9 +108,32 @@ module tb_merge;
     end
   end
 
+  // window store of each lane model, a bank per channel parity and a slot per item; a model
+  // answers every read, also for an item without an echo, so that the whole item is compared
+  echo_win_t win_store[PROC_LANES][2][CANDIDATES];
+
+  function automatic echo_item_t lane_item(echo_cand_t item, bit bank, int slot);
+    echo_item_t meta;
+    meta.ctx      = item.ctx;
+    meta.chan     = item.chan;
+    meta.last     = item.last;
+    meta.has_echo = item.has_echo;
+    meta.idx      = item.idx;
+    meta.flags    = item.flags;
+    meta.bsum     = item.bsum;
+    meta.pos      = item.pos;
+    meta.win.bank = bank;
+    meta.win.slot = $bits(meta.win.slot)'(slot);
+    return meta;
+  endfunction
+
   // lanes: each channel result after its own random delay, one item per cycle
   for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_lane
+    assign win_data[lane] = win_store[lane][win_read_ptr[lane].bank][win_read_ptr[lane].slot];
+
     initial begin
+      bit bank;
+      bank = 1'b0;
       cand_valid[lane] = 1'b0;
       cand[lane] = '0;
       wait (i_rst_n);
@@ -113,7 +142,8 @@ module tb_merge;
         int   n;
         int   chan;
         while (job_q[lane].size() == 0) @(negedge i_clk);
-        job = job_q[lane].pop_front();
+        job  = job_q[lane].pop_front();
+        bank = !bank;
         repeat (urange(0, 3) == 0 ? urange(1, 30) : urange(30, 2500)) @(negedge i_clk);
         n = urange(0, MAX_ECHOES);
         chan = 8 * job.slot + lane;
@@ -140,7 +170,8 @@ module tb_merge;
           exp_q[job.point][chan].push_back(item);
           @(negedge i_clk);
           cand_valid[lane] = 1'b1;
-          cand[lane] = item;
+          cand[lane] = lane_item(item, bank, i);
+          win_store[lane][bank][i] = '{item.wvalid, item.wh, item.wr, item.wc};
         end
         @(negedge i_clk);
         cand_valid[lane] = 1'b0;

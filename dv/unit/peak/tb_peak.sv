@@ -20,6 +20,8 @@ module tb_peak;
   lane_bin_t                 lane_bin;
   bg_res_t                   lane_bg;
   logic                      cand_valid;
+  echo_item_t                cand_item;
+  echo_win_t                 cand_win;
   echo_cand_t                cand;
 
   lrp_pileup u_pileup (
@@ -42,14 +44,34 @@ module tb_peak;
   lrp_peak #(
       .LANE(LANE)
   ) u_peak (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ctx       (ctx),
-      .i_bin       (lane_bin),
-      .i_bg        (lane_bg),
-      .o_cand_valid(cand_valid),
-      .o_cand      (cand)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctx         (ctx),
+      .i_bin         (lane_bin),
+      .i_bg          (lane_bg),
+      .o_cand_valid  (cand_valid),
+      .o_cand        (cand_item),
+      .i_win_read    (cand_valid && cand_item.has_echo),
+      .i_win_read_ptr(cand_item.win),
+      .o_win_data    (cand_win)
   );
+
+  // the item with its window, read from the window store as the merge would
+  always_comb begin
+    cand          = '0;
+    cand.ctx      = cand_item.ctx;
+    cand.chan     = cand_item.chan;
+    cand.last     = cand_item.last;
+    cand.has_echo = cand_item.has_echo;
+    cand.idx      = cand_item.idx;
+    cand.flags    = cand_item.flags;
+    cand.bsum     = cand_item.bsum;
+    cand.pos      = cand_item.pos;
+    cand.wvalid   = cand_win.wvalid;
+    cand.wh       = cand_win.wh;
+    cand.wr       = cand_win.wr;
+    cand.wc       = cand_win.wc;
+  end
 
   // bookkeeping
   longint cycle = 0;
