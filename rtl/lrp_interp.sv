@@ -20,6 +20,9 @@ module lrp_interp
   localparam int R_W = 28;
   localparam int S1_W = 35;
   localparam int NUM_W = 37;
+  // the rounding add into the numerator is split at bit NUM_LO_W over stages 22 and 23
+  localparam int NUM_LO_W = 22;
+  localparam int NUM_HI_W = NUM_W - NUM_LO_W;
   localparam int DEN_W = 22;
   localparam int S0_USED_W = 25;
   localparam int QSAT_W = 22;
@@ -554,7 +557,8 @@ module lrp_interp
   /* verilator lint_off UNUSEDSIGNAL */
   s0_t                         s0_21_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [    NUM_W-1:0] scaled22_r;
+  logic        [   NUM_LO_W:0] low22_r;
+  logic        [ NUM_HI_W-1:0] high22_r;
   logic        [    DEN_W-1:0] den22_r;
   logic                        neg22_r;
   logic        [    NUM_W-1:0] num23_r;
@@ -564,8 +568,12 @@ module lrp_interp
   // a divisor of 2^22 or more is shifted into 22 bits together with the numerator
   logic        [S0_USED_W-1:0] s0_used21;
   logic        [          1:0] s0_shift21;
+  logic        [    NUM_W-1:0] scaled21;
+  logic        [    DEN_W-1:0] den21;
 
   assign s0_used21 = S0_USED_W'(unsigned'(s0_21_r));
+  assign scaled21  = NUM_W'({abs21_r, 3'b0}) >> s0_shift21;
+  assign den21     = DEN_W'(s0_used21 >> s0_shift21);
 
   always_comb begin
     s0_shift21 = '0;
@@ -578,16 +586,17 @@ module lrp_interp
 
   always_ff @(posedge i_clk) begin
     s1x2_20_r <= moment_dly_r[MOMENT_DELAY-1] + $signed({{(S1_W - R_W - 3) {1'b0}}, r19_r, 3'b0});
-    s0_20_r <= s0_dly_r[S0_DELAY-1];
-    abs21_r <= s1x2_20_r < 0 ? -s1x2_20_r : s1x2_20_r;
-    neg21_r <= s1x2_20_r < 0;
-    s0_21_r <= s0_20_r;
-    scaled22_r <= NUM_W'({abs21_r, 3'b0}) >> s0_shift21;
-    den22_r <= DEN_W'(s0_used21 >> s0_shift21);
-    neg22_r <= neg21_r;
-    num23_r <= scaled22_r + NUM_W'(den22_r >> 1);
-    den23_r <= den22_r;
-    neg23_r <= neg22_r;
+    s0_20_r   <= s0_dly_r[S0_DELAY-1];
+    abs21_r   <= s1x2_20_r < 0 ? -s1x2_20_r : s1x2_20_r;
+    neg21_r   <= s1x2_20_r < 0;
+    s0_21_r   <= s0_20_r;
+    low22_r   <= (NUM_LO_W + 1)'(scaled21[NUM_LO_W-1:0]) + (NUM_LO_W + 1)'(den21 >> 1);
+    high22_r  <= scaled21[NUM_W-1:NUM_LO_W];
+    den22_r   <= den21;
+    neg22_r   <= neg21_r;
+    num23_r   <= {high22_r + NUM_HI_W'(low22_r[NUM_LO_W]), low22_r[NUM_LO_W-1:0]};
+    den23_r   <= den22_r;
+    neg23_r   <= neg22_r;
   end
 
   // item fields up to the divider
