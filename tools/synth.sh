@@ -69,7 +69,7 @@ echo "runtime_s $seconds" >> "$out_dir/synth.log"
 (( status == 0 )) || { grep -E '^(Error|ERROR)|\[[A-Z]+-[0-9]+\].*(error|refused)' "$out_dir/synth.log" | head -20 >&2; fail "synthesis exited $status, see $out_dir/synth.log"; }
 
 # summary
-for report in "$top.v" results.txt area.txt cells.txt slack.txt paths.txt endpoints.txt estimate.txt; do
+for report in "$top.v" results.txt area.txt cells.txt modules.txt slack.txt paths.txt endpoints.txt estimate.txt; do
   [[ -s $out_dir/$report ]] || fail "report $report is missing or empty"
 done
 
@@ -87,6 +87,19 @@ for field in cells registers area wns start_point end_point; do
   [[ -n ${!field} ]] || fail "could not read $field from the reports"
 done
 
+# figures per kept unit, which must add up to the whole design
+awk -v top="$top" -f "$script_dir/synth_units.awk" "$out_dir/$top.v" "$out_dir/$top.v" "$out_dir/modules.txt" \
+  > "$out_dir/units.raw" || fail "could not read the figures per unit from modules.txt and $top.v"
+{
+  head -2 "$out_dir/units.raw"
+  sed -e '1,2d' -e '$d' "$out_dir/units.raw" | sort -V
+  tail -1 "$out_dir/units.raw"
+} > "$out_dir/units.txt"
+rm "$out_dir/units.raw"
+unit_registers=$(awk '$1 == "(all)" { print $4 }' "$out_dir/units.txt")
+[[ $unit_registers == "$registers" ]] || fail "units hold $unit_registers registers, the design $registers"
+units=$(( $(wc -l < "$out_dir/units.txt") - 3 ))
+
 {
   echo "top            $top"
   echo "cells          $cells"
@@ -97,6 +110,7 @@ done
   echo "failing_ends   $failing (of the 200 worst)"
   echo "worst_from     $start_point"
   echo "worst_to       $end_point"
+  echo "units          $units kept below the top (units.txt)"
   echo "runtime_s      $seconds"
   echo "estimate       $estimate"
 } > "$out_dir/summary.txt"
