@@ -158,7 +158,7 @@ SYN_CELL_LIBS ?= $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
 SYN_MACRO_LIBS ?= $(MACROS:%=$(SYN_LIB_DIR)/%.lib)
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # units built in place in a run of the whole design
-SYN_KEEP ?= lrp_pileup lrp_bg lrp_peak lrp_interp lrp_cal lrp_hist_bank
+SYN_KEEP ?= lrp_pileup lrp_bg lrp_peak lrp_merge lrp_interp lrp_cal lrp_hist_bank
 
 .PHONY: synth
 
