@@ -151,7 +151,7 @@ maxima are offered in ascending bin order. For a new maximum ``(p, f)``, a held 
    its ``f``, and the new maximum is dropped when it is not.
 
 These rules keep every pair of held entries more than ``PULSE_WIDTH`` bins apart, so at most one entry is ever
-near. With each inserted entry the window of bins ``p - 3`` to ``p + 3`` is stored (see Result items).
+near. With each inserted entry the window of bins ``p - 3`` to ``p + 3`` is stored (see Window store).
 
 Channel end
 ~~~~~~~~~~~
@@ -174,10 +174,11 @@ Post-processing waits for the channel's ``o_bg`` result and then works as follow
 Result items
 ~~~~~~~~~~~~
 
-Every channel yields a result on ``o_cand_valid`` / ``o_cand`` (``echo_cand_t``), one item per cycle on
+Every channel yields a result on ``o_cand_valid`` / ``o_cand`` (``echo_item_t``), one item per cycle on
 consecutive cycles. With ``n > 0`` there are ``n`` items with ``has_echo = 1`` and ``idx`` 0 to ``n - 1``, and
 ``last = 1`` on the final one. With ``n = 0`` there is one item with ``has_echo = 0``, ``last = 1``,
-``idx = 0``, ``pos = 0`` and an all-zero window.
+``idx = 0``, ``pos = 0`` and ``win = 0``. The window of an echo stays in the window store of the lane, and the
+item carries its place there.
 
 .. list-table::
    :header-rows: 1
@@ -202,9 +203,8 @@ consecutive cycles. With ``n > 0`` there are ``n`` items with ``has_echo = 1`` a
      - ``B``
    * - ``pos``
      - bin ``p`` of the echo
-   * - ``wvalid[k]``, ``wh[k]``, ``wr[k]``, ``wc[k]``
-     - bin ``p - 3 + k`` for ``k = 0..6``: its valid bit, and its ``h``, ``r`` and fine count ``cf``; all four
-       are 0 when the bin is invalid
+   * - ``win.bank``, ``win.slot``
+     - entry of the echo's window in the window store
 
 The first item of a channel appears on ``o_cand`` 8 cycles after the later of the channel end step and the
 ``o_bg`` result. This is 30 cycles after the bin 1023 of the channel was on ``i_bin``, unless the next channel
@@ -215,14 +215,42 @@ channel ends, because channels on a lane are at least 1,024 cycles apart.
 A channel with ``TAPSUM = 0`` has ``f = 0`` everywhere, so it has no maxima and yields the single item with
 ``has_echo = 0``. The same holds for a channel whose valid bins all have ``c = 0``.
 
+Window store
+~~~~~~~~~~~~
+
+The window store of a lane has two banks of eight entries. A channel writes the bank of its parity (the lane's
+channels alternate), and a candidate writes the entry of its place in the held list, which it keeps while it is
+held. Each entry holds the window of bins ``p - 3`` to ``p + 3``, ``echo_win_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``wvalid[k]``, ``wh[k]``, ``wr[k]``, ``wc[k]``
+     - bin ``p - 3 + k`` for ``k = 0..6``: its valid bit, and its ``h``, ``r`` and fine count ``cf``; all four
+       are 0 when the bin is invalid
+
+The store has one read port for the merge, ``i_win_read``, ``i_win_read_ptr`` (``win_ptr_t``) and
+``o_win_data``. The read is combinational from the entry, and ``o_win_data`` is 0 while ``i_win_read`` is low.
+A bank is written again only by the channel after next, which the lane receives only after the merge has
+forwarded the last item of the channel before (see the channel credit of lrp_merge), so an entry is never
+overwritten while its item waits in the merge.
+
 lrp_merge
 ---------
 
 lrp_merge holds the items of each lane in a FIFO of eight entries (two channels) and forwards them in channel
-order 0 to 63 (lanes 0 to 7 of slot 0, then slot 1, and so on) to ``o_valid`` / ``o_cand``, one item per cycle.
-An item pushed in cycle ``t`` can appear on ``o_valid`` in cycle ``t + 2`` at the earliest. The merge forwards
-all items of one channel before it turns to the next lane, and it moves from lane 7 to lane 0 of the next slot.
-In the text below, an item is forwarded in the cycle before it appears on ``o_valid``.
+order 0 to 63 (lanes 0 to 7 of slot 0, then slot 1, and so on) to ``o_valid`` / ``o_cand`` (``echo_cand_t``),
+one item per cycle. The merge forwards all items of one channel before it turns to the next lane, and it moves
+from lane 7 to lane 0 of the next slot.
+
+The FIFOs hold items without their windows. An item is forwarded in the cycle in which the merge takes it from
+its FIFO, two cycles before it appears on ``o_valid``. In the cycle after that, the merge reads its window
+from the window store of its lane, raising ``o_win_read`` of that lane with ``o_win_read_ptr`` set to the item's
+``win`` (only when ``has_echo = 1``), and in the next cycle the item appears on ``o_valid`` with the window
+that was read. The window of an item with ``has_echo = 0`` is all zero. An item pushed in cycle ``t`` can appear
+on ``o_valid`` in cycle ``t + 3`` at the earliest.
 
 Three conditions can hold an item back.
 
@@ -242,10 +270,12 @@ Three conditions can hold an item back.
    * - empty FIFO
      - The FIFO of the current lane holds no item.
 
-Channel credit protects the FIFOs. Every lane has two channel credits at reset. ``i_slot_issue`` takes one
-credit from every lane, and forwarding the last item of a lane's channel gives that lane one back, both counted
-in the cycle after the event. ``o_chan_credit`` is high when every lane holds at least one credit. The sweep
-checks it before it issues a slot, so a FIFO never holds more than two channels of at most four items.
+Channel credit protects the FIFOs and the banks of the window stores. Every lane has two channel credits at
+reset. ``i_slot_issue`` takes one credit from every lane, counted in the cycle after it. The last item of a
+lane's channel gives that lane one back in the cycle in which it appears on ``o_valid``, after its window has
+been read. ``o_chan_credit`` is high when every lane holds at least one credit. The sweep checks it before it
+issues a slot, so a lane never holds more than two channels, one per bank, and a FIFO never more than eight
+items.
 
 Errors and limits
 -----------------
