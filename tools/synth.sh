@@ -69,7 +69,7 @@ echo "runtime_s $seconds" >> "$out_dir/synth.log"
 (( status == 0 )) || { grep -E '^(Error|ERROR)|\[[A-Z]+-[0-9]+\].*(error|refused)' "$out_dir/synth.log" | head -20 >&2; fail "synthesis exited $status, see $out_dir/synth.log"; }
 
 # summary
-for report in "$top.v" results.txt area.txt cells.txt modules.txt slack.txt paths.txt endpoints.txt estimate.txt; do
+for report in "$top.v" results.txt area.txt cells.txt modules.txt memories.txt slack.txt paths.txt endpoints.txt estimate.txt; do
   [[ -s $out_dir/$report ]] || fail "report $report is missing or empty"
 done
 

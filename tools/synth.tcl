@@ -28,6 +28,7 @@ report_results > $out_dir/results.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage -flat > $out_dir/cells.txt
 report_cell_usage > $out_dir/modules.txt
+report_memories > $out_dir/memories.txt
 report_worst_slack -max -digits 1 > $out_dir/slack.txt
 report_tns -max -digits 1 >> $out_dir/slack.txt
 report_checks -path_count 5 -digits 1 > $out_dir/paths.txt
