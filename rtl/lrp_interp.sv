@@ -20,9 +20,9 @@ module lrp_interp
   localparam int R_W = 28;
   localparam int S1_W = 35;
   localparam int NUM_W = 37;
-  // the rounding add into the numerator is split at bit NUM_LO_W over stages 22 and 23
-  localparam int NUM_LO_W = 22;
-  localparam int NUM_HI_W = NUM_W - NUM_LO_W;
+  // the rounding add into the numerator is split into parts of NUM_LO_W bits over stages 22 and 23
+  localparam int NUM_LO_W = 11;
+  localparam int NUM_HI_W = NUM_W - 2 * NUM_LO_W;
   localparam int DEN_W = 22;
   localparam int S0_USED_W = 25;
   localparam int QSAT_W = 22;
@@ -549,54 +549,68 @@ module lrp_interp
   end
 
   // stages 20 to 23: first moment, magnitude and divider operands
-  logic signed [     S1_W-1:0] s1x2_20_r;
-  logic        [     S1_W-1:0] abs21_r;
-  logic                        neg21_r;
-  s0_t                         s0_20_r;
+  logic signed [          S1_W-1:0] s1x2_20_r;
+  logic        [          S1_W-1:0] abs21_r;
+  logic                             neg21_r;
   // S0 of a kept echo is positive and below 2^25, the top bits are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  s0_t                         s0_21_r;
+  s0_t                              s0_20_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   NUM_LO_W:0] low22_r;
-  logic        [ NUM_HI_W-1:0] high22_r;
-  logic        [    DEN_W-1:0] den22_r;
-  logic                        neg22_r;
-  logic        [    NUM_W-1:0] num23_r;
-  logic        [    DEN_W-1:0] den23_r;
-  logic                        neg23_r;
+  logic        [               1:0] shift21_r;
+  logic        [         DEN_W-1:0] den21_r;
+  logic        [        NUM_LO_W:0] low22_r;
+  logic        [      NUM_LO_W-1:0] mid22_r;
+  logic        [DEN_W-NUM_LO_W-2:0] half_mid22_r;
+  logic        [      NUM_HI_W-1:0] high22_r;
+  logic        [      NUM_HI_W-1:0] high_next22_r;
+  logic        [         DEN_W-1:0] den22_r;
+  logic                             neg22_r;
+  logic        [         NUM_W-1:0] num23_r;
+  logic        [         DEN_W-1:0] den23_r;
+  logic                             neg23_r;
 
   // a divisor of 2^22 or more is shifted into 22 bits together with the numerator
-  logic        [S0_USED_W-1:0] s0_used21;
-  logic        [          1:0] s0_shift21;
-  logic        [    NUM_W-1:0] scaled21;
-  logic        [    DEN_W-1:0] den21;
+  logic        [     S0_USED_W-1:0] s0_used20;
+  logic        [               1:0] s0_shift20;
+  logic        [         NUM_W-1:0] scaled21;
+  logic        [        NUM_LO_W:0] mid23;
 
-  assign s0_used21 = S0_USED_W'(unsigned'(s0_21_r));
-  assign scaled21  = NUM_W'({abs21_r, 3'b0}) >> s0_shift21;
-  assign den21     = DEN_W'(s0_used21 >> s0_shift21);
+  assign s0_used20 = S0_USED_W'(unsigned'(s0_20_r));
+  assign scaled21  = NUM_W'({abs21_r, 3'b0}) >> shift21_r;
 
   always_comb begin
-    s0_shift21 = '0;
+    s0_shift20 = '0;
     for (int k = 1; k <= S0_USED_W - DEN_W; k++) begin
-      if (s0_used21[DEN_W-1+k]) begin
-        s0_shift21 = 2'(k);
+      if (s0_used20[DEN_W-1+k]) begin
+        s0_shift20 = 2'(k);
       end
     end
   end
 
+  // numerator rounding: scaled plus half the divisor, added in three parts with the top one
+  // selected from its two values by the carry
+  assign mid23 = (NUM_LO_W + 1)'(mid22_r) + (NUM_LO_W + 1)'(half_mid22_r)
+      + (NUM_LO_W + 1)'(low22_r[NUM_LO_W]);
+
   always_ff @(posedge i_clk) begin
     s1x2_20_r <= moment_dly_r[MOMENT_DELAY-1] + $signed({{(S1_W - R_W - 3) {1'b0}}, r19_r, 3'b0});
-    s0_20_r   <= s0_dly_r[S0_DELAY-1];
-    abs21_r   <= s1x2_20_r < 0 ? -s1x2_20_r : s1x2_20_r;
-    neg21_r   <= s1x2_20_r < 0;
-    s0_21_r   <= s0_20_r;
-    low22_r   <= (NUM_LO_W + 1)'(scaled21[NUM_LO_W-1:0]) + (NUM_LO_W + 1)'(den21 >> 1);
-    high22_r  <= scaled21[NUM_W-1:NUM_LO_W];
-    den22_r   <= den21;
-    neg22_r   <= neg21_r;
-    num23_r   <= {high22_r + NUM_HI_W'(low22_r[NUM_LO_W]), low22_r[NUM_LO_W-1:0]};
-    den23_r   <= den22_r;
-    neg23_r   <= neg22_r;
+    s0_20_r <= s0_dly_r[S0_DELAY-1];
+    abs21_r <= s1x2_20_r < 0 ? -s1x2_20_r : s1x2_20_r;
+    neg21_r <= s1x2_20_r < 0;
+    shift21_r <= s0_shift20;
+    den21_r <= DEN_W'(s0_used20 >> s0_shift20);
+    low22_r <= (NUM_LO_W + 1)'(scaled21[NUM_LO_W-1:0]) + (NUM_LO_W + 1)'(den21_r[NUM_LO_W:1]);
+    mid22_r <= scaled21[2*NUM_LO_W-1:NUM_LO_W];
+    half_mid22_r <= den21_r[DEN_W-1:NUM_LO_W+1];
+    high22_r <= scaled21[NUM_W-1:2*NUM_LO_W];
+    high_next22_r <= scaled21[NUM_W-1:2*NUM_LO_W] + 1'b1;
+    den22_r <= den21_r;
+    neg22_r <= neg21_r;
+    num23_r <= {
+      mid23[NUM_LO_W] ? high_next22_r : high22_r, mid23[NUM_LO_W-1:0], low22_r[NUM_LO_W-1:0]
+    };
+    den23_r <= den22_r;
+    neg23_r <= neg22_r;
   end
 
   // item fields up to the divider
