@@ -20,9 +20,6 @@ module lrp_interp
   localparam int R_W = 28;
   localparam int S1_W = 35;
   localparam int NUM_W = 37;
-  // the rounding add into the numerator is split into parts of NUM_LO_W bits over stages 22 and 23
-  localparam int NUM_LO_W = 11;
-  localparam int NUM_HI_W = NUM_W - 2 * NUM_LO_W;
   localparam int DEN_W = 22;
   localparam int S0_USED_W = 25;
   localparam int QSAT_W = 22;
@@ -549,6 +546,10 @@ module lrp_interp
   end
 
   // stages 20 to 23: first moment, magnitude and divider operands
+  // the rounding add into the numerator is split into parts of NUM_LO_W bits over stages 22 and 23
+  localparam int NUM_LO_W = 11;
+  localparam int NUM_HI_W = NUM_W - 2 * NUM_LO_W;
+
   logic signed [          S1_W-1:0] s1x2_20_r;
   logic        [          S1_W-1:0] abs21_r;
   logic                             neg21_r;
