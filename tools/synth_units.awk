@@ -71,6 +71,18 @@ END {
     print "synth_units: no figures for the top " top > "/dev/stderr"
     exit 1
   }
+  # a design of one module has no hierarchy section
+  if (total_cells == "") {
+    for (name in cells) {
+      modules++
+    }
+    if (modules != 1) {
+      print "synth_units: no hierarchy section for a design of " modules " modules" > "/dev/stderr"
+      exit 1
+    }
+    total_cells = cells[top]
+    total_area = area[top]
+  }
   walk(top, "")
   for (name in cells) {
     if (!(name in placed)) {
