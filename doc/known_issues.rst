@@ -15,13 +15,14 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - Whole-design setup timing
-     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate, but the netlist timing with
-       ideal clocks and fan-out wire loads gives a worst slack of -98.9 ps (total -412 ps over 18 of the 200
-       worst endpoints), on a 37-bit add in ``lrp_interp``, the point counter of the sequencer, a range product and
-       the nominal reference snapshot. Every unit synthesized alone meets the clock on both figures. Two attempts
-       were made: keeping the large units whole in the run (from -263 ps), then duplicating high-fanout operand
-       registers and splitting adds (from -138.6 ps). The figure moves by tens of picoseconds from run to run,
-       because the tool trades spare time for area against its estimate.
+     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (6 ps to spare), but the netlist
+       timing with ideal clocks and fan-out wire loads gives a worst slack of -88.6 ps (total -444.9 ps over 11 of
+       the 200 worst endpoints), on the divider of the factory run, a range product and the coefficient snapshot
+       in ``lrp_cal``, the logarithm of ``lrp_pileup`` and the block sum of ``lrp_bg``. Every unit synthesized
+       alone meets the clock on both figures. Three attempts were made: keeping the large units whole in the run
+       (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from -138.6 ps), then
+       splitting the numerator rounding add of ``lrp_interp`` (from -98.9 ps). The figure moves by tens of
+       picoseconds from run to run, because the tool trades spare time for area against its estimate.
 
 Sign-off steps not run
 ----------------------
@@ -53,8 +54,12 @@ Design
 * The stage budget of the plan (one 16x16 multiply or one 32-bit add per stage) does not hold in this synthesis
   flow: an 8x16 multiply fed from registers already misses 1.876 ns by its netlist timing. Every multiply is
   therefore split into slices of about eight bits, combined in the next stage.
-* The design is large (about 590,000 cells after synthesis). The per-lane result FIFOs of the merge hold the whole
-  candidate window in flops (about 22,000 registers).
+* The design is large (558,975 cells after synthesis). The window stores of the eight lanes hold 41,216 bits in
+  flops, because each field array stays within the 4,096 bits that may be built from flops.
+* A bank of a lane's window store is written again only after the merge has given back the channel credit of
+  the channel before, and nothing else guards an entry whose item still waits in the merge. An assertion in
+  ``lrp_peak_post`` flags a write and a read of the same bank in one cycle, but not a write into the bank of an
+  item that is read later.
 * ``lrp_cal``: point starts closer together than the 158 cycles of a coefficient snapshot are queued. A table
   load that begins before a queued snapshot has read its copy would overwrite it; an assertion flags this but the
   hardware does not prevent it.
@@ -89,6 +94,10 @@ Verification
   on the histogram's documented timing, and the top-level model treats SATURATION as "may be set".
 * The unit test of ``lrp_cal`` did not catch a wrong-width walk product planted for a short time: large walk
   differences at nonzero interpolation weight are weakly covered.
+* The lane model of the ``lanes_merge`` testbench answers every window read, whether or not ``o_win_read`` is
+  raised, so that the random window of an item without an echo is compared too. That the window of such an item
+  is zero at the top level rests on the read port of ``lrp_peak_post``, which ``lanes_peak`` and the top-level
+  tests check.
 * The unit test of ``lrp_regs`` checks INT_STATUS through a hierarchical reference, with the expected value from
   its own model.
 * ``ctx_pool_full`` reaches four contexts in use only while a dropped point drains, because a claimed point cannot
