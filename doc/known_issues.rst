@@ -105,11 +105,12 @@ Verification
   with the next buffer free, was never seen.
 * Several same-cycle priorities are not specified and not tested: FLUSH_DONE and FLUSH_REFUSED in one cycle, and
   CAL_ERR in the cycle a factory run starts. The reset value of TEMP_STATUS's current-code field is 0.
-* The mutation table (``make mutants``) has 30 standing rows: 27 are killed, 2 are proved equivalent with eqy
+* The mutation table (``make mutants``) has 29 standing rows: 26 are killed, 2 are proved equivalent with eqy
   and 1 is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
   requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the
-  specification defines only while ``o_fence_done`` is high. Eighteen earlier rows left the table because their
-  lines changed; they are listed at its end.
+  specification defines only while ``o_fence_done`` is high. Nineteen earlier rows left the table because their
+  lines changed; they are listed at its end. No row has yet been drawn in place of
+  row 38, the last to leave.
 * The top-level model in ``dv/tb/lrp_model.sv`` uses some names before their declaration, which the simulator
   and Verilator accept and slang refuses, so the testbench is not linted by slang.
 * ``factory_ref_rows`` failed at seed 3 before its expected gap between the reference rows was taken from the

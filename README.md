@@ -68,7 +68,7 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 558,975 cells, 166,800 registers; met by the layout estimate (+6 ps), netlist slack -88.6 ps | no negative slack | `make synth` |
 | bounded proof of the update pipeline | passes at depths 20 and 15 | no lost or duplicated increment | `make formal` |
-| planted faults | 27 killed, 2 equivalent, 1 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 26 killed, 2 equivalent, 1 waived of 29 | each caught or proved equivalent, at most two waived | `make mutants` |
 
 The known-issues list says what these figures do not cover.
 
