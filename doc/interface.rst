@@ -546,8 +546,9 @@ The filter follows the deviation of the measured reference time from the nominal
 coefficient set, ``e = t_ref - t_nom`` (1/16 LSB, Reference time). The table therefore follows a change of
 temperature at once, and the filter removes only the slow residual. The filter value f (34 bits signed, 1/65536 LSB)
 has a valid bit. Both are cleared by reset, and the valid bit also by every point with TRACK = 0 and every point of
-a factory run. The table epoch counts the swaps and the written factory result groups. Each coefficient set notes
-the epoch of the copy it was read from, and the filter notes the epoch of the set of its last update. A point whose
+a factory run. The table epoch counts, without limit, the swaps and the factory result groups that write at least
+one offset. Each coefficient set notes the epoch as its snapshot reads the table, and the filter notes the epoch of
+the set of its last update. A point whose
 set has another epoch than the filter's finds the filter not valid, because f holds a deviation from the old
 nominal times. Points are handled in sweep order. The time used for the ranges of a point is t_use:
 
@@ -678,7 +679,8 @@ Every point is claimed in sweep order before the first bin of its sweep, in ever
 descriptor not yet taken up:
 
 1. If the ring is halted or holds no descriptor not yet taken up, the point is dropped.
-2. A TABLE descriptor is executed (table load) and the claim goes back to step 1.
+2. A TABLE descriptor is executed (table load), or written back with its code when it fails its checks or is taken
+   during a factory run, and the claim goes back to step 1.
 3. A POINT descriptor that passes its checks is taken by the point, whose records (and dump) go to its buffer.
 4. Any other descriptor is taken with its error code and written back at once, and the point is dropped.
 
@@ -977,8 +979,9 @@ The bits are sticky until cleared by a write of 1. HEALTH_CHAN.RATE_CHAN holds t
 tripped a rate check at the latest close with a trip.
 
 The stuck-channel check looks at the swept histogram of every receive channel of every point, dropped and aborted
-points included. With T the sum of the counts of the channel's 1,024 bins and M the largest count, the channel is
-stuck in the point when T = 0 (no accumulated event) or when ``T >= STUCK_MIN`` and M = T (every accumulated event
+points included. With T the sum of the counts of the channel's 1,024 bins and M the largest count of a bin other than the
+fold bin (GATE_LO - 1 in FIRST_PHOTON mode, which gathers every early detection), the channel is stuck in the point
+when T = 0 (no accumulated event) or when ``T >= STUCK_MIN`` and M = T (every accumulated event
 in one bin, as from a TDC code stuck at one value). Each receive channel has a count n of its consecutive stuck
 points, from 0 to 15 and cleared by reset. A stuck point sets ``n := min(n + 1, 15)``, any other point sets n := 0.
 The channel is in the stuck map (STUCK_MAP0 and STUCK_MAP1) while ``n >= STUCK_POINTS``, so it enters the map at the

@@ -218,8 +218,8 @@ A channel with ``TAPSUM = 0`` has ``f = 0`` everywhere, so it has no maxima and 
 Window store
 ~~~~~~~~~~~~
 
-The window store of a lane has two banks of eight entries. A channel writes the bank of its parity (the lane's
-channels alternate), and a candidate writes the entry of its place in the held list, which it keeps while it is
+The window store of a lane has two banks of eight entries. A channel writes the bank of its slot's parity (the
+lane's channels of slots s and s + 1 alternate), and a candidate writes the entry of its place in the held list, which it keeps while it is
 held. Each entry holds the window of bins ``p - 3`` to ``p + 3``, ``echo_win_t``:
 
 .. list-table::
