@@ -14,9 +14,10 @@ module lrp_health
     input  logic                                  i_ref_valid,
     input  logic   [REF_CHANNELS-1:0]             i_ref_have,
     input  logic                                  i_overrun,
-    // the sweep's context and the residual sums are not needed
-    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_t   [    CONTEXTS-1:0]             i_ctx,
     input  sweep_t                                i_sweep,
+    // the residual sums are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bin_t   [    RX_BANKS-1:0]             i_sweep_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [     STUCK_W-1:0]             i_stuck_thr,
@@ -188,20 +189,32 @@ module lrp_health
   logic in_valid_r;
   logic in_first_r;
   logic in_last_r;
+  logic in_fold_r;
   logic [SLOT_W-1:0] in_slot_r;
   logic [RX_BANKS-1:0][CNT_W-1:0] in_cnt_r;
+  acq_mode_e sweep_mode;
+  logic [BIN_W-1:0] sweep_gate_lo;
+  logic fold_bin;
+
+  // the FIRST_PHOTON fold bin gathers every early detection, so it never counts as the largest
+  assign sweep_mode = i_ctx[i_sweep.ctx].cfg.mode;
+  assign sweep_gate_lo = i_ctx[i_sweep.ctx].cfg.gate_lo;
+  assign fold_bin = sweep_mode == MODE_FIRST_PHOTON && sweep_gate_lo != '0
+      && i_sweep.bin == sweep_gate_lo - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
       in_first_r <= 1'b0;
       in_last_r  <= 1'b0;
+      in_fold_r  <= 1'b0;
       in_slot_r  <= '0;
       in_cnt_r   <= '0;
     end else begin
       in_valid_r <= i_sweep.valid;
       in_first_r <= i_sweep.first;
       in_last_r  <= i_sweep.last;
+      in_fold_r  <= fold_bin;
       in_slot_r  <= i_sweep.slot;
       for (int lane = 0; lane < RX_BANKS; lane++) begin
         in_cnt_r[lane] <= i_sweep_data[lane].cnt;
@@ -224,10 +237,9 @@ module lrp_health
       base = in_first_r ? '0 : sum_r[lane];
       total = {1'b0, base} + (SUM_W + 1)'(in_cnt_r[lane]);
       sum_nxt[lane] = total[SUM_W] ? SUM_MAX : total[SUM_W-1:0];
-      if (in_first_r || in_cnt_r[lane] > peak_r[lane]) begin
+      peak_nxt[lane] = in_first_r ? '0 : peak_r[lane];
+      if (!in_fold_r && in_cnt_r[lane] > peak_nxt[lane]) begin
         peak_nxt[lane] = in_cnt_r[lane];
-      end else begin
-        peak_nxt[lane] = peak_r[lane];
       end
     end
   end

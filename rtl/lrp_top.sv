@@ -475,6 +475,7 @@ module lrp_top
       .i_ref_valid  (ref_valid),
       .i_ref_have   (ref_res.have),
       .i_overrun    (cnt_inc.overrun),
+      .i_ctx        (ctx),
       .i_sweep      (sweep),
       .i_sweep_data (sweep_data),
       .i_stuck_thr  (stuck_thr),

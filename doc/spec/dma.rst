@@ -510,8 +510,10 @@ The stuck check reads the sweep outputs of lrp_hist, ``i_sweep`` and the counts 
 eight lanes sweep their channels in lockstep, so channels ``8 s`` to ``8 s + 7`` of slot
 ``s`` start with the same bin (``first``) and end in the same cycle (``last``). Each lane
 keeps the sum T of its channel's counts and the largest count M, both restarted by
-``first``. T saturates at 2,047 in 11 bits. Because M is at most 1,023, a saturated T never
-equals M, so the test M = T stays exact.
+``first``. M leaves out the fold bin ``GATE_LO - 1`` when the swept point's context has
+FIRST_PHOTON and GATE_LO > 0, because that bin gathers every early detection. The context is
+the sweep's ``ctx``, looked up in ``i_ctx``. T saturates at 2,047 in 11 bits. Because M is
+at most 1,023, a saturated T never equals M, so the test M = T stays exact.
 
 A channel is stuck in the point when T = 0, or when ``T >= i_stuck_min`` and M = T. Each
 receive channel has a 4-bit count n of its consecutive stuck points, 0 after reset. A stuck

@@ -22,6 +22,7 @@ module tb_lrp_health;
   logic ref_valid = 1'b0;
   logic [REF_CHANNELS-1:0] ref_have = '0;
   logic overrun = 1'b0;
+  ctx_t [CONTEXTS-1:0] ctx = '0;
   sweep_t sweep = '0;
   bin_t [RX_BANKS-1:0] sweep_data = '0;
   logic [STUCK_W-1:0] stuck_thr = STUCK_W'(4);
@@ -47,6 +48,7 @@ module tb_lrp_health;
       .i_ref_valid  (ref_valid),
       .i_ref_have   (ref_have),
       .i_overrun    (overrun),
+      .i_ctx        (ctx),
       .i_sweep      (sweep),
       .i_sweep_data (sweep_data),
       .i_stuck_thr  (stuck_thr),
@@ -71,6 +73,7 @@ module tb_lrp_health;
   int wrap_traps = 0;
   int thr_moves = 0;
   int full_channels = 0;
+  int fold_saves = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -122,6 +125,7 @@ module tb_lrp_health;
     int slot;
     int total[RX_BANKS];
     int largest[RX_BANKS];
+    int largest_all[RX_BANKS];
     bit stuck[RX_BANKS];
     bit kept[RX_BANKS];
   } stuck_check_t;
@@ -129,6 +133,7 @@ module tb_lrp_health;
   stuck_check_t stuck_queue[$];
   int lane_total[RX_BANKS];
   int lane_largest[RX_BANKS];
+  int lane_largest_all[RX_BANKS];
   int run[RX_CHANNELS];
   logic [RX_CHANNELS-1:0] map_before;
   logic [STUCK_W-1:0] thr_before;
@@ -158,8 +163,9 @@ module tb_lrp_health;
       stuck_queue.delete();
       foreach (run[c]) run[c] = 0;
       foreach (lane_total[l]) begin
-        lane_total[l]   = 0;
+        lane_total[l] = 0;
         lane_largest[l] = 0;
+        lane_largest_all[l] = 0;
       end
       map_before = '0;
       thr_before = stuck_thr;
@@ -261,19 +267,30 @@ module tb_lrp_health;
   end
 
   // sum and largest count of each lane's channel, from this edge's sweep inputs
+  // the fold bin of the swept point's context, or -1
+  function automatic int fold_of(int c);
+    if (ctx[c].cfg.mode == MODE_FIRST_PHOTON && ctx[c].cfg.gate_lo != 0) begin
+      return int'(ctx[c].cfg.gate_lo) - 1;
+    end
+    return -1;
+  endfunction
+
   function automatic void stuck_sweep_in();
     stuck_check_t entry;
+    bit fold;
     if (!sweep.valid) return;
+    fold = int'(sweep.bin) == fold_of(int'(sweep.ctx));
     for (int l = 0; l < RX_BANKS; l++) begin
       int count;
       count = int'(sweep_data[l].cnt);
       if (sweep.first) begin
-        lane_total[l]   = count;
-        lane_largest[l] = count;
-      end else begin
-        lane_total[l] += count;
-        if (count > lane_largest[l]) lane_largest[l] = count;
+        lane_total[l] = 0;
+        lane_largest[l] = 0;
+        lane_largest_all[l] = 0;
       end
+      lane_total[l] += count;
+      if (!fold && count > lane_largest[l]) lane_largest[l] = count;
+      if (count > lane_largest_all[l]) lane_largest_all[l] = count;
     end
     if (!sweep.last) return;
     entry.edge_at = cycle;
@@ -281,6 +298,7 @@ module tb_lrp_health;
     for (int l = 0; l < RX_BANKS; l++) begin
       entry.total[l] = lane_total[l];
       entry.largest[l] = lane_largest[l];
+      entry.largest_all[l] = lane_largest_all[l];
       entry.stuck[l] = 0;
       entry.kept[l] = 0;
     end
@@ -301,6 +319,11 @@ module tb_lrp_health;
           stuck_queue[i].stuck[l] = total == 0 || (total >= int'(stuck_min) && largest == total);
           // an 11-bit sum that wrapped instead of saturating would call this channel stuck
           if (total >= 2048 && total % 2048 == largest && largest >= int'(stuck_min)) wrap_traps++;
+          // the fold bin alone would have made this channel stuck
+          if (total > 0 && total >= int'(stuck_min) && stuck_queue[i].largest_all[l] == total
+              && largest != total) begin
+            fold_saves++;
+          end
         end
       end
       if (age == STUCK_COUNT_AT) begin
@@ -338,7 +361,8 @@ module tb_lrp_health;
     PATTERN_ONE_BIN,
     PATTERN_WRAP,
     PATTERN_SPREAD,
-    PATTERN_LARGE
+    PATTERN_LARGE,
+    PATTERN_FOLD
   } pattern_e;
 
   bit sweep_stop = 0;
@@ -353,12 +377,14 @@ module tb_lrp_health;
     if (roll < 25) return PATTERN_EMPTY;
     if (roll < 55) return PATTERN_ONE_BIN;
     if (roll < 65) return PATTERN_WRAP;
-    if (roll < 90) return PATTERN_SPREAD;
+    if (roll < 80) return PATTERN_SPREAD;
+    if (roll < 88) return PATTERN_FOLD;
     return PATTERN_LARGE;
   endfunction
 
   // counts of one channel in one point, len bins
-  function automatic void fill_channel(input int c, input int len, ref int counts[]);
+  function automatic void fill_channel(input int c, input int len, input int fold,
+                                       ref int counts[]);
     int where;
     counts = new[len];
     foreach (counts[b]) counts[b] = 0;
@@ -385,6 +411,12 @@ module tb_lrp_health;
       PATTERN_SPREAD: begin
         foreach (counts[b]) counts[b] = $urandom % 3;
       end
+      PATTERN_FOLD: begin
+        // every hit in the fold bin, and now and then one more elsewhere
+        where = (fold >= 0 && fold < len) ? fold : $urandom % len;
+        counts[where] = one_bin_value[c];
+        if (len > 1 && $urandom % 3 == 0) counts[(where+1)%len] = 1;
+      end
       PATTERN_LARGE: begin
         foreach (counts[b]) counts[b] = ($urandom % 3 == 0) ? 700 + $urandom % 324 : $urandom % 4;
       end
@@ -395,6 +427,12 @@ module tb_lrp_health;
   task automatic sweep_point();
     int len;
     int counts[RX_BANKS][];
+    int point_ctx;
+    // the swept point's context, FIRST_PHOTON with a fold bin inside short channels half the time
+    point_ctx = $urandom % CONTEXTS;
+    ctx[point_ctx].cfg.mode <= ($urandom % 2 == 0) ? MODE_FIRST_PHOTON : MODE_MULTI_EVENT;
+    ctx[point_ctx].cfg.gate_lo <= ($urandom % 4 == 0) ? BIN_W'($urandom) : BIN_W'($urandom % 12);
+    @(posedge i_clk);
     for (int c = 0; c < RX_CHANNELS; c++) begin
       if (pattern_left[c] == 0) begin
         pattern[c] = pick_pattern();
@@ -415,7 +453,9 @@ module tb_lrp_health;
         1, 2, 3, 4, 5, 6, 7, 8, 9, 10: len = 1 + $urandom % 3;
         default: len = 8 + $urandom % 17;
       endcase
-      for (int l = 0; l < RX_BANKS; l++) fill_channel(RX_BANKS * slot + l, len, counts[l]);
+      for (int l = 0; l < RX_BANKS; l++) begin
+        fill_channel(RX_BANKS * slot + l, len, fold_of(point_ctx), counts[l]);
+      end
       for (int b = 0; b < len; b++) begin
         // pauses as the lanes or the dump path hold the sweep
         if ($urandom % 5 == 0) begin
@@ -423,7 +463,7 @@ module tb_lrp_health;
           repeat (1 + $urandom % 3) @(posedge i_clk);
         end
         sweep.valid <= 1'b1;
-        sweep.ctx   <= CTX_W'($urandom);
+        sweep.ctx   <= CTX_W'(point_ctx);
         sweep.slot  <= SLOT_W'(slot);
         sweep.bin   <= BIN_W'(b);
         sweep.first <= b == 0;
@@ -532,12 +572,12 @@ module tb_lrp_health;
         "checks %0d, errors %0d, rate trips %0d, saturation trips %0d, decided at the fence %0d",
         checks, errors, trips, sat_trips, fence_decided);
     $display(
-        "stuck: points %0d, full channels %0d, status sets %0d, map exits %0d, runs at 15 %0d, wrap traps %0d, threshold moves %0d",
+        "stuck: points %0d, full channels %0d, status sets %0d, map exits %0d, runs at 15 %0d, wrap traps %0d, threshold moves %0d, fold saves %0d",
         sweep_points, full_channels, stuck_sets, stuck_exits, stuck_full_runs, wrap_traps,
-        thr_moves);
+        thr_moves, fold_saves);
     if (errors == 0 && checks > 0 && trips > 0 && sat_trips > 0 && fence_decided > 0
         && stuck_sets > 0 && stuck_exits > 0 && stuck_full_runs > 0 && wrap_traps > 0
-        && thr_moves > 0 && full_channels > 0) begin
+        && thr_moves > 0 && full_channels > 0 && fold_saves > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED");
