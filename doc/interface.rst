@@ -894,8 +894,10 @@ changes them with the ring empty and then writes DESC_HEAD and requests RING_FLU
 new size. DMA_BUSY is high while a claim is pending, a descriptor is read, executed or waits for its write-back, or
 a point holds a descriptor.
 
-CAL_CTRL.FACTORY reads 1 from the write that requests a run until FACTORY_BUSY falls at its end. Writing FACTORY as
-1 while it reads 1, or writing it as 0, have no effect on the run. FACTORY_ERR is cleared when the next run begins.
+CAL_CTRL.FACTORY reads 1 from the write that requests a run until FACTORY_BUSY falls at its end. A write of
+FACTORY = 0 withdraws a request whose first point has not started, and FACTORY then reads 0. Once that point has
+started, a write of 0 has no effect on the run, and a write of 1 while FACTORY reads 1 has no effect at all.
+FACTORY_ERR is cleared when the next run begins.
 STATUS.SHADOW_READY and CAL_STATUS.SHADOW_READY are the same bit, as are the two FACTORY_BUSY bits.
 
 .. table:: Counters
@@ -1092,6 +1094,9 @@ CTRL.ARM             a write and a closing marker        the write counts from t
 DESC_HEAD            a write and a claim                 the claim uses the value before the write
 DMA_BASE, DMA_SIZE   a write and DMA activity            the write is refused with PSLVERR (locked)
 CAL_CTRL.FACTORY     a write of 1 and the end of a run   the write has no effect, because FACTORY still reads 1
+CAL_CTRL.FACTORY     a write of 0 and the start of the   the start wins, so a write whose access cycle is the point
+                     run's first point                   start cycle does not withdraw the request, and the run
+                                                         begins
 INT_STATUS bit       its event and a W1C write           the bit stays set
 HEALTH_STATUS bit    its event and a W1C write           the bit stays set
 counter, DROP_COUNT  an increment and CNT_CLEAR          the counter holds the increment

@@ -158,6 +158,7 @@ module lrp_regs
   logic [CTX_W:0] ctx_in_use;
   logic [TEMP_W-1:0] last_temp;
   logic factory_req;
+  logic factory_cancel;
   logic factory_pending;
 
   lrp_seq #(
@@ -191,6 +192,7 @@ module lrp_regs
       .i_claim_ack      (i_claim_ack),
       .i_claim_drop     (i_claim_drop),
       .i_factory_req    (factory_req),
+      .i_factory_cancel (factory_cancel),
       .i_cal_shots      (cal_shots_r),
       .o_factory_start  (o_factory_start),
       .o_factory_pending(factory_pending)
@@ -461,6 +463,8 @@ module lrp_regs
 
   // register writes
   assign factory_req = write && i_paddr == REG_CAL_CTRL && i_pwdata[0] && !factory_reads;
+  // a write of 0 withdraws a request that no point start has taken yet
+  assign factory_cancel = write && i_paddr == REG_CAL_CTRL && !i_pwdata[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -34,6 +34,7 @@ module lrp_seq
     input  logic                        i_claim_drop,
     // factory run
     input  logic                        i_factory_req,
+    input  logic                        i_factory_cancel,
     input  logic      [CAL_SHOTS_W-1:0] i_cal_shots,
     output logic                        o_factory_start,
     output logic                        o_factory_pending
@@ -100,6 +101,8 @@ module lrp_seq
         factory_left_r <= factory_left - CAL_SHOTS_W'(i_cfg.shots);
       end else if (i_factory_req) begin
         factory_req_r <= 1'b1;
+      end else if (i_factory_cancel) begin
+        factory_req_r <= 1'b0;
       end
     end
   end

@@ -437,13 +437,14 @@ value ends with PSLVERR high and has no effect.
      - ``i_stuck_map`` bits [31:0] and [63:32]
      -
 
-DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is
-in use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started, in the cycle
+DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is in
+use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started, in the cycle
 after its first point starts (which covers a run of one point until lrp_cal raises ``i_factory_busy``) and while
 ``i_factory_busy`` is high. ``o_factory_reads`` carries this value for the CAL_BUSY check of lrp_dma. Writing
-FACTORY = 1 while it reads 1 has no further effect. FACTORY_ERR is set by
-``i_evt_cal_err`` and cleared when the next run starts. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY are
-``i_factory_busy``.
+FACTORY = 1 while it reads 1 has no further effect. Writing FACTORY = 0 withdraws a request that no point start has
+taken yet. A point start in the access cycle of that write takes the request first, and the run goes on. FACTORY_ERR
+is set by ``i_evt_cal_err`` and cleared when the next run starts. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY
+are ``i_factory_busy``.
 
 The counters at 0x080..0x0B0 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
 MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING and REF_DOUBLE, in this order. They count the ``i_cnt`` fields,
@@ -470,12 +471,11 @@ A write of RING_FLUSH = 1 makes the cycle after its access cycle the request cyc
 that cycle, ``o_flush_req`` is high in it and lrp_dma answers in the next cycle with ``i_flush_done`` or
 ``i_flush_refused``. Otherwise ``o_flush_req`` stays low, because a closed point that waits for its claim holds a
 context that lrp_dma does not see yet, and lrp_regs refuses the flush itself, also in the cycle after the request
-cycle. A context is in use until the end of its ``i_ctx_release`` cycle, which lrp_dma sends two cycles after it
-frees the context at the B response of the write-back. Every request therefore has exactly one outcome, two cycles
-after the access cycle. An accepted flush clears FLUSH_REFUSED and a refused one sets it, and DMA_STATUS read in the
-outcome's cycle already shows it. Accesses are at least two cycles apart, so the outcomes of two requests never fall
-in one cycle. Should ``i_flush_done`` meet a refusal anyway, the accepted flush wins, and an assertion flags the
-case.
+cycle. A context is in use until the end of its ``i_ctx_release`` cycle (Point contexts). Every request therefore
+has exactly one outcome, two cycles after the access cycle. An accepted flush clears FLUSH_REFUSED and a refused one
+sets it, and DMA_STATUS read in the outcome's cycle already shows it. Accesses are at least two cycles apart, so the
+outcomes of two requests never fall in one cycle. Should ``i_flush_done`` meet a refusal anyway, the accepted flush
+wins, and an assertion flags the case.
 
 Writes at a point boundary
 --------------------------
@@ -538,10 +538,13 @@ later cycles are added as usual.
 Point contexts
 --------------
 
-lrp_regs owns four contexts. A context is in use from the end of the ``i_point_start`` cycle that takes it until
-the end of the ``i_ctx_release`` cycle that frees it. ``o_ctx_free`` is high when a context is free and
-``o_ctx_next`` is the lowest-numbered free one (0 when none is). In the ``i_point_start`` cycle context
-``i_point_ctx`` latches:
+lrp_regs owns four contexts. A context is in use from the end of the ``i_point_start`` cycle that takes it until the
+end of the ``i_ctx_release`` cycle that frees it. lrp_dma releases a context in the cycle in which it receives the B
+response of the point's descriptor write-back, discards the last record of a dropped or aborted point, or aborts a
+point whose records are all written, and raises ``i_ctx_release`` for it two cycles later. The context is therefore
+free from the third cycle after that event. When several releases are pending, lrp_dma raises them one per cycle,
+lowest context first. ``o_ctx_free`` is high when a context is free and ``o_ctx_next`` is the lowest-numbered free
+one (0 when none is). In the ``i_point_start`` cycle context ``i_point_ctx`` latches:
 
 .. list-table::
    :header-rows: 1

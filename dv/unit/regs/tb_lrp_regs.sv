@@ -507,6 +507,8 @@ module tb_lrp_regs;
     if (!expect_err && map[i].kind == K_RW) model[addr] = data & map[i].mask;
     // a factory request counts only while FACTORY reads 0
     if (!expect_err && addr == 'h030 && data[0] && !access_factory_reads) model_factory_req = 1;
+    // a write of 0 withdraws a request that no point start has taken
+    if (!expect_err && addr == 'h030 && !data[0]) model_factory_req = 0;
   endtask
 
   // expected value of the last read, taken in its setup cycle
@@ -1315,6 +1317,54 @@ module tb_lrp_regs;
     started_point(0, 0, "a request in the cycle after the start starts no run");
   endtask
 
+  // a request withdrawn before its first point, one withdrawn in the start cycle, and one in a run
+  task automatic test_factory_withdraw();
+    logic [31:0] d;
+    int c;
+    reg_write('h010, 32'h0004_0010);
+    reg_write('h038, 40);
+    reg_write('h030, 32'h341);
+    reg_read('h030, d);
+    check(d == read_expected && d[0], "FACTORY reads 1 while requested");
+    reg_write('h030, 32'h340);
+    reg_read('h030, d);
+    check(d == read_expected && !d[0], "FACTORY reads 0 after a write of 0 withdraws the request");
+    started_point(0, 0, "a withdrawn request starts no run");
+    // a write of 0 whose access cycle is the start cycle comes too late
+    reg_write('h030, 32'h341);
+    c = int'(ctx_next);
+    psel = 1;
+    pwrite = 1;
+    paddr = 'h030;
+    pwdata = 32'h340;
+    @(negedge clk);
+    penable = 1;
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    @(posedge clk);
+    check(factory_start, "the start in the access cycle of the withdrawal takes the request");
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    point_start = 0;
+    check(ctx[c].factory && !ctx[c].factory_last, "first point of a run of three");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    // a write of 0 during the run leaves it running
+    reg_write('h030, 32'h340);
+    reg_read('h030, d);
+    check(d == read_expected && d[0], "FACTORY still reads 1 during the run");
+    started_point(1, 0, "second point of the run after a write of 0");
+    started_point(1, 1, "the run ends as planned");
+    reg_read('h030, d);
+    check(d == read_expected && !d[0], "FACTORY reads 0 after the run");
+    reg_write('h070, 32'h3FF);
+  endtask
+
   // start a point, free its context in the next cycle
   task automatic started_point(input bit factory, input bit factory_last, input string what);
     int c;
@@ -1568,6 +1618,7 @@ module tb_lrp_regs;
     test_sweeps();
     test_factory();
     test_factory_one_point();
+    test_factory_withdraw();
     test_table_and_pulses();
     test_flush();
     if (errors == 0 && checks > 0) begin
