@@ -444,7 +444,8 @@ package lrp_env_pkg;
           a == REG_DROP_COUNT || a == REG_DMA_STATUS || a == REG_DMA_ERR_ADDR ||
           a == REG_INT_STATUS || a == REG_HEALTH_STATUS || a == REG_HEALTH_CHAN ||
           a == REG_TBL_DATA || (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE) ||
-          a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL;
+          a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL ||
+          a == REG_STUCK_MAP0 || a == REG_STUCK_MAP1;
     endfunction
 
     function void monitor_apb();
@@ -637,6 +638,8 @@ package lrp_env_pkg;
                                                  model.claim_q.size()));
     endtask
 
+    bit [11:0] health_regs[] = '{REG_HEALTH_CHAN, REG_STUCK_MAP0, REG_STUCK_MAP1};
+
     // counters and status against the model, when nothing moves
     task check_counters(bit overrun_zero = 1);
       string names[13] = '{"ACCEPTED", "TAG_ERR", "CHAN_ERR", "TDC_ERR", "GATED", "DISARMED",
@@ -668,13 +671,18 @@ package lrp_env_pkg;
             $sformatf("INT_STATUS %03h has unexpected bits (expected %03h)", d, model.int_must));
       begin
         bit [31:0] h;
+        bit [31:0] v;
+        bit known;
         apb.read(REG_HEALTH_STATUS, h);
         check((h & model.health_must) == model.health_must &&
-              (h & ~(model.health_must | model.health_may | (overrun_zero ? 5'h0 : 5'h10))) == 0,
+              (h & ~(model.health_must | model.health_may | (overrun_zero ? 6'h0 : 6'h10))) == 0,
               $sformatf("HEALTH_STATUS %02h, expected %02h (may %02h)", h, model.health_must,
                         model.health_may));
-        apb.read(REG_HEALTH_CHAN, h);
-        check(h == model.health_chan, $sformatf("HEALTH_CHAN %0d, expected %0d", h, model.health_chan));
+        foreach (health_regs[i]) begin
+          void'(model.apb_read(health_regs[i], v, known));
+          apb.read(health_regs[i], h);
+          check(h == v, $sformatf("register 0x%03h %08h, expected %08h", health_regs[i], h, v));
+        end
       end
       check(vif.irq == ((d & model.regs[REG_INT_ENABLE]) != 0), $sformatf(
             "o_irq %0d with INT_STATUS %03h INT_ENABLE %03h", vif.irq, d, model.regs[REG_INT_ENABLE]));

@@ -44,6 +44,8 @@ package lrp_model_pkg;
     int unsigned acc_events[66];
     int unsigned accepted;
     int unsigned saturated;
+    bit [63:0] stuck;
+    bit [63:0] stuck_map;
     int ref_missing;
     int ref_double;
 
@@ -117,8 +119,8 @@ package lrp_model_pkg;
     bit [31:0] regs[bit [11:0]];
     bit [9:0] int_must;
     bit [9:0] int_may;
-    bit [4:0] health_must;
-    bit [4:0] health_may;
+    bit [5:0] health_must;
+    bit [5:0] health_may;
 
     // framing
     bit armed;
@@ -171,6 +173,8 @@ package lrp_model_pkg;
     localparam int CNT_REF_DOUBLE = 12;
     bit arm_pending;
     int health_chan;
+    int stuck_chan;
+    int stuck_n[64];
     bit [31:0] err_lo[$];
     bit [31:0] err_hi[$];
     dv_point err_points[$];
@@ -240,12 +244,15 @@ package lrp_model_pkg;
       regs[REG_INT_ENABLE] = 0;
       regs[REG_HEALTH_CFG] = 32'h0000_ffff;
       regs[REG_HEALTH_SAT] = 32'h0000_ffff;
+      regs[REG_HEALTH_STUCK] = 32'h0008_0004;
       regs[REG_TBL_ADDR] = 0;
       int_must = 0;
       int_may = 0;
       health_must = 0;
       health_may = 0;
       health_chan = 0;
+      stuck_chan = 0;
+      foreach (stuck_n[ch]) stuck_n[ch] = 0;
       armed = 0;
       arm_pending = 0;
       synced = 0;
@@ -286,7 +293,7 @@ package lrp_model_pkg;
         REG_DMA_SIZE, REG_DESC_HEAD, REG_DESC_TAIL, REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR,
         REG_INT_STATUS, REG_INT_ENABLE, REG_CNT_CLEAR, REG_HEALTH_CFG, REG_HEALTH_SAT,
         REG_HEALTH_STATUS, REG_HEALTH_CHAN, REG_TBL_ADDR, REG_TBL_DATA, REG_CAL_FAIL0,
-        REG_CAL_FAIL1, REG_CAL_FAIL2:
+        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_HEALTH_STUCK, REG_STUCK_MAP0, REG_STUCK_MAP1:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE && a[1:0] == 0);
       endcase
@@ -296,7 +303,7 @@ package lrp_model_pkg;
       case (a)
         REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL, REG_DROP_COUNT,
         REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN, REG_TBL_DATA, REG_CAL_FAIL0,
-        REG_CAL_FAIL1, REG_CAL_FAIL2:
+        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE);
       endcase
@@ -320,6 +327,7 @@ package lrp_model_pkg;
         REG_DMA_BASE: return 32'hffff_fff0;
         REG_INT_ENABLE: return 32'h0000_03ff;
         REG_TBL_ADDR: return 32'h0001_07ff;
+        REG_HEALTH_STUCK: return 32'h03ff_000f;
         default: return 0;
       endcase
     endfunction
@@ -347,6 +355,7 @@ package lrp_model_pkg;
         REG_DMA_SIZE: return d[15:0] != 1 && !armed && !in_flight();
         REG_DESC_HEAD: return d[15:0] < regs[REG_DMA_SIZE][15:0];
         REG_TBL_ADDR: return d[10:0] < TABLE_WORDS;
+        REG_HEALTH_STUCK: return d[3:0] != 0;
         default: return 1;
       endcase
     endfunction
@@ -372,8 +381,8 @@ package lrp_model_pkg;
           int_may &= ~d[9:0];
         end
         REG_HEALTH_STATUS: begin
-          health_must &= ~d[4:0];
-          health_may &= ~d[4:0];
+          health_must &= ~d[5:0];
+          health_may &= ~d[5:0];
         end
         REG_CNT_CLEAR:
         if (d[0]) begin
@@ -434,7 +443,9 @@ package lrp_model_pkg;
           v = health_must;
           known = (health_may == 0);
         end
-        REG_HEALTH_CHAN: v = health_chan;
+        REG_HEALTH_CHAN: v = {17'b0, 7'(stuck_chan), 1'b0, 7'(health_chan)};
+        REG_STUCK_MAP0: v = stuck_map()[31:0];
+        REG_STUCK_MAP1: v = stuck_map()[63:32];
         REG_TBL_DATA: known = 0;
         REG_CNT_CLEAR: v = 0;
         default: v = regs.exists(a) ? regs[a] : 0;
@@ -629,6 +640,7 @@ package lrp_model_pkg;
       if (cur.ref_lost || cur.ref_missing != 0 || cur.ref_double != 0) int_must[IRQ_REF_FAULT] = 1;
       if (cur.ref_lost) health_set(3);
       health_rates(cur);
+      stuck_check(cur);
       points.push_back(cur);
     endfunction
 
@@ -657,10 +669,37 @@ package lrp_model_pkg;
         end
       end
       if (trip >= 0) health_chan = trip;
-      // saturated events still in the bank FIFOs at the close count for the next point
-      if (p.saturated > regs[REG_HEALTH_SAT][15:0]) begin
-        if (!health_must[2]) health_may[2] = 1;
-        int_may[IRQ_HEALTH] = 1;
+      // every saturated hit of the point is counted once its fence has left the banks
+      if (((p.saturated > 65535) ? 65535 : p.saturated) > regs[REG_HEALTH_SAT][15:0]) health_set(2);
+    endfunction
+
+    function bit [63:0] stuck_map();
+      bit [63:0] m = 0;
+      foreach (stuck_n[ch]) m[ch] = stuck_n[ch] >= int'(regs[REG_HEALTH_STUCK][3:0]);
+      return m;
+    endfunction
+
+    // stuck-channel check of one point, in sweep order
+    function void stuck_check(dv_point p);
+      int stuck_min = regs[REG_HEALTH_STUCK][25:16];
+      bit [63:0] m;
+      for (int ch = 0; ch < 64; ch++) begin
+        int t = 0;
+        int top = 0;
+        for (int b = 0; b < 1024; b++) begin
+          t += p.h[ch][b];
+          if (p.h[ch][b] > top) top = p.h[ch][b];
+        end
+        p.stuck[ch] = (t == 0) || (t >= stuck_min && top == t);
+        if (t > 0 && top == t && t < stuck_min) note("stuck_below_min");
+        if (p.stuck[ch]) stuck_n[ch] = (stuck_n[ch] < 15) ? stuck_n[ch] + 1 : 15;
+        else stuck_n[ch] = 0;
+      end
+      m = stuck_map();
+      p.stuck_map = m;
+      if (m != 0) begin
+        health_set(5);
+        for (int ch = 0; ch < 64; ch++) if (m[ch]) stuck_chan = ch;
       end
     endfunction
 
@@ -689,6 +728,8 @@ package lrp_model_pkg;
       for (int k = 0; k < 3; k++) wb.w[k] = desc_word(tail, k);
       if (a[3:0] != 0) code = DESC_MISALIGNED;
       else if (len < TBL_IMAGE_BYTES) code = DESC_SHORT;
+      else if (fact_req || fact_assign || fact_busy) code = DESC_CAL_BUSY;
+      note($sformatf("table_code_%0d", code));
       wb.w[3] = {16'b0, 12'b0, code, 1'b1};
       wb.check_point_field = 1;
       wb.is_table = 1;

@@ -36,15 +36,16 @@
 
     task t_reg_access();
       bit [11:0] undefined[] = '{12'h00c, 12'h04c, 12'h06c, 12'h078, 12'h07c, 12'h0b4, 12'h0b8,
-                                 12'h0d8, 12'h0dc, 12'h0ec, 12'h0f0, 12'h100, 12'h400, 12'hffc};
+                                 12'h0dc, 12'h0ec, 12'h0f8, 12'h0fc, 12'h100, 12'h400, 12'hffc};
       bit [11:0] ro[] = '{REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL,
                           REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN,
                           REG_TBL_DATA, REG_CAL_FAIL0, REG_CAL_FAIL1, REG_CAL_FAIL2,
-                          REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE};
+                          REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE, REG_STUCK_MAP0,
+                          REG_STUCK_MAP1};
       bit [11:0] rw[] = '{REG_FRAME_CFG, REG_FRAME_GATE, REG_DET_TAPS0, REG_DET_TAPS1, REG_DET_CFG,
                           REG_REF_WIN, REG_REF_CFG, REG_PILEUP_CFG, REG_CAL_TARGET, REG_CAL_SHOTS,
                           REG_TRACK_CFG, REG_TEMP_CFG, REG_INT_ENABLE, REG_HEALTH_CFG,
-                          REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE};
+                          REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE, REG_HEALTH_STUCK};
       bit [31:0] d;
       lrp_table t;
       max_cycles = 300000;
@@ -65,6 +66,9 @@
       expect_reg(REG_INT_STATUS, 0);
       expect_reg(REG_HEALTH_STATUS, 0);
       expect_reg(REG_HEALTH_CHAN, 0);
+      expect_reg(REG_HEALTH_STUCK, 32'h0008_0004);
+      expect_reg(REG_STUCK_MAP0, 0);
+      expect_reg(REG_STUCK_MAP1, 0);
       expect_reg(REG_CAL_STATUS, 0);
       expect_reg(REG_CAL_FAIL0, 0);
       expect_reg(REG_CAL_FAIL1, 0);
@@ -102,6 +106,7 @@
             REG_TEMP_CFG: v = $urandom_range(4095, 0) | ($urandom_range(8, 0) << 16);
             REG_DMA_SIZE: v = $urandom_range(65535, 2);
             REG_TBL_ADDR: v = $urandom_range(1071, 0) | ($urandom_range(1, 0) << 16);
+            REG_HEALTH_STUCK: v = $urandom_range(15, 1) | ($urandom_range(1023, 0) << 16);
             default: ;
           endcase
           write(rw[i], v);
@@ -132,6 +137,8 @@
       write(REG_CAL_SHOTS, 7);
       write(REG_TEMP_CFG, 9 << 16);
       write(REG_DMA_SIZE, 1);
+      write(REG_HEALTH_STUCK, 32'h0008_0000);
+      apb.read(REG_HEALTH_STUCK, d);
       apb.read(REG_PILEUP_CFG, d);
       apb.read(REG_CAL_SHOTS, d);
       apb.read(REG_TEMP_CFG, d);
@@ -178,7 +185,7 @@
       expect_reg(REG_INT_STATUS, 0, '1, "after W1C of all bits");
       apb.read(REG_HEALTH_STATUS, d);
       check(d[3], $sformatf("HEALTH_STATUS %02h lacks REF_LOSS", d));
-      write(REG_HEALTH_STATUS, 5'h1f);
+      write(REG_HEALTH_STATUS, 6'h3f);
       expect_reg(REG_HEALTH_STATUS, 0, '1, "after W1C");
 
       // counters clear
