@@ -335,6 +335,11 @@ package lrp_bfm_pkg;
     bit [31:0] err_hi[$];
     bit [1:0] err_resp = 2'b10;
 
+    // read beats held back while their address lies in a range, so a test can place a load's end
+    bit [31:0] hold_lo[$];
+    bit [31:0] hold_hi[$];
+    bit hold_hit;
+
     axi_addr_t awq[$];
     bit [127:0] wq_data[$];
     bit [15:0] wq_strb[$];
@@ -384,6 +389,11 @@ package lrp_bfm_pkg;
 
     function bit is_err(bit [31:0] a, int beats);
       foreach (err_lo[i]) if (a + 16 * beats > err_lo[i] && a <= err_hi[i]) return 1;
+      return 0;
+    endfunction
+
+    function bit held(bit [31:0] a);
+      foreach (hold_lo[i]) if (a >= hold_lo[i] && a <= hold_hi[i]) return 1;
       return 0;
     endfunction
 
@@ -525,7 +535,8 @@ package lrp_bfm_pkg;
           r_due = vif.cycle + $urandom_range(r_lat_max, 1);
           r_first = 0;
         end
-        if (vif.cycle >= r_due && !fz && roll(r_stall)) p_r = 1;
+        if (held(arq[0].addr + 16 * r_beat)) hold_hit = 1;
+        else if (vif.cycle >= r_due && !fz && roll(r_stall)) p_r = 1;
       end
       vif.rvalid <= p_r;
       vif.rid <= 0;

@@ -489,6 +489,7 @@ package lrp_env_pkg;
           if (s.addr <= t + TBL_IMAGE_BYTES - 16 && s.addr + 16 * s.len > t + TBL_IMAGE_BYTES - 16) begin
             model.table_load_done(t);
             table_loads++;
+            if ($test$plusargs("dbg_apb")) $display("table load of 0x%08h ends at cycle %0d", t, vif.cycle);
             model.table_bufs.delete(i);
             break;
           end

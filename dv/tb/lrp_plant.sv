@@ -36,6 +36,10 @@ package lrp_plant_pkg;
 
     int unsigned shots = 0;
 
+    // TDC faults: a dead channel sends nothing, a stuck one repeats one timestamp
+    bit dead[66];
+    int stuck_ts[66];
+
     function new();
       for (int ch = 0; ch < 66; ch++) begin
         n_surf[ch] = 0;
@@ -50,6 +54,10 @@ package lrp_plant_pkg;
       ref_enable[1] = 1;
       ref_extra_ns[0] = 0.0;
       ref_extra_ns[1] = 0.0;
+      foreach (dead[ch]) begin
+        dead[ch] = 0;
+        stuck_ts[ch] = -1;
+      end
     endfunction
 
     function real uniform();
@@ -149,7 +157,8 @@ package lrp_plant_pkg;
           m = measured_ns(ch, t[i]);
           if (m < 0.0 || m >= 2048.0) continue;
           ts = int'($floor(m / TDC_LSB_NS));
-          if (ts > 32767) continue;
+          if (ts > 32767 || dead[ch]) continue;
+          if (stuck_ts[ch] >= 0) ts = stuck_ts[ch];
           ev.push_back(ev_word(2'b00, tag, 7'(ch), 15'(ts)));
           if (first_photon) break;
         end

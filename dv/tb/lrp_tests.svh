@@ -1534,6 +1534,9 @@
     `include "lrp_test_cal_accuracy.svh"
     `include "lrp_test_accuracy.svh"
     `include "lrp_test_ctx_pool_full.svh"
+    `include "lrp_test_health.svh"
+    `include "lrp_test_table_hazards.svh"
+    `include "lrp_test_same_cycle.svh"
 
     // dispatch
 
@@ -1580,6 +1583,10 @@
         "accuracy": t_accuracy(full_name, 0);
         "accuracy_multi": t_accuracy(full_name, 1);
         "ctx_pool_full": t_ctx_pool_full();
+        "health": t_health();
+        "table_snapshot_race": t_table_snapshot_race();
+        "table_during_factory": t_table_during_factory();
+        "temp_status_reset": t_temp_status_reset();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
