@@ -82,20 +82,25 @@ module lrp_regs
     output logic      [            15:0]             o_rate_hi,
     output logic      [            15:0]             o_rate_lo,
     output logic      [            15:0]             o_sat_thr,
-    input  logic      [             4:0]             i_health_status,
-    output logic      [             4:0]             o_health_clear,
+    output logic      [     STUCK_W-1:0]             o_stuck_thr,
+    output logic      [       CNT_W-1:0]             o_stuck_min,
+    input  logic      [    HEALTH_W-1:0]             i_health_status,
+    output logic      [    HEALTH_W-1:0]             o_health_clear,
     input  logic      [        CH_W-1:0]             i_health_chan,
+    input  logic      [        CH_W-1:0]             i_stuck_chan,
+    input  logic      [ RX_CHANNELS-1:0]             i_stuck_map,
     input  logic                                     i_evt_health
 );
 
   localparam int unsigned CAL_SHOTS_W = 20;
-  localparam int unsigned HEALTH_W = 5;
   localparam logic [SHOTS_W-1:0] SHOTS_MIN = SHOTS_W'(8);
   localparam logic [SHOTS_W-1:0] SHOTS_MAX = SHOTS_W'(256);
   localparam logic [SHOTS_W-1:0] NS_FLOOR_MAX = SHOTS_W'(256);
   localparam logic [3:0] TRACK_SHIFT_MAX = 4'd12;
   localparam logic [3:0] T_SHIFT_MAX = 4'd8;
   localparam logic [CAL_SHOTS_W-1:0] CAL_SHOTS_MIN = CAL_SHOTS_W'(8);
+  localparam logic [STUCK_W-1:0] STUCK_POINTS_RESET = STUCK_W'(4);
+  localparam logic [CNT_W-1:0] STUCK_MIN_RESET = CNT_W'(8);
 
   // counter indices, in register order
   localparam int unsigned CNT_DROP = 13;
@@ -137,11 +142,14 @@ module lrp_regs
   logic [15:0] rate_hi_r;
   logic [15:0] rate_lo_r;
   logic [15:0] sat_thr_r;
+  logic [STUCK_W-1:0] stuck_points_r;
+  logic [CNT_W-1:0] stuck_min_r;
   logic [TBL_ADDR_W-1:0] tbl_addr_r;
   logic tbl_shadow_r;
   logic [TEMP_W-1:0] temp_r;
   logic factory_err_r;
   logic flush_refused_r;
+  logic flush_refused_nxt;
   logic [COUNTERS-1:0][31:0] counter_r;
   logic [2**CNT_INDEX_W-1:0][31:0] counter_table;
 
@@ -333,7 +341,8 @@ module lrp_regs
       REG_DMA_STATUS: begin
         read_data[0] = i_dma_halted;
         read_data[1] = i_dma_busy;
-        read_data[2] = flush_refused_r;
+        // the outcome of a flush shows in the cycle it arrives
+        read_data[2] = flush_refused_nxt;
         read_only = 1'b1;
       end
       REG_DMA_ERR_ADDR: begin
@@ -361,6 +370,20 @@ module lrp_regs
       end
       REG_HEALTH_CHAN: begin
         read_data[CH_W-1:0] = i_health_chan;
+        read_data[CH_W+7:8] = i_stuck_chan;
+        read_only = 1'b1;
+      end
+      REG_HEALTH_STUCK: begin
+        read_data[STUCK_W-1:0] = stuck_points_r;
+        read_data[CNT_W+15:16] = stuck_min_r;
+        illegal = i_pwdata[STUCK_W-1:0] == '0;
+      end
+      REG_STUCK_MAP0: begin
+        read_data = i_stuck_map[31:0];
+        read_only = 1'b1;
+      end
+      REG_STUCK_MAP1: begin
+        read_data = i_stuck_map[63:32];
         read_only = 1'b1;
       end
       REG_TBL_ADDR: begin
@@ -472,6 +495,8 @@ module lrp_regs
       rate_hi_r <= 16'hffff;
       rate_lo_r <= '0;
       sat_thr_r <= 16'hffff;
+      stuck_points_r <= STUCK_POINTS_RESET;
+      stuck_min_r <= STUCK_MIN_RESET;
       tbl_addr_r <= '0;
       tbl_shadow_r <= 1'b0;
     end else if (write) begin
@@ -548,6 +573,10 @@ module lrp_regs
         REG_HEALTH_SAT: begin
           sat_thr_r <= i_pwdata[15:0];
         end
+        REG_HEALTH_STUCK: begin
+          stuck_points_r <= i_pwdata[STUCK_W-1:0];
+          stuck_min_r <= i_pwdata[CNT_W+15:16];
+        end
         REG_TBL_ADDR: begin
           tbl_addr_r   <= i_pwdata[TBL_ADDR_W-1:0];
           tbl_shadow_r <= i_pwdata[16];
@@ -559,38 +588,44 @@ module lrp_regs
   end
 
   // pulses after the access cycle
-  logic flush_req_r;
+  logic flush_write_r;
   logic flush_held_r;
-  logic flush_held_late_r;
   logic err_clear_r;
   logic [HEALTH_W-1:0] health_clear_r;
   logic flush_write;
 
-  // a closed point waiting for its claim holds a context the dma does not see yet
   assign flush_write = write && i_paddr == REG_CTRL && i_pwdata[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_req_r <= 1'b0;
+      flush_write_r <= 1'b0;
       flush_held_r <= 1'b0;
-      flush_held_late_r <= 1'b0;
       err_clear_r <= 1'b0;
       health_clear_r <= '0;
     end else begin
-      flush_req_r <= flush_write && ctx_in_use == '0;
-      flush_held_r <= flush_write && ctx_in_use != '0;
-      // same answer time as a refusal from the dma
-      flush_held_late_r <= flush_held_r;
+      flush_write_r <= flush_write;
+      flush_held_r <= flush_write_r && ctx_in_use != '0;
       err_clear_r <= write && i_paddr == REG_CTRL && i_pwdata[2];
       health_clear_r <= (write && i_paddr == REG_HEALTH_STATUS) ? i_pwdata[HEALTH_W-1:0] : '0;
     end
   end
 
-  assign o_flush_req = flush_req_r;
+  // A closed point waiting for its claim holds a context that the dma does not see yet, so such
+  // a request is refused here, with the contexts of the request cycle and at the dma's answer time.
+  assign o_flush_req = flush_write_r && ctx_in_use == '0;
   assign o_err_clear = err_clear_r;
   assign o_health_clear = health_clear_r;
 
   // status flags
+  always_comb begin
+    flush_refused_nxt = flush_refused_r;
+    if (i_flush_done) begin
+      flush_refused_nxt = 1'b0;
+    end else if (i_flush_refused || flush_held_r) begin
+      flush_refused_nxt = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       temp_r <= '0;
@@ -603,11 +638,7 @@ module lrp_regs
       end else if (i_evt_cal_err) begin
         factory_err_r <= 1'b1;
       end
-      if (i_flush_done) begin
-        flush_refused_r <= 1'b0;
-      end else if (i_flush_refused || flush_held_late_r) begin
-        flush_refused_r <= 1'b1;
-      end
+      flush_refused_r <= flush_refused_nxt;
     end
   end
 
@@ -708,6 +739,8 @@ module lrp_regs
   assign o_rate_hi = rate_hi_r;
   assign o_rate_lo = rate_lo_r;
   assign o_sat_thr = sat_thr_r;
+  assign o_stuck_thr = stuck_points_r;
+  assign o_stuck_min = stuck_min_r;
 
 `ifndef SYNTHESIS
   a_pready_low_in_reset :
@@ -726,7 +759,12 @@ module lrp_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       shots_r >= SHOTS_MIN && shots_r <= SHOTS_MAX && gate_lo_r <= gate_hi_r
       && ref_lo_r <= ref_hi_r && echoes_r != 3'd0 && pulse_width_r != '0 && window_r != '0
-      && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT));
+      && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT) && stuck_points_r != '0);
+
+  a_flush_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_flush_done, i_flush_refused, flush_held_r}
+  ));
 
   a_apb_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_psel, i_penable}));

@@ -82,9 +82,13 @@ module tb_lrp_regs;
   logic [15:0] rate_hi;
   logic [15:0] rate_lo;
   logic [15:0] sat_thr;
-  logic [4:0] health_status;
-  logic [4:0] health_clear;
+  logic [STUCK_W-1:0] stuck_thr;
+  logic [CNT_W-1:0] stuck_min;
+  logic [HEALTH_W-1:0] health_status;
+  logic [HEALTH_W-1:0] health_clear;
   logic [CH_W-1:0] health_chan;
+  logic [CH_W-1:0] stuck_chan;
+  logic [RX_CHANNELS-1:0] stuck_map;
   logic evt_health;
 
   lrp_regs u_dut (
@@ -166,9 +170,13 @@ module tb_lrp_regs;
       .o_rate_hi        (rate_hi),
       .o_rate_lo        (rate_lo),
       .o_sat_thr        (sat_thr),
+      .o_stuck_thr      (stuck_thr),
+      .o_stuck_min      (stuck_min),
       .i_health_status  (health_status),
       .o_health_clear   (health_clear),
       .i_health_chan    (health_chan),
+      .i_stuck_chan     (stuck_chan),
+      .i_stuck_map      (stuck_map),
       .i_evt_health     (evt_health)
   );
 
@@ -246,13 +254,16 @@ module tb_lrp_regs;
     add('h0BC, "CNT_CLEAR", K_WO, 0, 0);
     add('h0C0, "HEALTH_CFG", K_RW, 32'h0000_FFFF, 32'hFFFF_FFFF);
     add('h0C4, "HEALTH_SAT", K_RW, 32'hFFFF, 32'hFFFF);
-    add('h0C8, "HEALTH_STATUS", K_W1C, 0, 32'h1F);
+    add('h0C8, "HEALTH_STATUS", K_W1C, 0, 32'h3F);
     add('h0CC, "HEALTH_CHAN", K_RO, 0, 0);
     add('h0D0, "TBL_ADDR", K_RW, 0, 32'h0001_07FF);
     add('h0D4, "TBL_DATA", K_RO, 0, 0);
+    add('h0D8, "HEALTH_STUCK", K_RW, 32'h0008_0004, 32'h03FF_000F);
     add('h0E0, "CAL_FAIL0", K_RO, 0, 0);
     add('h0E4, "CAL_FAIL1", K_RO, 0, 0);
     add('h0E8, "CAL_FAIL2", K_RO, 0, 0);
+    add('h0F0, "STUCK_MAP0", K_RO, 0, 0);
+    add('h0F4, "STUCK_MAP1", K_RO, 0, 0);
   endfunction
 
   function automatic int find(int offset);
@@ -276,6 +287,9 @@ module tb_lrp_regs;
   int model_factory_left;
   bit model_factory_err;
   bit model_flush_refused;
+  // a RING_FLUSH request in this cycle, and a refusal for contexts in use answered in this cycle
+  bit model_flush_pending;
+  bit model_flush_held;
 
   function automatic int model_in_use();
     int n;
@@ -316,7 +330,20 @@ module tb_lrp_regs;
       model_factory_left = 0;
       model_factory_err = 0;
       model_flush_refused = 0;
+      model_flush_pending = 0;
+      model_flush_held = 0;
     end else begin
+      bit flush_access;
+      // the request reaches the dma only with no context in use in the request cycle
+      check(flush_req == (model_flush_pending && model_in_use() == 0), $sformatf(
+            "flush request %b, expected %b", flush_req, model_flush_pending && model_in_use() == 0
+            ));
+      if (flush_done) model_flush_refused = 0;
+      else if (flush_refused || model_flush_held) model_flush_refused = 1;
+      model_flush_held = model_flush_pending && model_in_use() != 0;
+      flush_access = psel && penable && pready && pwrite && paddr == 'h004 && pwdata[1];
+      model_flush_pending = flush_access;
+
       check(ctx_free == model_ctx_free() && ctx_next == CTX_W'(model_ctx_next()), $sformatf(
             "ctx_free %b ctx_next %0d, expected %b %0d",
             ctx_free,
@@ -330,8 +357,6 @@ module tb_lrp_regs;
         if (model_busy[c]) check(ctx[c] == model_ctx[c], $sformatf("context %0d contents", c));
       end
 
-      if (flush_done) model_flush_refused = 0;
-      else if (flush_refused) model_flush_refused = 1;
       if (point_start && model_factory_req) model_factory_err = 0;
       else if (evt_cal_err) model_factory_err = 1;
 
@@ -382,6 +407,7 @@ module tb_lrp_regs;
       'h054: return !locked && d[15:0] != 1;
       'h058: return d[15:0] < model['h054][15:0];
       'h0D0: return d[10:0] < 1072;
+      'h0D8: return d[3:0] != 0;
       default: return 1;
     endcase
   endfunction
@@ -496,10 +522,19 @@ module tb_lrp_regs;
       'h044: return {4'b0, model_last_temp, 4'b0, model_temp_prev};
       'h048: return {29'b0, model_factory_err, shadow_ready, factory_busy};
       'h05C: return {16'b0, desc_tail};
-      'h064: return {29'b0, model_flush_refused, dma_busy, dma_halted};
+      // an outcome arriving in the setup cycle is already read
+      'h064: begin
+        bit refused;
+        refused = model_flush_refused;
+        if (flush_done) refused = 0;
+        else if (flush_refused || model_flush_held) refused = 1;
+        return {29'b0, refused, dma_busy, dma_halted};
+      end
       'h068: return dma_err_addr;
-      'h0C8: return {27'b0, health_status};
-      'h0CC: return {25'b0, health_chan};
+      'h0C8: return {26'b0, health_status};
+      'h0CC: return {17'b0, stuck_chan, 1'b0, health_chan};
+      'h0F0: return stuck_map[31:0];
+      'h0F4: return stuck_map[63:32];
       'h0E0: return cal_fail[31:0];
       'h0E4: return cal_fail[63:32];
       'h0E8: return {30'b0, cal_fail[65:64]};
@@ -551,6 +586,8 @@ module tb_lrp_regs;
     ref_double_inc = 0;
     health_status = 0;
     health_chan = 0;
+    stuck_chan = 0;
+    stuck_map = '0;
     evt_health = 0;
     temp_code = 0;
   endtask
@@ -590,6 +627,25 @@ module tb_lrp_regs;
     end
     check(cfg == model_cfg(), "reset configuration");
     check(ctx_free && ctx_next == 0 && !irq && !claim_req && !sweep_start, "reset outputs");
+  endtask
+
+  // TEMP_STATUS reads 0 in cycle 0 although the code was not 0 during reset
+  task automatic test_temp_reset();
+    rst_n = 1'b0;
+    psel = 0;
+    penable = 0;
+    idle_inputs();
+    temp_code = 12'hABC;
+    repeat (3) @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+    apb(0, 'h044, 0);
+    check(last_rdata == 0 && !last_err, $sformatf(
+          "TEMP_STATUS read in cycle 0: %h, expected 0", last_rdata));
+    temp_code = 12'h5A5;
+    apb(0, 'h044, 0);
+    check(last_rdata == 32'h0000_0ABC, $sformatf(
+          "TEMP_STATUS read in cycle 2: %h, expected the code of cycle 1", last_rdata));
   endtask
 
   task automatic test_address_space();
@@ -635,6 +691,7 @@ module tb_lrp_regs;
         'h054:   d[15:0] = 16'($urandom_range(0, 3));
         'h058:   d[15:0] = 16'($urandom_range(0, 20));
         'h0D0:   d[10:0] = 11'($urandom_range(1060, 1080));
+        'h0D8:   d[3:0] = 4'($urandom_range(0, 2));
         default: ;
       endcase
     end
@@ -665,7 +722,8 @@ module tb_lrp_regs;
     check(
         target_t == model['h034][15:0] && ring_base == model['h050] && ring_size == model['h054][15:0]
           && desc_head == model['h058][15:0] && rate_hi == model['h0C0][15:0]
-          && rate_lo == model['h0C0][31:16] && sat_thr == model['h0C4][15:0],
+          && rate_lo == model['h0C0][31:16] && sat_thr == model['h0C4][15:0]
+          && stuck_thr == model['h0D8][3:0] && stuck_min == model['h0D8][25:16],
         "direct register outputs");
     // locks on the ring registers
     reg_write('h004, 1);
@@ -704,6 +762,8 @@ module tb_lrp_regs;
       dma_err_addr = $urandom();
       health_status = $urandom();
       health_chan = $urandom();
+      stuck_chan = $urandom();
+      stuck_map = {$urandom(), $urandom()};
       cal_fail = {$urandom(), $urandom(), $urandom()};
       temp_code = $urandom();
       // sticky flags, never set and cleared in one cycle
@@ -848,9 +908,11 @@ module tb_lrp_regs;
     @(negedge clk);
     psel = 0;
     penable = 0;
-    check(health_clear == 5'h15, "health clear pulse after the access cycle");
+    check(health_clear == 6'h15, "health clear pulse after the access cycle");
     @(negedge clk);
     check(health_clear == 0, "health clear is one cycle");
+    reg_write('h0C8, 32'hFFFF_FFE0);
+    check(health_clear == 6'h20, "STUCK is cleared by a write of 1 to bit 5");
   endtask
 
   // counters
@@ -1259,11 +1321,125 @@ module tb_lrp_regs;
     check(d == read_expected && !d[2], "FLUSH_REFUSED cleared by an accepted flush");
   endtask
 
+  // Flush requests against contexts and dma answers, cycle by cycle. The testbench answers a
+  // request in the next cycle as the dma would, accepting or refusing it at random, and reads
+  // DMA_STATUS with random setup cycles, often in the cycle an outcome arrives.
+  int flush_outcomes[3];
+  int flush_back_to_back;
+  int flush_read_on_outcome;
+
+  task automatic test_flush();
+    typedef enum int {
+      APB_IDLE,
+      APB_SETUP,
+      APB_ACCESS
+    } apb_phase_e;
+    apb_phase_e phase;
+    bit write_now;
+    bit request_before;
+    bit last_was_write;
+    int access_at;
+    int cycle;
+    phase = APB_IDLE;
+    request_before = 0;
+    last_was_write = 0;
+    access_at = -10;
+    idle_inputs();
+    init_done = 1;
+    for (cycle = 0; cycle < 6000; cycle++) begin
+      @(negedge clk);
+      // dma answer to the request of the cycle before
+      flush_done = request_before && $urandom_range(1);
+      flush_refused = request_before && !flush_done;
+      if (request_before) flush_outcomes[flush_done?0 : 1]++;
+      if (model_flush_held) flush_outcomes[2]++;
+      // contexts come and go, so some requests meet contexts in use
+      point_start = 0;
+      ctx_release = 0;
+      if (ctx_free && $urandom_range(9) == 0) begin
+        point_start = 1;
+        point_ctx   = ctx_next;
+        point_buf   = $urandom();
+      end else begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (model_busy[c] && $urandom_range(5) == 0) begin
+            ctx_release = 1;
+            release_ctx = CTX_W'(c);
+            break;
+          end
+        end
+      end
+      // apb: flush writes and DMA_STATUS reads, back to back or with gaps
+      case (phase)
+        APB_SETUP: begin
+          penable = 1;
+          check(pready === 1'b1 && !pslverr, "flush test access");
+          if (!pwrite) begin
+            check(prdata == read_expected, $sformatf(
+                  "DMA_STATUS %h, expected %h", prdata, read_expected));
+          end else begin
+            access_at = cycle;
+          end
+          phase = APB_ACCESS;
+        end
+        APB_ACCESS: phase = APB_IDLE;
+        default: ;
+      endcase
+      if (phase == APB_IDLE) begin
+        psel = 0;
+        penable = 0;
+        if ($urandom_range(2) != 0) begin
+          write_now = $urandom_range(2) == 0;
+          if (last_was_write && cycle - access_at == 2) flush_back_to_back++;
+          psel   = 1;
+          pwrite = write_now;
+          paddr  = write_now ? 'h004 : 'h064;
+          pwdata = write_now ? 32'h2 : 32'h0;
+          if (!write_now) begin
+            read_expected = expected_read('h064);
+            if (flush_done || flush_refused || model_flush_held) flush_read_on_outcome++;
+          end
+          last_was_write = write_now;
+          phase = APB_SETUP;
+        end
+      end
+      request_before = flush_req;
+    end
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    flush_done = 0;
+    flush_refused = 0;
+    point_start = 0;
+    // free every context
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (model_busy[c]) begin
+        ctx_release = 1;
+        release_ctx = CTX_W'(c);
+        @(negedge clk);
+      end
+    end
+    ctx_release = 0;
+    @(negedge clk);
+    check(
+        flush_outcomes[0] > 20 && flush_outcomes[1] > 20 && flush_outcomes[2] > 20
+          && flush_back_to_back > 20 && flush_read_on_outcome > 20,
+        $sformatf(
+        "flush cases: accepted %0d, refused %0d, refused for contexts %0d, back to back %0d, read on arrival %0d",
+        flush_outcomes[0],
+        flush_outcomes[1],
+        flush_outcomes[2],
+        flush_back_to_back,
+        flush_read_on_outcome
+        ));
+  endtask
+
   initial begin
     checks = 0;
     errors = 0;
     points_started = 0;
     build_map();
+    test_temp_reset();
     test_reset_values();
     test_address_space();
     test_read_write();
@@ -1277,6 +1453,7 @@ module tb_lrp_regs;
     test_sweeps();
     test_factory();
     test_table_and_pulses();
+    test_flush();
     if (errors == 0 && checks > 0) begin
       $display("tb_lrp_regs: %0d checks", checks);
       $display("TEST PASSED");
