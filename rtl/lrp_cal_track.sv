@@ -26,7 +26,7 @@ module lrp_cal_track
   localparam int F_W = TREF_W + FILT_FRAC;
   localparam int NOM_W = OFFS_I_W + 1;
   localparam int DEV_W = TREF_W + 1;
-  localparam int STAGES = 8;
+  localparam int STAGES = 9;
   localparam int LO_W = F_W / 2;
   localparam int HI_W = F_W - LO_W;
 
@@ -131,31 +131,24 @@ module lrp_cal_track
     margin3_r  <= margin2_r;
   end
 
-  // stage 4: filter step, with f + 2^11 held so that rounding needs no add
-  filt_t             filt_r;
-  logic              filt_valid_r;
-  filt_t             step4_r;
-  logic              seed4_r;
-  logic              use4_r;
+  // stage 4: deviation from the nominal
   logic  [CTX_W-1:0] ctx4_r;
+  tref_t             dev4_r;
   tref_t             t_ref4_r;
   tref_t             t_nom4_r;
+  logic              track4_r;
   logic              lost4_r;
   logic  [      7:0] missing4_r;
   logic  [      7:0] double4_r;
   logic  [      3:0] shift4_r;
   logic  [     15:0] margin4_r;
-  filt_t             t_ref_scaled3;
-
-  assign t_ref_scaled3 = {t_ref3_r, 1'b1, (FILT_FRAC - 1)'(0)};
 
   always_ff @(posedge i_clk) begin
-    step4_r    <= t_ref_scaled3 - filt_r;
-    seed4_r    <= !filt_valid_r;
-    use4_r     <= track3_r && !lost3_r;
     ctx4_r     <= ctx3_r;
+    dev4_r     <= t_ref3_r - t_nom3_r;
     t_ref4_r   <= t_ref3_r;
     t_nom4_r   <= t_nom3_r;
+    track4_r   <= track3_r;
     lost4_r    <= lost3_r;
     missing4_r <= missing3_r;
     double4_r  <= double3_r;
@@ -163,83 +156,45 @@ module lrp_cal_track
     margin4_r  <= margin3_r;
   end
 
-  // stage 5: scaled filter step
-  filt_t             delta5_r;
+  // stage 5: filter step, with f + 2^11 held so that rounding needs no add
+  filt_t             filt_r;
+  logic              filt_valid_r;
+  filt_t             step5_r;
   logic              seed5_r;
+  logic              use5_r;
   logic  [CTX_W-1:0] ctx5_r;
+  tref_t             dev5_r;
   tref_t             t_ref5_r;
   tref_t             t_nom5_r;
-  logic              use5_r;
   logic              lost5_r;
   logic  [      7:0] missing5_r;
   logic  [      7:0] double5_r;
+  logic  [      3:0] shift5_r;
   logic  [     15:0] margin5_r;
+  filt_t             dev_scaled4;
+
+  assign dev_scaled4 = {dev4_r, 1'b1, (FILT_FRAC - 1)'(0)};
 
   always_ff @(posedge i_clk) begin
-    delta5_r   <= step4_r >>> shift4_r;
-    seed5_r    <= seed4_r;
+    step5_r    <= dev_scaled4 - filt_r;
+    seed5_r    <= !filt_valid_r;
+    use5_r     <= track4_r && !lost4_r;
     ctx5_r     <= ctx4_r;
+    dev5_r     <= dev4_r;
     t_ref5_r   <= t_ref4_r;
     t_nom5_r   <= t_nom4_r;
-    use5_r     <= use4_r;
     lost5_r    <= lost4_r;
     missing5_r <= missing4_r;
     double5_r  <= double4_r;
+    shift5_r   <= shift4_r;
     margin5_r  <= margin4_r;
   end
 
-  // filter update in two halves, the low half and its carry in stage 5, the high half in stage 6
-  logic [  LO_W:0] lo_sum5;
-  logic [LO_W-1:0] lo_next;
-  logic            load6_r;
-  logic            carry6_r;
-  logic            seed6_r;
-  logic [HI_W-1:0] delta_hi6_r;
-  logic [HI_W-1:0] seed_hi6_r;
-  logic [HI_W-1:0] hi_next;
-
-  assign lo_sum5 = {1'b0, filt_r[LO_W-1:0]} + {1'b0, delta5_r[LO_W-1:0]};
-  assign lo_next = seed5_r ? {t_ref5_r[LO_W-FILT_FRAC-1:0], 1'b1, (FILT_FRAC - 1)'(0)} : lo_sum5[LO_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load6_r <= 1'b0;
-    end else begin
-      load6_r <= valid_r[5] && use5_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    carry6_r    <= lo_sum5[LO_W];
-    seed6_r     <= seed5_r;
-    delta_hi6_r <= delta5_r[F_W-1:LO_W];
-    seed_hi6_r  <= t_ref5_r[TREF_W-1:LO_W-FILT_FRAC];
-  end
-
-  assign hi_next = seed6_r ? seed_hi6_r : filt_r[F_W-1:LO_W] + delta_hi6_r + HI_W'(carry6_r);
-
-  // the filter restarts after any point without tracking
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      filt_valid_r <= 1'b0;
-      filt_r       <= '0;
-    end else begin
-      if (valid_r[3] && !track3_r) begin
-        filt_valid_r <= 1'b0;
-      end else if (valid_r[5] && use5_r) begin
-        filt_valid_r <= 1'b1;
-      end
-      if (valid_r[5] && use5_r) begin
-        filt_r[LO_W-1:0] <= lo_next;
-      end
-      if (load6_r) begin
-        filt_r[F_W-1:LO_W] <= hi_next;
-      end
-    end
-  end
-
-  // stage 6: the filter takes its step
+  // stage 6: scaled filter step
+  filt_t             delta6_r;
+  logic              seed6_r;
   logic  [CTX_W-1:0] ctx6_r;
+  tref_t             dev6_r;
   tref_t             t_ref6_r;
   tref_t             t_nom6_r;
   logic              use6_r;
@@ -249,7 +204,10 @@ module lrp_cal_track
   logic  [     15:0] margin6_r;
 
   always_ff @(posedge i_clk) begin
+    delta6_r   <= step5_r >>> shift5_r;
+    seed6_r    <= seed5_r;
     ctx6_r     <= ctx5_r;
+    dev6_r     <= dev5_r;
     t_ref6_r   <= t_ref5_r;
     t_nom6_r   <= t_nom5_r;
     use6_r     <= use5_r;
@@ -259,22 +217,69 @@ module lrp_cal_track
     margin6_r  <= margin5_r;
   end
 
-  // stage 7: time in use, rounded
+  // filter update in two halves, the low half and its carry in stage 6, the high half in stage 7
+  logic [  LO_W:0] lo_sum6;
+  logic [LO_W-1:0] lo_next;
+  logic            load7_r;
+  logic            carry7_r;
+  logic            seed7_r;
+  logic [HI_W-1:0] delta_hi7_r;
+  logic [HI_W-1:0] seed_hi7_r;
+  logic [HI_W-1:0] hi_next;
+
+  assign lo_sum6 = {1'b0, filt_r[LO_W-1:0]} + {1'b0, delta6_r[LO_W-1:0]};
+  assign lo_next = seed6_r ? {dev6_r[LO_W-FILT_FRAC-1:0], 1'b1, (FILT_FRAC - 1)'(0)} : lo_sum6[LO_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load7_r <= 1'b0;
+    end else begin
+      load7_r <= valid_r[6] && use6_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    carry7_r    <= lo_sum6[LO_W];
+    seed7_r     <= seed6_r;
+    delta_hi7_r <= delta6_r[F_W-1:LO_W];
+    seed_hi7_r  <= dev6_r[TREF_W-1:LO_W-FILT_FRAC];
+  end
+
+  assign hi_next = seed7_r ? seed_hi7_r : filt_r[F_W-1:LO_W] + delta_hi7_r + HI_W'(carry7_r);
+
+  // the filter restarts after any point without tracking
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filt_valid_r <= 1'b0;
+      filt_r       <= '0;
+    end else begin
+      if (valid_r[3] && !track3_r) begin
+        filt_valid_r <= 1'b0;
+      end else if (valid_r[6] && use6_r) begin
+        filt_valid_r <= 1'b1;
+      end
+      if (valid_r[6] && use6_r) begin
+        filt_r[LO_W-1:0] <= lo_next;
+      end
+      if (load7_r) begin
+        filt_r[F_W-1:LO_W] <= hi_next;
+      end
+    end
+  end
+
+  // stage 7: the filter takes its step
   logic  [CTX_W-1:0] ctx7_r;
-  tref_t             t_use7_r;
+  tref_t             t_ref7_r;
   tref_t             t_nom7_r;
   logic              use7_r;
   logic              lost7_r;
   logic  [      7:0] missing7_r;
   logic  [      7:0] double7_r;
   logic  [     15:0] margin7_r;
-  tref_t             filt_rounded;
-
-  assign filt_rounded = {hi_next, filt_r[LO_W-1:FILT_FRAC]};
 
   always_ff @(posedge i_clk) begin
     ctx7_r     <= ctx6_r;
-    t_use7_r   <= use6_r ? filt_rounded : t_ref6_r;
+    t_ref7_r   <= t_ref6_r;
     t_nom7_r   <= t_nom6_r;
     use7_r     <= use6_r;
     lost7_r    <= lost6_r;
@@ -283,20 +288,25 @@ module lrp_cal_track
     margin7_r  <= margin6_r;
   end
 
-  // stage 8: deviation from the nominal
+  // stage 8: filtered deviation, rounded
   logic  [CTX_W-1:0] ctx8_r;
-  tref_t             t_use8_r;
-  dev_t              dev8_r;
+  tref_t             dev8_r;
+  tref_t             t_ref8_r;
+  tref_t             t_nom8_r;
   logic              use8_r;
   logic              lost8_r;
   logic  [      7:0] missing8_r;
   logic  [      7:0] double8_r;
   logic  [     15:0] margin8_r;
+  tref_t             filt_rounded;
+
+  assign filt_rounded = {hi_next, filt_r[LO_W-1:FILT_FRAC]};
 
   always_ff @(posedge i_clk) begin
     ctx8_r     <= ctx7_r;
-    t_use8_r   <= t_use7_r;
-    dev8_r     <= DEV_W'(t_use7_r) - DEV_W'(t_nom7_r);
+    dev8_r     <= use7_r ? filt_rounded : '0;
+    t_ref8_r   <= t_ref7_r;
+    t_nom8_r   <= t_nom7_r;
     use8_r     <= use7_r;
     lost8_r    <= lost7_r;
     missing8_r <= missing7_r;
@@ -304,13 +314,27 @@ module lrp_cal_track
     margin8_r  <= margin7_r;
   end
 
-  dev_t margin8;
-  logic drift8;
+  // stage 9: time in use and the margin check
+  logic  [CTX_W-1:0] ctx9_r;
+  tref_t             t_use9_r;
+  logic              drift9_r;
+  logic              lost9_r;
+  logic  [      7:0] missing9_r;
+  logic  [      7:0] double9_r;
+  dev_t              margin8;
 
   assign margin8 = DEV_W'($signed({1'b0, margin8_r}));
-  assign drift8  = use8_r && (dev8_r > margin8 || dev8_r < -margin8);
 
-  // stage 9: point results
+  always_ff @(posedge i_clk) begin
+    ctx9_r     <= ctx8_r;
+    t_use9_r   <= use8_r ? t_nom8_r + dev8_r : t_ref8_r;
+    drift9_r   <= use8_r && (DEV_W'(dev8_r) > margin8 || DEV_W'(dev8_r) < -margin8);
+    lost9_r    <= lost8_r;
+    missing9_r <= missing8_r;
+    double9_r  <= double8_r;
+  end
+
+  // stage 10: point results
   logic [CONTEXTS-1:0] ready_r;
 
   always_ff @(posedge i_clk) begin
@@ -318,11 +342,11 @@ module lrp_cal_track
       ready_r <= '0;
       o_drift <= 1'b0;
     end else begin
-      o_drift <= valid_r[8] && drift8;
+      o_drift <= valid_r[9] && drift9_r;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (i_point_start && int'(i_point_ctx) == c) begin
           ready_r[c] <= 1'b0;
-        end else if (valid_r[8] && int'(ctx8_r) == c) begin
+        end else if (valid_r[9] && int'(ctx9_r) == c) begin
           ready_r[c] <= 1'b1;
         end
       end
@@ -331,13 +355,13 @@ module lrp_cal_track
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (valid_r[8] && int'(ctx8_r) == c) begin
-        o_t_use[c]      <= t_use8_r;
-        o_lost[c]       <= lost8_r;
-        o_fault[c]      <= missing8_r != '0 || double8_r != '0;
-        o_drift_flag[c] <= drift8;
-        o_missing[c]    <= missing8_r;
-        o_double[c]     <= double8_r;
+      if (valid_r[9] && int'(ctx9_r) == c) begin
+        o_t_use[c]      <= t_use9_r;
+        o_lost[c]       <= lost9_r;
+        o_fault[c]      <= missing9_r != '0 || double9_r != '0;
+        o_drift_flag[c] <= drift9_r;
+        o_missing[c]    <= missing9_r;
+        o_double[c]     <= double9_r;
       end
     end
   end

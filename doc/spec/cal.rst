@@ -132,15 +132,22 @@ nominal difference. The nominal reference time t_nom = floor((nom64_i + nom65_i)
 Drift filter
 ------------
 
-The filter value f is held with 12 extra fractional bits (1/65536 LSB, 34 bits signed) together with a valid bit.
-Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points are handled in sweep order.
+The filter follows the deviation e = t_ref - t_nom of the measured reference time from the nominal of the point's
+own coefficient set, so a change of temperature is followed at once by the table and the filter removes only the
+slow residual. The filter value f is held with 12 fractional bits below 1/16 LSB (1/65536 LSB, 34 bits signed)
+together with a valid bit. Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points
+are handled in sweep order.
 
 * TRACK = 0: t_use = t_ref. DRIFT = 0.
 * TRACK = 1 and REF_LOST: t_use = t_ref (the nominal), the filter is neither used nor changed, DRIFT = 0.
-* TRACK = 1 with a reference: if the filter is not valid, f := 4096 t_ref and it becomes valid; otherwise
-  f := f + ((4096 t_ref - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
-  Then t_use = (f + 2048) >>> 12, and DRIFT = \|t_use - t_nom\| > TRACK_MARGIN. A point with DRIFT pulses
+* TRACK = 1 with a reference: if the filter is not valid, f := 4096 e and it becomes valid; otherwise
+  f := f + ((4096 e - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
+  Then d = (f + 2048) >>> 12, t_use = t_nom + d and DRIFT = \|d\| > TRACK_MARGIN. A point with DRIFT pulses
   ``o_drift`` once.
+
+The register holds f + 2048, so d is its upper bits and needs no add. The path has nine stages: capture, sums,
+reference time, deviation, step, scaled step with the low half of the update, the high half, rounding, and t_use
+with the margin check.
 
 REF_FAULT of the point is set when its missing or double pulse count is nonzero.
 
@@ -200,8 +207,8 @@ FLOOR_HIT       item's channel flags
 FACTORY         context factory bit
 ==============  ====================================================================
 
-The items of a point must come after the point's reference result has been handled, which is complete 9 cycles after
-``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
+The items of a point must come after the point's reference result has been handled, which is complete 10 cycles
+after ``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
 
 Factory mode
 ------------

@@ -174,7 +174,7 @@ module tb_cal;
 
   task automatic model_reference(ref_res_t r);
     int c;
-    longint nom64, nom65, t_ref, t_nom, t_use, margin;
+    longint nom64, nom65, t_ref, t_nom, t_use, margin, e, d;
     bit track_on;
     c = r.ctx;
     nom64 = snap_off[c][64];
@@ -196,15 +196,18 @@ module tb_cal;
     end else if (r.have == 2'b00) begin
       t_use = t_ref;
     end else begin
+      // the filter follows the deviation from the nominal of the point's own set
+      e = t_ref - t_nom;
       if (!filt_valid) begin
-        filt = t_ref * 4096;
+        filt = e * 4096;
         filt_valid = 1;
       end else begin
-        filt = filt + asr(t_ref * 4096 - filt, ctx[c].cfg.track_shift);
+        filt = filt + asr(e * 4096 - filt, ctx[c].cfg.track_shift);
       end
-      t_use = asr(filt + 2048, 12);
+      d = asr(filt + 2048, 12);
+      t_use = t_nom + d;
       margin = longint'(ctx[c].cfg.track_margin);
-      pt_drift[c] = (t_use - t_nom > margin) || (t_nom - t_use > margin);
+      pt_drift[c] = d > margin || -d > margin;
     end
     if (pt_drift[c]) drift_points++;
     pt_t_use[c] = t_use;
