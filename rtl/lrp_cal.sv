@@ -17,12 +17,15 @@ module lrp_cal
     input  logic                        i_tbl_wr_valid,
     input  tbl_wr_t                     i_tbl_wr,
     input  logic                        i_tbl_load_done,
+    output logic                        o_tbl_hold,
     input  logic                        i_tbl_rd_req,
     input  logic       [TBL_ADDR_W-1:0] i_tbl_rd_addr,
     input  logic                        i_tbl_rd_shadow,
     output logic                        o_tbl_rd_valid,
     output logic       [          31:0] o_tbl_rd_data,
+    input  logic                        i_factory_req,
     input  logic                        i_factory_start,
+    output logic                        o_factory_active,
     input  logic       [          15:0] i_target_t,
     output logic                        o_shadow_ready,
     output logic                        o_factory_busy,
@@ -104,6 +107,8 @@ module lrp_cal
       .i_start_bank (start_bank),
       .i_hold       (hold),
       .o_idle       (snap_idle),
+      .i_load_start (i_tbl_load_start),
+      .o_load_hold  (o_tbl_hold),
       .o_rd         (snap_rd),
       .o_rd_bank    (snap_rd_bank),
       .o_rd_addr    (snap_rd_addr),
@@ -212,36 +217,38 @@ module lrp_cal
   );
 
   // factory runs, taken from the contexts' factory bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_start;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_start = i_factory_start;
-
   lrp_cal_factory u_factory (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ctx        (i_ctx),
-      .i_point_start(i_point_start),
-      .i_point_ctx  (i_point_ctx),
-      .i_target_t   (i_target_t),
-      .i_ref_valid  (i_ref_valid),
-      .i_ref        (i_ref),
-      .i_lost       (lost),
-      .i_rec_valid  (o_rec_valid),
-      .i_rec        (o_rec),
-      .i_uncal      (uncal),
-      .i_snap_idle  (snap_idle),
-      .o_hold       (hold),
-      .o_tbl_rd     (fac_rd),
-      .o_tbl_wr     (fac_wr),
-      .o_tbl_addr   (fac_addr),
-      .o_tbl_wdata  (fac_wdata),
-      .i_tbl_rdata  (fac_rdata),
-      .o_busy       (o_factory_busy),
-      .o_done       (o_cal_done),
-      .o_err        (o_cal_err),
-      .o_fail       (o_cal_fail)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx          (i_ctx),
+      .i_point_start  (i_point_start),
+      .i_point_ctx    (i_point_ctx),
+      .i_factory_req  (i_factory_req),
+      .i_factory_start(i_factory_start),
+      .o_active       (o_factory_active),
+      .i_target_t     (i_target_t),
+      .i_ref_valid    (i_ref_valid),
+      .i_ref          (i_ref),
+      .i_lost         (lost),
+      .i_rec_valid    (o_rec_valid),
+      .i_rec          (o_rec),
+      .i_uncal        (uncal),
+      .i_snap_idle    (snap_idle),
+      .o_hold         (hold),
+      .o_tbl_rd       (fac_rd),
+      .o_tbl_wr       (fac_wr),
+      .o_tbl_addr     (fac_addr),
+      .o_tbl_wdata    (fac_wdata),
+      .i_tbl_rdata    (fac_rdata),
+      .o_busy         (o_factory_busy),
+      .o_done         (o_cal_done),
+      .o_err          (o_cal_err),
+      .o_fail         (o_cal_fail)
   );
+
+`ifndef SYNTHESIS
+  a_load_after_snapshots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_wr_valid |-> !o_tbl_hold);
+`endif
 
 endmodule

@@ -9,6 +9,9 @@ module lrp_cal_snap
     input  logic                                       i_start_bank,
     input  logic                                       i_hold,
     output logic                                       o_idle,
+    // table loads
+    input  logic                                       i_load_start,
+    output logic                                       o_load_hold,
     // table reads
     output logic                                       o_rd,
     output logic                                       o_rd_bank,
@@ -140,6 +143,27 @@ module lrp_cal_snap
   end
 
   assign o_idle = state_r == SNAP_IDLE && queue_empty;
+
+  // a load may write once the snapshots queued or running at its start have ended, because a swap after their
+  // starts can have made their copy the shadow; later snapshots read the active copy, since a load blocks swaps
+  logic [2:0] in_flight;
+  logic       snap_end;
+  logic [2:0] load_wait_r;
+
+  assign in_flight = queue_level + 3'(state_r != SNAP_IDLE);
+  assign snap_end  = state_r == SNAP_DRAIN && drain_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_wait_r <= '0;
+    end else if (i_load_start) begin
+      load_wait_r <= in_flight - 3'(snap_end);
+    end else if (snap_end && load_wait_r != '0) begin
+      load_wait_r <= load_wait_r - 1'b1;
+    end
+  end
+
+  assign o_load_hold = load_wait_r != '0;
 
   // breakpoint rows and weight
   logic signed [D_W-1:0] temp_delta;
@@ -415,6 +439,9 @@ module lrp_cal_snap
 
   a_level_small :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level <= 3'(CONTEXTS));
+
+  a_load_wait_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_wait_r <= in_flight);
 `endif
 
 endmodule

@@ -38,6 +38,8 @@ module lrp_dma_ring
     output logic                     o_tbl_wr_valid,
     output tbl_wr_t                  o_tbl_wr,
     output logic                     o_tbl_load_done,
+    input  logic                     i_tbl_hold,
+    input  logic                     i_factory_active,
     output logic                     o_wbq_valid,
     output logic    [AXI_DATA_W-1:0] o_wbq_data,
     output logic                     o_wbq_point,
@@ -270,6 +272,8 @@ module lrp_dma_ring
             code = DESC_MISALIGNED;
           end else if (desc_w1_r < TABLE_MIN_BYTES) begin
             code = DESC_SHORT;
+          end else if (i_factory_active) begin
+            code = DESC_CAL_BUSY;
           end
           if (!wbq_full) begin
             if (code != DESC_OK) begin
@@ -330,7 +334,7 @@ module lrp_dma_ring
           next_nxt = next_inc;
           desc_valid_nxt = 1'b0;
           eng_nxt = ENG_IDLE;
-        end else if (i_rd_free && tbl_beats_r != '0 && tbl_len_ok_r) begin
+        end else if (i_rd_free && tbl_beats_r != '0 && tbl_len_ok_r && !i_tbl_hold) begin
           o_rd_req = 1'b1;
           o_rd_addr = tbl_addr_r;
           o_rd_len = 8'(tbl_len_r - 1'b1);

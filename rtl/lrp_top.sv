@@ -194,6 +194,9 @@ module lrp_top
   logic                                        evt_cal_err;
   logic       [    CHANNELS-1:0]               cal_fail;
   logic                                        evt_drift;
+  logic                                        factory_write;
+  logic                                        factory_active;
+  logic                                        tbl_hold;
 
   // health
   logic       [            15:0]               rate_hi;
@@ -341,6 +344,10 @@ module lrp_top
       .o_double_inc (ref_double_inc)
   );
 
+  // a CAL_CTRL write of FACTORY = 1 that the registers take
+  assign factory_write = i_psel && i_penable && pready && i_pwrite && !o_pslverr && i_paddr == REG_CAL_CTRL
+      && i_pwdata[0];
+
   // calibration
   lrp_cal u_cal (
       .i_clk           (i_clk),
@@ -359,12 +366,15 @@ module lrp_top
       .i_tbl_wr_valid  (tbl_wr_valid),
       .i_tbl_wr        (tbl_wr),
       .i_tbl_load_done (tbl_load_done),
+      .o_tbl_hold      (tbl_hold),
       .i_tbl_rd_req    (tbl_rd_req),
       .i_tbl_rd_addr   (tbl_rd_addr),
       .i_tbl_rd_shadow (tbl_rd_shadow),
       .o_tbl_rd_valid  (tbl_rd_valid),
       .o_tbl_rd_data   (tbl_rd_data),
+      .i_factory_req   (factory_write),
       .i_factory_start (factory_start),
+      .o_factory_active(factory_active),
       .i_target_t      (target_t),
       .o_shadow_ready  (shadow_ready),
       .o_factory_busy  (factory_busy),
@@ -412,6 +422,8 @@ module lrp_top
       .o_tbl_wr_valid  (tbl_wr_valid),
       .o_tbl_wr        (tbl_wr),
       .o_tbl_load_done (tbl_load_done),
+      .i_tbl_hold      (tbl_hold),
+      .i_factory_active(factory_active),
       .o_awvalid       (awvalid),
       .i_awready       (i_awready),
       .o_awid          (o_awid),

@@ -89,8 +89,12 @@ Coefficient snapshot
 At every point start the context's coefficient set is filled from the copy that is active after any swap of that
 cycle. The set is complete 158 cycles after the point start cycle, long before the point's reference result or
 records can arrive. Point starts that come while a snapshot runs are queued (up to four) and served in order, each
-reading the copy that was active after its own start. A table load that begins before such a queued snapshot has read
-its copy would overwrite it. This needs two point starts less than 160 cycles apart and is flagged by an assertion.
+reading the copy that was active after its own start. A later start can swap that copy into the shadow, which a
+table load then rewrites. At ``i_tbl_load_start`` the number of snapshots queued or running is therefore taken into a
+count, which falls as each of them ends, and ``o_tbl_hold`` is high while it is nonzero. lrp_dma requests no image
+burst while ``o_tbl_hold`` is high. Snapshots that start after the load start need no wait, because a load clears
+SHADOW_READY and so blocks every swap until it is done. An assertion checks that no table word is written while
+``o_tbl_hold`` is high.
 The temperature code, T_BASE and T_SHIFT are those of the context. A T_SHIFT above 8 is used as 8.
 
 With d = temp - T_BASE (signed), S = T_SHIFT and L = 15 * 2^S:
@@ -214,9 +218,13 @@ Factory mode
 ------------
 
 A factory run is made of the points whose context has the FACTORY bit; the point with FACTORY_LAST ends it.
-lrp_regs sets both bits at point start, so ``i_factory_start`` is not used. The run begins in the cycle after the
-start of its first point, which clears every sum and count, and ``o_factory_busy`` is high from the following cycle
-until the results are written. Points of a run use their own snapshot like any other point. A
+lrp_regs sets both bits at point start. The run begins in the cycle after the start of its first point, which
+clears every sum and count, and ``o_factory_busy`` is high from the following cycle until the results are written.
+
+``o_factory_active`` is the value CAL_CTRL.FACTORY reads, for the CAL_BUSY check of lrp_dma. It rises in the cycle
+after ``i_factory_req`` (a CAL_CTRL write of FACTORY = 1 that lrp_regs accepts, decoded in lrp_top) unless it is
+already high, and stays high through the start cycle of the run's first point (``i_factory_start``) and the cycle
+after it, and then while ``o_factory_busy`` is high. Points of a run use their own snapshot like any other point. A
 factory point that starts while the previous run is still being divided or written starts no run, which an
 assertion flags.
 
@@ -245,5 +253,6 @@ the next run.
 The results are written as one group. The writing waits until no snapshot is queued or running, and from then on
 no queued snapshot starts and no swap takes effect until the group is complete. A point start during the group still
 clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after the group, reads the copy that becomes
-active. A table load must not write while such a deferred swap waits, which an assertion checks. The group takes
+active. A table load must not write while such a deferred swap waits, which an assertion checks. lrp_dma refuses a TABLE
+descriptor with CAL_BUSY while ``o_factory_active`` is high, so no load starts during a run. The group takes
 3 cycles per written channel. Read-back requests wait while the group uses the active copy.

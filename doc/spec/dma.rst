@@ -62,7 +62,7 @@ empty for a claim when ``NEXT == DESC_HEAD`` or ``SIZE == 0``.
      - DONE, written as 1
    * - w3
      - 3:1
-     - code: 0 OK, 1 WRONG_TYPE, 2 SHORT, 3 MISALIGNED
+     - code: 0 OK, 1 WRONG_TYPE, 2 SHORT, 3 MISALIGNED, 4 CAL_BUSY
    * - w3
      - 15:4
      - written as 0
@@ -99,8 +99,12 @@ Checks are made in the order of the table, and the first that fails gives the co
    * - TABLE
      - ``w1 < 4288``
      - SHORT
+   * - TABLE
+     - ``i_factory_active`` high in the cycle the descriptor is taken up
+     - CAL_BUSY
 
-A POINT descriptor with any code other than OK is written back with that code, and the point
+``i_factory_active`` is the value CAL_CTRL.FACTORY reads (a factory run requested or busy), so a
+table load can never replace the results of a run. A POINT descriptor with any code other than OK is written back with that code, and the point
 that claimed it is dropped and counted. A TABLE descriptor that fails a check is written back
 with its code and not executed. A dump point needs 4,096 bytes of records and 270,336 bytes of
 histograms (see Dump mode).
@@ -153,6 +157,12 @@ A TABLE descriptor that passes its checks is executed by reading its 1,072-word 
 ``o_tbl_load_done`` pulses in the cycle after the last word, and the descriptor is then queued
 for write-back with code OK. A load ended by an AXI error gives no ``o_tbl_load_done``, so the
 incomplete shadow is never swapped in.
+
+No image burst is requested while ``i_tbl_hold`` is high. lrp_cal raises it from the cycle after
+``o_tbl_load_start`` until every coefficient snapshot queued or running at the load start has
+ended, so the first word waits for them while the load start itself is not delayed. Holding the
+read rather than the words keeps the R channel free, and the hold lasts at most four snapshots
+(about 640 cycles).
 
 Records
 -------

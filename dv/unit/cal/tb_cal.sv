@@ -32,6 +32,10 @@ module tb_cal;
   logic                        cal_err;
   logic       [  CHANNELS-1:0] cal_fail;
   logic                        drift_pulse;
+  logic                        tbl_hold;
+  logic                        factory_req;
+  logic                        factory_start;
+  logic                        factory_active;
 
   always #1 clk = !clk;
 
@@ -52,12 +56,15 @@ module tb_cal;
       .i_tbl_wr_valid  (tbl_wr_valid),
       .i_tbl_wr        (tbl_wr),
       .i_tbl_load_done (tbl_load_done),
+      .o_tbl_hold      (tbl_hold),
       .i_tbl_rd_req    (tbl_rd_req),
       .i_tbl_rd_addr   (tbl_rd_addr),
       .i_tbl_rd_shadow (tbl_rd_shadow),
       .o_tbl_rd_valid  (tbl_rd_valid),
       .o_tbl_rd_data   (tbl_rd_data),
-      .i_factory_start (1'b0),
+      .i_factory_req   (factory_req),
+      .i_factory_start (factory_start),
+      .o_factory_active(factory_active),
       .i_target_t      (tgt),
       .o_shadow_ready  (shadow_ready),
       .o_factory_busy  (factory_busy),
@@ -76,6 +83,8 @@ module tb_cal;
   int unsigned        lost_points = 0;
   int unsigned        lone_points = 0;
   int                 cycles = 0;
+  int                 load_words = 0;
+  int                 held_loads = 0;
 
   // table model: two copies, index of the active one, shadow ready
   logic        [31:0] table_model         [       2]           [   TBL_WORDS];
@@ -114,6 +123,7 @@ module tb_cal;
   int                 fixed_shift;
   int                 fixed_value;
   bit                 factory_last = 0;
+  bit                 factory_first = 0;
   longint             fac_sum             [CHANNELS];
   int                 fac_count           [CHANNELS];
   int                 fac_points;
@@ -302,9 +312,14 @@ module tb_cal;
     logic [31:0] image[TBL_WORDS];
     random_image(image);
     tbl_load_start <= 1'b1;
+    load_words = 0;
     @(posedge clk);
     tbl_load_start <= 1'b0;
     ready = 0;
+    // the first word waits for the snapshots that were in flight at the start
+    @(posedge clk);
+    if (tbl_hold) held_loads++;
+    while (tbl_hold) @(posedge clk);
     for (int i = 0; i < TBL_WORDS; i++) begin
       while ($urandom_range(
           0, 3
@@ -316,6 +331,7 @@ module tb_cal;
       tbl_wr.addr  <= TBL_ADDR_W'(i);
       tbl_wr.data  <= image[i];
       table_model[1-active][i] = image[i];
+      load_words = i + 1;
       @(posedge clk);
     end
     tbl_wr_valid  <= 1'b0;
@@ -395,8 +411,10 @@ module tb_cal;
     ctx[c].factory_last <= factory_last;
     point_start <= 1'b1;
     point_ctx <= CTX_W'(c);
+    factory_start <= factory_first;
     @(posedge clk);
     point_start <= 1'b0;
+    factory_start <= 1'b0;
     if (ready) begin
       active = 1 - active;
       ready  = 0;
@@ -493,6 +511,11 @@ module tb_cal;
     fac_points  = 0;
     done_pulses = 0;
     err_pulses  = 0;
+    // the request comes some cycles ahead of the first point
+    factory_req <= 1'b1;
+    @(posedge clk);
+    factory_req <= 1'b0;
+    repeat ($urandom_range(0, 20)) @(posedge clk);
     for (int p = 0; p < points; p++) begin
       ref_res_t r;
       int temp;
@@ -501,16 +524,24 @@ module tb_cal;
       temp = base + (k << shift) + $urandom_range(0, (1 << shift) - 1) - (1 << (shift - 1));
       if (move && p == points / 2) temp = base + (((k + 8) % 16) << shift);
       if (temp < 0) temp = 0;
-      factory_on   = 1;
-      factory_last = p == points - 1;
+      factory_on    = 1;
+      factory_first = p == 0;
+      factory_last  = p == points - 1;
       fixed_temp   = 1;
       fixed_base   = base;
       fixed_shift  = shift;
       fixed_value  = temp;
       start_point(c, first_p + p);
-      fixed_temp   = 0;
-      factory_on   = 0;
-      factory_last = 0;
+      fixed_temp    = 0;
+      factory_on    = 0;
+      factory_first = 0;
+      factory_last  = 0;
+      // a second request while the run is busy changes nothing
+      if (p == 1) begin
+        factory_req <= 1'b1;
+        @(posedge clk);
+        factory_req <= 1'b0;
+      end
       repeat (SNAP_CYCLES) @(posedge clk);
       send_reference(c, first_p + p);
       r = last_ref;
@@ -576,6 +607,29 @@ module tb_cal;
     end
   endtask
 
+  // three starts queue their snapshots on one copy, a fourth start swaps in a new table, and the next load
+  // begins at once; its first write must wait until all four snapshots have ended
+  task automatic snapshot_race(int first_p);
+    fork
+      load_table();
+      begin
+        while (load_words < TBL_WORDS - 40) @(posedge clk);
+        for (int i = 0; i < 3; i++) begin
+          start_point(i, first_p + i);
+          repeat ($urandom_range(0, 4)) @(posedge clk);
+        end
+      end
+    join
+    start_point(3, first_p + 3);
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+    load_table();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      send_reference(c, first_p + c);
+      repeat (10) @(posedge clk);
+      send_items(c);
+    end
+  endtask
+
   task automatic send_items(int c);
     int n;
     n = $urandom_range(20, 120);
@@ -608,6 +662,24 @@ module tb_cal;
     end
     meas_valid <= 1'b0;
   endtask
+
+  // CAL_CTRL.FACTORY as read: 1 from the cycle after an accepted request until FACTORY_BUSY falls
+  bit fac_read_model = 0;
+  bit fac_busy_before = 0;
+  int fac_read_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fac_busy_before && !factory_busy) fac_read_model = 0;
+      fac_read_checks++;
+      if (factory_active !== fac_read_model) begin
+        errors++;
+        if (errors < 20) $error("factory active %0d, expected %0d", factory_active, fac_read_model);
+      end
+      if (factory_req && !fac_read_model) fac_read_model = 1;
+      fac_busy_before = factory_busy;
+    end
+  end
 
   // checker
   always @(posedge clk) begin
@@ -657,6 +729,8 @@ module tb_cal;
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
     tbl_rd_shadow = 1'b0;
+    factory_req = 1'b0;
+    factory_start = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -707,6 +781,14 @@ module tb_cal;
     end
     send_items((POINTS - 1) % CONTEXTS);
     repeat (60) @(posedge clk);
+
+    held_loads = 0;
+    for (int r = 0; r < 3; r++) snapshot_race(POINTS + 100 + 4 * r);
+    checks++;
+    if (held_loads != 3) begin
+      errors++;
+      $error("%0d of 3 loads after queued snapshots were held", held_loads);
+    end
     checks++;
     if (done_pulses != 0 || err_pulses != 0 || factory_busy) begin
       errors++;
@@ -728,8 +810,8 @@ module tb_cal;
       $error("drift pulses %0d, expected %0d", drift_pulses, drift_points);
     end
     $display(
-        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
-        checks, echo_checks, errors, drift_points, clamped_points, lost_points, lone_points,
+        "tb_cal: %0d checks (%0d ranges, %0d factory reads), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
+        checks, echo_checks, fac_read_checks, errors, drift_points, clamped_points, lost_points, lone_points,
         factory_written);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");

@@ -47,6 +47,8 @@ module tb_lrp_dma;
   logic tbl_wr_valid;
   tbl_wr_t tbl_wr;
   logic tbl_load_done;
+  logic tbl_hold = 1'b0;
+  logic factory_active = 1'b0;
 
   // axi
   logic awvalid;
@@ -122,6 +124,8 @@ module tb_lrp_dma;
       .o_tbl_wr_valid  (tbl_wr_valid),
       .o_tbl_wr        (tbl_wr),
       .o_tbl_load_done (tbl_load_done),
+      .i_tbl_hold      (tbl_hold),
+      .i_factory_active(factory_active),
       .o_awvalid       (awvalid),
       .i_awready       (awready),
       .o_awid          (awid),
@@ -519,6 +523,7 @@ module tb_lrp_dma;
       end
       if (tbl_wr_valid) begin
         check(tbl_active, "table write inside a load");
+        check(!tbl_hold, "no table write while held");
         check(tbl_wr.addr == TBL_ADDR_W'(tbl_idx) && tbl_wr.data == tbl_image[tbl_idx], $sformatf(
               "table word %0d: addr %0d data %08x, expected %08x",
               tbl_idx,
@@ -1032,6 +1037,38 @@ module tb_lrp_dma;
     publish_head();
     wait_idle("bad table descriptors");
     check(tbl_loads == loads_before + 2, "bad table descriptors not executed");
+
+    // a factory run requested or busy: the table is written back as CAL_BUSY, after the address and length checks
+    factory_active <= 1'b1;
+    table_desc(32'h0006_4000, d_tbl);
+    expect_wb(d_tbl, DESC_CAL_BUSY);
+    post_desc(32'h0006_0008, 32'd4288, 32'h0000_0002);
+    expect_wb('{32'h0006_0008, 32'd4288, 32'h0000_0002}, DESC_MISALIGNED);
+    post_desc(32'h0006_0000, 32'd4000, 32'h0000_0002);
+    expect_wb('{32'h0006_0000, 32'd4000, 32'h0000_0002}, DESC_SHORT);
+    new_point_desc(d);
+    publish_head();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("table descriptors during a factory run");
+    check(tbl_loads == loads_before + 2, "no table executed during a factory run");
+    factory_active <= 1'b0;
+
+    // the calibration unit holds the first write of a load; the image is read only after the release
+    table_desc(32'h0006_8000, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    publish_head();
+    n = 0;
+    while (!tbl_load_start) begin
+      @(posedge i_clk);
+      n++;
+      if (n > 100000) $fatal(1, "held table load did not start");
+    end
+    tbl_hold <= 1'b1;
+    repeat (200 + $urandom_range(0, 300)) @(posedge i_clk);
+    check(tbl_active && tbl_idx == 0, "held table load has written nothing");
+    tbl_hold <= 1'b0;
+    wait_idle("held table load");
+    check(tbl_loads == loads_before + 3, "held table load completes after the release");
 
     // flush while disarmed and idle
     running <= 1'b0;
