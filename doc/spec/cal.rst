@@ -89,8 +89,12 @@ Coefficient snapshot
 At every point start the context's coefficient set is filled from the copy that is active after any swap of that
 cycle. The set is complete 158 cycles after the point start cycle, long before the point's reference result or
 records can arrive. Point starts that come while a snapshot runs are queued (up to four) and served in order, each
-reading the copy that was active after its own start. A table load that begins before such a queued snapshot has read
-its copy would overwrite it. This needs two point starts less than 160 cycles apart and is flagged by an assertion.
+reading the copy that was active after its own start. A later start can swap that copy into the shadow, which a
+table load then rewrites. At ``i_tbl_load_start`` the number of snapshots queued or running is therefore taken into a
+count, which falls as each of them ends, and ``o_tbl_hold`` is high while it is nonzero. lrp_dma requests no image
+burst while ``o_tbl_hold`` is high. Snapshots that start after the load start need no wait, because a load clears
+SHADOW_READY and so blocks every swap until it is done. An assertion checks that no table word is written while
+``o_tbl_hold`` is high.
 The temperature code, T_BASE and T_SHIFT are those of the context. A T_SHIFT above 8 is used as 8.
 
 With d = temp - T_BASE (signed), S = T_SHIFT and L = 15 * 2^S:
@@ -132,15 +136,22 @@ nominal difference. The nominal reference time t_nom = floor((nom64_i + nom65_i)
 Drift filter
 ------------
 
-The filter value f is held with 12 extra fractional bits (1/65536 LSB, 34 bits signed) together with a valid bit.
-Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points are handled in sweep order.
+The filter follows the deviation e = t_ref - t_nom of the measured reference time from the nominal of the point's
+own coefficient set, so a change of temperature is followed at once by the table and the filter removes only the
+slow residual. The filter value f is held with 12 fractional bits below 1/16 LSB (1/65536 LSB, 34 bits signed)
+together with a valid bit. Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points
+are handled in sweep order.
 
 * TRACK = 0: t_use = t_ref. DRIFT = 0.
 * TRACK = 1 and REF_LOST: t_use = t_ref (the nominal), the filter is neither used nor changed, DRIFT = 0.
-* TRACK = 1 with a reference: if the filter is not valid, f := 4096 t_ref and it becomes valid; otherwise
-  f := f + ((4096 t_ref - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
-  Then t_use = (f + 2048) >>> 12, and DRIFT = \|t_use - t_nom\| > TRACK_MARGIN. A point with DRIFT pulses
+* TRACK = 1 with a reference: if the filter is not valid, f := 4096 e and it becomes valid; otherwise
+  f := f + ((4096 e - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
+  Then d = (f + 2048) >>> 12, t_use = t_nom + d and DRIFT = \|d\| > TRACK_MARGIN. A point with DRIFT pulses
   ``o_drift`` once.
+
+The register holds f + 2048, so d is its upper bits and needs no add. The path has nine stages: capture, sums,
+reference time, deviation, step, scaled step with the low half of the update, the high half, rounding, and t_use
+with the margin check.
 
 REF_FAULT of the point is set when its missing or double pulse count is nonzero.
 
@@ -200,16 +211,20 @@ FLOOR_HIT       item's channel flags
 FACTORY         context factory bit
 ==============  ====================================================================
 
-The items of a point must come after the point's reference result has been handled, which is complete 9 cycles after
-``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
+The items of a point must come after the point's reference result has been handled, which is complete 10 cycles
+after ``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
 
 Factory mode
 ------------
 
 A factory run is made of the points whose context has the FACTORY bit; the point with FACTORY_LAST ends it.
-lrp_regs sets both bits at point start, so ``i_factory_start`` is not used. The run begins in the cycle after the
-start of its first point, which clears every sum and count, and ``o_factory_busy`` is high from the following cycle
-until the results are written. Points of a run use their own snapshot like any other point. A
+lrp_regs sets both bits at point start. The run begins in the cycle after the start of its first point, which
+clears every sum and count, and ``o_factory_busy`` is high from the following cycle until the results are written.
+
+``o_factory_active`` is the value CAL_CTRL.FACTORY reads, for the CAL_BUSY check of lrp_dma. It rises in the cycle
+after ``i_factory_req`` (a CAL_CTRL write of FACTORY = 1 that lrp_regs accepts, decoded in lrp_top) unless it is
+already high, and stays high through the start cycle of the run's first point (``i_factory_start``) and the cycle
+after it, and then while ``o_factory_busy`` is high. Points of a run use their own snapshot like any other point. A
 factory point that starts while the previous run is still being divided or written starts no run, which an
 assertion flags.
 
@@ -238,5 +253,6 @@ the next run.
 The results are written as one group. The writing waits until no snapshot is queued or running, and from then on
 no queued snapshot starts and no swap takes effect until the group is complete. A point start during the group still
 clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after the group, reads the copy that becomes
-active. A table load must not write while such a deferred swap waits, which an assertion checks. The group takes
+active. A table load must not write while such a deferred swap waits, which an assertion checks. lrp_dma refuses a TABLE
+descriptor with CAL_BUSY while ``o_factory_active`` is high, so no load starts during a run. The group takes
 3 cycles per written channel. Read-back requests wait while the group uses the active copy.
