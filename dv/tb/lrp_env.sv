@@ -473,17 +473,22 @@ package lrp_env_pkg;
     function void monitor_axi();
       while (axi.rstart.size() > 0) begin
         axi_rburst_t s = axi.rstart.pop_front();
-        foreach (model.table_bufs[i])
-        if (s.addr == model.table_bufs[i]) begin
-          model.table_load_begin(s.addr);
-          table_starts++;
-          if ($test$plusargs("dbg_apb")) $display("table load of 0x%08h begins at cycle %0d", s.addr, vif.cycle);
-        end
         if ($test$plusargs("dbg_apb") && s.len == 1)
           $display("descriptor read 0x%08h at cycle %0d", s.addr, vif.cycle);
       end
       while (axi.rdone.size() > 0) begin
         axi_rburst_t s = axi.rdone.pop_front();
+        // the load starts once its descriptor is read, although the image may wait for snapshots
+        foreach (model.table_descs[i])
+        if (s.len == 1 && s.addr == model.table_descs[i]) begin
+          model.table_load_begin(model.table_desc_bufs[i]);
+          table_starts++;
+          if ($test$plusargs("dbg_apb"))
+            $display("table load of 0x%08h begins at cycle %0d", model.table_desc_bufs[i], vif.cycle);
+          model.table_descs.delete(i);
+          model.table_desc_bufs.delete(i);
+          break;
+        end
         foreach (model.table_bufs[i]) begin
           bit [31:0] t = model.table_bufs[i];
           if (s.addr <= t + TBL_IMAGE_BYTES - 16 && s.addr + 16 * s.len > t + TBL_IMAGE_BYTES - 16) begin

@@ -151,6 +151,8 @@ package lrp_model_pkg;
     bit shadow_ready;
     bit tbl_unknown;
     bit [31:0] table_bufs[$];
+    bit [31:0] table_descs[$];
+    bit [31:0] table_desc_bufs[$];
 
     // scenario counts, for tests that must reach a case
     int unsigned stat[string];
@@ -281,6 +283,8 @@ package lrp_model_pkg;
       fact_pending = 0;
       fact_fail = 0;
       table_bufs.delete();
+      table_descs.delete();
+      table_desc_bufs.delete();
     endfunction
 
     // registers
@@ -734,11 +738,15 @@ package lrp_model_pkg;
       wb.check_point_field = 1;
       wb.is_table = 1;
       wb_q.push_back(wb);
-      if (code == DESC_OK) table_bufs.push_back(a);
+      if (code == DESC_OK) begin
+        table_bufs.push_back(a);
+        table_descs.push_back(wb.addr);
+        table_desc_bufs.push_back(a);
+      end
       tail = (tail + 1) % size;
     endfunction
 
-    // a load begins when its first read is seen, and is ready after its last beat
+    // a load begins when its descriptor has been read, and is ready after the last beat of its image
     function void table_load_begin(bit [31:0] a);
       if (shadow_ready) shadow_ready = 0;
     endfunction

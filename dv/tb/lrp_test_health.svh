@@ -215,11 +215,11 @@
       stream.shot_period = 0;
       arm();
       sync_shot();
-      for (int s = 0; s < 3 * 8; s++) begin
+      for (int s = 0; s < 3 * HEALTH_SHOTS; s++) begin
         bit [31:0] none[$];
         new_shot(none, 2);
       end
-      wait_markers(1 + npts * HEALTH_SHOTS + 1 + 2 * 8 + 1);
+      wait_markers(1 + npts * HEALTH_SHOTS + 1 + 2 * HEALTH_SHOTS + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();

@@ -1468,7 +1468,8 @@
     // factory results, a point start and a pending table swap close together
     task t_factory_atomic();
       lrp_table tb;
-      dv_point p3;
+      dv_point p2;
+      bit [31:0] a;
       int period = 1040 + $urandom_range(80, 0);
       int written = 0;
       longint lead;
@@ -1481,34 +1482,44 @@
       scene_surfaces(1, 1, 8.0, 12.0, 0.001);
       bring_up(frame(8, 4), gate_reg(24, 1023));
       write(REG_CAL_TARGET, 1600);
-      write(REG_CAL_SHOTS, 16);
+      write(REG_CAL_SHOTS, 8);
       write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
-      // the second table waits behind the descriptors of points 0 and 1 and loads during point 2
+
+      // The second table is taken before the run is requested, because a TABLE descriptor taken during a run is
+      // refused. Its last beat is held until point 1, so its swap waits for the start of point 2, which in turn
+      // waits for the sweep of point 0, the whole run.
       tb = fw.make_table(plant, 0, 8, 3);
       for (int i = 0; i < 1056; i++) tb.w[i][15:0] = tb.w[i][15:0] + 16'd40;
-      post_points(2);
+      a = fw.next_buf;
+      axi.hold_lo.push_back(a + TBL_IMAGE_BYTES - 16);
+      axi.hold_hi.push_back(a + TBL_IMAGE_BYTES - 1);
+      axi.hold_hit = 0;
       fw.post_table(tb);
-      post_points(3);
+      while (!axi.hold_hit && vif.cycle < max_cycles) cycles(10);
       write(REG_CAL_CTRL, 32'h0000_0341);
+      post_points(3);
       stream.shot_period = period;
       arm();
       sync_shot();
-      plant_shots(4 * 8);
-      wait_markers(1 + 3 * 8 + 1);
+      plant_shots(3 * 8);
+      wait_point_mid(1, 8);
+      axi.hold_lo.delete();
+      axi.hold_hi.delete();
+      wait_markers(1 + 2 * 8 + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
       check_counters(0);
-      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
       check(model.int_must[IRQ_CAL_DONE], "the factory run never ended");
-      if (model.points.size() < 4 || model.fact_done_cycle < 0) return;
-      p3 = model.points[3];
-      check(p3.tbl.w[16 * 3] == tb.w[16 * 3] && model.points[2].tbl.w[16 * 3] != tb.w[16 * 3],
-            "model: the second table should reach point 3 and not point 2");
+      if (model.points.size() < 3 || model.fact_done_cycle < 0) return;
+      p2 = model.points[2];
+      check(p2.tbl.w[16 * 3] == tb.w[16 * 3] && model.points[1].tbl.w[16 * 3] != tb.w[16 * 3],
+            "model: the second table should reach point 2 and not point 1");
       foreach (model.fact_fail[ch]) if (!model.fact_fail[ch]) written++;
       check(written > 60, $sformatf("model: only %0d channels written by the factory run", written));
-      lead = model.fact_done_cycle - p3.start_cycle;
-      $display("factory_atomic: shot period %0d, point 3 started %0d cycles before the results were seen, group of %0d channels",
+      lead = model.fact_done_cycle - p2.start_cycle;
+      $display("factory_atomic: shot period %0d, point 2 started %0d cycles before the results were seen, group of %0d channels",
                period, lead, written);
 
       // the active copy afterwards, against the table with the results and the plain second table
@@ -1520,7 +1531,7 @@
         write(REG_TBL_ADDR, words[i]);
         apb.read(REG_TBL_DATA, d);
         if (d != model.active.w[words[i]]) match_active = 0;
-        if (d != p3.tbl.w[words[i]]) match_swapped = 0;
+        if (d != p2.tbl.w[words[i]]) match_swapped = 0;
       end
       // a start well before the group lets the group write the new active copy; a start after the group swaps
       // the results away; in between either is allowed, a mix never
