@@ -169,11 +169,13 @@ package lrp_bfm_pkg;
 
   // apb master
 
+  // at_cycle: the earliest setup cycle, 0 for at once
   typedef struct {
     int id;
     bit write;
     bit [11:0] addr;
     bit [31:0] data;
+    longint at_cycle;
   } apb_req_t;
 
   typedef struct {
@@ -237,6 +239,9 @@ package lrp_bfm_pkg;
     function void drive(bit live);
       if (!live) begin
         state = 0;
+        vif.psel <= 0;
+        vif.penable <= 0;
+      end else if (state == 0 && q.size() > 0 && q[0].at_cycle > vif.cycle) begin
         vif.psel <= 0;
         vif.penable <= 0;
       end else if (state == 0 && q.size() > 0) begin
@@ -340,6 +345,12 @@ package lrp_bfm_pkg;
     bit [31:0] hold_hi[$];
     bit hold_hit;
 
+    // the B response of the burst at b_hold_addr is given no earlier than cycle b_at
+    bit b_hold;
+    bit [31:0] b_hold_addr;
+    longint b_at;
+    axi_b_t bdone[$];
+
     axi_addr_t awq[$];
     bit [127:0] wq_data[$];
     bit [15:0] wq_strb[$];
@@ -385,6 +396,7 @@ package lrp_bfm_pkg;
       wdone.delete();
       rdone.delete();
       rstart.delete();
+      bdone.delete();
     endfunction
 
     function bit is_err(bit [31:0] a, int beats);
@@ -438,6 +450,9 @@ package lrp_bfm_pkg;
         wq_last.push_back(vif.wlast);
       end
       if (p_b && vif.bready) begin
+        axi_b_t b = bq[0];
+        b.due = vif.cycle;
+        bdone.push_back(b);
         void'(bq.pop_front());
         b_outstanding--;
         p_b = 0;
@@ -526,7 +541,9 @@ package lrp_bfm_pkg;
       vif.awready <= !fz && roll(aw_stall);
       vif.wready <= !fz && roll(w_stall);
       vif.arready <= !fz && roll(ar_stall) && (arq.size() == 0);
-      if (!p_b && bq.size() > 0 && bq[0].due <= vif.cycle && !fz && roll(b_stall)) p_b = 1;
+      if (!p_b && bq.size() > 0 && bq[0].due <= vif.cycle && !fz && roll(b_stall) &&
+          !(b_hold && bq[0].addr == b_hold_addr && vif.cycle < b_at))
+        p_b = 1;
       vif.bvalid <= p_b;
       vif.bid <= 0;
       vif.bresp <= p_b ? bq[0].resp : 2'b00;

@@ -307,6 +307,7 @@ package lrp_env_pkg;
                 "write-back 0x%08h status %08h, expected low half %04h", d.addr, d.data[0][127:96],
                 e.w[3][15:0]));
         model.int_must[IRQ_DESC_DONE] = 1;
+        model.wb_b_pending++;
         if (e.pt != null && e.pt.state == PT_CLAIMED) begin
           check(model.claim_q.size() > 0 && model.claim_q[0] == e.pt,
                 $sformatf("point %0d written back out of order", e.pt.num));
@@ -385,6 +386,7 @@ package lrp_env_pkg;
         model.now = vif.cycle;
         if (!vif.rst_n) model.reset();
         if (vif.rst_n) begin
+          model.apply_flush();
           // register writes of this cycle count for a point starting now, ARM only from the next
           apb.sample();
           monitor_apb();
@@ -423,6 +425,7 @@ package lrp_env_pkg;
     endtask
 
     longint low_start = -1;
+    longint last_wb_b_cycle = -1;
 
     function void monitor_ports();
       bit rdy = vif.tdc_ready[0];
@@ -498,6 +501,13 @@ package lrp_env_pkg;
             model.table_bufs.delete(i);
             break;
           end
+        end
+      end
+      while (axi.bdone.size() > 0) begin
+        axi_b_t b = axi.bdone.pop_front();
+        if (sb.in_ring(b.addr) && model.wb_b_pending > 0) begin
+          model.wb_b_pending--;
+          last_wb_b_cycle = b.due;
         end
       end
       while (axi.wdone.size() > 0) begin

@@ -174,6 +174,8 @@ package lrp_model_pkg;
     localparam int CNT_REF_MISSING = 11;
     localparam int CNT_REF_DOUBLE = 12;
     bit arm_pending;
+    bit flush_pending;
+    int wb_b_pending;
     int health_chan;
     int stuck_chan;
     int stuck_n[64];
@@ -257,6 +259,8 @@ package lrp_model_pkg;
       foreach (stuck_n[ch]) stuck_n[ch] = 0;
       armed = 0;
       arm_pending = 0;
+      flush_pending = 0;
+      wb_b_pending = 0;
       synced = 0;
       cur = null;
       track_valid = 0;
@@ -337,7 +341,7 @@ package lrp_model_pkg;
     endfunction
 
     function bit dma_idle();
-      return (wb_q.size() == 0) && (claim_q.size() == 0);
+      return (wb_q.size() == 0) && (claim_q.size() == 0) && (wb_b_pending == 0);
     endfunction
 
     function bit in_flight();
@@ -373,7 +377,7 @@ package lrp_model_pkg;
           // ARM acts from the next cycle, after the markers of this one
           regs[REG_CTRL] = {31'b0, d[0]};
           arm_pending = 1;
-          if (d[1]) ring_flush();
+          flush_pending = d[1];
           if (d[2]) err_clear();
         end
         REG_CAL_CTRL: begin
@@ -830,6 +834,13 @@ package lrp_model_pkg;
     function bit mem_error_in(bit [31:0] a, int len);
       foreach (err_lo[i]) if (a + len > err_lo[i] && a <= err_hi[i]) return 1;
       return 0;
+    endfunction
+
+    // a flush is decided with the state of the cycle after its access cycle
+    function void apply_flush();
+      if (!flush_pending) return;
+      flush_pending = 0;
+      ring_flush();
     endfunction
 
     function void ring_flush();

@@ -1598,6 +1598,7 @@
         "table_snapshot_race": t_table_snapshot_race();
         "table_during_factory": t_table_during_factory();
         "temp_status_reset": t_temp_status_reset();
+        "flush_outcome": t_flush_outcome();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
