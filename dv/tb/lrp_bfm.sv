@@ -135,10 +135,12 @@ package lrp_bfm_pkg;
         else if (idx0 < s.words.size()) begin
           if ($urandom_range(99, 0) >= idle_pct) fill(s, idx0, 0, 4);
         end else if (s.send_marker) begin
-          pres_mrk = 1;
-          if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
-              $urandom_range(99, 0) < share_pct)
-            fill(shots[1], idx1, 1, 4);
+          if (vif.cycle >= s.marker_at) begin
+            pres_mrk = 1;
+            if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
+                $urandom_range(99, 0) < share_pct)
+              fill(shots[1], idx1, 1, 4);
+          end
         end else begin
           void'(shots.pop_front());
           idx0 = 0;

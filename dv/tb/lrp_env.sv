@@ -387,6 +387,7 @@ package lrp_env_pkg;
         if (!vif.rst_n) model.reset();
         if (vif.rst_n) begin
           model.apply_flush();
+          if (model.fact_pending && model.fact_end_at >= 0 && vif.cycle >= model.fact_end_at) model.factory_done();
           // register writes of this cycle count for a point starting now, ARM only from the next
           apb.sample();
           monitor_apb();

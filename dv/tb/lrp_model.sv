@@ -205,6 +205,8 @@ package lrp_model_pkg;
     bit fact_pending;
     int fact_offset[66];
     longint fact_done_cycle = -1;
+    // a test that knows the end cycle of a run sets it here, otherwise the end is seen by the interrupt
+    longint fact_end_at = -1;
 
     function void note(string name);
       if (stat.exists(name)) stat[name]++;

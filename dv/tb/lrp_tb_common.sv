@@ -32,6 +32,8 @@ package lrp_tb_common_pkg;
     bit [7:0] tag;
     bit send_marker = 1;
     int unsigned gap_before = 0;
+    // the marker is presented no earlier than this cycle
+    longint marker_at = 0;
   endclass
 
   // one calibration table image

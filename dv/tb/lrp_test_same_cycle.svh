@@ -167,3 +167,122 @@
       check_counters();
       check(sb.points_checked == 2, $sformatf("%0d points delivered, expected 2", sb.points_checked));
     endtask
+
+    // shots of the cal_err_start rounds, kept so that the second round repeats the first exactly
+    typedef bit [31:0] word_list_t[$];
+    word_list_t err_shots[$];
+
+    // one round: a two-point factory run over two breakpoints ends with CAL_ERR in cycle e. In the second round a
+    // FACTORY = 1 write has access cycle e and the closing marker of the next point is in e, so that point starts
+    // the new run in e + 1. Returns the anchor (closing marker of the run's last point) and e.
+    task err_round(int round, longint delta, output longint anchor, output longint e);
+      tb_shot hold;
+      longint irq_cycle = -1;
+      longint m0 = stream.sent_markers;
+      reset();
+      stream.idle_pct = 0;
+      stream.sparse_lanes = 0;
+      stream.shot_period = 800;
+      axi.r_lat_max = 1;
+      axi.b_lat_max = 1;
+      temp.code = 6 * 256;
+      cycles(4);
+      wait_init();
+      fw.setup_ring(16);
+      load_table(fw.make_table(plant, 0, 8));
+      write(REG_FRAME_CFG, frame(8, 4));
+      write(REG_FRAME_GATE, gate_reg(24, 1023));
+      write(REG_REF_WIN, gate_reg(0, 400));
+      write(REG_CAL_TARGET, 1600);
+      write(REG_CAL_SHOTS, 16);
+      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
+      write(REG_CAL_CTRL, 32'h0000_0341);
+      post_points(6);
+      arm();
+      sync_shot();
+      for (int s = 0; s < 5 * 8; s++) begin
+        bit [31:0] words[$];
+        if (round == 0) begin
+          plant.gen_shot(tag, words);
+          err_shots.push_back(words);
+        end else begin
+          words = err_shots[s];
+          foreach (words[i]) words[i][29:22] = tag;
+        end
+        new_shot(words, 0);
+        if (s == 3 * 8 - 1) begin
+          hold = stream.shots[$];
+          hold.marker_at = 64'h7fff_ffff_ffff_ffff;
+        end
+      end
+
+      // point 1 starts at the next breakpoint, so the run ends with an error
+      wait_markers(m0 + 1 + 4);
+      temp.code = 8 * 256;
+      wait_markers(m0 + 1 + 2 * 8);
+      anchor = stream.last_marker_cycle;
+      e = anchor + delta;
+      if (round == 1) begin
+        int wid;
+        int ids[5];
+        apb_done_t d[5];
+        bit [11:0] regs[5] = '{REG_CAL_STATUS, REG_CAL_STATUS, REG_CAL_CTRL, REG_INT_STATUS, REG_CAL_FAIL2};
+        model.fact_end_at = e;
+        hold.marker_at = e;
+        wid = apb_at(1, REG_CAL_CTRL, 32'h0000_0341, e - 1);
+        foreach (ids[i]) ids[i] = apb_at(0, regs[i], 0, e + 1 + 2 * i);
+        while (vif.cycle < e + 20) begin
+          @(posedge vif.clk);
+          if (vif.irq && irq_cycle < 0) irq_cycle = vif.cycle;
+        end
+        foreach (ids[i]) apb_wait(ids[i], d[i]);
+        begin
+          apb_done_t w;
+          apb_wait(wid, w);
+          check(w.cycle == e && !w.err, $sformatf("FACTORY write in cycle %0d (PSLVERR %0d), planned %0d", w.cycle,
+                                                  w.err, e));
+        end
+        check(stream.last_marker_cycle == e, $sformatf("closing marker in cycle %0d, planned %0d",
+                                                       stream.last_marker_cycle, e));
+        check(irq_cycle == e + 2, $sformatf("o_irq rose in cycle %0d, expected %0d from the first round",
+                                            irq_cycle, e + 2));
+        check(d[0].rdata[2:0] == 3'b100, $sformatf("CAL_STATUS %08h in cycle e + 1: expected FACTORY_ERR 1, busy 0",
+                                                    d[0].rdata));
+        check(d[1].rdata[2:0] == 3'b001, $sformatf("CAL_STATUS %08h in cycle e + 3: expected FACTORY_ERR 0, busy 1",
+                                                    d[1].rdata));
+        check(d[2].rdata == 32'h0000_0341, $sformatf("CAL_CTRL %08h in cycle e + 5, expected 00000341", d[2].rdata));
+        check(d[3].rdata[IRQ_CAL_ERR] && !d[3].rdata[IRQ_CAL_DONE], $sformatf(
+              "INT_STATUS %03h in cycle e + 7: expected CAL_ERR alone of the two", d[3].rdata));
+        check(d[4].rdata == 3, $sformatf("CAL_FAIL2 %08h in cycle e + 9, expected 3", d[4].rdata));
+        expect_reg(REG_CAL_FAIL0, 32'hffff_ffff, '1, "during the second run");
+        expect_reg(REG_CAL_FAIL1, 32'hffff_ffff, '1, "during the second run");
+        check(model.points.size() == 3 && model.cur != null && model.cur.factory, "model: the point after e starts no run");
+      end else begin
+        while (!vif.irq && vif.cycle < max_cycles) @(posedge vif.clk);
+        e = vif.cycle - 2;
+        hold.marker_at = 0;
+      end
+      wait_markers(m0 + 1 + 4 * 8 + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      quiesce();
+      check_counters(0);
+      model.fact_end_at = -1;
+    endtask
+
+    task t_cal_err_start();
+      longint anchor;
+      longint e;
+      longint delta;
+      max_cycles = 600000;
+      scene_surfaces(1, 1, 8.0, 12.0, 0.001);
+      err_round(0, 0, anchor, e);
+      delta = e - anchor;
+      $display("cal_err_start: the run ended %0d cycles after the closing marker of its last point", delta);
+      check(model.int_must[IRQ_CAL_ERR] && model.fact_k_changed, "cal_err_start: the first run did not end with CAL_ERR");
+      err_round(1, delta, anchor, e);
+      check(model.int_must[IRQ_CAL_DONE] && !model.fact_k_changed && model.points.size() == 5 &&
+            model.points[3].factory && model.points[4].factory, "model: the second run did not cover points 3 and 4");
+      factory_results("after a run started in the cycle after an error run ended");
+      check(sb.points_checked == 10, $sformatf("%0d points delivered, expected 10", sb.points_checked));
+    endtask

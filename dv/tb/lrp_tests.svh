@@ -1599,6 +1599,7 @@
         "table_during_factory": t_table_during_factory();
         "temp_status_reset": t_temp_status_reset();
         "flush_outcome": t_flush_outcome();
+        "cal_err_start": t_cal_err_start();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
