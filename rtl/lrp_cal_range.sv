@@ -39,12 +39,11 @@ module lrp_cal_range
   localparam int U_W = SIG_W + 4;
   localparam int IDX_W = 5;
   localparam int WW_W = 7;
-  localparam int LO_W = 11;
-  localparam int HI_DT_W = DT_W - LO_W;
-  localparam int HI_G_W = GDEV_I_W - LO_W;
+  localparam int SLICES = 3;
+  localparam int SLICE_W = 7;
+  localparam int SUM_W = 2 * SLICE_W + 4;
   localparam int W_SLICE = 3;
   localparam int GDEV_SHIFT = 19;
-  localparam int T_W = 2 * LO_W + 2;
   localparam int X_W = 32;
   localparam int WD_W = WALK_W + 1;
   localparam int WP_W = WD_W + WW_W + 1;
@@ -53,7 +52,8 @@ module lrp_cal_range
   localparam int LATENCY = 1 + DIV_LAT + 9;
 
   typedef logic signed [DT_W-1:0] dt_t;
-  typedef logic signed [T_W-1:0] t_t;
+  typedef logic signed [2*SLICE_W+1:0] slice_prod_t;
+  typedef logic signed [SUM_W-1:0] wsum_t;
   typedef logic signed [X_W-1:0] x_t;
   typedef logic signed [OFFS_I_W-1:0] off_t;
   typedef logic signed [WD_W-1:0] wd_t;
@@ -82,6 +82,11 @@ module lrp_cal_range
   } item_t;
 
   localparam int TAG_BITS = $bits(tag_t);
+
+  // a slice as a signed operand, sign-extended only for the top slice
+  function automatic logic signed [SLICE_W:0] slice_ext(input logic [SLICE_W-1:0] slice, input logic top);
+    return $signed({top && slice[SLICE_W-1], slice});
+  endfunction
   localparam x_t ROUND_HALF = x_t'(2 ** (INTERP_EXTRA - 1));
 
   // stage 1: capture
@@ -208,32 +213,41 @@ module lrp_cal_range
     item_r <= {item_r[TAIL-1:1], item_d};
   end
 
-  // stage 1 after the divider: time difference
-  logic signed [ TREF_W:0] dt_full1_r;
-  logic        [IDX_W-1:0] walk_idx1_r;
-  logic        [ WW_W-1:0] walk_weight1_r;
-  logic        [      2:0] walk_shift1_r;
+  // stage 1 after the divider: reference time of the point
+  logic        [TIME_W-1:0] time1_r;
+  logic signed [TREF_W-1:0] t_use1_r;
+  logic        [ IDX_W-1:0] walk_idx1_r;
+  logic        [  WW_W-1:0] walk_weight1_r;
+  logic        [       2:0] walk_shift1_r;
 
   always_ff @(posedge i_clk) begin
-    dt_full1_r     <= $signed({3'b0, tag_d.meas.time16}) - (TREF_W + 1)'($signed(i_t_use[ctx_d]));
+    time1_r        <= tag_d.meas.time16;
+    t_use1_r       <= i_t_use[ctx_d];
     walk_idx1_r    <= walk_idx;
     walk_weight1_r <= walk_weight;
     walk_shift1_r  <= tag_d.walk_shift;
   end
 
-  // stage 2: saturation
-  dt_t              dt2_r;
-  logic [IDX_W-1:0] walk_idx2_r;
-  logic [ WW_W-1:0] walk_weight2_r;
-  logic [      2:0] walk_shift2_r;
+  // stage 2: time difference, saturated
+  logic signed [ TREF_W:0] dt_full;
+  logic                    dt_high;
+  logic                    dt_low;
+  dt_t                     dt2_r;
+  logic        [IDX_W-1:0] walk_idx2_r;
+  logic        [ WW_W-1:0] walk_weight2_r;
+  logic        [      2:0] walk_shift2_r;
+
+  assign dt_full = $signed({3'b0, time1_r}) - (TREF_W + 1)'(t_use1_r);
+  assign dt_high = !dt_full[TREF_W] && dt_full[TREF_W-1:DT_W-1] != '0;
+  assign dt_low  = dt_full[TREF_W] && dt_full[TREF_W-1:DT_W-1] != '1;
 
   always_ff @(posedge i_clk) begin
-    if (dt_full1_r > (TREF_W + 1)'(2 ** (DT_W - 1) - 1)) begin
+    if (dt_high) begin
       dt2_r <= dt_t'(2 ** (DT_W - 1) - 1);
-    end else if (dt_full1_r < -(TREF_W + 1)'(2 ** (DT_W - 1))) begin
+    end else if (dt_low) begin
       dt2_r <= dt_t'(-(2 ** (DT_W - 1)));
     end else begin
-      dt2_r <= DT_W'(dt_full1_r);
+      dt2_r <= DT_W'(dt_full);
     end
     walk_idx2_r    <= walk_idx1_r;
     walk_weight2_r <= walk_weight1_r;
@@ -251,32 +265,25 @@ module lrp_cal_range
   assign walk_lo = walk_idx2_r[0] ? i_walk_odd : i_walk_even;
   assign walk_hi = walk_idx2_r == IDX_W'(WALK_ENTRIES - 1) ? walk_lo : walk_idx2_r[0] ? i_walk_even : i_walk_odd;
 
-  // each of the four gain products has its own copy of its operands to keep the fanout low,
-  // and the copies carry keep because synthesis would join equal registers again
-  (* keep *)logic        [   LO_W-1:0] ll_dt3_r;
-  (* keep *)logic        [   LO_W-1:0] ll_gain3_r;
-  (* keep *)logic        [   LO_W-1:0] lh_dt3_r;
-  (* keep *)logic signed [ HI_G_W-1:0] lh_gain3_r;
-  (* keep *)logic signed [HI_DT_W-1:0] hl_dt3_r;
-  (* keep *)logic        [   LO_W-1:0] hl_gain3_r;
-  (* keep *)logic signed [HI_DT_W-1:0] hh_dt3_r;
-  (* keep *)logic signed [ HI_G_W-1:0] hh_gain3_r;
-  dt_t                       dt3_r;
-  off_t                      off3_r;
-  logic signed [ WALK_W-1:0] wlo3_r;
-  wd_t                       wdiff3_r;
-  logic        [   WW_W-1:0] walk_weight3_r;
-  logic        [        2:0] walk_shift3_r;
+  // gain and time difference in three slices each, the top slice signed; each of the nine slice products has
+  // its own copy of its operands to keep the fanout low, and the copies carry keep because synthesis would
+  // join equal registers again
+  (* keep *)logic        [SLICES-1:0][SLICES-1:0][SLICE_W-1:0] dt_slice3_r;
+  (* keep *)logic        [SLICES-1:0][SLICES-1:0][SLICE_W-1:0] gain_slice3_r;
+  dt_t                                               dt3_r;
+  off_t                                              off3_r;
+  logic signed [WALK_W-1:0]                          wlo3_r;
+  wd_t                                               wdiff3_r;
+  logic        [  WW_W-1:0]                          walk_weight3_r;
+  logic        [       2:0]                          walk_shift3_r;
 
   always_ff @(posedge i_clk) begin
-    ll_dt3_r       <= dt2_r[LO_W-1:0];
-    ll_gain3_r     <= gain_i[LO_W-1:0];
-    lh_dt3_r       <= dt2_r[LO_W-1:0];
-    lh_gain3_r     <= gain_i[GDEV_I_W-1:LO_W];
-    hl_dt3_r       <= dt2_r[DT_W-1:LO_W];
-    hl_gain3_r     <= gain_i[LO_W-1:0];
-    hh_dt3_r       <= dt2_r[DT_W-1:LO_W];
-    hh_gain3_r     <= gain_i[GDEV_I_W-1:LO_W];
+    for (int i = 0; i < SLICES; i++) begin
+      for (int j = 0; j < SLICES; j++) begin
+        dt_slice3_r[i][j]   <= dt2_r[SLICE_W*i+:SLICE_W];
+        gain_slice3_r[i][j] <= gain_i[SLICE_W*j+:SLICE_W];
+      end
+    end
     dt3_r          <= dt2_r;
     off3_r         <= off_i;
     wlo3_r         <= walk_lo;
@@ -285,23 +292,22 @@ module lrp_cal_range
     walk_shift3_r  <= walk_shift2_r;
   end
 
-  // stage 4: gain and time difference in halves, four products, walk product in two
-  logic        [2*LO_W-1:0] p_ll4_r;
-  logic signed [2*LO_W-1:0] p_lh4_r;
-  logic signed [2*LO_W-1:0] p_hl4_r;
-  logic signed [2*LO_W-3:0] p_hh4_r;
-  dt_t                      dt4_r;
-  off_t                     off4_r;
-  logic signed [WALK_W-1:0] wlo4_r;
-  wp_t                      wp_lo4_r;
-  wp_t                      wp_hi4_r;
-  logic        [       2:0] walk_shift4_r;
+  // stage 4: nine slice products, walk product in two
+  slice_prod_t [SLICES-1:0][SLICES-1:0] prod4_r;
+  dt_t                                  dt4_r;
+  off_t                                 off4_r;
+  logic signed [WALK_W-1:0]             wlo4_r;
+  wp_t                                  wp_lo4_r;
+  wp_t                                  wp_hi4_r;
+  logic        [       2:0]             walk_shift4_r;
 
   always_ff @(posedge i_clk) begin
-    p_ll4_r       <= ll_dt3_r * ll_gain3_r;
-    p_lh4_r       <= $signed({1'b0, lh_dt3_r}) * lh_gain3_r;
-    p_hl4_r       <= hl_dt3_r * $signed({1'b0, hl_gain3_r});
-    p_hh4_r       <= hh_dt3_r * hh_gain3_r;
+    for (int i = 0; i < SLICES; i++) begin
+      for (int j = 0; j < SLICES; j++) begin
+        prod4_r[i][j] <= slice_ext(dt_slice3_r[i][j], i == SLICES - 1) *
+            slice_ext(gain_slice3_r[i][j], j == SLICES - 1);
+      end
+    end
     dt4_r         <= dt3_r;
     off4_r        <= off3_r;
     wlo4_r        <= wlo3_r;
@@ -310,20 +316,20 @@ module lrp_cal_range
     walk_shift4_r <= walk_shift3_r;
   end
 
-  // stage 5: cross products added, walk product combined
-  logic        [2*LO_W-1:0] p_ll5_r;
-  logic signed [  2*LO_W:0] p_mid5_r;
-  logic signed [2*LO_W-3:0] p_hh5_r;
-  dt_t                      dt5_r;
-  off_t                     off5_r;
-  logic signed [WALK_W-1:0] wlo5_r;
-  wp_t                      wprod5_r;
-  logic        [       2:0] walk_shift5_r;
+  // stage 5: products of equal weight 2^(7 k) added, walk product combined
+  wsum_t       [2*SLICES-2:0] wsum5_r;
+  dt_t                        dt5_r;
+  off_t                       off5_r;
+  logic signed [  WALK_W-1:0] wlo5_r;
+  wp_t                        wprod5_r;
+  logic        [         2:0] walk_shift5_r;
 
   always_ff @(posedge i_clk) begin
-    p_ll5_r       <= p_ll4_r;
-    p_mid5_r      <= (2 * LO_W + 1)'(p_lh4_r) + (2 * LO_W + 1)'(p_hl4_r);
-    p_hh5_r       <= p_hh4_r;
+    wsum5_r[0]    <= SUM_W'(prod4_r[0][0]);
+    wsum5_r[1]    <= SUM_W'(prod4_r[0][1]) + SUM_W'(prod4_r[1][0]);
+    wsum5_r[2]    <= SUM_W'(prod4_r[0][2]) + SUM_W'(prod4_r[1][1]) + SUM_W'(prod4_r[2][0]);
+    wsum5_r[3]    <= SUM_W'(prod4_r[1][2]) + SUM_W'(prod4_r[2][1]);
+    wsum5_r[4]    <= SUM_W'(prod4_r[2][2]);
     dt5_r         <= dt4_r;
     off5_r        <= off4_r;
     wlo5_r        <= wlo4_r;
@@ -331,17 +337,17 @@ module lrp_cal_range
     walk_shift5_r <= walk_shift4_r;
   end
 
-  // stage 6: middle and low terms, high term with the time difference, interpolated walk
-  t_t   t6_r;
+  // stage 6: the three low weights, whose sum is shifted down by 19 next, and the two high weights with the
+  // time difference; the high weights are multiples of 2^19, so the floor of the whole is exact
+  x_t   low6_r;
   x_t   hb6_r;
   off_t off6_r;
   wi_t  walk6_r;
 
   always_ff @(posedge i_clk) begin
-    t6_r <= T_W'(p_mid5_r) + T_W'(p_ll5_r >> LO_W);
-    hb6_r <= (X_W'(p_hh5_r) <<< (2 * LO_W - GDEV_SHIFT)) + X_W'($signed(
-        {dt5_r, ROUND_HALF[INTERP_EXTRA-1:0]}
-    ));
+    low6_r <= (X_W'(wsum5_r[2]) <<< (2 * SLICE_W)) + (X_W'(wsum5_r[1]) <<< SLICE_W) + X_W'(wsum5_r[0]);
+    hb6_r <= (X_W'(wsum5_r[4]) <<< (4 * SLICE_W - GDEV_SHIFT)) + (X_W'(wsum5_r[3]) <<< (3 * SLICE_W - GDEV_SHIFT))
+        + X_W'($signed({dt5_r, ROUND_HALF[INTERP_EXTRA-1:0]}));
     off6_r <= off5_r;
     walk6_r <= (WI_W'(wlo5_r) <<< INTERP_EXTRA) + WI_W'((WP_W + INTERP_EXTRA)'(wprod5_r) <<< INTERP_EXTRA >>> walk_shift5_r);
   end
@@ -352,7 +358,7 @@ module lrp_cal_range
   x_t  walk_off7_r;
 
   always_ff @(posedge i_clk) begin
-    gx7_r       <= hb6_r + X_W'(t6_r >>> (GDEV_SHIFT - LO_W));
+    gx7_r       <= hb6_r + (low6_r >>> GDEV_SHIFT);
     walk7_r     <= walk6_r;
     walk_off7_r <= X_W'(walk6_r) + X_W'(off6_r);
   end

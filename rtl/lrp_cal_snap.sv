@@ -412,17 +412,17 @@ module lrp_cal_snap
     o_coef_data <= {gain_value, off_value};
   end
 
-  // nominal reference times
+  // nominal reference times, taken a cycle after the set write so that the interpolation sum drives one register
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom64_r;
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom65_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (int3_valid_r && int'(ctx_r) == c && int3_chan_r == CH_W'(RX_CHANNELS)) begin
-        nom64_r[c] <= off_value;
+      if (o_coef_we && int'(o_coef_ctx) == c && o_coef_addr == CH_W'(RX_CHANNELS)) begin
+        nom64_r[c] <= o_coef_data[OFFS_I_W-1:0];
       end
-      if (int3_valid_r && int'(ctx_r) == c && int3_chan_r == CH_W'(RX_CHANNELS + 1)) begin
-        nom65_r[c] <= off_value;
+      if (o_coef_we && int'(o_coef_ctx) == c && o_coef_addr == CH_W'(RX_CHANNELS + 1)) begin
+        nom65_r[c] <= o_coef_data[OFFS_I_W-1:0];
       end
     end
   end

@@ -169,8 +169,10 @@ With the channel's offset_i and g_i from the snapshot:
 * range16 = floor((X + 8) / 16).
 
 X is the exact value of gain * dt - offset - walk with 4 extra fractional bits, and range16 is X rounded to
-1/16 LSB with halves up. The product g_i * dt is split into dt * g_i[6:0], dt * g_i[13:7] and dt * g_i[20:14],
-which are combined over two stages.
+1/16 LSB with halves up. dt and g_i are each cut into three 7-bit slices, the top slice signed, and the nine slice
+products (one stage) are added by weight 2^(7k) in the next. The three lowest weights are then summed and shifted
+down by 19 while the two highest, which are multiples of 2^19, go in whole, so the floor is exact. The time
+difference is taken from a registered t_use and saturated in the stage of its subtraction.
 
 Record items
 ------------
