@@ -1071,6 +1071,12 @@ CTRL.ARM             a write and a closing marker        the write counts from t
 DESC_HEAD            a write and a claim                 the claim uses the value before the write
 DMA_BASE, DMA_SIZE   a write and DMA activity            the write is refused with PSLVERR (locked)
 CAL_CTRL.FACTORY     a write of 1 and the end of a run   the write has no effect, because FACTORY still reads 1
+factory run          the end of a run and the start of   never in one cycle: a run ends (CAL_DONE or CAL_ERR,
+                     the next run                        CAL_FAIL updated, FACTORY_BUSY low) in the first cycle in
+                                                         which FACTORY reads 0, a request written in that cycle
+                                                         starts its run at a later point start, and FACTORY_ERR
+                                                         reads 1 from the cycle after CAL_ERR through the start
+                                                         cycle of the next run
 INT_STATUS bit       its event and a W1C write           the bit stays set
 HEALTH_STATUS bit    its event and a W1C write           the bit stays set
 counter, DROP_COUNT  an increment and CNT_CLEAR          the counter holds the increment

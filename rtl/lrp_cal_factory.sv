@@ -592,6 +592,15 @@ module lrp_cal_factory
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start_r && i_ctx[start_ctx_r].factory && state_r != FAC_IDLE |-> state_r == FAC_ACCUM);
 
+  a_first_point_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_factory_start |=> state_r == FAC_IDLE);
+
+  a_end_apart_from_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_err |-> !i_factory_start);
+
+  a_active_falls_with_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_err |-> !o_active);
+
   a_commit_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid_r |->
       !(add_valid_r && add_chan_r == commit_chan_r) && !(high_valid_r && high_chan_r == commit_chan_r)

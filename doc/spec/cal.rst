@@ -226,9 +226,15 @@ clears every sum and count, and ``o_factory_busy`` is high from the following cy
 ``o_factory_active`` is the value CAL_CTRL.FACTORY reads, for the CAL_BUSY check of lrp_dma. It rises in the cycle
 after ``i_factory_req`` (a CAL_CTRL write of FACTORY = 1 that lrp_regs accepts, decoded in lrp_top) unless it is
 already high, and stays high through the start cycle of the run's first point (``i_factory_start``) and the cycle
-after it, and then while ``o_factory_busy`` is high. Points of a run use their own snapshot like any other point. A
-factory point that starts while the previous run is still being divided or written starts no run, which an
-assertion flags.
+after it, and then while ``o_factory_busy`` is high. Points of a run use their own snapshot like any other point.
+
+A run ends in the cycle in which ``o_factory_busy`` falls, with the pulse of ``o_cal_done`` or ``o_cal_err`` and the
+new ``o_cal_fail``, and ``o_factory_active`` falls with it. A new request is taken at the earliest in that cycle and
+its run starts at a later point start, so the end of one run and the start of the next never fall in one cycle and
+FACTORY_ERR reads 1 for at least one cycle before the next run clears it. Assertions check that the first point of a
+run starts while no run is in progress, that no run starts in the cycle of ``o_cal_done`` or ``o_cal_err``, and
+that ``o_factory_active`` is low in that cycle. A factory point that started while a run is still being divided or
+written would start no run, which only a gap in the value CAL_CTRL.FACTORY reads could allow.
 
 =====================  ==========================================================================================
 quantity               rule
