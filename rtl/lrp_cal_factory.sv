@@ -6,10 +6,8 @@ module lrp_cal_factory
     input  ctx_t        [  CONTEXTS-1:0] i_ctx,
     input  logic                         i_point_start,
     input  logic        [     CTX_W-1:0] i_point_ctx,
-    // run requests, for the value CAL_CTRL.FACTORY reads
-    input  logic                         i_factory_req,
+    // first point of a run, for the checks at the end of the file
     input  logic                         i_factory_start,
-    output logic                         o_active,
     input  logic        [          15:0] i_target_t,
     // reference results and record items, of which only some fields are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -88,27 +86,6 @@ module lrp_cal_factory
   end
 
   assign run_start = state_r == FAC_IDLE && start_r && i_ctx[start_ctx_r].factory;
-
-  // requested, starting or busy; the cycle after the start cycle is covered by its own register, because the
-  // request has gone and FACTORY_BUSY has not yet risen
-  logic req_r;
-  logic starting_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_r      <= 1'b0;
-      starting_r <= 1'b0;
-    end else begin
-      starting_r <= i_factory_start;
-      if (i_factory_start) begin
-        req_r <= 1'b0;
-      end else if (i_factory_req && !o_active) begin
-        req_r <= 1'b1;
-      end
-    end
-  end
-
-  assign o_active = req_r || starting_r || o_busy;
 
   // strongest echo of each channel, per point
   logic               rec_take;
@@ -597,9 +574,6 @@ module lrp_cal_factory
 
   a_end_apart_from_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_err |-> !i_factory_start);
-
-  a_active_falls_with_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_err |-> !o_active);
 
   a_commit_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid_r |->

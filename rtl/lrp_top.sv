@@ -194,7 +194,6 @@ module lrp_top
   logic                                        evt_cal_err;
   logic       [    CHANNELS-1:0]               cal_fail;
   logic                                        evt_drift;
-  logic                                        factory_write;
   logic                                        factory_active;
   logic                                        tbl_hold;
 
@@ -348,10 +347,6 @@ module lrp_top
       .o_double_inc (ref_double_inc)
   );
 
-  // a CAL_CTRL write of FACTORY = 1 that the registers take
-  assign factory_write = i_psel && i_penable && pready && i_pwrite && !o_pslverr && i_paddr == REG_CAL_CTRL
-      && i_pwdata[0];
-
   // calibration
   lrp_cal u_cal (
       .i_clk           (i_clk),
@@ -376,9 +371,7 @@ module lrp_top
       .i_tbl_rd_shadow (tbl_rd_shadow),
       .o_tbl_rd_valid  (tbl_rd_valid),
       .o_tbl_rd_data   (tbl_rd_data),
-      .i_factory_req   (factory_write),
       .i_factory_start (factory_start),
-      .o_factory_active(factory_active),
       .i_target_t      (target_t),
       .o_shadow_ready  (shadow_ready),
       .o_factory_busy  (factory_busy),
@@ -551,7 +544,7 @@ module lrp_top
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
       .o_factory_start  (factory_start),
-      .o_factory_reads  (),
+      .o_factory_reads  (factory_active),
       .o_target_t       (target_t),
       .i_shadow_ready   (shadow_ready),
       .i_factory_busy   (factory_busy),

@@ -222,19 +222,14 @@ Factory mode
 A factory run is made of the points whose context has the FACTORY bit; the point with FACTORY_LAST ends it.
 lrp_regs sets both bits at point start. The run begins in the cycle after the start of its first point, which
 clears every sum and count, and ``o_factory_busy`` is high from the following cycle until the results are written.
-
-``o_factory_active`` is the value CAL_CTRL.FACTORY reads, for the CAL_BUSY check of lrp_dma. It rises in the cycle
-after ``i_factory_req`` (a CAL_CTRL write of FACTORY = 1 that lrp_regs accepts, decoded in lrp_top) unless it is
-already high, and stays high through the start cycle of the run's first point (``i_factory_start``) and the cycle
-after it, and then while ``o_factory_busy`` is high. Points of a run use their own snapshot like any other point.
+``i_factory_start`` marks the start cycle of a run's first point and is used only by the checks below. Points of a run use their own snapshot like any other point.
 
 A run ends in the cycle in which ``o_factory_busy`` falls, with the pulse of ``o_cal_done`` or ``o_cal_err`` and the
-new ``o_cal_fail``, and ``o_factory_active`` falls with it. A new request is taken at the earliest in that cycle and
-its run starts at a later point start, so the end of one run and the start of the next never fall in one cycle and
-FACTORY_ERR reads 1 for at least one cycle before the next run clears it. Assertions check that the first point of a
-run starts while no run is in progress, that no run starts in the cycle of ``o_cal_done`` or ``o_cal_err``, and
-that ``o_factory_active`` is low in that cycle. A factory point that started while a run is still being divided or
-written would start no run, which only a gap in the value CAL_CTRL.FACTORY reads could allow.
+new ``o_cal_fail``. CAL_CTRL.FACTORY reads 1 up to the cycle before, so a new request is taken at the earliest in
+that cycle and its run starts at a later point start. The end of one run and the start of the next therefore never
+fall in one cycle, and FACTORY_ERR reads 1 for at least one cycle before the next run clears it. Assertions check
+that the first point of a run starts while no run is in progress and that no run starts in the cycle of
+``o_cal_done`` or ``o_cal_err``.
 
 =====================  ==========================================================================================
 quantity               rule
@@ -262,5 +257,5 @@ The results are written as one group. The writing waits until no snapshot is que
 no queued snapshot starts and no swap takes effect until the group is complete. A point start during the group still
 clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after the group, reads the copy that becomes
 active. A table load must not write while such a deferred swap waits, which an assertion checks. lrp_dma refuses a TABLE
-descriptor with CAL_BUSY while ``o_factory_active`` is high, so no load starts during a run. The group takes
+descriptor with CAL_BUSY while CAL_CTRL.FACTORY reads 1, so no load starts during a run. The group takes
 3 cycles per written channel. Read-back requests wait while the group uses the active copy.

@@ -103,8 +103,8 @@ Checks are made in the order of the table, and the first that fails gives the co
      - ``i_factory_active`` high in the cycle the descriptor is taken up
      - CAL_BUSY
 
-``i_factory_active`` is the value CAL_CTRL.FACTORY reads (a factory run requested or busy), so a
-table load can never replace the results of a run. A POINT descriptor with any code other than OK is written back with that code, and the point
+``i_factory_active`` is the value CAL_CTRL.FACTORY reads (a factory run requested or busy), from
+``o_factory_reads`` of lrp_regs, so a table load can never replace the results of a run. A POINT descriptor with any code other than OK is written back with that code, and the point
 that claimed it is dropped and counted. A TABLE descriptor that fails a check is written back
 with its code and not executed. A dump point needs 4,096 bytes of records and 270,336 bytes of
 histograms (see Dump mode).

@@ -33,9 +33,7 @@ module tb_cal;
   logic       [  CHANNELS-1:0] cal_fail;
   logic                        drift_pulse;
   logic                        tbl_hold;
-  logic                        factory_req;
   logic                        factory_start;
-  logic                        factory_active;
 
   always #1 clk = !clk;
 
@@ -62,9 +60,7 @@ module tb_cal;
       .i_tbl_rd_shadow (tbl_rd_shadow),
       .o_tbl_rd_valid  (tbl_rd_valid),
       .o_tbl_rd_data   (tbl_rd_data),
-      .i_factory_req   (factory_req),
       .i_factory_start (factory_start),
-      .o_factory_active(factory_active),
       .i_target_t      (tgt),
       .o_shadow_ready  (shadow_ready),
       .o_factory_busy  (factory_busy),
@@ -511,11 +507,6 @@ module tb_cal;
     fac_points  = 0;
     done_pulses = 0;
     err_pulses  = 0;
-    // the request comes some cycles ahead of the first point
-    factory_req <= 1'b1;
-    @(posedge clk);
-    factory_req <= 1'b0;
-    repeat ($urandom_range(0, 20)) @(posedge clk);
     for (int p = 0; p < points; p++) begin
       ref_res_t r;
       int temp;
@@ -536,12 +527,6 @@ module tb_cal;
       factory_on    = 0;
       factory_first = 0;
       factory_last  = 0;
-      // a second request while the run is busy changes nothing
-      if (p == 1) begin
-        factory_req <= 1'b1;
-        @(posedge clk);
-        factory_req <= 1'b0;
-      end
       repeat (SNAP_CYCLES) @(posedge clk);
       send_reference(c, first_p + p);
       r = last_ref;
@@ -663,24 +648,6 @@ module tb_cal;
     meas_valid <= 1'b0;
   endtask
 
-  // CAL_CTRL.FACTORY as read: 1 from the cycle after an accepted request until FACTORY_BUSY falls
-  bit fac_read_model = 0;
-  bit fac_busy_before = 0;
-  int fac_read_checks = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (fac_busy_before && !factory_busy) fac_read_model = 0;
-      fac_read_checks++;
-      if (factory_active !== fac_read_model) begin
-        errors++;
-        if (errors < 20) $error("factory active %0d, expected %0d", factory_active, fac_read_model);
-      end
-      if (factory_req && !fac_read_model) fac_read_model = 1;
-      fac_busy_before = factory_busy;
-    end
-  end
-
   // checker
   always @(posedge clk) begin
     cycles++;
@@ -729,7 +696,6 @@ module tb_cal;
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
     tbl_rd_shadow = 1'b0;
-    factory_req = 1'b0;
     factory_start = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -810,8 +776,8 @@ module tb_cal;
       $error("drift pulses %0d, expected %0d", drift_pulses, drift_points);
     end
     $display(
-        "tb_cal: %0d checks (%0d ranges, %0d factory reads), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
-        checks, echo_checks, fac_read_checks, errors, drift_points, clamped_points, lost_points, lone_points,
+        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
+        checks, echo_checks, errors, drift_points, clamped_points, lost_points, lone_points,
         factory_written);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
