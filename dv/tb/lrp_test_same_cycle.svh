@@ -172,10 +172,12 @@
     typedef bit [31:0] word_list_t[$];
     word_list_t err_shots[$];
 
-    // one round: a two-point factory run over two breakpoints ends with CAL_ERR in cycle e. In the second round a
-    // FACTORY = 1 write has access cycle e and the closing marker of the next point is in e, so that point starts
-    // the new run in e + 1. Returns the anchor (closing marker of the run's last point) and e.
-    task err_round(int round, longint delta, output longint anchor, output longint e);
+    // One round: a two-point factory run over two breakpoints ends with CAL_ERR. Round 0 finds the cycle c in
+    // which o_irq rises, rounds 1 and 2 read CAL_CTRL every other cycle around it to find the end cycle e, the
+    // first in which FACTORY reads 0. In round 3 a FACTORY = 1 write has access cycle e and the closing marker of
+    // the next point is in e, so that point starts the new run in e + 1. Every round repeats the same stimulus, so
+    // the cycles relative to the closing marker of the run's last point (the anchor) stay the same.
+    task err_round(int round, longint irq_at, longint end_at, output longint anchor, output longint found);
       tb_shot hold;
       longint irq_cycle = -1;
       longint m0 = stream.sent_markers;
@@ -221,47 +223,67 @@
       temp.code = 8 * 256;
       wait_markers(m0 + 1 + 2 * 8);
       anchor = stream.last_marker_cycle;
-      e = anchor + delta;
-      if (round == 1) begin
-        int wid;
-        int ids[5];
-        apb_done_t d[5];
-        bit [11:0] regs[5] = '{REG_CAL_STATUS, REG_CAL_STATUS, REG_CAL_CTRL, REG_INT_STATUS, REG_CAL_FAIL2};
-        model.fact_end_at = e;
-        hold.marker_at = e;
-        wid = apb_at(1, REG_CAL_CTRL, 32'h0000_0341, e - 1);
-        foreach (ids[i]) ids[i] = apb_at(0, regs[i], 0, e + 1 + 2 * i);
-        while (vif.cycle < e + 20) begin
-          @(posedge vif.clk);
-          if (vif.irq && irq_cycle < 0) irq_cycle = vif.cycle;
+      found = -1;
+      case (round)
+        0: begin
+          while (!vif.irq && vif.cycle < max_cycles) @(posedge vif.clk);
+          found = vif.cycle - anchor;
         end
-        foreach (ids[i]) apb_wait(ids[i], d[i]);
-        begin
+        1, 2, 3, 4: begin
+          // CAL_CTRL in rounds 1 and 2, INT_STATUS in 3 and 4, on odd and even cycles around c
+          bit [11:0] a = (round <= 2) ? REG_CAL_CTRL : REG_INT_STATUS;
+          longint first = irq_at - 5 + (round % 2 == 0);
+          int ids[4];
+          apb_done_t d;
+          bit [3:0] seen;
+          for (int i = 0; i < 4; i++) ids[i] = apb_at(0, a, 0, anchor + first + 2 * i);
+          for (int i = 0; i < 4; i++) begin
+            apb_wait(ids[i], d);
+            check(d.cycle == anchor + first + 2 * i + 1, "apb timing of the reads around the end differs from the plan");
+            seen[i] = (round <= 2) ? !d.rdata[0] : d.rdata[IRQ_CAL_ERR];
+            if (seen[i] && found < 0) found = first + 2 * i;
+          end
+          check(seen == 4'b1000 || seen == 4'b1100 || seen == 4'b1110, $sformatf(
+                "register 0x%03h around the end of the run: change seen %b (first read right), expected once", a, seen));
+        end
+        default: begin
+          longint e = anchor + end_at;
+          int wid;
+          int ids[5];
+          apb_done_t d[5];
           apb_done_t w;
+          bit [11:0] regs[5] = '{REG_CAL_STATUS, REG_CAL_STATUS, REG_CAL_CTRL, REG_INT_STATUS, REG_CAL_FAIL2};
+          model.fact_end_at = e;
+          hold.marker_at = e;
+          wid = apb_at(1, REG_CAL_CTRL, 32'h0000_0341, e - 1);
+          foreach (ids[i]) ids[i] = apb_at(0, regs[i], 0, e + 1 + 2 * i);
+          while (vif.cycle < e + 20) begin
+            @(posedge vif.clk);
+            if (vif.irq && irq_cycle < 0) irq_cycle = vif.cycle;
+          end
+          foreach (ids[i]) apb_wait(ids[i], d[i]);
           apb_wait(wid, w);
           check(w.cycle == e && !w.err, $sformatf("FACTORY write in cycle %0d (PSLVERR %0d), planned %0d", w.cycle,
                                                   w.err, e));
+          check(stream.last_marker_cycle == e, $sformatf("closing marker in cycle %0d, planned %0d",
+                                                         stream.last_marker_cycle, e));
+          check(irq_cycle == anchor + irq_at, $sformatf("o_irq rose in cycle e + %0d, in the first round e + %0d",
+                                                        irq_cycle - e, irq_at - end_at));
+          check(d[0].rdata[2:0] == 3'b100, $sformatf(
+                "CAL_STATUS %08h in cycle e + 1: expected FACTORY_ERR 1, FACTORY_BUSY 0", d[0].rdata));
+          check(d[1].rdata[2:0] == 3'b001, $sformatf(
+                "CAL_STATUS %08h in cycle e + 3: expected FACTORY_ERR 0, FACTORY_BUSY 1", d[1].rdata));
+          check(d[2].rdata == 32'h0000_0341, $sformatf("CAL_CTRL %08h in cycle e + 5, expected 00000341", d[2].rdata));
+          check(d[3].rdata[IRQ_CAL_ERR] && !d[3].rdata[IRQ_CAL_DONE], $sformatf(
+                "INT_STATUS %03h in cycle e + 7: expected CAL_ERR alone of the two", d[3].rdata));
+          check(d[4].rdata == 3, $sformatf("CAL_FAIL2 %08h in cycle e + 9, expected 3", d[4].rdata));
+          expect_reg(REG_CAL_FAIL0, 32'hffff_ffff, '1, "during the second run");
+          expect_reg(REG_CAL_FAIL1, 32'hffff_ffff, '1, "during the second run");
+          check(model.points.size() == 3 && model.cur != null && model.cur.factory,
+                "model: the point after e starts no run");
         end
-        check(stream.last_marker_cycle == e, $sformatf("closing marker in cycle %0d, planned %0d",
-                                                       stream.last_marker_cycle, e));
-        check(irq_cycle == e + 2, $sformatf("o_irq rose in cycle %0d, expected %0d from the first round",
-                                            irq_cycle, e + 2));
-        check(d[0].rdata[2:0] == 3'b100, $sformatf("CAL_STATUS %08h in cycle e + 1: expected FACTORY_ERR 1, busy 0",
-                                                    d[0].rdata));
-        check(d[1].rdata[2:0] == 3'b001, $sformatf("CAL_STATUS %08h in cycle e + 3: expected FACTORY_ERR 0, busy 1",
-                                                    d[1].rdata));
-        check(d[2].rdata == 32'h0000_0341, $sformatf("CAL_CTRL %08h in cycle e + 5, expected 00000341", d[2].rdata));
-        check(d[3].rdata[IRQ_CAL_ERR] && !d[3].rdata[IRQ_CAL_DONE], $sformatf(
-              "INT_STATUS %03h in cycle e + 7: expected CAL_ERR alone of the two", d[3].rdata));
-        check(d[4].rdata == 3, $sformatf("CAL_FAIL2 %08h in cycle e + 9, expected 3", d[4].rdata));
-        expect_reg(REG_CAL_FAIL0, 32'hffff_ffff, '1, "during the second run");
-        expect_reg(REG_CAL_FAIL1, 32'hffff_ffff, '1, "during the second run");
-        check(model.points.size() == 3 && model.cur != null && model.cur.factory, "model: the point after e starts no run");
-      end else begin
-        while (!vif.irq && vif.cycle < max_cycles) @(posedge vif.clk);
-        e = vif.cycle - 2;
-        hold.marker_at = 0;
-      end
+      endcase
+      hold.marker_at = 0;
       wait_markers(m0 + 1 + 4 * 8 + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
@@ -272,17 +294,30 @@
 
     task t_cal_err_start();
       longint anchor;
-      longint e;
-      longint delta;
-      max_cycles = 600000;
+      longint irq_at;
+      longint end_at = -1;
+      longint int_at = -1;
+      longint found;
+      max_cycles = 900000;
       scene_surfaces(1, 1, 8.0, 12.0, 0.001);
-      err_round(0, 0, anchor, e);
-      delta = e - anchor;
-      $display("cal_err_start: the run ended %0d cycles after the closing marker of its last point", delta);
+      err_round(0, 0, 0, anchor, irq_at);
       check(model.int_must[IRQ_CAL_ERR] && model.fact_k_changed, "cal_err_start: the first run did not end with CAL_ERR");
-      err_round(1, delta, anchor, e);
+      for (int round = 1; round <= 4; round++) begin
+        err_round(round, irq_at, 0, anchor, found);
+        if (round <= 2 && found >= 0 && (end_at < 0 || found < end_at)) end_at = found;
+        if (round > 2 && found >= 0 && (int_at < 0 || found < int_at)) int_at = found;
+      end
+      $display("cal_err_start: after the anchor FACTORY reads 0 from cycle %0d, INT_STATUS.CAL_ERR reads 1 from %0d, o_irq is high from %0d",
+               end_at, int_at, irq_at);
+      check(end_at >= 0 && int_at >= 0, "cal_err_start: the end of the run was not seen in the registers");
+      if (end_at < 0) return;
+      // INT_STATUS is set at the end of the event cycle e, o_irq follows it one cycle later
+      check(int_at == end_at + 1, $sformatf("INT_STATUS.CAL_ERR reads 1 from e + %0d, expected e + 1", int_at - end_at));
+      check(irq_at == int_at + 1, $sformatf("o_irq high from %0d cycles after INT_STATUS.CAL_ERR, expected 1",
+                                            irq_at - int_at));
+      err_round(5, irq_at, end_at, anchor, found);
       check(model.int_must[IRQ_CAL_DONE] && !model.fact_k_changed && model.points.size() == 5 &&
             model.points[3].factory && model.points[4].factory, "model: the second run did not cover points 3 and 4");
       factory_results("after a run started in the cycle after an error run ended");
-      check(sb.points_checked == 10, $sformatf("%0d points delivered, expected 10", sb.points_checked));
+      check(sb.points_checked == 30, $sformatf("%0d points delivered, expected 30", sb.points_checked));
     endtask
