@@ -209,6 +209,68 @@ module lrp_cover_peak_post (
 
 endmodule
 
+module lrp_cover_health_stuck #(
+    parameter int CHANNELS  = 64,
+    parameter int THR_BITS  = 4,
+    parameter int STAT_BITS = 6
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [CHANNELS-1:0]  stuck_map,
+    input logic [THR_BITS-1:0]  stuck_thr,
+    input logic [STAT_BITS-1:0] status
+);
+
+  // channels entering and leaving the map
+  c_stuck_enter :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (stuck_map & ~$past(stuck_map)) != '0);
+
+  c_stuck_leave :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ($past(stuck_map) & ~stuck_map) != '0);
+
+  c_stuck_map_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stuck_map == '1);
+
+  // a new STUCK_POINTS moves the map without a check
+  c_stuck_thr_moves_map :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stuck_thr != $past(stuck_thr) && stuck_map != $past(stuck_map));
+
+  c_stuck_status_set :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) status[5] && !$past(status[5]));
+
+endmodule
+
+module lrp_cover_dma_table (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic load_start,
+    input logic load_done,
+    input logic hold,
+    input logic factory_active
+);
+
+  logic loading_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) loading_r <= 1'b0;
+    else if (load_start) loading_r <= 1'b1;
+    else if (load_done) loading_r <= 1'b0;
+  end
+
+  // a load that waits for queued snapshots, for longer than one snapshot takes
+  c_table_load_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_start ##1 hold);
+
+  c_table_hold_two_snapshots :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hold [* 170]);
+
+  // a factory run requested while a load taken before it still runs
+  c_table_load_in_factory_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) loading_r && factory_active);
+
+endmodule
+
 bind lrp_hist_bank lrp_cover_hist_bank #(
     .LEVEL_BITS($bits(fifo_level)),
     .HITS_BITS ($bits(fit)),
@@ -305,4 +367,25 @@ bind lrp_peak_post lrp_cover_peak_post u_cover (
     .emit_first(state_r == POST_EMIT && emit_r == '0),
     .echoes    (echoes_r),
     .kept      (3'(keep_r))
+);
+
+bind lrp_health lrp_cover_health_stuck #(
+    .CHANNELS ($bits(o_stuck_map)),
+    .THR_BITS ($bits(i_stuck_thr)),
+    .STAT_BITS($bits(o_status))
+) u_cover_stuck (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .stuck_map(o_stuck_map),
+    .stuck_thr(i_stuck_thr),
+    .status   (o_status)
+);
+
+bind lrp_dma lrp_cover_dma_table u_cover_table (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .load_start    (o_tbl_load_start),
+    .load_done     (o_tbl_load_done),
+    .hold          (i_tbl_hold),
+    .factory_active(i_factory_active)
 );
