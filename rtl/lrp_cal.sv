@@ -48,6 +48,7 @@ module lrp_cal
   // table copies
   logic                         snap_idle;
   logic                         start_bank;
+  logic        [           1:0] bank_new;
   logic                         snap_rd;
   logic                         snap_rd_bank;
   logic        [TBL_ADDR_W-1:0] snap_rd_addr;
@@ -65,6 +66,7 @@ module lrp_cal
       .i_snap_idle   (snap_idle),
       .o_shadow_ready(o_shadow_ready),
       .o_start_bank  (start_bank),
+      .o_bank_new    (bank_new),
       .i_snap_rd     (snap_rd),
       .i_snap_bank   (snap_rd_bank),
       .i_snap_addr   (snap_rd_addr),
@@ -93,6 +95,7 @@ module lrp_cal
   logic [        31:0]               walk_data;
   logic [CONTEXTS-1:0]               snap_ready;
   logic [CONTEXTS-1:0]               clamped;
+  logic [CONTEXTS-1:0]               new_epoch;
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom64;
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom65;
 
@@ -103,6 +106,7 @@ module lrp_cal
       .i_point_start(i_point_start),
       .i_point_ctx  (i_point_ctx),
       .i_start_bank (start_bank),
+      .i_bank_new   (bank_new),
       .i_hold       (hold),
       .o_idle       (snap_idle),
       .i_load_start (i_tbl_load_start),
@@ -121,6 +125,7 @@ module lrp_cal
       .o_walk_data  (walk_data),
       .o_ready      (snap_ready),
       .o_clamped    (clamped),
+      .o_new_epoch  (new_epoch),
       .o_nom64      (nom64),
       .o_nom65      (nom65)
   );
@@ -173,6 +178,7 @@ module lrp_cal
       .i_ref        (i_ref),
       .i_nom64      (nom64),
       .i_nom65      (nom65),
+      .i_new_epoch  (new_epoch),
       .i_point_start(i_point_start),
       .i_point_ctx  (i_point_ctx),
       .o_ready      (ref_ready),

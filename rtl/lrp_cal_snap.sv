@@ -7,6 +7,7 @@ module lrp_cal_snap
     input  logic                                       i_point_start,
     input  logic [            CTX_W-1:0]               i_point_ctx,
     input  logic                                       i_start_bank,
+    input  logic [                  1:0]               i_bank_new,
     input  logic                                       i_hold,
     output logic                                       o_idle,
     // table loads
@@ -29,6 +30,7 @@ module lrp_cal_snap
     // point values
     output logic [         CONTEXTS-1:0]               o_ready,
     output logic [         CONTEXTS-1:0]               o_clamped,
+    output logic [         CONTEXTS-1:0]               o_new_epoch,
     output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom64,
     output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom65
 );
@@ -226,6 +228,30 @@ module lrp_cal_snap
 
   assign o_clamped = clamped_r;
   assign o_ready   = ready_r;
+
+  // Each set notes whether its copy is in another table epoch than the copy of the set before it. Sets are read
+  // in point order, and a copy keeps its epoch from a point's start until its snapshot reads it (a load into it
+  // waits, a factory group waits for the queue to empty), so comparing the bank and the copy's epoch changes
+  // since the previous read is exact; an epoch count would wrap after any number of swaps between two points.
+  logic                last_bank_r;
+  logic [         1:0] bank_moved_r;
+  logic [CONTEXTS-1:0] new_epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_bank_r  <= 1'b0;
+      bank_moved_r <= '0;
+      new_epoch_r  <= '0;
+    end else if (state_r == SNAP_SETUP) begin
+      last_bank_r        <= bank_r;
+      bank_moved_r       <= i_bank_new;
+      new_epoch_r[ctx_r] <= bank_r != last_bank_r || bank_moved_r[bank_r];
+    end else begin
+      bank_moved_r <= bank_moved_r | i_bank_new;
+    end
+  end
+
+  assign o_new_epoch = new_epoch_r;
 
   // read address
   logic [CH_W-1:0] step_chan;

@@ -14,6 +14,7 @@ module lrp_cal_table
     input  logic                     i_snap_idle,
     output logic                     o_shadow_ready,
     output logic                     o_start_bank,
+    output logic    [           1:0] o_bank_new,
     // snapshot reads
     input  logic                     i_snap_rd,
     input  logic                     i_snap_bank,
@@ -74,6 +75,11 @@ module lrp_cal_table
 
   assign o_shadow_ready = shadow_ready_r;
   assign o_start_bank   = active_r ^ flip_pend_r ^ swap_at_start;
+
+  // a copy enters a new table epoch when it becomes active or takes factory results
+  for (genvar b = 0; b < 2; b++) begin : g_new
+    assign o_bank_new[b] = (flip && (b != 0) != active_r) || (i_fac_wr && (b != 0) == active_r);
+  end
 
   // pending read-back
   logic                  rb_pend_r;

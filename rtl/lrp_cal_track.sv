@@ -10,6 +10,7 @@ module lrp_cal_track
     input  ref_res_t                              i_ref,
     input  logic     [CONTEXTS-1:0][OFFS_I_W-1:0] i_nom64,
     input  logic     [CONTEXTS-1:0][OFFS_I_W-1:0] i_nom65,
+    input  logic     [CONTEXTS-1:0]               i_new_epoch,
     input  logic                                  i_point_start,
     input  logic     [   CTX_W-1:0]               i_point_ctx,
     output logic     [CONTEXTS-1:0]               o_ready,
@@ -56,6 +57,7 @@ module lrp_cal_track
   nom_t              nom_have1_r;
   nom_t              nom_other1_r;
   logic              track1_r;
+  logic              new1_r;
   logic [       3:0] shift1_r;
   logic [      15:0] margin1_r;
 
@@ -69,7 +71,9 @@ module lrp_cal_track
     double1_r <= i_ref.double_pulse;
     nom_have1_r <= NOM_W'($signed(i_ref.have[0] ? i_nom64[i_ref.ctx] : i_nom65[i_ref.ctx]));
     nom_other1_r <= NOM_W'($signed(i_ref.have[0] ? i_nom65[i_ref.ctx] : i_nom64[i_ref.ctx]));
-    track1_r <= i_ctx[i_ref.ctx].cfg.track;
+    // points of a factory run are not tracked, so the run averages against their own reference times
+    track1_r <= i_ctx[i_ref.ctx].cfg.track && !i_ctx[i_ref.ctx].factory;
+    new1_r <= i_new_epoch[i_ref.ctx];
     shift1_r <= i_ctx[i_ref.ctx].cfg.track_shift > 4'd12 ? 4'd12 : i_ctx[i_ref.ctx].cfg.track_shift;
     margin1_r <= i_ctx[i_ref.ctx].cfg.track_margin;
   end
@@ -87,6 +91,7 @@ module lrp_cal_track
   logic [       7:0] missing2_r;
   logic [       7:0] double2_r;
   logic              track2_r;
+  logic              new2_r;
   logic [       3:0] shift2_r;
   logic [      15:0] margin2_r;
 
@@ -100,6 +105,7 @@ module lrp_cal_track
     missing2_r <= missing1_r;
     double2_r  <= double1_r;
     track2_r   <= track1_r;
+    new2_r     <= new1_r;
     shift2_r   <= shift1_r;
     margin2_r  <= margin1_r;
   end
@@ -112,6 +118,7 @@ module lrp_cal_track
   logic  [      7:0] missing3_r;
   logic  [      7:0] double3_r;
   logic              track3_r;
+  logic              new3_r;
   logic  [      3:0] shift3_r;
   logic  [     15:0] margin3_r;
 
@@ -127,6 +134,7 @@ module lrp_cal_track
     missing3_r <= missing2_r;
     double3_r  <= double2_r;
     track3_r   <= track2_r;
+    new3_r     <= new2_r;
     shift3_r   <= shift2_r;
     margin3_r  <= margin2_r;
   end
@@ -137,6 +145,7 @@ module lrp_cal_track
   tref_t             t_ref4_r;
   tref_t             t_nom4_r;
   logic              track4_r;
+  logic              new4_r;
   logic              lost4_r;
   logic  [      7:0] missing4_r;
   logic  [      7:0] double4_r;
@@ -149,11 +158,23 @@ module lrp_cal_track
     t_ref4_r   <= t_ref3_r;
     t_nom4_r   <= t_nom3_r;
     track4_r   <= track3_r;
+    new4_r     <= new3_r;
     lost4_r    <= lost3_r;
     missing4_r <= missing3_r;
     double4_r  <= double3_r;
     shift4_r   <= shift3_r;
     margin4_r  <= margin3_r;
+  end
+
+  // a table epoch change since the filter's last update, gathered over the points that left the filter alone
+  logic epoch_moved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_moved_r <= 1'b0;
+    end else if (valid_r[4]) begin
+      epoch_moved_r <= track4_r && lost4_r && (epoch_moved_r || new4_r);
+    end
   end
 
   // stage 5: filter step, with f + 2^11 held so that rounding needs no add
@@ -177,7 +198,7 @@ module lrp_cal_track
 
   always_ff @(posedge i_clk) begin
     step5_r    <= dev_scaled4 - filt_r;
-    seed5_r    <= !filt_valid_r;
+    seed5_r    <= !filt_valid_r || epoch_moved_r || new4_r;
     use5_r     <= track4_r && !lost4_r;
     ctx5_r     <= ctx4_r;
     dev5_r     <= dev4_r;

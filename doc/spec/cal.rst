@@ -139,15 +139,26 @@ Drift filter
 The filter follows the deviation e = t_ref - t_nom of the measured reference time from the nominal of the point's
 own coefficient set, so a change of temperature is followed at once by the table and the filter removes only the
 slow residual. The filter value f is held with 12 fractional bits below 1/16 LSB (1/65536 LSB, 34 bits signed)
-together with a valid bit. Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points
-are handled in sweep order.
+together with a valid bit. Both are cleared by reset and the valid bit also by every point with TRACK = 0 and every
+point of a factory run. Points are handled in sweep order.
 
-* TRACK = 0: t_use = t_ref. DRIFT = 0.
+* TRACK = 0, or a point of a factory run (its context's FACTORY bit): t_use = t_ref. DRIFT = 0.
 * TRACK = 1 and REF_LOST: t_use = t_ref (the nominal), the filter is neither used nor changed, DRIFT = 0.
 * TRACK = 1 with a reference: if the filter is not valid, f := 4096 e and it becomes valid; otherwise
   f := f + ((4096 e - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
   Then d = (f + 2048) >>> 12, t_use = t_nom + d and DRIFT = \|d\| > TRACK_MARGIN. A point with DRIFT pulses
   ``o_drift`` once.
+
+A tracked point with a reference also finds the filter not valid when its coefficient set was read from a copy in
+another table epoch than the set of the filter's last update, because f then holds a deviation from other nominal
+times. A copy enters a new epoch when it becomes active (a swap, also a deferred one) and when a factory group
+writes into it (``o_bank_new`` of the table, one bit per copy). The snapshot does not count epochs. At the start of
+each snapshot it notes in ``o_new_epoch`` of the context whether its copy differs from the copy of the previous
+snapshot or has entered a new epoch since that snapshot began. This is exact because sets are read in point order and
+a copy keeps its epoch from a point's start until the point's snapshot reads it. A load into it waits for the
+snapshot and a factory group waits for the queue to empty. A count of epochs would instead alias after enough swaps
+between two points, for example while disarmed. The filter keeps a flag of an epoch change seen in the points that
+left it alone (tracked points with REF_LOST) and restarts when the flag or the point's own bit is set.
 
 The register holds f + 2048, so d is its upper bits and needs no add. The path has nine stages: capture, sums,
 reference time, deviation, step, scaled step with the low half of the update, the high half, rounding, and t_use

@@ -102,9 +102,15 @@ module tb_cal;
   int                 pt_missing          [CONTEXTS];
   int                 pt_double           [CONTEXTS];
 
-  // drift filter model
+  // drift filter model, with the table epoch of every set and of the filter's last update
   longint             filt = 0;
   bit                 filt_valid = 0;
+  int                 tbl_epoch = 0;
+  int                 snap_epoch          [CONTEXTS];
+  int                 filt_epoch = 0;
+  int                 epoch_restarts = 0;
+  int                 force_have = -1;
+  bit                 tail_point = 0;
 
   echo_rec_t          expect_q            [       $];
 
@@ -194,7 +200,7 @@ module tb_cal;
     endcase
     if (r.have == 2'b00) lost_points++;
     if (r.have == 2'b01 || r.have == 2'b10) lone_points++;
-    track_on = ctx[c].cfg.track;
+    track_on = ctx[c].cfg.track && !ctx[c].factory;
     pt_drift[c] = 0;
     if (!track_on) begin
       filt_valid = 0;
@@ -204,12 +210,14 @@ module tb_cal;
     end else begin
       // the filter follows the deviation from the nominal of the point's own set
       e = t_ref - t_nom;
-      if (!filt_valid) begin
+      if (filt_valid && snap_epoch[c] != filt_epoch) epoch_restarts++;
+      if (!filt_valid || snap_epoch[c] != filt_epoch) begin
         filt = e * 4096;
         filt_valid = 1;
       end else begin
         filt = filt + asr(e * 4096 - filt, ctx[c].cfg.track_shift);
       end
+      filt_epoch = snap_epoch[c];
       d = asr(filt + 2048, 12);
       t_use = t_nom + d;
       margin = longint'(ctx[c].cfg.track_margin);
@@ -414,7 +422,9 @@ module tb_cal;
     if (ready) begin
       active = 1 - active;
       ready  = 0;
+      tbl_epoch++;
     end
+    snap_epoch[c] = tbl_epoch;
     model_snapshot(c);
   endtask
 
@@ -427,6 +437,7 @@ module tb_cal;
     r = '0;
     r.ctx = CTX_W'(c);
     r.have = 2'($urandom_range(0, 7) == 0 ? $urandom_range(0, 2) : 3);
+    if (force_have >= 0) r.have = 2'(force_have);
     r.ch_time[0] = TIME_W'(nom64 + drift + $urandom_range(0, 40));
     r.ch_time[1] = TIME_W'(nom65 + drift + $urandom_range(0, 40));
     if ($urandom_range(0, 15) == 0) r.ch_time[0] = TIME_W'($urandom());
@@ -540,6 +551,14 @@ module tb_cal;
         end
       end
       repeat (10) @(posedge clk);
+      // a tracked point whose snapshot comes before the result group
+      if (tail_point && p == points - 1) begin
+        start_point((c + 1) % CONTEXTS, 16 * (first_p + p + 1));
+        repeat (SNAP_CYCLES) @(posedge clk);
+        force_have = 3;
+        send_reference((c + 1) % CONTEXTS, first_p + p + 1);
+        force_have = -1;
+      end
       send_factory_items(c, r.have == 0);
     end
     // results
@@ -567,6 +586,7 @@ module tb_cal;
           table_model[active][ch*16+k][15:0] = 16'(off);
         end
       end
+      if (!(&fail)) tbl_epoch++;
       if (done_pulses != 1 || err_pulses != 0 || cal_fail !== fail) begin
         errors++;
         $error("factory run: done %0d err %0d fail %h, expected %h", done_pulses, err_pulses,
@@ -711,6 +731,7 @@ module tb_cal;
     end
     active = 1 - active;
     ready  = 0;
+    tbl_epoch++;
     read_back(20);
     // while running a loaded shadow waits for the next point start
     running <= 1'b1;
@@ -765,6 +786,41 @@ module tb_cal;
     factory_run(POINTS, 6, 0);
     factory_run(POINTS + 6, 4, 1);
     factory_run(POINTS + 10, 5, 0);
+
+    // table epochs against the filter: a new table reaches a tracked point without a reference, and the next
+    // point with a reference must restart the filter; then a factory group lands between two tracked points
+    begin
+      int c;
+      int restarts_before;
+      restarts_before = epoch_restarts;
+      for (int i = 0; i < 4; i++) begin
+        c = i % CONTEXTS;
+        if (i == 1) load_table();
+        start_point(c, 16 * (POINTS + 20 + i));
+        repeat (SNAP_CYCLES) @(posedge clk);
+        force_have = i == 1 || i == 2 ? 0 : 3;
+        send_reference(c, POINTS + 20 + i);
+        force_have = -1;
+        repeat (10) @(posedge clk);
+        send_items(c);
+      end
+      tail_point = 1;
+      factory_run(POINTS + 30, 2, 0);
+      tail_point = 0;
+      send_items((POINTS + 32) % CONTEXTS);
+      start_point((POINTS + 33) % CONTEXTS, 16 * (POINTS + 33));
+      repeat (SNAP_CYCLES) @(posedge clk);
+      force_have = 3;
+      send_reference((POINTS + 33) % CONTEXTS, POINTS + 33);
+      force_have = -1;
+      repeat (10) @(posedge clk);
+      send_items((POINTS + 33) % CONTEXTS);
+      checks++;
+      if (epoch_restarts != restarts_before + 2) begin
+        errors++;
+        $error("model: %0d filter restarts in the epoch sequence, expected 2", epoch_restarts - restarts_before);
+      end
+    end
     repeat (60) @(posedge clk);
     if (expect_q.size() != 0) begin
       errors++;
@@ -776,8 +832,8 @@ module tb_cal;
       $error("drift pulses %0d, expected %0d", drift_pulses, drift_points);
     end
     $display(
-        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
-        checks, echo_checks, errors, drift_points, clamped_points, lost_points, lone_points,
+        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d filter restarts on a new table, %0d clamped, %0d lost, %0d lone, %0d factory rows",
+        checks, echo_checks, errors, drift_points, epoch_restarts, clamped_points, lost_points, lone_points,
         factory_written);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
