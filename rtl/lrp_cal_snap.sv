@@ -411,31 +411,44 @@ module lrp_cal_snap
     int3_gain_r      <= int2_gain_r;
   end
 
-  // stage 4: scaled sum, 4 extra fractional bits
-  value_t off_value;
-  value_t gain_value;
+  // stage 4: scaled products, 4 extra fractional bits; the shift is taken apart from the sum, because its select
+  // fans out over the whole product
+  logic                       int4_valid_r;
+  logic        [    CH_W-1:0] int4_chan_r;
+  value_t                     int4_off_base_r;
+  logic signed [GDEV_I_W-1:0] int4_gain_base_r;
+  value_t                     int4_off_step_r;
+  logic signed [GDEV_I_W-1:0] int4_gain_step_r;
 
-  assign off_value = (OFFS_I_W'($signed(
-      int3_off_r
-  )) <<< INTERP_EXTRA) +
-      OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_off_r);
-  assign gain_value = (GDEV_I_W'($signed(
-      int3_gain_r
-  )) <<< INTERP_EXTRA) +
-      GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_gain_r);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int4_valid_r <= 1'b0;
+    end else begin
+      int4_valid_r <= int3_valid_r;
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    int4_chan_r      <= int3_chan_r;
+    int4_off_base_r  <= OFFS_I_W'($signed(int3_off_r)) <<< INTERP_EXTRA;
+    int4_gain_base_r <= GDEV_I_W'($signed(int3_gain_r)) <<< INTERP_EXTRA;
+    int4_off_step_r  <= OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_off_r);
+    int4_gain_step_r <= GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_gain_r);
+  end
+
+  // stage 5: interpolated values
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_coef_we <= 1'b0;
     end else begin
-      o_coef_we <= int3_valid_r;
+      o_coef_we <= int4_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_coef_ctx  <= ctx_r;
-    o_coef_addr <= int3_chan_r;
-    o_coef_data <= {gain_value, off_value};
+    o_coef_addr <= int4_chan_r;
+    o_coef_data <= {int4_gain_base_r + int4_gain_step_r, int4_off_base_r + int4_off_step_r};
   end
 
   // nominal reference times, taken a cycle after the set write so that the interpolation sum drives one register

@@ -196,8 +196,19 @@ module lrp_cal_track
 
   assign dev_scaled4 = {dev4_r, 1'b1, (FILT_FRAC - 1)'(0)};
 
+  // the 34-bit step is formed as two halves, the upper one both with and without the borrow of the lower one
+  logic [  LO_W:0] step_lo4;
+  logic            step_borrow4;
+  logic [HI_W-1:0] step_hi4;
+  logic [HI_W-1:0] step_hi_less4;
+
+  assign step_lo4      = {1'b0, dev_scaled4[LO_W-1:0]} - {1'b0, filt_r[LO_W-1:0]};
+  assign step_borrow4  = step_lo4[LO_W];
+  assign step_hi4      = dev_scaled4[F_W-1:LO_W] - filt_r[F_W-1:LO_W];
+  assign step_hi_less4 = dev_scaled4[F_W-1:LO_W] + ~filt_r[F_W-1:LO_W];
+
   always_ff @(posedge i_clk) begin
-    step5_r    <= dev_scaled4 - filt_r;
+    step5_r    <= {step_borrow4 ? step_hi_less4 : step_hi4, step_lo4[LO_W-1:0]};
     seed5_r    <= !filt_valid_r || epoch_moved_r || new4_r;
     use5_r     <= track4_r && !lost4_r;
     ctx5_r     <= ctx4_r;
