@@ -107,7 +107,8 @@ Ports
    ``o_prdata``                             out  32      read data
    ``o_pready``                             out  1       transfer done
    ``o_pslverr``                            out  1       access refused, valid with ``o_pready``
-   ``o_irq``                                out  1       level interrupt, high when INT_STATUS & INT_ENABLE is nonzero
+   ``o_irq``                                out  1       level interrupt, high in the cycle after INT_STATUS &
+                                                         INT_ENABLE is nonzero (Interrupts)
    =======================================  ===  ======  =============================================================
 
 The AXI4 master carries no AxLOCK, AxQOS, AxREGION, user or WID signals.
@@ -257,9 +258,13 @@ The point flags TAG_ERR, MARKER_ERR and EVENT_ERR collect the errors of the poin
 complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points.
 
 A point can start only when its buffer is free and a context is free. A buffer is free from the cycle after the last
-clear of its sweep. A context is freed when the DMA has received the B response of the point's descriptor
-write-back, or has discarded the last record of a dropped or aborted point. The free context with the lowest number
-is taken.
+clear of its sweep. A context is released in the cycle in which the DMA receives the B response of the point's
+descriptor write-back, discards the last record of a dropped or aborted point, or aborts a point whose records are
+all written. It is still in use in the two cycles after that cycle and free from the third, for the point start
+(decided in the cycle of the starting marker), STATUS, the lock of DMA_BASE and DMA_SIZE and the ring flush. The
+releases of one cycle take effect one per cycle, lowest context first, so a context released together with
+others, or while earlier releases wait, becomes free correspondingly later. The free context with the lowest
+number is taken.
 
 Backpressure
 ~~~~~~~~~~~~
@@ -541,8 +546,9 @@ The filter follows the deviation of the measured reference time from the nominal
 coefficient set, ``e = t_ref - t_nom`` (1/16 LSB, Reference time). The table therefore follows a change of
 temperature at once, and the filter removes only the slow residual. The filter value f (34 bits signed, 1/65536 LSB)
 has a valid bit. Both are cleared by reset, and the valid bit also by every point with TRACK = 0 and every point of
-a factory run. The table epoch counts the swaps and the written factory result groups. Each coefficient set notes
-the epoch of the copy it was read from, and the filter notes the epoch of the set of its last update. A point whose
+a factory run. The table epoch counts, without limit, the swaps and the factory result groups that write at least
+one offset. Each coefficient set notes the epoch as its snapshot reads the table, and the filter notes the epoch of
+the set of its last update. A point whose
 set has another epoch than the filter's finds the filter not valid, because f holds a deviation from the old
 nominal times. Points are handled in sweep order. The time used for the ranges of a point is t_use:
 
@@ -673,7 +679,8 @@ Every point is claimed in sweep order before the first bin of its sweep, in ever
 descriptor not yet taken up:
 
 1. If the ring is halted or holds no descriptor not yet taken up, the point is dropped.
-2. A TABLE descriptor is executed (table load) and the claim goes back to step 1.
+2. A TABLE descriptor is executed (table load), or written back with its code when it fails its checks or is taken
+   during a factory run, and the claim goes back to step 1.
 3. A POINT descriptor that passes its checks is taken by the point, whose records (and dump) go to its buffer.
 4. Any other descriptor is taken with its error code and written back at once, and the point is dropped.
 
@@ -972,8 +979,9 @@ The bits are sticky until cleared by a write of 1. HEALTH_CHAN.RATE_CHAN holds t
 tripped a rate check at the latest close with a trip.
 
 The stuck-channel check looks at the swept histogram of every receive channel of every point, dropped and aborted
-points included. With T the sum of the counts of the channel's 1,024 bins and M the largest count, the channel is
-stuck in the point when T = 0 (no accumulated event) or when ``T >= STUCK_MIN`` and M = T (every accumulated event
+points included. With T the sum of the counts of the channel's 1,024 bins and M the largest count of a bin other than the
+fold bin (GATE_LO - 1 in FIRST_PHOTON mode, which gathers every early detection), the channel is stuck in the point
+when T = 0 (no accumulated event) or when ``T >= STUCK_MIN`` and M = T (every accumulated event
 in one bin, as from a TDC code stuck at one value). Each receive channel has a count n of its consecutive stuck
 points, from 0 to 15 and cleared by reset. A stuck point sets ``n := min(n + 1, 15)``, any other point sets n := 0.
 The channel is in the stuck map (STUCK_MAP0 and STUCK_MAP1) while ``n >= STUCK_POINTS``, so it enters the map at the
@@ -1043,8 +1051,9 @@ bank FIFO            up to four pushes                   pushed in the lane orde
                                                          the ready rule keeps room for them
 buffer               the next point and the sweep of     the point cannot start until the buffer is free, and ready
                      its buffer                          is held low meanwhile
-context              a release and a point start         the released context is free from the next cycle and is not
-                                                         taken by that start
+context              a release and a point start         a context released in cycle X (Points and contexts) is free
+                                                         from cycle X+3, so a point whose starting marker is
+                                                         accepted in X+2 or earlier does not take it
 table                a load start and a point start      the load wins, so there is no swap at that start and the
                                                          shadow is rewritten
 table                a load start while the shadow is    the pending swap is cancelled and the shadow rewritten
