@@ -595,8 +595,10 @@ read reaches the RAM. Table writes and snapshot reads go first, so the read may 
 Factory calibration
 ~~~~~~~~~~~~~~~~~~~
 
-Writing CAL_CTRL.FACTORY = 1 requests a run. The run begins at the next point start and covers CAL_SHOTS shots
-rounded up to whole points. With R set to CAL_SHOTS at the first point, a point of SHOTS S is the last of the run
+Writing CAL_CTRL.FACTORY = 1 requests a run. The run begins at the next point start at which no table load is in
+progress, and covers CAL_SHOTS shots rounded up to whole points. A load is in progress from its start up to and
+including the cycle in which it sets SHADOW_READY, or until it ends on an AXI error. A load that began before the
+request thus ends before the run, and its table either swaps in at the run's first point or was already active. With R set to CAL_SHOTS at the first point, a point of SHOTS S is the last of the run
 when R <= S, and otherwise R := R - S. The points of the run carry the FACTORY record flag and are processed with
 their own snapshots like any other point. The run ends after its last point has been calibrated, also when
 acquisition was disarmed and rearmed in between. Its sums are formed whether or not the records are written.
@@ -620,9 +622,12 @@ of the next run.
 
 The offsets are written as one group once no snapshot is queued or running. Until the group is complete no queued
 snapshot starts and no swap takes effect. A point that starts meanwhile still takes a ready shadow (which clears
-SHADOW_READY), and its snapshot runs after the group, from the copy that is active after that swap. A TABLE descriptor taken while CAL_CTRL.FACTORY reads 1 (a run requested or
-busy) is not executed and is written back with code CAL_BUSY, so a load can never replace the results of a run.
-Firmware posts it again after the run. FACTORY_BUSY is high from the second cycle after the start cycle of the run's
+SHADOW_READY), and its snapshot runs after the group, from the copy that is active after that swap. A TABLE
+descriptor taken while CAL_CTRL.FACTORY reads 1 (a run requested or busy) is not executed and is written back with
+code CAL_BUSY, so a load can never replace the results of a run. Firmware posts it again after the run. A TABLE
+descriptor is taken in the cycle in which the DMA decides on it, which is the cycle before its load starts, or the
+cycle before its write-back is queued when it fails a check. A descriptor read ahead before the FACTORY write and
+decided after it is therefore written back with CAL_BUSY. FACTORY_BUSY is high from the second cycle after the start cycle of the run's
 first point until the group is written or the error is raised.
 
 DMA and the descriptor ring
@@ -1092,6 +1097,8 @@ CTRL.ARM             a write and a closing marker        the write counts from t
 DESC_HEAD            a write and a claim                 the claim uses the value before the write
 DMA_BASE, DMA_SIZE   a write and DMA activity            the write is refused with PSLVERR (locked)
 CAL_CTRL.FACTORY     a write of 1 and the end of a run   the write has no effect, because FACTORY still reads 1
+factory run          a request and a table load in       the run waits for a point start with no load in progress
+                     progress                            (from the load start through the cycle SHADOW_READY is set)
 factory run          the end of a run and the start of   never in one cycle: a run ends (CAL_DONE or CAL_ERR,
                      the next run                        CAL_FAIL updated, FACTORY_BUSY low) in the first cycle in
                                                          which FACTORY reads 0, a request written in that cycle

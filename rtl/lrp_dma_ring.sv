@@ -40,6 +40,7 @@ module lrp_dma_ring
     output logic                     o_tbl_load_done,
     input  logic                     i_tbl_hold,
     input  logic                     i_factory_active,
+    output logic                     o_tbl_busy,
     output logic                     o_wbq_valid,
     output logic    [AXI_DATA_W-1:0] o_wbq_data,
     output logic                     o_wbq_point,
@@ -501,6 +502,8 @@ module lrp_dma_ring
   assign o_claim_buf = desc_w0_r;
   assign o_idle = !claim_pend_r && eng_r == ENG_IDLE && wbq_count_r == '0;
   assign o_tbl_room = !tbl_buf_valid_r || tbl_word_r == 2'd3;
+  // a load is in progress from its start through the cycle of its done pulse, after which its shadow is ready
+  assign o_tbl_busy = eng_r == ENG_TABLE || o_tbl_load_done;
   assign o_wbq_valid = wbq_count_r != '0 && wbq_ready_r[wbq_head_r];
   assign o_wbq_data = {wbq_head.w3, wbq_head.w2, wbq_head.w1, wbq_head.w0};
   assign o_wbq_point = wbq_head.is_point;

@@ -63,6 +63,7 @@ module lrp_regs
     input  logic                                     i_evt_drop,
     input  logic                                     i_evt_axi_err,
     output logic                                     o_factory_start,
+    input  logic                                     i_tbl_busy,
     output logic                                     o_factory_reads,
     output logic      [            15:0]             o_target_t,
     input  logic                                     i_shadow_ready,
@@ -191,6 +192,7 @@ module lrp_regs
       .i_claim_ack      (i_claim_ack),
       .i_claim_drop     (i_claim_drop),
       .i_factory_req    (factory_req),
+      .i_tbl_busy       (i_tbl_busy),
       .i_cal_shots      (cal_shots_r),
       .o_factory_start  (o_factory_start),
       .o_factory_pending(factory_pending)

@@ -34,6 +34,7 @@ module lrp_seq
     input  logic                        i_claim_drop,
     // factory run
     input  logic                        i_factory_req,
+    input  logic                        i_tbl_busy,
     input  logic      [CAL_SHOTS_W-1:0] i_cal_shots,
     output logic                        o_factory_start,
     output logic                        o_factory_pending
@@ -77,7 +78,8 @@ module lrp_seq
   logic factory_last;
   logic [CAL_SHOTS_W-1:0] factory_left;
 
-  assign factory_first = factory_req_r && !factory_run_r;
+  // a run begins only at a start with no table load in progress, so no load can swap in or land after the group
+  assign factory_first = factory_req_r && !factory_run_r && !i_tbl_busy;
   assign factory_point = factory_first || factory_run_r;
   assign factory_left = factory_first ? i_cal_shots : factory_left_r;
   assign factory_last = factory_left <= CAL_SHOTS_W'(i_cfg.shots);

@@ -199,6 +199,7 @@ module lrp_top
   logic                                        evt_drift;
   logic                                        factory_active;
   logic                                        tbl_hold;
+  logic                                        tbl_busy;
 
   // health
   logic       [            15:0]               rate_hi;
@@ -430,6 +431,7 @@ module lrp_top
       .o_tbl_load_done (tbl_load_done),
       .i_tbl_hold      (tbl_hold),
       .i_factory_active(factory_active),
+      .o_tbl_busy      (tbl_busy),
       .o_awvalid       (awvalid),
       .i_awready       (i_awready),
       .o_awid          (o_awid),
@@ -553,6 +555,7 @@ module lrp_top
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
       .o_factory_start  (factory_start),
+      .i_tbl_busy       (tbl_busy),
       .o_factory_reads  (factory_active),
       .o_target_t       (target_t),
       .i_shadow_ready   (shadow_ready),

@@ -268,5 +268,6 @@ The results are written as one group. The writing waits until no snapshot is que
 no queued snapshot starts and no swap takes effect until the group is complete. A point start during the group still
 clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after the group, reads the copy that becomes
 active. A table load must not write while such a deferred swap waits, which an assertion checks. lrp_dma refuses a TABLE
-descriptor with CAL_BUSY while CAL_CTRL.FACTORY reads 1, so no load starts during a run. The group takes
+descriptor with CAL_BUSY while CAL_CTRL.FACTORY reads 1, so no load starts during a run, and lrp_seq begins a run
+only at a point start with no load in progress (``o_tbl_busy`` of lrp_dma), so none is running either. The group takes
 3 cycles per written channel. Read-back requests wait while the group uses the active copy.

@@ -158,6 +158,10 @@ A TABLE descriptor that passes its checks is executed by reading its 1,072-word 
 for write-back with code OK. A load ended by an AXI error gives no ``o_tbl_load_done``, so the
 incomplete shadow is never swapped in.
 
+``o_tbl_busy`` is high from the cycle of ``o_tbl_load_start`` through the cycle of ``o_tbl_load_done``, or until
+a halt abandons the load. lrp_seq starts no factory run at a point start while it is high, so a load that was
+taken before the run's request ends before the run begins.
+
 No image burst is requested while ``i_tbl_hold`` is high. lrp_cal raises it from the cycle after
 ``o_tbl_load_start`` until every coefficient snapshot queued or running at the load start has
 ended, so the first word waits for them while the load start itself is not delayed. Holding the

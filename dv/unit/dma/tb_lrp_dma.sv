@@ -49,6 +49,7 @@ module tb_lrp_dma;
   logic tbl_load_done;
   logic tbl_hold = 1'b0;
   logic factory_active = 1'b0;
+  logic tbl_busy;
 
   // axi
   logic awvalid;
@@ -126,6 +127,7 @@ module tb_lrp_dma;
       .o_tbl_load_done (tbl_load_done),
       .i_tbl_hold      (tbl_hold),
       .i_factory_active(factory_active),
+      .o_tbl_busy      (tbl_busy),
       .o_awvalid       (awvalid),
       .i_awready       (awready),
       .o_awid          (awid),
@@ -520,6 +522,12 @@ module tb_lrp_dma;
         check(!tbl_active, "table load start once");
         tbl_active = 1;
         tbl_idx = 0;
+      end
+      if (tbl_load_start || tbl_wr_valid || tbl_load_done) begin
+        check(tbl_busy, "load busy from its start through its done pulse");
+      end
+      if (!tbl_active && !tbl_load_start && !tbl_load_done) begin
+        check(!tbl_busy, "load busy only during a load");
       end
       if (tbl_wr_valid) begin
         check(tbl_active, "table write inside a load");

@@ -152,6 +152,7 @@ module tb_lrp_regs;
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
       .o_factory_start  (factory_start),
+      .i_tbl_busy       (1'b0),
       .o_factory_reads  (factory_reads),
       .o_target_t       (target_t),
       .i_shadow_ready   (shadow_ready),
