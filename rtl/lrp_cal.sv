@@ -17,6 +17,7 @@ module lrp_cal
     input  logic                        i_tbl_wr_valid,
     input  tbl_wr_t                     i_tbl_wr,
     input  logic                        i_tbl_load_done,
+    output logic                        o_tbl_hold,
     input  logic                        i_tbl_rd_req,
     input  logic       [TBL_ADDR_W-1:0] i_tbl_rd_addr,
     input  logic                        i_tbl_rd_shadow,
@@ -47,6 +48,7 @@ module lrp_cal
   // table copies
   logic                         snap_idle;
   logic                         start_bank;
+  logic        [           1:0] bank_new;
   logic                         snap_rd;
   logic                         snap_rd_bank;
   logic        [TBL_ADDR_W-1:0] snap_rd_addr;
@@ -64,6 +66,7 @@ module lrp_cal
       .i_snap_idle   (snap_idle),
       .o_shadow_ready(o_shadow_ready),
       .o_start_bank  (start_bank),
+      .o_bank_new    (bank_new),
       .i_snap_rd     (snap_rd),
       .i_snap_bank   (snap_rd_bank),
       .i_snap_addr   (snap_rd_addr),
@@ -92,6 +95,7 @@ module lrp_cal
   logic [        31:0]               walk_data;
   logic [CONTEXTS-1:0]               snap_ready;
   logic [CONTEXTS-1:0]               clamped;
+  logic [CONTEXTS-1:0]               new_epoch;
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom64;
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom65;
 
@@ -102,8 +106,11 @@ module lrp_cal
       .i_point_start(i_point_start),
       .i_point_ctx  (i_point_ctx),
       .i_start_bank (start_bank),
+      .i_bank_new   (bank_new),
       .i_hold       (hold),
       .o_idle       (snap_idle),
+      .i_load_start (i_tbl_load_start),
+      .o_load_hold  (o_tbl_hold),
       .o_rd         (snap_rd),
       .o_rd_bank    (snap_rd_bank),
       .o_rd_addr    (snap_rd_addr),
@@ -118,6 +125,7 @@ module lrp_cal
       .o_walk_data  (walk_data),
       .o_ready      (snap_ready),
       .o_clamped    (clamped),
+      .o_new_epoch  (new_epoch),
       .o_nom64      (nom64),
       .o_nom65      (nom65)
   );
@@ -170,6 +178,7 @@ module lrp_cal
       .i_ref        (i_ref),
       .i_nom64      (nom64),
       .i_nom65      (nom65),
+      .i_new_epoch  (new_epoch),
       .i_point_start(i_point_start),
       .i_point_ctx  (i_point_ctx),
       .o_ready      (ref_ready),
@@ -212,36 +221,36 @@ module lrp_cal
   );
 
   // factory runs, taken from the contexts' factory bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_start;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_start = i_factory_start;
-
   lrp_cal_factory u_factory (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ctx        (i_ctx),
-      .i_point_start(i_point_start),
-      .i_point_ctx  (i_point_ctx),
-      .i_target_t   (i_target_t),
-      .i_ref_valid  (i_ref_valid),
-      .i_ref        (i_ref),
-      .i_lost       (lost),
-      .i_rec_valid  (o_rec_valid),
-      .i_rec        (o_rec),
-      .i_uncal      (uncal),
-      .i_snap_idle  (snap_idle),
-      .o_hold       (hold),
-      .o_tbl_rd     (fac_rd),
-      .o_tbl_wr     (fac_wr),
-      .o_tbl_addr   (fac_addr),
-      .o_tbl_wdata  (fac_wdata),
-      .i_tbl_rdata  (fac_rdata),
-      .o_busy       (o_factory_busy),
-      .o_done       (o_cal_done),
-      .o_err        (o_cal_err),
-      .o_fail       (o_cal_fail)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx          (i_ctx),
+      .i_point_start  (i_point_start),
+      .i_point_ctx    (i_point_ctx),
+      .i_factory_start(i_factory_start),
+      .i_target_t     (i_target_t),
+      .i_ref_valid    (i_ref_valid),
+      .i_ref          (i_ref),
+      .i_lost         (lost),
+      .i_rec_valid    (o_rec_valid),
+      .i_rec          (o_rec),
+      .i_uncal        (uncal),
+      .i_snap_idle    (snap_idle),
+      .o_hold         (hold),
+      .o_tbl_rd       (fac_rd),
+      .o_tbl_wr       (fac_wr),
+      .o_tbl_addr     (fac_addr),
+      .o_tbl_wdata    (fac_wdata),
+      .i_tbl_rdata    (fac_rdata),
+      .o_busy         (o_factory_busy),
+      .o_done         (o_cal_done),
+      .o_err          (o_cal_err),
+      .o_fail         (o_cal_fail)
   );
+
+`ifndef SYNTHESIS
+  a_load_after_snapshots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_wr_valid |-> !o_tbl_hold);
+`endif
 
 endmodule

@@ -6,6 +6,8 @@ module lrp_cal_factory
     input  ctx_t        [  CONTEXTS-1:0] i_ctx,
     input  logic                         i_point_start,
     input  logic        [     CTX_W-1:0] i_point_ctx,
+    // first point of a run, for the checks at the end of the file
+    input  logic                         i_factory_start,
     input  logic        [          15:0] i_target_t,
     // reference results and record items, of which only some fields are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -566,6 +568,12 @@ module lrp_cal_factory
   a_no_overlapping_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start_r && i_ctx[start_ctx_r].factory && state_r != FAC_IDLE |-> state_r == FAC_ACCUM);
+
+  a_first_point_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_factory_start |=> state_r == FAC_IDLE);
+
+  a_end_apart_from_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_err |-> !i_factory_start);
 
   a_commit_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid_r |->

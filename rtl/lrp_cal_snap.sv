@@ -7,8 +7,12 @@ module lrp_cal_snap
     input  logic                                       i_point_start,
     input  logic [            CTX_W-1:0]               i_point_ctx,
     input  logic                                       i_start_bank,
+    input  logic [                  1:0]               i_bank_new,
     input  logic                                       i_hold,
     output logic                                       o_idle,
+    // table loads
+    input  logic                                       i_load_start,
+    output logic                                       o_load_hold,
     // table reads
     output logic                                       o_rd,
     output logic                                       o_rd_bank,
@@ -26,6 +30,7 @@ module lrp_cal_snap
     // point values
     output logic [         CONTEXTS-1:0]               o_ready,
     output logic [         CONTEXTS-1:0]               o_clamped,
+    output logic [         CONTEXTS-1:0]               o_new_epoch,
     output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom64,
     output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom65
 );
@@ -141,6 +146,27 @@ module lrp_cal_snap
 
   assign o_idle = state_r == SNAP_IDLE && queue_empty;
 
+  // a load may write once the snapshots queued or running at its start have ended, because a swap after their
+  // starts can have made their copy the shadow; later snapshots read the active copy, since a load blocks swaps
+  logic [2:0] in_flight;
+  logic       snap_end;
+  logic [2:0] load_wait_r;
+
+  assign in_flight = queue_level + 3'(state_r != SNAP_IDLE);
+  assign snap_end  = state_r == SNAP_DRAIN && drain_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_wait_r <= '0;
+    end else if (i_load_start) begin
+      load_wait_r <= in_flight - 3'(snap_end);
+    end else if (snap_end && load_wait_r != '0) begin
+      load_wait_r <= load_wait_r - 1'b1;
+    end
+  end
+
+  assign o_load_hold = load_wait_r != '0;
+
   // breakpoint rows and weight
   logic signed [D_W-1:0] temp_delta;
   logic        [D_W-1:0] top_delta;
@@ -202,6 +228,30 @@ module lrp_cal_snap
 
   assign o_clamped = clamped_r;
   assign o_ready   = ready_r;
+
+  // Each set notes whether its copy is in another table epoch than the copy of the set before it. Sets are read
+  // in point order, and a copy keeps its epoch from a point's start until its snapshot reads it (a load into it
+  // waits, a factory group waits for the queue to empty), so comparing the bank and the copy's epoch changes
+  // since the previous read is exact; an epoch count would wrap after any number of swaps between two points.
+  logic                last_bank_r;
+  logic [         1:0] bank_moved_r;
+  logic [CONTEXTS-1:0] new_epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_bank_r  <= 1'b0;
+      bank_moved_r <= '0;
+      new_epoch_r  <= '0;
+    end else if (state_r == SNAP_SETUP) begin
+      last_bank_r        <= bank_r;
+      bank_moved_r       <= i_bank_new;
+      new_epoch_r[ctx_r] <= bank_r != last_bank_r || bank_moved_r[bank_r];
+    end else begin
+      bank_moved_r <= bank_moved_r | i_bank_new;
+    end
+  end
+
+  assign o_new_epoch = new_epoch_r;
 
   // read address
   logic [CH_W-1:0] step_chan;
@@ -361,44 +411,57 @@ module lrp_cal_snap
     int3_gain_r      <= int2_gain_r;
   end
 
-  // stage 4: scaled sum, 4 extra fractional bits
-  value_t off_value;
-  value_t gain_value;
+  // stage 4: scaled products, 4 extra fractional bits; the shift is taken apart from the sum, because its select
+  // fans out over the whole product
+  logic                       int4_valid_r;
+  logic        [    CH_W-1:0] int4_chan_r;
+  value_t                     int4_off_base_r;
+  logic signed [GDEV_I_W-1:0] int4_gain_base_r;
+  value_t                     int4_off_step_r;
+  logic signed [GDEV_I_W-1:0] int4_gain_step_r;
 
-  assign off_value = (OFFS_I_W'($signed(
-      int3_off_r
-  )) <<< INTERP_EXTRA) +
-      OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_off_r);
-  assign gain_value = (GDEV_I_W'($signed(
-      int3_gain_r
-  )) <<< INTERP_EXTRA) +
-      GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_gain_r);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int4_valid_r <= 1'b0;
+    end else begin
+      int4_valid_r <= int3_valid_r;
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    int4_chan_r      <= int3_chan_r;
+    int4_off_base_r  <= OFFS_I_W'($signed(int3_off_r)) <<< INTERP_EXTRA;
+    int4_gain_base_r <= GDEV_I_W'($signed(int3_gain_r)) <<< INTERP_EXTRA;
+    int4_off_step_r  <= OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_off_r);
+    int4_gain_step_r <= GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_gain_r);
+  end
+
+  // stage 5: interpolated values
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_coef_we <= 1'b0;
     end else begin
-      o_coef_we <= int3_valid_r;
+      o_coef_we <= int4_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_coef_ctx  <= ctx_r;
-    o_coef_addr <= int3_chan_r;
-    o_coef_data <= {gain_value, off_value};
+    o_coef_addr <= int4_chan_r;
+    o_coef_data <= {int4_gain_base_r + int4_gain_step_r, int4_off_base_r + int4_off_step_r};
   end
 
-  // nominal reference times
+  // nominal reference times, taken a cycle after the set write so that the interpolation sum drives one register
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom64_r;
   logic [CONTEXTS-1:0][OFFS_I_W-1:0] nom65_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (int3_valid_r && int'(ctx_r) == c && int3_chan_r == CH_W'(RX_CHANNELS)) begin
-        nom64_r[c] <= off_value;
+      if (o_coef_we && int'(o_coef_ctx) == c && o_coef_addr == CH_W'(RX_CHANNELS)) begin
+        nom64_r[c] <= o_coef_data[OFFS_I_W-1:0];
       end
-      if (int3_valid_r && int'(ctx_r) == c && int3_chan_r == CH_W'(RX_CHANNELS + 1)) begin
-        nom65_r[c] <= off_value;
+      if (o_coef_we && int'(o_coef_ctx) == c && o_coef_addr == CH_W'(RX_CHANNELS + 1)) begin
+        nom65_r[c] <= o_coef_data[OFFS_I_W-1:0];
       end
     end
   end
@@ -415,6 +478,9 @@ module lrp_cal_snap
 
   a_level_small :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level <= 3'(CONTEXTS));
+
+  a_load_wait_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_wait_r <= in_flight);
 `endif
 
 endmodule

@@ -197,6 +197,9 @@ module lrp_top
   logic                                        evt_cal_err;
   logic       [    CHANNELS-1:0]               cal_fail;
   logic                                        evt_drift;
+  logic                                        factory_active;
+  logic                                        tbl_hold;
+  logic                                        tbl_busy;
 
   // health
   logic       [            15:0]               rate_hi;
@@ -372,6 +375,7 @@ module lrp_top
       .i_tbl_wr_valid  (tbl_wr_valid),
       .i_tbl_wr        (tbl_wr),
       .i_tbl_load_done (tbl_load_done),
+      .o_tbl_hold      (tbl_hold),
       .i_tbl_rd_req    (tbl_rd_req),
       .i_tbl_rd_addr   (tbl_rd_addr),
       .i_tbl_rd_shadow (tbl_rd_shadow),
@@ -425,6 +429,9 @@ module lrp_top
       .o_tbl_wr_valid  (tbl_wr_valid),
       .o_tbl_wr        (tbl_wr),
       .o_tbl_load_done (tbl_load_done),
+      .i_tbl_hold      (tbl_hold),
+      .i_factory_active(factory_active),
+      .o_tbl_busy      (tbl_busy),
       .o_awvalid       (awvalid),
       .i_awready       (i_awready),
       .o_awid          (o_awid),
@@ -549,7 +556,8 @@ module lrp_top
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
       .o_factory_start  (factory_start),
-      .o_factory_reads  (),
+      .i_tbl_busy       (tbl_busy),
+      .o_factory_reads  (factory_active),
       .o_target_t       (target_t),
       .i_shadow_ready   (shadow_ready),
       .i_factory_busy   (factory_busy),

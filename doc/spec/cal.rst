@@ -89,8 +89,12 @@ Coefficient snapshot
 At every point start the context's coefficient set is filled from the copy that is active after any swap of that
 cycle. The set is complete 158 cycles after the point start cycle, long before the point's reference result or
 records can arrive. Point starts that come while a snapshot runs are queued (up to four) and served in order, each
-reading the copy that was active after its own start. A table load that begins before such a queued snapshot has read
-its copy would overwrite it. This needs two point starts less than 160 cycles apart and is flagged by an assertion.
+reading the copy that was active after its own start. A later start can swap that copy into the shadow, which a
+table load then rewrites. At ``i_tbl_load_start`` the number of snapshots queued or running is therefore taken into a
+count, which falls as each of them ends, and ``o_tbl_hold`` is high while it is nonzero. lrp_dma requests no image
+burst while ``o_tbl_hold`` is high. Snapshots that start after the load start need no wait, because a load clears
+SHADOW_READY and so blocks every swap until it is done. An assertion checks that no table word is written while
+``o_tbl_hold`` is high.
 The temperature code, T_BASE and T_SHIFT are those of the context. A T_SHIFT above 8 is used as 8.
 
 With d = temp - T_BASE (signed), S = T_SHIFT and L = 15 * 2^S:
@@ -132,15 +136,33 @@ nominal difference. The nominal reference time t_nom = floor((nom64_i + nom65_i)
 Drift filter
 ------------
 
-The filter value f is held with 12 extra fractional bits (1/65536 LSB, 34 bits signed) together with a valid bit.
-Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points are handled in sweep order.
+The filter follows the deviation e = t_ref - t_nom of the measured reference time from the nominal of the point's
+own coefficient set, so a change of temperature is followed at once by the table and the filter removes only the
+slow residual. The filter value f is held with 12 fractional bits below 1/16 LSB (1/65536 LSB, 34 bits signed)
+together with a valid bit. Both are cleared by reset and the valid bit also by every point with TRACK = 0 and every
+point of a factory run. Points are handled in sweep order.
 
-* TRACK = 0: t_use = t_ref. DRIFT = 0.
+* TRACK = 0, or a point of a factory run (its context's FACTORY bit): t_use = t_ref. DRIFT = 0.
 * TRACK = 1 and REF_LOST: t_use = t_ref (the nominal), the filter is neither used nor changed, DRIFT = 0.
-* TRACK = 1 with a reference: if the filter is not valid, f := 4096 t_ref and it becomes valid; otherwise
-  f := f + ((4096 t_ref - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
-  Then t_use = (f + 2048) >>> 12, and DRIFT = \|t_use - t_nom\| > TRACK_MARGIN. A point with DRIFT pulses
+* TRACK = 1 with a reference: if the filter is not valid, f := 4096 e and it becomes valid; otherwise
+  f := f + ((4096 e - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
+  Then d = (f + 2048) >>> 12, t_use = t_nom + d and DRIFT = \|d\| > TRACK_MARGIN. A point with DRIFT pulses
   ``o_drift`` once.
+
+A tracked point with a reference also finds the filter not valid when its coefficient set was read from a copy in
+another table epoch than the set of the filter's last update, because f then holds a deviation from other nominal
+times. A copy enters a new epoch when it becomes active (a swap, also a deferred one) and when a factory group
+writes into it (``o_bank_new`` of the table, one bit per copy). The snapshot does not count epochs. At the start of
+each snapshot it notes in ``o_new_epoch`` of the context whether its copy differs from the copy of the previous
+snapshot or has entered a new epoch since that snapshot began. This is exact because sets are read in point order and
+a copy keeps its epoch from a point's start until the point's snapshot reads it. A load into it waits for the
+snapshot and a factory group waits for the queue to empty. A count of epochs would instead alias after enough swaps
+between two points, for example while disarmed. The filter keeps a flag of an epoch change seen in the points that
+left it alone (tracked points with REF_LOST) and restarts when the flag or the point's own bit is set.
+
+The register holds f + 2048, so d is its upper bits and needs no add. The path has nine stages: capture, sums,
+reference time, deviation, step, scaled step with the low half of the update, the high half, rounding, and t_use
+with the margin check.
 
 REF_FAULT of the point is set when its missing or double pulse count is nonzero.
 
@@ -158,8 +180,10 @@ With the channel's offset_i and g_i from the snapshot:
 * range16 = floor((X + 8) / 16).
 
 X is the exact value of gain * dt - offset - walk with 4 extra fractional bits, and range16 is X rounded to
-1/16 LSB with halves up. The product g_i * dt is split into dt * g_i[6:0], dt * g_i[13:7] and dt * g_i[20:14],
-which are combined over two stages.
+1/16 LSB with halves up. dt and g_i are each cut into three 7-bit slices, the top slice signed, and the nine slice
+products (one stage) are added by weight 2^(7k) in the next. The three lowest weights are then summed and shifted
+down by 19 while the two highest, which are multiples of 2^19, go in whole, so the floor is exact. The time
+difference is taken from a registered t_use and saturated in the stage of its subtraction.
 
 Record items
 ------------
@@ -200,18 +224,23 @@ FLOOR_HIT       item's channel flags
 FACTORY         context factory bit
 ==============  ====================================================================
 
-The items of a point must come after the point's reference result has been handled, which is complete 9 cycles after
-``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
+The items of a point must come after the point's reference result has been handled, which is complete 10 cycles
+after ``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
 
 Factory mode
 ------------
 
 A factory run is made of the points whose context has the FACTORY bit; the point with FACTORY_LAST ends it.
-lrp_regs sets both bits at point start, so ``i_factory_start`` is not used. The run begins in the cycle after the
-start of its first point, which clears every sum and count, and ``o_factory_busy`` is high from the following cycle
-until the results are written. Points of a run use their own snapshot like any other point. A
-factory point that starts while the previous run is still being divided or written starts no run, which an
-assertion flags.
+lrp_regs sets both bits at point start. The run begins in the cycle after the start of its first point, which
+clears every sum and count, and ``o_factory_busy`` is high from the following cycle until the results are written.
+``i_factory_start`` marks the start cycle of a run's first point and is used only by the checks below. Points of a run use their own snapshot like any other point.
+
+A run ends in the cycle in which ``o_factory_busy`` falls, with the pulse of ``o_cal_done`` or ``o_cal_err`` and the
+new ``o_cal_fail``. CAL_CTRL.FACTORY reads 1 up to the cycle before, so a new request is taken at the earliest in
+that cycle and its run starts at a later point start. The end of one run and the start of the next therefore never
+fall in one cycle, and FACTORY_ERR reads 1 for at least one cycle before the next run clears it. Assertions check
+that the first point of a run starts while no run is in progress and that no run starts in the cycle of
+``o_cal_done`` or ``o_cal_err``.
 
 =====================  ==========================================================================================
 quantity               rule
@@ -238,5 +267,7 @@ the next run.
 The results are written as one group. The writing waits until no snapshot is queued or running, and from then on
 no queued snapshot starts and no swap takes effect until the group is complete. A point start during the group still
 clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after the group, reads the copy that becomes
-active. A table load must not write while such a deferred swap waits, which an assertion checks. The group takes
+active. A table load must not write while such a deferred swap waits, which an assertion checks. lrp_dma refuses a TABLE
+descriptor with CAL_BUSY while CAL_CTRL.FACTORY reads 1, so no load starts during a run, and lrp_seq begins a run
+only at a point start with no load in progress (``o_tbl_busy`` of lrp_dma), so none is running either. The group takes
 3 cycles per written channel. Read-back requests wait while the group uses the active copy.

@@ -307,6 +307,7 @@ package lrp_env_pkg;
                 "write-back 0x%08h status %08h, expected low half %04h", d.addr, d.data[0][127:96],
                 e.w[3][15:0]));
         model.int_must[IRQ_DESC_DONE] = 1;
+        model.wb_b_pending++;
         if (e.pt != null && e.pt.state == PT_CLAIMED) begin
           check(model.claim_q.size() > 0 && model.claim_q[0] == e.pt,
                 $sformatf("point %0d written back out of order", e.pt.num));
@@ -385,6 +386,8 @@ package lrp_env_pkg;
         model.now = vif.cycle;
         if (!vif.rst_n) model.reset();
         if (vif.rst_n) begin
+          model.apply_flush();
+          if (model.fact_pending && model.fact_end_at >= 0 && vif.cycle >= model.fact_end_at) model.factory_done();
           // register writes of this cycle count for a point starting now, ARM only from the next
           apb.sample();
           monitor_apb();
@@ -423,6 +426,7 @@ package lrp_env_pkg;
     endtask
 
     longint low_start = -1;
+    longint last_wb_b_cycle = -1;
 
     function void monitor_ports();
       bit rdy = vif.tdc_ready[0];
@@ -444,7 +448,8 @@ package lrp_env_pkg;
           a == REG_DROP_COUNT || a == REG_DMA_STATUS || a == REG_DMA_ERR_ADDR ||
           a == REG_INT_STATUS || a == REG_HEALTH_STATUS || a == REG_HEALTH_CHAN ||
           a == REG_TBL_DATA || (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE) ||
-          a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL;
+          a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL ||
+          a == REG_STUCK_MAP0 || a == REG_STUCK_MAP1;
     endfunction
 
     function void monitor_apb();
@@ -472,25 +477,38 @@ package lrp_env_pkg;
     function void monitor_axi();
       while (axi.rstart.size() > 0) begin
         axi_rburst_t s = axi.rstart.pop_front();
-        foreach (model.table_bufs[i])
-        if (s.addr == model.table_bufs[i]) begin
-          model.table_load_begin(s.addr);
-          table_starts++;
-          if ($test$plusargs("dbg_apb")) $display("table load of 0x%08h begins at cycle %0d", s.addr, vif.cycle);
-        end
         if ($test$plusargs("dbg_apb") && s.len == 1)
           $display("descriptor read 0x%08h at cycle %0d", s.addr, vif.cycle);
       end
       while (axi.rdone.size() > 0) begin
         axi_rburst_t s = axi.rdone.pop_front();
+        // the load starts once its descriptor is read, although the image may wait for snapshots
+        foreach (model.table_descs[i])
+        if (s.len == 1 && s.addr == model.table_descs[i]) begin
+          model.table_load_begin(model.table_desc_bufs[i]);
+          table_starts++;
+          if ($test$plusargs("dbg_apb"))
+            $display("table load of 0x%08h begins at cycle %0d", model.table_desc_bufs[i], vif.cycle);
+          model.table_descs.delete(i);
+          model.table_desc_bufs.delete(i);
+          break;
+        end
         foreach (model.table_bufs[i]) begin
           bit [31:0] t = model.table_bufs[i];
           if (s.addr <= t + TBL_IMAGE_BYTES - 16 && s.addr + 16 * s.len > t + TBL_IMAGE_BYTES - 16) begin
             model.table_load_done(t);
             table_loads++;
+            if ($test$plusargs("dbg_apb")) $display("table load of 0x%08h ends at cycle %0d", t, vif.cycle);
             model.table_bufs.delete(i);
             break;
           end
+        end
+      end
+      while (axi.bdone.size() > 0) begin
+        axi_b_t b = axi.bdone.pop_front();
+        if (sb.in_ring(b.addr) && model.wb_b_pending > 0) begin
+          model.wb_b_pending--;
+          last_wb_b_cycle = b.due;
         end
       end
       while (axi.wdone.size() > 0) begin
@@ -637,6 +655,8 @@ package lrp_env_pkg;
                                                  model.claim_q.size()));
     endtask
 
+    bit [11:0] health_regs[] = '{REG_HEALTH_CHAN, REG_STUCK_MAP0, REG_STUCK_MAP1};
+
     // counters and status against the model, when nothing moves
     task check_counters(bit overrun_zero = 1);
       string names[13] = '{"ACCEPTED", "TAG_ERR", "CHAN_ERR", "TDC_ERR", "GATED", "DISARMED",
@@ -668,13 +688,18 @@ package lrp_env_pkg;
             $sformatf("INT_STATUS %03h has unexpected bits (expected %03h)", d, model.int_must));
       begin
         bit [31:0] h;
+        bit [31:0] v;
+        bit known;
         apb.read(REG_HEALTH_STATUS, h);
         check((h & model.health_must) == model.health_must &&
-              (h & ~(model.health_must | model.health_may | (overrun_zero ? 5'h0 : 5'h10))) == 0,
+              (h & ~(model.health_must | model.health_may | (overrun_zero ? 6'h0 : 6'h10))) == 0,
               $sformatf("HEALTH_STATUS %02h, expected %02h (may %02h)", h, model.health_must,
                         model.health_may));
-        apb.read(REG_HEALTH_CHAN, h);
-        check(h == model.health_chan, $sformatf("HEALTH_CHAN %0d, expected %0d", h, model.health_chan));
+        foreach (health_regs[i]) begin
+          void'(model.apb_read(health_regs[i], v, known));
+          apb.read(health_regs[i], h);
+          check(h == v, $sformatf("register 0x%03h %08h, expected %08h", health_regs[i], h, v));
+        end
       end
       check(vif.irq == ((d & model.regs[REG_INT_ENABLE]) != 0), $sformatf(
             "o_irq %0d with INT_STATUS %03h INT_ENABLE %03h", vif.irq, d, model.regs[REG_INT_ENABLE]));

@@ -32,6 +32,8 @@ module tb_cal;
   logic                        cal_err;
   logic       [  CHANNELS-1:0] cal_fail;
   logic                        drift_pulse;
+  logic                        tbl_hold;
+  logic                        factory_start;
 
   always #1 clk = !clk;
 
@@ -52,12 +54,13 @@ module tb_cal;
       .i_tbl_wr_valid  (tbl_wr_valid),
       .i_tbl_wr        (tbl_wr),
       .i_tbl_load_done (tbl_load_done),
+      .o_tbl_hold      (tbl_hold),
       .i_tbl_rd_req    (tbl_rd_req),
       .i_tbl_rd_addr   (tbl_rd_addr),
       .i_tbl_rd_shadow (tbl_rd_shadow),
       .o_tbl_rd_valid  (tbl_rd_valid),
       .o_tbl_rd_data   (tbl_rd_data),
-      .i_factory_start (1'b0),
+      .i_factory_start (factory_start),
       .i_target_t      (tgt),
       .o_shadow_ready  (shadow_ready),
       .o_factory_busy  (factory_busy),
@@ -76,6 +79,8 @@ module tb_cal;
   int unsigned        lost_points = 0;
   int unsigned        lone_points = 0;
   int                 cycles = 0;
+  int                 load_words = 0;
+  int                 held_loads = 0;
 
   // table model: two copies, index of the active one, shadow ready
   logic        [31:0] table_model         [       2]           [   TBL_WORDS];
@@ -97,9 +102,15 @@ module tb_cal;
   int                 pt_missing          [CONTEXTS];
   int                 pt_double           [CONTEXTS];
 
-  // drift filter model
+  // drift filter model, with the table epoch of every set and of the filter's last update
   longint             filt = 0;
   bit                 filt_valid = 0;
+  int                 tbl_epoch = 0;
+  int                 snap_epoch          [CONTEXTS];
+  int                 filt_epoch = 0;
+  int                 epoch_restarts = 0;
+  int                 force_have = -1;
+  bit                 tail_point = 0;
 
   echo_rec_t          expect_q            [       $];
 
@@ -114,6 +125,7 @@ module tb_cal;
   int                 fixed_shift;
   int                 fixed_value;
   bit                 factory_last = 0;
+  bit                 factory_first = 0;
   longint             fac_sum             [CHANNELS];
   int                 fac_count           [CHANNELS];
   int                 fac_points;
@@ -174,7 +186,7 @@ module tb_cal;
 
   task automatic model_reference(ref_res_t r);
     int c;
-    longint nom64, nom65, t_ref, t_nom, t_use, margin;
+    longint nom64, nom65, t_ref, t_nom, t_use, margin, e, d;
     bit track_on;
     c = r.ctx;
     nom64 = snap_off[c][64];
@@ -188,7 +200,7 @@ module tb_cal;
     endcase
     if (r.have == 2'b00) lost_points++;
     if (r.have == 2'b01 || r.have == 2'b10) lone_points++;
-    track_on = ctx[c].cfg.track;
+    track_on = ctx[c].cfg.track && !ctx[c].factory;
     pt_drift[c] = 0;
     if (!track_on) begin
       filt_valid = 0;
@@ -196,15 +208,20 @@ module tb_cal;
     end else if (r.have == 2'b00) begin
       t_use = t_ref;
     end else begin
-      if (!filt_valid) begin
-        filt = t_ref * 4096;
+      // the filter follows the deviation from the nominal of the point's own set
+      e = t_ref - t_nom;
+      if (filt_valid && snap_epoch[c] != filt_epoch) epoch_restarts++;
+      if (!filt_valid || snap_epoch[c] != filt_epoch) begin
+        filt = e * 4096;
         filt_valid = 1;
       end else begin
-        filt = filt + asr(t_ref * 4096 - filt, ctx[c].cfg.track_shift);
+        filt = filt + asr(e * 4096 - filt, ctx[c].cfg.track_shift);
       end
-      t_use = asr(filt + 2048, 12);
+      filt_epoch = snap_epoch[c];
+      d = asr(filt + 2048, 12);
+      t_use = t_nom + d;
       margin = longint'(ctx[c].cfg.track_margin);
-      pt_drift[c] = (t_use - t_nom > margin) || (t_nom - t_use > margin);
+      pt_drift[c] = d > margin || -d > margin;
     end
     if (pt_drift[c]) drift_points++;
     pt_t_use[c] = t_use;
@@ -299,9 +316,14 @@ module tb_cal;
     logic [31:0] image[TBL_WORDS];
     random_image(image);
     tbl_load_start <= 1'b1;
+    load_words = 0;
     @(posedge clk);
     tbl_load_start <= 1'b0;
     ready = 0;
+    // the first word waits for the snapshots that were in flight at the start
+    @(posedge clk);
+    if (tbl_hold) held_loads++;
+    while (tbl_hold) @(posedge clk);
     for (int i = 0; i < TBL_WORDS; i++) begin
       while ($urandom_range(
           0, 3
@@ -313,6 +335,7 @@ module tb_cal;
       tbl_wr.addr  <= TBL_ADDR_W'(i);
       tbl_wr.data  <= image[i];
       table_model[1-active][i] = image[i];
+      load_words = i + 1;
       @(posedge clk);
     end
     tbl_wr_valid  <= 1'b0;
@@ -392,12 +415,16 @@ module tb_cal;
     ctx[c].factory_last <= factory_last;
     point_start <= 1'b1;
     point_ctx <= CTX_W'(c);
+    factory_start <= factory_first;
     @(posedge clk);
     point_start <= 1'b0;
+    factory_start <= 1'b0;
     if (ready) begin
       active = 1 - active;
       ready  = 0;
+      tbl_epoch++;
     end
+    snap_epoch[c] = tbl_epoch;
     model_snapshot(c);
   endtask
 
@@ -410,6 +437,7 @@ module tb_cal;
     r = '0;
     r.ctx = CTX_W'(c);
     r.have = 2'($urandom_range(0, 7) == 0 ? $urandom_range(0, 2) : 3);
+    if (force_have >= 0) r.have = 2'(force_have);
     r.ch_time[0] = TIME_W'(nom64 + drift + $urandom_range(0, 40));
     r.ch_time[1] = TIME_W'(nom65 + drift + $urandom_range(0, 40));
     if ($urandom_range(0, 15) == 0) r.ch_time[0] = TIME_W'($urandom());
@@ -498,16 +526,18 @@ module tb_cal;
       temp = base + (k << shift) + $urandom_range(0, (1 << shift) - 1) - (1 << (shift - 1));
       if (move && p == points / 2) temp = base + (((k + 8) % 16) << shift);
       if (temp < 0) temp = 0;
-      factory_on   = 1;
-      factory_last = p == points - 1;
+      factory_on    = 1;
+      factory_first = p == 0;
+      factory_last  = p == points - 1;
       fixed_temp   = 1;
       fixed_base   = base;
       fixed_shift  = shift;
       fixed_value  = temp;
       start_point(c, first_p + p);
-      fixed_temp   = 0;
-      factory_on   = 0;
-      factory_last = 0;
+      fixed_temp    = 0;
+      factory_on    = 0;
+      factory_first = 0;
+      factory_last  = 0;
       repeat (SNAP_CYCLES) @(posedge clk);
       send_reference(c, first_p + p);
       r = last_ref;
@@ -521,6 +551,14 @@ module tb_cal;
         end
       end
       repeat (10) @(posedge clk);
+      // a tracked point whose snapshot comes before the result group
+      if (tail_point && p == points - 1) begin
+        start_point((c + 1) % CONTEXTS, 16 * (first_p + p + 1));
+        repeat (SNAP_CYCLES) @(posedge clk);
+        force_have = 3;
+        send_reference((c + 1) % CONTEXTS, first_p + p + 1);
+        force_have = -1;
+      end
       send_factory_items(c, r.have == 0);
     end
     // results
@@ -548,6 +586,7 @@ module tb_cal;
           table_model[active][ch*16+k][15:0] = 16'(off);
         end
       end
+      if (!(&fail)) tbl_epoch++;
       if (done_pulses != 1 || err_pulses != 0 || cal_fail !== fail) begin
         errors++;
         $error("factory run: done %0d err %0d fail %h, expected %h", done_pulses, err_pulses,
@@ -570,6 +609,29 @@ module tb_cal;
                table_model[active][ch*16+k]);
       end
       @(posedge clk);
+    end
+  endtask
+
+  // three starts queue their snapshots on one copy, a fourth start swaps in a new table, and the next load
+  // begins at once; its first write must wait until all four snapshots have ended
+  task automatic snapshot_race(int first_p);
+    fork
+      load_table();
+      begin
+        while (load_words < TBL_WORDS - 40) @(posedge clk);
+        for (int i = 0; i < 3; i++) begin
+          start_point(i, first_p + i);
+          repeat ($urandom_range(0, 4)) @(posedge clk);
+        end
+      end
+    join
+    start_point(3, first_p + 3);
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+    load_table();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      send_reference(c, first_p + c);
+      repeat (10) @(posedge clk);
+      send_items(c);
     end
   endtask
 
@@ -654,6 +716,7 @@ module tb_cal;
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
     tbl_rd_shadow = 1'b0;
+    factory_start = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -668,6 +731,7 @@ module tb_cal;
     end
     active = 1 - active;
     ready  = 0;
+    tbl_epoch++;
     read_back(20);
     // while running a loaded shadow waits for the next point start
     running <= 1'b1;
@@ -704,6 +768,14 @@ module tb_cal;
     end
     send_items((POINTS - 1) % CONTEXTS);
     repeat (60) @(posedge clk);
+
+    held_loads = 0;
+    for (int r = 0; r < 3; r++) snapshot_race(POINTS + 100 + 4 * r);
+    checks++;
+    if (held_loads != 3) begin
+      errors++;
+      $error("%0d of 3 loads after queued snapshots were held", held_loads);
+    end
     checks++;
     if (done_pulses != 0 || err_pulses != 0 || factory_busy) begin
       errors++;
@@ -714,6 +786,41 @@ module tb_cal;
     factory_run(POINTS, 6, 0);
     factory_run(POINTS + 6, 4, 1);
     factory_run(POINTS + 10, 5, 0);
+
+    // table epochs against the filter: a new table reaches a tracked point without a reference, and the next
+    // point with a reference must restart the filter; then a factory group lands between two tracked points
+    begin
+      int c;
+      int restarts_before;
+      restarts_before = epoch_restarts;
+      for (int i = 0; i < 4; i++) begin
+        c = i % CONTEXTS;
+        if (i == 1) load_table();
+        start_point(c, 16 * (POINTS + 20 + i));
+        repeat (SNAP_CYCLES) @(posedge clk);
+        force_have = i == 1 || i == 2 ? 0 : 3;
+        send_reference(c, POINTS + 20 + i);
+        force_have = -1;
+        repeat (10) @(posedge clk);
+        send_items(c);
+      end
+      tail_point = 1;
+      factory_run(POINTS + 30, 2, 0);
+      tail_point = 0;
+      send_items((POINTS + 32) % CONTEXTS);
+      start_point((POINTS + 33) % CONTEXTS, 16 * (POINTS + 33));
+      repeat (SNAP_CYCLES) @(posedge clk);
+      force_have = 3;
+      send_reference((POINTS + 33) % CONTEXTS, POINTS + 33);
+      force_have = -1;
+      repeat (10) @(posedge clk);
+      send_items((POINTS + 33) % CONTEXTS);
+      checks++;
+      if (epoch_restarts != restarts_before + 2) begin
+        errors++;
+        $error("model: %0d filter restarts in the epoch sequence, expected 2", epoch_restarts - restarts_before);
+      end
+    end
     repeat (60) @(posedge clk);
     if (expect_q.size() != 0) begin
       errors++;
@@ -725,8 +832,8 @@ module tb_cal;
       $error("drift pulses %0d, expected %0d", drift_pulses, drift_points);
     end
     $display(
-        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
-        checks, echo_checks, errors, drift_points, clamped_points, lost_points, lone_points,
+        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d filter restarts on a new table, %0d clamped, %0d lost, %0d lone, %0d factory rows",
+        checks, echo_checks, errors, drift_points, epoch_restarts, clamped_points, lost_points, lone_points,
         factory_written);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
