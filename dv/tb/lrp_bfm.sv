@@ -348,9 +348,9 @@ package lrp_bfm_pkg;
     bit hold_hit;
 
     // the B response of the burst at b_hold_addr is given no earlier than cycle b_at
-    bit b_hold;
-    bit [31:0] b_hold_addr;
-    longint b_at;
+    bit b_hold = 0;
+    bit [31:0] b_hold_addr = 0;
+    longint b_at = 0;
     axi_b_t bdone[$];
 
     axi_addr_t awq[$];
