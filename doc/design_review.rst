@@ -39,7 +39,7 @@ First review
      - The walk table was read from the active table while a point was processed, so a table load landing in
        mid-point mixed old offsets and gains with new walk entries.
      - The walk table swaps with the rest of the table and is copied into each point's coefficient set.
-     - ``table_midpoint``
+     - ``table_midpoint``; ``table_snapshot_race``
    * - R4
      - high
      - A registered ready that only kept room for four entries let a bank FIFO overflow when four events per
@@ -114,7 +114,7 @@ A second reading of the plan and the requirements found the cases below. Nothing
      - RING_FLUSH accepted while a TABLE descriptor was being loaded handed the descriptor back to firmware while
        the hardware still read its image and later wrote it back, corrupting ring ownership.
      - RING_FLUSH is refused while any descriptor is fetched, executed or written back, or a point is in flight.
-     - ``flush_during_table``; ``flush_table``; ``dma_unit``
+     - ``flush_during_table``; ``flush_table``; ``flush_outcome``; ``dma_unit``
    * - S3
      - high
      - Factory calibration counted points without a reference time, adding the nominal-versus-true reference
@@ -133,6 +133,7 @@ A second reading of the plan and the requirements found the cases below. Nothing
      - Factory results written to the active table across a point start gave that point a snapshot with some new
        and some old offsets, and a pending table swap in between left the table mixed for good.
      - Factory results are collected first and written as one uninterrupted group. Table swaps and coefficient
-       snapshots wait until the group is complete. Firmware must not post a table load during a factory run,
-       because a swap after the group would replace the factory results.
-     - ``factory_atomic``
+       snapshots wait until the group is complete. A TABLE descriptor taken while a factory run is requested or
+       busy is written back with CAL_BUSY and not executed, because a swap after the group would replace the
+       factory results.
+     - ``factory_atomic``; ``table_during_factory``
