@@ -470,6 +470,10 @@ package lrp_env_pkg;
                                         exp));
           if (!exp && known && !is_dynamic(d.addr))
             check(d.rdata == v, $sformatf("apb read 0x%03h: %08h, expected %08h", d.addr, d.rdata, v));
+          // the current code is exact in every cycle, the code of the last start only away from a start
+          if (d.addr == REG_TEMP_STATUS)
+            check(d.rdata[11:0] == v[11:0], $sformatf("TEMP_STATUS read in cycle %0d: code %03h, expected %03h",
+                                                      d.cycle - 1, d.rdata[11:0], v[11:0]));
         end
       end
     endfunction

@@ -174,6 +174,9 @@ package lrp_model_pkg;
     localparam int CNT_REF_MISSING = 11;
     localparam int CNT_REF_DOUBLE = 12;
     bit arm_pending;
+    // temperature codes of this cycle and the one before, and of the last started point
+    int temp_hist[2];
+    int last_start_temp;
     bit flush_pending;
     int wb_b_pending;
     int health_chan;
@@ -260,6 +263,8 @@ package lrp_model_pkg;
       stuck_chan = 0;
       foreach (stuck_n[ch]) stuck_n[ch] = 0;
       armed = 0;
+      temp_hist = '{0, 0};
+      last_start_temp = 0;
       arm_pending = 0;
       flush_pending = 0;
       wb_b_pending = 0;
@@ -435,7 +440,7 @@ package lrp_model_pkg;
       case (a)
         REG_ID: v = LRP_ID;
         REG_STATUS: known = 0;
-        REG_TEMP_STATUS: known = 0;
+        REG_TEMP_STATUS: v = {4'b0, 12'(last_start_temp), 4'b0, 12'(temp_hist[1])};
         REG_CAL_STATUS: known = 0;
         REG_CAL_CTRL: v = regs[a] | (fact_req || fact_assign || fact_busy);
         REG_CAL_FAIL0: v = fact_fail[31:0];
@@ -501,6 +506,8 @@ package lrp_model_pkg;
 
     function void on_temp(int code);
       temp_now = code;
+      temp_hist[1] = temp_hist[0];
+      temp_hist[0] = code;
     endfunction
 
     function void start_point();
@@ -508,6 +515,7 @@ package lrp_model_pkg;
       next_num++;
       cur.cfg = decode_cfg();
       cur.temp = temp_now;
+      last_start_temp = temp_now;
       cur.start_cycle = now;
       if (shadow_ready) begin
         active = shadow;
