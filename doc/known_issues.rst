@@ -88,8 +88,20 @@ Verification
 * ``accuracy``: Coates-corrected counts never reach memory, so the 0.5%-or-half-a-count figure is measured on the
   bit-exact integer model of the specification (``dv/numpy/check_coates.py``), not on the design itself. The
   design's records match the SystemVerilog model bit for bit.
-* The saturation check of the health monitor counts per point at the fence. Its exactness at the top level rests
-  on the histogram's documented timing, and the top-level model treats SATURATION as "may be set".
+* The top-level model checks HEALTH_STATUS.SATURATION exactly. ``health`` sets SAT_THR one below and equal to a
+  point's saturated count, taken from the event words as sent, with the saturated hits in the last shots of the
+  point. Only receive channels saturate in that test, although the count includes the reference channels.
+* The stuck map, STUCK_CHAN and HEALTH_STATUS.STUCK are compared with the top-level model after each point's
+  descriptor write-back and at the end of a test, not in the cycle of each slot's check. The model applies the
+  checks of a point at its close, so a test reads them only between a point's write-back and the next close.
+* The top-level model decides CAL_BUSY for a TABLE descriptor when DESC_HEAD is written or a claim reaches the
+  descriptor, not in the cycle the DMA takes it up, and it ends a factory run at IRQ_CAL_DONE or IRQ_CAL_ERR
+  unless the test gives the end cycle. Tests therefore post TABLE descriptors well away from the edges of a run.
+* ``table_snapshot_race`` reaches a load start with queued snapshots only at the first two point starts after an
+  idle period, because a third start waits for the first point's buffer. Its two rounds cover a load that starts
+  after the second start (swap taken, the copy of the first snapshot rewritten afterwards) and one that starts
+  between the two starts (swap cancelled). It places the end of a load and the start of the next by holding read
+  beats at the memory model.
 * The unit test of ``lrp_cal`` did not catch a wrong-width walk product planted for a short time: large walk
   differences at nonzero interpolation weight are weakly covered.
 * The unit test of ``lrp_regs`` checks INT_STATUS through a hierarchical reference, with the expected value from
@@ -101,7 +113,12 @@ Verification
 * ``ctx_pool_full`` reaches four contexts in use only while a dropped point drains, because a claimed point cannot
   finish its sweep before the claimed point ahead of it is released. A start held back by the context pool alone,
   with the next buffer free, was never seen.
-* CAL_ERR in the cycle a factory run starts is a same-cycle priority that is neither specified nor tested.
+* ``cal_err_start`` finds the end cycle of a factory run by repeating the same stimulus in six rounds with fixed
+  memory latencies, and reads CAL_CTRL and INT_STATUS on both cycle parities. It relies on the design answering
+  identical stimulus in identical cycles after a reset.
+* ``flush_outcome`` checks a flush against the B response of a write-back only for a point that was claimed. The
+  release of a context to the point-start pool and to STATUS contexts-in-use comes two cycles after the B response
+  and is not checked at the top level.
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
