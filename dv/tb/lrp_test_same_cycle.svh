@@ -321,3 +321,64 @@
       factory_results("after a run started in the cycle after an error run ended");
       check(sb.points_checked == 30, $sformatf("%0d points delivered, expected 30", sb.points_checked));
     endtask
+
+    // CAL_CTRL.FACTORY reads 1 without a gap from the request to the end of a one-point run, so neither a read
+    // nor a second FACTORY = 1 write in the cycle after the run's start cycle sees 0
+    task t_factory_read_gap();
+      longint m;
+      bit [31:0] v;
+      max_cycles = 300000;
+      reset();
+      scene_surfaces(1, 1, 8.0, 12.0, 0.001);
+      bring_up(frame(8, 4), gate_reg(24, 1023), 16);
+      write(REG_CAL_TARGET, 1600);
+      write(REG_CAL_SHOTS, 8);
+      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
+      post_points(6);
+      for (int round = 0; round < 2; round++) begin
+        int first = model.points.size();
+        longint m0 = stream.sent_markers;
+        tb_shot sync;
+        write(REG_CAL_CTRL, 32'h0000_0341);
+        arm();
+        sync_shot();
+        sync = stream.shots[$];
+        plant_shots(2 * 8);
+        // the sync marker in cycle m starts the run's only point in m + 1
+        m = vif.cycle + 100;
+        sync.marker_at = m;
+        begin
+          apb_done_t d[3];
+          int ids[3];
+          if (round == 0) begin
+            ids[0] = apb_at(0, REG_CAL_CTRL, 0, m);
+            ids[1] = apb_at(0, REG_CAL_CTRL, 0, m + 2);
+            ids[2] = apb_at(0, REG_CAL_CTRL, 0, m + 4);
+          end else begin
+            ids[0] = apb_at(0, REG_CAL_CTRL, 0, m - 2);
+            ids[1] = apb_at(1, REG_CAL_CTRL, 32'h0000_0341, m + 1);
+            ids[2] = apb_at(0, REG_CAL_CTRL, 0, m + 4);
+          end
+          foreach (ids[i]) apb_wait(ids[i], d[i]);
+          check(stream.last_marker_cycle == m, $sformatf("sync marker in cycle %0d, planned %0d",
+                                                         stream.last_marker_cycle, m));
+          check(d[0].cycle == m + 1 - 2 * round && d[1].cycle == m + 3 - round && d[2].cycle == m + 5,
+                "factory_read_gap: apb timing differs from the plan");
+          foreach (d[i])
+          if (!d[i].write) check(d[i].rdata[0], $sformatf(
+                "round %0d: CAL_CTRL %08h read in cycle m + %0d, the run's point starting in m + 1", round,
+                d[i].rdata, d[i].cycle - 1 - m));
+        end
+        wait_markers(m0 + 1 + 8 + 1);
+        write(REG_CTRL, 0);
+        wait_stream_idle();
+        quiesce();
+        check_counters();
+        check(model.points.size() == first + 2 && model.points[first].factory && !model.points[first+1].factory,
+              $sformatf("round %0d: the run should cover the first point alone", round));
+        check(model.int_must[IRQ_CAL_DONE], "factory_read_gap: the run never ended");
+        expect_reg(REG_CAL_CTRL, 32'h0000_0340, '1, "after the run");
+        write(REG_INT_STATUS, 1 << IRQ_CAL_DONE);
+      end
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+    endtask

@@ -1600,6 +1600,7 @@
         "temp_status_reset": t_temp_status_reset();
         "flush_outcome": t_flush_outcome();
         "cal_err_start": t_cal_err_start();
+        "factory_read_gap": t_factory_read_gap();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
