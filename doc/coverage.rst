@@ -110,9 +110,20 @@ Cover point                     Unit                      Hits     Condition
 ``c_echo_at_bin_0``             ``lrp_merge``             5        echo reported at bin 0
 ``c_echo_at_bin_1023``          ``lrp_merge``             12       echo reported at bin 1023
 ``c_four_of_four_echoes``       ``lrp_peak_post``         8934     ECHOES=4 and four echoes kept
+``c_stuck_enter``               ``lrp_health``            not run  a channel enters the stuck map
+``c_stuck_leave``               ``lrp_health``            not run  a channel leaves the stuck map
+``c_stuck_map_full``            ``lrp_health``            not run  all 64 receive channels in the stuck map
+``c_stuck_thr_moves_map``       ``lrp_health``            not run  a new STUCK_POINTS changes the map at once
+``c_stuck_status_set``          ``lrp_health``            not run  HEALTH_STATUS.STUCK goes from 0 to 1
+``c_table_load_held``           ``lrp_dma``               not run  a table load starts with snapshots queued
+``c_table_hold_two_snapshots``  ``lrp_dma``               not run  a table load held for 170 cycles or more
+``c_table_load_in_factory_run`` ``lrp_dma``               not run  a factory run is requested during a load
 =============================== ========================= ======== ===============================================
 
-Every cover point is hit. ``c_context_pool_full`` is reached by ``ctx_pool_full``.
+Every cover point of the measured run is hit. ``c_context_pool_full`` is reached by ``ctx_pool_full``. The stuck-map
+and table-load points were added after that run and have been checked by lint only. They bind to ports of
+``lrp_health`` and ``lrp_dma``, and ``health``, ``table_snapshot_race`` and ``factory_atomic`` are written to reach
+them.
 
 Exclusions
 ----------

@@ -14,11 +14,6 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``reg_access``
-     - The test still lists 0x0D8 and 0x0F0 as undefined offsets, which are now HEALTH_STUCK and STUCK_MAP0, so
-       it expects PSLVERR there (three errors, nothing else fails). With those two offsets taken out of its list
-       it passes at seed 1. The top-level model also has no stuck check yet, so a top-level test in which a
-       channel stays empty for STUCK_POINTS points in a row would see HEALTH_STATUS.STUCK it does not expect.
    * - Whole-design setup timing
      - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (+13 ps), but the netlist timing
        with ideal clocks and fan-out wire loads gives a worst slack of -122.3 ps (total -394 ps over 10 of the 200

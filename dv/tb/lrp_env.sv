@@ -510,8 +510,8 @@ package lrp_env_pkg;
       end
       while (axi.bdone.size() > 0) begin
         axi_b_t b = axi.bdone.pop_front();
-        if (sb.in_ring(b.addr) && model.wb_b_pending > 0) begin
-          model.wb_b_pending--;
+        if (sb.in_ring(b.addr)) begin
+          model.wb_answered(b.due);
           last_wb_b_cycle = b.due;
         end
       end

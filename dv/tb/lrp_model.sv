@@ -179,6 +179,8 @@ package lrp_model_pkg;
     int last_start_temp;
     bit flush_pending;
     int wb_b_pending;
+    // cycles from which the contexts of write-backs answered by B are free again
+    longint wb_free_at[$];
     int health_chan;
     int stuck_chan;
     int stuck_n[64];
@@ -268,6 +270,7 @@ package lrp_model_pkg;
       arm_pending = 0;
       flush_pending = 0;
       wb_b_pending = 0;
+      wb_free_at.delete();
       synced = 0;
       cur = null;
       track_valid = 0;
@@ -846,8 +849,17 @@ package lrp_model_pkg;
       return 0;
     endfunction
 
+    // a context stays in use for two cycles after the B response of its write-back
+    function void wb_answered(longint b_cycle);
+      wb_free_at.push_back(b_cycle + 3);
+    endfunction
+
     // a flush is decided with the state of the cycle after its access cycle
     function void apply_flush();
+      while (wb_free_at.size() > 0 && wb_free_at[0] <= now) begin
+        void'(wb_free_at.pop_front());
+        if (wb_b_pending > 0) wb_b_pending--;
+      end
       if (!flush_pending) return;
       flush_pending = 0;
       ring_flush();

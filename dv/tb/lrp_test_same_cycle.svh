@@ -117,8 +117,8 @@
       ctrl_then_read(vif.cycle + 10, 2, REG_DESC_TAIL, 2, v);
       check(v == fw.head, $sformatf("DESC_TAIL %0d two cycles after the flush access, expected %0d", v, fw.head));
 
-      // the B response of a point's write-back in the access cycle frees its context for the request cycle,
-      // one cycle later it does not
+      // the context of a point stays in use for two cycles after the B response of its write-back, so the first
+      // flush accepted has its access two cycles after the B response
       for (int late = 0; late < 2; late++) begin
         idx = fw.head;
         post_points(3);
@@ -138,22 +138,23 @@
           apb_done_t w;
           apb_done_t tail;
           apb_done_t status;
-          int wid = apb_at(1, REG_CTRL, 2, x - late - 1);
-          int tid = apb_at(0, REG_DESC_TAIL, 0, x - late + 1);
-          int sid = apb_at(0, REG_DMA_STATUS, 0, x - late + 3);
+          longint a = x + 2 - late;
+          int wid = apb_at(1, REG_CTRL, 2, a - 1);
+          int tid = apb_at(0, REG_DESC_TAIL, 0, a + 1);
+          int sid = apb_at(0, REG_DMA_STATUS, 0, a + 3);
           apb_wait(wid, w);
           apb_wait(tid, tail);
           apb_wait(sid, status);
-          check(w.cycle == x - late && tail.cycle == x - late + 2 && status.cycle == x - late + 4,
+          check(w.cycle == a && tail.cycle == a + 2 && status.cycle == a + 4,
                 "apb timing around the B response differs from the plan");
           check(last_wb_b_cycle == x, $sformatf("write-back B response in cycle %0d, planned %0d", last_wb_b_cycle,
                                                 x));
-          // the write-back itself moves DESC_TAIL in the cycle after its B response
-          check(tail.rdata == idx + 1 - late, $sformatf("DESC_TAIL %0d in cycle %0d with the B response in %0d",
-                                                        tail.rdata, x - late + 1, x));
+          // the write-back itself has moved DESC_TAIL in the cycle after its B response
+          check(tail.rdata == idx + 1, $sformatf("DESC_TAIL %0d in cycle %0d with the B response in %0d, expected %0d",
+                                                 tail.rdata, a + 1, x, idx + 1));
           check(status.rdata[2] == late, $sformatf(
                 "flush with access cycle %0d and the B response in %0d: FLUSH_REFUSED %0d, expected %0d",
-                x - late, x, status.rdata[2], late));
+                a, x, status.rdata[2], late));
           check(model.flush_refused == late, "model: flush outcome differs from the test's plan");
         end
         axi.b_hold = 0;
