@@ -59,12 +59,10 @@ Design
   therefore split into slices of about eight bits, combined in the next stage.
 * The design is large (about 590,000 cells after synthesis). The per-lane result FIFOs of the merge hold the whole
   candidate window in flops (about 22,000 registers).
-* ``lrp_cal``: point starts closer together than the 158 cycles of a coefficient snapshot are queued. A table
-  load that begins before a queued snapshot has read its copy would overwrite it; an assertion flags this but the
-  hardware does not prevent it.
-* A table load during a factory run replaces the factory results when its swap follows the result group. The
-  specification forbids posting a TABLE descriptor while a factory run is requested or busy; the hardware does not
-  refuse one.
+* A table load that starts while coefficient snapshots are queued holds its image reads until they have ended,
+  up to about 640 cycles for four snapshots, and a claim waiting behind the load waits as long (seen in
+  ``table_snapshot_race``). A TABLE descriptor taken while a factory run is requested or busy is refused with
+  CAL_BUSY, so firmware must post it again after the run (``table_during_factory``).
 * ``lrp_dma``: a ring flush requested during a look-ahead descriptor read is refused, so firmware has to retry.
   A table load that has finished but not been written back when the ring halts is loaded again after ERR_CLEAR.
 * ``lrp_dma`` dump: the dump credit relies on the fixed four-cycle latency of the sweep outputs (an assertion
