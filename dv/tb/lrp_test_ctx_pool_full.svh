@@ -211,6 +211,7 @@
       bit ev[longint];
       bit w1c[longint];
       bit int8 = 0;
+      bit irq8 = 0;
       int bad = 0;
       bit [31:0] d;
       foreach (pool_t0[j]) begin
@@ -233,16 +234,17 @@
       check(d == expected, $sformatf("CNT_OVERRUN %0d, expected %0d", d, expected));
       read(REG_HEALTH_STATUS, d);
       check(d[4] == (expected > 0), $sformatf("HEALTH_STATUS.OVERRUN %0d with %0d overrun cycles", d[4], expected));
-      // INT_STATUS is set at the end of the first overrun cycle and o_irq is high from the next cycle
+      // INT_STATUS is set at the end of the first overrun cycle, and o_irq follows it one cycle later
       for (int i = 0; i < pool_rdy.size(); i++) begin
         longint c = pool_base + i;
         bit next = ev.exists(c) ? 1'b1 : (w1c.exists(c) ? 1'b0 : int8);
-        if (pool_irq[i] != int8) begin
+        if (pool_irq[i] != irq8) begin
           bad++;
           if (bad <= 3)
             fail($sformatf("o_irq %0d at cycle %0d, expected %0d (IRQ_OVERRUN is the only enabled interrupt)",
-                           pool_irq[i], c, int8));
+                           pool_irq[i], c, irq8));
         end
+        irq8 = int8;
         int8 = next;
       end
       check(bad == 0, $sformatf("o_irq differs from the expected IRQ_OVERRUN in %0d cycles", bad));
