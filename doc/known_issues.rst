@@ -15,17 +15,14 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - Whole-design setup timing
-     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (+13 ps), but the netlist timing
-       with ideal clocks and fan-out wire loads gives a worst slack of -122.3 ps (total -394 ps over 10 of the 200
-       worst endpoints), on a 37-bit add in ``lrp_interp`` and the log product of the pile-up correction. Two
-       runs before it on nearly the same design gave -69.9 ps and -139.8 ps, with the range product, the nominal
-       reference snapshot of ``lrp_cal`` and its drift filter also among the failing endpoints. Every unit
-       synthesized alone meets the clock on both figures. Three attempts were made: keeping the large units whole
-       in the run (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from
-       -138.6 ps), then taking the point start out of the point counter's increment and building the health
-       monitor's highest-channel search as a tree, which removed both from the 200 worst endpoints. The figure
-       moves by tens of picoseconds from run to run, because the tool trades spare time for area against its
-       estimate.
+     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (6 ps to spare), but the netlist
+       timing with ideal clocks and fan-out wire loads gives a worst slack of -88.6 ps (total -444.9 ps over 11 of
+       the 200 worst endpoints), on the divider of the factory run, a range product and the coefficient snapshot
+       in ``lrp_cal``, the logarithm of ``lrp_pileup`` and the block sum of ``lrp_bg``. Every unit synthesized
+       alone meets the clock on both figures. Three attempts were made: keeping the large units whole in the run
+       (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from -138.6 ps), then
+       splitting the numerator rounding add of ``lrp_interp`` (from -98.9 ps). The figure moves by tens of
+       picoseconds from run to run, because the tool trades spare time for area against its estimate.
 
 Sign-off steps not run
 ----------------------
@@ -57,8 +54,12 @@ Design
 * The stage budget of the plan (one 16x16 multiply or one 32-bit add per stage) does not hold in this synthesis
   flow: an 8x16 multiply fed from registers already misses 1.876 ns by its netlist timing. Every multiply is
   therefore split into slices of about eight bits, combined in the next stage.
-* The design is large (about 590,000 cells after synthesis). The per-lane result FIFOs of the merge hold the whole
-  candidate window in flops (about 22,000 registers).
+* The design is large (558,975 cells after synthesis). The window stores of the eight lanes hold 41,216 bits in
+  flops, because each field array stays within the 4,096 bits that may be built from flops.
+* A bank of a lane's window store is written again only after the merge has given back the channel credit of
+  the channel before, and nothing else guards an entry whose item still waits in the merge. An assertion in
+  ``lrp_peak_post`` flags a write and a read of the same bank in one cycle, but not a write into the bank of an
+  item that is read later.
 * A table load that starts while coefficient snapshots are queued holds its image reads until they have ended,
   up to about 640 cycles for four snapshots, and a claim waiting behind the load waits as long (seen in
   ``table_snapshot_race``). A TABLE descriptor taken while a factory run is requested or busy is refused with
@@ -103,6 +104,10 @@ Verification
   beats at the memory model.
 * The unit test of ``lrp_cal`` did not catch a wrong-width walk product planted for a short time: large walk
   differences at nonzero interpolation weight are weakly covered.
+* The lane model of the ``lanes_merge`` testbench answers every window read, whether or not ``o_win_read`` is
+  raised, so that the random window of an item without an echo is compared too. That the window of such an item
+  is zero at the top level rests on the read port of ``lrp_peak_post``, which ``lanes_peak`` and the top-level
+  tests check.
 * The unit test of ``lrp_regs`` checks INT_STATUS through a hierarchical reference, with the expected value from
   its own model.
 * The unit test of ``lrp_health`` sweeps channels of 1 to 24 bins, and of 1,024 bins in about one slot of a hundred,
@@ -115,17 +120,18 @@ Verification
 * ``cal_err_start`` finds the end cycle of a factory run by repeating the same stimulus in six rounds with fixed
   memory latencies, and reads CAL_CTRL and INT_STATUS on both cycle parities. It relies on the design answering
   identical stimulus in identical cycles after a reset.
-* ``flush_outcome`` checks a flush against the B response of a write-back only for a point that was claimed. The
-  release of a context to the point-start pool and to STATUS contexts-in-use comes two cycles after the B response
-  and is not checked at the top level.
+* ``flush_outcome`` checks that a context stays in use for two cycles after the B response of its write-back only
+  through the ring flush of a claimed point. The point-start pool, STATUS contexts-in-use and the DMA_BASE and
+  DMA_SIZE lock see the same release but are not checked in those cycles.
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
-* The mutation table (``make mutants``) has 30 standing rows: 27 are killed, 2 are proved equivalent with eqy
+* The mutation table (``make mutants``) has 29 standing rows: 26 are killed, 2 are proved equivalent with eqy
   and 1 is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
   requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the
-  specification defines only while ``o_fence_done`` is high. Eighteen earlier rows left the table because their
-  lines changed; they are listed at its end.
+  specification defines only while ``o_fence_done`` is high. Nineteen earlier rows left the table because their
+  lines changed; they are listed at its end. No row has yet been drawn in place of
+  row 38, the last to leave.
 * The top-level model in ``dv/tb/lrp_model.sv`` uses some names before their declaration, which the simulator
   and Verilator accept and slang refuses, so the testbench is not linted by slang.
 * ``factory_ref_rows`` failed at seed 3 before its expected gap between the reference rows was taken from the
