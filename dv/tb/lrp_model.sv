@@ -707,9 +707,10 @@ package lrp_model_pkg;
       for (int ch = 0; ch < 64; ch++) begin
         int t = 0;
         int top = 0;
+        // the FIRST_PHOTON fold bin gathers every early detection and is left out of the largest count
         for (int b = 0; b < 1024; b++) begin
           t += p.h[ch][b];
-          if (p.h[ch][b] > top) top = p.h[ch][b];
+          if (p.h[ch][b] > top && !(p.cfg.mode && b == p.cfg.gate_lo - 1)) top = p.h[ch][b];
         end
         p.stuck[ch] = (t == 0) || (t >= stuck_min && top == t);
         if (t > 0 && top == t && t < stuck_min) note("stuck_below_min");

@@ -210,14 +210,18 @@
       quiesce();
       expect_reg(REG_CNT_OVERRUN, 0, '1, "before the short points");
 
-      // short points back to back run out of buffers
+      // Short FIRST_PHOTON points back to back run out of buffers. Channel 5 has all its events in the fold bin,
+      // which is left out of the largest count, so it is not stuck; channel 6 has them all in bin 100.
       health_clear("before the short points");
+      write(REG_FRAME_CFG, frame(HEALTH_SHOTS, 4, 1));
       stream.shot_period = 0;
       arm();
       sync_shot();
       for (int s = 0; s < 3 * HEALTH_SHOTS; s++) begin
-        bit [31:0] none[$];
-        new_shot(none, 2);
+        bit [31:0] words[$];
+        words.push_back(ev_word(0, tag, 7'd5, 15'({10'd3, 5'(s)})));
+        words.push_back(ev_word(0, tag, 7'd6, 15'({10'd100, 5'(s)})));
+        new_shot(words, 2);
       end
       wait_markers(1 + npts * HEALTH_SHOTS + 1 + 2 * HEALTH_SHOTS + 1);
       write(REG_CTRL, 0);
@@ -231,7 +235,9 @@
       apb.read(REG_INT_STATUS, d);
       check(d[IRQ_OVERRUN] && d[IRQ_HEALTH], $sformatf("INT_STATUS %03h lacks OVERRUN or HEALTH", d));
       check(vif.irq, "o_irq low with INT_STATUS.HEALTH set");
-      check(model.stuck_map() == '1 && model.stuck_chan == 63, "model: the empty points left not every channel stuck");
+      check(model.stuck_map() == ~(64'(1) << 5) && model.stuck_chan == 63,
+            "model: the short points should leave every channel but 5 stuck");
+      expect_reg(REG_STUCK_MAP0, 32'hffff_ffdf, '1, "after the short points");
       write(REG_HEALTH_STATUS, 32'h10);
       apb.read(REG_HEALTH_STATUS, d);
       check(d == (model.health_must & ~6'h10), $sformatf("HEALTH_STATUS %02h after W1C of OVERRUN, expected %02h", d,
