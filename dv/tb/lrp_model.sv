@@ -174,8 +174,13 @@ package lrp_model_pkg;
     localparam int CNT_REF_MISSING = 11;
     localparam int CNT_REF_DOUBLE = 12;
     bit arm_pending;
+    // temperature codes of this cycle and the one before, and of the last started point
+    int temp_hist[2];
+    int last_start_temp;
     bit flush_pending;
     int wb_b_pending;
+    // cycles from which the contexts of write-backs answered by B are free again
+    longint wb_free_at[$];
     int health_chan;
     int stuck_chan;
     int stuck_n[64];
@@ -260,9 +265,12 @@ package lrp_model_pkg;
       stuck_chan = 0;
       foreach (stuck_n[ch]) stuck_n[ch] = 0;
       armed = 0;
+      temp_hist = '{0, 0};
+      last_start_temp = 0;
       arm_pending = 0;
       flush_pending = 0;
       wb_b_pending = 0;
+      wb_free_at.delete();
       synced = 0;
       cur = null;
       track_valid = 0;
@@ -435,7 +443,7 @@ package lrp_model_pkg;
       case (a)
         REG_ID: v = LRP_ID;
         REG_STATUS: known = 0;
-        REG_TEMP_STATUS: known = 0;
+        REG_TEMP_STATUS: v = {4'b0, 12'(last_start_temp), 4'b0, 12'(temp_hist[1])};
         REG_CAL_STATUS: known = 0;
         REG_CAL_CTRL: v = regs[a] | (fact_req || fact_assign || fact_busy);
         REG_CAL_FAIL0: v = fact_fail[31:0];
@@ -501,6 +509,8 @@ package lrp_model_pkg;
 
     function void on_temp(int code);
       temp_now = code;
+      temp_hist[1] = temp_hist[0];
+      temp_hist[0] = code;
     endfunction
 
     function void start_point();
@@ -508,6 +518,7 @@ package lrp_model_pkg;
       next_num++;
       cur.cfg = decode_cfg();
       cur.temp = temp_now;
+      last_start_temp = temp_now;
       cur.start_cycle = now;
       if (shadow_ready) begin
         active = shadow;
@@ -696,9 +707,10 @@ package lrp_model_pkg;
       for (int ch = 0; ch < 64; ch++) begin
         int t = 0;
         int top = 0;
+        // the FIRST_PHOTON fold bin gathers every early detection and is left out of the largest count
         for (int b = 0; b < 1024; b++) begin
           t += p.h[ch][b];
-          if (p.h[ch][b] > top) top = p.h[ch][b];
+          if (p.h[ch][b] > top && !(p.cfg.mode && b == p.cfg.gate_lo - 1)) top = p.h[ch][b];
         end
         p.stuck[ch] = (t == 0) || (t >= stuck_min && top == t);
         if (t > 0 && top == t && t < stuck_min) note("stuck_below_min");
@@ -838,8 +850,17 @@ package lrp_model_pkg;
       return 0;
     endfunction
 
+    // a context stays in use for two cycles after the B response of its write-back
+    function void wb_answered(longint b_cycle);
+      wb_free_at.push_back(b_cycle + 3);
+    endfunction
+
     // a flush is decided with the state of the cycle after its access cycle
     function void apply_flush();
+      while (wb_free_at.size() > 0 && wb_free_at[0] <= now) begin
+        void'(wb_free_at.pop_front());
+        if (wb_b_pending > 0) wb_b_pending--;
+      end
       if (!flush_pending) return;
       flush_pending = 0;
       ring_flush();
