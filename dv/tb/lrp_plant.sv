@@ -26,6 +26,13 @@ package lrp_plant_pkg;
     real gain1[66];
     real gain2[66];
 
+    // cubic and sine terms, zero unless a test draws them with smooth_drift
+    real off3_ns[66];
+    real wave_ns[66];
+    real wave_per_x[66];
+    real wave_phase[66];
+    real gain3[66];
+
     // reference path
     real ref_ns = 12.0;
     real ref_photons = 40.0;
@@ -102,13 +109,83 @@ package lrp_plant_pkg;
       return code;
     endfunction
 
+    // offset drift of one channel without its constant part
+    function real offset_drift_ns(int ch, real x);
+      return off1_ns[ch] * x + off2_ns[ch] * x * x + off3_ns[ch] * x * x * x +
+          wave_ns[ch] * $sin(wave_per_x[ch] * x + wave_phase[ch]);
+    endfunction
+
+    function real gain_drift(int ch, real x);
+      return gain1[ch] * x + gain2[ch] * x * x + gain3[ch] * x * x * x;
+    endfunction
+
     // measured time of a true time on one channel
+    // The terms are summed from the constant up, as before the cubic and sine terms were added, so that a plant
+    // without them measures bit for bit the same times.
     function real measured_ns(int ch, real t);
       real x = (temp_c - 25.0) / 100.0;
-      real g = 1.0 + gain1[ch] * x + gain2[ch] * x * x;
-      real o = off0_ns[ch] + off1_ns[ch] * x + off2_ns[ch] * x * x;
+      real g = 1.0 + gain1[ch] * x + gain2[ch] * x * x + gain3[ch] * x * x * x;
+      real o = off0_ns[ch] + off1_ns[ch] * x + off2_ns[ch] * x * x + off3_ns[ch] * x * x * x +
+          wave_ns[ch] * $sin(wave_per_x[ch] * x + wave_phase[ch]);
       if (ch >= 64) o = o + ref_drift_ns * x;
       return t * g + o;
+    endfunction
+
+    // peak to peak of a channel's offset (gain = 0) or gain drift (gain = 1) over [x0, x1]
+    function real drift_span(int ch, bit gain, real x0, real x1);
+      real lo = 1.0e30;
+      real hi = -1.0e30;
+      for (int i = 0; i <= 1000; i++) begin
+        real x = x0 + (x1 - x0) * i / 1000.0;
+        real v = gain ? gain_drift(ch, x) : offset_drift_ns(ch, x);
+        if (v < lo) lo = v;
+        if (v > hi) hi = v;
+      end
+      return hi - lo;
+    endfunction
+
+    function real signed_uniform(real lo, real hi);
+      real v = lo + (hi - lo) * uniform();
+      return ($urandom_range(1, 0) == 1) ? v : -v;
+    endfunction
+
+    // One smooth drift shape per channel over [x0, x1]: linear, square, cubic and sine terms scaled to
+    // offset_pp_ns peak to peak, and linear, square and cubic gain terms scaled to gain_pp. Both reference
+    // channels share one path drift of ref_pp_ns, also with a sine term, and keep their gains.
+    function void smooth_drift(real x0, real x1, real offset_pp_ns, real gain_pp, real ref_pp_ns);
+      for (int ch = 0; ch < 66; ch++) begin
+        real scale;
+        if (ch == 65) begin
+          off1_ns[ch] = off1_ns[64];
+          off2_ns[ch] = off2_ns[64];
+          off3_ns[ch] = off3_ns[64];
+          wave_ns[ch] = wave_ns[64];
+          wave_per_x[ch] = wave_per_x[64];
+          wave_phase[ch] = wave_phase[64];
+          break;
+        end
+        off1_ns[ch] = signed_uniform(0.0, 1.0);
+        off2_ns[ch] = signed_uniform(0.3, 1.0);
+        off3_ns[ch] = signed_uniform(0.5, 1.5);
+        wave_ns[ch] = 0.2 + 0.2 * uniform();
+        wave_per_x[ch] = 2.0 * PI * (0.5 + uniform()) / (x1 - x0);
+        wave_phase[ch] = 2.0 * PI * uniform();
+        scale = ((ch < 64) ? offset_pp_ns : ref_pp_ns) / drift_span(ch, 0, x0, x1);
+        off1_ns[ch] *= scale;
+        off2_ns[ch] *= scale;
+        off3_ns[ch] *= scale;
+        wave_ns[ch] *= scale;
+        if (ch < 64) begin
+          gain1[ch] = signed_uniform(0.0, 1.0);
+          gain2[ch] = signed_uniform(0.3, 1.0);
+          gain3[ch] = signed_uniform(0.5, 1.5);
+          scale = gain_pp / drift_span(ch, 1, x0, x1);
+          gain1[ch] *= scale;
+          gain2[ch] *= scale;
+          gain3[ch] *= scale;
+        end
+      end
+      ref_drift_ns = 0.0;
     endfunction
 
     function void channel_arrivals(int ch, real fire_ns, ref real t[$]);

@@ -99,13 +99,68 @@
       cal_accuracy_scene(surf_ns, CAL_ACCURACY_SURFACES);
     endfunction
 
-    task t_cal_accuracy();
+    // factory run at every breakpoint with the target on every channel, from a table of known gains
+    task cal_accuracy_factory(string name, bit [31:0] cal_ctrl);
       lrp_table t;
+      real surf[64][CAL_ACCURACY_SURFACES];
+      bit [31:0] d;
+      foreach (surf[ch, s]) surf[ch][s] = CAL_ACCURACY_TARGET_NS;
+      cal_accuracy_scene(surf, 1);
+      cal_accuracy_set_temp(0);
+      bring_up(frame(CAL_ACCURACY_SHOTS, 4), gate_reg(24, 1023));
+      stream.shot_period = 0;
+      write(REG_TEMP_CFG, CAL_ACCURACY_T_SHIFT << 16);
+
+      // The image carries the plant's known gains, which factory mode keeps, and zero offsets, so every offset in
+      // use later was written by a factory run. Walk is zero because the photon level of each channel is the same
+      // in factory and ranging points.
+      t = fw.make_table(plant, 0, CAL_ACCURACY_T_SHIFT, 0);
+      for (int ch = 0; ch < 66; ch++)
+      for (int k = 0; k < 16; k++) t.set_row(ch, k, 0, t.gain_dev(ch, k));
+      for (int j = 0; j < 32; j++) t.set_walk(j, 0);
+      load_table(t);
+
+      write(REG_CAL_CTRL, cal_ctrl);
+      write(REG_CAL_TARGET, CAL_ACCURACY_TARGET_T);
+      write(REG_CAL_SHOTS, CAL_ACCURACY_FACTORY_POINTS * CAL_ACCURACY_SHOTS);
+      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
+
+      // factory run at every breakpoint, the target at 100 ns on every channel
+      for (int k = 0; k < 16; k++) begin
+        longint t0;
+        cal_accuracy_set_temp(k << CAL_ACCURACY_T_SHIFT);
+        post_points(CAL_ACCURACY_FACTORY_POINTS);
+        write(REG_CAL_CTRL, cal_ctrl | 1);
+        cycles(20);
+        run_points(CAL_ACCURACY_FACTORY_POINTS, CAL_ACCURACY_SHOTS, 0);
+        t0 = vif.cycle;
+        while ((model.fact_pending || model.fact_busy) && vif.cycle - t0 < 200000) cycles(32);
+        check(!model.fact_pending && !model.fact_busy, $sformatf("%s: factory run %0d never ended", name, k));
+        check(model.int_must[IRQ_CAL_DONE] && !model.int_must[IRQ_CAL_ERR],
+              $sformatf("%s: factory run %0d raised no CAL_DONE or raised CAL_ERR", name, k));
+        check(model.fact_k == k && model.fact_fail == 0, $sformatf(
+              "%s: factory run %0d wrote breakpoint %0d, failed channels %017h", name, k, model.fact_k,
+              model.fact_fail));
+        quiesce();
+        factory_results($sformatf("after the factory run at breakpoint %0d", k));
+        apb.read(REG_CAL_STATUS, d);
+        check(d[0] == 0 && d[2] == 0, $sformatf("%s: CAL_STATUS %08h after run %0d", name, d, k));
+        write(REG_INT_STATUS, 1 << IRQ_CAL_DONE);
+        cycles(4);
+      end
+      write(REG_CAL_CTRL, cal_ctrl);
+      check_counters(0);
+      for (int ch = 0; ch < 66; ch++)
+      for (int k = 0; k < 16; k++)
+      check(model.active.offset(ch, k) != 0, $sformatf(
+            "%s: channel %0d breakpoint %0d offset still 0 after the factory runs", name, ch, k));
+    endtask
+
+    task t_cal_accuracy();
       real surf[64][CAL_ACCURACY_SURFACES];
       int codes[CAL_ACCURACY_TEMPS];
       real truth[CAL_ACCURACY_TEMPS][64][CAL_ACCURACY_SURFACES];
       bit [31:0] cal_ctrl;
-      bit [31:0] d;
       int base;
       longint m0;
       // per channel, and per channel and point
@@ -138,58 +193,9 @@
       max_cycles = 20000000;
       reset();
       cal_accuracy_plant();
-      foreach (surf[ch, s]) surf[ch][s] = CAL_ACCURACY_TARGET_NS;
-      cal_accuracy_scene(surf, 1);
-      cal_accuracy_set_temp(0);
-      bring_up(frame(CAL_ACCURACY_SHOTS, 4), gate_reg(24, 1023));
-      stream.shot_period = 0;
-      write(REG_TEMP_CFG, CAL_ACCURACY_T_SHIFT << 16);
-
-      // The image carries the plant's known gains, which factory mode keeps, and zero offsets, so every offset in
-      // use later was written by a factory run. Walk is zero because the photon level of each channel is the same
-      // in factory and ranging points.
-      t = fw.make_table(plant, 0, CAL_ACCURACY_T_SHIFT, 0);
-      for (int ch = 0; ch < 66; ch++)
-      for (int k = 0; k < 16; k++) t.set_row(ch, k, 0, t.gain_dev(ch, k));
-      for (int j = 0; j < 32; j++) t.set_walk(j, 0);
-      load_table(t);
-
       // each point uses its own reference time: TRACK with TRACK_SHIFT = 0
       cal_ctrl = 32'h0000_0302;
-      write(REG_CAL_CTRL, cal_ctrl);
-      write(REG_CAL_TARGET, CAL_ACCURACY_TARGET_T);
-      write(REG_CAL_SHOTS, CAL_ACCURACY_FACTORY_POINTS * CAL_ACCURACY_SHOTS);
-      write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
-
-      // factory run at every breakpoint, the target at 100 ns on every channel
-      for (int k = 0; k < 16; k++) begin
-        longint t0;
-        cal_accuracy_set_temp(k << CAL_ACCURACY_T_SHIFT);
-        post_points(CAL_ACCURACY_FACTORY_POINTS);
-        write(REG_CAL_CTRL, cal_ctrl | 1);
-        cycles(20);
-        run_points(CAL_ACCURACY_FACTORY_POINTS, CAL_ACCURACY_SHOTS, 0);
-        t0 = vif.cycle;
-        while ((model.fact_pending || model.fact_busy) && vif.cycle - t0 < 200000) cycles(32);
-        check(!model.fact_pending && !model.fact_busy, $sformatf("cal_accuracy: factory run %0d never ended", k));
-        check(model.int_must[IRQ_CAL_DONE] && !model.int_must[IRQ_CAL_ERR],
-              $sformatf("cal_accuracy: factory run %0d raised no CAL_DONE or raised CAL_ERR", k));
-        check(model.fact_k == k && model.fact_fail == 0, $sformatf(
-              "cal_accuracy: factory run %0d wrote breakpoint %0d, failed channels %017h", k, model.fact_k,
-              model.fact_fail));
-        quiesce();
-        factory_results($sformatf("after the factory run at breakpoint %0d", k));
-        apb.read(REG_CAL_STATUS, d);
-        check(d[0] == 0 && d[2] == 0, $sformatf("cal_accuracy: CAL_STATUS %08h after run %0d", d, k));
-        write(REG_INT_STATUS, 1 << IRQ_CAL_DONE);
-        cycles(4);
-      end
-      write(REG_CAL_CTRL, cal_ctrl);
-      check_counters(0);
-      for (int ch = 0; ch < 66; ch++)
-      for (int k = 0; k < 16; k++)
-      check(model.active.offset(ch, k) != 0, $sformatf(
-            "cal_accuracy: channel %0d breakpoint %0d offset still 0 after the factory runs", ch, k));
+      cal_accuracy_factory("cal_accuracy", cal_ctrl);
 
       // one ranging point at each random code inside the table
       foreach (codes[j]) codes[j] = $urandom_range(CAL_ACCURACY_TOP_CODE, 0);
