@@ -5,6 +5,11 @@ package lrp_tb_common_pkg;
   localparam int unsigned LATENCY_LIMIT_CYCLES = 13325;
   localparam int unsigned TABLE_WORDS = 1072;
 
+  // The lane monitor, when it is built in, writes every channel that leaves the pile-up correction to this file
+  // while it is open, and counts the channels written.
+  int lane_bins_fd = 0;
+  int unsigned lane_bins_channels = 0;
+
   // errors raised by the testbench itself
   int unsigned tb_errors = 0;
   int unsigned tb_checks = 0;

@@ -7,3 +7,4 @@ dv/tb/lrp_model.sv
 dv/tb/lrp_bfm.sv
 dv/tb/lrp_env.sv
 dv/tb/tb_top.sv
+dv/tb/lrp_pileup_mon.sv
