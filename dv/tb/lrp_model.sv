@@ -1106,18 +1106,19 @@ package lrp_model_pkg;
       p.t_nom = fdiv(nom4[0] + nom4[1], 32);
       note($sformatf("reference_%0d%0d", p.have_ref[0], p.have_ref[1]));
 
-      // drift filter, in sweep order, which is point order
+      // drift filter on the deviation from the nominal reference time, in sweep order, which is point order
       p.drift = 0;
       p.t_use = p.t_ref;
       if (!p.cfg.track) track_valid = 0;
       else if (!p.ref_lost) begin
+        longint e = longint'(p.t_ref) - p.t_nom;
         longint d;
         if (!track_valid) begin
-          track_f = 4096 * longint'(p.t_ref);
+          track_f = 4096 * e;
           track_valid = 1;
-        end else track_f = track_f + ((4096 * longint'(p.t_ref) - track_f) >>> p.cfg.track_shift);
-        p.t_use = (track_f + 2048) >>> 12;
-        d = p.t_use - p.t_nom;
+        end else track_f = track_f + ((4096 * e - track_f) >>> p.cfg.track_shift);
+        d = (track_f + 2048) >>> 12;
+        p.t_use = p.t_nom + int'(d);
         if (d < 0) d = -d;
         p.drift = d > p.cfg.track_margin;
         if (p.drift) int_must[IRQ_DRIFT] = 1;

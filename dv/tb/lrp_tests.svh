@@ -969,6 +969,11 @@
     // drift tracking
 
     task t_track_drift();
+      int codes[10];
+      longint absolute_f;
+      bit absolute_valid = 0;
+      int differ = 0;
+      int drift_points = 0;
       max_cycles = 1500000;
       reset();
       scene_surfaces(1, 2, 4.0, 12.0);
@@ -977,14 +982,28 @@
       write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
       write(REG_TRACK_CFG, 24);
       post_points(12);
+
+      // The sensor follows the die, so the table's nominal reference moves with every point, while the reference
+      // path drifts by 30% more than the table knows. Point 6 has no reference at all.
+      plant.ref_drift_ns = 2.6;
+      for (int p = 0; p < 10; p++) begin
+        plant.temp_c = 25.0 + 9.0 * p;
+        codes[p] = plant.temp_code();
+      end
+      temp.code = codes[0];
+      cycles(20);
       arm();
       sync_shot();
       for (int p = 0; p < 10; p++) begin
-        // the reference path warms up; point 6 has no reference at all
-        plant.temp_c = 25.0 + 12.0 * p;
+        plant.temp_c = 25.0 + 9.0 * p;
         plant.ref_enable[0] = (p != 6);
         plant.ref_enable[1] = (p != 6);
         plant_shots(8);
+      end
+      // a point latches the code at its start, so the next code is set in the middle of the point before
+      for (int p = 1; p < 10; p++) begin
+        wait_markers(1 + (p - 1) * 8 + 4);
+        temp.code = codes[p];
       end
       wait_markers(1 + 9 * 8 + 1);
       write(REG_CTRL, 0);
@@ -994,6 +1013,26 @@
       check(sb.points_checked == 10, $sformatf("%0d points delivered, expected 10", sb.points_checked));
       check(model.int_must[IRQ_DRIFT] && model.seen("reference_00") > 0,
             "track_drift raised no DRIFT or had no point without a reference");
+
+      // The records match the model's deviation filter. A filter of the reference time itself would lag the
+      // moving nominal, so the points where the two differ are what give the record check its power.
+      foreach (model.points[i]) begin
+        dv_point p = model.points[i];
+        check(p.temp == codes[i] && !p.temp_clamped, $sformatf("track_drift: point %0d has code %0d, expected %0d",
+                                                               p.num, p.temp, codes[i]));
+        if (p.drift) drift_points++;
+        if (p.ref_lost) continue;
+        if (!absolute_valid) absolute_f = 4096 * longint'(p.t_ref);
+        else absolute_f = absolute_f + ((4096 * longint'(p.t_ref) - absolute_f) >>> p.cfg.track_shift);
+        absolute_valid = 1;
+        if (((absolute_f + 2048) >>> 12) != p.t_use) differ++;
+      end
+      $display("track_drift: %0d of 10 points with DRIFT, %0d points where a filter of t_ref would give another t_use",
+               drift_points, differ);
+      check(drift_points > 0 && drift_points < 9, $sformatf("track_drift: %0d points with DRIFT, expected some",
+                                                             drift_points));
+      check(differ >= 5, $sformatf("track_drift: only %0d points tell the deviation filter from a filter of t_ref",
+                                   differ));
     endtask
 
     // factory calibration
