@@ -7,8 +7,8 @@ package lrp_tb_common_pkg;
 
   // The lane monitor, when it is built in, writes every channel that leaves the pile-up correction to this file
   // while it is open, and counts the channels written.
-  int lane_bins_fd = 0;
-  int unsigned lane_bins_channels = 0;
+  int lane_bins_fd;
+  int unsigned lane_bins_channels;
 
   // errors raised by the testbench itself
   int unsigned tb_errors = 0;
