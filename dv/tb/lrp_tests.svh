@@ -970,6 +970,8 @@
 
     task t_track_drift();
       int codes[10];
+      lrp_table t;
+      int e0;
       longint absolute_f;
       bit absolute_valid = 0;
       int differ = 0;
@@ -979,12 +981,25 @@
       scene_surfaces(1, 2, 4.0, 12.0);
       plant.ref_drift_ns = 2.0;
       bring_up(frame(8, 4), gate_reg(24, 1023));
-      write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
       write(REG_TRACK_CFG, 24);
+      post_points(1);
+
+      // The plant's table leaves out that the dead time keeps only the first photon of each reference pulse. A
+      // first point without tracking measures that offset, and the reference rows take it, so that DRIFT later
+      // shows the drift alone.
+      write(REG_CAL_CTRL, 32'h0000_0300);
+      run_points(1, 8);
+      quiesce();
+      e0 = model.points[0].t_ref - model.points[0].t_nom;
+      t = model.active.copy();
+      for (int k = 0; k < 16; k++)
+      for (int ch = 64; ch < 66; ch++) t.set_row(ch, k, t.offset(ch, k) + e0, t.gain_dev(ch, k));
+      load_table(t);
+      write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
       post_points(12);
 
       // The sensor follows the die, so the table's nominal reference moves with every point, while the reference
-      // path drifts by 30% more than the table knows. Point 6 has no reference at all.
+      // path drifts by 30% more than the table knows. The sixth point has no reference at all.
       plant.ref_drift_ns = 2.6;
       for (int p = 0; p < 10; p++) begin
         plant.temp_c = 25.0 + 9.0 * p;
@@ -1002,24 +1017,24 @@
       end
       // a point latches the code at its start, so the next code is set in the middle of the point before
       for (int p = 1; p < 10; p++) begin
-        wait_markers(1 + (p - 1) * 8 + 4);
+        wait_markers(1 + 8 + 1 + (p - 1) * 8 + 4);
         temp.code = codes[p];
       end
-      wait_markers(1 + 9 * 8 + 1);
+      wait_markers(1 + 8 + 1 + 9 * 8 + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
       check_counters();
-      check(sb.points_checked == 10, $sformatf("%0d points delivered, expected 10", sb.points_checked));
+      check(sb.points_checked == 11, $sformatf("%0d points delivered, expected 11", sb.points_checked));
       check(model.int_must[IRQ_DRIFT] && model.seen("reference_00") > 0,
             "track_drift raised no DRIFT or had no point without a reference");
 
       // The records match the model's deviation filter. A filter of the reference time itself would lag the
       // moving nominal, so the points where the two differ are what give the record check its power.
-      foreach (model.points[i]) begin
+      for (int i = 1; i < model.points.size(); i++) begin
         dv_point p = model.points[i];
-        check(p.temp == codes[i] && !p.temp_clamped, $sformatf("track_drift: point %0d has code %0d, expected %0d",
-                                                               p.num, p.temp, codes[i]));
+        check(p.temp == codes[i-1] && !p.temp_clamped, $sformatf(
+              "track_drift: point %0d has code %0d, expected %0d", p.num, p.temp, codes[i-1]));
         if (p.drift) drift_points++;
         if (p.ref_lost) continue;
         if (!absolute_valid) absolute_f = 4096 * longint'(p.t_ref);
@@ -1027,10 +1042,10 @@
         absolute_valid = 1;
         if (((absolute_f + 2048) >>> 12) != p.t_use) differ++;
       end
-      $display("track_drift: %0d of 10 points with DRIFT, %0d points where a filter of t_ref would give another t_use",
-               drift_points, differ);
-      check(drift_points > 0 && drift_points < 9, $sformatf("track_drift: %0d points with DRIFT, expected some",
-                                                             drift_points));
+      $display("track_drift: reference offset %0d (1/16 LSB) taken into the table, %0d of 10 points with DRIFT, %0d points where a filter of t_ref would give another t_use",
+               e0, drift_points, differ);
+      check(drift_points > 0 && drift_points < 9, $sformatf(
+            "track_drift: %0d of the 9 points with a reference have DRIFT, expected some but not all", drift_points));
       check(differ >= 5, $sformatf("track_drift: only %0d points tell the deviation filter from a filter of t_ref",
                                    differ));
     endtask
