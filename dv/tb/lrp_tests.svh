@@ -1580,6 +1580,7 @@
 
     `include "lrp_test_cal_accuracy.svh"
     `include "lrp_test_accuracy.svh"
+    `include "lrp_test_coates_bins.svh"
     `include "lrp_test_ctx_pool_full.svh"
 
     // dispatch
@@ -1626,6 +1627,7 @@
         "cal_accuracy": t_cal_accuracy();
         "accuracy": t_accuracy(full_name, 0);
         "accuracy_multi": t_accuracy(full_name, 1);
+        "coates_bins": t_coates_bins(full_name);
         "ctx_pool_full": t_ctx_pool_full();
         default: fail($sformatf("unknown test %s", name));
       endcase
