@@ -1579,6 +1579,7 @@
     endtask
 
     `include "lrp_test_cal_accuracy.svh"
+    `include "lrp_test_cal_temp_sweep.svh"
     `include "lrp_test_accuracy.svh"
     `include "lrp_test_coates_bins.svh"
     `include "lrp_test_ctx_pool_full.svh"
@@ -1625,6 +1626,7 @@
         "factory_ref_rows": t_factory_ref_rows();
         "factory_atomic": t_factory_atomic();
         "cal_accuracy": t_cal_accuracy();
+        "cal_temp_sweep": t_cal_temp_sweep();
         "accuracy": t_accuracy(full_name, 0);
         "accuracy_multi": t_accuracy(full_name, 1);
         "coates_bins": t_coates_bins(full_name);
