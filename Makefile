@@ -206,9 +206,10 @@ COV_BIND ?= dv/coverage/lrp_cover.sv
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
-# cal_accuracy runs 306 points of 256 shots and takes over ten minutes under
-# coverage; factory, temp_corners and track_drift reach the same calibration logic
-COV_SKIP ?= cal_accuracy
+# cal_accuracy and cal_temp_sweep run 306 and 456 points of 256 shots and take
+# over ten minutes under coverage; factory, temp_corners and track_drift reach
+# the same calibration logic
+COV_SKIP ?= cal_accuracy cal_temp_sweep
 COV_TIMEOUT ?= $(TEST_TIMEOUT)
 
 .PHONY: coverage

@@ -60,7 +60,7 @@ run_one() {
   if [[ $name == *_rinit ]]; then
     extra=(+verilator+rand+reset+2)
   fi
-  timeout --kill-after=10 "$timeout_s" "$binary" "+test=$name" "+verilator+seed+$seed" \
+  timeout --kill-after=10 "$timeout_s" "$binary" "+test=$name" "+verilator+seed+$seed" "+seed=$seed" \
     "${extra[@]}" "+verilator+coverage+file+$data" < /dev/null > "$log" 2>&1
   local status=$?
   local verdict=PASS
