@@ -79,12 +79,18 @@ Verification
   for the read-back through the sweep port, on one bank of 8 bins with a 4-entry FIFO. Deeper read-back sequences
   are covered by simulation only. The proof harness reads signals inside ``lrp_hist_bank`` by name.
 * ``cal_accuracy`` runs with TRACK on and TRACK_SHIFT = 0, so every point uses its own reference time. With the
-  reset value TRACK_SHIFT = 4 the test fails (worst channel -54 ps), because it jumps the temperature at every
-  point and the drift filter lags by design. The plant's drift has constant, linear and square terms only, and
+  reset value TRACK_SHIFT = 4 and a filter of the reference time itself the test failed (worst channel -54 ps),
+  because it jumps the temperature at every point. Its plant drift has constant, linear and square terms only, and
   amplitude walk is not exercised by this test.
-* ``accuracy``: Coates-corrected counts never reach memory, so the 0.5%-or-half-a-count figure is measured on the
-  bit-exact integer model of the specification (``dv/numpy/check_coates.py``), not on the design itself. The
-  design's records match the SystemVerilog model bit for bit.
+* ``cal_temp_sweep`` ranges at the reset TRACK_SHIFT and TRACK_MARGIN with a smooth drift of linear, square, cubic
+  and sine terms, but the die visits its 50 temperatures in ascending and then descending order, walk is zero and
+  the scene has two surfaces per channel. Because the factory reference rows follow the 200 ps reference drift,
+  the filtered deviation stays within 2/16 LSB, so the filter's lag is hardly exercised here (``track_drift``
+  covers it). With the earlier filter of the reference time, an earlier version of the test (four points per
+  temperature, four surfaces) also passed, at 15.3 ps.
+* ``coates_bins`` measures the Coates-corrected counts on the design through a testbench monitor bound into
+  ``lrp_pileup``, which relies on the fields h, c and cf of the lane output. A gate-level build leaves the monitor
+  out, and the test then fails. The per-bin saturation and floor bits are recorded but not checked.
 * The saturation check of the health monitor counts per point at the fence. Its exactness at the top level rests
   on the histogram's documented timing, and the top-level model treats SATURATION as "may be set".
 * The unit test of ``lrp_cal`` did not catch a wrong-width walk product planted for a short time: large walk

@@ -63,8 +63,10 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | throughput, four events per cycle over all channels | ready on 99.998% of cycles, no event lost | 99.5% | `make test TEST=throughput` |
 | record latency at 32 shots and four echoes | 15.96 us from the last shot's marker | 25 us | `make test TEST=latency` |
 | echo time against the double-precision model | 100% of 1,358 MULTI_EVENT and 1,737 COATES echoes within 1/4 LSB | 99.9% | `make test TEST=accuracy` |
-| Coates-corrected counts against the double-precision value | worst 0.131 of the bound (0.5% or half a count), bit-exact model of the specification | 0.5% or half a count | `make test TEST=accuracy` |
+| Coates arithmetic of the specification (integer model) against the double-precision value | worst 0.131 of the bound (0.5% or half a count) | 0.5% or half a count | `make test TEST=accuracy` |
+| Coates-corrected counts at the lane outputs against the double-precision value of the same raw histogram | all 292,645 corrected bins of six bright-sun points within the bound (29,807 with h > 0), worst 0.081 of it (fine count 0.022) | 0.5% or half a count | `make test TEST=coates_bins` |
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
+| calibration bias with drift tracking over a temperature sweep | worst channel mean 12.0 ps over 50 temperatures and 150 points (13.5 ps at seed 11) | 30 ps | `make test TEST=cal_temp_sweep` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 635,187 cells; met by the layout estimate (+34 ps), netlist slack -98.9 ps | no negative slack | `make synth` |
 | bounded proof of the update pipeline | passes at depths 20 and 15 | no lost or duplicated increment | `make formal` |
