@@ -5,3 +5,4 @@
 // the package also carries the register map and record layout for software
 // and the testbench, so the rtl leaves some of its constants unused
 lint_off -rule UNUSEDPARAM -file "*rtl/lrp_pkg.sv"
+

@@ -12,6 +12,7 @@ module lrp_seq
     output logic                        o_ctx_free,
     output logic      [      CTX_W-1:0] o_ctx_next,
     output logic      [        CTX_W:0] o_ctx_in_use,
+    output logic                        o_ctx_unclaimed,
     output logic      [     TEMP_W-1:0] o_last_temp,
     input  logic                        i_point_start,
     input  logic      [      CTX_W-1:0] i_point_ctx,
@@ -46,8 +47,11 @@ module lrp_seq
 
   // context pool
   logic [CONTEXTS-1:0] busy_r;
+  logic [CONTEXTS-1:0] claimed_r;
   ctx_t [CONTEXTS-1:0] ctx_r;
   logic [ POINT_W-1:0] point_count_r;
+  logic [ POINT_W-1:0] point_number;
+  logic                point_started_r;
   logic [  TEMP_W-1:0] last_temp_r;
 
   always_comb begin
@@ -68,6 +72,7 @@ module lrp_seq
   // factory bookkeeping
   logic factory_req_r;
   logic factory_run_r;
+  logic factory_started_r;
   logic [CAL_SHOTS_W-1:0] factory_left_r;
   logic factory_first;
   logic factory_point;
@@ -79,14 +84,18 @@ module lrp_seq
   assign factory_left = factory_first ? i_cal_shots : factory_left_r;
   assign factory_last = factory_left <= CAL_SHOTS_W'(i_cfg.shots);
   assign o_factory_start = i_point_start && factory_first;
-  assign o_factory_pending = factory_req_r || factory_run_r;
+  // The cycle after the start is covered too, because a run of one point leaves no run flag and
+  // lrp_cal raises FACTORY_BUSY only in the second cycle after the start.
+  assign o_factory_pending = factory_req_r || factory_run_r || factory_started_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      factory_req_r  <= 1'b0;
-      factory_run_r  <= 1'b0;
-      factory_left_r <= '0;
+      factory_req_r     <= 1'b0;
+      factory_run_r     <= 1'b0;
+      factory_started_r <= 1'b0;
+      factory_left_r    <= '0;
     end else begin
+      factory_started_r <= o_factory_start;
       if (i_point_start && factory_point) begin
         factory_req_r  <= 1'b0;
         factory_run_r  <= !factory_last;
@@ -97,11 +106,24 @@ module lrp_seq
     end
   end
 
+  // The count takes a start one cycle late, so the start, which arrives late in the cycle, only
+  // enables registers and never feeds the increment. A start in the cycle after another adds one.
+  assign point_number = point_started_r ? point_count_r + 1'b1 : point_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      point_count_r   <= '0;
+      point_started_r <= 1'b0;
+    end else begin
+      point_started_r <= i_point_start;
+      point_count_r   <= point_number;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
       ctx_r <= '0;
-      point_count_r <= '0;
       last_temp_r <= '0;
     end else begin
       if (i_ctx_release) begin
@@ -111,12 +133,11 @@ module lrp_seq
         busy_r[i_point_ctx] <= 1'b1;
         ctx_r[i_point_ctx].cfg <= i_cfg;
         ctx_r[i_point_ctx].temp <= i_temp_code;
-        ctx_r[i_point_ctx].point <= point_count_r;
+        ctx_r[i_point_ctx].point <= point_number;
         ctx_r[i_point_ctx].buf_sel <= i_point_buf;
         ctx_r[i_point_ctx].factory <= factory_point;
         ctx_r[i_point_ctx].factory_last <= factory_point && factory_last;
         ctx_r[i_point_ctx].flags <= '0;
-        point_count_r <= point_count_r + 1'b1;
         last_temp_r <= i_temp_code;
       end
       if (i_point_close) begin
@@ -206,11 +227,27 @@ module lrp_seq
     end
   end
 
-  assign o_claim_req   = state_r == SEQ_CLAIM;
-  assign o_claim_ctx   = head_ctx;
+  // contexts whose claim the dma has answered, so that the dma accounts for them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claimed_r <= '0;
+    end else begin
+      if (i_point_start) begin
+        claimed_r[i_point_ctx] <= 1'b0;
+      end
+      if (claim_answer) begin
+        claimed_r[head_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_ctx_unclaimed = (busy_r & ~claimed_r) != '0;
+
+  assign o_claim_req = state_r == SEQ_CLAIM;
+  assign o_claim_ctx = head_ctx;
   assign o_sweep_start = sweep_start_r;
-  assign o_sweep_buf   = sweep_buf_r;
-  assign o_sweep_ctx   = sweep_ctx_r;
+  assign o_sweep_buf = sweep_buf_r;
+  assign o_sweep_ctx = sweep_ctx_r;
 
 `ifndef SYNTHESIS
   a_start_on_free_context :
@@ -230,6 +267,10 @@ module lrp_seq
       o_claim_req && !(i_claim_ack || i_claim_drop) |=> o_claim_req && $stable(
       o_claim_ctx
   ));
+
+  a_claim_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_answer |-> busy_r[head_ctx] && !claimed_r[head_ctx]);
 
   a_sweep_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_start |=> !o_sweep_start);

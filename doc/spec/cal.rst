@@ -139,15 +139,26 @@ Drift filter
 The filter follows the deviation e = t_ref - t_nom of the measured reference time from the nominal of the point's
 own coefficient set, so a change of temperature is followed at once by the table and the filter removes only the
 slow residual. The filter value f is held with 12 fractional bits below 1/16 LSB (1/65536 LSB, 34 bits signed)
-together with a valid bit. Both are cleared by reset and the valid bit also by every point with TRACK = 0. Points
-are handled in sweep order.
+together with a valid bit. Both are cleared by reset and the valid bit also by every point with TRACK = 0 and every
+point of a factory run. Points are handled in sweep order.
 
-* TRACK = 0: t_use = t_ref. DRIFT = 0.
+* TRACK = 0, or a point of a factory run (its context's FACTORY bit): t_use = t_ref. DRIFT = 0.
 * TRACK = 1 and REF_LOST: t_use = t_ref (the nominal), the filter is neither used nor changed, DRIFT = 0.
 * TRACK = 1 with a reference: if the filter is not valid, f := 4096 e and it becomes valid; otherwise
   f := f + ((4096 e - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
   Then d = (f + 2048) >>> 12, t_use = t_nom + d and DRIFT = \|d\| > TRACK_MARGIN. A point with DRIFT pulses
   ``o_drift`` once.
+
+A tracked point with a reference also finds the filter not valid when its coefficient set was read from a copy in
+another table epoch than the set of the filter's last update, because f then holds a deviation from other nominal
+times. A copy enters a new epoch when it becomes active (a swap, also a deferred one) and when a factory group
+writes into it (``o_bank_new`` of the table, one bit per copy). The snapshot does not count epochs. At the start of
+each snapshot it notes in ``o_new_epoch`` of the context whether its copy differs from the copy of the previous
+snapshot or has entered a new epoch since that snapshot began. This is exact because sets are read in point order and
+a copy keeps its epoch from a point's start until the point's snapshot reads it. A load into it waits for the
+snapshot and a factory group waits for the queue to empty. A count of epochs would instead alias after enough swaps
+between two points, for example while disarmed. The filter keeps a flag of an epoch change seen in the points that
+left it alone (tracked points with REF_LOST) and restarts when the flag or the point's own bit is set.
 
 The register holds f + 2048, so d is its upper bits and needs no add. The path has nine stages: capture, sums,
 reference time, deviation, step, scaled step with the low half of the update, the high half, rounding, and t_use
@@ -222,19 +233,14 @@ Factory mode
 A factory run is made of the points whose context has the FACTORY bit; the point with FACTORY_LAST ends it.
 lrp_regs sets both bits at point start. The run begins in the cycle after the start of its first point, which
 clears every sum and count, and ``o_factory_busy`` is high from the following cycle until the results are written.
-
-``o_factory_active`` is the value CAL_CTRL.FACTORY reads, for the CAL_BUSY check of lrp_dma. It rises in the cycle
-after ``i_factory_req`` (a CAL_CTRL write of FACTORY = 1 that lrp_regs accepts, decoded in lrp_top) unless it is
-already high, and stays high through the start cycle of the run's first point (``i_factory_start``) and the cycle
-after it, and then while ``o_factory_busy`` is high. Points of a run use their own snapshot like any other point.
+``i_factory_start`` marks the start cycle of a run's first point and is used only by the checks below. Points of a run use their own snapshot like any other point.
 
 A run ends in the cycle in which ``o_factory_busy`` falls, with the pulse of ``o_cal_done`` or ``o_cal_err`` and the
-new ``o_cal_fail``, and ``o_factory_active`` falls with it. A new request is taken at the earliest in that cycle and
-its run starts at a later point start, so the end of one run and the start of the next never fall in one cycle and
-FACTORY_ERR reads 1 for at least one cycle before the next run clears it. Assertions check that the first point of a
-run starts while no run is in progress, that no run starts in the cycle of ``o_cal_done`` or ``o_cal_err``, and
-that ``o_factory_active`` is low in that cycle. A factory point that started while a run is still being divided or
-written would start no run, which only a gap in the value CAL_CTRL.FACTORY reads could allow.
+new ``o_cal_fail``. CAL_CTRL.FACTORY reads 1 up to the cycle before, so a new request is taken at the earliest in
+that cycle and its run starts at a later point start. The end of one run and the start of the next therefore never
+fall in one cycle, and FACTORY_ERR reads 1 for at least one cycle before the next run clears it. Assertions check
+that the first point of a run starts while no run is in progress and that no run starts in the cycle of
+``o_cal_done`` or ``o_cal_err``.
 
 =====================  ==========================================================================================
 quantity               rule
@@ -262,5 +268,5 @@ The results are written as one group. The writing waits until no snapshot is que
 no queued snapshot starts and no swap takes effect until the group is complete. A point start during the group still
 clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after the group, reads the copy that becomes
 active. A table load must not write while such a deferred swap waits, which an assertion checks. lrp_dma refuses a TABLE
-descriptor with CAL_BUSY while ``o_factory_active`` is high, so no load starts during a run. The group takes
+descriptor with CAL_BUSY while CAL_CTRL.FACTORY reads 1, so no load starts during a run. The group takes
 3 cycles per written channel. Read-back requests wait while the group uses the active copy.

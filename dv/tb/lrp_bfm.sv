@@ -135,10 +135,12 @@ package lrp_bfm_pkg;
         else if (idx0 < s.words.size()) begin
           if ($urandom_range(99, 0) >= idle_pct) fill(s, idx0, 0, 4);
         end else if (s.send_marker) begin
-          pres_mrk = 1;
-          if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
-              $urandom_range(99, 0) < share_pct)
-            fill(shots[1], idx1, 1, 4);
+          if (vif.cycle >= s.marker_at) begin
+            pres_mrk = 1;
+            if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
+                $urandom_range(99, 0) < share_pct)
+              fill(shots[1], idx1, 1, 4);
+          end
         end else begin
           void'(shots.pop_front());
           idx0 = 0;
@@ -169,11 +171,13 @@ package lrp_bfm_pkg;
 
   // apb master
 
+  // at_cycle: the earliest setup cycle, 0 for at once
   typedef struct {
     int id;
     bit write;
     bit [11:0] addr;
     bit [31:0] data;
+    longint at_cycle;
   } apb_req_t;
 
   typedef struct {
@@ -237,6 +241,9 @@ package lrp_bfm_pkg;
     function void drive(bit live);
       if (!live) begin
         state = 0;
+        vif.psel <= 0;
+        vif.penable <= 0;
+      end else if (state == 0 && q.size() > 0 && q[0].at_cycle > vif.cycle) begin
         vif.psel <= 0;
         vif.penable <= 0;
       end else if (state == 0 && q.size() > 0) begin
@@ -335,6 +342,17 @@ package lrp_bfm_pkg;
     bit [31:0] err_hi[$];
     bit [1:0] err_resp = 2'b10;
 
+    // read beats held back while their address lies in a range, so a test can place a load's end
+    bit [31:0] hold_lo[$];
+    bit [31:0] hold_hi[$];
+    bit hold_hit;
+
+    // the B response of the burst at b_hold_addr is given no earlier than cycle b_at
+    bit b_hold;
+    bit [31:0] b_hold_addr;
+    longint b_at;
+    axi_b_t bdone[$];
+
     axi_addr_t awq[$];
     bit [127:0] wq_data[$];
     bit [15:0] wq_strb[$];
@@ -380,10 +398,16 @@ package lrp_bfm_pkg;
       wdone.delete();
       rdone.delete();
       rstart.delete();
+      bdone.delete();
     endfunction
 
     function bit is_err(bit [31:0] a, int beats);
       foreach (err_lo[i]) if (a + 16 * beats > err_lo[i] && a <= err_hi[i]) return 1;
+      return 0;
+    endfunction
+
+    function bit held(bit [31:0] a);
+      foreach (hold_lo[i]) if (a >= hold_lo[i] && a <= hold_hi[i]) return 1;
       return 0;
     endfunction
 
@@ -428,6 +452,9 @@ package lrp_bfm_pkg;
         wq_last.push_back(vif.wlast);
       end
       if (p_b && vif.bready) begin
+        axi_b_t b = bq[0];
+        b.due = vif.cycle;
+        bdone.push_back(b);
         void'(bq.pop_front());
         b_outstanding--;
         p_b = 0;
@@ -516,7 +543,9 @@ package lrp_bfm_pkg;
       vif.awready <= !fz && roll(aw_stall);
       vif.wready <= !fz && roll(w_stall);
       vif.arready <= !fz && roll(ar_stall) && (arq.size() == 0);
-      if (!p_b && bq.size() > 0 && bq[0].due <= vif.cycle && !fz && roll(b_stall)) p_b = 1;
+      if (!p_b && bq.size() > 0 && bq[0].due <= vif.cycle && !fz && roll(b_stall) &&
+          !(b_hold && bq[0].addr == b_hold_addr && vif.cycle < b_at))
+        p_b = 1;
       vif.bvalid <= p_b;
       vif.bid <= 0;
       vif.bresp <= p_b ? bq[0].resp : 2'b00;
@@ -525,7 +554,8 @@ package lrp_bfm_pkg;
           r_due = vif.cycle + $urandom_range(r_lat_max, 1);
           r_first = 0;
         end
-        if (vif.cycle >= r_due && !fz && roll(r_stall)) p_r = 1;
+        if (held(arq[0].addr + 16 * r_beat)) hold_hit = 1;
+        else if (vif.cycle >= r_due && !fz && roll(r_stall)) p_r = 1;
       end
       vif.rvalid <= p_r;
       vif.rid <= 0;

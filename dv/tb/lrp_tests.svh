@@ -36,15 +36,16 @@
 
     task t_reg_access();
       bit [11:0] undefined[] = '{12'h00c, 12'h04c, 12'h06c, 12'h078, 12'h07c, 12'h0b4, 12'h0b8,
-                                 12'h0d8, 12'h0dc, 12'h0ec, 12'h0f0, 12'h100, 12'h400, 12'hffc};
+                                 12'h0dc, 12'h0ec, 12'h0f8, 12'h0fc, 12'h100, 12'h400, 12'hffc};
       bit [11:0] ro[] = '{REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL,
                           REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN,
                           REG_TBL_DATA, REG_CAL_FAIL0, REG_CAL_FAIL1, REG_CAL_FAIL2,
-                          REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE};
+                          REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE, REG_STUCK_MAP0,
+                          REG_STUCK_MAP1};
       bit [11:0] rw[] = '{REG_FRAME_CFG, REG_FRAME_GATE, REG_DET_TAPS0, REG_DET_TAPS1, REG_DET_CFG,
                           REG_REF_WIN, REG_REF_CFG, REG_PILEUP_CFG, REG_CAL_TARGET, REG_CAL_SHOTS,
                           REG_TRACK_CFG, REG_TEMP_CFG, REG_INT_ENABLE, REG_HEALTH_CFG,
-                          REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE};
+                          REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE, REG_HEALTH_STUCK};
       bit [31:0] d;
       lrp_table t;
       max_cycles = 300000;
@@ -65,6 +66,9 @@
       expect_reg(REG_INT_STATUS, 0);
       expect_reg(REG_HEALTH_STATUS, 0);
       expect_reg(REG_HEALTH_CHAN, 0);
+      expect_reg(REG_HEALTH_STUCK, 32'h0008_0004);
+      expect_reg(REG_STUCK_MAP0, 0);
+      expect_reg(REG_STUCK_MAP1, 0);
       expect_reg(REG_CAL_STATUS, 0);
       expect_reg(REG_CAL_FAIL0, 0);
       expect_reg(REG_CAL_FAIL1, 0);
@@ -102,6 +106,7 @@
             REG_TEMP_CFG: v = $urandom_range(4095, 0) | ($urandom_range(8, 0) << 16);
             REG_DMA_SIZE: v = $urandom_range(65535, 2);
             REG_TBL_ADDR: v = $urandom_range(1071, 0) | ($urandom_range(1, 0) << 16);
+            REG_HEALTH_STUCK: v = $urandom_range(15, 1) | ($urandom_range(1023, 0) << 16);
             default: ;
           endcase
           write(rw[i], v);
@@ -132,6 +137,8 @@
       write(REG_CAL_SHOTS, 7);
       write(REG_TEMP_CFG, 9 << 16);
       write(REG_DMA_SIZE, 1);
+      write(REG_HEALTH_STUCK, 32'h0008_0000);
+      apb.read(REG_HEALTH_STUCK, d);
       apb.read(REG_PILEUP_CFG, d);
       apb.read(REG_CAL_SHOTS, d);
       apb.read(REG_TEMP_CFG, d);
@@ -178,7 +185,7 @@
       expect_reg(REG_INT_STATUS, 0, '1, "after W1C of all bits");
       apb.read(REG_HEALTH_STATUS, d);
       check(d[3], $sformatf("HEALTH_STATUS %02h lacks REF_LOSS", d));
-      write(REG_HEALTH_STATUS, 5'h1f);
+      write(REG_HEALTH_STATUS, 6'h3f);
       expect_reg(REG_HEALTH_STATUS, 0, '1, "after W1C");
 
       // counters clear
@@ -1515,7 +1522,8 @@
     // factory results, a point start and a pending table swap close together
     task t_factory_atomic();
       lrp_table tb;
-      dv_point p3;
+      dv_point p2;
+      bit [31:0] a;
       int period = 1040 + $urandom_range(80, 0);
       int written = 0;
       longint lead;
@@ -1528,34 +1536,44 @@
       scene_surfaces(1, 1, 8.0, 12.0, 0.001);
       bring_up(frame(8, 4), gate_reg(24, 1023));
       write(REG_CAL_TARGET, 1600);
-      write(REG_CAL_SHOTS, 16);
+      write(REG_CAL_SHOTS, 8);
       write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
-      // the second table waits behind the descriptors of points 0 and 1 and loads during point 2
+
+      // The second table is taken before the run is requested, because a TABLE descriptor taken during a run is
+      // refused. Its last beat is held until point 1, so its swap waits for the start of point 2, which in turn
+      // waits for the sweep of point 0, the whole run.
       tb = fw.make_table(plant, 0, 8, 3);
       for (int i = 0; i < 1056; i++) tb.w[i][15:0] = tb.w[i][15:0] + 16'd40;
-      post_points(2);
+      a = fw.next_buf;
+      axi.hold_lo.push_back(a + TBL_IMAGE_BYTES - 16);
+      axi.hold_hi.push_back(a + TBL_IMAGE_BYTES - 1);
+      axi.hold_hit = 0;
       fw.post_table(tb);
-      post_points(3);
+      while (!axi.hold_hit && vif.cycle < max_cycles) cycles(10);
       write(REG_CAL_CTRL, 32'h0000_0341);
+      post_points(3);
       stream.shot_period = period;
       arm();
       sync_shot();
-      plant_shots(4 * 8);
-      wait_markers(1 + 3 * 8 + 1);
+      plant_shots(3 * 8);
+      wait_point_mid(1, 8);
+      axi.hold_lo.delete();
+      axi.hold_hi.delete();
+      wait_markers(1 + 2 * 8 + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
       check_counters(0);
-      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
       check(model.int_must[IRQ_CAL_DONE], "the factory run never ended");
-      if (model.points.size() < 4 || model.fact_done_cycle < 0) return;
-      p3 = model.points[3];
-      check(p3.tbl.w[16 * 3] == tb.w[16 * 3] && model.points[2].tbl.w[16 * 3] != tb.w[16 * 3],
-            "model: the second table should reach point 3 and not point 2");
+      if (model.points.size() < 3 || model.fact_done_cycle < 0) return;
+      p2 = model.points[2];
+      check(p2.tbl.w[16 * 3] == tb.w[16 * 3] && model.points[1].tbl.w[16 * 3] != tb.w[16 * 3],
+            "model: the second table should reach point 2 and not point 1");
       foreach (model.fact_fail[ch]) if (!model.fact_fail[ch]) written++;
       check(written > 60, $sformatf("model: only %0d channels written by the factory run", written));
-      lead = model.fact_done_cycle - p3.start_cycle;
-      $display("factory_atomic: shot period %0d, point 3 started %0d cycles before the results were seen, group of %0d channels",
+      lead = model.fact_done_cycle - p2.start_cycle;
+      $display("factory_atomic: shot period %0d, point 2 started %0d cycles before the results were seen, group of %0d channels",
                period, lead, written);
 
       // the active copy afterwards, against the table with the results and the plain second table
@@ -1567,7 +1585,7 @@
         write(REG_TBL_ADDR, words[i]);
         apb.read(REG_TBL_DATA, d);
         if (d != model.active.w[words[i]]) match_active = 0;
-        if (d != p3.tbl.w[words[i]]) match_swapped = 0;
+        if (d != p2.tbl.w[words[i]]) match_swapped = 0;
       end
       // a start well before the group lets the group write the new active copy; a start after the group swaps
       // the results away; in between either is allowed, a mix never
@@ -1583,6 +1601,9 @@
     `include "lrp_test_accuracy.svh"
     `include "lrp_test_coates_bins.svh"
     `include "lrp_test_ctx_pool_full.svh"
+    `include "lrp_test_health.svh"
+    `include "lrp_test_table_hazards.svh"
+    `include "lrp_test_same_cycle.svh"
 
     // dispatch
 
@@ -1631,6 +1652,12 @@
         "accuracy_multi": t_accuracy(full_name, 1);
         "coates_bins": t_coates_bins(full_name);
         "ctx_pool_full": t_ctx_pool_full();
+        "health": t_health();
+        "table_snapshot_race": t_table_snapshot_race();
+        "table_during_factory": t_table_during_factory();
+        "temp_status_reset": t_temp_status_reset();
+        "flush_outcome": t_flush_outcome();
+        "cal_err_start": t_cal_err_start();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();

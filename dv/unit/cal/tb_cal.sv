@@ -33,9 +33,7 @@ module tb_cal;
   logic       [  CHANNELS-1:0] cal_fail;
   logic                        drift_pulse;
   logic                        tbl_hold;
-  logic                        factory_req;
   logic                        factory_start;
-  logic                        factory_active;
 
   always #1 clk = !clk;
 
@@ -62,9 +60,7 @@ module tb_cal;
       .i_tbl_rd_shadow (tbl_rd_shadow),
       .o_tbl_rd_valid  (tbl_rd_valid),
       .o_tbl_rd_data   (tbl_rd_data),
-      .i_factory_req   (factory_req),
       .i_factory_start (factory_start),
-      .o_factory_active(factory_active),
       .i_target_t      (tgt),
       .o_shadow_ready  (shadow_ready),
       .o_factory_busy  (factory_busy),
@@ -106,9 +102,15 @@ module tb_cal;
   int                 pt_missing          [CONTEXTS];
   int                 pt_double           [CONTEXTS];
 
-  // drift filter model
+  // drift filter model, with the table epoch of every set and of the filter's last update
   longint             filt = 0;
   bit                 filt_valid = 0;
+  int                 tbl_epoch = 0;
+  int                 snap_epoch          [CONTEXTS];
+  int                 filt_epoch = 0;
+  int                 epoch_restarts = 0;
+  int                 force_have = -1;
+  bit                 tail_point = 0;
 
   echo_rec_t          expect_q            [       $];
 
@@ -198,7 +200,7 @@ module tb_cal;
     endcase
     if (r.have == 2'b00) lost_points++;
     if (r.have == 2'b01 || r.have == 2'b10) lone_points++;
-    track_on = ctx[c].cfg.track;
+    track_on = ctx[c].cfg.track && !ctx[c].factory;
     pt_drift[c] = 0;
     if (!track_on) begin
       filt_valid = 0;
@@ -208,12 +210,14 @@ module tb_cal;
     end else begin
       // the filter follows the deviation from the nominal of the point's own set
       e = t_ref - t_nom;
-      if (!filt_valid) begin
+      if (filt_valid && snap_epoch[c] != filt_epoch) epoch_restarts++;
+      if (!filt_valid || snap_epoch[c] != filt_epoch) begin
         filt = e * 4096;
         filt_valid = 1;
       end else begin
         filt = filt + asr(e * 4096 - filt, ctx[c].cfg.track_shift);
       end
+      filt_epoch = snap_epoch[c];
       d = asr(filt + 2048, 12);
       t_use = t_nom + d;
       margin = longint'(ctx[c].cfg.track_margin);
@@ -418,7 +422,9 @@ module tb_cal;
     if (ready) begin
       active = 1 - active;
       ready  = 0;
+      tbl_epoch++;
     end
+    snap_epoch[c] = tbl_epoch;
     model_snapshot(c);
   endtask
 
@@ -431,6 +437,7 @@ module tb_cal;
     r = '0;
     r.ctx = CTX_W'(c);
     r.have = 2'($urandom_range(0, 7) == 0 ? $urandom_range(0, 2) : 3);
+    if (force_have >= 0) r.have = 2'(force_have);
     r.ch_time[0] = TIME_W'(nom64 + drift + $urandom_range(0, 40));
     r.ch_time[1] = TIME_W'(nom65 + drift + $urandom_range(0, 40));
     if ($urandom_range(0, 15) == 0) r.ch_time[0] = TIME_W'($urandom());
@@ -511,11 +518,6 @@ module tb_cal;
     fac_points  = 0;
     done_pulses = 0;
     err_pulses  = 0;
-    // the request comes some cycles ahead of the first point
-    factory_req <= 1'b1;
-    @(posedge clk);
-    factory_req <= 1'b0;
-    repeat ($urandom_range(0, 20)) @(posedge clk);
     for (int p = 0; p < points; p++) begin
       ref_res_t r;
       int temp;
@@ -536,12 +538,6 @@ module tb_cal;
       factory_on    = 0;
       factory_first = 0;
       factory_last  = 0;
-      // a second request while the run is busy changes nothing
-      if (p == 1) begin
-        factory_req <= 1'b1;
-        @(posedge clk);
-        factory_req <= 1'b0;
-      end
       repeat (SNAP_CYCLES) @(posedge clk);
       send_reference(c, first_p + p);
       r = last_ref;
@@ -555,6 +551,14 @@ module tb_cal;
         end
       end
       repeat (10) @(posedge clk);
+      // a tracked point whose snapshot comes before the result group
+      if (tail_point && p == points - 1) begin
+        start_point((c + 1) % CONTEXTS, 16 * (first_p + p + 1));
+        repeat (SNAP_CYCLES) @(posedge clk);
+        force_have = 3;
+        send_reference((c + 1) % CONTEXTS, first_p + p + 1);
+        force_have = -1;
+      end
       send_factory_items(c, r.have == 0);
     end
     // results
@@ -582,6 +586,7 @@ module tb_cal;
           table_model[active][ch*16+k][15:0] = 16'(off);
         end
       end
+      if (!(&fail)) tbl_epoch++;
       if (done_pulses != 1 || err_pulses != 0 || cal_fail !== fail) begin
         errors++;
         $error("factory run: done %0d err %0d fail %h, expected %h", done_pulses, err_pulses,
@@ -663,24 +668,6 @@ module tb_cal;
     meas_valid <= 1'b0;
   endtask
 
-  // CAL_CTRL.FACTORY as read: 1 from the cycle after an accepted request until FACTORY_BUSY falls
-  bit fac_read_model = 0;
-  bit fac_busy_before = 0;
-  int fac_read_checks = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (fac_busy_before && !factory_busy) fac_read_model = 0;
-      fac_read_checks++;
-      if (factory_active !== fac_read_model) begin
-        errors++;
-        if (errors < 20) $error("factory active %0d, expected %0d", factory_active, fac_read_model);
-      end
-      if (factory_req && !fac_read_model) fac_read_model = 1;
-      fac_busy_before = factory_busy;
-    end
-  end
-
   // checker
   always @(posedge clk) begin
     cycles++;
@@ -729,7 +716,6 @@ module tb_cal;
     tbl_rd_req = 1'b0;
     tbl_rd_addr = '0;
     tbl_rd_shadow = 1'b0;
-    factory_req = 1'b0;
     factory_start = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -745,6 +731,7 @@ module tb_cal;
     end
     active = 1 - active;
     ready  = 0;
+    tbl_epoch++;
     read_back(20);
     // while running a loaded shadow waits for the next point start
     running <= 1'b1;
@@ -799,6 +786,41 @@ module tb_cal;
     factory_run(POINTS, 6, 0);
     factory_run(POINTS + 6, 4, 1);
     factory_run(POINTS + 10, 5, 0);
+
+    // table epochs against the filter: a new table reaches a tracked point without a reference, and the next
+    // point with a reference must restart the filter; then a factory group lands between two tracked points
+    begin
+      int c;
+      int restarts_before;
+      restarts_before = epoch_restarts;
+      for (int i = 0; i < 4; i++) begin
+        c = i % CONTEXTS;
+        if (i == 1) load_table();
+        start_point(c, 16 * (POINTS + 20 + i));
+        repeat (SNAP_CYCLES) @(posedge clk);
+        force_have = i == 1 || i == 2 ? 0 : 3;
+        send_reference(c, POINTS + 20 + i);
+        force_have = -1;
+        repeat (10) @(posedge clk);
+        send_items(c);
+      end
+      tail_point = 1;
+      factory_run(POINTS + 30, 2, 0);
+      tail_point = 0;
+      send_items((POINTS + 32) % CONTEXTS);
+      start_point((POINTS + 33) % CONTEXTS, 16 * (POINTS + 33));
+      repeat (SNAP_CYCLES) @(posedge clk);
+      force_have = 3;
+      send_reference((POINTS + 33) % CONTEXTS, POINTS + 33);
+      force_have = -1;
+      repeat (10) @(posedge clk);
+      send_items((POINTS + 33) % CONTEXTS);
+      checks++;
+      if (epoch_restarts != restarts_before + 2) begin
+        errors++;
+        $error("model: %0d filter restarts in the epoch sequence, expected 2", epoch_restarts - restarts_before);
+      end
+    end
     repeat (60) @(posedge clk);
     if (expect_q.size() != 0) begin
       errors++;
@@ -810,8 +832,8 @@ module tb_cal;
       $error("drift pulses %0d, expected %0d", drift_pulses, drift_points);
     end
     $display(
-        "tb_cal: %0d checks (%0d ranges, %0d factory reads), %0d errors, %0d drift points, %0d clamped, %0d lost, %0d lone, %0d factory rows",
-        checks, echo_checks, fac_read_checks, errors, drift_points, clamped_points, lost_points, lone_points,
+        "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d filter restarts on a new table, %0d clamped, %0d lost, %0d lone, %0d factory rows",
+        checks, echo_checks, errors, drift_points, epoch_restarts, clamped_points, lost_points, lone_points,
         factory_written);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
