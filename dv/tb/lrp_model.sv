@@ -157,8 +157,11 @@ package lrp_model_pkg;
     // scenario counts, for tests that must reach a case
     int unsigned stat[string];
 
+    // drift filter, with the table its last update used, which stands for the table epoch because every swap and
+    // every written factory group makes a new active table object
     bit track_valid;
     longint track_f;
+    lrp_table track_tbl;
     string unmodeled = "";
     localparam int CNT_ACCEPTED = 0;
     localparam int CNT_TAG_ERR = 1;
@@ -267,6 +270,7 @@ package lrp_model_pkg;
       cur = null;
       track_valid = 0;
       track_f = 0;
+      track_tbl = null;
       next_num = 0;
       foreach (cnt[i]) cnt[i] = 0;
       drop_count = 0;
@@ -1171,10 +1175,15 @@ package lrp_model_pkg;
       // drift filter on the deviation from the nominal reference time, in sweep order, which is point order
       p.drift = 0;
       p.t_use = p.t_ref;
-      if (!p.cfg.track) track_valid = 0;
+      if (!p.cfg.track || p.factory) track_valid = 0;
       else if (!p.ref_lost) begin
         longint e = longint'(p.t_ref) - p.t_nom;
         longint d;
+        if (p.tbl != track_tbl) begin
+          if (track_valid) note("track_epoch_restart");
+          track_valid = 0;
+        end
+        track_tbl = p.tbl;
         if (!track_valid) begin
           track_f = 4096 * e;
           track_valid = 1;

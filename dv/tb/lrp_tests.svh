@@ -1003,7 +1003,15 @@
       for (int ch = 64; ch < 66; ch++) t.set_row(ch, k, t.offset(ch, k) + e0, t.gain_dev(ch, k));
       load_table(t);
       write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
-      post_points(12);
+
+      // A second table, its reference rows 40/16 LSB later, is taken up behind the fifth point of the run, so
+      // that a later point restarts the filter on the new table epoch.
+      post_points(5);
+      t = t.copy();
+      for (int k = 0; k < 16; k++)
+      for (int ch = 64; ch < 66; ch++) t.set_row(ch, k, t.offset(ch, k) + 40, t.gain_dev(ch, k));
+      fw.post_table(t);
+      post_points(7);
 
       // The sensor follows the die, so the table's nominal reference moves with every point, while the reference
       // path drifts by 30% more than the table knows. The sixth point has no reference at all.
@@ -1035,6 +1043,9 @@
       check(sb.points_checked == 11, $sformatf("%0d points delivered, expected 11", sb.points_checked));
       check(model.int_must[IRQ_DRIFT] && model.seen("reference_00") > 0,
             "track_drift raised no DRIFT or had no point without a reference");
+      check(table_loads == 3 && model.seen("track_epoch_restart") == 1, $sformatf(
+            "track_drift: %0d table loads and %0d filter restarts on a new table epoch, expected 3 and 1",
+            table_loads, model.seen("track_epoch_restart")));
 
       // The records match the model's deviation filter. A filter of the reference time itself would lag the
       // moving nominal, so the points where the two differ are what give the record check its power.
