@@ -83,8 +83,10 @@ Verification
   are covered by simulation only. The proof harness reads signals inside ``lrp_hist_bank`` by name.
 * ``cal_accuracy`` runs with TRACK on and TRACK_SHIFT = 0, so every point uses its own reference time. With the
   reset value TRACK_SHIFT = 4 and a filter of the reference time itself the test failed (worst channel -54 ps),
-  because it jumps the temperature at every point. Its plant drift has constant, linear and square terms only, and
-  amplitude walk is not exercised by this test.
+  because it jumps the temperature at every point. With the filter of the deviation from the nominal, a copy of
+  the test at TRACK_SHIFT = 4 (its first ranging point without tracking) passed at seed 1 with 23.1 ps, the mean
+  of all echoes moving from 1.0 to 7.3 ps. That copy is not in the test list. The plant drift of ``cal_accuracy``
+  has constant, linear and square terms only, and amplitude walk is not exercised by this test.
 * ``cal_temp_sweep`` ranges at the reset TRACK_SHIFT and TRACK_MARGIN with a smooth drift of linear, square, cubic
   and sine terms, but the die visits its 50 temperatures in ascending and then descending order, walk is zero and
   the scene has two surfaces per channel. Because the factory reference rows follow the 200 ps reference drift,
