@@ -14,17 +14,20 @@ Failing tests and missed targets
 
    * - Item
      - Reason
+   * - ``reg_access``
+     - The test still lists 0x0D8 and 0x0F0 as undefined offsets, which are now HEALTH_STUCK and STUCK_MAP0, so
+       it expects PSLVERR there (three errors, nothing else fails). With those two offsets taken out of its list
+       it passes at seed 1. The top-level model also has no stuck check yet, so a top-level test in which a
+       channel stays empty for STUCK_POINTS points in a row would see HEALTH_STATUS.STUCK it does not expect.
    * - Whole-design setup timing
-     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (+8 ps), but the netlist timing
-       with ideal clocks and fan-out wire loads gives a worst slack of -139.8 ps (total -2,148 ps over 25 of the
-       200 worst endpoints), on the nominal reference snapshot of ``lrp_cal``, the log product of the pile-up
-       correction, a 37-bit add in ``lrp_interp`` and the drift filter. The run before it gave -69.9 ps with the
-       range product, the same add and the rate channel of the health monitor in front. Every unit synthesized
+     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (6 ps to spare), but the netlist
+       timing with ideal clocks and fan-out wire loads gives a worst slack of -88.6 ps (total -444.9 ps over 11 of
+       the 200 worst endpoints), on the divider of the factory run, a range product and the coefficient snapshot
+       in ``lrp_cal``, the logarithm of ``lrp_pileup`` and the block sum of ``lrp_bg``. Every unit synthesized
        alone meets the clock on both figures. Three attempts were made: keeping the large units whole in the run
        (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from -138.6 ps), then
-       taking the point start out of the point counter's increment and building the health monitor's highest-channel
-       search as a tree, which removed both from the 200 worst endpoints. The figure moves by tens of picoseconds
-       from run to run, because the tool trades spare time for area against its estimate.
+       splitting the numerator rounding add of ``lrp_interp`` (from -98.9 ps). The figure moves by tens of
+       picoseconds from run to run, because the tool trades spare time for area against its estimate.
 
 Sign-off steps not run
 ----------------------
@@ -56,8 +59,12 @@ Design
 * The stage budget of the plan (one 16x16 multiply or one 32-bit add per stage) does not hold in this synthesis
   flow: an 8x16 multiply fed from registers already misses 1.876 ns by its netlist timing. Every multiply is
   therefore split into slices of about eight bits, combined in the next stage.
-* The design is large (about 590,000 cells after synthesis). The per-lane result FIFOs of the merge hold the whole
-  candidate window in flops (about 22,000 registers).
+* The design is large (558,975 cells after synthesis). The window stores of the eight lanes hold 41,216 bits in
+  flops, because each field array stays within the 4,096 bits that may be built from flops.
+* A bank of a lane's window store is written again only after the merge has given back the channel credit of
+  the channel before, and nothing else guards an entry whose item still waits in the merge. An assertion in
+  ``lrp_peak_post`` flags a write and a read of the same bank in one cycle, but not a write into the bank of an
+  item that is read later.
 * ``lrp_cal``: point starts closer together than the 158 cycles of a coefficient snapshot are queued. A table
   load that begins before a queued snapshot has read its copy would overwrite it; an assertion flags this but the
   hardware does not prevent it.
@@ -100,6 +107,10 @@ Verification
   on the histogram's documented timing, and the top-level model treats SATURATION as "may be set".
 * The unit test of ``lrp_cal`` did not catch a wrong-width walk product planted for a short time: large walk
   differences at nonzero interpolation weight are weakly covered.
+* The lane model of the ``lanes_merge`` testbench answers every window read, whether or not ``o_win_read`` is
+  raised, so that the random window of an item without an echo is compared too. That the window of such an item
+  is zero at the top level rests on the read port of ``lrp_peak_post``, which ``lanes_peak`` and the top-level
+  tests check.
 * The unit test of ``lrp_regs`` checks INT_STATUS through a hierarchical reference, with the expected value from
   its own model.
 * The unit test of ``lrp_health`` sweeps channels of 1 to 24 bins, and of 1,024 bins in about one slot of a hundred,
@@ -109,15 +120,15 @@ Verification
 * ``ctx_pool_full`` reaches four contexts in use only while a dropped point drains, because a claimed point cannot
   finish its sweep before the claimed point ahead of it is released. A start held back by the context pool alone,
   with the next buffer free, was never seen.
-* CAL_ERR in the cycle a factory run starts is a same-cycle priority that is neither specified nor tested.
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
-* The mutation table (``make mutants``) has 30 standing rows: 27 are killed, 2 are proved equivalent with eqy
+* The mutation table (``make mutants``) has 29 standing rows: 26 are killed, 2 are proved equivalent with eqy
   and 1 is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
   requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the
-  specification defines only while ``o_fence_done`` is high. Eighteen earlier rows left the table because their
-  lines changed; they are listed at its end.
+  specification defines only while ``o_fence_done`` is high. Nineteen earlier rows left the table because their
+  lines changed; they are listed at its end. No row has yet been drawn in place of
+  row 38, the last to leave.
 * The top-level model in ``dv/tb/lrp_model.sv`` uses some names before their declaration, which the simulator
   and Verilator accept and slang refuses, so the testbench is not linted by slang.
 * ``factory_ref_rows`` failed at seed 3 before its expected gap between the reference rows was taken from the
