@@ -1447,7 +1447,8 @@ package lrp_model_pkg;
         int_must[IRQ_CAL_ERR] = 1;
         return;
       end
-      active = active.copy();
+      // a group that writes no offset leaves the table, and so its epoch, as it was
+      if (fact_fail != '1) active = active.copy();
       for (int ch = 0; ch < 66; ch++)
       if (!fact_fail[ch]) active.w[16*ch+fact_k][15:0] = fact_offset[ch][15:0];
       int_must[IRQ_CAL_DONE] = 1;
