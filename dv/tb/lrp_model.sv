@@ -150,6 +150,7 @@ package lrp_model_pkg;
     lrp_table shadow;
     bit shadow_ready;
     bit tbl_unknown;
+    bit table_loading;
     bit [31:0] table_bufs[$];
     bit [31:0] table_descs[$];
     bit [31:0] table_desc_bufs[$];
@@ -286,6 +287,7 @@ package lrp_model_pkg;
       shadow = null;
       shadow_ready = 0;
       tbl_unknown = 0;
+      table_loading = 0;
       err_points.delete();
       fact_req = 0;
       fact_assign = 0;
@@ -526,8 +528,9 @@ package lrp_model_pkg;
       end
       cur.tbl = active;
       cur.tbl_unknown = tbl_unknown;
-      // factory run bookkeeping
-      if (fact_req) begin
+      // factory run bookkeeping: a run begins at a start with no table load in progress, and a load that an
+      // error ended is no longer in progress
+      if (fact_req && !(table_loading && !halted)) begin
         fact_req = 0;
         fact_assign = 1;
         fact_busy = 1;
@@ -759,6 +762,7 @@ package lrp_model_pkg;
     // a load begins when its descriptor has been read, and is ready after the last beat of its image
     function void table_load_begin(bit [31:0] a);
       if (shadow_ready) shadow_ready = 0;
+      table_loading = 1;
     endfunction
 
     function void table_load_done(bit [31:0] a);
@@ -766,6 +770,7 @@ package lrp_model_pkg;
       for (int i = 0; i < TABLE_WORDS; i++) t.w[i] = mem.read32(a + 4 * i);
       shadow = t;
       shadow_ready = 1;
+      table_loading = 0;
       if (!armed || (cur == null)) begin
         active = shadow;
         shadow_ready = 0;
