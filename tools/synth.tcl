@@ -16,11 +16,13 @@ if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
 
 read_rtl -top $top -library_dir $search_dir {*}$sources
 set_reset_inputs $reset
+set_design_rules -same_polarity
 set_thread_count $threads
 set_memory_limit $memory_max_bits
 read_sdc $sdc
 
-synthesize
+# the inner stages guide the equivalence checker and leave the netlist as it is
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # reports
