@@ -51,6 +51,9 @@ help:
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
+	@echo "  gls          GLS_TEST=$(GLS_TEST) of tb_top on the netlist of make synth, from x"
+	@echo "  gls-reset    control outputs known after reset, on the netlist of make synth"
+	@echo "  equiv-synth  netlist of make synth proved equal to $(SYN_FILES)"
 	@echo "variables:"
 	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
 	@echo "example: make test TEST=bank_storm SEED=3"
@@ -245,3 +248,8 @@ formal: $(FORMAL_SBY)
 	done; \
 	[[ $$status -eq 0 ]] || echo "formal proof failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; \
 	exit $$status
+
+# gate-level checks
+# These read the netlist and stages of make synth for the whole design, so it
+# runs first. They are not part of CI.
+include tools/gls.mk

@@ -160,6 +160,19 @@ module tb_top;
 
   // test
   lrp_env env;
+
+  // +progress=N prints the cycle and the points checked every N cycles, to
+  // follow long runs such as the gate-level simulation
+  initial begin
+    longint every;
+    if ($value$plusargs("progress=%d", every) && every > 0) begin
+      forever begin
+        repeat (every) @(posedge clk);
+        $display("progress: cycle %0d, %0d points checked", vif.cycle,
+                 env == null ? 0 : env.sb.points_checked);
+      end
+    end
+  end
   string test_name;
 
   initial begin
