@@ -40,6 +40,9 @@ module tb_top;
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 
+  // The gate-level build defines LRP_GATE_LEVEL. Hierarchical references,
+  // binds and monitors of signals inside dut go under `ifndef LRP_GATE_LEVEL,
+  // because the netlist keeps few internal names.
   lrp_top dut (
     .i_clk(clk),
     .i_rst_n(vif.rst_n),
