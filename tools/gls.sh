@@ -56,7 +56,7 @@ grep -q -x -e "-f $design_list" "$tb_list" || finish "FAIL $tb_list does not rea
 
 # The cell models run without their specify blocks, so the netlist has no
 # delays and the simulation starts every register at x.
-command=(poppy sim -f "$file_list" --top "$top" --seed 1 --threads "$threads" -nospecify
+command=(poppy sim -f "$file_list" --top "$top" --seed 1 --threads "$threads" -nospecify +seed=1
   --status "$out_dir/$name.status" --status-ended "${plusargs[@]}")
 echo "# ${command[*]}" > "$log"
 
