@@ -11,6 +11,8 @@ GLS_TB_FILES ?= dv/tb/tb.f
 GLS_RESET_FILES ?= dv/reset/reset_x.f
 GLS_PROGRESS ?= 5000
 GLS_DEFINE ?= LRP_GATE_LEVEL
+# testbench files named *_mon.sv bind monitors into RTL modules
+GLS_TB_SKIP ?= $(wildcard dv/tb/*_mon.sv dv/reset/*_mon.sv)
 GLS_PACKAGES ?= $(filter %_pkg.sv,$(shell sed -e 's/\#.*//' $(SYN_FILES) 2> /dev/null))
 GLS_CELL_DIR ?= $(SYN_PLATFORM)/verilog/stdcell
 GLS_CELL_MODELS ?= $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(wildcard $(GLS_CELL_DIR)/empty.v)
@@ -24,7 +26,7 @@ TOOLS += eqcheck
 
 # $(call gls_run,NAME,TOP,TB_LIST,PLUSARGS)
 gls_run = bash tools/gls.sh $(1) $(2) $(3) $(SIM_FILES) $(GLS_NETLIST) $(GLS_DIR) $(GLS_TIMEOUT) $(GLS_THREADS) \
-  $(GLS_DEFINE) '$(GLS_PACKAGES)' '$(MACRO_MODELS)' '$(GLS_CELL_MODELS)' $(4)
+  $(GLS_DEFINE) '$(GLS_PACKAGES)' '$(MACRO_MODELS)' '$(GLS_CELL_MODELS)' '$(GLS_TB_SKIP)' $(4)
 
 .PHONY: gls gls-reset equiv-synth
 

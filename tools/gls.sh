@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: gls.sh NAME TOP TB_LIST DESIGN_LIST NETLIST OUT_DIR TIMEOUT_S THREADS DEFINE 'PACKAGES' 'MODELS' 'CELL_MODELS' [PLUSARG..]
+# usage: gls.sh NAME TOP TB_LIST DESIGN_LIST NETLIST OUT_DIR TIMEOUT_S THREADS DEFINE 'PACKAGES' 'MODELS' 'CELL_MODELS' 'SKIP' [PLUSARG..]
 set -uo pipefail
 
 name=$1
@@ -14,7 +14,8 @@ define=$9
 read -r -a packages <<< "${10}"
 read -r -a models <<< "${11}"
 read -r -a cell_models <<< "${12}"
-shift 12
+read -r -a skip <<< "${13}"
+shift 13
 plusargs=("$@")
 
 mkdir -p "$out_dir"
@@ -41,11 +42,19 @@ done
 # file list
 # The testbench list reads the design through DESIGN_LIST. That line is
 # replaced by the packages, the netlist, the macro models and the cell models.
+# Files of SKIP bind monitors into RTL modules and are left out.
 grep -q -x -e "-f $design_list" "$tb_list" || finish "FAIL $tb_list does not read the design by -f $design_list"
+skipped=()
 {
   echo "+define+$define"
   while IFS= read -r line; do
-    if [[ $line == "-f $design_list" ]]; then
+    left_out=0
+    for file in "${skip[@]}"; do
+      [[ $line == "$file" ]] && left_out=1
+    done
+    if ((left_out)); then
+      skipped+=("$line")
+    elif [[ $line == "-f $design_list" ]]; then
       printf '%s\n' "${packages[@]}" "$netlist" "${models[@]}"
       printf -- '-v %s\n' "${cell_models[@]}"
     else
@@ -59,6 +68,7 @@ grep -q -x -e "-f $design_list" "$tb_list" || finish "FAIL $tb_list does not rea
 command=(poppy sim -f "$file_list" --top "$top" --seed 1 --threads "$threads" -nospecify +seed=1
   --status "$out_dir/$name.status" --status-ended "${plusargs[@]}")
 echo "# ${command[*]}" > "$log"
+((${#skipped[@]} == 0)) || echo "# left out of the gate-level build: ${skipped[*]}" >> "$log"
 
 # progress lines get the wall-clock seconds, to measure the rate of a long run
 timeout --kill-after=10 "$timeout_s" "${command[@]}" < /dev/null 2>&1 |
