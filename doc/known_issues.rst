@@ -38,9 +38,9 @@ Sign-off steps not run
        reduced size or unit by unit.
    * - Equivalence of routed netlists
      - Not run, because there is no routed netlist.
-   * - Gate-level simulation
-     - Not run. The synthesized netlist has not been simulated with a top-level test, and reset from X has not
-       been checked on it.
+   * - Gate-level simulation of the other tests
+     - Not run. Only ``first_call`` (``make gls``) and the reset testbench (``make gls-reset``) run on the
+       synthesized netlist, because ``first_call`` alone took 24 minutes for 183,000 cycles on one thread.
    * - Hold timing
      - Not measured. Synthesis does not time hold.
 
@@ -106,3 +106,19 @@ Verification
 * ``factory_ref_rows`` failed at seed 3 before its expected gap between the reference rows was taken from the
   plant; it now passes at seeds 1 to 8. CI runs seed 1 only, and other seeds of the other tests were run only in
   part (most top-level tests at seeds 1 and 2).
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+* The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of
+  the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context
+  state in ``lrp_dma``) and two sources of x (a constant and an index that can pass the end of its array).
+  Registers are matched by function, not one to one, and the proof is one way, so every power-up state of the
+  netlist behaves as some power-up state of the RTL. The 98 macro instances are compared at their pins.
+* The gate-level simulations run the cell models without their timing, so they check function from unknown
+  register values and say nothing about setup or hold. The macro models start with random contents, not x.
+* ``reset_x`` holds the reset for 20 cycles with every input idle and known, and checks the control outputs for
+  3,000 cycles after it, which covers the end of the initial clear at cycle 2,048. Shorter resets and unknown
+  inputs in or after reset are not tried.
+* Testbench files named ``*_mon.sv``, which bind monitors into RTL modules, and testbench code under
+  ``ifndef LRP_GATE_LEVEL`` are left out of the gate-level build, so their checks do not run on the netlist.

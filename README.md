@@ -31,7 +31,9 @@ make lint test elab coverage formal mutants
 ```
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner and is
-not part of CI. `make help` lists the targets. The simulator and synthesis tools are named only in `tools/` (see
+not part of CI, nor are the checks of its netlist: `make equiv-synth` (equivalence with the RTL), `make gls`
+(first_call on the netlist) and `make gls-reset` (control outputs after a reset from unknown values). `make help`
+lists the targets. The simulator, synthesis and the equivalence checker are named only in `tools/` (see
 `tools/README.rst`); lint, coverage and proofs use Verilator, slang and SymbiYosys. The accuracy tests need
 Python 3 with NumPy.
 
@@ -66,7 +68,10 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | Coates-corrected counts against the double-precision value | worst 0.131 of the bound (0.5% or half a count), bit-exact model of the specification | 0.5% or half a count | `make test TEST=accuracy` |
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 635,187 cells; met by the layout estimate (+34 ps), netlist slack -98.9 ps | no negative slack | `make synth` |
+| whole design at the slow corner, 1.876 ns | 664,883 cells; met by the layout estimate (+4 ps), netlist slack -110.0 ps | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof (27 minutes on two threads) | equivalent | `make equiv-synth` |
+| first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,000 cycles in 24 minutes | passes | `make gls` |
+| control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after reset, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | bounded proof of the update pipeline | passes at depths 20 and 15 | no lost or duplicated increment | `make formal` |
 | planted faults | 27 killed, 2 equivalent, 1 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
 
