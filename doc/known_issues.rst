@@ -15,13 +15,14 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - Whole-design setup timing
-     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate, but the netlist timing with
-       ideal clocks and fan-out wire loads gives a worst slack of -98.9 ps (total -412 ps over 18 of the 200
-       worst endpoints), on a 37-bit add in ``lrp_interp``, the point counter of the sequencer, a range product and
-       the nominal reference snapshot. Every unit synthesized alone meets the clock on both figures. Two attempts
-       were made: keeping the large units whole in the run (from -263 ps), then duplicating high-fanout operand
-       registers and splitting adds (from -138.6 ps). The figure moves by tens of picoseconds from run to run,
-       because the tool trades spare time for area against its estimate.
+     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (+4 ps), but the netlist timing
+       with ideal clocks and fan-out wire loads gives a worst slack of -110.0 ps (total -2,787 ps over 102 of the
+       200 worst endpoints), on adds of ``lrp_interp``, the threshold split of ``lrp_peak_post`` in every lane,
+       and the range, snapshot and walk-table paths of ``lrp_cal``. Every unit synthesized alone meets the clock
+       on both figures. Two attempts were made: keeping the large units whole in the run (from -263 ps), then
+       duplicating high-fanout operand registers and splitting adds (from -138.6 ps). Registers now keep the
+       polarity of the RTL, which the equivalence check needs. That costs 29,696 cells (664,883 against
+       635,187): the same RTL without it gave -98.9 ps over 18 endpoints and +34 ps by the estimate.
 
 Sign-off steps not run
 ----------------------
