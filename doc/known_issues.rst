@@ -52,7 +52,7 @@ Sign-off steps not run
      - Not run, because there is no routed netlist.
    * - Gate-level simulation of the other tests
      - Not run. Only ``first_call`` (``make gls``) and the reset testbench (``make gls-reset``) run on the
-       synthesized netlist, because ``first_call`` alone took 24 minutes for 183,000 cycles on one thread.
+       synthesized netlist, because ``first_call`` alone took 26 minutes for 183,093 cycles on one thread.
    * - Hold timing
      - Not measured. Synthesis does not time hold.
 
@@ -140,7 +140,9 @@ Gate-level checks
   the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context
   state in ``lrp_dma``) and two sources of x (a constant and an index that can pass the end of its array).
   Registers are matched by function, not one to one, and the proof is one way, so every power-up state of the
-  netlist behaves as some power-up state of the RTL. The 98 macro instances are compared at their pins.
+  netlist behaves as some power-up state of the RTL. The 98 macro instances are compared at their pins. The same
+  script found a netlist of ``lrp_health`` alone with one AND gate changed to an OR not equivalent, and that was
+  the only planted fault it was tried on.
 * The gate-level simulations run the cell models without their timing, so they check function from unknown
   register values and say nothing about setup or hold. The macro models start with random contents, not x.
 * ``reset_x`` holds the reset for 20 cycles with every input idle and known, and checks the control outputs for

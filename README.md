@@ -69,8 +69,8 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 588,727 cells, 167,361 registers; met by the layout estimate (+91 ps), netlist slack -59.6 ps | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof (27 minutes on two threads) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,000 cycles in 24 minutes | passes | `make gls` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof (26 minutes on two threads) | equivalent | `make equiv-synth` |
+| first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,093 cycles in 26 minutes on one thread | passes | `make gls` |
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after reset, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | bounded proof of the update pipeline | passes at depths 20 and 15 | no lost or duplicated increment | `make formal` |
 | planted faults | 26 killed, 2 equivalent, 1 waived of 29 | each caught or proved equivalent, at most two waived | `make mutants` |
