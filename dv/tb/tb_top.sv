@@ -40,6 +40,9 @@ module tb_top;
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 
+  // The gate-level build defines LRP_GATE_LEVEL. Hierarchical references,
+  // binds and monitors of signals inside dut go under `ifndef LRP_GATE_LEVEL,
+  // because the netlist keeps few internal names.
   lrp_top dut (
     .i_clk(clk),
     .i_rst_n(vif.rst_n),
@@ -160,6 +163,19 @@ module tb_top;
 
   // test
   lrp_env env;
+
+  // +progress=N prints the cycle and the points checked every N cycles, to
+  // follow long runs such as the gate-level simulation
+  initial begin
+    longint every;
+    if ($value$plusargs("progress=%d", every) && every > 0) begin
+      forever begin
+        repeat (every) @(posedge clk);
+        $display("progress: cycle %0d, %0d points checked", vif.cycle,
+                 env == null ? 0 : env.sb.points_checked);
+      end
+    end
+  end
   string test_name;
 
   initial begin
