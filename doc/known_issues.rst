@@ -120,6 +120,14 @@ Verification
 * ``cal_err_start`` finds the end cycle of a factory run by repeating the same stimulus in six rounds with fixed
   memory latencies, and reads CAL_CTRL and INT_STATUS on both cycle parities. It relies on the design answering
   identical stimulus in identical cycles after a reset.
+* ``factory_atomic`` holds the last beat of a table image so that the load ends during point 1. Because a run
+  waits for a point start with no load in progress and a TABLE descriptor taken during a run is refused, no swap
+  can wait during a result group any more. The test now checks that the run begins at the point that swaps the
+  table in, and no point start falls close to the result group.
+* The tests added for the stuck check, the table hazards and the same-cycle rules (``health``,
+  ``table_snapshot_race``, ``table_during_factory``, ``flush_outcome``, ``cal_err_start``) passed at seeds 1 to 3,
+  and ``temp_status_reset``, ``factory_read_gap`` and ``factory_atomic`` at seeds 1 and 2, each on the design of
+  its day. The model's withdrawal of a factory request by a write of FACTORY = 0 is not exercised by any test.
 * ``flush_outcome`` checks that a context stays in use for two cycles after the B response of its write-back only
   through the ring flush of a claimed point. The point-start pool, STATUS contexts-in-use and the DMA_BASE and
   DMA_SIZE lock see the same release but are not checked in those cycles.

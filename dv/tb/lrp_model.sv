@@ -151,6 +151,7 @@ package lrp_model_pkg;
     bit shadow_ready;
     bit tbl_unknown;
     bit [31:0] table_bufs[$];
+    bit tbl_loading;
     bit [31:0] table_descs[$];
     bit [31:0] table_desc_bufs[$];
 
@@ -297,6 +298,7 @@ package lrp_model_pkg;
       fact_pending = 0;
       fact_fail = 0;
       table_bufs.delete();
+      tbl_loading = 0;
       table_descs.delete();
       table_desc_bufs.delete();
     endfunction
@@ -393,6 +395,8 @@ package lrp_model_pkg;
         REG_CAL_CTRL: begin
           regs[a] = d & rw_mask(a);
           if (d[0] && !fact_req && !fact_assign && !fact_busy) fact_req = 1;
+          // FACTORY = 0 withdraws a request whose first point has not started
+          if (!d[0]) fact_req = 0;
         end
         REG_INT_STATUS: begin
           int_must &= ~d[9:0];
@@ -534,7 +538,8 @@ package lrp_model_pkg;
       cur.tbl = active;
       cur.tbl_unknown = tbl_unknown;
       // factory run bookkeeping
-      if (fact_req) begin
+      // a run waits for a point start with no table load in progress
+      if (fact_req && !tbl_loading) begin
         fact_req = 0;
         fact_assign = 1;
         fact_busy = 1;
@@ -767,6 +772,7 @@ package lrp_model_pkg;
     // a load begins when its descriptor has been read, and is ready after the last beat of its image
     function void table_load_begin(bit [31:0] a);
       if (shadow_ready) shadow_ready = 0;
+      tbl_loading = 1;
     endfunction
 
     function void table_load_done(bit [31:0] a);
@@ -774,6 +780,7 @@ package lrp_model_pkg;
       for (int i = 0; i < TABLE_WORDS; i++) t.w[i] = mem.read32(a + 4 * i);
       shadow = t;
       shadow_ready = 1;
+      tbl_loading = 0;
       if (!armed || (cur == null)) begin
         active = shadow;
         shadow_ready = 0;

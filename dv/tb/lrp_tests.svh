@@ -1486,8 +1486,8 @@
       write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
 
       // The second table is taken before the run is requested, because a TABLE descriptor taken during a run is
-      // refused. Its last beat is held until point 1, so its swap waits for the start of point 2, which in turn
-      // waits for the sweep of point 0, the whole run.
+      // refused. Its last beat is held until point 1, and the run waits for a start with no load in progress, so
+      // point 2 both swaps the table in and begins the run.
       tb = fw.make_table(plant, 0, 8, 3);
       for (int i = 0; i < 1056; i++) tb.w[i][15:0] = tb.w[i][15:0] + 16'd40;
       a = fw.next_buf;
@@ -1516,6 +1516,8 @@
       p2 = model.points[2];
       check(p2.tbl.w[16 * 3] == tb.w[16 * 3] && model.points[1].tbl.w[16 * 3] != tb.w[16 * 3],
             "model: the second table should reach point 2 and not point 1");
+      check(!model.points[0].factory && !model.points[1].factory && p2.factory,
+            "model: the run should wait for the load and begin at point 2");
       foreach (model.fact_fail[ch]) if (!model.fact_fail[ch]) written++;
       check(written > 60, $sformatf("model: only %0d channels written by the factory run", written));
       lead = model.fact_done_cycle - p2.start_cycle;
