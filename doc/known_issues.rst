@@ -126,8 +126,9 @@ Verification
   table in, and no point start falls close to the result group.
 * The tests added for the stuck check, the table hazards and the same-cycle rules (``health``,
   ``table_snapshot_race``, ``table_during_factory``, ``flush_outcome``, ``cal_err_start``) passed at seeds 1 to 3,
-  and ``temp_status_reset``, ``factory_read_gap`` and ``factory_atomic`` at seeds 1 and 2, each on the design of
-  its day. The model's withdrawal of a factory request by a write of FACTORY = 0 is not exercised by any test.
+  and ``temp_status_reset``, ``factory_read_gap`` and ``factory_atomic`` at seeds 1 and 2, each on the merged
+  design of that time. The model's withdrawal of a factory request by a write of FACTORY = 0 is not exercised by
+  any test.
 * ``flush_outcome`` checks that a context stays in use for two cycles after the B response of its write-back only
   through the ring flush of a claimed point. The point-start pool, STATUS contexts-in-use and the DMA_BASE and
   DMA_SIZE lock see the same release but are not checked in those cycles.
