@@ -82,12 +82,20 @@ Verification
   for the read-back through the sweep port, on one bank of 8 bins with a 4-entry FIFO. Deeper read-back sequences
   are covered by simulation only. The proof harness reads signals inside ``lrp_hist_bank`` by name.
 * ``cal_accuracy`` runs with TRACK on and TRACK_SHIFT = 0, so every point uses its own reference time. With the
-  reset value TRACK_SHIFT = 4 the test fails (worst channel -54 ps), because it jumps the temperature at every
-  point and the drift filter lags by design. The plant's drift has constant, linear and square terms only, and
-  amplitude walk is not exercised by this test.
-* ``accuracy``: Coates-corrected counts never reach memory, so the 0.5%-or-half-a-count figure is measured on the
-  bit-exact integer model of the specification (``dv/numpy/check_coates.py``), not on the design itself. The
-  design's records match the SystemVerilog model bit for bit.
+  reset value TRACK_SHIFT = 4 and a filter of the reference time itself the test failed (worst channel -54 ps),
+  because it jumps the temperature at every point. With the filter of the deviation from the nominal, a copy of
+  the test at TRACK_SHIFT = 4 (its first ranging point without tracking) passed at seed 1 with 23.1 ps, the mean
+  of all echoes moving from 1.0 to 7.3 ps. That copy is not in the test list. The plant drift of ``cal_accuracy``
+  has constant, linear and square terms only, and amplitude walk is not exercised by this test.
+* ``cal_temp_sweep`` ranges at the reset TRACK_SHIFT and TRACK_MARGIN with a smooth drift of linear, square, cubic
+  and sine terms, but the die visits its 50 temperatures in ascending and then descending order, walk is zero and
+  the scene has two surfaces per channel. Because the factory reference rows follow the 200 ps reference drift,
+  the filtered deviation stays within 2/16 LSB, so the filter's lag is hardly exercised here (``track_drift``
+  covers it). With the earlier filter of the reference time, an earlier version of the test (four points per
+  temperature, four surfaces) also passed, at 15.3 ps.
+* ``coates_bins`` measures the Coates-corrected counts on the design through a testbench monitor bound into
+  ``lrp_pileup``, which relies on the fields h, c and cf of the lane output. A gate-level build leaves the monitor
+  out, and the test then fails. The per-bin saturation and floor bits are recorded but not checked.
 * The top-level model checks HEALTH_STATUS.SATURATION exactly. ``health`` sets SAT_THR one below and equal to a
   point's saturated count, taken from the event words as sent, with the saturated hits in the last shots of the
   point. Only receive channels saturate in that test, although the count includes the reference channels.

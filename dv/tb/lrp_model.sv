@@ -150,16 +150,19 @@ package lrp_model_pkg;
     lrp_table shadow;
     bit shadow_ready;
     bit tbl_unknown;
+    bit table_loading;
     bit [31:0] table_bufs[$];
-    bit tbl_loading;
     bit [31:0] table_descs[$];
     bit [31:0] table_desc_bufs[$];
 
     // scenario counts, for tests that must reach a case
     int unsigned stat[string];
 
+    // drift filter, with the table its last update used, which stands for the table epoch because every swap and
+    // every written factory group makes a new active table object
     bit track_valid;
     longint track_f;
+    lrp_table track_tbl;
     string unmodeled = "";
     localparam int CNT_ACCEPTED = 0;
     localparam int CNT_TAG_ERR = 1;
@@ -276,6 +279,7 @@ package lrp_model_pkg;
       cur = null;
       track_valid = 0;
       track_f = 0;
+      track_tbl = null;
       next_num = 0;
       foreach (cnt[i]) cnt[i] = 0;
       drop_count = 0;
@@ -291,6 +295,7 @@ package lrp_model_pkg;
       shadow = null;
       shadow_ready = 0;
       tbl_unknown = 0;
+      table_loading = 0;
       err_points.delete();
       fact_req = 0;
       fact_assign = 0;
@@ -298,7 +303,6 @@ package lrp_model_pkg;
       fact_pending = 0;
       fact_fail = 0;
       table_bufs.delete();
-      tbl_loading = 0;
       table_descs.delete();
       table_desc_bufs.delete();
     endfunction
@@ -537,9 +541,9 @@ package lrp_model_pkg;
       end
       cur.tbl = active;
       cur.tbl_unknown = tbl_unknown;
-      // factory run bookkeeping
-      // a run waits for a point start with no table load in progress
-      if (fact_req && !tbl_loading) begin
+      // factory run bookkeeping: a run begins at a start with no table load in progress, and a load that an
+      // error ended is no longer in progress
+      if (fact_req && !(table_loading && !halted)) begin
         fact_req = 0;
         fact_assign = 1;
         fact_busy = 1;
@@ -772,7 +776,7 @@ package lrp_model_pkg;
     // a load begins when its descriptor has been read, and is ready after the last beat of its image
     function void table_load_begin(bit [31:0] a);
       if (shadow_ready) shadow_ready = 0;
-      tbl_loading = 1;
+      table_loading = 1;
     endfunction
 
     function void table_load_done(bit [31:0] a);
@@ -780,7 +784,7 @@ package lrp_model_pkg;
       for (int i = 0; i < TABLE_WORDS; i++) t.w[i] = mem.read32(a + 4 * i);
       shadow = t;
       shadow_ready = 1;
-      tbl_loading = 0;
+      table_loading = 0;
       if (!armed || (cur == null)) begin
         active = shadow;
         shadow_ready = 0;
@@ -1196,18 +1200,24 @@ package lrp_model_pkg;
       p.t_nom = fdiv(nom4[0] + nom4[1], 32);
       note($sformatf("reference_%0d%0d", p.have_ref[0], p.have_ref[1]));
 
-      // drift filter, in sweep order, which is point order
+      // drift filter on the deviation from the nominal reference time, in sweep order, which is point order
       p.drift = 0;
       p.t_use = p.t_ref;
-      if (!p.cfg.track) track_valid = 0;
+      if (!p.cfg.track || p.factory) track_valid = 0;
       else if (!p.ref_lost) begin
+        longint e = longint'(p.t_ref) - p.t_nom;
         longint d;
+        if (p.tbl != track_tbl) begin
+          if (track_valid) note("track_epoch_restart");
+          track_valid = 0;
+        end
+        track_tbl = p.tbl;
         if (!track_valid) begin
-          track_f = 4096 * longint'(p.t_ref);
+          track_f = 4096 * e;
           track_valid = 1;
-        end else track_f = track_f + ((4096 * longint'(p.t_ref) - track_f) >>> p.cfg.track_shift);
-        p.t_use = (track_f + 2048) >>> 12;
-        d = p.t_use - p.t_nom;
+        end else track_f = track_f + ((4096 * e - track_f) >>> p.cfg.track_shift);
+        d = (track_f + 2048) >>> 12;
+        p.t_use = p.t_nom + int'(d);
         if (d < 0) d = -d;
         p.drift = d > p.cfg.track_margin;
         if (p.drift) int_must[IRQ_DRIFT] = 1;
@@ -1465,7 +1475,8 @@ package lrp_model_pkg;
         int_must[IRQ_CAL_ERR] = 1;
         return;
       end
-      active = active.copy();
+      // a group that writes no offset leaves the table, and so its epoch, as it was
+      if (fact_fail != '1) active = active.copy();
       for (int ch = 0; ch < 66; ch++)
       if (!fact_fail[ch]) active.w[16*ch+fact_k][15:0] = fact_offset[ch][15:0];
       int_must[IRQ_CAL_DONE] = 1;

@@ -976,31 +976,96 @@
     // drift tracking
 
     task t_track_drift();
+      int codes[10];
+      lrp_table t;
+      int e0;
+      longint absolute_f;
+      bit absolute_valid = 0;
+      int differ = 0;
+      int drift_points = 0;
       max_cycles = 1500000;
       reset();
       scene_surfaces(1, 2, 4.0, 12.0);
       plant.ref_drift_ns = 2.0;
       bring_up(frame(8, 4), gate_reg(24, 1023));
-      write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
       write(REG_TRACK_CFG, 24);
-      post_points(12);
+      post_points(1);
+
+      // The plant's table leaves out that the dead time keeps only the first photon of each reference pulse. A
+      // first point without tracking measures that offset, and the reference rows take it, so that DRIFT later
+      // shows the drift alone.
+      write(REG_CAL_CTRL, 32'h0000_0300);
+      run_points(1, 8);
+      quiesce();
+      e0 = model.points[0].t_ref - model.points[0].t_nom;
+      t = model.active.copy();
+      for (int k = 0; k < 16; k++)
+      for (int ch = 64; ch < 66; ch++) t.set_row(ch, k, t.offset(ch, k) + e0, t.gain_dev(ch, k));
+      load_table(t);
+      write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
+
+      // A second table, its reference rows 40/16 LSB later, is taken up behind the fifth point of the run, so
+      // that a later point restarts the filter on the new table epoch.
+      post_points(5);
+      t = t.copy();
+      for (int k = 0; k < 16; k++)
+      for (int ch = 64; ch < 66; ch++) t.set_row(ch, k, t.offset(ch, k) + 40, t.gain_dev(ch, k));
+      fw.post_table(t);
+      post_points(7);
+
+      // The sensor follows the die, so the table's nominal reference moves with every point, while the reference
+      // path drifts by 30% more than the table knows. The sixth point has no reference at all.
+      plant.ref_drift_ns = 2.6;
+      for (int p = 0; p < 10; p++) begin
+        plant.temp_c = 25.0 + 9.0 * p;
+        codes[p] = plant.temp_code();
+      end
+      temp.code = codes[0];
+      cycles(20);
       arm();
       sync_shot();
       for (int p = 0; p < 10; p++) begin
-        // the reference path warms up; point 6 has no reference at all
-        plant.temp_c = 25.0 + 12.0 * p;
+        plant.temp_c = 25.0 + 9.0 * p;
         plant.ref_enable[0] = (p != 6);
         plant.ref_enable[1] = (p != 6);
         plant_shots(8);
       end
-      wait_markers(1 + 9 * 8 + 1);
+      // a point latches the code at its start, so the next code is set in the middle of the point before
+      for (int p = 1; p < 10; p++) begin
+        wait_markers(1 + 8 + 1 + (p - 1) * 8 + 4);
+        temp.code = codes[p];
+      end
+      wait_markers(1 + 8 + 1 + 9 * 8 + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
       check_counters();
-      check(sb.points_checked == 10, $sformatf("%0d points delivered, expected 10", sb.points_checked));
+      check(sb.points_checked == 11, $sformatf("%0d points delivered, expected 11", sb.points_checked));
       check(model.int_must[IRQ_DRIFT] && model.seen("reference_00") > 0,
             "track_drift raised no DRIFT or had no point without a reference");
+      check(table_loads == 3 && model.seen("track_epoch_restart") == 1, $sformatf(
+            "track_drift: %0d table loads and %0d filter restarts on a new table epoch, expected 3 and 1",
+            table_loads, model.seen("track_epoch_restart")));
+
+      // The records match the model's deviation filter. A filter of the reference time itself would lag the
+      // moving nominal, so the points where the two differ are what give the record check its power.
+      for (int i = 1; i < model.points.size(); i++) begin
+        dv_point p = model.points[i];
+        check(p.temp == codes[i-1] && !p.temp_clamped, $sformatf(
+              "track_drift: point %0d has code %0d, expected %0d", p.num, p.temp, codes[i-1]));
+        if (p.drift) drift_points++;
+        if (p.ref_lost) continue;
+        if (!absolute_valid) absolute_f = 4096 * longint'(p.t_ref);
+        else absolute_f = absolute_f + ((4096 * longint'(p.t_ref) - absolute_f) >>> p.cfg.track_shift);
+        absolute_valid = 1;
+        if (((absolute_f + 2048) >>> 12) != p.t_use) differ++;
+      end
+      $display("track_drift: reference offset %0d (1/16 LSB) taken into the table, %0d of 10 points with DRIFT, %0d points where a filter of t_ref would give another t_use",
+               e0, drift_points, differ);
+      check(drift_points > 0 && drift_points < 9, $sformatf(
+            "track_drift: %0d of the 9 points with a reference have DRIFT, expected some but not all", drift_points));
+      check(differ >= 5, $sformatf("track_drift: only %0d points tell the deviation filter from a filter of t_ref",
+                                   differ));
     endtask
 
     // factory calibration
@@ -1545,7 +1610,9 @@
     endtask
 
     `include "lrp_test_cal_accuracy.svh"
+    `include "lrp_test_cal_temp_sweep.svh"
     `include "lrp_test_accuracy.svh"
+    `include "lrp_test_coates_bins.svh"
     `include "lrp_test_ctx_pool_full.svh"
     `include "lrp_test_health.svh"
     `include "lrp_test_table_hazards.svh"
@@ -1593,8 +1660,10 @@
         "factory_ref_rows": t_factory_ref_rows();
         "factory_atomic": t_factory_atomic();
         "cal_accuracy": t_cal_accuracy();
+        "cal_temp_sweep": t_cal_temp_sweep();
         "accuracy": t_accuracy(full_name, 0);
         "accuracy_multi": t_accuracy(full_name, 1);
+        "coates_bins": t_coates_bins(full_name);
         "ctx_pool_full": t_ctx_pool_full();
         "health": t_health();
         "table_snapshot_race": t_table_snapshot_race();
