@@ -399,6 +399,8 @@ package lrp_model_pkg;
         REG_CAL_CTRL: begin
           regs[a] = d & rw_mask(a);
           if (d[0] && !fact_req && !fact_assign && !fact_busy) fact_req = 1;
+          // FACTORY = 0 withdraws a request whose first point has not started
+          if (!d[0]) fact_req = 0;
         end
         REG_INT_STATUS: begin
           int_must &= ~d[9:0];
