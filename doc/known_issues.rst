@@ -75,9 +75,20 @@ Design
 Verification
 ~~~~~~~~~~~~
 
-* The bounded proof of the update pipeline (``make formal``) reaches depth 20 for the pipeline properties and 15
-  for the read-back through the sweep port, on one bank of 8 bins with a 4-entry FIFO. Deeper read-back sequences
-  are covered by simulation only. The proof harness reads signals inside ``lrp_hist_bank`` by name.
+* The proof of the update pipeline (``make formal``) holds without a bound, by k-induction, but on a reduced
+  configuration: two banks of one slot of 16 bins with 4-entry FIFOs, and one tracked bin, chosen freely. The
+  slot part of the bin address, 32-entry FIFOs and the other eight banks are covered by simulation only
+  (``hist_fv_sim``, ``hist_unit``). The events enter through the merge of ingress, but the gates and checks of
+  ingress and its three-cycle push timing are not part of the harness.
+* The drain bound (``p_drained``) and the comparison of every bin of an idle bank (``p_held_every``) are checked in
+  simulation only. A proof with shadows of all 64 bins did not pass 8 cycles of a bounded check within several
+  minutes.
+* The induction step of the proof is slow. On a shared machine (load average 25 to 40 on eight cores) it took 14
+  minutes with Bitwuzla alone, and in a full ``make formal`` run, with Boolector racing it and the cover task
+  beside them, it had not finished after 22 minutes. The time on an idle CI machine of two to four cores was not
+  measured, so the 15 minutes aimed at for ``make formal`` are not shown to hold.
+* Most inductive properties of the proof read registers inside ``lrp_hist_bank`` and ``lrp_hist_fifo`` by name, so
+  a change to those registers or to the pipeline timing needs the harness changed with it.
 * ``cal_accuracy`` runs with TRACK on and TRACK_SHIFT = 0, so every point uses its own reference time. With the
   reset value TRACK_SHIFT = 4 the test fails (worst channel -54 ps), because it jumps the temperature at every
   point and the drift filter lags by design. The plant's drift has constant, linear and square terms only, and

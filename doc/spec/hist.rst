@@ -299,41 +299,104 @@ Formal proof
 ------------
 
 ``dv/formal/hist`` holds a SymbiYosys proof that the update pipeline loses and duplicates no increment. The harness
-instantiates one bank of one slot of 8 bins (sub-arrays of 2 words, so the initial clear takes two cycles) with a
-4-entry FIFO. Free inputs drive up to four entries per cycle, limited to the FIFO room, with hits 1 to 4, any
-residuals, fences and both buffers. The harness tracks one bin and buffer, chosen freely in the reset cycle. The
-initial clear writes a freely chosen word (the bank's ``i_init_data``, tied to zero in lrp_hist), so the tracked
-bin can start close to saturation.
+(``lrp_hist_fv``) instantiates two banks of one slot of 16 bins (sub-arrays of 4 words, so the initial clear takes
+four cycles) with 4-entry FIFOs. Free inputs drive the four event lanes, each with a channel (0 or 1, which is the
+bank), a bin, a residual and a valid bit, and a buffer select for the cycle. The events pass through
+``lrp_ingress_merge``, the merge and steering module of ingress, so same-cycle hits to one bank and to both banks,
+and hits that merge into one entry, reach the banks as they do in the design. The gates and checks of ingress are
+not part of the harness: every valid event stands for an accepted event inside the gate. As ingress does with its
+ready, the harness takes the events of a cycle only when every bank has room for its entries. A fence cycle pushes
+a fence into lane 0 of both banks and carries no events. The initial clear writes a freely chosen word per bank
+(the bank's ``i_init_data``, tied to zero in lrp_hist), so that bins can start close to saturation.
 
-The harness applies the saturation rule above to two shadows of the tracked bin. The first is updated as entries
-are pushed. When the bank is idle, the harness may read the bin through the sweep port, and three cycles later
-the data must equal this shadow. The second is updated as entries issue, and the value that every update of the
-tracked bin computes in stage 3 must equal it. The harness also checks that every fence pushed has retired once
-the bank is idle, and that ``o_sat`` never exceeds 4. The bank's own proof assertions (one access per sub-array
-and cycle, no read of a sub-array that is being written) are part of every task.
+One bin and buffer, chosen freely in the reset cycle, is tracked in both banks. Since the choice is free, the proof
+holds for every bin. The harness keeps a shadow of the tracked bin of each bank. The accepted events of that bin in
+a cycle are applied to it as hits in lane order by the saturation rule above, and the hits that find it full are
+counted. When both banks are idle the harness may read the tracked bin through the sweep port, which also clears it,
+as the sweep does. While a read-back is under way, events of the tracked buffer are not taken.
+
+The properties that state the result compare the shadow with the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - p_held
+     - an idle bank holds the shadow in the tracked bin of its RAM
+   * - p_value
+     - the read-back equals the shadow at the read
+   * - p_saturated
+     - an idle bank has reported on ``o_sat``, at the writes of the tracked bin, exactly the hits that found the
+       shadow full
+   * - p_fences
+     - an idle bank has retired every fence pushed
+   * - p_sat_range
+     - ``o_sat`` never exceeds 4
+
+The other properties make the proof inductive. The harness queues every entry pushed into a bank, and records for
+an entry of the tracked bin the value of the bin before and after it, taken from the shadow. Entries leave the
+queue as the bank issues them, and the values follow them through stages 1 to 6. Most of these properties read
+registers inside ``lrp_hist_bank`` and ``lrp_hist_fifo`` by name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - p_merged
+     - an entry of the tracked bin, with its hits applied to the shadow, gives the shadow after the events of the
+       cycle
+   * - p_queue_level, p_queue_head, p_fifo
+     - the queue holds level plus issue register entries; the FIFO holds the queued entries in order with
+       consistent pointers, and the issue register holds the oldest; queued updates have hits 1 to 4 and bins of
+       the bank
+   * - p_pending
+     - the newest queued entry of the tracked bin holds the shadow (or the value after the issued entries, if none
+       is queued); each queued entry starts from the one before it and adds its own hits
+   * - p_stage, p_stages
+     - the stage registers hold exactly the updates issued, the registered matches of the issue register agree
+       with the stages, and every update of the tracked bin forwards from the update issued before it at the right
+       distance
+   * - p_old, p_result, p_forward
+     - in stage 3 the old value and the result of an update of the tracked bin are the recorded ones, and so are
+       the results held in stages 4 to 6 for forwarding
+   * - p_written
+     - with no update of the tracked bin in flight its RAM word holds the value after the issued entries; else the
+       newest update in flight computes it
+   * - p_sat_written, p_sat_flight, p_fence_count
+     - saturated hits and fences are accounted for from push to write
+
+The bank's own formal assertions (one access per sub-array and cycle, no read of a sub-array that is being
+written) are part of the proof.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Method
-     - Depth
-     - Covers
-   * - pipeline
-     - bounded model check from reset (abc bmc3), read-back check left out
-     - 20 cycles
-     - stage-3 results after forwarding at distance 2, 3 and 4 and after a sub-array wait, reached at steps 11,
-       12, 13 and 14
-   * - readback
-     - bounded model check from reset (abc bmc3), every property
-     - 15 cycles
-     - read-backs after up to two updates, including forwarding at distance 1 and saturation from the preset
+     - Result
+   * - prove
+     - k-induction over 6 cycles, with a base case of 6 cycles from reset (smtbmc with Bitwuzla and with Boolector
+       in parallel, the first to finish decides)
+     - every assertion holds in every reachable state, without a bound
    * - cover
-     - cover traces (smtbmc)
-     - 20 cycles
-     - read-backs after forwarding at distance 2, 3 and 4 and after a wait, reached at steps 16 to 19
+     - cover traces from reset (smtbmc with Yices), 17 cycles
+     - a full FIFO; four entries into one bank and entries into both banks in one cycle; an entry of four merged
+       hits; stage-3 results of the tracked bin after forwarding at distance 1, 2, 3 and 4 (steps 12 to 15) and
+       after a sub-array wait (step 16); an idle bank after saturated hits; a read-back after updates; a
+       read-back while a bank is busy
 
-The three tasks take about four minutes together (``make formal``). Deeper read-back runs did not finish within
-several minutes, which is why the result check at stage 3 carries the deeper sequences. Longer runs with two banks
-of 16 bins and 32-entry FIFOs are simulated with random inputs (``dv/formal/hist/tb_lrp_hist_fv.sv``), where every
-property and cover point is also written as a concurrent assertion or cover property.
+``make formal`` runs both tasks in parallel and fails unless both end with PASS, so an undecided induction fails
+it. The induction step over the full six cycles takes nearly all of the time. On a machine shared with other jobs
+(load average 25 to 40 on eight cores) it took 14 minutes alone with Bitwuzla, and the cover task 4 to 7 minutes.
+
+Simulation and the proof share the harness. ``hist_fv_sim`` (``dv/formal/hist/tb_lrp_hist_fv.sv``) runs it at
+32-entry FIFOs for 60,000 cycles with random events, where every property and cover point is a concurrent
+assertion or cover property. Two assertions run in simulation only. ``p_held_every`` keeps a shadow of every bin
+of both banks, adds the accepted events to it one hit at a time, and compares all of them with the RAM of an idle
+bank. A proof with such shadows of all 64 bins did not get past 8 cycles of a bounded check within several
+minutes, which is why the proof tracks one bin. ``p_drained`` requires a bank to be idle after
+``2 * (FIFO depth + 1) + 6`` cycles without a push. It is not inductive without a bound on the work left in a bank,
+so the proof leaves it out. ``p_stages`` shows instead that the issue register waits only while stage 4 writes,
+and nothing issues while it waits, so a wait ends within four cycles.

@@ -32,8 +32,8 @@ module lrp_hist_fv
   localparam int STAGES = 6;
   localparam int FWD_SEEN = 4;
 
-  // an idle bank has issued and written every entry pushed this long ago: at most one
-  // sub-array wait per entry, then the five cycles of the pipeline
+  // An idle bank has issued and written every entry pushed this long ago. Each sub-array wait is
+  // spent on the write of an entry issued earlier, so there are no more waits than entries.
   localparam int DRAIN_CYCLES = 2 * QUEUE_DEPTH + 6;
   localparam int QUIET_W = $clog2(DRAIN_CYCLES + 1);
 

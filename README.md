@@ -67,7 +67,7 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 635,187 cells; met by the layout estimate (+34 ps), netlist slack -98.9 ps | no negative slack | `make synth` |
-| bounded proof of the update pipeline | passes at depths 20 and 15 | no lost or duplicated increment | `make formal` |
+| proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | planted faults | 27 killed, 2 equivalent, 1 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
 
 The known-issues list says what these figures do not cover.
