@@ -84,9 +84,10 @@ Verification
   simulation only. A proof with shadows of all 64 bins did not pass 8 cycles of a bounded check within several
   minutes.
 * The induction step of the proof is slow. On a shared machine (load average 25 to 40 on eight cores) it took 14
-  minutes with Bitwuzla alone, and in a full ``make formal`` run, with Boolector racing it and the cover task
-  beside them, it had not finished after 22 minutes. The time on an idle CI machine of two to four cores was not
-  measured, so the 15 minutes aimed at for ``make formal`` are not shown to hold.
+  minutes with Bitwuzla alone, and a full ``make formal`` run, with Boolector racing Bitwuzla and the cover task
+  beside them, took 25 minutes (Bitwuzla decided). The time on an idle CI machine of two to four cores was not
+  measured, so the 15 minutes aimed at for ``make formal`` are not shown to hold. The Makefile's time limit for
+  the run is 3,600 s.
 * Most inductive properties of the proof read registers inside ``lrp_hist_bank`` and ``lrp_hist_fifo`` by name, so
   a change to those registers or to the pipeline timing needs the harness changed with it.
 * ``cal_accuracy`` runs with TRACK on and TRACK_SHIFT = 0, so every point uses its own reference time. With the

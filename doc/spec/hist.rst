@@ -389,7 +389,8 @@ written) are part of the proof.
 
 ``make formal`` runs both tasks in parallel and fails unless both end with PASS, so an undecided induction fails
 it. The induction step over the full six cycles takes nearly all of the time. On a machine shared with other jobs
-(load average 25 to 40 on eight cores) it took 14 minutes alone with Bitwuzla, and the cover task 4 to 7 minutes.
+(load average 25 to 40 on eight cores) it took 14 minutes with Bitwuzla alone, the cover task 4 to 7 minutes, and
+a whole ``make formal`` run 25 minutes.
 
 Simulation and the proof share the harness. ``hist_fv_sim`` (``dv/formal/hist/tb_lrp_hist_fv.sv``) runs it at
 32-entry FIFOs for 60,000 cycles with random events, where every property and cover point is a concurrent
