@@ -74,7 +74,7 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | synthesized netlist against the RTL | equivalent, whole design in one proof (26 minutes on two threads) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,093 cycles in 26 minutes on one thread | passes | `make gls` |
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after reset, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
-| bounded proof of the update pipeline | passes at depths 20 and 15 | no lost or duplicated increment | `make formal` |
+| proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | planted faults | 26 killed, 2 equivalent, 1 waived of 29 | each caught or proved equivalent, at most two waived | `make mutants` |
 
 The known-issues list says what these figures do not cover.
