@@ -99,7 +99,10 @@ Verification
   the scene has two surfaces per channel. Because the factory reference rows follow the 200 ps reference drift,
   the filtered deviation stays within 2/16 LSB, so the filter's lag is hardly exercised here (``track_drift``
   covers it). With the earlier filter of the reference time, an earlier version of the test (four points per
-  temperature, four surfaces) also passed, at 15.3 ps.
+  temperature, four surfaces) also passed, at 15.3 ps. The test takes about 220 s of processor time (211 and 248 s
+  of wall clock at seeds 11 and 1, up to 470 s on a loaded machine). Once at seed 11 the simulator restarted the
+  run at a lower optimization level after an internal fault, and it had not finished after 1,800 s; the same run
+  repeated passed in 211 s.
 * ``coates_bins`` measures the Coates-corrected counts on the design through a testbench monitor bound into
   ``lrp_pileup``, which relies on the fields h, c and cf of the lane output. A gate-level build leaves the monitor
   out, and the test then fails. The per-bin saturation and floor bits are recorded but not checked.
