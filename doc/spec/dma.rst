@@ -247,9 +247,10 @@ that was claimed, the context is released as well (Context release).
 Context release
 ~~~~~~~~~~~~~~~
 
-``o_ctx_release`` pulses for one cycle with the context in ``o_release_ctx``. Releases
-become pending at these moments and are issued one per cycle, lowest pending context first,
-one cycle after becoming pending at the earliest:
+``o_ctx_release`` pulses for one cycle with the context in ``o_release_ctx``. A release event
+in cycle X makes its context pending from X+1, and releases are issued one per cycle, lowest
+pending context first, so ``o_ctx_release`` pulses in X+2 at the earliest and lrp_regs frees the
+context from X+3, as the specification gives ("Points and contexts"). The release events are:
 
 * the B response of a claimed point's write-back, OKAY or error;
 * the last item of channel 63 of a dropped or aborted point;
