@@ -14,11 +14,6 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - ``reg_access``
-     - The test still lists 0x0D8 and 0x0F0 as undefined offsets, which are now HEALTH_STUCK and STUCK_MAP0, so
-       it expects PSLVERR there (three errors, nothing else fails). With those two offsets taken out of its list
-       it passes at seed 1. The top-level model also has no stuck check yet, so a top-level test in which a
-       channel stays empty for STUCK_POINTS points in a row would see HEALTH_STATUS.STUCK it does not expect.
    * - Whole-design setup timing
      - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (6 ps to spare), but the netlist
        timing with ideal clocks and fan-out wire loads gives a worst slack of -88.6 ps (total -444.9 ps over 11 of
@@ -65,12 +60,10 @@ Design
   the channel before, and nothing else guards an entry whose item still waits in the merge. An assertion in
   ``lrp_peak_post`` flags a write and a read of the same bank in one cycle, but not a write into the bank of an
   item that is read later.
-* ``lrp_cal``: point starts closer together than the 158 cycles of a coefficient snapshot are queued. A table
-  load that begins before a queued snapshot has read its copy would overwrite it; an assertion flags this but the
-  hardware does not prevent it.
-* A table load during a factory run replaces the factory results when its swap follows the result group. The
-  specification forbids posting a TABLE descriptor while a factory run is requested or busy; the hardware does not
-  refuse one.
+* A table load that starts while coefficient snapshots are queued holds its image reads until they have ended,
+  up to about 640 cycles for four snapshots, and a claim waiting behind the load waits as long (seen in
+  ``table_snapshot_race``). A TABLE descriptor taken while a factory run is requested or busy is refused with
+  CAL_BUSY, so firmware must post it again after the run (``table_during_factory``).
 * ``lrp_dma``: a ring flush requested during a look-ahead descriptor read is refused, so firmware has to retry.
   A table load that has finished but not been written back when the ring halts is loaded again after ERR_CLEAR.
 * ``lrp_dma`` dump: the dump credit relies on the fixed four-cycle latency of the sweep outputs (an assertion
@@ -106,8 +99,20 @@ Verification
 * ``coates_bins`` measures the Coates-corrected counts on the design through a testbench monitor bound into
   ``lrp_pileup``, which relies on the fields h, c and cf of the lane output. A gate-level build leaves the monitor
   out, and the test then fails. The per-bin saturation and floor bits are recorded but not checked.
-* The saturation check of the health monitor counts per point at the fence. Its exactness at the top level rests
-  on the histogram's documented timing, and the top-level model treats SATURATION as "may be set".
+* The top-level model checks HEALTH_STATUS.SATURATION exactly. ``health`` sets SAT_THR one below and equal to a
+  point's saturated count, taken from the event words as sent, with the saturated hits in the last shots of the
+  point. Only receive channels saturate in that test, although the count includes the reference channels.
+* The stuck map, STUCK_CHAN and HEALTH_STATUS.STUCK are compared with the top-level model after each point's
+  descriptor write-back and at the end of a test, not in the cycle of each slot's check. The model applies the
+  checks of a point at its close, so a test reads them only between a point's write-back and the next close.
+* The top-level model decides CAL_BUSY for a TABLE descriptor when DESC_HEAD is written or a claim reaches the
+  descriptor, not in the cycle the DMA takes it up, and it ends a factory run at IRQ_CAL_DONE or IRQ_CAL_ERR
+  unless the test gives the end cycle. Tests therefore post TABLE descriptors well away from the edges of a run.
+* ``table_snapshot_race`` reaches a load start with queued snapshots only at the first two point starts after an
+  idle period, because a third start waits for the first point's buffer. Its two rounds cover a load that starts
+  after the second start (swap taken, the copy of the first snapshot rewritten afterwards) and one that starts
+  between the two starts (swap cancelled). It places the end of a load and the start of the next by holding read
+  beats at the memory model.
 * The unit test of ``lrp_cal`` did not catch a wrong-width walk product planted for a short time: large walk
   differences at nonzero interpolation weight are weakly covered.
 * The lane model of the ``lanes_merge`` testbench answers every window read, whether or not ``o_win_read`` is
@@ -123,6 +128,12 @@ Verification
 * ``ctx_pool_full`` reaches four contexts in use only while a dropped point drains, because a claimed point cannot
   finish its sweep before the claimed point ahead of it is released. A start held back by the context pool alone,
   with the next buffer free, was never seen.
+* ``cal_err_start`` finds the end cycle of a factory run by repeating the same stimulus in six rounds with fixed
+  memory latencies, and reads CAL_CTRL and INT_STATUS on both cycle parities. It relies on the design answering
+  identical stimulus in identical cycles after a reset.
+* ``flush_outcome`` checks that a context stays in use for two cycles after the B response of its write-back only
+  through the ring flush of a claimed point. The point-start pool, STATUS contexts-in-use and the DMA_BASE and
+  DMA_SIZE lock see the same release but are not checked in those cycles.
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
