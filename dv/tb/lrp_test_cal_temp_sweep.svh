@@ -16,15 +16,9 @@
     localparam bit [31:0] CAL_SWEEP_FACTORY_CTRL = 32'h0000_0340;
     localparam bit [31:0] CAL_SWEEP_RUN_CTRL = 32'h0000_0342;
 
-    // Temperature codes of the sweep as reals: the die warms up through every other code in ascending order and
-    // cools down through the rest, so that a ramp's lead within a point cancels between the two halves.
+    // temperature codes of the sweep in the order drawn, so the die steps up and down at random
     function void cal_sweep_path(ref real path[CAL_SWEEP_TEMPS]);
-      real drawn[$];
-      int n = 0;
-      repeat (CAL_SWEEP_TEMPS) drawn.push_back(real'(CAL_ACCURACY_TOP_CODE) * plant.uniform());
-      drawn.sort();
-      for (int i = 0; i < CAL_SWEEP_TEMPS; i += 2) path[n++] = drawn[i];
-      for (int i = CAL_SWEEP_TEMPS - 1 - (CAL_SWEEP_TEMPS % 2); i > 0; i -= 2) path[n++] = drawn[i];
+      foreach (path[i]) path[i] = real'(CAL_ACCURACY_TOP_CODE) * plant.uniform();
     endfunction
 
     function real cal_sweep_temp_c(real code);
