@@ -88,14 +88,15 @@ Verification
   of all echoes moving from 1.0 to 7.3 ps. That copy is not in the test list. The plant drift of ``cal_accuracy``
   has constant, linear and square terms only, and amplitude walk is not exercised by this test.
 * ``cal_temp_sweep`` ranges at the reset TRACK_SHIFT and TRACK_MARGIN with a smooth drift of linear, square, cubic
-  and sine terms, but the die visits its 50 temperatures in ascending and then descending order, walk is zero and
-  the scene has two surfaces per channel. Because the factory reference rows follow the 200 ps reference drift,
-  the filtered deviation stays within 2/16 LSB, so the filter's lag is hardly exercised here (``track_drift``
-  covers it). With the earlier filter of the reference time, an earlier version of the test (four points per
-  temperature, four surfaces) also passed, at 15.3 ps. The test takes about 220 s of processor time (211 and 248 s
-  of wall clock at seeds 11 and 1, up to 470 s on a loaded machine). Once at seed 11 the simulator restarted the
-  run at a lower optimization level after an internal fault, and it had not finished after 1,800 s; the same run
-  repeated passed in 211 s.
+  and sine terms. The die visits its 50 temperatures in the order they are drawn and ramps to each over the three
+  points taken there, but walk is zero and the scene has two surfaces per channel. Because the factory reference
+  rows follow the 200 ps reference drift, the filtered deviation stays within 2/16 LSB even with the larger random
+  steps, so the filter's lag is hardly exercised here (``track_drift`` covers it). An earlier version of the test
+  visited the temperatures in ascending and then descending order and passed at 12.0 ps (seed 1) and 13.5 ps
+  (seed 11). With the earlier filter of the reference time, a version with four points per temperature and four
+  surfaces also passed, at 15.3 ps. The test takes 203 and 148 s of wall clock at seeds 1 and 11 (up to 470 s on a
+  loaded machine). Once at seed 11 the simulator restarted the run at a lower optimization level after an internal
+  fault, and it had not finished after 1,800 s; the same run repeated passed in 211 s.
 * ``coates_bins`` measures the Coates-corrected counts on the design through a testbench monitor bound into
   ``lrp_pileup``, which relies on the fields h, c and cf of the lane output. A gate-level build leaves the monitor
   out, and the test then fails. The per-bin saturation and floor bits are recorded but not checked.

@@ -66,7 +66,7 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | Coates arithmetic of the specification (integer model) against the double-precision value | worst 0.131 of the bound (0.5% or half a count) | 0.5% or half a count | `make test TEST=accuracy` |
 | Coates-corrected counts at the lane outputs against the double-precision value of the same raw histogram | all 292,645 corrected bins of six bright-sun points within the bound (29,807 with h > 0), worst 0.081 of it (fine count 0.022) | 0.5% or half a count | `make test TEST=coates_bins` |
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
-| calibration bias with drift tracking over a temperature sweep | worst channel mean 12.0 ps over 50 temperatures and 150 points (13.5 ps at seed 11) | 30 ps | `make test TEST=cal_temp_sweep` |
+| calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 13.9 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 558,975 cells, 166,800 registers; met by the layout estimate (+6 ps), netlist slack -88.6 ps | no negative slack | `make synth` |
 | bounded proof of the update pipeline | passes at depths 20 and 15 | no lost or duplicated increment | `make formal` |
