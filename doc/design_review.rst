@@ -137,3 +137,75 @@ A second reading of the plan and the requirements found the cases below. Nothing
        busy is written back with CAL_BUSY and not executed, because a swap after the group would replace the
        factory results.
      - ``factory_atomic``; ``table_during_factory``
+
+Third review
+------------
+
+The changes for the stuck-channel check, the drift filter of the deviation from the nominal, the table hazards and
+the window read of the merge were reviewed from the requirements, the specification and the unit notes only, by a
+reviewer who had no part in them. Nothing was run by the reviewer. The fixes are in the specification and the
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - T1
+     - high
+     - A TABLE descriptor taken before a factory request passed the CAL_BUSY check, and its slow load ended during
+       the run. Its swap then landed inside the run, mixing the gain and walk of two tables in the sums, or after
+       the result group, so the new offsets sat in the shadow copy while CAL_DONE reported them written.
+     - A run begins only at a point start at which no table load is in progress, and the request waits meanwhile.
+     - ``factory_atomic``; ``table_during_factory``; ``dma_unit``
+   * - T2
+     - medium
+     - A factory request could not be withdrawn, and while it waited every TABLE descriptor came back CAL_BUSY, so
+       firmware that had requested a run before loading a table had to arm and calibrate against undefined gains,
+       or reset.
+     - A CAL_CTRL write with FACTORY = 0 withdraws a request whose first point has not started. The start wins
+       in the start cycle.
+     - ``regs_unit``
+   * - T3
+     - medium
+     - The unit notes of calibration and DMA still described the filter of the reference time, the load over a
+       queued snapshot as a hazard, and descriptor codes 0 to 3 only.
+     - The notes follow the specification. Which unit holds back the load's first write (the DMA, on a hold from
+       the snapshot unit) is stated.
+     - none (documents)
+   * - T4
+     - medium
+     - The notes gave three different release cycles for a context, so a marker or a ring flush two cycles after
+       a B response could take or pass a context that the specification still counted as in use.
+     - A context is in use for the two cycles after its release event and free from the third, with one release
+       per cycle, stated alike in the specification and the notes.
+     - ``flush_outcome``
+   * - T5
+     - medium
+     - In FIRST_PHOTON mode with a cover-glass return in every shot, every first event folds into bin GATE_LO - 1,
+       so T = M and a healthy channel entered the stuck map after STUCK_POINTS points.
+     - M leaves out the fold bin, while T still counts it.
+     - ``health``; ``health_unit``
+   * - T6
+     - low
+     - The table epoch had no width and no sampling cycle, so a narrow epoch could wrap during a run of REF_LOST
+       points and a stale filter value would look valid.
+     - The epoch counts without limit and is noted as the snapshot reads the table. The design keeps a flag per
+       coefficient set that cannot wrap.
+     - ``track_drift``; ``cal_cal``
+   * - T7
+     - low
+     - It was not said whether a claim that meets a refused TABLE descriptor drops its point, or when a TABLE
+       descriptor counts as taken for the CAL_BUSY check.
+     - The claim goes on to the next descriptor, and a TABLE descriptor is taken in the cycle before its load
+       start.
+     - ``dma_unit``; ``table_during_factory``
+
+The reviewer also recomputed the record latency with the merge's extra cycle per echo (about 16.1 us against
+25 us) and noted that a claim behind several table loads waits for each of them. One point is still open: the DMA
+notes ask for an idle dump path before a ring flush, and the specification's list of flush conditions does not name
+it.
