@@ -47,13 +47,17 @@ All eleven units are built and wired into `lrp_top`, and top-level tests run eve
 - Ten histogram banks of two buffers, each buffer four one-port sub-arrays on the ASAP7 SRAM macros, with a
   forwarding read-modify-write update pipeline, saturation in lane order and a credit-gated sweep.
 - Eight processing lanes: Coates pile-up correction with a floor on N - S, block background and CFAR threshold,
-  an 8-tap matched filter, top-eight candidate capture with merge, and up to four echoes per channel.
+  an 8-tap matched filter, top-eight candidate capture with merge, and up to four echoes per channel. The merge
+  puts channel results back in order and reads each echo's window from its lane's store.
 - Background-corrected centroid, signal count and width; reference time with lone-channel alignment and REF_LOST.
 - Calibration: active and shadow tables swapped at point start, a coefficient snapshot per point, temperature
-  interpolation with clamping, gain as a deviation, amplitude walk, drift tracking and factory calibration.
+  interpolation with clamping, gain as a deviation, amplitude walk, a drift filter of the reference time's
+  deviation from the table's nominal, and factory calibration. A table load never overwrites a copy that a queued
+  snapshot still reads, and a TABLE descriptor taken during a factory run is refused with CAL_BUSY.
 - AXI4 DMA with a descriptor ring, 64-byte records, histogram dump, table loads, whole-point drop, error halt and
   ring flush.
-- APB4 registers, a point sequencer with four contexts, interrupts and a health monitor.
+- APB4 registers, a point sequencer with four contexts, interrupts and a health monitor with event-rate,
+  stuck-channel (dead or on one TDC code), reference-loss, saturation and overrun checks.
 - A C register header, `sw/lrp_regs.h`.
 
 ## Measured results
