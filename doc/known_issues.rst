@@ -162,6 +162,9 @@ Verification
 * ``flush_outcome`` checks that a context stays in use for two cycles after the B response of its write-back only
   through the ring flush of a claimed point. The point-start pool, STATUS contexts-in-use and the DMA_BASE and
   DMA_SIZE lock see the same release but are not checked in those cycles.
+* The DMA's unit notes ask for an idle dump path before a ring flush is accepted, and the specification's list of
+  flush conditions does not name it. Whether the dump path can still be busy when no context is in use was not
+  settled, so a test of the specification alone may not reach the difference.
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
@@ -171,8 +174,6 @@ Verification
   specification defines only while ``o_fence_done`` is high. Nineteen earlier rows left the table because their
   lines changed; they are listed at its end. No row has yet been drawn in place of
   row 38, the last to leave.
-* The top-level model in ``dv/tb/lrp_model.sv`` uses some names before their declaration, which the simulator
-  and Verilator accept and slang refuses, so the testbench is not linted by slang.
 * ``factory_ref_rows`` failed at seed 3 before its expected gap between the reference rows was taken from the
   plant; it now passes at seeds 1 to 8. CI runs seed 1 only, and other seeds of the other tests were run only in
   part (most top-level tests at seeds 1 and 2).
