@@ -20,7 +20,12 @@ set_thread_count $threads
 set_memory_limit $memory_max_bits
 read_sdc $sdc
 
-synthesize
+# inner stages guide the equivalence checker
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # reports
