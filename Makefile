@@ -51,6 +51,7 @@ help:
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
+	@echo "  pnr          layout of PNR_UNITS=$(PNR_UNITS) to GDS, its checks and equivalence, in $(PNR_DIR)/"
 	@echo "variables:"
 	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
 	@echo "example: make test TEST=bank_storm SEED=3"
@@ -245,3 +246,9 @@ formal: $(FORMAL_SBY)
 	done; \
 	[[ $$status -eq 0 ]] || echo "formal proof failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; \
 	exit $$status
+
+# layout
+# Synthesis, place and route under OpenROAD-flow-scripts with pnr/config.mk and
+# pnr/lrp.sdc, the layout check of pnr/check_layout.py and the equivalence of
+# each routed netlist with its RTL. Not part of CI.
+include tools/pnr.mk
