@@ -55,7 +55,7 @@ help:
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
-	@echo "  pnr          layout of PNR_UNITS=$(PNR_UNITS) to GDS, its checks and equivalence, in $(PNR_DIR)/"
+	@echo "  pnr          layout of each unit of PNR_UNITS to GDS, its checks and equivalence, in $(PNR_DIR)/"
 	@echo "variables:"
 	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
 	@echo "example: make test TEST=bank_storm SEED=3"
@@ -263,4 +263,10 @@ formal: $(FORMAL_SBY)
 # Synthesis, place and route under OpenROAD-flow-scripts with pnr/config.mk and
 # pnr/lrp.sdc, the layout check of pnr/check_layout.py and the equivalence of
 # each routed netlist with its RTL. Not part of CI.
+# The whole design (PNR_UNITS=lrp_top) did not finish on a shared machine, so
+# the default runs it unit by unit: the three modules of a processing lane, a
+# receive bank with its macros, calibration, DMA, ingress and registers, and
+# the smaller units between them.
+PNR_UNITS ?= lrp_pileup lrp_bg lrp_peak lrp_hist_bank lrp_cal lrp_dma lrp_ingress lrp_regs \
+  lrp_merge lrp_interp lrp_ref lrp_health
 include tools/pnr.mk
