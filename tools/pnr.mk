@@ -41,4 +41,4 @@ pnr-%: $(SYN_FILES) $(SYN_SDC) $(PNR_CONFIG) $(PNR_CHECK)
 	  $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eqcheck $(PNR_EQ_BUDGET) $(PNR_EQ_THREADS) $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) \
 	  || failed="$$failed equivalence"; \
 	if [[ -n $$failed ]]; then echo "FAIL$$failed" > $(PNR_DIR)/$*/result; exit 1; fi; \
-	echo PASS > $(PNR_DIR)/$*/result
+	echo "PASS$$(sed -n 's/^PASS//p' $(PNR_DIR)/$*/eqcheck/result)" > $(PNR_DIR)/$*/result
