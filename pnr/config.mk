@@ -26,6 +26,10 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.55
 
+# pins on every track, because small units with wide ports (lrp_ingress) have
+# more pins than every second track of a 40% core holds
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # the reset is timed again once placement has buffered it
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(dir $(DESIGN_CONFIG))time_reset.tcl
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))time_reset.tcl
