@@ -138,7 +138,10 @@ module lrp_top
   lane_bin_t  [  PROC_LANES-1:0]               lane_bin;
   bg_res_t    [  PROC_LANES-1:0]               lane_bg;
   logic       [  PROC_LANES-1:0]               cand_valid;
-  echo_cand_t [  PROC_LANES-1:0]               cand;
+  echo_item_t [  PROC_LANES-1:0]               cand;
+  logic       [  PROC_LANES-1:0]               win_read;
+  win_ptr_t   [  PROC_LANES-1:0]               win_read_ptr;
+  echo_win_t  [  PROC_LANES-1:0]               win_data;
 
   // shared back end
   logic                                        merged_valid;
@@ -199,9 +202,13 @@ module lrp_top
   logic       [            15:0]               rate_hi;
   logic       [            15:0]               rate_lo;
   logic       [            15:0]               sat_thr;
-  logic       [             4:0]               health_status;
-  logic       [             4:0]               health_clear;
+  logic       [     STUCK_W-1:0]               stuck_thr;
+  logic       [       CNT_W-1:0]               stuck_min;
+  logic       [    HEALTH_W-1:0]               health_status;
+  logic       [    HEALTH_W-1:0]               health_clear;
   logic       [        CH_W-1:0]               health_chan;
+  logic       [        CH_W-1:0]               stuck_chan;
+  logic       [ RX_CHANNELS-1:0]               stuck_map;
   logic                                        evt_health;
 
   // ingress
@@ -288,29 +295,35 @@ module lrp_top
     lrp_peak #(
         .LANE(lane)
     ) u_peak (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_ctx       (ctx),
-        .i_bin       (lane_bin[lane]),
-        .i_bg        (lane_bg[lane]),
-        .o_cand_valid(cand_valid[lane]),
-        .o_cand      (cand[lane])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_ctx         (ctx),
+        .i_bin         (lane_bin[lane]),
+        .i_bg          (lane_bg[lane]),
+        .o_cand_valid  (cand_valid[lane]),
+        .o_cand        (cand[lane]),
+        .i_win_read    (win_read[lane]),
+        .i_win_read_ptr(win_read_ptr[lane]),
+        .o_win_data    (win_data[lane])
     );
   end
 
   // in-order merge of lane results
   lrp_merge u_merge (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cand_valid (cand_valid),
-      .i_cand       (cand),
-      .i_slot_issue (slot_issue),
-      .o_chan_credit(chan_credit),
-      .i_ref_valid  (ref_valid),
-      .i_ref_ctx    (ref_res.ctx),
-      .i_rec_pop    (rec_pop),
-      .o_valid      (merged_valid),
-      .o_cand       (merged)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cand_valid  (cand_valid),
+      .i_cand        (cand),
+      .o_win_read    (win_read),
+      .o_win_read_ptr(win_read_ptr),
+      .i_win_data    (win_data),
+      .i_slot_issue  (slot_issue),
+      .o_chan_credit (chan_credit),
+      .i_ref_valid   (ref_valid),
+      .i_ref_ctx     (ref_res.ctx),
+      .i_rec_pop     (rec_pop),
+      .o_valid       (merged_valid),
+      .o_cand        (merged)
   );
 
   lrp_interp u_interp (
@@ -462,9 +475,15 @@ module lrp_top
       .i_ref_valid  (ref_valid),
       .i_ref_have   (ref_res.have),
       .i_overrun    (cnt_inc.overrun),
+      .i_sweep      (sweep),
+      .i_sweep_data (sweep_data),
+      .i_stuck_thr  (stuck_thr),
+      .i_stuck_min  (stuck_min),
       .i_clear      (health_clear),
       .o_status     (health_status),
       .o_chan       (health_chan),
+      .o_stuck_chan (stuck_chan),
+      .o_stuck_map  (stuck_map),
       .o_evt        (evt_health)
   );
 
@@ -529,6 +548,7 @@ module lrp_top
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
       .o_factory_start  (factory_start),
+      .o_factory_reads  (),
       .o_target_t       (target_t),
       .i_shadow_ready   (shadow_ready),
       .i_factory_busy   (factory_busy),
@@ -548,9 +568,13 @@ module lrp_top
       .o_rate_hi        (rate_hi),
       .o_rate_lo        (rate_lo),
       .o_sat_thr        (sat_thr),
+      .o_stuck_thr      (stuck_thr),
+      .o_stuck_min      (stuck_min),
       .i_health_status  (health_status),
       .o_health_clear   (health_clear),
       .i_health_chan    (health_chan),
+      .i_stuck_chan     (stuck_chan),
+      .i_stuck_map      (stuck_map),
       .i_evt_health     (evt_health)
   );
 
