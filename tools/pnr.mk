@@ -31,7 +31,7 @@ pnr-%: $(SYN_FILES) $(SYN_SDC) $(PNR_CONFIG) $(PNR_CHECK)
 	@[[ -n "$(FLOW_HOME)" ]] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "FAIL synthesis or layout did not finish" > $(PNR_DIR)/$*/result
-	@SYN_KEEP='$(SYN_KEEP)' SYN_STAGES=$(PNR_DIR)/$*/synth/stages \
+	@SYN_KEEP='$(SYN_KEEP)' \
 	  $(call syn_run,$*,$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(PNR_DIR)/$*/synth,$(SYN_TIMEOUT),$(PNR_CORES),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
 	@bash tools/pnr.sh $* $(PNR_DIR)/$*/synth/$*.v $(PNR_CONFIG) $(PNR_DIR)/$*/layout $(PNR_CORES) $(PNR_TIMEOUT)
 	@failed=""; \

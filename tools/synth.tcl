@@ -20,12 +20,8 @@ set_thread_count $threads
 set_memory_limit $memory_max_bits
 read_sdc $sdc
 
-# inner stages guide the equivalence checker
-if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
-  synthesize -stages $::env(SYN_STAGES)
-} else {
-  synthesize
-}
+# the inner stages guide the equivalence checker and leave the netlist as it is
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # reports
