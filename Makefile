@@ -52,10 +52,10 @@ help:
 	@echo "  check-tools  every tool the targets call is on PATH"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "  synth        synthesis of SYN_TOP=$(SYN_TOP) at the slow corner, reports in $(BUILD)/synth/"
+	@echo "  pnr          layout of each unit of PNR_UNITS to GDS, its checks and equivalence, in $(PNR_DIR)/"
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
-	@echo "  pnr          layout of each unit of PNR_UNITS to GDS, its checks and equivalence, in $(PNR_DIR)/"
 	@echo "variables:"
 	@echo "  TEST=$(TEST) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) s JOBS=$(JOBS)"
 	@echo "example: make test TEST=bank_storm SEED=3"
@@ -179,6 +179,18 @@ synth: $(SYN_FILES) $(SYN_SDC)
 	@[[ -n "$(FLOW_HOME)" || "$(origin SYN_PLATFORM)" != file ]] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@SYN_KEEP='$(SYN_KEEP)' $(call syn_run,$(SYN_TOP),$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(BUILD)/synth/$(SYN_TOP),$(SYN_TIMEOUT),$(SYN_THREADS),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
 
+# layout
+# Synthesis, place and route under OpenROAD-flow-scripts with pnr/config.mk and
+# pnr/lrp.sdc, the layout check of pnr/check_layout.py and the equivalence of
+# each routed netlist with its RTL. Not part of CI.
+# The whole design (PNR_UNITS=lrp_top) did not finish on a shared machine, so
+# the default runs it unit by unit: the three modules of a processing lane, a
+# receive bank with its macros, calibration, DMA, ingress and registers, and
+# the smaller units between them.
+PNR_UNITS ?= lrp_pileup lrp_bg lrp_peak lrp_hist_bank lrp_cal lrp_dma lrp_ingress lrp_regs \
+  lrp_merge lrp_interp lrp_ref lrp_health
+include tools/pnr.mk
+
 # mutation run
 # Every row of MUTANT_TABLE is a deliberate fault, applied only to a copy of
 # rtl/ under BUILD/mutants and run against the row's unit test.
@@ -258,15 +270,3 @@ formal: $(FORMAL_SBY)
 	done; \
 	[[ $$status -eq 0 ]] || echo "formal proof failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; \
 	exit $$status
-
-# layout
-# Synthesis, place and route under OpenROAD-flow-scripts with pnr/config.mk and
-# pnr/lrp.sdc, the layout check of pnr/check_layout.py and the equivalence of
-# each routed netlist with its RTL. Not part of CI.
-# The whole design (PNR_UNITS=lrp_top) did not finish on a shared machine, so
-# the default runs it unit by unit: the three modules of a processing lane, a
-# receive bank with its macros, calibration, DMA, ingress and registers, and
-# the smaller units between them.
-PNR_UNITS ?= lrp_pileup lrp_bg lrp_peak lrp_hist_bank lrp_cal lrp_dma lrp_ingress lrp_regs \
-  lrp_merge lrp_interp lrp_ref lrp_health
-include tools/pnr.mk
