@@ -26,6 +26,7 @@ for input in "$sources_file" "$netlist" "${libs[@]}"; do
   [[ -f $input ]] || fail "missing input $input"
 done
 [[ -d $stages ]] || fail "missing synthesis stages $stages"
+command -v eqcheck > /dev/null || fail "eqcheck is not on PATH"
 
 # The checker refuses links and inputs beside its job, so it runs in the real
 # folder with its inputs one folder below.

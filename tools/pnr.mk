@@ -2,7 +2,8 @@
 # Each unit of PNR_UNITS is synthesized with its inner stages kept, placed and
 # routed by laypnr under OpenROAD-flow-scripts, checked from the flow's
 # reports and proved equal to its RTL by eqcheck. A unit's verdict goes to
-# PNR_DIR/<unit>/result, and the run fails if any unit fails.
+# PNR_DIR/<unit>/result, and the run fails if any unit fails. The router and
+# the checker are left out of make check-tools, because CI does not lay out.
 PNR_CONFIG ?= pnr/config.mk
 PNR_CHECK ?= pnr/check_layout.py
 PNR_DIR ?= $(BUILD)/pnr
@@ -14,7 +15,6 @@ PNR_EQ_BUDGET ?= 3600
 PNR_EQ_THREADS ?= $(PNR_CORES)
 PNR_FLOW_RESULTS = $(PNR_DIR)/$(1)/layout/flow/results/asap7/$(1)/base
 PNR_FLOW_REPORTS = $(PNR_DIR)/$(1)/layout/flow/reports/asap7/$(1)/base
-TOOLS += laypnr eqcheck
 
 .PHONY: pnr
 
