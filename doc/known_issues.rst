@@ -29,6 +29,24 @@ Failing tests and missed targets
        splitting the numerator rounding add of ``lrp_interp`` (from -98.9 ps). The figure moves by tens of
        picoseconds from run to run, because the tool trades spare time for area against its estimate.
 
+   * - Whole-design layout
+     - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
+       macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
+       and detailed placement finished, and the run was stopped by the kernel's out-of-memory killer in the
+       repair after the clock tree, with the router at 8.6 GB, because the shared machine ran out of memory.
+       Its best figure is the worst setup slack of -94.7 ps at the slow corner after that repair (16 endpoints,
+       -752 ps in total, before routing), at the output ``o_rready``. The run was not repeated, because the
+       remaining steps would have taken over an hour. The layout is built unit by unit instead (see below and
+       ``README.md``).
+   * - Reset to output ports in ``lrp_top``
+     - ``o_tdc_ready``, ``o_mrk_ready``, ``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_arvalid``, ``o_rready`` and
+       ``o_pready`` are gated by ``i_rst_n`` without a register, and ``i_rst_n`` also drives the synchronous reset
+       of every register. In the whole-design layout the path from ``i_rst_n`` through the reset buffer tree and
+       an ``AND3`` to ``o_rready`` is the worst: 2,422 ps against 1,501 ps required after placement (ideal clock,
+       -921 ps), and -94.7 ps after the repair that follows the clock tree. A port-to-port path has 1.126 ns
+       between the budgets of the two ports. Gating these outputs with a registered copy of the reset would
+       remove the path. No unit layout contains this logic.
+
 Sign-off steps not run
 ----------------------
 
@@ -39,16 +57,25 @@ Sign-off steps not run
    * - Step
      - State
    * - Layout (``make pnr``)
-     - Not built. There is no layout configuration yet, so routing, DRC, hold timing at the fast corner and the
-       timing of the routed design are not known. The design is far above 40,000 cells, so layout would run at
-       reduced size or unit by unit.
+     - Built unit by unit: the three modules of a processing lane, a receive bank with its macros, calibration,
+       DMA, ingress, registers, merge, interpolation, reference time and the health monitor, each alone at its
+       default parameters (``lrp_peak`` at ``LANE`` 0). Not laid out: the whole design, the glue of ``lrp_top``,
+       ``lrp_hist`` around its banks (the sweep and the two reference banks of one slot), and every path between
+       units, whose ports are budgeted at a fifth of the period without being measured.
+   * - Physical verification
+     - Only the router's own design-rule check is read. KLayout's DRC and an LVS were not run on the GDS.
    * - Equivalence of routed netlists
-     - Not run, because there is no routed netlist.
+     - Each unit's routed netlist is proved equal to its RTL (``make pnr``). Units whose RTL can give an unknown
+       value are proved with that value free to take any value (``golden_x`` don't-care), which is weaker: the
+       findings are a constant x in ``lrp_cal``, ``lrp_regs`` and ``lrp_merge``, an index past the end of an
+       array in ``lrp_hist_bank`` and a ``unique case`` at ``rtl/lrp_dma.sv`` line 430. Registers are
+       matched freely (mode replace), so the proofs say nothing about clock-domain crossings, of which the
+       design has none. The whole-design routed netlist was never written.
    * - Gate-level simulation
      - Not run. The synthesized netlist has not been simulated with a top-level test, and reset from X has not
        been checked on it.
    * - Hold timing
-     - Not measured. Synthesis does not time hold.
+     - Measured on each unit's routed layout at both corners (``make pnr``), but not on the whole design.
 
 Weaknesses
 ----------
@@ -81,6 +108,22 @@ Design
 * PILEUP_CFG.NS_FLOOR is a fixed floor on N - S. In bright light a floor of 4 at SHOTS = 32 still lets a bin just
   above it carry one corrected detection that rivals a weak surface (seen in ``bright_sun``). A floor near
   SHOTS / 4 is safer; the reset value is 1.
+
+Layout
+~~~~~~
+
+* The reset is a false path before placement (``pnr/lrp.sdc``), because it is one unbuffered net to every
+  register until placement buffers it, and it is timed again from post-placement repair on. Placement therefore
+  builds the reset tree for fan-out and slew alone, and the repair after the clock tree has to win its delay
+  back. In the whole design that left the reset-to-output paths failing (see above).
+* Each unit is floorplanned alone as a square core at 40% utilization, with its macros placed by the flow's
+  macro placer and its pins on every routing track (``lrp_ingress`` has 2,103 pins, more than every second
+  track of its core holds). There is no chip floorplan that places the units together.
+* At the fast corner the router drops some input-to-output arcs of the ``XOR2`` and ``XNOR2`` cells of the
+  platform's fast simple-cell library (dated 250407), which have no match in the slow library that the netlist
+  links to. Fast-corner hold slacks through those cells rest on the arcs that remain.
+* The whole-design layout needs more than 8.6 GB in the repair after the clock tree, which the shared machine
+  could not give it.
 
 Verification
 ~~~~~~~~~~~~

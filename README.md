@@ -20,7 +20,9 @@ one 533 MHz clock on ASAP7 with the platform's SRAM macros. The specification is
 | `dv/` | unit testbenches (`dv/unit`), the top-level environment and tests (`dv/tb`), proofs (`dv/formal`), the test list `dv/tests.txt` |
 | `doc/` | specification, design review, known issues |
 | `sw/` | C register header |
-| `tools/` | the simulator and synthesis hooks behind the make targets, with their own README |
+| `syn/` | synthesis constraints (`syn/README.rst`) |
+| `pnr/` | layout settings, constraints, report hook and layout check (`pnr/README.rst`) |
+| `tools/` | the simulator, synthesis, router and equivalence hooks behind the make targets, with their own README |
 
 ## Build and test
 
@@ -30,9 +32,11 @@ The test command, which CI runs on a clean clone:
 make lint test elab coverage formal mutants
 ```
 
-`make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner and is
-not part of CI. `make help` lists the targets. The simulator and synthesis tools are named only in `tools/` (see
-`tools/README.rst`); lint, coverage and proofs use Verilator, slang and SymbiYosys. The accuracy tests need
+`make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
+`make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
+each routed netlist equal to its RTL (`pnr/README.rst`). Neither is part of CI. `make help` lists the targets.
+The simulator, synthesis, router and equivalence tools are named only in `tools/` (see `tools/README.rst`);
+lint, coverage and proofs use Verilator, slang and SymbiYosys. The accuracy tests need
 Python 3 with NumPy.
 
 ## Features
