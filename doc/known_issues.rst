@@ -66,9 +66,9 @@ Sign-off steps not run
      - Only the router's own design-rule check is read. KLayout's DRC and an LVS were not run on the GDS.
    * - Equivalence of routed netlists
      - Each unit's routed netlist is proved equal to its RTL (``make pnr``). Units whose RTL can give an unknown
-       value are proved with that value free to take any value (``golden_x`` don't-care), which is weaker: the
-       findings are a constant x in ``lrp_cal``, ``lrp_regs`` and ``lrp_merge``, an index past the end of an
-       array in ``lrp_hist_bank`` and a ``unique case`` at ``rtl/lrp_dma.sv`` line 430. Registers are
+       value are proved with that value free to take any value (``golden_x`` don't-care), which is weaker. The
+       findings are a constant x in ``lrp_peak``, ``lrp_cal``, ``lrp_regs`` and ``lrp_merge``, an index past the
+       end of an array in ``lrp_hist_bank`` and a ``unique case`` at ``rtl/lrp_dma.sv`` line 430. Registers are
        matched freely (mode replace), so the proofs say nothing about clock-domain crossings, of which the
        design has none. The whole-design routed netlist was never written.
    * - Gate-level simulation
