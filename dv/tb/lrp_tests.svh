@@ -988,7 +988,9 @@
       scene_surfaces(1, 2, 4.0, 12.0);
       plant.ref_drift_ns = 2.0;
       bring_up(frame(8, 4), gate_reg(24, 1023));
-      write(REG_TRACK_CFG, 24);
+      // the margin lies above the spread of the one-point offset below (about 20/16 LSB over seeds 1 to 10) and
+      // below the extra drift of the last points, so DRIFT is set on some points but not all
+      write(REG_TRACK_CFG, 32);
       post_points(1);
 
       // The plant's table leaves out that the dead time keeps only the first photon of each reference pulse. A
