@@ -29,6 +29,12 @@ Failing tests and missed targets
        the threshold split of ``lrp_peak_post`` and the snapshot of ``lrp_cal``. The kept polarity costs about
        30,000 cells. Whether the proof needs it is not settled, because a proof of a netlist built without it was
        stopped unfinished after 27 minutes.
+       On the final design, after the timing fixes of the point counter, the range product, the nominal
+       snapshot and the centroid add, the same target gives 583,988 cells and 167,709 registers, 20 ps to spare by
+       the estimate, and a worst slack of -92.5 ps (total -624.9 ps over 18 of the 200 worst endpoints), worst on
+       an add of ``lrp_interp`` (``r19_r`` to ``s1x2_20_r``). That unit meets the clock alone and after routing
+       alone (``make pnr``, +266.5 ps). The whole-design figure swung between -35.7 ps and -169.7 ps over the
+       runs of the last changes, so this miss stands after more than two attempts.
 
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
@@ -211,12 +217,13 @@ Verification
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
-* The mutation table (``make mutants``) has 29 standing rows: 26 are killed, 2 are proved equivalent with eqy
-  and 1 is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
+* The mutation table (``make mutants``) has 30 standing rows: 25 are killed, 3 are proved equivalent with eqy
+  and 2 are waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
   requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the
-  specification defines only while ``o_fence_done`` is high. Nineteen earlier rows left the table because their
-  lines changed; they are listed at its end. No row has yet been drawn in place of
-  row 38, the last to leave.
+  specification defines only while ``o_fence_done`` is high. The waived row 53 sets only pairs of ``ev_same`` that
+  nothing reads. An eqy proof of it failed on those pairs matched by name, and with them unmatched it had not
+  finished after eight minutes. Twenty-six earlier rows left the table because their lines changed, and are
+  listed at its end. The eight rows drawn with seed 6 replace the eight that left last.
 * ``factory_ref_rows`` failed at seed 3 before its expected gap between the reference rows was taken from the
   plant; it now passes at seeds 1 to 8. CI runs seed 1 only, and other seeds of the other tests were run only in
   part (most top-level tests at seeds 1 and 2).

@@ -78,12 +78,12 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 13.9 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 588,727 cells, 167,361 registers; met by the layout estimate (+91 ps), netlist slack -59.6 ps | no negative slack | `make synth` |
+| whole design at the slow corner, 1.876 ns | 583,988 cells, 167,709 registers; met by the layout estimate (+20 ps), netlist slack -92.5 ps | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (26 minutes on two threads) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,093 cycles in 26 minutes on one thread | passes | `make gls` |
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after reset, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
-| planted faults | 26 killed, 2 equivalent, 1 waived of 29 | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 25 killed, 3 equivalent, 2 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of twelve units, 1.876 ns at the slow (WC) and fast (BC) corners | 12 of 12 routed, every net routed, no router violation; worst setup slack +266.5 ps (`lrp_interp`, WC), worst hold slack +11.0 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 12 of 12 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
