@@ -84,7 +84,7 @@ Each figure names the make target that measured it, at seed 1. The targets are t
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after reset, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | planted faults | 25 killed, 3 equivalent, 2 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of twelve units, 1.876 ns at the slow (WC) and fast (BC) corners | 12 of 12 routed, every net routed, no router violation; worst setup slack +266.5 ps (`lrp_interp`, WC), worst hold slack +11.0 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
+| layout of twelve units, 1.876 ns at the slow (WC) and fast (BC) corners | 12 of 12 routed, every net routed, no router violation; worst setup slack +146.2 ps (`lrp_cal`, WC), worst hold slack +11.4 ps (`lrp_pileup`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 12 of 12 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
@@ -94,7 +94,8 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros.
+area includes the macros. The rows of `lrp_cal`, `lrp_dma`, `lrp_regs` and `lrp_health` were run again after their
+last changes; the other eight units have not changed since their run.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -102,14 +103,14 @@ area includes the macros.
 | `lrp_bg` | 2,386 | 0 | 370.0 | 44.2 | 626.8 | 22.8 | 1,267.1 | 19.0 | 0 | 2,740 of 2,740 | proved |
 | `lrp_peak` | 35,067 | 0 | 4,975.0 | 43.3 | 408.2 | 53.6 | 814.7 | 22.1 | 0 | 36,604 of 36,604 | proved, x as don't-care |
 | `lrp_hist_bank` | 13,245 | 8 | 28,853.9 | 40.6 | 396.7 | 46.2 | 994.8 | 18.0 | 0 | 13,692 of 13,692 | proved, x as don't-care |
-| `lrp_cal` | 60,440 | 10 | 19,079.5 | 41.7 | 341.3 | 28.2 | 970.4 | 11.0 | 0 | 63,009 of 63,009 | proved, x as don't-care |
-| `lrp_dma` | 32,215 | 8 | 7,070.8 | 44.3 | 335.6 | 47.7 | 950.4 | 19.0 | 0 | 33,261 of 33,261 | proved, unique case as don't-care |
+| `lrp_cal` | 66,697 | 10 | 19,475.4 | 41.5 | 146.2 | 33.0 | 917.2 | 15.7 | 0 | 69,362 of 69,362 | proved, x as don't-care |
+| `lrp_dma` | 29,004 | 8 | 6,968.0 | 43.8 | 425.2 | 55.8 | 988.9 | 24.6 | 0 | 30,052 of 30,052 | proved, unique case as don't-care |
 | `lrp_ingress` | 7,908 | 0 | 1,075.7 | 48.1 | 689.3 | 29.3 | 1,122.4 | 19.6 | 0 | 8,291 of 8,291 | proved |
-| `lrp_regs` | 10,389 | 0 | 1,320.4 | 47.4 | 755.8 | 42.1 | 958.9 | 22.6 | 0 | 10,823 of 10,823 | proved, x as don't-care |
+| `lrp_regs` | 10,470 | 0 | 1,323.0 | 47.1 | 664.7 | 40.4 | 955.5 | 20.8 | 0 | 10,905 of 10,905 | proved, x as don't-care |
 | `lrp_merge` | 21,425 | 0 | 2,747.0 | 50.0 | 911.2 | 29.6 | 1,295.5 | 17.4 | 0 | 24,441 of 24,441 | proved, x as don't-care |
 | `lrp_interp` | 38,232 | 0 | 7,142.9 | 42.8 | 266.5 | 35.0 | 1,082.7 | 12.0 | 0 | 42,327 of 42,327 | proved |
 | `lrp_ref` | 9,928 | 0 | 1,697.9 | 43.2 | 680.8 | 41.4 | 1,184.1 | 15.2 | 0 | 10,826 of 10,826 | proved |
-| `lrp_health` | 13,332 | 0 | 1,759.8 | 43.2 | 827.6 | 41.4 | 974.8 | 19.6 | 0 | 13,848 of 13,848 | proved |
+| `lrp_health` | 13,261 | 0 | 1,762.5 | 43.3 | 851.3 | 37.2 | 987.2 | 20.8 | 0 | 13,833 of 13,833 | proved |
 
 ## Known issues
 
