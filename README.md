@@ -5,6 +5,10 @@ channels and two internal reference channels on four event lanes, histograms the
 echoes per channel, calibrates them over temperature and writes 64-byte records to memory over AXI4. It runs on
 one 533 MHz clock on ASAP7 with the platform's SRAM macros. The specification is `doc/interface.rst`.
 
+This is release 1.0 (tag `v1.0`). Every feature of the requirements is built and tested at the top level. The
+known-issues list gives the targets it misses, among them the whole-design netlist timing and a whole-design
+layout, and the sign-off steps that were not run.
+
 ```
  4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- dma -- AXI4
  shot markers ---+-- lrp_ingress ------+     (lrp_hist)       pileup, bg, peak                         ^
@@ -66,7 +70,8 @@ All eleven units are built and wired into `lrp_top`, and top-level tests run eve
 
 ## Measured results
 
-Each figure names the make target that measured it, at seed 1. The targets are the requirements' figures.
+Each figure names the make target that measured it, at seed 1 unless another seed is named. The targets are the
+requirements' figures. Every test of `dv/tests.txt` also passes at seeds 2 to 10 (`make test SEED=n`).
 
 | item | figure | target | measured by |
 |---|---|---|---|
