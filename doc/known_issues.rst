@@ -233,10 +233,10 @@ Verification
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth`` and ``make gls`` were run on the design before the last changes of calibration, DMA,
-  sequencer and health monitor (the drift filter restarts, the table-load hold, CAL_BUSY and the factory start
-  rule). ``make gls-reset`` was run again on the final netlist and passes. The equivalence of the final netlist was
-  not run again, because it needs about 8 GB and 26 minutes beside the final CI check.
+* ``make equiv-synth`` was run on the design before the last changes of calibration, DMA, sequencer and health
+  monitor (the drift filter restarts, the table-load hold, CAL_BUSY and the factory start rule), and was not run
+  again on the final netlist, because it needs about 8 GB and 26 minutes beside the final CI check. ``make gls``
+  (first_call, 725 s) and ``make gls-reset`` were run again on the final netlist and pass.
 
 * The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of
   the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context
