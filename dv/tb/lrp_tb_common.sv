@@ -55,6 +55,12 @@ package lrp_tb_common_pkg;
       else w[word][31:16] = value[15:0];
     endfunction
 
+    // a loop, because the simulator used for coverage unrolls a whole-array compare at every use
+    function bit same(lrp_table other);
+      foreach (w[i]) if (w[i] != other.w[i]) return 0;
+      return 1;
+    endfunction
+
     function int offset(int ch, int k);
       return $signed(w[ch*16+k][15:0]);
     endfunction

@@ -82,15 +82,15 @@
       for (int i = 0; i < 3; i++) begin
         p[i] = model.points[first+i];
         $display("table_snapshot_race: P%0d started at cycle %0d with table %s", i, p[i].start_cycle,
-                 p[i].tbl.w == t0.w ? "0" : p[i].tbl.w == t1.w ? "1" : p[i].tbl.w == t2.w ? "2" : "other");
+                 p[i].tbl.same(t0) ? "0" : p[i].tbl.same(t1) ? "1" : p[i].tbl.same(t2) ? "2" : "other");
       end
       check(p[1].start_cycle - p[0].start_cycle < 150, $sformatf(
             "table_snapshot_race: P1 started %0d cycles after P0, not within a snapshot",
             p[1].start_cycle - p[0].start_cycle));
-      check(p[0].tbl.w == t0.w, "model: P0 should use the table active before the round");
-      if (early) check(p[1].tbl.w == t0.w, "model: the early second load should cancel the swap at P1");
-      else check(p[1].tbl.w == t1.w, "model: P1 should swap in the first table");
-      check(p[2].tbl.w == t2.w, "model: P2 should swap in the second table");
+      check(p[0].tbl.same(t0), "model: P0 should use the table active before the round");
+      if (early) check(p[1].tbl.same(t0), "model: the early second load should cancel the swap at P1");
+      else check(p[1].tbl.same(t1), "model: P1 should swap in the first table");
+      check(p[2].tbl.same(t2), "model: P2 should swap in the second table");
     endtask
 
     task t_table_snapshot_race();
