@@ -217,10 +217,8 @@ Verification
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
-* The cover points of the stuck check and the table hazards in ``dv/coverage/lrp_cover.sv`` were added without a
-  coverage run to completion. Two are listed in ``dv/coverage/known.txt`` as not shown reached: every receive
-  channel in the stuck map at once (``c_stuck_map_full``), which no test is known to cause, and a table load held
-  for 170 cycles or more (``c_table_hold_two_snapshots``).
+* Every receive channel in the stuck map at once (cover point ``c_stuck_map_full``) is not reached by any test
+  and is listed in ``dv/coverage/known.txt``.
 * The mutation table (``make mutants``) has 30 standing rows: 25 are killed, 3 are proved equivalent with eqy
   and 2 are waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
   requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the

@@ -82,7 +82,7 @@ requirements' figures. Every test of `dv/tests.txt` also passes at seeds 2 to 10
 | Coates-corrected counts at the lane outputs against the double-precision value of the same raw histogram | all 292,645 corrected bins of six bright-sun points within the bound (29,807 with h > 0), worst 0.081 of it (fine count 0.022) | 0.5% or half a count | `make test TEST=coates_bins` |
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 13.9 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
-| line and branch coverage of `rtl/`, top-level tests | 99.0% of lines, 96.9% of branches, 25 of 25 cover points, measured before the stuck check, the table hazards and the window read were added; not measured again here | 90% and every point | `make coverage` |
+| line and branch coverage of `rtl/`, top-level tests | 99.2% of lines, 97.4% of branches, 32 of 33 cover points (every receive channel stuck at once is not reached, listed) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 583,988 cells, 167,709 registers; met by the layout estimate (+20 ps), netlist slack -92.5 ps | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (26 minutes on two threads) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,093 cycles in 26 minutes on one thread | passes | `make gls` |
