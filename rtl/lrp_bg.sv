@@ -232,14 +232,14 @@ module lrp_bg
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bin.pos.valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_bin.pos.valid));
 
   // the held background must last until its root is out
   a_one_channel_in_root :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bg_valid_r |=> !bg_valid_r [* ROOT_W + 2]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) bg_valid_r |=> !bg_valid_r [* ROOT_W + 2]);
 
   a_threshold_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       kq_valid_r |-> (THR_W + 1)'(bg_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
 `endif
 

@@ -250,7 +250,7 @@ module lrp_cal
 
 `ifndef SYNTHESIS
   a_load_after_snapshots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_wr_valid |-> !o_tbl_hold);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_tbl_wr_valid |-> !o_tbl_hold);
 `endif
 
 endmodule

@@ -101,7 +101,7 @@ module lrp_cal_coef
 
 `ifndef SYNTHESIS
     a_no_read_during_write :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd |-> !coef_wr && !walk_wr);
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) rd |-> !coef_wr && !walk_wr);
 `endif
   end
 

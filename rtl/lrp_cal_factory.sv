@@ -561,27 +561,27 @@ module lrp_cal_factory
 
 `ifndef SYNTHESIS
   a_start_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_point_start, i_ref_valid, i_rec_valid}
   ));
 
   a_no_overlapping_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       start_r && i_ctx[start_ctx_r].factory && state_r != FAC_IDLE |-> state_r == FAC_ACCUM);
 
   a_first_point_while_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_factory_start |=> state_r == FAC_IDLE);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_factory_start |=> state_r == FAC_IDLE);
 
   a_end_apart_from_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_err |-> !i_factory_start);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_done || o_err |-> !i_factory_start);
 
   a_commit_not_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid_r |->
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) commit_valid_r |->
       !(add_valid_r && add_chan_r == commit_chan_r) && !(high_valid_r && high_chan_r == commit_chan_r)
       && !(write_valid_r && write_chan_r == commit_chan_r));
 
   a_results_before_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == FAC_WRITE |-> mean_valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) state_r == FAC_WRITE |-> mean_valid_r == '0);
 `endif
 
 endmodule

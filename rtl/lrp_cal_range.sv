@@ -84,7 +84,8 @@ module lrp_cal_range
   localparam int TAG_BITS = $bits(tag_t);
 
   // a slice as a signed operand, sign-extended only for the top slice
-  function automatic logic signed [SLICE_W:0] slice_ext(input logic [SLICE_W-1:0] slice, input logic top);
+  function automatic logic signed [SLICE_W:0] slice_ext(input logic [SLICE_W-1:0] slice,
+                                                        input logic top);
     return $signed({top && slice[SLICE_W-1], slice});
   endfunction
   localparam x_t ROUND_HALF = x_t'(2 ** (INTERP_EXTRA - 1));
@@ -347,7 +348,9 @@ module lrp_cal_range
   always_ff @(posedge i_clk) begin
     low6_r <= (X_W'(wsum5_r[2]) <<< (2 * SLICE_W)) + (X_W'(wsum5_r[1]) <<< SLICE_W) + X_W'(wsum5_r[0]);
     hb6_r <= (X_W'(wsum5_r[4]) <<< (4 * SLICE_W - GDEV_SHIFT)) + (X_W'(wsum5_r[3]) <<< (3 * SLICE_W - GDEV_SHIFT))
-        + X_W'($signed({dt5_r, ROUND_HALF[INTERP_EXTRA-1:0]}));
+        + X_W'($signed(
+        {dt5_r, ROUND_HALF[INTERP_EXTRA-1:0]}
+    ));
     off6_r <= off5_r;
     walk6_r <= (WI_W'(wlo5_r) <<< INTERP_EXTRA) + WI_W'((WP_W + INTERP_EXTRA)'(wprod5_r) <<< INTERP_EXTRA >>> walk_shift5_r);
   end
@@ -405,17 +408,17 @@ module lrp_cal_range
 
 `ifndef SYNTHESIS
   a_meas_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_meas_valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_meas_valid));
 
   a_point_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_meas_valid |-> i_ref_ready[i_meas.ctx] && i_snap_ready[i_meas.ctx]);
 
   a_shots_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1_r |-> shots1_r != '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) valid1_r |-> shots1_r != '0);
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meas_valid |-> ##LATENCY o_rec_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_meas_valid |-> ##LATENCY o_rec_valid);
 `endif
 
 endmodule

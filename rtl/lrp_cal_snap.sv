@@ -429,8 +429,8 @@ module lrp_cal_snap
   end
 
   always_ff @(posedge i_clk) begin
-    int4_chan_r      <= int3_chan_r;
-    int4_off_base_r  <= OFFS_I_W'($signed(int3_off_r)) <<< INTERP_EXTRA;
+    int4_chan_r <= int3_chan_r;
+    int4_off_base_r <= OFFS_I_W'($signed(int3_off_r)) <<< INTERP_EXTRA;
     int4_gain_base_r <= GDEV_I_W'($signed(int3_gain_r)) <<< INTERP_EXTRA;
     int4_off_step_r  <= OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_off_r);
     int4_gain_step_r <= GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_gain_r);
@@ -471,16 +471,16 @@ module lrp_cal_snap
 
 `ifndef SYNTHESIS
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_start |-> !queue_full);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_start |-> !queue_full);
 
   a_start_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_point_start));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_point_start));
 
   a_level_small :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level <= 3'(CONTEXTS));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) queue_level <= 3'(CONTEXTS));
 
   a_load_wait_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_wait_r <= in_flight);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) load_wait_r <= in_flight);
 `endif
 
 endmodule

@@ -177,27 +177,27 @@ module lrp_cal_table
 
 `ifndef SYNTHESIS
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_load_start, i_wr_valid, i_load_done, i_point_start, i_snap_rd, i_rb_req}
   ));
 
   a_no_write_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !shadow_ready_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_wr_valid |-> !shadow_ready_r);
 
   a_write_in_image :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> i_wr.addr < TBL_ADDR_W'(TBL_WORDS));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_wr_valid |-> i_wr.addr < TBL_ADDR_W'(TBL_WORDS));
 
   a_snapshot_not_overwritten :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid && i_snap_rd |-> i_snap_bank == active_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_wr_valid && i_snap_rd |-> i_snap_bank == active_r);
 
   a_no_load_while_flip_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !flip_pend_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_wr_valid |-> !flip_pend_r);
 
   a_factory_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fac_rd || i_fac_wr |-> i_hold && !i_snap_rd);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_fac_rd || i_fac_wr |-> i_hold && !i_snap_rd);
 
   a_one_read_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rb_req |-> !rb_pend_r && rb_issue_r == '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rb_req |-> !rb_pend_r && rb_issue_r == '0);
 `endif
 
 endmodule

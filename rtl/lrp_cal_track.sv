@@ -402,10 +402,10 @@ module lrp_cal_track
 
 `ifndef SYNTHESIS
   a_ref_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_ref_valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_ref_valid));
 
   a_results_spaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_valid |-> valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_ref_valid |-> valid_r == '0);
 `endif
 
 endmodule

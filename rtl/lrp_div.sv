@@ -93,10 +93,12 @@ module lrp_div #(
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_valid));
 
   a_operands_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown({i_num, i_den}));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> !$isunknown(
+      {i_num, i_den}
+  ));
 `endif
 
 endmodule

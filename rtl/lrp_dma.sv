@@ -544,27 +544,27 @@ module lrp_dma
 
 `ifndef SYNTHESIS
   a_item_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_rec_valid |-> ctx_state_r[i_rec.ctx] inside {CTX_LIVE, CTX_DROP, CTX_ABORT});
 
   a_flush_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_flush_done && o_flush_refused));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(o_flush_done && o_flush_refused));
 
   a_claim_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_claim_req, i_rec_valid, i_flush_req, i_err_clear}
   ));
 
   a_claim_on_free_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       claim_take || claim_reject |-> ctx_state_r[claim_sel] == CTX_FREE);
 
   a_dump_end_of_claimed_point :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       dump_written |-> dump_pend_r[b_ctx] && ctx_state_r[b_ctx] inside {CTX_LIVE, CTX_WAIT});
 
   a_write_back_of_waiting_point :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       wb_issue && wbq_point |-> ctx_state_r[wbq_ctx] == CTX_WAIT);
 `endif
 

@@ -422,7 +422,7 @@ module lrp_dma_axi
 
 `ifndef SYNTHESIS
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       o_awvalid && !i_awready |=> o_awvalid && $stable(
       o_awaddr
   ) && $stable(
@@ -430,7 +430,7 @@ module lrp_dma_axi
   ));
 
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       o_wvalid && !i_wready |=> o_wvalid && $stable(
       o_wdata
   ) && $stable(
@@ -438,7 +438,7 @@ module lrp_dma_axi
   ));
 
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       o_arvalid && !i_arready |=> o_arvalid && $stable(
       o_araddr
   ) && $stable(
@@ -446,20 +446,20 @@ module lrp_dma_axi
   ));
 
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> bt_count_r != '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_bvalid |-> bt_count_r != '0);
 
   a_r_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid && o_rready |-> rd_busy_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rvalid && o_rready |-> rd_busy_r);
 
   a_outstanding_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       bt_count_r <= (BT_W + 1)'(WR_OUTSTANDING));
 
   a_one_write_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_issue |-> !wb_busy_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_wb_issue |-> !wb_busy_r);
 
   a_read_request_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_req |-> o_rd_free);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rd_req |-> o_rd_free);
 `endif
 
 endmodule

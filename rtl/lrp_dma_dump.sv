@@ -423,7 +423,7 @@ module lrp_dma_dump
 
 `ifndef SYNTHESIS
     a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_here && rd_here));
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(wr_here && rd_here));
 `endif
   end
 
@@ -629,33 +629,33 @@ module lrp_dma_dump
 
 `ifndef SYNTHESIS
   a_credited_bin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       live_r && i_sweep.valid && i_sweep.ctx == live_ctx_r |-> ok_hist_r[SWEEP_LAT-1]);
 
   a_gather_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take_r |-> !gat_full_r[fill_r]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) in_take_r |-> !gat_full_r[fill_r]);
 
   a_block_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       ser_go && ser_lane_last && gat_beat_r[ser_r][3:0] == 4'(BLOCK_BEATS - 1)
       |-> !blk_ready_r[wr_half_r] && !gen_pend_r[wr_half_r]);
 
   a_credit_bounds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       gath_space_r <= GATH_W'(GROUPS * GROUP_BINS) &&
       ram_space_r <= SPACE_W'(HALVES * BLOCK_BINS));
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) beat_push |-> !beat_full);
 
   a_one_popper :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_beat_pop && drop_pop));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(i_beat_pop && drop_pop));
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> !beat_empty);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_beat_pop |-> !beat_empty);
 
   a_issue_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_issue |-> o_burst_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_burst_issue |-> o_burst_valid);
 `endif
 
 endmodule

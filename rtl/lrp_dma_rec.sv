@@ -221,13 +221,13 @@ module lrp_dma_rec
 `ifndef SYNTHESIS
   // the upstream credit count keeps a free slot for every record it starts
   a_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_valid_r |-> !full_r[fill_slot_r]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) item_valid_r |-> !full_r[fill_slot_r]);
 
   a_free_only_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_free |-> full_r[head_slot_r]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_head_free |-> full_r[head_slot_r]);
 
   a_item_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_item_valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_item_valid));
 `endif
 
 endmodule

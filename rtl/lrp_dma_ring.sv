@@ -518,20 +518,20 @@ module lrp_dma_ring
 
 `ifndef SYNTHESIS
   a_wbq_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbq_count_r <= (WBQ_W + 1)'(WBQ_DEPTH));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) wbq_count_r <= (WBQ_W + 1)'(WBQ_DEPTH));
 
   a_one_ack_per_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_ack |-> !claim_pend_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_claim_ack |-> !claim_pend_r);
 
   a_issue_ready_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_issue |-> o_wbq_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_wb_issue |-> o_wbq_valid);
 
   a_no_enqueue_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       wbq_full |-> wbq_tail_nxt == wbq_tail_r || i_halt_set);
 
   a_read_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req |-> i_rd_free);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_rd_req |-> i_rd_free);
 `endif
 
 endmodule

@@ -375,26 +375,26 @@ module lrp_health
 
 `ifndef SYNTHESIS
   a_inputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_acc_valid, i_point_close, i_fence_done, i_ref_valid, i_overrun, i_clear}
   ));
 
   a_evt_means_new_bit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt |-> (o_status & ~$past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_evt |-> (o_status & ~$past(
       o_status
   )) != '0);
 
   a_chan_receive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan < CH_W'(RX_CHANNELS));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_chan < CH_W'(RX_CHANNELS));
 
   a_stuck_chan_receive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stuck_chan < CH_W'(RX_CHANNELS));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_stuck_chan < CH_W'(RX_CHANNELS));
 
   a_stuck_points_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stuck_thr != '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_stuck_thr != '0);
 
   a_sweep_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       i_sweep.valid
   ) && (!i_sweep.valid || !$isunknown(
       {i_sweep.first, i_sweep.last, i_sweep.slot}
@@ -402,16 +402,16 @@ module lrp_health
 
   for (genvar lane = 0; lane < RX_BANKS; lane++) begin : g_sum_check
     a_sum_bounds_peak :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) SUM_W'(peak_r[lane]) <= sum_r[lane]);
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) SUM_W'(peak_r[lane]) <= sum_r[lane]);
   end
 
   a_kept_in_map :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_any_r && $stable(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) kept_any_r && $stable(
       i_stuck_thr
   ) |-> kept_r == o_stuck_map[kept_slot_r*RX_BANKS+:RX_BANKS]);
 
   a_stuck_sets_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_any_r |=> o_status[ST_STUCK]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) kept_any_r |=> o_status[ST_STUCK]);
 `endif
 
 endmodule

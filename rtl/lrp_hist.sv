@@ -286,32 +286,32 @@ module lrp_hist
         buf_state_r[b] == BUF_CLOSED || buf_state_r[b] == BUF_SWEEP);
 
     a_fence_done_while_closing :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
         fence_all[b] |-> buf_state_r[b] == BUF_CLOSING);
 
     a_sweep_of_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
         i_sweep_start && i_sweep_buf == 1'(b) |-> buf_state_r[b] == BUF_CLOSED);
   end
 
   a_fences_not_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fence_all[0] && fence_all[1]));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(fence_all[0] && fence_all[1]));
 
   a_no_update_to_busy_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_into_busy == '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) push_into_busy == '0);
 
   a_no_update_after_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_update == '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) late_update == '0);
 
   a_no_sweep_during_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_start |-> init_done_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_sweep_start |-> init_done_r);
 
   a_no_sweep_of_accumulating :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       sweep_read |-> buf_state_r[sweep_buf] == BUF_SWEEP);
 
   a_inputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_upd_valid, i_sweep_start, i_chan_credit, i_dump_ok}
   ));
 `endif

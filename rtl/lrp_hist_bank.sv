@@ -497,12 +497,12 @@ module lrp_hist_bank
 
 `ifndef SYNTHESIS
       a_one_access :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(
           {upd_read[b][s], upd_write[b][s], sweep_read[b][s], sweep_clear[b][s], init_write}
       ));
 
       a_no_read_of_written :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
           !((upd_read[b][s] || sweep_read[b][s]) && (upd_write[b][s] || sweep_clear[b][s])));
 `endif
     end
@@ -524,22 +524,22 @@ module lrp_hist_bank
   end
 
   a_push_hits_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_hits_bad == '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) push_hits_bad == '0);
 
   a_push_bin_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_bin_bad == '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) push_bin_bad == '0);
 
   a_one_write_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(upd_write));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(upd_write));
 
   a_one_update_read_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(upd_read));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(upd_read));
 
   a_no_wait_for_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r && head_r.fence |-> issue);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) head_valid_r && head_r.fence |-> issue);
 
   a_fence_no_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s4_write_r && s4_fence_r));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(s4_write_r && s4_fence_r));
 
   // precomputed matches against a direct comparison with the stages
   logic [FWD_DIST-1:0] direct_match;
@@ -556,28 +556,28 @@ module lrp_hist_bank
   assign direct_conflict = s4_write_r && s4_buf_r == head_r.buf_sel && s4_sub_r == head_sub;
 
   a_match_precomputed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       head_valid_r |-> head_match_r == direct_match);
 
   a_read_precomputed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       head_valid_r |-> head_read_r == (!head_r.fence && direct_match == '0));
 
   a_wait_precomputed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       head_valid_r |-> head_wait_r == (head_read_r && direct_conflict));
 
   a_one_old_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       s3_valid_r && !s3_fence_r |-> s3_base_r == '0 || s4_loop_r == '0);
 
   a_full_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       s3_valid_r && !s3_fence_r |-> s3_base_full_r == &s3_base_r.cnt[CNT_W-1:ROOM_W] &&
       s4_loop_full_r == &s4_loop_r.cnt[CNT_W-1:ROOM_W]);
 
   a_pop_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({fifo_pop, issue}));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown({fifo_pop, issue}));
 `endif
 
 endmodule

@@ -129,19 +129,19 @@ module lrp_hist_fifo #(
   end
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_push, i_pop}));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown({i_push, i_pop}));
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) LEVEL_W'(requested) <= room);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) LEVEL_W'(requested) <= room);
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> level_r != '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_pop |-> level_r != '0);
 
   a_level_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) level_r <= LEVEL_W'(DEPTH));
 
   a_level_covers_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       level_r == stored_r + LEVEL_W'(stage_count_r));
 
   logic [ADDR_W-1:0] level_end;
@@ -149,10 +149,10 @@ module lrp_hist_fifo #(
   assign level_end = read_ptr_r + ADDR_W'(level_r);
 
   a_level_matches_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_end == tail_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) level_end == tail_r);
 
   a_stage_first_at_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       stored_r == '0 && stage_valid_r != '0 |-> stage_slot_r[0] == read_ptr_r ||
       !stage_valid_r[0]);
 `endif

@@ -133,18 +133,18 @@ module lrp_hist_sweep
 
 `ifndef SYNTHESIS
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_start |-> !busy_r);
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_start, active_r, allowed, read_r}
   ));
 
   a_issue_only_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> busy_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) read_r |-> busy_r);
 
   a_done_ends_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d2_last |-> busy_r && !active_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) d2_last |-> busy_r && !active_r);
 `endif
 
 endmodule

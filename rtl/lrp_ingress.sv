@@ -594,40 +594,40 @@ module lrp_ingress
   assert property (@(posedge i_clk) !i_rst_n |=> !ready_r);
 
   a_ready_needs_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r |-> $past(i_init_done));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) ready_r |-> $past(i_init_done));
 
   a_fence_cycle_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       s2_hold |-> (s1_valid_r == '0 && s1_mrk_kind_r == MRK_NONE));
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
     a_push_fits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) BUDGET_W'(count_of(
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) BUDGET_W'(count_of(
         o_upd_valid[b]
     )) + BUDGET_W'(i_fifo_level[b]) <= BUDGET_W'(BANK_FIFO_DEPTH));
 
     for (genvar s = 0; s < EV_LANES; s++) begin : g_slot_checks
       a_hits_range :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
           o_upd_valid[b][s] && !o_upd[b][s].fence
           |-> o_upd[b][s].hits >= HITS_W'(1) && o_upd[b][s].hits <= HITS_W'(EV_LANES));
 
       if (s > 0) begin : g_packed
         a_slots_packed :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
             o_upd_valid[b][s] |-> o_upd_valid[b][s-1]);
       end
     end
   end
 
   a_start_has_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_now |-> i_ctx_free);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) start_now |-> i_ctx_free);
 
   a_fence_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_fence_r |=> !s2_fence_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) s2_fence_r |=> !s2_fence_r);
 
   a_state_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       state_r inside {FRAME_IDLE, FRAME_SYNC, FRAME_RUN});
 `endif
 

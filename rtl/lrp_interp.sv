@@ -745,23 +745,23 @@ module lrp_interp
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_valid));
 
   a_cand_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_cand));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> !$isunknown(i_cand));
 
   a_window_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_ctx[i_cand.ctx].cfg.window != 2'd0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> i_ctx[i_cand.ctx].cfg.window != 2'd0);
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> ##LATENCY o_valid);
 
   a_no_div0_on_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       div_valid && tag_out.carry.item.has_echo && !tag_out.carry.drop |-> !div_zero);
 
   a_edge_fraction_below_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[5] |->
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) valid_r[5] |->
       num_right5_r < den_right5_r && num_left5_r < den_left5_r);
 `endif
 

@@ -242,13 +242,13 @@ module lrp_log #(
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_valid));
 
   a_x_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_x));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> !$isunknown(i_x));
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       valid_r[LATENCY-2] && !zero_r[LATENCY-2] |-> scaled_exp_r >= SUM_W'(scaled_r));
 `endif
 

@@ -212,35 +212,35 @@ module lrp_merge
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_check
     a_fifo_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_valid[lane] |-> !fifo_full[lane]);
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_cand_valid[lane] |-> !fifo_full[lane]);
 
     a_credit_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
         chan_credit_r[lane] <= CHAN_CREDIT_W'(CHAN_CREDITS));
 
     a_items_of_own_lane :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
         i_cand_valid[lane] |-> i_cand[lane].chan[LANE_ID_W-1:0] == LANE_ID_W'(lane));
   end
 
   a_issue_with_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_issue |-> o_chan_credit);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_slot_issue |-> o_chan_credit);
 
   a_record_credit_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_credit_r <= REC_CREDIT_W'(REC_CREDITS));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) rec_credit_r <= REC_CREDIT_W'(REC_CREDITS));
 
   a_no_pop_beyond_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_rec_pop |-> rec_credit_r != REC_CREDIT_W'(REC_CREDITS) || chan_start);
 
   a_one_window_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_win_read));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(o_win_read));
 
   a_window_read_with_item :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_read != '0 |-> read_valid_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_win_read != '0 |-> read_valid_r);
 
   a_forward_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(forward));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(forward));
 `endif
 
 endmodule

@@ -505,18 +505,20 @@ module lrp_peak
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bin.pos.valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_bin.pos.valid));
 
   // held entries stay more than PULSE_WIDTH apart, so one at most is near
   a_one_near :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step && max_r |-> $onehot0(near));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) step && max_r |-> $onehot0(
+      near
+  ));
 
   // two maxima of one channel are never on adjacent steps
   a_maxima_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step && ins_r && !clear_now |-> !max_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) step && ins_r && !clear_now |-> !max_r);
 
   a_list_compact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       ((list_valid_r + 1'b1) & list_valid_r) == '0);
 `endif
 

@@ -313,40 +313,40 @@ module lrp_peak_post
 
 `ifndef SYNTHESIS
   a_read_other_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_win_write && i_win_read |-> i_win_bank != i_win_read_ptr.bank);
 
   a_read_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_win_read));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_win_read));
 
   a_post_free_at_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> !full_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_end_valid |-> !full_r);
 
   a_one_background :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bg.valid |-> !bg_have_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_bg.valid |-> !bg_have_r);
 
   a_background_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       state_r == POST_MUL |-> bg_ctx_r == ctx_r && bg_slot_r == slot_r);
 
   // the capture keeps entries apart, so the merge at channel end has nothing to do
   for (genvar i = 0; i < CANDIDATES; i++) begin : g_apart
     for (genvar j = i + 1; j < CANDIDATES; j++) begin : g_pair
       a_entries_apart :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
           state_r == POST_PASS && valid_r[i] && valid_r[j]
               |-> (bin_r[i] > bin_r[j] ? bin_r[i] - bin_r[j] : bin_r[j] - bin_r[i])
                   > BIN_W'(i_ctx[ctx_r].cfg.pulse_width));
 
       a_entries_sorted :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
           state_r == POST_PASS && valid_r[j] |-> valid_r[i] && (f_r[i] > f_r[j]
               || (f_r[i] == f_r[j] && bin_r[i] < bin_r[j])));
     end
   end
 
   a_pass_is_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       state_r == POST_RANK |-> ((pass_r + 1'b1) & pass_r) == '0);
 `endif
 

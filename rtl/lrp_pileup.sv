@@ -383,17 +383,17 @@ module lrp_pileup
 
 `ifndef SYNTHESIS
   a_sweep_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_sweep.valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_sweep.valid));
 
   a_arith_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       log_valid == side_r[ARITH_LATENCY-1].pos.valid);
 
   a_no_div0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) quo_valid |-> !quo_div0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) quo_valid |-> !quo_div0);
 
   a_ratio_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       quo_valid |-> quo <= QUO_W'(1 << FRAC_W) && !log_zero);
 
   // bins of a channel arrive in order
@@ -411,7 +411,7 @@ module lrp_pileup
   end
 
   a_bin_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_sweep.valid |-> (i_sweep.first == (i_sweep.bin == '0))
           && (i_sweep.last == (i_sweep.bin == '1))
           && (in_channel_r ? i_sweep.bin == next_bin_r : i_sweep.first));

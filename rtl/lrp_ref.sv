@@ -291,10 +291,10 @@ module lrp_ref
 
 `ifndef SYNTHESIS
     a_weight_with_time :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) op_valid_r && have3_r |-> weight2_r != '0);
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) op_valid_r && have3_r |-> weight2_r != '0);
 
     a_quotient_small :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) div_valid && div_tag[BIN_W+1] |-> div_quo < NUM_W'(2 ** 21));
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) div_valid && div_tag[BIN_W+1] |-> div_quo < NUM_W'(2 ** 21));
 `endif
   end
 
@@ -594,15 +594,15 @@ module lrp_ref
 
 `ifndef SYNTHESIS
   a_sweep_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_sweep.valid));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_sweep.valid));
 
   a_events_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_evt_valid, i_shot_close}
   ));
 
   a_channels_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid[0] == res_valid[1]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) res_valid[0] == res_valid[1]);
 
   logic [BIN_W-1:0] expect_bin_r;
 
@@ -615,10 +615,10 @@ module lrp_ref
   end
 
   a_bins_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> in_bin_r == expect_bin_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) in_valid_r |-> in_bin_r == expect_bin_r);
 
   a_pending_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) missing_pend_r != '1 && double_pend_r != '1);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) missing_pend_r != '1 && double_pend_r != '1);
 `endif
 
 endmodule

@@ -760,27 +760,29 @@ module lrp_regs
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
 
   a_pready_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && i_penable |=> !o_pready);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_pready && i_penable |=> !o_pready);
 
   a_pslverr_with_pready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_pslverr |-> o_pready);
 
   a_table_request_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rd_req |=> !o_tbl_rd_req);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_tbl_rd_req |=> !o_tbl_rd_req);
 
   a_config_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       shots_r >= SHOTS_MIN && shots_r <= SHOTS_MAX && gate_lo_r <= gate_hi_r
       && ref_lo_r <= ref_hi_r && echoes_r != 3'd0 && pulse_width_r != '0 && window_r != '0
       && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT) && stuck_points_r != '0);
 
   a_flush_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(
       {i_flush_done, i_flush_refused, flush_held_r}
   ));
 
   a_apb_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_psel, i_penable}));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {i_psel, i_penable}
+  ));
 `endif
 
 endmodule

@@ -126,12 +126,12 @@ module lrp_regs_count
 
 `ifndef SYNTHESIS
   a_increments_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_cnt.accepted <= 3'd4 && i_cnt.tag_err <= 3'd4 && i_cnt.chan_err <= 3'd4
       && i_cnt.tdc_err <= 3'd4 && i_cnt.gated <= 3'd4 && i_cnt.disarmed <= 3'd4);
 
   a_counters_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       !clear_r |=> o_value[CNT_ACCEPTED] >= $past(
       o_value[CNT_ACCEPTED]
   ));

@@ -238,28 +238,28 @@ module lrp_seq
 
 `ifndef SYNTHESIS
   a_start_on_free_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_start |-> !busy_r[i_point_ctx]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_start |-> !busy_r[i_point_ctx]);
 
   a_release_of_busy_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_release |-> busy_r[i_release_ctx]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_ctx_release |-> busy_r[i_release_ctx]);
 
   a_close_of_busy_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_close |-> busy_r[i_close_ctx]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_close |-> busy_r[i_close_ctx]);
 
   a_closed_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_close |-> !queue_full);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_close |-> !queue_full);
 
   a_claim_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       o_claim_req && !(i_claim_ack || i_claim_drop) |=> o_claim_req && $stable(
       o_claim_ctx
   ));
 
   a_sweep_start_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sweep_start |=> !o_sweep_start);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_sweep_start |=> !o_sweep_start);
 
   a_queue_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level <= (CTX_W + 1)'(CONTEXTS));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) queue_level <= (CTX_W + 1)'(CONTEXTS));
 `endif
 
 endmodule
