@@ -45,8 +45,13 @@ Clocking and reset
 ------------------
 
 The block has one clock, ``i_clk`` (533 MHz, 1.876 ns), and one synchronous active-low reset, ``i_rst_n``. The APB
-and AXI ports are synchronous to ``i_clk``, and every input is sampled on its rising edge. Cycle 0 is the first
-cycle in which ``i_rst_n`` is high.
+and AXI ports are synchronous to ``i_clk``, and every input is sampled on its rising edge.
+
+``i_rst_n`` is registered once at the port and once more for each unit, so the logic sees it RESET_LATENCY = 2
+cycles late. If ``i_rst_n`` is low in cycles a to b, the block is in reset in cycles a + 2 to b + 2. In cycles a and
+a + 1 it works on as before, and a transfer completed on a port in those cycles is taken by the logic and then lost
+to the reset like any other state. Cycle 0 is the first cycle in which the block is out of reset, the third cycle in
+which ``i_rst_n`` is high. A low pulse of one cycle on ``i_rst_n`` resets the block fully, also from power-up.
 
 The block has a single reset domain, so the reset acts on the whole block. It returns every register to its reset
 value, clears every counter, INT_STATUS and HEALTH_STATUS, empties every FIFO and pipeline, frees all four contexts
@@ -72,8 +77,11 @@ clear), and INIT_DONE reads 1 from cycle 2,048.
    ``o_irq``                                   low       low until an enabled interrupt bit is set
    ==========================================  ========  ==============================================================
 
-No port accepts a transfer while ``i_rst_n`` is low, and the event and marker ports accept none until the initial
-clear has ended.
+The eight handshake outputs of the table other than ``o_irq`` are each the output of the unit behind the port,
+gated by a register that is low exactly in the cycles in which that unit is in reset. No output depends on
+``i_rst_n`` without a register between them. No port accepts a transfer while the block is in reset, and the event
+and marker ports accept none until the initial clear has ended. In cycles a and a + 1 every output still follows the
+logic.
 
 Ports
 -----

@@ -25,6 +25,7 @@ package lrp_pkg;
   localparam int unsigned BREAKPOINTS = 16;
   localparam int unsigned WALK_ENTRIES = 32;
   localparam int unsigned CLEAR_CYCLES = 2048;
+  localparam int unsigned RESET_LATENCY = 2;
   localparam int unsigned RX_SWEEP_CYCLES = SLOTS * BINS;
 
   // field widths

@@ -65,25 +65,58 @@ module lrp_top
     input  logic                        i_rlast
 );
 
-  // handshakes held off in reset
-  logic [EV_LANES-1:0] tdc_ready;
-  logic mrk_ready;
-  logic awvalid;
-  logic wvalid;
-  logic bready;
-  logic arvalid;
-  logic rready;
-  logic pready;
+  // reset tree
+  localparam int unsigned RST_INGRESS = 0;
+  localparam int unsigned RST_HIST = 1;
+  localparam int unsigned RST_MERGE = 2;
+  localparam int unsigned RST_INTERP = 3;
+  localparam int unsigned RST_REF = 4;
+  localparam int unsigned RST_CAL = 5;
+  localparam int unsigned RST_DMA = 6;
+  localparam int unsigned RST_HEALTH = 7;
+  localparam int unsigned RST_REGS = 8;
+  localparam int unsigned RST_LANE = 9;
+  localparam int unsigned RST_PER_LANE = 3;
+  localparam int unsigned RST_LEAVES = RST_LANE + RST_PER_LANE * PROC_LANES;
 
-  // registered handshakes would still show their last value in the first reset cycle
-  assign o_tdc_ready = tdc_ready & {EV_LANES{i_rst_n}};
-  assign o_mrk_ready = mrk_ready & i_rst_n;
-  assign o_awvalid = awvalid & i_rst_n;
-  assign o_wvalid = wvalid & i_rst_n;
-  assign o_bready = bready & i_rst_n;
-  assign o_arvalid = arvalid & i_rst_n;
-  assign o_rready = rready & i_rst_n;
-  assign o_pready = pready & i_rst_n;
+  localparam int unsigned PORT_EVENTS = 0;
+  localparam int unsigned PORT_AXI = 1;
+  localparam int unsigned PORT_APB = 2;
+  localparam int unsigned PORT_GROUPS = 3;
+
+  logic [ RST_LEAVES-1:0] rst_n;
+  logic [PORT_GROUPS-1:0] port_en;
+
+  lrp_reset #(
+      .LEAVES     (RST_LEAVES),
+      .PORT_GROUPS(PORT_GROUPS)
+  ) u_reset (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_rst_n  (rst_n),
+      .o_port_en(port_en)
+  );
+
+  // handshakes held off in reset
+  // A registered valid or ready still shows its last value in the first cycle of
+  // its unit's reset, so each group is gated by the enable register of its unit.
+  logic [EV_LANES-1:0] tdc_ready;
+  logic                mrk_ready;
+  logic                awvalid;
+  logic                wvalid;
+  logic                bready;
+  logic                arvalid;
+  logic                rready;
+  logic                pready;
+
+  assign o_tdc_ready = tdc_ready & {EV_LANES{port_en[PORT_EVENTS]}};
+  assign o_mrk_ready = mrk_ready & port_en[PORT_EVENTS];
+  assign o_awvalid   = awvalid & port_en[PORT_AXI];
+  assign o_wvalid    = wvalid & port_en[PORT_AXI];
+  assign o_bready    = bready & port_en[PORT_AXI];
+  assign o_arvalid   = arvalid & port_en[PORT_AXI];
+  assign o_rready    = rready & port_en[PORT_AXI];
+  assign o_pready    = pready & port_en[PORT_APB];
 
   // configuration and contexts
   logic                                        arm;
@@ -217,7 +250,7 @@ module lrp_top
   // ingress
   lrp_ingress u_ingress (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n[RST_INGRESS]),
       .i_tdc_valid    (i_tdc_valid),
       .i_tdc_data     (i_tdc_data),
       .o_tdc_ready    (tdc_ready),
@@ -254,7 +287,7 @@ module lrp_top
   // histogram banks
   lrp_hist u_hist (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n[RST_HIST]),
       .i_upd_valid  (upd_valid),
       .i_upd        (upd),
       .o_fifo_level (fifo_level),
@@ -280,7 +313,7 @@ module lrp_top
   for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_lane
     lrp_pileup u_pileup (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(rst_n[RST_LANE+RST_PER_LANE*lane]),
         .i_ctx  (ctx),
         .i_sweep(sweep),
         .i_bin  (sweep_data[lane]),
@@ -289,7 +322,7 @@ module lrp_top
 
     lrp_bg u_bg (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(rst_n[RST_LANE + RST_PER_LANE * lane + 1]),
         .i_ctx  (ctx),
         .i_bin  (lane_bin[lane]),
         .o_bg   (lane_bg[lane])
@@ -299,7 +332,7 @@ module lrp_top
         .LANE(lane)
     ) u_peak (
         .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
+        .i_rst_n       (rst_n[RST_LANE+RST_PER_LANE*lane+2]),
         .i_ctx         (ctx),
         .i_bin         (lane_bin[lane]),
         .i_bg          (lane_bg[lane]),
@@ -314,7 +347,7 @@ module lrp_top
   // in-order merge of lane results
   lrp_merge u_merge (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n[RST_MERGE]),
       .i_cand_valid  (cand_valid),
       .i_cand        (cand),
       .o_win_read    (win_read),
@@ -331,7 +364,7 @@ module lrp_top
 
   lrp_interp u_interp (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_INTERP]),
       .i_ctx  (ctx),
       .i_valid(merged_valid),
       .i_cand (merged),
@@ -342,7 +375,7 @@ module lrp_top
   // reference path
   lrp_ref u_ref (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n[RST_REF]),
       .i_ctx        (ctx),
       .i_sweep      (sweep),
       .i_ref_data   (ref_data),
@@ -360,7 +393,7 @@ module lrp_top
   // calibration
   lrp_cal u_cal (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n[RST_CAL]),
       .i_ctx           (ctx),
       .i_point_start   (point_start),
       .i_point_ctx     (point_ctx),
@@ -394,7 +427,7 @@ module lrp_top
   // memory interface
   lrp_dma u_dma (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n[RST_DMA]),
       .i_ctx           (ctx),
       .i_running       (running),
       .i_ring_base     (ring_base),
@@ -470,7 +503,7 @@ module lrp_top
   // monitors
   lrp_health u_health (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n[RST_HEALTH]),
       .i_rate_hi    (rate_hi),
       .i_rate_lo    (rate_lo),
       .i_sat_thr    (sat_thr),
@@ -498,7 +531,7 @@ module lrp_top
   // registers, sequencer and interrupt
   lrp_regs u_regs (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n[RST_REGS]),
       .i_psel           (i_psel),
       .i_penable        (i_penable),
       .i_pwrite         (i_pwrite),
