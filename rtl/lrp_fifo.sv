@@ -59,16 +59,16 @@ module lrp_fifo #(
 
 `ifndef SYNTHESIS
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_push, i_pop}));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown({i_push, i_pop}));
 
   a_no_push_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_push |-> !o_full);
 
   a_no_pop_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_pop |-> !o_empty);
 
   a_level_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level <= (ADDR_W + 1)'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_level <= (ADDR_W + 1)'(DEPTH));
 `endif
 
 endmodule
