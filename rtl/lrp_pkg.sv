@@ -25,8 +25,26 @@ package lrp_pkg;
   localparam int unsigned BREAKPOINTS = 16;
   localparam int unsigned WALK_ENTRIES = 32;
   localparam int unsigned CLEAR_CYCLES = 2048;
-  localparam int unsigned RESET_LATENCY = 2;
   localparam int unsigned RX_SWEEP_CYCLES = SLOTS * BINS;
+
+  // reset tree, one leaf per unit instance and one enable per group of handshake outputs
+  localparam int unsigned RESET_LATENCY = 2;
+  localparam int unsigned RST_INGRESS = 0;
+  localparam int unsigned RST_HIST = 1;
+  localparam int unsigned RST_MERGE = 2;
+  localparam int unsigned RST_INTERP = 3;
+  localparam int unsigned RST_REF = 4;
+  localparam int unsigned RST_CAL = 5;
+  localparam int unsigned RST_DMA = 6;
+  localparam int unsigned RST_HEALTH = 7;
+  localparam int unsigned RST_REGS = 8;
+  localparam int unsigned RST_LANE = 9;
+  localparam int unsigned RST_PER_LANE = 3;
+  localparam int unsigned RST_LEAVES = RST_LANE + RST_PER_LANE * PROC_LANES;
+  localparam int unsigned PORT_EVENTS = 0;
+  localparam int unsigned PORT_AXI = 1;
+  localparam int unsigned PORT_APB = 2;
+  localparam int unsigned PORT_GROUPS = 3;
 
   // field widths
   localparam int unsigned TS_W = 15;

@@ -1,12 +1,9 @@
 module lrp_reset
   import lrp_pkg::*;
-#(
-    parameter int unsigned LEAVES = 1,
-    parameter int unsigned PORT_GROUPS = 1
-) (
+(
     input  logic                   i_clk,
     input  logic                   i_rst_n,
-    output logic [     LEAVES-1:0] o_rst_n,
+    output logic [ RST_LEAVES-1:0] o_rst_n,
     output logic [PORT_GROUPS-1:0] o_port_en
 );
 
@@ -25,11 +22,11 @@ module lrp_reset
   // exactly the cycles in which its unit is in reset. The copies are kept,
   // because synthesis would otherwise merge registers of equal input into one
   // net across the die. Like the root they carry no reset.
-  (* keep *)logic [     LEAVES-1:0] leaf_rst_n_r;
+  (* keep *)logic [ RST_LEAVES-1:0] leaf_rst_n_r;
   (* keep *)logic [PORT_GROUPS-1:0] port_en_r;
 
   always_ff @(posedge i_clk) begin
-    leaf_rst_n_r <= {LEAVES{root_rst_n}};
+    leaf_rst_n_r <= {RST_LEAVES{root_rst_n}};
     port_en_r    <= {PORT_GROUPS{root_rst_n}};
   end
 
@@ -43,7 +40,7 @@ module lrp_reset
   end
 
   a_latency :
-  assert property (@(posedge i_clk) ##RESET_LATENCY o_rst_n === {LEAVES{$past(
+  assert property (@(posedge i_clk) ##RESET_LATENCY o_rst_n === {RST_LEAVES{$past(
       i_rst_n, RESET_LATENCY
   )}});
 

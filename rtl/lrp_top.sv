@@ -66,31 +66,10 @@ module lrp_top
 );
 
   // reset tree
-  localparam int unsigned RST_INGRESS = 0;
-  localparam int unsigned RST_HIST = 1;
-  localparam int unsigned RST_MERGE = 2;
-  localparam int unsigned RST_INTERP = 3;
-  localparam int unsigned RST_REF = 4;
-  localparam int unsigned RST_CAL = 5;
-  localparam int unsigned RST_DMA = 6;
-  localparam int unsigned RST_HEALTH = 7;
-  localparam int unsigned RST_REGS = 8;
-  localparam int unsigned RST_LANE = 9;
-  localparam int unsigned RST_PER_LANE = 3;
-  localparam int unsigned RST_LEAVES = RST_LANE + RST_PER_LANE * PROC_LANES;
-
-  localparam int unsigned PORT_EVENTS = 0;
-  localparam int unsigned PORT_AXI = 1;
-  localparam int unsigned PORT_APB = 2;
-  localparam int unsigned PORT_GROUPS = 3;
-
   logic [ RST_LEAVES-1:0] rst_n;
   logic [PORT_GROUPS-1:0] port_en;
 
-  lrp_reset #(
-      .LEAVES     (RST_LEAVES),
-      .PORT_GROUPS(PORT_GROUPS)
-  ) u_reset (
+  lrp_reset u_reset (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .o_rst_n  (rst_n),
