@@ -280,7 +280,7 @@ Backpressure
 ``o_tdc_ready`` and ``o_mrk_ready`` are one register. They are high in cycle t+1 exactly when all of these held in
 cycle t:
 
-* ``i_rst_n`` high and the initial clear complete;
+* the block out of reset and the initial clear complete;
 * for every bank b, the bank FIFO occupancy at the start of cycle t plus the entries of bank b still inside ingress
   is at most 27. Every event transferred in cycle a whose channel (0 to 65, before any check or merge) maps to bank
   b counts from cycle a up to the cycle before its push. The entries pushed into bank b in cycle t count, and a
