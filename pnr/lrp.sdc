@@ -19,10 +19,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 $data_outputs
 
 # reset
-# Until placement buffers it, the reset is one net from the port to every
-# register, and its delay there would drive floorplan and placement repairs
-# to no purpose. Only data pins are timed before placement, and time_reset.tcl
-# removes this exception when post-placement repair and the clock tree begin.
+# In a unit laid out alone the reset is one net from the port to every register
+# until placement buffers it, and its delay there would drive floorplan and
+# placement repairs to no purpose. Only data pins are timed before placement,
+# and time_reset.tcl removes this exception when post-placement repair and the
+# clock tree begin. In the whole design the port drives one register.
 set reset_port [get_ports -quiet i_rst_n]
 if {[llength $reset_port] > 0} {
   set_false_path -from $reset_port
