@@ -812,11 +812,16 @@ Ring flush
 ~~~~~~~~~~
 
 CTRL.RING_FLUSH hands every hardware-owned descriptor back unused by setting DESC_TAIL to DESC_HEAD. It is accepted
-only when ingress is neither in SYNC nor in RUN, no context is in use, no claim is pending and no descriptor is
-being read, executed (a table load included) or written back. Otherwise it is refused and DMA_STATUS.FLUSH_REFUSED
-is set, which stays set until the next accepted flush. A descriptor read ahead for a future claim does not refuse a
-flush, and it is forgotten. A flush may be accepted while the ring is halted. The result shows in the cycle after
-the flush request, which is two cycles after the access cycle of the CTRL write.
+only when ingress is neither in SYNC nor in RUN, no context is in use, no claim is pending, no descriptor is
+being read, executed (a table load included) or written back, and the DMA holds no histogram data. Otherwise it is
+refused and DMA_STATUS.FLUSH_REFUSED is set, which stays set until the next accepted flush. A descriptor read ahead
+for a future claim does not refuse a flush, and it is forgotten. A flush may be accepted while the ring is halted.
+The result shows in the cycle after the flush request, which is two cycles after the access cycle of the CTRL
+write.
+
+Histogram data can be held with no context in use only after a halt, because a DUMP point aborted by the halt can
+release its context before the DMA has discarded the rest of its histograms. DMA_BUSY stays high until then, so
+firmware can wait for DMA_BUSY = 0 before it requests the flush.
 
 Registers
 ---------

@@ -566,6 +566,14 @@ module lrp_dma
   a_write_back_of_waiting_point :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       wb_issue && wbq_point |-> ctx_state_r[wbq_ctx] == CTX_WAIT);
+
+  // with every context free, the dump path can only hold data of a point aborted by a halt
+  a_dump_busy_only_after_halt :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      ctx_all_free && !dump_idle |-> u_dump.abort_r);
+
+  a_no_dump_burst_without_context :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) ctx_all_free |-> !dump_valid);
 `endif
 
 endmodule

@@ -329,18 +329,29 @@ refused otherwise:
   table load);
 * the write-back queue is empty and no write-back is in flight;
 * no context is held by the DMA (claimed, dropped or aborted point whose items are not all
-  through, or whose write-back is not done).
+  through, or whose write-back is not done);
+* the dump path is idle (no live dump point, no credited bin on its way, and no group, block,
+  dump burst or beat held).
 
 The cycle after the request shows ``o_flush_done`` with ``o_desc_tail`` and ``NEXT`` equal to
 ``i_desc_head``, or ``o_flush_refused``. A flush may be accepted while halted.
+
+Without a halt the last condition follows from the one before. A claimed dump point is written
+back, and its context released, only after the B response of its last dump burst, when every
+beat has left the dump path, and a dropped dump point is never live. A halt, however, releases a
+point whose items have all arrived at once, and an aborted point at its last item, while the
+blocks held for the point may still be read out and discarded and a dump burst already issued
+still sends its data. The flush waits for the dump path, so no buffer is handed back while
+histogram data for it is still held. An assertion at the end of lrp_dma checks that a busy dump
+path with every context free holds only data of a point aborted by a halt.
 
 Busy
 ----
 
 ``o_busy`` is high while a claim is pending, the descriptor engine is not idle, the
 write-back queue is not empty, a write-back is in flight, a claimed point is not yet
-written back, or the dump path holds data, credit or a live point. A RING_FLUSH also needs
-the dump path idle.
+written back, or the dump path holds data, credit or a live point. After a halt the dump path
+can keep ``o_busy`` high for a while after every context has been released (RING_FLUSH).
 
 Order at shared resources
 -------------------------

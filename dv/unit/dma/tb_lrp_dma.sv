@@ -1423,6 +1423,82 @@ module tb_lrp_dma;
       wait_idle("dump point after error clear");
     end
 
+    // dump point halted after its last item: the halt releases its context at once while the
+    // rest of its last block is still discarded, and a flush is refused until that has ended
+    begin
+      longint sc;
+      longint items_at;
+      longint halt_at;
+      logic [31:0] last_blk;
+      int c_f;
+      int refused;
+      new_dump_desc(32'h0400_0000, d);
+      publish_head();
+      last_blk = d[0] + 32'd4096 + 32'd256 * 15;
+      err_lo = last_blk + 32'd4096 * 58;
+      err_hi = err_lo + 32'd255;
+      n = evt_count_axi_err;
+      items_at = -1;
+      halt_at = -1;
+      bubble_pct = 0;
+      claim_point(0, d, DESC_OK, 0, c_f, 1);
+      fork
+        run_sweep(c_f, 1, 1);
+        begin
+          repeat (2) @(posedge i_clk);
+          while (sweep_pos < 7 * BINS) @(posedge i_clk);
+          send_point(c_f, 1);
+          items_at = cycle;
+        end
+        begin
+          int k;
+          k = 0;
+          while (evt_count_axi_err == n && k < 200000) begin
+            @(posedge i_clk);
+            k++;
+          end
+          halt_at = cycle;
+        end
+      join
+      check(evt_count_axi_err == n + 1 && halted, "halt on the last block of the dump point");
+      check(items_at >= 0 && items_at < halt_at, $sformatf(
+            "last item in cycle %0d before the halt in cycle %0d", items_at, halt_at));
+      running <= 1'b0;
+      n = 0;
+      while (ctx_used != 0 && n < 1000) begin
+        @(posedge i_clk);
+        n++;
+      end
+      check(ctx_used == 0 && rd_outstanding == 0, "context released and no read after the halt");
+      check(busy, "busy while the halted dump is discarded");
+      refused = 0;
+      n = 0;
+      flush_req <= 1'b1;
+      do begin
+        @(posedge i_clk);
+        n++;
+        if (flush_refused) refused++;
+      end while (!flush_done && n < 20000);
+      flush_req <= 1'b0;
+      $display("halted dump point: %0d flushes refused after the release", refused);
+      check(refused > 0, "flush refused while the halted dump is discarded");
+      check(flush_done && !busy, "flush accepted once the halted dump is discarded");
+      check(desc_tail == head_model, "flush after the halted dump moves tail to head");
+      desc_fetch_idx = int'(head_model);
+      check(!mem.exists(28'((last_blk + 32'd4096 * 63) / 16)),
+            "rest of the last block not written");
+      err_lo = 32'hffff_ffff;
+      err_hi = 32'h0;
+      pulse_clear();
+      repeat (3) @(posedge i_clk);
+      check(!halted, "halt cleared after the flush");
+      running <= 1'b1;
+      new_dump_desc(32'h0400_0000, d);
+      publish_head();
+      run_dump_point(0, d, DESC_OK, 1, 1, sc);
+      wait_idle("dump point after the flush");
+    end
+
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
     check(wb_q.size() == 0, "every write-back seen");
     check(credits == 4, "every credit returned");
