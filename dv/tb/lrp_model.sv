@@ -212,6 +212,7 @@ package lrp_model_pkg;
     int fact_cnt[66];
     bit [65:0] fact_fail;
     bit fact_pending;
+    bit fact_err;
     int fact_offset[66];
     longint fact_done_cycle = -1;
     // a test that knows the end cycle of a run sets it here, otherwise the end is seen by the interrupt
@@ -301,6 +302,7 @@ package lrp_model_pkg;
       fact_assign = 0;
       fact_busy = 0;
       fact_pending = 0;
+      fact_err = 0;
       fact_fail = 0;
       table_bufs.delete();
       table_descs.delete();
@@ -452,7 +454,11 @@ package lrp_model_pkg;
         REG_ID: v = LRP_ID;
         REG_STATUS: known = 0;
         REG_TEMP_STATUS: v = {4'b0, 12'(last_start_temp), 4'b0, 12'(temp_hist[1])};
-        REG_CAL_STATUS: known = 0;
+        REG_CAL_STATUS: begin
+          // exact only away from the start and the end of a run
+          v = {29'b0, fact_err, shadow_ready, fact_busy};
+          known = 0;
+        end
         REG_CAL_CTRL: v = regs[a] | (fact_req || fact_assign || fact_busy);
         REG_CAL_FAIL0: v = fact_fail[31:0];
         REG_CAL_FAIL1: v = fact_fail[63:32];
@@ -547,6 +553,7 @@ package lrp_model_pkg;
         fact_req = 0;
         fact_assign = 1;
         fact_busy = 1;
+        fact_err = 0;
         fact_left = regs[REG_CAL_SHOTS][19:0];
         fact_first = 1;
       end
@@ -1473,6 +1480,7 @@ package lrp_model_pkg;
       fact_busy = 0;
       if (fact_k_changed) begin
         int_must[IRQ_CAL_ERR] = 1;
+        fact_err = 1;
         return;
       end
       // a group that writes no offset leaves the table, and so its epoch, as it was

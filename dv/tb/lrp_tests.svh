@@ -1619,6 +1619,8 @@
     `include "lrp_test_health.svh"
     `include "lrp_test_table_hazards.svh"
     `include "lrp_test_same_cycle.svh"
+    `include "lrp_test_unreached.svh"
+    `include "lrp_test_win_store.svh"
 
     // dispatch
 
@@ -1674,6 +1676,9 @@
         "flush_outcome": t_flush_outcome();
         "cal_err_start": t_cal_err_start();
         "factory_read_gap": t_factory_read_gap();
+        "stuck_all_channels": t_stuck_all_channels();
+        "factory_withdraw": t_factory_withdraw();
+        "win_store_stress": t_win_store_stress();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
