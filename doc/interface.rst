@@ -812,16 +812,18 @@ Ring flush
 ~~~~~~~~~~
 
 CTRL.RING_FLUSH hands every hardware-owned descriptor back unused by setting DESC_TAIL to DESC_HEAD. It is accepted
-only when ingress is neither in SYNC nor in RUN, no context is in use, no claim is pending, no descriptor is
-being read, executed (a table load included) or written back, and the DMA holds no histogram data. Otherwise it is
+only when ingress is neither in SYNC nor in RUN, no context is in use, no claim is pending, no descriptor is being
+read, executed (a table load included) or written back, the DMA holds no histogram data, and no AXI write of the DMA
+is in flight (no AW or W beat is pending and every write burst issued has received its B response). Otherwise it is
 refused and DMA_STATUS.FLUSH_REFUSED is set, which stays set until the next accepted flush. A descriptor read ahead
 for a future claim does not refuse a flush, and it is forgotten. A flush may be accepted while the ring is halted.
 The result shows in the cycle after the flush request, which is two cycles after the access cycle of the CTRL
 write.
 
-Histogram data can be held with no context in use only after a halt, because a DUMP point aborted by the halt can
-release its context before the DMA has discarded the rest of its histograms. DMA_BUSY stays high until then, so
-firmware can wait for DMA_BUSY = 0 before it requests the flush.
+Histogram data or a write in flight can remain with no context in use only after a halt. A point aborted by the halt
+can release its context before the DMA has discarded the rest of its histograms (DUMP) and before the record and
+dump bursts already issued for it have sent their data and received their B responses. DMA_BUSY stays high until
+then, so firmware can wait for DMA_BUSY = 0 before it requests the flush.
 
 Registers
 ---------
@@ -909,8 +911,8 @@ HEALTH_STUCK   STUCK_POINTS = 0
 With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless ARM = 0, ingress is
 in IDLE, no context is in use and DMA_BUSY is 0. Writing them does not move DESC_HEAD or DESC_TAIL, so firmware
 changes them with the ring empty and then writes DESC_HEAD and requests RING_FLUSH to bring both indices below the
-new size. DMA_BUSY is high while a claim is pending, a descriptor is read, executed or waits for its write-back, or
-a point holds a descriptor.
+new size. DMA_BUSY is high while a claim is pending, a descriptor is read, executed or waits for its write-back, a
+point holds a descriptor, the DMA holds histogram data or an AXI write of the DMA is in flight.
 
 CAL_CTRL.FACTORY reads 1 from the write that requests a run until FACTORY_BUSY falls at its end. A write of
 FACTORY = 0 withdraws a request whose first point has not started, and FACTORY then reads 0. Once that point has

@@ -197,10 +197,12 @@ module lrp_dma
   assign restart  = clear_pend_r && !wb_busy && !rd_busy;
 
   // flush
+  logic wr_idle;
   logic flush_ok;
   logic flush_accept;
 
-  assign flush_ok = !i_running && ring_idle && !rd_busy && !wb_busy && ctx_all_free && dump_idle;
+  assign flush_ok = !i_running && ring_idle && !rd_busy && !wb_busy && ctx_all_free && dump_idle &&
+      wr_idle;
   assign flush_accept = i_flush_req && flush_ok;
 
   // write responses: a point is written at the later of its last record and its last dump burst
@@ -314,6 +316,7 @@ module lrp_dma
       .o_b_point_end    (b_point_end),
       .o_b_ctx          (b_ctx),
       .o_b_addr         (b_addr),
+      .o_wr_idle        (wr_idle),
       .o_awvalid        (o_awvalid),
       .i_awready        (i_awready),
       .o_awid           (o_awid),
@@ -540,7 +543,7 @@ module lrp_dma
   assign o_evt_drop = o_claim_drop;
   assign o_halted = halted_r;
   assign o_err_addr = err_addr_r;
-  assign o_busy = !ring_idle || rd_busy || wb_busy || ctx_claimed || !dump_idle;
+  assign o_busy = !ring_idle || rd_busy || wb_busy || ctx_claimed || !dump_idle || !wr_idle;
 
 `ifndef SYNTHESIS
   a_item_owner :

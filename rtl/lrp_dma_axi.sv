@@ -50,6 +50,7 @@ module lrp_dma_axi
     output logic                  o_b_point_end,
     output logic [     CTX_W-1:0] o_b_ctx,
     output logic [AXI_ADDR_W-1:0] o_b_addr,
+    output logic                  o_wr_idle,
     output logic                  o_awvalid,
     input  logic                  i_awready,
     output logic [  AXI_ID_W-1:0] o_awid,
@@ -163,8 +164,7 @@ module lrp_dma_axi
   logic bt_push;
   btrack_t bt_push_entry;
 
-  // The tracking entry is written into the free tail slot in every cycle, chosen without
-  // AWREADY, and only the push moves the tail. This keeps AWREADY off the entry registers.
+  // the free tail slot is written every cycle, without AWREADY, and only a push moves the tail
   always_comb begin
     bt_push_entry = '0;
     if (wb_ready && !i_halted) begin
@@ -413,6 +413,7 @@ module lrp_dma_axi
   assign o_b_point_end = bt_head.point_end;
   assign o_b_ctx = bt_head.ctx;
   assign o_b_addr = bt_head.addr;
+  assign o_wr_idle = bt_count_r == '0;
 
   // lint waiver: response ids and the OKAY/EXOKAY bit are not used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -454,6 +455,11 @@ module lrp_dma_axi
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       bt_count_r <= (BT_W + 1)'(WR_OUTSTANDING));
+
+  // a burst keeps its tracking entry from its AW until its B response
+  a_write_tracked :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_awvalid || o_wvalid || ws_busy_r |-> bt_count_r != '0);
 
   a_one_write_back :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_wb_issue |-> !wb_busy_r);

@@ -331,27 +331,31 @@ refused otherwise:
 * no context is held by the DMA (claimed, dropped or aborted point whose items are not all
   through, or whose write-back is not done);
 * the dump path is idle (no live dump point, no credited bin on its way, and no group, block,
-  dump burst or beat held).
+  dump burst or beat held);
+* no write is in flight on AXI (no AW or W beat is pending and every write burst issued has
+  received its B response).
 
 The cycle after the request shows ``o_flush_done`` with ``o_desc_tail`` and ``NEXT`` equal to
 ``i_desc_head``, or ``o_flush_refused``. A flush may be accepted while halted.
 
-Without a halt the last condition follows from the one before. A claimed dump point is written
-back, and its context released, only after the B response of its last dump burst, when every
-beat has left the dump path, and a dropped dump point is never live. A halt, however, releases a
-point whose items have all arrived at once, and an aborted point at its last item, while the
-blocks held for the point may still be read out and discarded and a dump burst already issued
-still sends its data. The flush waits for the dump path, so no buffer is handed back while
-histogram data for it is still held. An assertion at the end of lrp_dma checks that a busy dump
-path with every context free holds only data of a point aborted by a halt.
+Without a halt the last two conditions follow from the ones before. A claimed point is written
+back, and its context released, only after the B responses of its last record and its last dump
+burst, when every beat has left the dump path, and a dropped dump point is never live. A halt,
+however, releases a point whose items have all arrived at once, and an aborted point at its last
+item, while the blocks held for the point may still be read out and discarded and the record and
+dump bursts already issued still send their data and wait for their B responses. The flush waits
+for the dump path and for these writes, so no buffer is handed back while histogram data for it
+is still held or a write into it can still happen. An assertion at the end of lrp_dma checks that
+a busy dump path with every context free holds only data of a point aborted by a halt.
 
 Busy
 ----
 
 ``o_busy`` is high while a claim is pending, the descriptor engine is not idle, the
 write-back queue is not empty, a write-back is in flight, a claimed point is not yet
-written back, or the dump path holds data, credit or a live point. After a halt the dump path
-can keep ``o_busy`` high for a while after every context has been released (RING_FLUSH).
+written back, the dump path holds data, credit or a live point, or a write is in flight on AXI
+(RING_FLUSH). After a halt the dump path and the writes already issued can keep ``o_busy`` high
+for a while after every context has been released.
 
 Order at shared resources
 -------------------------

@@ -248,6 +248,9 @@ module tb_lrp_dma;
   int w_cur_len = 0;
   logic [1:0] b_q[$];
   int b_delay = 0;
+  bit b_hold = 0;
+  bit b_hold_err = 0;
+  bit w_hold = 0;
   int wr_outstanding = 0;
   int aw_count = 0;
 
@@ -305,7 +308,7 @@ module tb_lrp_dma;
         wr_outstanding--;
         void'(b_q.pop_front());
         b_delay = $urandom % 6;
-      end else if (!bvalid && b_q.size() != 0) begin
+      end else if (!bvalid && b_q.size() != 0 && !b_hold && !(b_hold_err && b_q[0][1])) begin
         if (b_delay > 0) begin
           b_delay--;
         end else if (!stall()) begin
@@ -314,7 +317,7 @@ module tb_lrp_dma;
         end
       end
       awready <= !stall();
-      wready  <= !stall();
+      wready  <= !stall() && !w_hold;
     end
   end
 
@@ -1497,6 +1500,93 @@ module tb_lrp_dma;
       publish_head();
       run_dump_point(0, d, DESC_OK, 1, 1, sc);
       wait_idle("dump point after the flush");
+    end
+
+    // point halted by an error on its record 61 after its last item: the halt releases its context
+    // while record 63 is still on the bus, and a flush is refused while a W beat of it is held and
+    // while its B response is outstanding
+    begin
+      logic [31:0] rec63;
+      int c_w;
+      int refused;
+      new_point_desc(d);
+      publish_head();
+      rec63 = d[0] + 32'd64 * 63;
+      err_lo = d[0] + 32'd64 * 61;
+      err_hi = err_lo;
+      b_hold_err = 1;
+      halts = evt_count_axi_err;
+      claim_point(0, d, DESC_OK, 0, c_w);
+      fork
+        send_point(c_w, 0);
+        begin
+          int k;
+          k = 0;
+          while (!(awvalid && awaddr == rec63) && k < 200000) begin
+            @(posedge i_clk);
+            k++;
+          end
+          w_hold = 1;
+        end
+      join
+      check(w_hold && !halted && evt_count_axi_err == halts, "record 63 issued before the halt");
+      running <= 1'b0;
+      release_ok[c_w] = 1'b1;
+      b_hold_err = 0;
+      n = 0;
+      while ((ctx_used != 0 || wr_outstanding != 1 || awvalid) && n < 1000) begin
+        @(posedge i_clk);
+        n++;
+      end
+      check(halted && evt_count_axi_err == halts + 1 && err_addr == err_lo, "halt on record 61");
+      check(ctx_used == 0 && wr_outstanding == 1 && wvalid,
+            "record 63 held in W after the release");
+      check(busy, "busy while a W beat is held");
+      pulse_flush();
+      @(posedge i_clk);
+      check(flush_refused && !flush_done, "flush refused while a W beat is held");
+      check(int'(desc_tail) == desc_fetch_idx, "refused flush leaves the tail");
+
+      b_hold = 1;
+      w_hold = 0;
+      n = 0;
+      while ((wvalid || b_q.size() == 0) && n < 1000) begin
+        @(posedge i_clk);
+        n++;
+      end
+      check(!wvalid && b_q.size() == 1 && wr_outstanding == 1,
+            "only the B response of record 63 outstanding");
+      check(busy, "busy while a B response is outstanding");
+      refused = 0;
+      flush_req <= 1'b1;
+      repeat (20) begin
+        @(posedge i_clk);
+        if (flush_refused) refused++;
+        check(!flush_done, "no flush accepted while the B response is held");
+      end
+      $display("halted record point: %0d flushes refused while its B response was held", refused);
+      check(refused >= 19, "flush refused while the B response is outstanding");
+      b_hold = 0;
+      n = 0;
+      do begin
+        @(posedge i_clk);
+        n++;
+        if (flush_done) check(wr_outstanding == 0, "flush accepted only after the B response");
+      end while (!flush_done && n < 2000);
+      flush_req <= 1'b0;
+      check(flush_done && !busy, "flush accepted once the B response has arrived");
+      check(desc_tail == head_model, "flush after the B response moves tail to head");
+      desc_fetch_idx = int'(head_model);
+      err_lo = 32'hffff_ffff;
+      err_hi = 32'h0;
+      pulse_clear();
+      repeat (3) @(posedge i_clk);
+      check(!halted, "halt cleared after the flush of the record point");
+      running <= 1'b1;
+      new_point_desc(d);
+      publish_head();
+      run_point(0, d, DESC_OK, 1);
+      wait_idle("point after the record flush");
     end
 
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
