@@ -8,6 +8,10 @@ receive channels. Channels 64 and 65 are reference channels, which see the outgo
 optical path and give the reference time of the point. The results of a point are written to memory as 64 records of
 64 bytes through a descriptor ring. Firmware controls the block through APB registers and one interrupt.
 
+Long-range zoom points range to 4.096 us of round trip (about 600 m) with the same 1,024 bins per channel. Their
+first shots build a coarse histogram of the whole range, and the remaining shots fill 2 ns bins only on the parts of
+the range in which the coarse histogram found returns.
+
 Times are given in TDC LSB (62.5 ps) or in 1/16 LSB (3.906 ps). A bin is 32 LSB, or 512 in 1/16 LSB. All multi-byte
 values in memory are little endian.
 
@@ -32,14 +36,16 @@ Data flow
 
 Ingress checks every event, frames the shots into points and pushes histogram updates into the FIFOs of ten banks
 (eight receive banks and two reference banks). Every bank has two buffers. While one point accumulates into one
-buffer, the buffer of the previous point is swept bin by bin and cleared. Each of eight processing lanes takes the
-bins of its bank, corrects pile-up, estimates background and threshold, filters the counts and holds echo
-candidates. The channel results are put into channel order, measured (centroid, signal count and width), calibrated
-against the reference time and the point's coefficients, formatted as records and written through the AXI master.
+buffer, the buffer of the previous point is swept bin by bin and cleared. In a zoom point the accumulating buffer is
+also read and cleared once in mid-point by the pick, which selects the parts of the range that the rest of the point
+accumulates. Each of eight processing lanes takes the bins of its bank, corrects pile-up, estimates background and
+threshold, filters the counts and holds echo candidates. The channel results are put into channel order, measured
+(centroid, signal count and width), calibrated against the reference time and the point's coefficients, formatted as
+records and written through the AXI master.
 
-Each point owns a context, which holds its configuration, temperature code, point number, buffer, factory bits and
-coefficient set. There are four contexts, so up to four points can be in flight at once (accumulating, closed,
-sweeping and draining). Everything a point produces depends only on its own context.
+Each point owns a context, which holds its configuration, temperature code, point number, buffer, factory bits,
+coefficient set and, in a zoom point, fine-shot count. There are four contexts, so up to four points can be in flight
+at once (accumulating, closed, sweeping and draining). Everything a point produces depends only on its own context.
 
 Clocking and reset
 ------------------
@@ -163,11 +169,12 @@ order 0 to 3 is the arrival order. The lanes are independent, so any subset can 
    =======  ========  =============================================================================
    Bits     Field     Meaning
    =======  ========  =============================================================================
-   [31]     flag1     the TDC dropped later events of this channel in this shot, informational only
+   [31]     flag1     the TDC dropped later events of this channel in this shot, informational only.
+                      Timestamp bit 15 instead while ZOOM_CFG.ENABLE is 1 (Long-range zoom points)
    [30]     flag0     TDC conversion error
    [29:22]  tag       shot tag
    [21:15]  channel   0 to 63 receive, 64 and 65 reference, 66 to 127 illegal
-   [14:5]   bin       timestamp bits [14:5], 2 ns bins 0 to 1,023
+   [14:5]   bin       timestamp bits [14:5], 2 ns bins 0 to 1,023, the time bin of a point without zoom
    [4:0]    residual  timestamp bits [4:0], 62.5 ps steps within the bin
    =======  ========  =============================================================================
 
@@ -223,29 +230,44 @@ the open shot and counts as one shot of the point. An event is checked against t
 marker of its own cycle.
 
 Every transferred event has exactly one outcome. The conditions are tested in the order of the table, and GATE_LO,
-GATE_HI and MODE are those of the point the event belongs to.
+GATE_HI and MODE are those of the point the event belongs to. In the table t is the time bin of the event. The
+phases, pages and fold bins of a zoom point are defined under Long-range zoom points.
 
 .. table:: Event outcomes
 
-   =====  ========================================  ========================================  ============  ==========
-   Order  Condition                                 Outcome                                   Counter       Point flag
-   =====  ========================================  ========================================  ============  ==========
+   =====  ========================================  ========================================  ==============  ==========
+   Order  Condition                                 Outcome                                   Counter         Point flag
+   =====  ========================================  ========================================  ==============  ==========
    1      disarmed: ingress in IDLE or SYNC         discarded                                 CNT_DISARMED
           outside the sync marker's cycle, or the
           cycle of a closing marker that starts
           no point
-   2      flag0 set                                 discarded                                 CNT_TDC_ERR   EVENT_ERR
-   3      channel above 65                          discarded                                 CNT_CHAN_ERR  EVENT_ERR
-   4      tag differs from the open tag             discarded                                 CNT_TAG_ERR   TAG_ERR
-   5      channel below 64 and bin > GATE_HI        discarded                                 CNT_GATED
-   6      channel below 64, bin < GATE_LO,          discarded                                 CNT_GATED
+   2      flag0 set                                 discarded                                 CNT_TDC_ERR     EVENT_ERR
+   3      channel above 65                          discarded                                 CNT_CHAN_ERR    EVENT_ERR
+   4      tag differs from the open tag             discarded                                 CNT_TAG_ERR     TAG_ERR
+   5      channel 64 or 65, zoom point, t > 1,023   discarded                                 CNT_GATED
+   6      channel below 64 and t > GATE_HI          discarded                                 CNT_GATED
+   7      channel below 64, t < GATE_LO,            discarded                                 CNT_GATED
           MULTI_EVENT
-   7      channel below 64, bin < GATE_LO,          accumulated into bin GATE_LO - 1 with     CNT_ACCEPTED
-          FIRST_PHOTON                              its residual
-   8      otherwise                                 accumulated                               CNT_ACCEPTED
-   =====  ========================================  ========================================  ============  ==========
+   8      channel below 64, zoom point, PICK        discarded (guard event)                   CNT_ZOOM_GUARD
+   9      channel below 64, zoom point, COARSE,     accumulated into the coarse fold bin      CNT_ACCEPTED
+          t < GATE_LO
+   10     channel below 64, zoom point, COARSE      accumulated into coarse bin t[10:5]       CNT_ACCEPTED
+   11     channel below 64, zoom point, FINE,       accumulated into the fold bin of the run  CNT_ACCEPTED
+          FIRST_PHOTON, t < GATE_LO or page of t    that holds the lowest selected page at
+          not selected, and a page at or above      or above the page of t
+          the page of t selected
+   12     channel below 64, zoom point, FINE,       accumulated into bin 128 s + t[6:0]       CNT_ACCEPTED
+          page of t selected
+   13     channel below 64, zoom point, FINE        discarded (out)                           CNT_ZOOM_OUT
+   14     channel below 64, t < GATE_LO,            accumulated into bin GATE_LO - 1          CNT_ACCEPTED
+          FIRST_PHOTON
+   15     otherwise                                 accumulated into bin t                    CNT_ACCEPTED
+   =====  ========================================  ========================================  ==============  ==========
 
-Flag1 alone has no effect. Reference channels are never gated. With GATE_LO = 0 rule 7 never applies.
+Every accumulated event adds its residual to its bin. Flag1 alone has no effect. Rules 5 and 8 to 13 apply only in
+zoom points, where rule 14 never applies. Reference channels are gated only by rule 5. With GATE_LO = 0 rules 9 and
+14 never apply.
 
 Points and contexts
 ~~~~~~~~~~~~~~~~~~~
@@ -260,19 +282,22 @@ context latches:
 * the value of ``i_temp_code`` in that cycle;
 * the point number, which counts points started since reset from 0;
 * the buffer index, which alternates between 0 and 1 from point to point across disarm and rearm;
-* the factory bits (Factory calibration).
+* the factory bits (Factory calibration);
+* ZOOM_CFG.ENABLE, which makes the point a zoom point.
 
 The point flags TAG_ERR, MARKER_ERR and EVENT_ERR collect the errors of the point's events and markers. They are
-complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points.
+complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points. At the close the
+context of a zoom point also takes the point's fine-shot count.
 
-A point can start only when its buffer is free and a context is free. A buffer is free from the cycle after the last
-clear of its sweep. A context is released in the cycle in which the DMA receives the B response of the point's
-descriptor write-back, discards the last record of a dropped or aborted point, or aborts a point whose records are
-all written. It is still in use in the two cycles after that cycle and free from the third, for the point start
-(decided in the cycle of the starting marker), STATUS, the lock of DMA_BASE and DMA_SIZE and the ring flush. The
-releases of one cycle take effect one per cycle, lowest context first, so a context released together with
-others, or while earlier releases wait, becomes free correspondingly later. The free context with the lowest
-number is taken.
+A point can start only when its buffer is free, a context is free and no pick is running (Long-range zoom points). In
+normal operation a pick has always ended by then, and the last condition only holds back points whose shots are much
+shorter than a pick. A buffer is free from the cycle after the last clear of its sweep. A context is released in the
+cycle in which the DMA receives the B response of the point's descriptor write-back, discards the last record of a
+dropped or aborted point, or aborts a point whose records are all written. It is still in use in the two cycles after
+that cycle and free from the third, for the point start (decided in the cycle of the starting marker), STATUS, the
+lock of DMA_BASE and DMA_SIZE, the ENABLE rule of ZOOM_CFG and the ring flush. The releases of one cycle take effect
+one per cycle, lowest context first, so a context released together with others, or while earlier releases wait,
+becomes free correspondingly later. The free context with the lowest number is taken.
 
 Backpressure
 ~~~~~~~~~~~~
@@ -285,15 +310,16 @@ cycle t:
   is at most 27. Every event transferred in cycle a whose channel (0 to 65, before any check or merge) maps to bank
   b counts from cycle a up to the cycle before its push. The entries pushed into bank b in cycle t count, and a
   fence counts in the two cycles before its push;
-* no marker that closed a point was accepted in cycle t, because the fence needs a cycle of its own;
+* no marker that closed a point or ended the COARSE phase of a zoom point was accepted in cycle t, because a fence
+  needs a cycle of its own;
 * ingress is not start-blocked. It is start-blocked when ARM(t) = 1, no start is possible, and either it is in SYNC
   after cycle t, or it is in RUN and the next accepted marker will close the point.
 
-During the last shot of a point ready therefore stays low until a buffer and a context are free. Each cycle in which
-ready is low because ingress was start-blocked in RUN in the cycle before counts once in CNT_OVERRUN and sets
-HEALTH_STATUS.OVERRUN. This includes the last low cycle, whose start-block has already ended. The first such cycle
-after a point start raises IRQ_OVERRUN. Start-blocking in SYNC is not an overrun. No accepted event
-is ever lost.
+During the last shot of a point ready therefore stays low until a buffer and a context are free and no pick is
+running. Each cycle in which ready is low because ingress was start-blocked in RUN in the cycle before counts once in
+CNT_OVERRUN and sets HEALTH_STATUS.OVERRUN. This includes the last low cycle, whose start-block has already ended.
+The first such cycle after a point start raises IRQ_OVERRUN. Start-blocking in SYNC is not an overrun. No accepted
+event is ever lost.
 
 The bank FIFO figures behind the rule are given under Histogram accumulation.
 
@@ -303,29 +329,162 @@ Histogram accumulation
 Receive channel c is held in bank ``c mod 8``, slot ``c / 8``. Channel 64 is held in bank 8 and channel 65 in bank
 9. A bin holds a 10-bit count, saturating at 1,023, and a 15-bit sum of the residuals of its counted hits.
 
-The accumulated events of one cycle that have the same channel and bin (after the fold of rule 7) are merged into
-one update of 1 to 4 hits, which keeps their residuals in lane order. For an update of h hits with residuals r0 to
-r(h-1) on a bin holding (cnt, rsum), let ``k = min(h, 1023 - cnt)``. The bin becomes
+The accumulated events of one cycle that have the same channel and bin (the bin given by rules 9 to 15) are merged
+into one update of 1 to 4 hits, which keeps their residuals in lane order. For an update of h hits with residuals r0
+to r(h-1) on a bin holding (cnt, rsum), let ``k = min(h, 1023 - cnt)``. The bin becomes
 ``(cnt + k, rsum + r0 + ... + r(k-1))``, and the other ``h - k`` hits count in CNT_SATURATED without adding their
 residuals. The hits are therefore applied in lane order while the count is below 1,023. Updates of one bin take
 effect in transfer order, so the final value of a bin equals the sequential application of its events in transfer
 order, lane order within a cycle.
 
-Each bank has a FIFO of 32 entries. The updates of one cycle for one bank are pushed in the lane order of their
-first events, and the events of cycle t are pushed in cycle t+3. For a marker that closes a point in cycle t, a
-fence entry is pushed into every bank FIFO in cycle t+3 and the updates of the events of cycle t follow in cycle
-t+4, so the fence lies between the last updates of the closing point and the first of the next. A bank takes one
-entry per cycle from its FIFO. An entry pushed into an empty FIFO of an idle bank is taken two cycles later. The
-bank skips a cycle when the entry at the head must read the sub-array (bin bits [1:0], same buffer) that the entry
-taken four cycles earlier writes in that cycle, unless the head entry's bin is still in the bank's pipeline, in
-which case it takes the pipeline value and never waits.
+Each bank has a FIFO of 32 entries. The updates of one cycle for one bank are pushed in the lane order of their first
+events, and the events of cycle t are pushed in cycle t+3. For a marker that closes a point in cycle t, a fence entry
+is pushed into every bank FIFO in cycle t+3 and the updates of the events of cycle t follow in cycle t+4, so the
+fence lies between the last updates of the closing point and the first of the next. For the coarse marker of a zoom
+point in cycle t, a coarse fence is pushed into each of the eight receive bank FIFOs in cycle t+3, and the updates of
+the events of cycle t follow in cycle t+4. A bank takes one entry per cycle from its FIFO. An entry pushed into an
+empty FIFO of an idle bank is taken two cycles later. The bank skips a cycle when the entry at the head must read the
+sub-array (bin bits [1:0], same buffer) that the entry taken four cycles earlier writes in that cycle, unless the
+head entry's bin is still in the bank's pipeline, in which case it takes the pipeline value and never waits.
 
 The sweep of a closed point starts when its fence has left every bank, the previous sweep has ended and the DMA has
-answered the point's claim (Ring and claims). Points are swept in the order in which they closed. The sweep reads
-slots 0 to 7 and within a slot bins 0 to 1,023 of the eight receive banks in lockstep, 8,192 bins, and the two
-reference banks with the bins of slot 0. Every bin is cleared as it is swept, and the buffer is free from the cycle
-after the last clear. Bin 0 of a slot is read only when the lanes have room for a new channel, and in DUMP mode each
-bin only when the dump path has room, so the sweep may pause but never loses a bin.
+answered the point's claim (Ring and claims). In a zoom point the close fence leaves the receive banks only after the
+pick has ended. Points are swept in the order in which they closed. The sweep reads slots 0 to 7 and within a slot
+bins 0 to 1,023 of the eight receive banks in lockstep, 8,192 bins, and the two reference banks with the bins of slot
+0. Every bin is cleared as it is swept, and the buffer is free from the cycle after the last clear. Bin 0 of a slot
+is read only when the lanes have room for a new channel, and in DUMP mode each bin only when the dump path has room,
+so the sweep may pause but never loses a bin.
+
+Long-range zoom points
+----------------------
+
+A zoom point is a point that starts while ZOOM_CFG.ENABLE is 1. It ranges over 4.096 us of round trip with the
+1,024 bins of its buffer. The first COARSE_SHOTS shots accumulate a coarse histogram of 64 bins of 64 ns for every
+receive channel. The pick then reads the coarse histograms and selects for each channel up to eight pages of 256 ns
+around its strongest coarse returns. The remaining shots accumulate bins of 2 ns on the selected pages only, and
+the point is processed from these bins. Reference channels are not zoomed. Rules that this section and the
+sentences marked for zoom points elsewhere do not change hold for zoom points as for every point.
+
+Time bins and gates
+~~~~~~~~~~~~~~~~~~~
+
+While ENABLE is 1, bit 31 of the event word is timestamp bit 15 instead of flag1. The time bin of an event is
+ts[15:5] (0 to 2,047) in a zoom point and ts[14:5] (0 to 1,023) in other points, and its residual is ts[4:0] in
+both. GATE_LO and GATE_HI are time bins of 11 bits. In a point without zoom a gate value above 1,023 acts as 1,023,
+so any GATE_HI from 1,023 to 2,047 passes every event there. The reset value of GATE_HI ends the gate at time bin
+1,023 in zoom points too, and firmware sets GATE_HI to 2,047 for the full range.
+
+A reference event of a zoom point is accumulated at its time bin in every phase when that bin is at most 1,023, and
+gated otherwise (rule 5). The reference time, the reference monitor and the reference histograms in DUMP mode are
+those of a point without zoom.
+
+The TDC die changes the meaning of bit 31 with its own long-range mode. ENABLE can therefore change only while
+acquisition is stopped and no point is in flight (Registers), and firmware switches the die in the same interval.
+
+Phases
+~~~~~~
+
+With C the COARSE_SHOTS of the point, the coarse marker is the marker of shot C, accepted in cycle t_c. The guard
+marker is the first marker of the point accepted in cycle t_c + PICK_CYCLES or later, with PICK_CYCLES = 1,024, and
+m is the number of the shot that it closes. The shots of a zoom point fall into three phases.
+
+.. table:: Phases of a zoom point
+
+   ======  ==============  ===========================================================================
+   Phase   Shots           Receive events that rules 6 and 7 pass
+   ======  ==============  ===========================================================================
+   COARSE  1 to C          accumulated into the coarse histogram (rules 9 and 10)
+   PICK    C + 1 to m      guard events, discarded and counted in CNT_ZOOM_GUARD (rule 8)
+   FINE    m + 1 to SHOTS  mapped through the channel's page mask, or counted out (rules 11 to 13)
+   ======  ==============  ===========================================================================
+
+The events of a marker's cycle belong to the shot after it, so the events of cycle t_c are guard events and those
+of the guard marker's cycle are fine events. The phases therefore change only between whole shots. The fine-shot
+count of the point is N_f = SHOTS - m. When the point closes before a guard marker is accepted, or the guard marker
+is the closing marker, the FINE phase is empty and N_f = 0. Such a point is a ZOOM_SHORT point. It closes, is
+processed and is written like every other point, none of its receive channels has an echo, and its records carry
+the ZOOM_SHORT flag. N_f is known at the close and kept in the point's context. COARSE_SHOTS is at most SHOTS / 2,
+so the coarse marker never closes its point.
+
+When the markers of a point are at least PICK_CYCLES apart, the guard marker is the marker of shot C + 1. The point
+then has exactly one guard shot and N_f = SHOTS - C - 1.
+
+Coarse histogram and pick
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the COARSE phase a receive event with time bin t is accumulated into coarse bin k = t[10:5] (timestamp bits
+[15:10]), which is held at bin k + 1 of the channel. In FIRST_PHOTON mode an event below GATE_LO is accumulated into
+the coarse fold bin, bin 0 of the channel, so the coarse bins hold only events in the gate. Coarse bins saturate
+like every bin.
+
+For the coarse marker, ingress pushes a coarse fence into the FIFO of each receive bank (Histogram accumulation).
+Once the coarse fence has left all eight receive banks, the pick sweep reads bins 0 to 64 of slots 0 to 7 of the
+point's buffer in the eight receive banks in lockstep, 520 cycles, and clears every bin as the processing sweep
+does. The pick sweep never pauses. It runs beside the processing sweep of the other buffer, in DUMP mode too, and
+neither sweep delays the other. A receive bank takes no entry behind the coarse fence until the pick has ended. The
+pick ends when it has written the page masks of all 64 receive channels, at the latest in cycle
+t_c + PICK_CYCLES - 1, and it runs from the cycle after the coarse marker until then.
+
+The pick shows at the ports only through its results. These are the page masks, which decide the outcome of every
+fine event and are written out in DUMP mode (Point buffer), and two bits per receive channel that the point keeps:
+coarse saturation, set when a coarse bin or the coarse fold bin has count 1,023 (SATURATED), and the coarse stuck
+condition (Health monitor). The coarse histogram itself is neither processed nor dumped.
+
+For a receive channel, h(k) is the count of coarse bin k (0 to 63) and h_f the count of the coarse fold bin, which is
+0 in MULTI_EVENT mode. Coarse bin k is a candidate when all of these hold:
+
+* ``h(k) >= MIN_COUNT`` and ``h(k) >= 1``;
+* ``h(k) >= h(k-1)`` for k > 0, and ``h(k) > h(k+1)`` for k < 63;
+* in FIRST_PHOTON mode, ``D(k) > 0`` with ``D(k) = N_c - S(k)``, where N_c = COARSE_SHOTS and S(k) is h_f plus the
+  counts of coarse bins 0 to k-1.
+
+The coarse fold bin is never a candidate and is not a neighbour of coarse bin 0. In MULTI_EVENT mode a candidate
+with a larger count ranks higher. In FIRST_PHOTON mode, with ``h'(k) = min(h(k), D(k))``, candidate a ranks higher
+than candidate b when ``h'(a) D(b) > h'(b) D(a)``. This is the order of the Coates-corrected coarse counts, in
+which a bin with h >= D counts as saturated, so a far surface under pile-up is not outranked by the near slope.
+Both products are at most 2^14, because D is at most N_c. Of two candidates of equal rank the earlier coarse bin
+ranks higher. The eight highest-ranked candidates are kept, or all of them when there are fewer.
+
+Page j covers time bins 128 j to 128 j + 127 (j = 0 to 15), which are coarse bins 4 j to 4 j + 3. The page mask of
+a channel has bit j set when page j is selected, and it starts empty. The kept candidates are taken in rank order.
+The candidate at coarse bin k needs page q = k / 4 (rounded down), page q - 1 as well when k mod 4 = 0 and q > 0,
+and page q + 1 as well when k mod 4 = 3 and q < 15, so that it has at least one coarse bin of margin on both sides.
+When the mask with the needed pages added has at most eight bits set, the pages are added. Otherwise the candidate
+is skipped and the next one is taken. A candidate whose pages are all selected already thus adds nothing and is
+never skipped. A candidate needs at most two pages, so the four highest-ranked candidates are always placed. A
+channel without a candidate selects no page.
+
+The masks are held for each buffer, so the pick of one point never changes the masks that ingress or the processing
+of another point reads. In a ZOOM_SHORT point every mask counts as empty for processing and in the mask block.
+
+Fine accumulation
+~~~~~~~~~~~~~~~~~
+
+With n the number of selected pages of a channel, segment s of the channel (bins 128 s to 128 s + 127) holds the
+s-th lowest selected page for s < n and is unused for s >= n. Bin 128 s + o of a used segment whose page is q has
+time bin 128 q + o, so the buffer order of the bins is their time order. A used segment s > 0 continues its
+predecessor when its page is one above the page of segment s - 1. A run is a longest sequence of used segments in
+which every segment after the first continues its predecessor. The fold bin of a run is bin 0 of its first segment.
+
+In the FINE phase a receive event with time bin t lies on page p = t[10:7]. An event in the gate on a selected page
+is accumulated into bin 128 s + t[6:0], where s is the number of selected pages below p. In FIRST_PHOTON mode an
+event below GATE_LO, or on a page that is not selected, is accumulated into the fold bin of the run that holds the
+lowest selected page at or above p, when there is one, because the running sum of the pile-up correction needs every
+earlier detection of the shot. A fine event that is neither mapped nor folded is discarded and counted in
+CNT_ZOOM_OUT. This is the case for an event on a page that is not selected in MULTI_EVENT mode, for an event above
+the highest selected page, and for every fine event of a channel without a selected page. In MULTI_EVENT mode an
+event below GATE_LO is gated as in every point. A fold bin also takes the events of its own time bin, and bin 0 of
+a segment that continues its predecessor is an ordinary bin.
+
+Timing for firmware
+~~~~~~~~~~~~~~~~~~~
+
+The shot period of zoom points must exceed 4.1 us, so that every return out to 4.096 us is timed in its own shot.
+The block does not check this, and an event belongs to the shot in which the TDC die reports it. At such a period
+the markers are more than PICK_CYCLES apart and every point has one guard shot. With COARSE_SHOTS = 8, a 600 m point
+of 32 shots at 200 kHz has 8 coarse, 1 guard and 23 fine shots and takes 160 us. At 32 shots and four echoes the
+records of a zoom point are in memory about 21 us after its last shot is fired, within the 25 us target, because
+the window of the last shot grows to 4.1 us while the sweep still takes 8,192 cycles from the close.
 
 Processing
 ----------
@@ -337,6 +496,12 @@ result, with no echo when none passes, and the results are put back into channel
 A bin is valid when it lies in [GATE_LO, GATE_HI] and is not a floor bin (below). Bins outside 0 to 1,023 are
 invalid. In FIRST_PHOTON mode the fold bin GATE_LO - 1 is therefore invalid, but its count still enters the running
 sum of the pile-up correction.
+
+In a zoom point the sweep keeps its order and length, and each bin of a used segment has the time bin given under
+Fine accumulation. A bin is valid when its segment is used, its time bin lies in [GATE_LO, GATE_HI], it is not a
+floor bin and, in FIRST_PHOTON mode, it is not the fold bin of a run. The bins of unused segments hold zero, are
+invalid and are never floor bins. Peak positions are time bins (0 to 2,047), so echo times and ranges are absolute,
+and the near test, the ties and the echo order below compare time bins.
 
 .. table:: Number formats
 
@@ -358,9 +523,9 @@ Every bin gets two corrected counts. The working count c is used by background, 
 The fine count cf (unsigned 20 bits, 8 fractional bits, 1/256 count) is used only by the centroid, signal and width.
 
 In MULTI_EVENT mode, and in FIRST_PHOTON mode with PILEUP = NONE, ``c = 16 h`` and ``cf = 256 h``. In FIRST_PHOTON
-mode with PILEUP = COATES the Coates estimate ``-N ln(1 - h / (N - S))`` is formed, with N = SHOTS and S the sum of h
-over bins 0 to b-1 of the channel (every bin, valid or not). With D = N - S as a signed value, the cases are tested
-in order:
+mode with PILEUP = COATES the Coates estimate ``-N ln(1 - h / (N - S))`` is formed, with N = SHOTS (N_f in a zoom
+point) and S the sum of h over bins 0 to b-1 of the channel (every bin, valid or not). With D = N - S as a signed
+value, the cases are tested in order:
 
 =========  ==================  ==================  ==========
 Case       c                   cf                  PILEUP_SAT
@@ -391,8 +556,10 @@ Background and threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The channel is split into 16 blocks of bins [64 j, 64 j + 63]. Block j is included when ``64 j >= GATE_LO``,
-``64 j + 63 <= GATE_HI`` and none of its bins is a floor bin. B is the smallest sum of c over an included block.
-With no block included, B = 0 and the channel has NO_BG. The threshold is
+``64 j + 63 <= GATE_HI`` and none of its bins is a floor bin. B is the smallest sum of c over an included block. With
+no block included, B = 0 and the channel has NO_BG. In a zoom point block j is included when all its 64 bins are
+valid, which leaves out the blocks of unused segments and, in FIRST_PHOTON mode, the first block of every run. The
+threshold is
 
 * ``q = floor(sqrt(1024 B))``,
 * ``T = B + floor(K q / 16)``, with K the Q4.4 field DET_CFG.K.
@@ -404,7 +571,8 @@ With c'(x) = c(x) for a valid bin and 0 otherwise, the filter output of bin b is
 ``f(b) = sum over k = 0..7 of TAP_k c'(b + k - 3)``. The taps are unsigned bytes (DET_TAPS0 and DET_TAPS1) and
 TAPSUM is their sum. A valid bin b is a local maximum when ``f(b) > 0``, ``f(b) >= f(b-1)`` and ``f(b) > f(b+1)``,
 where the condition on an invalid neighbour holds. A channel without signal, or with TAPSUM = 0, therefore has no
-maximum.
+maximum. In a zoom point a bin in another run than b counts as invalid for f(b), for the maximum test of b and for
+the window of b, so each run is searched as if it were the whole channel.
 
 The candidate list holds up to eight entries (p, f) and is empty at the start of each channel. Local maxima are
 offered in ascending bin order. A held entry (p_h, f_h) is near a new maximum (p, f) when
@@ -426,8 +594,8 @@ At the end of the channel an entry passes when ``64 f >= T TAPSUM``. Passing ent
 each other, because of the capture rule, so no merge is left to do. The n = min(passing, ECHOES) entries with the
 largest f are kept, on a tie the earlier bin first, and they are measured in ascending bin order.
 
-A channel has the SATURATED flag when any of its bins, valid or not, has h = 1,023, and PILEUP_SAT when any bin has
-a saturated c.
+A channel has the SATURATED flag when any of its bins, valid or not, has h = 1,023, or in a zoom point when the pick
+found a coarse bin or the coarse fold bin of the channel at 1,023. It has PILEUP_SAT when any bin has a saturated c.
 
 Centroid, signal and width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,7 +623,7 @@ echo with S0 <= 0 is dropped. It takes no echo slot in the record and sets ECHO_
 
 * ``j = max(0, bits(S0) - 22)``, where bits(S0) is the bit length of S0, so j is 0 to 3,
 * ``z = sgn(S1x2) floor((floor(8 |S1x2| / 2^j) + floor(S0_j / 2)) / S0_j)`` with ``S0_j = floor(S0 / 2^j)``,
-* ``time16 = 512 p + z``, clamped to [0, 2^20 - 1],
+* ``time16 = 512 p + z``, clamped to [0, 2^20 - 1], or to [0, 2^21 - 1] in a zoom point,
 * ``sig = floor(S0 / 1024)``, saturated to 65535.
 
 z is 8 S1x2 / S0 rounded half away from zero, with both operands first cut so that the divisor fits 22 bits. For
@@ -573,12 +741,12 @@ TRACK_SHIFT. A point with DRIFT sets the flag in all its records and raises IRQ_
 Range
 ~~~~~
 
-The walk argument is the signal per shot in 1/16 count, ``u = floor(16 sig / SHOTS)``, with index
-``j = u >> WALK_SHIFT`` and weight ``w = u mod 2^WALK_SHIFT``. For j >= 31 the walk is ``16 walk[31]``. Otherwise
-``walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT)`` in 1/256 LSB. With the channel's offset_i
-and g_i:
+The walk argument is the signal per shot in 1/16 count, ``u = floor(16 sig / N)`` with N = SHOTS (N_f in a zoom
+point), with index ``j = u >> WALK_SHIFT`` and weight ``w = u mod 2^WALK_SHIFT``. For j >= 31 the walk is
+``16 walk[31]``. Otherwise ``walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT)`` in 1/256 LSB.
+With the channel's offset_i and g_i:
 
-* ``dt = time16 - t_use``, saturated to [-2^20, 2^20 - 1],
+* ``dt = time16 - t_use``, saturated to [-2^20, 2^20 - 1], or to [-2^21, 2^21 - 1] in a zoom point,
 * ``X = 16 dt + floor(g_i dt / 2^19) - offset_i - walk_i`` (1/256 LSB),
 * ``range16 = floor((X + 8) / 16)``.
 
@@ -670,7 +838,8 @@ checks are made in the order below, and the first that fails gives the code.
    POINT     type is neither 1 nor 2                   WRONG_TYPE
    POINT     ``w0[5:0] != 0``                          MISALIGNED
    POINT     ``w1 < 4096``, or ``w1 < 274432`` for a   SHORT
-             DUMP point
+             DUMP point, or ``w1 < 274560`` for a
+             DUMP zoom point
    TABLE     ``w0[3:0] != 0``                          MISALIGNED
    TABLE     ``w1 < 4288``                             SHORT
    TABLE     CAL_CTRL.FACTORY reads 1 when the TABLE   CAL_BUSY
@@ -722,7 +891,7 @@ bytes 16k to 16k+15 of the record, byte 0 in ``o_wdata[7:0]``.
    10..11          BG           ``floor(B / 64)`` (1/16 count per bin), which fits 16 bits
    12              REF_MISSING  missing reference pulses of the point, saturated at 255
    13              REF_DOUBLE   double reference pulses of the point, saturated at 255
-   14..15                       0
+   14..15          FINE_SHOTS   fine-shot count N_f of a zoom point, 0 in other points
    16+12i..19+12i  RANGE        echo i, range16, signed
    20+12i..23+12i  TIME         echo i, time16, zero extended
    24+12i..25+12i  SIGNAL       echo i, sig
@@ -749,7 +918,8 @@ Echoes fill slots 0 to ECHO_COUNT-1 in ascending order of their peak bins, and t
    10      PILEUP_SAT    a bin of the channel had h >= N - S in the Coates correction
    11      FLOOR_HIT     the channel had a floor bin
    12      FACTORY       the point belongs to a factory run
-   15..13                0
+   13      ZOOM_SHORT    the zoom point had no fine shot
+   15..14                0
    ======  ============  ============================================================
 
 In DUMP mode the histogram of channel ch (0 to 65) follows at ``w0 + 4096 + 4096 ch``, one 32-bit word per bin in
@@ -760,6 +930,12 @@ block, channels 8 s to 8 s + 7 and then 64 and 65 in slot 0). A block that would
 happens when ``w0[7:6] != 0`` and ``(w0[11:8] + n) mod 16 = 15``, is split into ``16 - 4 w0[7:6]`` beats at its
 address and ``4 w0[7:6]`` beats at the boundary. A DUMP sweep issues a bin only when the dump path has room, so it
 takes about twice as long as a sweep without dump when the bus does not stall.
+
+In a zoom point the receive histograms hold the bins of the buffer, segment by segment, and a mask block of 128 bytes
+follows the histograms at ``w0 + 274432``. Bytes 2c and 2c + 1 of the block hold the page mask of receive channel c,
+bit j set when page j is selected, and a ZOOM_SHORT point writes empty masks. The block is the first dump burst of
+the point, 8 beats long, and is split into 4 beats at its address and 4 beats at the 4 KB boundary when
+``w0[11:6] = 63``.
 
 Table image
 ~~~~~~~~~~~
@@ -846,7 +1022,7 @@ at the next point start (Points and contexts). A locked register is read-write w
                                         buffers [13:12] (one bit per buffer)
    0x010         FRAME_CFG      shadow  SHOTS [8:0] (32), MODE [12] (0, 0 MULTI_EVENT, 1 FIRST_PHOTON), PILEUP [13]
                                         (0, 0 NONE, 1 COATES), DUMP [14] (0), ECHOES [18:16] (4)
-   0x014         FRAME_GATE     shadow  GATE_LO [9:0] (0), GATE_HI [25:16] (1023)
+   0x014         FRAME_GATE     shadow  GATE_LO [10:0] (0), GATE_HI [26:16] (1023), time bins
    0x018         DET_TAPS0      shadow  TAP_k in [8k+7:8k] for k = 0 to 3 (TAP_3 = 1, the others 0)
    0x01C         DET_TAPS1      shadow  TAP_(4+k) in [8k+7:8k] for k = 0 to 3 (0)
    0x020         DET_CFG        shadow  K [7:0] (0x50, Q4.4), PULSE_WIDTH [11:8] (2), WINDOW [13:12] (2)
@@ -862,6 +1038,8 @@ at the next point start (Points and contexts). A locked register is read-write w
    0x044         TEMP_STATUS    RO      ``i_temp_code`` of the previous cycle [11:0] (0 in cycle 0), temperature code
                                         of the last started point [27:16] (0)
    0x048         CAL_STATUS     RO      FACTORY_BUSY [0], SHADOW_READY [1], FACTORY_ERR [2] (0)
+   0x04C         ZOOM_CFG       RW      ENABLE [0] (0), not shadowed. COARSE_SHOTS [15:8] (8) and MIN_COUNT [25:16]
+                                        (4), shadowed
    0x050         DMA_BASE       locked  BASE [31:4] (0), ring base address
    0x054         DMA_SIZE       locked  SIZE [15:0] (0), descriptors in the ring, 0 turns the ring off
    0x058         DESC_HEAD      RW      HEAD [15:0] (0)
@@ -871,7 +1049,7 @@ at the next point start (Points and contexts). A locked register is read-write w
    0x068         DMA_ERR_ADDR   RO      start address of the failing burst (0)
    0x070         INT_STATUS     W1C     interrupt bits [9:0] (0)
    0x074         INT_ENABLE     RW      enable bits [9:0] (0)
-   0x080..0x0B0  counters       RO      32 bits saturating (0), listed below
+   0x080..0x0B8  counters       RO      32 bits saturating (0), listed below
    0x0BC         CNT_CLEAR      WO      a write with bit 0 = 1 clears every counter and DROP_COUNT, reads 0
    0x0C0         HEALTH_CFG     RW      RATE_HI [15:0] (0xFFFF), RATE_LO [31:16] (0)
    0x0C4         HEALTH_SAT     RW      SAT_THR [15:0] (0xFFFF)
@@ -893,7 +1071,8 @@ A write is refused with PSLVERR in these cases, besides a write to a read-only r
 =============  ================================================================================================
 Register       Refused write
 =============  ================================================================================================
-FRAME_CFG      SHOTS outside 8 to 256, ECHOES outside 1 to 4, or PILEUP = COATES with MODE = MULTI_EVENT
+FRAME_CFG      SHOTS outside 8 to 256, ECHOES outside 1 to 4, PILEUP = COATES with MODE = MULTI_EVENT, or
+               SHOTS < 2 COARSE_SHOTS while ZOOM_CFG.ENABLE = 1
 FRAME_GATE     GATE_LO > GATE_HI
 DET_CFG        PULSE_WIDTH = 0 or WINDOW = 0
 REF_WIN        REF_LO > REF_HI
@@ -901,6 +1080,8 @@ PILEUP_CFG     NS_FLOOR > 256
 CAL_CTRL       TRACK_SHIFT > 12
 CAL_SHOTS      a value below 8
 TEMP_CFG       T_SHIFT > 8
+ZOOM_CFG       COARSE_SHOTS < 4, 2 COARSE_SHOTS > FRAME_CFG.SHOTS, or a change of ENABLE unless CTRL.ARM = 0,
+               ingress is in IDLE and no context is in use
 DMA_BASE       any write while locked
 DMA_SIZE       SIZE = 1, or any write while locked
 DESC_HEAD      HEAD >= DMA_SIZE
@@ -920,24 +1101,33 @@ started, a write of 0 has no effect on the run, and a write of 1 while FACTORY r
 FACTORY_ERR is cleared when the next run begins.
 STATUS.SHADOW_READY and CAL_STATUS.SHADOW_READY are the same bit, as are the two FACTORY_BUSY bits.
 
+ZOOM_CFG.ENABLE is not shadowed, but its write rule keeps it constant from the arming of acquisition until the last
+point has been written back or dropped, so every point in flight has the same value. CTRL.ARM = 0, STATUS.RUNNING = 0
+and no context in use show that it may be changed. COARSE_SHOTS is checked against FRAME_CFG.SHOTS as it reads back
+in the access cycle, and a FRAME_CFG write against ZOOM_CFG likewise. Both are latched in the same point start cycle,
+so every zoom point has 4 <= COARSE_SHOTS <= SHOTS / 2. A point without zoom does not use COARSE_SHOTS and
+MIN_COUNT.
+
 .. table:: Counters
 
    ======  ===================  ==================================================
    Offset  Name                 Counts
    ======  ===================  ==================================================
-   0x080   CNT_ACCEPTED         events accumulated (rules 7 and 8)
+   0x080   CNT_ACCEPTED         events accumulated (rules 9 to 12, 14 and 15)
    0x084   CNT_TAG_ERR          events with a tag error
    0x088   CNT_CHAN_ERR         events with a channel above 65
    0x08C   CNT_TDC_ERR          events with flag0
-   0x090   CNT_GATED            events outside the gate and discarded
+   0x090   CNT_GATED            events outside the gate and discarded (rules 5 to 7)
    0x094   CNT_DISARMED         events discarded while disarmed
    0x098   CNT_SATURATED        hits not added because their bin was full
    0x09C   CNT_MARKER_ERR       markers with a tag out of sequence
    0x0A0   CNT_MARKER_DISARMED  markers while disarmed, sync markers included
-   0x0A4   CNT_OVERRUN          cycles with ready held low for a buffer or context
+   0x0A4   CNT_OVERRUN          cycles with ready held low for a buffer, a context or a pick
    0x0A8   CNT_POINTS           points closed
    0x0AC   CNT_REF_MISSING      missing reference pulses
    0x0B0   CNT_REF_DOUBLE       double reference pulses
+   0x0B4   CNT_ZOOM_GUARD       guard events of zoom points (rule 8)
+   0x0B8   CNT_ZOOM_OUT         fine events counted out (rule 13)
    ======  ===================  ==================================================
 
 Counters are updated a fixed number of cycles after their events. An event transferred in cycle t, and a point
@@ -982,7 +1172,8 @@ The monitor counts, per point and in 16 bits saturating, the accumulated events 
 saturated hits of the point (every hit counted in CNT_SATURATED, reference channels included). At the point close the channel counts are compared with RATE_HI and RATE_LO as they
 stand in the cycle after the close. The saturated count is compared with SAT_THR when the point's fence has left
 every bank, because a bank reports a saturated hit only when it writes the bin. Both comparisons use exactly the
-events and hits of the point.
+events and hits of the point. In a zoom point the count of a receive channel takes every event of rules 8 to 13
+(accumulated, guard or out), so it covers every shot of the point as in a point without zoom.
 
 .. table:: HEALTH_STATUS
 
@@ -1014,6 +1205,11 @@ channels of a slot in one cycle, and among the checks of one cycle STUCK_CHAN ta
 is left in the map. The checks of a point are therefore complete before the write-back of its descriptor is issued,
 and the next point's checks may follow soon after.
 
+In a zoom point T and M are taken from the coarse histogram, because a channel without a selected page has an empty
+fine histogram. T is the sum of the 64 coarse bins and the coarse fold bin, and M is the largest coarse bin. The pick
+decides the condition with STUCK_MIN as it stands during the pick, and the check acts at the end of the channel's
+sweep as in every point.
+
 Errors
 ------
 
@@ -1029,9 +1225,13 @@ marker tag out of sequence                   closes the shot, tag resynchronised
                                                                                    IRQ_EVENT_ERR
 event or marker while disarmed               discarded                             CNT_DISARMED, CNT_MARKER_DISARMED
 receive event outside the gate               discarded, or folded (FIRST_PHOTON)   CNT_GATED
+zoom reference event above time bin 1,023    discarded                             CNT_GATED
+receive event of a guard shot                discarded                             CNT_ZOOM_GUARD
+fine event on no selected page or fold bin   discarded                             CNT_ZOOM_OUT
+zoom point without a fine shot               no receive echo                       ZOOM_SHORT
 hit into a full bin                          not added                             CNT_SATURATED, SATURATED,
                                                                                    HEALTH_STATUS.SATURATION
-no buffer or context for the next point      ready low from the last shot on       CNT_OVERRUN, IRQ_OVERRUN,
+no buffer or context, or a running pick      ready low from the last shot on       CNT_OVERRUN, IRQ_OVERRUN,
                                                                                    HEALTH_STATUS.OVERRUN
 Coates bin with h >= N - S                   c = 65535                             PILEUP_SAT
 Coates bin with N - S < NS_FLOOR             bin invalid for detection             FLOOR_HIT
@@ -1130,4 +1330,29 @@ HEALTH_STATUS bit    its event and a W1C write           the bit stays set
 counter, DROP_COUNT  an increment and CNT_CLEAR          the counter holds the increment
 shot                 a reference event and the marker    the event belongs to the next shot
 health counts        an event and the point close        the event counts towards the next point
+zoom phase           a receive event and the coarse or   the event belongs to the next shot, so to the next phase
+                     guard marker
+pick                 the close of its point              the point closes normally, and its close fence leaves the
+                                                         receive banks after the pick has ended, so its sweep
+                                                         follows the pick. Without a guard marker before the close
+                                                         the point is a ZOOM_SHORT point
+pick                 the start of the next point         the start waits until the pick has ended, with ready held
+                                                         low as for a missing buffer
+pick                 a clear of CTRL.ARM                 the clear acts at the close as in every point, and the pick
+                                                         runs to its end
+pick                 a reset                             the reset ends the pick with every point in flight
+pick sweep           a processing sweep of the other     both run on their own buffers at their own pace, and
+                     buffer, DUMP mode included          neither delays the other
+page masks           the pick of one buffer, and         each buffer has its own masks, so they never meet
+                     ingress or processing of the other
+zoom point           a table load or a factory run       as in every point, the point uses its own coefficient set
+                                                         and N_f in its walk index. A ZOOM_SHORT point of a factory
+                                                         run counts in N but adds to no receive channel's sum
+ZOOM_CFG.ENABLE      a change while ARM is set, ingress  the write is refused with PSLVERR and changes no field
+                     runs or a context is in use
+ZOOM_CFG             a write of COARSE_SHOTS or          a write whose access cycle is the point start cycle belongs
+                     MIN_COUNT and a point start         to the next point, like every shadowed field
+FRAME_CFG, ZOOM_CFG  writes of SHOTS and COARSE_SHOTS    each write is checked against the other register as it
+                                                         reads in the access cycle, so the pair that a point latches
+                                                         is always legal
 ===================  ==================================  ===========================================================

@@ -20,6 +20,7 @@
 #define LRP_TEMP_CFG                0x040u
 #define LRP_TEMP_STATUS             0x044u
 #define LRP_CAL_STATUS              0x048u
+#define LRP_ZOOM_CFG                0x04Cu
 #define LRP_DMA_BASE                0x050u
 #define LRP_DMA_SIZE                0x054u
 #define LRP_DESC_HEAD               0x058u
@@ -42,6 +43,8 @@
 #define LRP_CNT_POINTS              0x0A8u
 #define LRP_CNT_REF_MISSING         0x0ACu
 #define LRP_CNT_REF_DOUBLE          0x0B0u
+#define LRP_CNT_ZOOM_GUARD          0x0B4u
+#define LRP_CNT_ZOOM_OUT            0x0B8u
 #define LRP_CNT_CLEAR               0x0BCu
 #define LRP_HEALTH_CFG              0x0C0u
 #define LRP_HEALTH_SAT              0x0C4u
@@ -102,11 +105,11 @@
 #define LRP_PILEUP_NONE             0u
 #define LRP_PILEUP_COATES           1u
 
-/* FRAME_GATE (shadowed) */
+/* FRAME_GATE (shadowed), time bins */
 #define LRP_FRAME_GATE_LO_SHIFT     0u
-#define LRP_FRAME_GATE_LO_MASK      0x000003FFu
+#define LRP_FRAME_GATE_LO_MASK      0x000007FFu
 #define LRP_FRAME_GATE_HI_SHIFT     16u
-#define LRP_FRAME_GATE_HI_MASK      0x03FF0000u
+#define LRP_FRAME_GATE_HI_MASK      0x07FF0000u
 
 /* DET_TAPS0/1 (shadowed): tap k in byte k % 4 */
 #define LRP_DET_TAP_SHIFT(k)        (8u * ((k) % 4u))
@@ -165,6 +168,17 @@
 #define LRP_CAL_STATUS_SHADOW_READY_MASK  0x00000002u
 #define LRP_CAL_STATUS_FACTORY_ERR_SHIFT  2u
 #define LRP_CAL_STATUS_FACTORY_ERR_MASK   0x00000004u
+
+/* ZOOM_CFG (shadowed except ENABLE) */
+#define LRP_ZOOM_CFG_ENABLE_SHIFT        0u
+#define LRP_ZOOM_CFG_ENABLE_MASK         0x00000001u
+#define LRP_ZOOM_CFG_COARSE_SHOTS_SHIFT  8u
+#define LRP_ZOOM_CFG_COARSE_SHOTS_MASK   0x0000FF00u
+#define LRP_ZOOM_CFG_MIN_COUNT_SHIFT     16u
+#define LRP_ZOOM_CFG_MIN_COUNT_MASK      0x03FF0000u
+#define LRP_ZOOM_COARSE_SHOTS_MIN        4u
+#define LRP_ZOOM_TIME_BINS               2048u
+#define LRP_ZOOM_PAGES                   16u
 
 /* descriptor ring */
 #define LRP_DMA_BASE_SHIFT          4u
