@@ -210,7 +210,7 @@ module lrp_dma_rec
     out_record[111:104] = out_head.ref_double;
     for (int idx = 0; idx < MAX_ECHOES; idx++) begin
       out_record[128+96*idx+:32] = out_echo[idx].range16;
-      out_record[160+96*idx+:32] = {12'h000, out_echo[idx].time16};
+      out_record[160+96*idx+:32] = {11'h000, out_echo[idx].time16};
       out_record[192+96*idx+:16] = out_echo[idx].sig;
       out_record[208+96*idx+:16] = out_echo[idx].width;
     end

@@ -198,7 +198,7 @@ module lrp_health
 
   // the FIRST_PHOTON fold bin gathers every early detection, so it never counts as the largest
   assign sweep_mode = i_ctx[i_sweep.ctx].cfg.mode;
-  assign sweep_gate_lo = i_ctx[i_sweep.ctx].cfg.gate_lo;
+  assign sweep_gate_lo = BIN_W'(i_ctx[i_sweep.ctx].cfg.gate_lo);
   assign fold_bin = sweep_mode == MODE_FIRST_PHOTON && sweep_gate_lo != '0
       && i_sweep.bin == sweep_gate_lo - 1'b1;
 

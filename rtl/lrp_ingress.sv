@@ -279,14 +279,14 @@ module lrp_ingress
       mode_r <= MODE_MULTI_EVENT;
     end else if (start_pending_r) begin
       shots_r <= i_cfg.shots;
-      gate_lo_r <= i_cfg.gate_lo;
-      gate_hi_r <= i_cfg.gate_hi;
+      gate_lo_r <= BIN_W'(i_cfg.gate_lo);
+      gate_hi_r <= BIN_W'(i_cfg.gate_hi);
       mode_r <= i_cfg.mode;
     end
   end
 
-  assign gate_lo = start_pending_r ? i_cfg.gate_lo : gate_lo_r;
-  assign gate_hi = start_pending_r ? i_cfg.gate_hi : gate_hi_r;
+  assign gate_lo = start_pending_r ? BIN_W'(i_cfg.gate_lo) : gate_lo_r;
+  assign gate_hi = start_pending_r ? BIN_W'(i_cfg.gate_hi) : gate_hi_r;
   assign mode = start_pending_r ? i_cfg.mode : mode_r;
 
   // open shot tag

@@ -105,7 +105,7 @@ module lrp_interp
     carry_r[1].item.has_echo <= i_cand.has_echo;
     carry_r[1].item.flags    <= i_cand.flags;
     carry_r[1].item.bsum     <= i_cand.bsum;
-    carry_r[1].item.pos      <= i_cand.pos;
+    carry_r[1].item.pos      <= BIN_W'(i_cand.pos);
     carry_r[1].drop          <= 1'b0;
     carry_r[1].sig           <= '0;
     carry_r[1].width         <= '0;

@@ -133,8 +133,8 @@ module lrp_peak
 
   always_ff @(posedge i_clk) begin
     if (i_bin.pos.valid && i_bin.pos.first) begin
-      gate_lo_r <= i_ctx[i_bin.pos.ctx].cfg.gate_lo;
-      gate_hi_r <= i_ctx[i_bin.pos.ctx].cfg.gate_hi;
+      gate_lo_r <= BIN_W'(i_ctx[i_bin.pos.ctx].cfg.gate_lo);
+      gate_hi_r <= BIN_W'(i_ctx[i_bin.pos.ctx].cfg.gate_hi);
     end
   end
 

@@ -293,7 +293,7 @@ module lrp_peak_post
     item.flags.no_block = bg_no_block_r;
     item.bsum = bg_bsum_r;
     if (keep_r != '0) begin
-      item.pos = bin_r[pick];
+      item.pos = TBIN_W'(bin_r[pick]);
       item.win.bank = bank_r;
       item.win.slot = ptr_r[pick];
     end

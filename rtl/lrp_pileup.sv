@@ -373,6 +373,9 @@ module lrp_pileup
     o_bin.pos.bin <= sum_r.pos.bin;
     o_bin.pos.first <= sum_r.pos.first;
     o_bin.pos.last <= sum_r.pos.last;
+    o_bin.z.tbin <= TBIN_W'(sum_r.pos.bin);
+    o_bin.z.run_start <= 1'b0;
+    o_bin.z.unused <= 1'b0;
     o_bin.h <= sum_r.h;
     o_bin.r <= sum_r.r;
     o_bin.c <= work_c;

@@ -46,6 +46,24 @@ package lrp_pkg;
   localparam int unsigned PORT_APB = 2;
   localparam int unsigned PORT_GROUPS = 3;
 
+  // long-range zoom
+  localparam int unsigned TBIN_W = 11;
+  localparam int unsigned TBINS = 2048;
+  localparam int unsigned COARSE_BINS = 64;
+  localparam int unsigned COARSE_W = 6;
+  localparam int unsigned PICK_BINS = COARSE_BINS + 1;
+  localparam int unsigned PICK_BIN_W = 7;
+  localparam int unsigned PICK_CYCLES = 1024;
+  localparam int unsigned PAGES = 16;
+  localparam int unsigned PAGE_W = 4;
+  localparam int unsigned PAGE_BINS = 128;
+  localparam int unsigned PAGE_OFFS_W = 7;
+  localparam int unsigned SEGMENTS = 8;
+  localparam int unsigned SEG_W = 3;
+  localparam int unsigned COARSE_SHOTS_W = 8;
+  localparam int unsigned ZOOM_MIN_COARSE = 4;
+  localparam int unsigned MASK_BLOCK_BYTES = 128;
+
   // field widths
   localparam int unsigned TS_W = 15;
   localparam int unsigned BIN_W = 10;
@@ -80,8 +98,8 @@ package lrp_pkg;
   localparam int unsigned PW_W = 4;
 
   // echo time, reference time and range, in 1/16 TDC LSB
-  localparam int unsigned TIME_W = 20;
-  localparam int unsigned DT_W = 21;
+  localparam int unsigned TIME_W = 21;
+  localparam int unsigned DT_W = 22;
   localparam int unsigned RANGE_W = 32;
   localparam int unsigned SIG_W = 16;
   localparam int unsigned WIDTH_W = 16;
@@ -141,6 +159,7 @@ package lrp_pkg;
   // bank update entry, hits in lane order, res[0] first
   typedef struct packed {
     logic fence;
+    logic coarse;
     logic buf_sel;
     logic [SLOT_W-1:0] slot;
     logic [BIN_W-1:0] bin;
@@ -163,9 +182,37 @@ package lrp_pkg;
     logic last;
   } sweep_t;
 
+  // page mask and coarse results of one receive channel, kept per buffer by lrp_zoom
+  typedef struct packed {
+    logic [PAGES-1:0] mask;
+    logic coarse_sat;
+    logic coarse_stuck;
+  } zinfo_t;
+
+  // time of a swept bin and its segment marks, per lane; a point without zoom has
+  // tbin = bin and no marks
+  typedef struct packed {
+    logic [TBIN_W-1:0] tbin;
+    logic run_start;
+    logic unused;
+  } zbin_t;
+
+  // position of the pick sweep, shared by the eight receive banks; bin 0 is the
+  // coarse fold bin and bin k + 1 coarse bin k
+  typedef struct packed {
+    logic valid;
+    logic [CTX_W-1:0] ctx;
+    logic buf_sel;
+    logic [SLOT_W-1:0] slot;
+    logic [PICK_BIN_W-1:0] bin;
+    logic first;
+    logic last;
+  } pick_pos_t;
+
   // one bin on a processing lane after pile-up correction
   typedef struct packed {
     sweep_t pos;
+    zbin_t z;
     logic [CNT_W-1:0] h;
     logic [RSUM_W-1:0] r;
     logic [C_W-1:0] c;
@@ -201,7 +248,7 @@ package lrp_pkg;
     logic [1:0] idx;
     ch_flags_t flags;
     logic [BSUM_W-1:0] bsum;
-    logic [BIN_W-1:0] pos;
+    logic [TBIN_W-1:0] pos;
     logic [WIN_BINS-1:0] wvalid;
     logic [WIN_BINS-1:0][CNT_W-1:0] wh;
     logic [WIN_BINS-1:0][RSUM_W-1:0] wr;
@@ -231,7 +278,7 @@ package lrp_pkg;
     logic [1:0] idx;
     ch_flags_t flags;
     logic [BSUM_W-1:0] bsum;
-    logic [BIN_W-1:0] pos;
+    logic [TBIN_W-1:0] pos;
     win_ptr_t win;
   } echo_item_t;
 
@@ -251,7 +298,8 @@ package lrp_pkg;
 
   // record flags
   typedef struct packed {
-    logic [2:0] rsvd;
+    logic [1:0] rsvd;
+    logic zoom_short;
     logic factory;
     logic floor_hit;
     logic pileup_sat;
@@ -306,8 +354,8 @@ package lrp_pkg;
     pileup_e pileup;
     logic dump;
     logic [2:0] echoes;
-    logic [BIN_W-1:0] gate_lo;
-    logic [BIN_W-1:0] gate_hi;
+    logic [TBIN_W-1:0] gate_lo;
+    logic [TBIN_W-1:0] gate_hi;
     logic [TAPS-1:0][TAP_W-1:0] taps;
     logic [K_W-1:0] k;
     logic [PW_W-1:0] pulse_width;
@@ -322,6 +370,9 @@ package lrp_pkg;
     logic [2:0] walk_shift;
     logic [TEMP_W-1:0] t_base;
     logic [3:0] t_shift;
+    logic zoom;
+    logic [COARSE_SHOTS_W-1:0] coarse_shots;
+    logic [CNT_W-1:0] min_count;
   } cfg_t;
 
   typedef struct packed {
@@ -332,6 +383,8 @@ package lrp_pkg;
     logic factory;
     logic factory_last;
     pt_flags_t flags;
+    logic [SHOTS_W-1:0] n_fine;
+    logic zoom_short;
   } ctx_t;
 
   // per-cycle counter increments from ingress
@@ -345,6 +398,8 @@ package lrp_pkg;
     logic marker_err;
     logic marker_disarmed;
     logic overrun;
+    logic [2:0] zoom_guard;
+    logic [2:0] zoom_out;
   } cnt_inc_t;
 
   // table write port from lrp_dma and factory mode
@@ -381,6 +436,7 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TEMP_CFG = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_TEMP_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_CAL_STATUS = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_ZOOM_CFG = 12'h04c;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_BASE = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_SIZE = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_HEAD = 12'h058;
@@ -403,6 +459,8 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_POINTS = 12'h0a8;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REF_MISSING = 12'h0ac;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REF_DOUBLE = 12'h0b0;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ZOOM_GUARD = 12'h0b4;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_ZOOM_OUT = 12'h0b8;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR = 12'h0bc;
   localparam logic [APB_ADDR_W-1:0] REG_HEALTH_CFG = 12'h0c0;
   localparam logic [APB_ADDR_W-1:0] REG_HEALTH_SAT = 12'h0c4;

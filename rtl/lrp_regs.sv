@@ -725,8 +725,8 @@ module lrp_regs
     o_cfg.pileup = pileup_r;
     o_cfg.dump = dump_r;
     o_cfg.echoes = echoes_r;
-    o_cfg.gate_lo = gate_lo_r;
-    o_cfg.gate_hi = gate_hi_r;
+    o_cfg.gate_lo = TBIN_W'(gate_lo_r);
+    o_cfg.gate_hi = TBIN_W'(gate_hi_r);
     o_cfg.taps = {taps1_r, taps0_r};
     o_cfg.k = k_r;
     o_cfg.pulse_width = pulse_width_r;
