@@ -12,6 +12,8 @@ rtl/lrp_hist_fifo.sv
 rtl/lrp_hist_bank.sv
 rtl/lrp_hist_sweep.sv
 rtl/lrp_hist.sv
+rtl/lrp_zoom_pick.sv
+rtl/lrp_zoom.sv
 rtl/lrp_pileup.sv
 rtl/lrp_bg.sv
 rtl/lrp_peak_post.sv

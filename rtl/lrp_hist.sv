@@ -21,7 +21,13 @@ module lrp_hist
     input logic i_dump_ok,
     output sweep_t o_sweep,
     output bin_t [RX_BANKS-1:0] o_sweep_data,
-    output bin_t [REF_CHANNELS-1:0] o_ref_data
+    output bin_t [REF_CHANNELS-1:0] o_ref_data,
+    input logic i_coarse_valid,
+    input logic [CTX_W-1:0] i_coarse_ctx,
+    input logic i_coarse_buf,
+    input logic i_pick_done,
+    output pick_pos_t o_pick_pos,
+    output bin_t [RX_BANKS-1:0] o_pick_data
 );
 
   localparam int INIT_ADDR_W = $clog2(CLEAR_CYCLES);
@@ -84,14 +90,25 @@ module lrp_hist
       .o_sweep      (o_sweep)
   );
 
+  // pick sweep position, driven below
+  logic pick_read_r;
+  logic pick_buf_r;
+  logic [SLOT_W-1:0] pick_slot_r;
+  logic [PICK_BIN_W-1:0] pick_bin_r;
+
   // banks
   logic [BANKS-1:0] fence_retire;
+  logic [BANKS-1:0] fence_coarse;
   logic [BANKS-1:0] fence_retire_buf;
   // idle flags serve the formal harness only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BANKS-1:0] bank_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   bin_t [BANKS-1:0] bank_data;
+  // the reference banks have no pick sweep
+  /* verilator lint_off UNUSEDSIGNAL */
+  bin_t [BANKS-1:0] pick_bank_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     localparam bit IS_REF = bank >= REF_BANK0;
@@ -100,7 +117,8 @@ module lrp_hist
         .SLOTS_P    (IS_REF ? 1 : SLOTS),
         .BINS_P     (BINS),
         .FIFO_DEPTH (BANK_FIFO_DEPTH),
-        .INIT_ADDR_W(INIT_ADDR_W)
+        .INIT_ADDR_W(INIT_ADDR_W),
+        .PICK_P     (!IS_REF)
     ) u_bank (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
@@ -115,7 +133,14 @@ module lrp_hist
         .i_sweep_slot  (sweep_slot),
         .i_sweep_bin   (sweep_bin),
         .o_sweep_data  (bank_data[bank]),
+        .i_pick_read   (IS_REF ? 1'b0 : pick_read_r),
+        .i_pick_buf    (pick_buf_r),
+        .i_pick_slot   (pick_slot_r),
+        .i_pick_bin    (BIN_W'(pick_bin_r)),
+        .i_pick_done   (IS_REF ? 1'b0 : i_pick_done),
+        .o_pick_data   (pick_bank_data[bank]),
         .o_fence_retire(fence_retire[bank]),
+        .o_fence_coarse(fence_coarse[bank]),
         .o_fence_buf   (fence_retire_buf[bank]),
         .o_sat         (o_sat_events[bank]),
         .o_idle        (bank_idle[bank])
@@ -124,6 +149,7 @@ module lrp_hist
 
   assign o_sweep_data = bank_data[RX_BANKS-1:0];
   assign o_ref_data   = bank_data[BANKS-1:REF_BANK0];
+  assign o_pick_data  = pick_bank_data[RX_BANKS-1:0];
 
   // fence retirement across banks
   logic [BUFFERS-1:0][BANKS-1:0] fence_seen_r;
@@ -136,7 +162,7 @@ module lrp_hist
     for (int b = 0; b < BUFFERS; b++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         fence_seen[b][bank] = fence_seen_r[b][bank] ||
-            (fence_retire[bank] && fence_retire_buf[bank] == 1'(b));
+            (fence_retire[bank] && !fence_coarse[bank] && fence_retire_buf[bank] == 1'(b));
       end
       fence_all[b] = &fence_seen[b];
     end
@@ -164,6 +190,123 @@ module lrp_hist
   assign o_fence_done = fence_done_r;
   assign o_fence_buf  = fence_buf_r;
 
+  // pick sweep of the coarse bins, once the coarse fence has left every receive bank
+  localparam logic [SLOT_W-1:0] PICK_LAST_SLOT = SLOT_W'(SLOTS - 1);
+  localparam logic [PICK_BIN_W-1:0] PICK_LAST_BIN = PICK_BIN_W'(PICK_BINS - 1);
+
+  typedef enum logic [1:0] {
+    PICK_IDLE  = 2'd0,
+    PICK_DRAIN = 2'd1,
+    PICK_SWEEP = 2'd2,
+    PICK_END   = 2'd3
+  } pick_state_e;
+
+  pick_state_e pick_state_r;
+  logic [CTX_W-1:0] pick_ctx_r;
+  logic [RX_BANKS-1:0] coarse_seen_r;
+  logic [RX_BANKS-1:0] coarse_seen;
+  logic coarse_all;
+  logic pick_last;
+  logic pick_d1_r;
+  logic [SLOT_W-1:0] pick_d1_slot_r;
+  logic [PICK_BIN_W-1:0] pick_d1_bin_r;
+  logic pick_d2_r;
+  logic [SLOT_W-1:0] pick_d2_slot_r;
+  logic [PICK_BIN_W-1:0] pick_d2_bin_r;
+  logic pick_d2_last;
+  pick_pos_t pick_pos_r;
+
+  assign coarse_seen = coarse_seen_r | fence_coarse[RX_BANKS-1:0];
+  assign coarse_all = &coarse_seen;
+  assign pick_last = pick_slot_r == PICK_LAST_SLOT && pick_bin_r == PICK_LAST_BIN;
+  assign pick_d2_last = pick_d2_r && pick_d2_slot_r == PICK_LAST_SLOT &&
+      pick_d2_bin_r == PICK_LAST_BIN;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_state_r  <= PICK_IDLE;
+      pick_ctx_r    <= '0;
+      pick_buf_r    <= 1'b0;
+      coarse_seen_r <= '0;
+    end else begin
+      coarse_seen_r <= coarse_all ? '0 : coarse_seen;
+      case (pick_state_r)
+        PICK_IDLE: begin
+          if (i_coarse_valid) begin
+            pick_state_r <= PICK_DRAIN;
+            pick_ctx_r   <= i_coarse_ctx;
+            pick_buf_r   <= i_coarse_buf;
+          end
+        end
+        PICK_DRAIN: begin
+          if (coarse_all) begin
+            pick_state_r <= PICK_SWEEP;
+          end
+        end
+        PICK_SWEEP: begin
+          if (pick_d2_last) begin
+            pick_state_r <= PICK_END;
+          end
+        end
+        PICK_END: begin
+          if (i_pick_done) begin
+            pick_state_r <= PICK_IDLE;
+          end
+        end
+        default: pick_state_r <= PICK_IDLE;
+      endcase
+    end
+  end
+
+  // read, clear two cycles later, data one cycle after that, never pausing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_read_r <= 1'b0;
+      pick_slot_r <= '0;
+      pick_bin_r  <= '0;
+      pick_d1_r   <= 1'b0;
+      pick_d2_r   <= 1'b0;
+      pick_pos_r  <= '0;
+    end else begin
+      if (coarse_all) begin
+        pick_read_r <= 1'b1;
+        pick_slot_r <= '0;
+        pick_bin_r  <= '0;
+      end else if (pick_read_r) begin
+        if (pick_last) begin
+          pick_read_r <= 1'b0;
+        end
+        if (pick_bin_r == PICK_LAST_BIN) begin
+          pick_bin_r  <= '0;
+          pick_slot_r <= pick_slot_r + 1'b1;
+        end else begin
+          pick_bin_r <= pick_bin_r + 1'b1;
+        end
+      end
+      pick_d1_r  <= pick_read_r;
+      pick_d2_r  <= pick_d1_r;
+      pick_pos_r <= '0;
+      if (pick_d2_r) begin
+        pick_pos_r.valid   <= 1'b1;
+        pick_pos_r.ctx     <= pick_ctx_r;
+        pick_pos_r.buf_sel <= pick_buf_r;
+        pick_pos_r.slot    <= pick_d2_slot_r;
+        pick_pos_r.bin     <= pick_d2_bin_r;
+        pick_pos_r.first   <= pick_d2_bin_r == '0;
+        pick_pos_r.last    <= pick_d2_bin_r == PICK_LAST_BIN;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_d1_slot_r <= pick_slot_r;
+    pick_d1_bin_r  <= pick_bin_r;
+    pick_d2_slot_r <= pick_d1_slot_r;
+    pick_d2_bin_r  <= pick_d1_bin_r;
+  end
+
+  assign o_pick_pos = pick_pos_r;
+
   // buffer ownership
   logic [BUFFERS-1:0] entry_push;
   logic [BUFFERS-1:0] fence_push;
@@ -176,7 +319,7 @@ module lrp_hist
       for (int lane = 0; lane < EV_LANES; lane++) begin
         if (i_upd_valid[bank][lane]) begin
           entry_push[i_upd[bank][lane].buf_sel] = 1'b1;
-          if (i_upd[bank][lane].fence) begin
+          if (i_upd[bank][lane].fence && !i_upd[bank][lane].coarse) begin
             fence_push[i_upd[bank][lane].buf_sel] = 1'b1;
           end
         end
@@ -249,10 +392,11 @@ module lrp_hist
       fenced = fenced_r[bank];
       for (int lane = 0; lane < EV_LANES; lane++) begin
         if (i_upd_valid[bank][lane]) begin
-          if (fenced[i_upd[bank][lane].buf_sel] && !i_upd[bank][lane].fence) begin
+          if (fenced[i_upd[bank][lane].buf_sel] &&
+              !(i_upd[bank][lane].fence && !i_upd[bank][lane].coarse)) begin
             late_update[bank] = 1'b1;
           end
-          if (i_upd[bank][lane].fence) begin
+          if (i_upd[bank][lane].fence && !i_upd[bank][lane].coarse) begin
             fenced[i_upd[bank][lane].buf_sel] = 1'b1;
           end
         end
@@ -266,7 +410,7 @@ module lrp_hist
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
         for (int lane = 0; lane < EV_LANES; lane++) begin
-          if (i_upd_valid[bank][lane] && i_upd[bank][lane].fence) begin
+          if (i_upd_valid[bank][lane] && i_upd[bank][lane].fence && !i_upd[bank][lane].coarse) begin
             fenced_r[bank][i_upd[bank][lane].buf_sel] <= 1'b1;
           end
         end
@@ -312,7 +456,80 @@ module lrp_hist
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
-      {i_upd_valid, i_sweep_start, i_chan_credit, i_dump_ok}
+      {i_upd_valid, i_sweep_start, i_chan_credit, i_dump_ok, i_coarse_valid, i_pick_done}
+  ));
+
+  // pick
+  localparam int AGE_W = $clog2(PICK_CYCLES) + 1;
+
+  logic [AGE_W-1:0] pick_age_r;
+  logic [BANKS-1:0] push_other_buffer;
+  logic [BANKS-1:0] push_coarse_ref;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_age_r <= '0;
+    end else if (i_coarse_valid) begin
+      pick_age_r <= AGE_W'(1);
+    end else if (pick_state_r != PICK_IDLE && pick_age_r != '1) begin
+      pick_age_r <= pick_age_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    push_other_buffer = '0;
+    push_coarse_ref   = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < EV_LANES; lane++) begin
+        if (i_upd_valid[bank][lane] && i_upd[bank][lane].buf_sel != pick_buf_r) begin
+          push_other_buffer[bank] = 1'b1;
+        end
+        if (i_upd_valid[bank][lane] && i_upd[bank][lane].fence && i_upd[bank][lane].coarse &&
+            bank >= REF_BANK0) begin
+          push_coarse_ref[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_pick_at_a_time :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_coarse_valid |-> pick_state_r == PICK_IDLE);
+
+  a_coarse_fences_while_draining :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      fence_coarse[RX_BANKS-1:0] != '0 |-> pick_state_r == PICK_DRAIN);
+
+  a_coarse_fence_of_pick :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      (fence_coarse & (fence_retire_buf ^ {BANKS{pick_buf_r}})) == '0);
+
+  a_no_coarse_fence_in_reference_bank :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) push_coarse_ref == '0);
+
+  a_pick_done_after_sweep :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_pick_done |-> pick_state_r == PICK_END);
+
+  a_pick_in_time :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      pick_state_r != PICK_IDLE |-> pick_age_r <= AGE_W'(PICK_CYCLES - 1));
+
+  a_pick_point_only :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      pick_state_r != PICK_IDLE |-> push_other_buffer == '0);
+
+  a_pick_of_accumulating :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      pick_read_r |-> buf_state_r[pick_buf_r] == BUF_ACCUM || buf_state_r[pick_buf_r] == BUF_CLOSING);
+
+  a_pick_beside_sweep :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      pick_read_r && sweep_read |-> sweep_buf != pick_buf_r);
+
+  a_pick_controls_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {pick_state_r, pick_read_r, coarse_all}
   ));
 `endif
 

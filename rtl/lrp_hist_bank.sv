@@ -4,7 +4,8 @@ module lrp_hist_bank
     parameter int SLOTS_P = 8,
     parameter int BINS_P = 1024,
     parameter int FIFO_DEPTH = 32,
-    parameter int INIT_ADDR_W = 11
+    parameter int INIT_ADDR_W = 11,
+    parameter bit PICK_P = 1'b1
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -19,7 +20,17 @@ module lrp_hist_bank
     input  logic [     SLOT_W-1:0] i_sweep_slot,
     input  logic [      BIN_W-1:0] i_sweep_bin,
     output bin_t                   o_sweep_data,
+    // a bank without pick sweep (PICK_P = 0) ignores the pick inputs, which may be left open
+    input  logic                   i_pick_read = 1'b0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   i_pick_buf = 1'b0,
+    input  logic [     SLOT_W-1:0] i_pick_slot = '0,
+    input  logic [      BIN_W-1:0] i_pick_bin = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   i_pick_done = 1'b0,
+    output bin_t                   o_pick_data,
     output logic                   o_fence_retire,
+    output logic                   o_fence_coarse,
     output logic                   o_fence_buf,
     output logic [     HITS_W-1:0] o_sat,
     output logic                   o_idle
@@ -96,6 +107,7 @@ module lrp_hist_bank
   // stage 1: prefix sums
   logic s1_valid_r;
   logic s1_fence_r;
+  logic s1_coarse_r;
   logic s1_buf_r;
   sub_t s1_sub_r;
   addr_t s1_addr_r;
@@ -106,6 +118,7 @@ module lrp_hist_bank
   // stage 2: old value base and saturation candidates
   logic s2_valid_r;
   logic s2_fence_r;
+  logic s2_coarse_r;
   logic s2_buf_r;
   sub_t s2_sub_r;
   addr_t s2_addr_r;
@@ -116,6 +129,7 @@ module lrp_hist_bank
   // stage 3: saturating add
   logic s3_valid_r;
   logic s3_fence_r;
+  logic s3_coarse_r;
   logic s3_buf_r;
   sub_t s3_sub_r;
   addr_t s3_addr_r;
@@ -130,6 +144,7 @@ module lrp_hist_bank
   // stage 4: write back
   logic s4_write_r;
   logic s4_fence_r;
+  logic s4_coarse_r;
   logic s4_buf_r;
   sub_t s4_sub_r;
   addr_t s4_addr_r;
@@ -145,10 +160,28 @@ module lrp_hist_bank
   // issue
   logic issue;
   logic head_read;
+  logic hold_r;
+  logic coarse_pop;
 
   assign issue = head_valid_r && !head_wait_r;
   assign head_read = head_valid_r && head_read_r && !head_wait_r;
-  assign fifo_pop = !fifo_empty && (!head_valid_r || issue);
+  assign fifo_pop = !fifo_empty && (!head_valid_r || issue) && !hold_r;
+  assign coarse_pop = fifo_pop && fifo_head.fence && fifo_head.coarse;
+
+  // nothing leaves the fifo behind a coarse fence until the pick has ended
+  if (PICK_P) begin : g_hold
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        hold_r <= 1'b0;
+      end else if (coarse_pop) begin
+        hold_r <= 1'b1;
+      end else if (i_pick_done) begin
+        hold_r <= 1'b0;
+      end
+    end
+  end else begin : g_no_hold
+    assign hold_r = 1'b0;
+  end
 
   // matches for the entry that holds the issue register next cycle
   logic next_fence;
@@ -222,13 +255,14 @@ module lrp_hist_bank
   end
 
   always_ff @(posedge i_clk) begin
-    s1_fence_r <= head_r.fence;
-    s1_buf_r   <= head_r.buf_sel;
-    s1_sub_r   <= head_sub;
-    s1_addr_r  <= head_addr;
-    s1_hits_r  <= head_r.hits;
-    s1_res_r   <= head_r.res;
-    s1_fwd_r   <= fwd_sel;
+    s1_fence_r  <= head_r.fence;
+    s1_coarse_r <= head_r.coarse;
+    s1_buf_r    <= head_r.buf_sel;
+    s1_sub_r    <= head_sub;
+    s1_addr_r   <= head_addr;
+    s1_hits_r   <= head_r.hits;
+    s1_res_r    <= head_r.res;
+    s1_fwd_r    <= fwd_sel;
   end
 
   // prefix sums in two adder levels
@@ -254,13 +288,14 @@ module lrp_hist_bank
   end
 
   always_ff @(posedge i_clk) begin
-    s2_fence_r <= s1_fence_r;
-    s2_buf_r   <= s1_buf_r;
-    s2_sub_r   <= s1_sub_r;
-    s2_addr_r  <= s1_addr_r;
-    s2_hits_r  <= s1_hits_r;
-    s2_psum_r  <= psum;
-    s2_fwd_r   <= s1_fwd_r;
+    s2_fence_r  <= s1_fence_r;
+    s2_coarse_r <= s1_coarse_r;
+    s2_buf_r    <= s1_buf_r;
+    s2_sub_r    <= s1_sub_r;
+    s2_addr_r   <= s1_addr_r;
+    s2_hits_r   <= s1_hits_r;
+    s2_psum_r   <= psum;
+    s2_fwd_r    <= s1_fwd_r;
   end
 
   // sub-arrays, [buffer][sub-array]
@@ -312,6 +347,7 @@ module lrp_hist_bank
 
   always_ff @(posedge i_clk) begin
     s3_fence_r     <= s2_fence_r;
+    s3_coarse_r    <= s2_coarse_r;
     s3_buf_r       <= s2_buf_r;
     s3_sub_r       <= s2_sub_r;
     s3_addr_r      <= s2_addr_r;
@@ -360,6 +396,7 @@ module lrp_hist_bank
   end
 
   always_ff @(posedge i_clk) begin
+    s4_coarse_r <= s3_coarse_r;
     s4_buf_r <= s3_buf_r;
     s4_sub_r <= s3_sub_r;
     s4_addr_r <= s3_addr_r;
@@ -371,6 +408,7 @@ module lrp_hist_bank
   end
 
   assign o_fence_retire = s4_fence_r;
+  assign o_fence_coarse = s4_fence_r && s4_coarse_r;
   assign o_fence_buf = s4_buf_r;
   assign o_sat = s4_sat_r;
 
@@ -413,6 +451,68 @@ module lrp_hist_bank
 
   assign o_sweep_data = sweep_data_r;
 
+  // pick sweep, with the timing of the sweep
+  logic [BUFFERS-1:0][SUBARRAYS-1:0] pick_read;
+  logic [BUFFERS-1:0][SUBARRAYS-1:0] pick_clear;
+  addr_t pick_addr;
+  addr_t pick_clear_addr;
+
+  if (PICK_P) begin : g_pick
+    sub_t  pick_sub;
+    logic  pick_d1_valid_r;
+    logic  pick_d1_buf_r;
+    sub_t  pick_d1_sub_r;
+    addr_t pick_d1_addr_r;
+    logic  pick_d2_valid_r;
+    logic  pick_d2_buf_r;
+    sub_t  pick_d2_sub_r;
+    addr_t pick_d2_addr_r;
+    bin_t  pick_data_r;
+
+    assign pick_sub  = i_pick_bin[1:0];
+    assign pick_addr = word_of(i_pick_slot, i_pick_bin);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pick_d1_valid_r <= 1'b0;
+        pick_d2_valid_r <= 1'b0;
+        pick_data_r     <= '0;
+      end else begin
+        pick_d1_valid_r <= i_pick_read;
+        pick_d2_valid_r <= pick_d1_valid_r;
+        pick_data_r     <= pick_d2_valid_r ? ram_rdata[pick_d2_buf_r][pick_d2_sub_r] : '0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      pick_d1_buf_r  <= i_pick_buf;
+      pick_d1_sub_r  <= pick_sub;
+      pick_d1_addr_r <= pick_addr;
+      pick_d2_buf_r  <= pick_d1_buf_r;
+      pick_d2_sub_r  <= pick_d1_sub_r;
+      pick_d2_addr_r <= pick_d1_addr_r;
+    end
+
+    always_comb begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int sub = 0; sub < SUBARRAYS; sub++) begin
+          pick_read[b][sub] = i_pick_read && i_pick_buf == 1'(b) && pick_sub == 2'(sub);
+          pick_clear[b][sub] = pick_d2_valid_r && pick_d2_buf_r == 1'(b) &&
+              pick_d2_sub_r == 2'(sub);
+        end
+      end
+    end
+
+    assign pick_clear_addr = pick_d2_addr_r;
+    assign o_pick_data = pick_data_r;
+  end else begin : g_no_pick
+    assign pick_read = '0;
+    assign pick_clear = '0;
+    assign pick_addr = '0;
+    assign pick_clear_addr = '0;
+    assign o_pick_data = '0;
+  end
+
   // initial clear
   logic init_write;
 
@@ -442,8 +542,8 @@ module lrp_hist_bank
           sweep_d2_sub_r == 2'(s);
 
       assign ram_en = i_rst_n && (upd_read[b][s] || upd_write[b][s] || sweep_read[b][s] ||
-          sweep_clear[b][s] || init_write);
-      assign ram_we = upd_write[b][s] || sweep_clear[b][s] || init_write;
+          sweep_clear[b][s] || init_write || pick_read[b][s] || pick_clear[b][s]);
+      assign ram_we = upd_write[b][s] || sweep_clear[b][s] || init_write || pick_clear[b][s];
 
       always_comb begin
         ram_addr = '0;
@@ -461,6 +561,12 @@ module lrp_hist_bank
         end
         if (init_write) begin
           ram_addr = ram_addr | i_init_addr[ADDR_W-1:0];
+        end
+        if (pick_read[b][s]) begin
+          ram_addr = ram_addr | pick_addr;
+        end
+        if (pick_clear[b][s]) begin
+          ram_addr = ram_addr | pick_clear_addr;
         end
       end
 
@@ -488,22 +594,33 @@ module lrp_hist_bank
 `ifdef FORMAL
       f_one_access :
       assert property (@(posedge i_clk) !i_rst_n || 3'(upd_read[b][s]) + 3'(upd_write[b][s]) +
-          3'(sweep_read[b][s]) + 3'(sweep_clear[b][s]) + 3'(init_write) <= 3'd1);
+          3'(sweep_read[b][s]) + 3'(sweep_clear[b][s]) + 3'(init_write) + 3'(pick_read[b][s]) +
+          3'(pick_clear[b][s]) <= 3'd1);
 
       f_no_read_of_written :
       assert property (@(posedge i_clk) !i_rst_n ||
-          !((upd_read[b][s] || sweep_read[b][s]) && (upd_write[b][s] || sweep_clear[b][s])));
+          !((upd_read[b][s] || sweep_read[b][s] || pick_read[b][s]) &&
+          (upd_write[b][s] || sweep_clear[b][s] || pick_clear[b][s])));
 `endif
 
 `ifndef SYNTHESIS
       a_one_access :
       assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(
-          {upd_read[b][s], upd_write[b][s], sweep_read[b][s], sweep_clear[b][s], init_write}
+          {
+            upd_read[b][s],
+            upd_write[b][s],
+            sweep_read[b][s],
+            sweep_clear[b][s],
+            init_write,
+            pick_read[b][s],
+            pick_clear[b][s]
+          }
       ));
 
       a_no_read_of_written :
       assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-          !((upd_read[b][s] || sweep_read[b][s]) && (upd_write[b][s] || sweep_clear[b][s])));
+          !((upd_read[b][s] || sweep_read[b][s] || pick_read[b][s]) &&
+          (upd_write[b][s] || sweep_clear[b][s] || pick_clear[b][s])));
 `endif
     end
   end
@@ -578,6 +695,53 @@ module lrp_hist_bank
 
   a_pop_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown({fifo_pop, issue}));
+
+  // pick sweep
+  logic [BUFFERS-1:0] pick_access;
+  logic [BUFFERS-1:0] update_access;
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_access
+    assign pick_access[b]   = |(pick_read[b] | pick_clear[b]);
+    assign update_access[b] = |(upd_read[b] | upd_write[b]);
+  end
+
+  if (PICK_P) begin : g_pick_check
+    a_pick_done_while_held :
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_pick_done |-> hold_r);
+  end else begin : g_no_pick_check
+    logic [EV_LANES-1:0] push_coarse;
+
+    for (genvar lane = 0; lane < EV_LANES; lane++) begin : g_lane
+      assign push_coarse[lane] = i_push_valid[lane] && i_push[lane].fence && i_push[lane].coarse;
+    end
+
+    a_no_coarse_fence :
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) push_coarse == '0);
+
+    a_no_pick :
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !i_pick_read && !i_pick_done);
+  end
+
+  a_pick_done_not_at_coarse_fence :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(coarse_pop && i_pick_done));
+
+  a_pick_meets_no_update :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      (pick_access & update_access) == '0);
+
+  a_pick_on_idle_pipeline :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      pick_access != '0 |-> hold_r && !head_valid_r && !s1_valid_r && !s2_valid_r && !s3_valid_r &&
+      !s4_write_r && !s4_fence_r);
+
+  a_sweeps_apart :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      ((pick_read | pick_clear) & (sweep_read | sweep_clear)) == '0);
+
+  a_pick_controls_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {i_pick_read, i_pick_done, hold_r}
+  ));
 `endif
 
 endmodule

@@ -8,7 +8,8 @@ buffers, which alternate from point to point. Each buffer consists of four one-p
 bin bits [1:0], so that the update pipeline and the sweep can each make two accesses per cycle to one buffer.
 
 Each bank has its own entry FIFO and update pipeline. The sweep controller is shared and reads all banks in the
-same cycle.
+same cycle. In a zoom point the pick sweep also reads and clears the coarse bins of the accumulating buffer in the
+eight receive banks, while the update pipelines of these banks are held (Pick sweep).
 
 Organisation
 ------------
@@ -77,7 +78,9 @@ The pipeline issues one entry per cycle, except for the sub-array waits describe
    * - Field of upd_t
      - Meaning
    * - fence
-     - close fence of buffer buf_sel, carries no increment
+     - fence of buffer buf_sel, carries no increment
+   * - coarse
+     - with fence set, the coarse fence of a zoom point instead of a close fence
    * - buf_sel
      - buffer the entry belongs to
    * - slot, bin
@@ -146,6 +149,12 @@ every entry issued before it in that bank has been written. When the fence of bu
 banks, ``o_fence_done`` is high for one cycle, the cycle after the last bank's retirement, with
 ``o_fence_buf`` = b. A fence entry pushed in cycle p into idle banks thus gives ``o_fence_done`` in cycle p+7.
 
+A coarse fence (``fence`` = 1 and ``coarse`` = 1) is pushed by ingress into the eight receive banks only. It
+passes and retires like a close fence but does not count towards ``o_fence_done``, and it leaves the buffer state
+unchanged. A receive bank that moves a coarse fence from its FIFO into the issue register takes no further entry
+until ``i_pick_done``, so the entries behind it, including the point's close fence, wait in the FIFO until the
+pick has ended. Pops resume in the cycle after ``i_pick_done``.
+
 Buffer ownership
 ----------------
 
@@ -182,6 +191,9 @@ Every buffer is in one of the following states. ``o_buf_free[b]`` is high exactl
      - being swept and cleared
      - the last clear has been written
      - FREE
+
+Only close fences count as fences here. A coarse fence is an entry of its buffer like an update, so it opens a
+FREE buffer as ACCUM and leaves ACCUM as it is.
 
 A state changes at the end of the cycle in which its event occurs, except that CLOSING becomes CLOSED in the
 cycle in which ``o_fence_done`` is high. Ingress must open a point on buffer b only while ``o_buf_free[b]`` is high.
@@ -232,6 +244,48 @@ FREE in the cycle after the last clear, which is the cycle in which the last bin
 start while ``o_sweep_busy`` is high is ignored (assertion).
 
 The sweep and the update pipeline never use the same sub-array, because they work on different buffers.
+
+Pick sweep
+----------
+
+``i_coarse_valid`` marks the cycle in which ingress accepts the coarse marker of a zoom point, and
+``i_coarse_ctx`` and ``i_coarse_buf`` are latched with it. At most one pick runs at a time. The pick sweep starts
+when the coarse fence of that buffer has retired from all eight receive banks. If the last of them retires in
+cycle r, the sweep reads slots 0 to 7 and within each slot bins 0 to 64 of the eight receive banks in cycles r+1
+to r+520, one bin per cycle without a pause, and clears every bin two cycles after its read, as the sweep does.
+Bin 0 of a slot is the coarse fold bin and bin k+1 is coarse bin k. The reference banks take no part. Only the
+receive banks are built with the pick port and the hold (parameter ``PICK_P`` of lrp_hist_bank, 1 by default and
+0 in the reference banks).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event for the n-th bin of the pick sweep (n = 0 to 519)
+   * - r+1+n
+     - RAM read of the eight receive banks
+   * - r+3+n
+     - the bin is written with zero (clear)
+   * - r+4+n
+     - ``o_pick_pos`` and ``o_pick_data`` carry the bin
+
+``o_pick_pos`` holds valid = 1, the latched ctx and buffer, slot, bin, first = (bin = 0) and last = (bin = 64).
+``o_pick_data[b]`` is the bin of receive bank b. In every other cycle both are zero. Once the last bin has been
+put out, the banks stay held until ``i_pick_done``, which lrp_zoom raises when the page masks are written.
+
+The pick sweep runs on the accumulating buffer B of the zoom point, and the processing sweep, if one is running,
+on the other buffer, so the two never share a sub-array. Nothing else reaches the sub-arrays of B in a receive
+bank during the pick. The update pipeline is empty from the retirement of the coarse fence on, because nothing
+behind the fence is issued, and it stays empty until ``i_pick_done``. Inside the pick sweep the read of cycle t and
+the clear of cycle t, which belongs to the bin read in cycle t-2, are two bins apart in sweep order, and two bins
+apart always lie in different sub-arrays, also across a slot boundary (bins 63 and 0, or 64 and 1). Both sweeps
+therefore run at full rate beside each other.
+
+The pick must end within PICK_CYCLES = 1,024 cycles of the coarse marker. Ingress pushes the coarse fence three
+cycles after the marker, each bank drains at most 32 entries in front of it, the pick sweep takes 520 cycles and
+its data arrives 3 cycles after the last read, and lrp_zoom needs 14 cycles after the last bin. With idle banks
+``i_pick_done`` comes 546 cycles after the marker. A bank waits at most once per entry, so 32 entries in front of
+the fence delay the pick by at most 64 cycles, and it ends about 610 cycles after the marker at the latest.
 
 Initial clear
 -------------
@@ -286,14 +340,30 @@ Ports
    * - o_sweep, o_sweep_data[8], o_ref_data[2]
      - out
      - swept bins, registered
+   * - i_coarse_valid, i_coarse_ctx, i_coarse_buf
+     - in
+     - coarse marker accepted, its context and buffer
+   * - i_pick_done
+     - in
+     - page masks written, the held receive banks resume
+   * - o_pick_pos, o_pick_data[8]
+     - out
+     - bins of the pick sweep, registered
 
 Assertions
 ----------
 
 The RTL checks: no push beyond the FIFO room and no pop from an empty FIFO; hits in 1..4 for updates; at most one
-access per sub-array per cycle (update read, update write, sweep read, clear and initial clear are exclusive); no
-read of a sub-array in the cycle it is written; the buffer ownership rules above; a fence done for a buffer only
-while it is CLOSING.
+access per sub-array per cycle (update read, update write, sweep read, clear, pick read, pick clear and initial
+clear are exclusive); no read of a sub-array in the cycle it is written; the buffer ownership rules above; a fence
+done for a buffer only while it is CLOSING.
+
+For the pick the RTL checks that one pick runs at a time, that coarse fences reach receive banks only and retire
+only while the pick waits for them, that every entry pushed during a pick belongs to the picked buffer, that the
+picked buffer is ACCUM or CLOSING, so the sweep of its previous point is over, and that the processing sweep is
+then on the other buffer. In a bank a pick access finds the bank held and its pipeline empty, so it never meets an
+update, and the pick sweep and the processing sweep never use one sub-array in one cycle. ``i_pick_done`` must come
+while the banks are held, and no later than cycle t_c + 1,023 for a coarse marker in cycle t_c.
 
 Formal proof
 ------------
@@ -368,7 +438,9 @@ registers inside ``lrp_hist_bank`` and ``lrp_hist_fifo`` by name.
      - saturated hits and fences are accounted for from push to write
 
 The bank's own formal assertions (one access per sub-array and cycle, no read of a sub-array that is being
-written) are part of the proof.
+written) are part of the proof. The harness leaves the pick inputs of the banks open, so their default values keep
+the pick sweep idle, and it pushes no coarse fence. The proof therefore covers the update pipeline of a receive
+bank without a pick. The pick sweep and the hold are covered by the unit test.
 
 .. list-table::
    :header-rows: 1

@@ -32,29 +32,41 @@ module tb_lrp_hist;
   sweep_t sweep;
   bin_t [RX_BANKS-1:0] sweep_data;
   bin_t [REF_CHANNELS-1:0] ref_data;
+  logic coarse_valid;
+  logic [CTX_W-1:0] coarse_ctx;
+  logic coarse_buf;
+  logic pick_done;
+  pick_pos_t pick_pos;
+  bin_t [RX_BANKS-1:0] pick_data;
 
   lrp_hist u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_upd_valid  (upd_valid),
-      .i_upd        (upd),
-      .o_fifo_level (fifo_level),
-      .o_init_done  (init_done),
-      .o_fence_done (fence_done),
-      .o_fence_buf  (fence_buf),
-      .o_sat_events (sat_events),
-      .i_sweep_start(sweep_start),
-      .i_sweep_buf  (sweep_buf),
-      .i_sweep_ctx  (sweep_ctx),
-      .i_sweep_dump (sweep_dump),
-      .o_sweep_busy (sweep_busy),
-      .o_buf_free   (buf_free),
-      .i_chan_credit(chan_credit),
-      .o_slot_issue (slot_issue),
-      .i_dump_ok    (dump_ok),
-      .o_sweep      (sweep),
-      .o_sweep_data (sweep_data),
-      .o_ref_data   (ref_data)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_upd_valid   (upd_valid),
+      .i_upd         (upd),
+      .o_fifo_level  (fifo_level),
+      .o_init_done   (init_done),
+      .o_fence_done  (fence_done),
+      .o_fence_buf   (fence_buf),
+      .o_sat_events  (sat_events),
+      .i_sweep_start (sweep_start),
+      .i_sweep_buf   (sweep_buf),
+      .i_sweep_ctx   (sweep_ctx),
+      .i_sweep_dump  (sweep_dump),
+      .o_sweep_busy  (sweep_busy),
+      .o_buf_free    (buf_free),
+      .i_chan_credit (chan_credit),
+      .o_slot_issue  (slot_issue),
+      .i_dump_ok     (dump_ok),
+      .o_sweep       (sweep),
+      .o_sweep_data  (sweep_data),
+      .o_ref_data    (ref_data),
+      .i_coarse_valid(coarse_valid),
+      .i_coarse_ctx  (coarse_ctx),
+      .i_coarse_buf  (coarse_buf),
+      .i_pick_done   (pick_done),
+      .o_pick_pos    (pick_pos),
+      .o_pick_data   (pick_data)
   );
 
   // ------------------------------------------------------------------
@@ -73,6 +85,7 @@ module tb_lrp_hist;
   typedef struct {
     bit valid;
     bit fence;
+    bit coarse;
     bit buf_sel;
     int slot;
     int bin;
@@ -90,6 +103,7 @@ module tb_lrp_hist;
   upd_t fifo_m[BANKS][$];
   bit head_valid_m[BANKS];
   upd_t head_m[BANKS];
+  bit hold_m[BANKS];
   stage_t st1_m[BANKS];
   stage_t st2_m[BANKS];
   stage_t st3_m[BANKS];
@@ -113,6 +127,18 @@ module tb_lrp_hist;
   sbin_t d2_m;
   sbin_t out_m;
 
+  // pick sweep: coarse fences seen, position and pipeline
+  bit coarse_seen_m[RX_BANKS];
+  bit pick_active_m;
+  bit pick_buf_m;
+  bit [CTX_W-1:0] pick_ctx_m;
+  int pick_slot_m;
+  int pick_bin_m;
+  sbin_t prd_m;
+  sbin_t pd1_m;
+  sbin_t pd2_m;
+  sbin_t pout_m;
+
   // coverage of the model
   int cov_fwd[5];
   int cov_wait;
@@ -124,9 +150,14 @@ module tb_lrp_hist;
   int cov_dump_stall;
   int cov_resets;
   int cov_empty_sweeps;
+  int cov_picks;
+  int cov_pick_beside_sweep;
+  int cov_held;
+  int cov_close_in_pick;
 
   int checks;
   int bin_checks;
+  int pick_bin_checks;
   int errors;
 
   function automatic int slot_of(int bank, upd_t e);
@@ -137,6 +168,7 @@ module tb_lrp_hist;
     for (int bank = 0; bank < BANKS; bank++) begin
       fifo_m[bank].delete();
       head_valid_m[bank] = 0;
+      hold_m[bank] = 0;
       st1_m[bank] = '{default: 0};
       st2_m[bank] = '{default: 0};
       st3_m[bank] = '{default: 0};
@@ -161,6 +193,14 @@ module tb_lrp_hist;
     d1_m = '{default: 0};
     d2_m = '{default: 0};
     out_m = '{default: 0};
+    coarse_seen_m = '{default: 0};
+    pick_active_m = 0;
+    pick_buf_m = 0;
+    pick_ctx_m = 0;
+    prd_m = '{default: 0};
+    pd1_m = '{default: 0};
+    pd2_m = '{default: 0};
+    pout_m = '{default: 0};
   endfunction
 
   // saturating add of one entry, returns the saturated hits
@@ -233,13 +273,16 @@ module tb_lrp_hist;
       if (issue) begin
         issued.valid = 1;
         issued.fence = h.fence;
+        issued.coarse = h.fence && h.coarse;
         issued.buf_sel = h.buf_sel;
         issued.slot = slot_of(bank, h);
         issued.bin = int'(h.bin);
         issued.sat = h.fence ? 0 : apply_entry(bank, h);
       end
     end
-    pop = fifo_m[bank].size() > 0 && (!head_valid_m[bank] || issue);
+    // a bank holds behind its coarse fence until the pick is done
+    pop = fifo_m[bank].size() > 0 && (!head_valid_m[bank] || issue) && !hold_m[bank];
+    if (bank < RX_BANKS && hold_m[bank] && fifo_m[bank].size() > 0) cov_held++;
     st4_m[bank] = st3_m[bank];
     st3_m[bank] = st2_m[bank];
     st2_m[bank] = st1_m[bank];
@@ -247,6 +290,7 @@ module tb_lrp_hist;
     if (pop) begin
       head_m[bank] = fifo_m[bank].pop_front();
       head_valid_m[bank] = 1;
+      if (head_m[bank].fence && head_m[bank].coarse) hold_m[bank] = 1;
     end else if (issue) begin
       head_valid_m[bank] = 0;
     end
@@ -316,12 +360,36 @@ module tb_lrp_hist;
       check("sweep_data idle", sweep_data, '0);
       check("ref_data idle", ref_data, '0);
     end
+    check("pick_pos.valid", pick_pos.valid, pout_m.valid);
+    if (pout_m.valid) begin
+      check("pick_pos.ctx", pick_pos.ctx, pick_ctx_m);
+      check("pick_pos.buf_sel", pick_pos.buf_sel, pick_buf_m);
+      check("pick_pos.slot", pick_pos.slot, pout_m.slot);
+      check("pick_pos.bin", pick_pos.bin, pout_m.bin);
+      check("pick_pos.first", pick_pos.first, pout_m.bin == 0);
+      check("pick_pos.last", pick_pos.last, pout_m.bin == PICK_BINS - 1);
+      for (int bank = 0; bank < RX_BANKS; bank++) begin
+        if (!ok(pick_data[bank], pout_m.data[bank]) && errors < 30) begin
+          $error(
+              "cycle %0d: pick bank %0d buffer %0d slot %0d bin %0d got cnt %0d rsum %0d expected cnt %0d rsum %0d",
+              cycle_after_reset, bank, pick_buf_m, pout_m.slot, pout_m.bin, pick_data[bank].cnt,
+              pick_data[bank].rsum, pout_m.data[bank].cnt, pout_m.data[bank].rsum);
+        end
+        pick_bin_checks++;
+      end
+    end else begin
+      check("pick_pos idle", pick_pos, '0);
+      check("pick_data idle", pick_data, '0);
+    end
   endtask
 
   // advance the whole model by the inputs of the present cycle
   task automatic model_step();
     bit retire[BANKS];
     bit retire_buf[BANKS];
+    bit retire_coarse[BANKS];
+    bit coarse_all;
+    sbin_t next_prd;
     bit all_seen[BUFFERS];
     bit entry_push[BUFFERS];
     bit fence_push[BUFFERS];
@@ -338,7 +406,9 @@ module tb_lrp_hist;
       for (int lane = 0; lane < EV_LANES; lane++) begin
         if (upd_valid[bank][lane]) begin
           entry_push[upd[bank][lane].buf_sel] = 1;
-          if (upd[bank][lane].fence) fence_push[upd[bank][lane].buf_sel] = 1;
+          if (upd[bank][lane].fence && !upd[bank][lane].coarse) begin
+            fence_push[upd[bank][lane].buf_sel] = 1;
+          end
         end
       end
     end
@@ -346,6 +416,7 @@ module tb_lrp_hist;
     // banks
     for (int bank = 0; bank < BANKS; bank++) begin
       retire_buf[bank] = st4_m[bank].buf_sel;
+      retire_coarse[bank] = st4_m[bank].coarse;
       retire[bank] = bank_step(bank, upd_valid[bank], upd[bank]);
     end
 
@@ -353,7 +424,9 @@ module tb_lrp_hist;
     for (int b = 0; b < BUFFERS; b++) begin
       all_seen[b] = 1;
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (retire[bank] && retire_buf[bank] == b) fence_seen_m[b][bank] = 1;
+        if (retire[bank] && !retire_coarse[bank] && retire_buf[bank] == b) begin
+          fence_seen_m[b][bank] = 1;
+        end
         if (!fence_seen_m[b][bank]) all_seen[b] = 0;
       end
     end
@@ -365,6 +438,50 @@ module tb_lrp_hist;
         for (int bank = 0; bank < BANKS; bank++) fence_seen_m[b][bank] = 0;
         cov_fence++;
       end
+    end
+
+    // coarse fences of all receive banks start the pick sweep, which never pauses
+    coarse_all = 1;
+    for (int bank = 0; bank < RX_BANKS; bank++) begin
+      if (retire[bank] && retire_coarse[bank]) coarse_seen_m[bank] = 1;
+      if (!coarse_seen_m[bank]) coarse_all = 0;
+    end
+    if (coarse_all) begin
+      coarse_seen_m = '{default: 0};
+      pick_active_m = 1;
+      pick_slot_m = 0;
+      pick_bin_m = 0;
+    end
+    next_prd = '{default: 0};
+    if (pick_active_m) begin
+      next_prd.valid = 1;
+      next_prd.slot  = pick_slot_m;
+      next_prd.bin   = pick_bin_m;
+      if (pick_slot_m == SLOTS - 1 && pick_bin_m == PICK_BINS - 1) pick_active_m = 0;
+      if (pick_bin_m == PICK_BINS - 1) begin
+        pick_bin_m = 0;
+        pick_slot_m++;
+      end else begin
+        pick_bin_m++;
+      end
+    end
+    if (prd_m.valid) begin
+      for (int bank = 0; bank < RX_BANKS; bank++) begin
+        prd_m.data[bank] = mem_m[bank][pick_buf_m][prd_m.slot][prd_m.bin];
+        mem_m[bank][pick_buf_m][prd_m.slot][prd_m.bin] = '0;
+      end
+      if (rd_m.valid) cov_pick_beside_sweep++;
+    end
+    pout_m = pd2_m;
+    pd2_m  = pd1_m;
+    pd1_m  = prd_m;
+    prd_m  = next_prd;
+    if (coarse_valid) begin
+      pick_ctx_m = coarse_ctx;
+      pick_buf_m = coarse_buf;
+    end
+    if (pick_done) begin
+      for (int bank = 0; bank < RX_BANKS; bank++) hold_m[bank] = 0;
     end
 
     // sweep decision and pipeline
@@ -444,7 +561,21 @@ module tb_lrp_hist;
     P_CLOSE
   } pstate_e;
 
+  typedef enum int {
+    Z_NONE,
+    Z_COARSE,
+    Z_MARKED,
+    Z_GUARD,
+    Z_FINE
+  } zphase_e;
+
   pstate_e pstate;
+  zphase_e zphase;
+  int coarse_left;
+  int fence_wait;
+  int guard_left;
+  bit pick_running;
+  int pick_done_wait;
   bit next_buf;
   bit point_buf;
   int point_left;
@@ -505,6 +636,10 @@ module tb_lrp_hist;
   task automatic drive_idle();
     upd_valid = '0;
     upd = '0;
+    coarse_valid = 1'b0;
+    coarse_ctx = '0;
+    coarse_buf = 1'b0;
+    pick_done = 1'b0;
     sweep_start = 1'b0;
     sweep_buf = 1'b0;
     sweep_ctx = '0;
@@ -516,6 +651,10 @@ module tb_lrp_hist;
   task automatic drive_cycle();
     upd_valid = '0;
     upd = '0;
+    coarse_valid = 1'b0;
+    coarse_ctx = '0;
+    coarse_buf = 1'b0;
+    pick_done = 1'b0;
     sweep_start = 1'b0;
     sweep_buf = 1'b0;
     sweep_ctx = CTX_W'($urandom);
@@ -534,7 +673,8 @@ module tb_lrp_hist;
     if (!init_done) return;
 
     // open a point on the next buffer once it is free
-    if (pstate == P_IDLE && points_opened < target_points && buf_free[next_buf]) begin
+    if (pstate == P_IDLE && points_opened < target_points && buf_free[next_buf] && !pick_running)
+        begin
       if ($urandom_range(0, 3) == 0) begin
         pstate = P_OPEN;
         point_buf = next_buf;
@@ -542,12 +682,58 @@ module tb_lrp_hist;
         points_opened++;
         point_kind = $urandom_range(0, 9) < 2 ? 3 : $urandom_range(0, 2);
         point_left = point_kind == 3 ? $urandom_range(0, 3) : $urandom_range(400, 2500);
+        zphase = $urandom_range(0, 2) != 0 ? Z_COARSE : Z_NONE;
+        coarse_left = $urandom_range(0, point_left);
         new_hot_bins();
         burst_left = 0;
       end
     end
 
     if (pstate == P_OPEN) begin
+      bit rx_open;
+      bit rx_fence;
+      rx_open  = 1;
+      rx_fence = 0;
+
+      // zoom point: coarse marker, its fence three cycles later, guard shots without receive
+      // updates, then fine updates, which may wait behind the fence while the pick runs
+      case (zphase)
+        Z_COARSE: begin
+          if (coarse_left == 0) begin
+            coarse_valid = 1'b1;
+            coarse_ctx = CTX_W'($urandom);
+            coarse_buf = point_buf;
+            zphase = Z_MARKED;
+            fence_wait = 3;
+            pick_running = 1;
+          end else begin
+            coarse_left--;
+          end
+        end
+        Z_MARKED: begin
+          if (fence_wait > 1) begin
+            fence_wait--;
+          end else begin
+            rx_open  = 0;
+            rx_fence = 1;
+            for (int bank = 0; bank < RX_BANKS; bank++) begin
+              if (int'(fifo_level[bank]) > FIFO_ROOM - 3) rx_fence = 0;
+            end
+            if (rx_fence) begin
+              zphase = Z_GUARD;
+              guard_left = $urandom_range(0, 1) == 0 ? $urandom_range(0, 60) :
+                  $urandom_range(600, 1200);
+            end
+          end
+        end
+        Z_GUARD: begin
+          rx_open = 0;
+          if (guard_left == 0) zphase = Z_FINE;
+          else guard_left--;
+        end
+        default: ;
+      endcase
+
       if (burst_left == 0) begin
         burst_left = $urandom_range(5, 60);
         rate = $urandom_range(0, 4);
@@ -558,6 +744,7 @@ module tb_lrp_hist;
         int n;
         room = FIFO_ROOM - int'(fifo_level[bank]);
         n = point_kind == 3 ? 0 : $urandom_range(0, rate);
+        if (bank < RX_BANKS && !rx_open) n = 0;
         if (n > room) n = room;
         for (int lane = 0; lane < n; lane++) begin
           upd_valid[bank][lane] = 1'b1;
@@ -569,9 +756,31 @@ module tb_lrp_hist;
           upd[bank][n] = upd[bank][0];
           upd_valid[bank][0] = 1'b0;
         end
+        // the coarse fence, now and then behind an update or ahead of one
+        if (bank < RX_BANKS && rx_fence) begin
+          int lane;
+          lane = 0;
+          if ($urandom_range(0, 2) == 0) begin
+            upd_valid[bank][lane] = 1'b1;
+            upd[bank][lane] = random_update(bank, point_buf);
+            lane++;
+          end
+          upd_valid[bank][lane] = 1'b1;
+          upd[bank][lane] = '0;
+          upd[bank][lane].fence = 1'b1;
+          upd[bank][lane].coarse = 1'b1;
+          upd[bank][lane].buf_sel = point_buf;
+          if ($urandom_range(0, 9) == 0) begin
+            upd_valid[bank][lane+1] = 1'b1;
+            upd[bank][lane+1] = random_update(bank, point_buf);
+          end
+        end
       end
-      if (point_left == 0) pstate = P_CLOSE;
-      else point_left--;
+      if (point_left == 0) begin
+        if (zphase != Z_COARSE && zphase != Z_MARKED) pstate = P_CLOSE;
+      end else begin
+        point_left--;
+      end
     end else if (pstate == P_CLOSE) begin
       bit room_all;
       room_all = 1;
@@ -592,9 +801,21 @@ module tb_lrp_hist;
           upd[bank][lane].fence = 1'b1;
           upd[bank][lane].buf_sel = point_buf;
         end
+        if (pick_running) cov_close_in_pick++;
         pstate = P_IDLE;
       end
     end
+
+    // lrp_zoom stand-in: the pick ends some cycles after the last coarse bin
+    if (pick_pos.valid && pick_pos.slot == SLOTS - 1 && pick_pos.last) begin
+      pick_done_wait = $urandom_range(0, 40);
+    end
+    if (pick_done_wait == 0) begin
+      pick_done = 1'b1;
+      pick_running = 0;
+      cov_picks++;
+    end
+    if (pick_done_wait >= 0) pick_done_wait--;
 
     // sequencer: sweep the closed point once its fence has retired
     if (fence_done) begin
@@ -624,7 +845,10 @@ module tb_lrp_hist;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     model_reset();
-    pstate   = P_IDLE;
+    pstate = P_IDLE;
+    zphase = Z_NONE;
+    pick_running = 0;
+    pick_done_wait = -1;
     next_buf = 0;
     closed_q.delete();
     start_delay = 0;
@@ -638,6 +862,11 @@ module tb_lrp_hist;
   initial begin
     checks = 0;
     bin_checks = 0;
+    pick_bin_checks = 0;
+    cov_picks = 0;
+    cov_pick_beside_sweep = 0;
+    cov_held = 0;
+    cov_close_in_pick = 0;
     errors = 0;
     cycles = 0;
     cov_fwd = '{default: 0};
@@ -694,8 +923,8 @@ module tb_lrp_hist;
       end
     end
 
-    $display("cycles %0d, checks %0d, swept bin checks %0d, errors %0d", cycles, checks,
-             bin_checks, errors);
+    $display("cycles %0d, checks %0d, swept bin checks %0d, picked bin checks %0d, errors %0d",
+             cycles, checks, bin_checks, pick_bin_checks, errors);
     $display("issue: read %0d, forwarded at distance 1/2/3/4: %0d/%0d/%0d/%0d, sub-array waits %0d",
              cov_fwd[0], cov_fwd[1], cov_fwd[2], cov_fwd[3], cov_fwd[4], cov_wait);
     $display("saturation: fully saturated entries %0d, partly saturated %0d", cov_sat_full,
@@ -703,17 +932,21 @@ module tb_lrp_hist;
     $display(
         "fences %0d, sweeps of buffer 0/1: %0d/%0d, credit stalls %0d, dump stalls %0d, resets %0d",
         cov_fence, cov_sweeps[0], cov_sweeps[1], cov_credit_stall, cov_dump_stall, cov_resets);
+    $display(
+        "picks %0d, pick beside sweep %0d cycles, held bank cycles %0d, closes during a pick %0d",
+        cov_picks, cov_pick_beside_sweep, cov_held, cov_close_in_pick);
 
     // the stimulus must have reached every case it is meant to cover
     if (cov_fwd[1] == 0 || cov_fwd[2] == 0 || cov_fwd[3] == 0 || cov_fwd[4] == 0 || cov_wait == 0 ||
         cov_sat_full == 0 ||
         cov_sat_part == 0 || cov_sweeps[0] < 2 || cov_sweeps[1] < 2 || cov_credit_stall == 0 ||
-        cov_dump_stall == 0 || cov_resets == 0) begin
+        cov_dump_stall == 0 || cov_resets == 0 || cov_picks < 4 || cov_pick_beside_sweep == 0 ||
+        cov_held == 0 || cov_close_in_pick == 0) begin
       $error("stimulus missed a case it must cover");
       errors++;
     end
 
-    if (errors == 0 && checks > 0 && bin_checks > 0) begin
+    if (errors == 0 && checks > 0 && bin_checks > 0 && pick_bin_checks > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
