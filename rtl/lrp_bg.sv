@@ -4,7 +4,7 @@ module lrp_bg
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  ctx_t      [CONTEXTS-1:0] i_ctx,
-    // lint waiver: the raw count, residual and channel marks are for lrp_peak
+    // lint waiver: the raw count, residual, fine count and low time bin bits are for lrp_peak
     /* verilator lint_off UNUSEDSIGNAL */
     input  lane_bin_t                i_bin,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -13,6 +13,7 @@ module lrp_bg
 
   localparam int unsigned BLOCK_W = $clog2(BG_BLOCKS);
   localparam int unsigned OFFSET_W = $clog2(BG_BLOCK_BINS);
+  localparam int unsigned TBLOCK_W = TBIN_W - OFFSET_W;
   localparam int unsigned RADICAND_W = 32;
   localparam int unsigned ROOT_W = RADICAND_W / 2;
   localparam int unsigned KQ_W = K_W + ROOT_W;
@@ -23,22 +24,31 @@ module lrp_bg
     logic [CTX_W-1:0] ctx;
     logic [SLOT_W-1:0] slot;
     logic [BLOCK_W-1:0] block;
+    logic [TBLOCK_W-1:0] tblock;
     logic block_start;
     logic block_end;
     logic [C_W-1:0] c;
-    logic floor_hit;
+    logic skip;
   } in_t;
 
-  // gate of the channel, taken with its first bin
-  logic [BIN_W-1:0] gate_lo_r;
-  logic [BIN_W-1:0] gate_hi_r;
+  // gate of the channel in time bins, taken with its first bin
+  // without zoom a gate above bin 1023 needs no clamp here, because no block starts above bin 960
+  logic [TBIN_W-1:0] gate_lo_r;
+  logic [TBIN_W-1:0] gate_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (i_bin.pos.valid && i_bin.pos.first) begin
-      gate_lo_r <= BIN_W'(i_ctx[i_bin.pos.ctx].cfg.gate_lo);
-      gate_hi_r <= BIN_W'(i_ctx[i_bin.pos.ctx].cfg.gate_hi);
+      gate_lo_r <= i_ctx[i_bin.pos.ctx].cfg.gate_lo;
+      gate_hi_r <= i_ctx[i_bin.pos.ctx].cfg.gate_hi;
     end
   end
+
+  // a floor bin, a bin without a page or the fold bin of a run spoils its block
+  logic in_fold;
+  logic in_skip;
+
+  assign in_fold = i_ctx[i_bin.pos.ctx].cfg.mode == MODE_FIRST_PHOTON && i_bin.z.run_start;
+  assign in_skip = i_bin.floor_hit || i_bin.z.unused || in_fold;
 
   logic in_valid_r;
   in_t  in_r;
@@ -55,37 +65,38 @@ module lrp_bg
     in_r.ctx         <= i_bin.pos.ctx;
     in_r.slot        <= i_bin.pos.slot;
     in_r.block       <= i_bin.pos.bin[BIN_W-1:OFFSET_W];
+    in_r.tblock      <= i_bin.z.tbin[TBIN_W-1:OFFSET_W];
     in_r.block_start <= i_bin.pos.bin[OFFSET_W-1:0] == '0;
     in_r.block_end   <= i_bin.pos.bin[OFFSET_W-1:0] == '1;
     in_r.c           <= i_bin.c;
-    in_r.floor_hit   <= i_bin.floor_hit;
+    in_r.skip        <= in_skip;
   end
 
-  // block inclusion by gate
-  logic [BIN_W-1:0] block_lo;
-  logic [BIN_W-1:0] block_hi;
-  logic             in_gate;
+  // block inclusion by gate, on the time bins of the block
+  logic [TBIN_W-1:0] block_lo;
+  logic [TBIN_W-1:0] block_hi;
+  logic              in_gate;
 
-  assign block_lo = {in_r.block, OFFSET_W'(0)};
-  assign block_hi = {in_r.block, {OFFSET_W{1'b1}}};
+  assign block_lo = {in_r.tblock, OFFSET_W'(0)};
+  assign block_hi = {in_r.tblock, {OFFSET_W{1'b1}}};
   assign in_gate  = block_lo >= gate_lo_r && block_hi <= gate_hi_r;
 
   // block sums
   logic [BSUM_W-1:0] sum_base;
-  logic              floor_base;
+  logic              skip_base;
   logic [BSUM_W-1:0] sum_r;
-  logic              floor_r;
+  logic              skip_r;
 
-  assign sum_base   = in_r.block_start ? '0 : sum_r;
-  assign floor_base = in_r.block_start ? 1'b0 : floor_r;
+  assign sum_base  = in_r.block_start ? '0 : sum_r;
+  assign skip_base = in_r.block_start ? 1'b0 : skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_r   <= '0;
-      floor_r <= 1'b0;
+      sum_r  <= '0;
+      skip_r <= 1'b0;
     end else if (in_valid_r) begin
-      sum_r   <= sum_base + BSUM_W'(in_r.c);
-      floor_r <= floor_base || in_r.floor_hit;
+      sum_r  <= sum_base + BSUM_W'(in_r.c);
+      skip_r <= skip_base || in_r.skip;
     end
   end
 
@@ -104,7 +115,7 @@ module lrp_bg
   end
 
   always_ff @(posedge i_clk) begin
-    done_include_r <= in_gate && !floor_base && !in_r.floor_hit;
+    done_include_r <= in_gate && !skip_base && !in_r.skip;
     done_block_r   <= in_r.block;
     done_ctx_r     <= in_r.ctx;
     done_slot_r    <= in_r.slot;

@@ -7,6 +7,7 @@ module lrp_peak
     input  logic                      i_rst_n,
     input  ctx_t       [CONTEXTS-1:0] i_ctx,
     input  lane_bin_t                 i_bin,
+    input  logic                      i_coarse_sat,
     input  bg_res_t                   i_bg,
     output logic                      o_cand_valid,
     output echo_item_t                o_cand,
@@ -27,12 +28,19 @@ module lrp_peak
   localparam int unsigned PROD_W = TAP_W + C_W;
   localparam int unsigned HALF_W = C_W / 2;
   localparam int unsigned PART_W = TAP_W + HALF_W;
+  localparam logic [TBIN_W-1:0] LAST_BIN = TBIN_W'(BINS - 1);
+
+  // without zoom a gate above the last bin acts as the last bin
+  function automatic logic [TBIN_W-1:0] gate_of(input logic zoom, input logic [TBIN_W-1:0] gate);
+    return zoom || gate < LAST_BIN ? gate : LAST_BIN;
+  endfunction
 
   typedef struct packed {
     logic par;
+    logic run;
     logic ok;
     logic [CTX_W-1:0] ctx;
-    logic [BIN_W-1:0] bin;
+    logic [TBIN_W-1:0] bin;
     logic [CNT_W-1:0] h;
     logic [RSUM_W-1:0] r;
     logic [C_W-1:0] c;
@@ -41,7 +49,7 @@ module lrp_peak
 
   typedef struct packed {
     logic [FILT_W-1:0] f;
-    logic [BIN_W-1:0]  bin;
+    logic [TBIN_W-1:0] bin;
     logic [PTR_W-1:0]  ptr;
   } held_t;
 
@@ -72,9 +80,11 @@ module lrp_peak
     end
   end
 
-  // channel parity and flags
+  // channel parity, run parity and flags
   logic                   par_r;
   logic                   in_par;
+  logic                   run_r;
+  logic                   in_run;
   logic                   sat_base;
   logic                   floor_base;
   logic                   psat_base;
@@ -89,21 +99,24 @@ module lrp_peak
   ch_flags_t              info_flags_r;
 
   assign in_par     = i_bin.pos.first ? !par_r : par_r;
+  assign in_run     = i_bin.z.run_start ? !run_r : run_r;
   assign sat_base   = i_bin.pos.first ? 1'b0 : sat_r;
   assign floor_base = i_bin.pos.first ? 1'b0 : floor_r;
   assign psat_base  = i_bin.pos.first ? 1'b0 : psat_r;
-  assign sat_next   = sat_base || i_bin.h == '1;
+  assign sat_next   = sat_base || i_bin.h == '1 || i_coarse_sat;
   assign floor_next = floor_base || i_bin.floor_hit;
   assign psat_next  = psat_base || i_bin.c_sat;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       par_r   <= 1'b0;
+      run_r   <= 1'b0;
       sat_r   <= 1'b0;
       floor_r <= 1'b0;
       psat_r  <= 1'b0;
     end else if (i_bin.pos.valid) begin
       par_r   <= in_par;
+      run_r   <= in_run;
       sat_r   <= sat_next;
       floor_r <= floor_next;
       psat_r  <= psat_next;
@@ -121,20 +134,26 @@ module lrp_peak
     end
   end
 
-  // bin stages; the first one holds the floor mark in ok, the gate test follows there
+  // bin stages on time bins; the first one holds the floor, page and fold marks in ok, the
+  // gate test follows there
   stage_t              in_stage;
   stage_t [STAGES-1:0] stage_r;
   logic   [STAGES-1:0] real_r;
   logic   [STAGES-1:0] first_r;
   logic   [STAGES-1:0] last_r;
   logic   [STAGES-1:0] ok;
-  logic   [ BIN_W-1:0] gate_lo_r;
-  logic   [ BIN_W-1:0] gate_hi_r;
+  logic                in_zoom;
+  logic                in_fold;
+  logic   [TBIN_W-1:0] gate_lo_r;
+  logic   [TBIN_W-1:0] gate_hi_r;
+
+  assign in_zoom = i_ctx[i_bin.pos.ctx].cfg.zoom;
+  assign in_fold = i_ctx[i_bin.pos.ctx].cfg.mode == MODE_FIRST_PHOTON && i_bin.z.run_start;
 
   always_ff @(posedge i_clk) begin
     if (i_bin.pos.valid && i_bin.pos.first) begin
-      gate_lo_r <= BIN_W'(i_ctx[i_bin.pos.ctx].cfg.gate_lo);
-      gate_hi_r <= BIN_W'(i_ctx[i_bin.pos.ctx].cfg.gate_hi);
+      gate_lo_r <= gate_of(in_zoom, i_ctx[i_bin.pos.ctx].cfg.gate_lo);
+      gate_hi_r <= gate_of(in_zoom, i_ctx[i_bin.pos.ctx].cfg.gate_hi);
     end
   end
 
@@ -149,9 +168,10 @@ module lrp_peak
   always_comb begin
     in_stage     = '0;
     in_stage.par = in_par;
-    in_stage.ok  = !i_bin.floor_hit;
+    in_stage.run = in_run;
+    in_stage.ok  = !i_bin.floor_hit && !i_bin.z.unused && !in_fold;
     in_stage.ctx = i_bin.pos.ctx;
-    in_stage.bin = i_bin.pos.bin;
+    in_stage.bin = i_bin.z.tbin;
     in_stage.h   = i_bin.h;
     in_stage.r   = i_bin.r;
     in_stage.c   = i_bin.c;
@@ -173,6 +193,7 @@ module lrp_peak
   always_ff @(posedge i_clk) begin
     if (step) begin
       stage_r[0].par <= in_stage.par;
+      stage_r[0].run <= in_stage.run;
       stage_r[0].ok  <= in_stage.ok;
       stage_r[0].ctx <= in_stage.ctx;
       stage_r[0].bin <= in_stage.bin;
@@ -182,6 +203,7 @@ module lrp_peak
       stage_r[0].cf  <= in_stage.cf;
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s].par <= stage_r[s-1].par;
+        stage_r[s].run <= stage_r[s-1].run;
         stage_r[s].ok  <= ok[s-1];
         stage_r[s].ctx <= stage_r[s-1].ctx;
         stage_r[s].bin <= stage_r[s-1].bin;
@@ -194,10 +216,19 @@ module lrp_peak
   end
 
   // a stage counts for the bin at a centre stage when it is a valid bin of the same channel
+  // and run, and as runs are at least a page long one parity bit tells neighbouring runs apart
   function automatic logic counts(input logic entry_real, input logic entry_ok,
-                                  input logic entry_par, input logic centre_par);
-    return entry_real && entry_ok && entry_par == centre_par;
+                                  input logic [1:0] entry_run, input logic [1:0] centre_run);
+    return entry_real && entry_ok && entry_run == centre_run;
   endfunction
+
+  logic [STAGES-1:0][1:0] run_tag;
+
+  always_comb begin
+    for (int s = 0; s < STAGES; s++) begin
+      run_tag[s] = {stage_r[s].par, stage_r[s].run};
+    end
+  end
 
   // channel settings, taken as the first bin of a channel enters the stage that uses them
   logic [TAPS-1:0][TAP_W-1:0] taps_r;
@@ -228,8 +259,8 @@ module lrp_peak
         part_use_r[k] <= counts(
             real_r[STAGE_FILTER+3-k],
             ok[STAGE_FILTER+3-k],
-            stage_r[STAGE_FILTER+3-k].par,
-            stage_r[STAGE_FILTER].par
+            run_tag[STAGE_FILTER+3-k],
+            run_tag[STAGE_FILTER]
         );
       end
     end
@@ -280,16 +311,10 @@ module lrp_peak
   logic max_r;
 
   assign left_counts = counts(
-      real_r[STAGE_DECIDE+1],
-      ok[STAGE_DECIDE+1],
-      stage_r[STAGE_DECIDE+1].par,
-      stage_r[STAGE_DECIDE].par
+      real_r[STAGE_DECIDE+1], ok[STAGE_DECIDE+1], run_tag[STAGE_DECIDE+1], run_tag[STAGE_DECIDE]
   );
   assign right_counts = counts(
-      real_r[STAGE_DECIDE-1],
-      ok[STAGE_DECIDE-1],
-      stage_r[STAGE_DECIDE-1].par,
-      stage_r[STAGE_DECIDE].par
+      real_r[STAGE_DECIDE-1], ok[STAGE_DECIDE-1], run_tag[STAGE_DECIDE-1], run_tag[STAGE_DECIDE]
   );
   assign is_max       = real_r[STAGE_DECIDE] && ok[STAGE_DECIDE]
                         && (!left_counts || f_decide_r >= f_compare_r)
@@ -306,8 +331,8 @@ module lrp_peak
   // compare against the held list, sorted by f descending and bin ascending
   held_t [CANDIDATES-1:0] list_r;
   logic  [CANDIDATES-1:0] list_valid_r;
-  logic  [     BIN_W-1:0] cmp_bin;
-  logic  [     BIN_W-1:0] cap_bin;
+  logic  [    TBIN_W-1:0] cmp_bin;
+  logic  [    TBIN_W-1:0] cap_bin;
   logic                   cap_par;
   logic                   clear_now;
   logic  [CANDIDATES-1:0] held;
@@ -323,19 +348,48 @@ module lrp_peak
   logic  [     PTR_W-1:0] near_ptr;
   logic  [     PTR_W-1:0] free_ptr;
   logic  [     PTR_W-1:0] new_ptr;
-  logic  [     BIN_W-1:0] distance     [CANDIDATES];
+  logic  [    TBIN_W-1:0] distance        [CANDIDATES];
+  logic  [CANDIDATES-1:0] above_held;
+  logic  [CANDIDATES-1:0] near_held;
+  logic                   above_fresh;
+  logic                   near_fresh;
+  held_t [CANDIDATES-1:0] list_next;
+  logic  [CANDIDATES-1:0] list_valid_next;
+  logic                   ins_r;
+  logic  [CANDIDATES-1:0] sel_new_r;
+  logic  [CANDIDATES-1:0] sel_shift_r;
+  logic  [     PTR_W-1:0] ptr_r;
 
   assign cmp_bin   = stage_r[STAGE_COMPARE].bin;
   assign cap_bin   = stage_r[STAGE_CAPTURE].bin;
   assign cap_par   = stage_r[STAGE_CAPTURE].par;
   assign clear_now = real_r[STAGE_CAPTURE] && last_r[STAGE_CAPTURE];
 
+  // the compare sees the list as the capture of the same step leaves it, because in MULTI_EVENT
+  // mode the last bin of a run and the first bin of the next one can be maxima on adjacent steps
+  // the captured entry is compared on its own and its results follow the capture's moves, which
+  // keeps the capture select off the compare path
   always_comb begin
     for (int i = 0; i < CANDIDATES; i++) begin
-      held[i]     = list_valid_r[i] && !clear_now;
-      distance[i] = cmp_bin - list_r[i].bin;
-      above[i]    = held[i] && list_r[i].f >= f_compare_r;
-      near[i]     = held[i] && distance[i] <= BIN_W'(pulse_width_r);
+      distance[i]   = cmp_bin - list_r[i].bin;
+      above_held[i] = list_r[i].f >= f_compare_r;
+      near_held[i]  = distance[i] <= TBIN_W'(pulse_width_r);
+    end
+    above_fresh = f_capture_r >= f_compare_r;
+    near_fresh  = cmp_bin - cap_bin <= TBIN_W'(pulse_width_r);
+
+    for (int i = 0; i < CANDIDATES; i++) begin
+      held[i] = list_valid_next[i] && !clear_now;
+      if (ins_r && sel_new_r[i]) begin
+        above[i] = held[i] && above_fresh;
+        near[i]  = held[i] && near_fresh;
+      end else if (ins_r && sel_shift_r[i] && i > 0) begin
+        above[i] = held[i] && above_held[i-1];
+        near[i]  = held[i] && near_held[i-1];
+      end else begin
+        above[i] = held[i] && above_held[i];
+        near[i]  = held[i] && near_held[i];
+      end
     end
     has_near = |near;
     drop     = |(near & above);
@@ -355,7 +409,7 @@ module lrp_peak
     free_ptr = '0;
     for (int i = 0; i < CANDIDATES; i++) begin
       if (near[i]) begin
-        near_ptr = list_r[i].ptr;
+        near_ptr = list_next[i].ptr;
       end
       if (held[i]) begin
         free_ptr = PTR_W'(i + 1);
@@ -365,18 +419,13 @@ module lrp_peak
     if (has_near) begin
       new_ptr = near_ptr;
     end else if (full) begin
-      new_ptr = list_r[CANDIDATES-1].ptr;
+      new_ptr = list_next[CANDIDATES-1].ptr;
     end else begin
       new_ptr = free_ptr;
     end
 
     insert = max_r && !drop && (has_near || !full || !above[CANDIDATES-1]);
   end
-
-  logic                  ins_r;
-  logic [CANDIDATES-1:0] sel_new_r;
-  logic [CANDIDATES-1:0] sel_shift_r;
-  logic [     PTR_W-1:0] ptr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -395,9 +444,7 @@ module lrp_peak
   end
 
   // capture
-  held_t [CANDIDATES-1:0] list_next;
-  logic  [CANDIDATES-1:0] list_valid_next;
-  held_t                  fresh;
+  held_t fresh;
 
   always_comb begin
     fresh.f         = f_capture_r;
@@ -446,8 +493,8 @@ module lrp_peak
       win_valid[k] = counts(
         real_r[STAGE_CAPTURE+WIN_HALF-k],
         ok[STAGE_CAPTURE+WIN_HALF-k],
-        stage_r[STAGE_CAPTURE+WIN_HALF-k].par,
-        stage_r[STAGE_CAPTURE].par
+        run_tag[STAGE_CAPTURE+WIN_HALF-k],
+        run_tag[STAGE_CAPTURE]
       );
       win_h[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].h : '0;
       win_r[k] = win_valid[k] ? stage_r[STAGE_CAPTURE+WIN_HALF-k].r : '0;
@@ -459,7 +506,7 @@ module lrp_peak
   logic                              end_valid;
   logic [CANDIDATES-1:0]             end_list_valid;
   logic [CANDIDATES-1:0][FILT_W-1:0] end_list_f;
-  logic [CANDIDATES-1:0][ BIN_W-1:0] end_list_bin;
+  logic [CANDIDATES-1:0][TBIN_W-1:0] end_list_bin;
   logic [CANDIDATES-1:0][ PTR_W-1:0] end_list_ptr;
 
   assign end_valid = step && clear_now;
@@ -513,9 +560,29 @@ module lrp_peak
       near
   ));
 
-  // two maxima of one channel are never on adjacent steps
+  // two maxima of one run are never on adjacent steps
   a_maxima_apart :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) step && ins_r && !clear_now |-> !max_r);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      step && ins_r && !clear_now && run_tag[STAGE_CAPTURE] == run_tag[STAGE_COMPARE] |-> !max_r);
+
+  // time bins rise through the used bins of a channel, by one except at a run start
+  logic [TBIN_W-1:0] tbin_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_bin.pos.valid) begin
+      tbin_prev_r <= i_bin.z.tbin;
+    end
+  end
+
+  a_time_order :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_bin.pos.valid && !i_bin.pos.first && !i_bin.z.unused
+          |-> (i_bin.z.run_start ? i_bin.z.tbin > tbin_prev_r + 1'b1
+                                 : i_bin.z.tbin == tbin_prev_r + 1'b1));
+
+  a_run_start_used :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_bin.pos.valid && i_bin.z.run_start |-> !i_bin.z.unused);
 
   a_list_compact :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -22,7 +22,7 @@ module lrp_peak_post
     input  ch_flags_t                                                   i_end_flags,
     input  logic       [        CANDIDATES-1:0]                         i_end_list_valid,
     input  logic       [        CANDIDATES-1:0][            FILT_W-1:0] i_end_list_f,
-    input  logic       [        CANDIDATES-1:0][             BIN_W-1:0] i_end_list_bin,
+    input  logic       [        CANDIDATES-1:0][            TBIN_W-1:0] i_end_list_bin,
     input  logic       [        CANDIDATES-1:0][$clog2(CANDIDATES)-1:0] i_end_list_ptr,
     // background of the channel
     input  bg_res_t                                                     i_bg,
@@ -91,7 +91,7 @@ module lrp_peak_post
   ch_flags_t                                flags_r;
   logic        [CANDIDATES-1:0]             valid_r;
   logic        [CANDIDATES-1:0][FILT_W-1:0] f_r;
-  logic        [CANDIDATES-1:0][ BIN_W-1:0] bin_r;
+  logic        [CANDIDATES-1:0][TBIN_W-1:0] bin_r;
   logic        [CANDIDATES-1:0][ PTR_W-1:0] ptr_r;
   logic                                     bg_have_r;
   logic        [     CTX_W-1:0]             bg_ctx_r;
@@ -293,7 +293,7 @@ module lrp_peak_post
     item.flags.no_block = bg_no_block_r;
     item.bsum = bg_bsum_r;
     if (keep_r != '0) begin
-      item.pos = TBIN_W'(bin_r[pick]);
+      item.pos = bin_r[pick];
       item.win.bank = bank_r;
       item.win.slot = ptr_r[pick];
     end
@@ -336,7 +336,7 @@ module lrp_peak_post
       assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
           state_r == POST_PASS && valid_r[i] && valid_r[j]
               |-> (bin_r[i] > bin_r[j] ? bin_r[i] - bin_r[j] : bin_r[j] - bin_r[i])
-                  > BIN_W'(i_ctx[ctx_r].cfg.pulse_width));
+                  > TBIN_W'(i_ctx[ctx_r].cfg.pulse_width));
 
       a_entries_sorted :
       assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -6,7 +6,9 @@ module lrp_pileup
     input  ctx_t      [CONTEXTS-1:0] i_ctx,
     input  sweep_t                   i_sweep,
     input  bin_t                     i_bin,
-    output lane_bin_t                o_bin
+    input  zinfo_t                   i_zinfo,
+    output lane_bin_t                o_bin,
+    output logic                     o_coarse_sat
 );
 
   localparam int unsigned REM_W = 21;
@@ -19,6 +21,16 @@ module lrp_pileup
   localparam int unsigned ARITH_LATENCY = DIV_LATENCY + LOG_LATENCY;
   localparam logic [C_W-1:0] C_MAX = '1;
   localparam logic [CF_W-1:0] CF_MAX = '1;
+  localparam int unsigned BAND = ARITH_LATENCY + 2;
+
+  // N of the correction for each context, the fine shots in a zoom point
+  logic [CONTEXTS-1:0][SHOTS_W-1:0] ctx_shots;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_shots[c] = i_ctx[c].cfg.zoom ? i_ctx[c].n_fine : i_ctx[c].cfg.shots;
+    end
+  end
 
   // input register
   typedef struct packed {
@@ -28,6 +40,9 @@ module lrp_pileup
     logic coates;
     logic [SHOTS_W-1:0] shots;
     logic [SHOTS_W-1:0] ns_floor;
+    logic zoom;
+    logic [PAGES-1:0] mask;
+    logic coarse_sat;
   } in_t;
 
   in_t                     in_r;
@@ -35,11 +50,17 @@ module lrp_pileup
   pileup_e                 in_pileup;
   logic      [SHOTS_W-1:0] in_shots;
   logic      [SHOTS_W-1:0] in_ns_floor;
+  logic                    in_zoom;
+  logic      [  PAGES-1:0] in_mask;
 
   assign in_mode     = i_ctx[i_sweep.ctx].cfg.mode;
   assign in_pileup   = i_ctx[i_sweep.ctx].cfg.pileup;
-  assign in_shots    = i_ctx[i_sweep.ctx].cfg.shots;
+  assign in_shots    = ctx_shots[i_sweep.ctx];
   assign in_ns_floor = i_ctx[i_sweep.ctx].cfg.ns_floor;
+  assign in_zoom     = i_ctx[i_sweep.ctx].cfg.zoom;
+
+  // a point without a fine shot has no page
+  assign in_mask     = in_zoom && !i_ctx[i_sweep.ctx].zoom_short ? i_zinfo.mask : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,6 +81,9 @@ module lrp_pileup
     in_r.coates <= in_mode == MODE_FIRST_PHOTON && in_pileup == PILEUP_COATES;
     in_r.shots <= in_shots;
     in_r.ns_floor <= in_ns_floor;
+    in_r.zoom <= in_zoom;
+    in_r.mask <= in_mask;
+    in_r.coarse_sat <= in_zoom && i_zinfo.coarse_sat;
   end
 
   // shots left before this bin, N - S
@@ -137,6 +161,62 @@ module lrp_pileup
     split_r.floor_bin <= case_floor;
     num_r <= case_num;
     den_r <= case_den;
+  end
+
+  // page of the bin's segment: segment s holds the s-th lowest selected page
+  logic [SEG_W-1:0]           seg;
+  logic [PAGES-1:0][PAGE_W:0] below;
+  logic [PAGES-1:0]           seg_sel;
+  logic [PAGES-1:0]           run_head;
+  logic [PAGES-1:0]           sel_r;
+  logic                       head_r;
+  logic                       csat_r;
+
+  assign seg      = in_r.pos.bin[BIN_W-1:PAGE_OFFS_W];
+  assign run_head = in_r.mask & ~(in_r.mask << 1);
+
+  always_comb begin
+    for (int j = 0; j < PAGES; j++) begin
+      below[j]   = (PAGE_W + 1)'($countones(in_r.mask & ~({PAGES{1'b1}} << j)));
+      seg_sel[j] = in_r.mask[j] && below[j] == (PAGE_W + 1)'(seg);
+    end
+  end
+
+  // without zoom the page is the segment itself
+  always_ff @(posedge i_clk) begin
+    sel_r  <= in_r.zoom ? seg_sel : PAGES'(1) << seg;
+    head_r <= |(seg_sel & run_head) && in_r.pos.bin[PAGE_OFFS_W-1:0] == '0;
+    csat_r <= in_r.coarse_sat;
+  end
+
+  // segment marks, carried beside the arithmetic up to the output
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    logic run_start;
+    logic unused;
+    logic coarse_sat;
+  } mark_t;
+
+  mark_t            mark_in;
+  mark_t [BAND-1:0] mark_r;
+
+  always_comb begin
+    mark_in = '0;
+    for (int j = 0; j < PAGES; j++) begin
+      if (sel_r[j]) begin
+        mark_in.page = mark_in.page | PAGE_W'(j);
+      end
+    end
+    mark_in.run_start  = head_r;
+    mark_in.unused     = sel_r == '0;
+    mark_in.coarse_sat = csat_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_r[0] <= mark_in;
+    for (int stage = 1; stage < BAND; stage++) begin
+      mark_r[stage] <= mark_r[stage-1];
+    end
   end
 
   // ratio (N - S - h) / (N - S)
@@ -236,7 +316,7 @@ module lrp_pileup
   (* keep *)logic [SHOTS_W-1:0] shots_mid_r;
   (* keep *)logic [SHOTS_W-1:0] shots_top_r;
 
-  assign shots_stage = i_ctx[side_r[SHOTS_STAGE].pos.ctx].cfg.shots;
+  assign shots_stage = ctx_shots[side_r[SHOTS_STAGE].pos.ctx];
 
   always_ff @(posedge i_clk) begin
     shots_low_c_r <= shots_stage;
@@ -373,15 +453,16 @@ module lrp_pileup
     o_bin.pos.bin <= sum_r.pos.bin;
     o_bin.pos.first <= sum_r.pos.first;
     o_bin.pos.last <= sum_r.pos.last;
-    o_bin.z.tbin <= TBIN_W'(sum_r.pos.bin);
-    o_bin.z.run_start <= 1'b0;
-    o_bin.z.unused <= 1'b0;
+    o_bin.z.tbin <= {mark_r[BAND-1].page, sum_r.pos.bin[PAGE_OFFS_W-1:0]};
+    o_bin.z.run_start <= mark_r[BAND-1].run_start;
+    o_bin.z.unused <= mark_r[BAND-1].unused;
     o_bin.h <= sum_r.h;
     o_bin.r <= sum_r.r;
     o_bin.c <= work_c;
     o_bin.cf <= work_cf;
     o_bin.c_sat <= sum_r.coates && !sum_r.zero && sum_r.sat;
-    o_bin.floor_hit <= sum_r.floor_bin;
+    o_bin.floor_hit <= sum_r.floor_bin && !mark_r[BAND-1].unused;
+    o_coarse_sat <= mark_r[BAND-1].coarse_sat;
   end
 
 `ifndef SYNTHESIS
@@ -398,6 +479,33 @@ module lrp_pileup
   a_ratio_in_range :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       quo_valid |-> quo <= QUO_W'(1 << FRAC_W) && !log_zero);
+
+  // page masks come from the pick, which selects eight pages at most
+  int pages_in;
+
+  assign pages_in = $countones(i_zinfo.mask);
+
+  a_pages_fit :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_sweep.valid && in_zoom |-> pages_in <= SEGMENTS);
+
+  // the channel's zoom results hold still while it is swept
+  zinfo_t zinfo_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_sweep.valid) begin
+      zinfo_r <= i_zinfo;
+    end
+  end
+
+  a_zinfo_steady :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_sweep.valid && !i_sweep.first && in_zoom |-> i_zinfo == zinfo_r);
+
+  // ingress never writes a segment without a page
+  a_unused_empty :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_bin.pos.valid && o_bin.z.unused |-> o_bin.h == '0 && o_bin.r == '0);
 
   // bins of a channel arrive in order
   logic [BIN_W-1:0] next_bin_r;

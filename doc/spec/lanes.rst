@@ -10,6 +10,12 @@ lanes are put back into channel order by lrp_merge.
 Every configuration field used by a lane is read from ``i_ctx[ctx].cfg``, where ``ctx`` is the context index
 that travels with the bin (``pos.ctx``). Widths and field layouts are those of ``lrp_pkg``.
 
+In a zoom point the sweep keeps its order and length, but the bins of a channel are segments of the range. Each bin
+therefore carries its time bin and two segment marks (``zbin_t``, formed in lrp_pileup), and the lane works on time
+bins wherever the bin position matters: gates, peak positions, the near test, ties and the echo order. The buffer
+order of the bins is their time order. In a point without zoom the time bin equals the bin, there are no marks, and
+the lane behaves exactly as described for the bin.
+
 Number formats
 --------------
 
@@ -44,6 +50,12 @@ cannot be a local maximum, is absent as a neighbour in the maximum test, and has
 In FIRST_PHOTON mode the fold bin ``GATE_LO - 1`` is therefore invalid, while its raw count still enters the
 running sum ``S``.
 
+The gates are time bins of 11 bits. Without zoom a gate above 1023 acts as 1023. In a zoom point a bin is valid
+when its segment is used, its time bin lies inside ``[GATE_LO, GATE_HI]``, it is not a floor bin and, in
+FIRST_PHOTON mode, it is not the fold bin of a run (a bin with ``run_start``). For the bin at the centre of the
+filter, of the maximum test or of a window, a bin of another run counts as invalid, so each run is searched as if
+it were the whole channel.
+
 lrp_pileup
 ----------
 
@@ -56,7 +68,7 @@ With ``MODE = MULTI_EVENT``, or ``MODE = FIRST_PHOTON`` and ``PILEUP = NONE``, t
 ``cf = h << 8``, and ``c_sat`` and ``floor_hit`` are 0.
 
 With ``MODE = FIRST_PHOTON`` and ``PILEUP = COATES`` the Coates estimate ``c = -N ln(1 - h / (N - S))``
-is formed, with ``N = SHOTS``. Let ``D = N - S`` as a signed integer.
+is formed, with ``N = SHOTS`` (``n_fine`` in a zoom point). Let ``D = N - S`` as a signed integer.
 
 .. list-table::
    :header-rows: 1
@@ -93,9 +105,54 @@ Both counts are rounded from the same exact product ``p``.
 The bin is a floor bin, ``floor_hit = 1``, when ``D < NS_FLOOR`` (signed compare). This holds in the
 COATES mode only. A floor bin still carries its ``c`` as computed above.
 
-The output ``o_bin`` carries ``pos``, ``h`` and ``r`` of the input unchanged together with ``c``, ``cf``,
+The output ``o_bin`` carries ``pos``, ``h`` and ``r`` of the input unchanged together with ``z``, ``c``, ``cf``,
 ``c_sat`` and ``floor_hit``. The latency is 36 cycles in every mode: the bin presented in cycle ``t`` appears on
-``o_bin`` in cycle ``t + 36``, and a bubble stays a bubble.
+``o_bin`` and ``o_coarse_sat`` in cycle ``t + 36``, and a bubble stays a bubble.
+
+Zoom points
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_zinfo``
+     - in
+     - page mask, coarse saturation and coarse stuck bit of the channel on ``i_sweep``, valid with it and
+       constant over the channel
+   * - ``o_coarse_sat``
+     - out
+     - coarse saturation of the channel on ``o_bin``, 0 in a point without zoom
+
+In a zoom point (``cfg.zoom``) ``N`` is the fine-shot count ``n_fine`` of the context, and the running sum runs in
+buffer order. The mask of a ZOOM_SHORT point (``zoom_short``) counts as empty. With the selected pages taken in
+ascending order, segment ``s = bin[9:7]`` holds the s-th of them when there are more than ``s``, and is unused
+otherwise. The marks of a bin are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - used segment of page ``q``
+     - unused segment
+   * - ``z.tbin``
+     - ``128 q + bin[6:0]``
+     - not defined
+   * - ``z.run_start``
+     - 1 on ``bin[6:0] = 0`` when ``s = 0`` or page ``q - 1`` is not selected
+     - 0
+   * - ``z.unused``
+     - 0
+     - 1
+
+A bin of an unused segment is never a floor bin. Its raw count is 0, because ingress never writes an unused
+segment. Without zoom ``z.tbin`` is the bin and both marks are 0.
+
+The page of a segment is found in two stages after the input register (a prefix count of the mask compared with
+``s``, then an encoder). The four page bits and the marks then travel beside the arithmetic, so the mask itself is
+not carried.
 
 lrp_bg
 ------
@@ -103,6 +160,11 @@ lrp_bg
 lrp_bg sums ``c`` over the 16 blocks ``[64 j, 64 j + 63]`` of the channel. Block ``j`` is included when
 ``64 j >= GATE_LO``, ``64 j + 63 <= GATE_HI`` and none of its bins is a floor bin. ``B`` is the smallest
 included block sum. When no block is included, ``B = 0`` and ``no_block = 1``.
+
+In a zoom point a block lies inside one segment, so its time bins are consecutive. The gate test is made on the
+time bins of the block, and a block is also left out when it belongs to an unused segment or, in FIRST_PHOTON mode,
+holds the fold bin of a run. A block is thus included exactly when all its 64 bins are valid. Without zoom the gate
+test needs no clamp of a gate above 1023, because no block starts above bin 960.
 
 The threshold is ``T = B + ((K * q) >> 4)`` with ``q = floor(sqrt(B * 1024))`` from lrp_sqrt and ``K`` the
 Q4.4 field of DET_CFG. No intermediate value can overflow.
@@ -115,7 +177,8 @@ lrp_peak
 --------
 
 lrp_peak filters the working counts, finds local maxima, holds up to eight candidates while the channel
-streams by, and at the end of the channel selects and emits the echoes.
+streams by, and at the end of the channel selects and emits the echoes. Its input ``i_coarse_sat`` is
+``o_coarse_sat`` of the lane's lrp_pileup, aligned with ``i_bin``.
 
 Filter
 ~~~~~~
@@ -131,7 +194,10 @@ Local maxima
 ~~~~~~~~~~~~
 
 A valid bin ``b`` is a local maximum when ``f(b) > 0``, ``f(b) >= f(b - 1)`` and ``f(b) > f(b + 1)``, where
-a condition on an invalid neighbour holds. Two adjacent valid bins are never both maxima.
+a condition on an invalid neighbour holds. Two adjacent valid bins of one run are never both maxima.
+
+The run of a bin is told by a parity bit that turns at every ``run_start``, next to the channel parity. A run is at
+least 128 bins long, so no filter span or window holds bins of two runs with the same parity.
 
 The test ``f(b) > 0`` only matters where the right neighbour is invalid (at ``GATE_HI``, bin 1023 or before a
 floor bin). Without it, a channel with no signal would offer a candidate of height 0 there, which passes a
@@ -142,7 +208,7 @@ Capture
 
 The candidate list holds up to eight entries ``(p, f)`` and is empty at the start of every channel. The local
 maxima are offered in ascending bin order. For a new maximum ``(p, f)``, a held entry is *near* when
-``p - q <= PULSE_WIDTH`` for its bin ``q``.
+``p - q <= PULSE_WIDTH`` for its bin ``q``. Positions are time bins.
 
 1. If a near entry has ``f_q >= f``, the new maximum is dropped.
 2. Otherwise, if a near entry exists, it is removed and the new maximum is inserted.
@@ -152,6 +218,11 @@ maxima are offered in ascending bin order. For a new maximum ``(p, f)``, a held 
 
 These rules keep every pair of held entries more than ``PULSE_WIDTH`` bins apart, so at most one entry is ever
 near. With each inserted entry the window of bins ``p - 3`` to ``p + 3`` is stored (see Window store).
+
+A maximum is compared with the list one step before it is captured. In MULTI_EVENT mode of a zoom point the last
+bin of a run and the first bin of the next run can both be maxima, on adjacent steps. The compare therefore sees
+the list as the capture of the same step leaves it. The held entries and the entry being captured are compared
+separately, and their results are moved as the capture moves the entries.
 
 Channel end
 ~~~~~~~~~~~
@@ -192,7 +263,8 @@ item carries its place there.
    * - ``last``, ``has_echo``, ``idx``
      - as above
    * - ``flags.saturated``
-     - some bin of the channel (any bin, valid or not) has ``h = 1023``
+     - some bin of the channel (any bin, valid or not) has ``h = 1023``, or ``o_coarse_sat`` of lrp_pileup is
+       set for the channel (a zoom point)
    * - ``flags.no_block``
      - from lrp_bg
    * - ``flags.floor_hit``
@@ -202,7 +274,7 @@ item carries its place there.
    * - ``bsum``
      - ``B``
    * - ``pos``
-     - bin ``p`` of the echo
+     - time bin ``p`` of the echo, 11 bits
    * - ``win.bank``, ``win.slot``
      - entry of the echo's window in the window store
 
@@ -284,6 +356,8 @@ The lane relies on its input and the merge on the credit protocol. Each rule bel
 and a violation is not handled otherwise.
 
 * The bins of a channel arrive in order 0 to 1023, with ``first`` on bin 0 and ``last`` on bin 1023.
+* In a zoom point ``i_zinfo`` holds still over the channel, selects at most eight pages, and the bins of unused
+  segments are empty. The time bins of the used bins rise by one from bin to bin, except at a run start.
 * A channel end does not come while the post-processing buffer of the lane is still busy, and a second
   ``o_bg`` result does not come before the first was used.
 * ``i_slot_issue`` comes only while ``o_chan_credit`` is high, and a lane never pushes into its full FIFO.

@@ -17,7 +17,9 @@ module tb_peak;
   ctx_t       [CONTEXTS-1:0] ctx;
   sweep_t                    sweep;
   bin_t                      sweep_bin;
+  zinfo_t                    sweep_zinfo;
   lane_bin_t                 lane_bin;
+  logic                      lane_coarse_sat;
   bg_res_t                   lane_bg;
   logic                      cand_valid;
   echo_item_t                cand_item;
@@ -25,12 +27,14 @@ module tb_peak;
   echo_cand_t                cand;
 
   lrp_pileup u_pileup (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ctx  (ctx),
-      .i_sweep(sweep),
-      .i_bin  (sweep_bin),
-      .o_bin  (lane_bin)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ctx       (ctx),
+      .i_sweep     (sweep),
+      .i_bin       (sweep_bin),
+      .i_zinfo     (sweep_zinfo),
+      .o_bin       (lane_bin),
+      .o_coarse_sat(lane_coarse_sat)
   );
 
   lrp_bg u_bg (
@@ -48,6 +52,7 @@ module tb_peak;
       .i_rst_n       (i_rst_n),
       .i_ctx         (ctx),
       .i_bin         (lane_bin),
+      .i_coarse_sat  (lane_coarse_sat),
       .i_bg          (lane_bg),
       .o_cand_valid  (cand_valid),
       .o_cand        (cand_item),
@@ -92,6 +97,15 @@ module tb_peak;
   int     directed_edge = 0;
   int     directed_edge_echo = 0;
   int     latency_nominal = 0;
+  int     zoom_channels = 0;
+  int     cov_zoom_echo = 0;
+  int     cov_high_echo = 0;
+  int     cov_run_cut = 0;
+  int     cov_page_edge = 0;
+  int     cov_fold_bins = 0;
+  int     cov_run_starts = 0;
+  int     cov_gate_clamp = 0;
+  int     cov_adjacent_max = 0;
   longint first_item_t = 0;
 
   always @(posedge i_clk) cycle <= cycle + 1;
@@ -108,13 +122,24 @@ module tb_peak;
   endtask
 
   // stimulus
+  // a zoom channel also carries its page layout: the time bin, use, run start and run
+  // number of every buffer bin, from the page mask by the rules of the specification
   typedef struct {
-    int   kind;
-    cfg_t cfg;
-    int   ctx;
-    int   slot;
-    int   h[BINS];
-    int   r[BINS];
+    int               kind;
+    cfg_t             cfg;
+    int               ctx;
+    int               slot;
+    int               h[BINS];
+    int               r[BINS];
+    bit               short_point;
+    int               n_fine;
+    logic [PAGES-1:0] mask;
+    bit               coarse_sat;
+    bit               coarse_stuck;
+    int               tb[BINS];
+    bit               used[BINS];
+    bit               rstart[BINS];
+    int               rid[BINS];
   } chan_t;
 
   chan_t chan_q[$];
@@ -140,10 +165,10 @@ module tb_peak;
     c.pileup = PILEUP_NONE;
     c.echoes = 3'(urange(1, 4));
     c.gate_lo = '0;
-    c.gate_hi = '1;
+    c.gate_hi = TBIN_W'(BINS - 1);
     if (urange(0, 2) == 0) begin
-      c.gate_lo = BIN_W'(urange(0, 200));
-      c.gate_hi = BIN_W'(urange(c.gate_lo + 64, 1023));
+      c.gate_lo = TBIN_W'(urange(0, 200));
+      c.gate_hi = TBIN_W'(urange(c.gate_lo + 64, 1023));
     end
     case (urange(
         0, 3
@@ -198,6 +223,250 @@ module tb_peak;
     end
   endfunction
 
+  // gate of a point without zoom, where a value above the last bin acts as the last bin
+  function automatic int eff_gate(input cfg_t c, input logic [TBIN_W-1:0] gate);
+    if (!c.zoom && int'(gate) > BINS - 1) return BINS - 1;
+    return int'(gate);
+  endfunction
+
+  // pulse of amplitude a and half width w at time bin t of a whole zoom range
+  function automatic void add_time_pulse(ref int th[TBINS], input int t, input int a, input int w,
+                                         input bit shoulders);
+    for (int d = -w - 3; d <= w + 3; d++) begin
+      int x;
+      int v;
+      x = t + d;
+      if (x < 0 || x >= TBINS) continue;
+      if (d == 0) v = a;
+      else if (d >= -w && d <= w) v = a - (a * (d < 0 ? -d : d)) / (w + 1);
+      else v = 0;
+      if (shoulders && v > 0) v = v + urange(-(a / 6), a / 6);
+      th[x] = clamp_count(th[x] + v);
+    end
+  endfunction
+
+  function automatic logic [PAGES-1:0] random_mask(input int pages);
+    logic [PAGES-1:0] m;
+    int q;
+    m = '0;
+    case (urange(
+        0, 2
+    ))
+      0: while ($countones(m) < pages) m[urange(0, PAGES-1)] = 1'b1;
+      1: begin
+        q = urange(0, PAGES - pages);
+        for (int i = 0; i < pages; i++) m[q+i] = 1'b1;
+      end
+      default: begin
+        // runs of one to three pages with gaps between them
+        q = urange(0, 4);
+        while ($countones(
+            m
+        ) < pages && q < PAGES) begin
+          for (int i = urange(1, 3); i > 0 && q < PAGES && $countones(m) < pages; i--) begin
+            m[q] = 1'b1;
+            q++;
+          end
+          q += urange(1, 3);
+        end
+      end
+    endcase
+    return m;
+  endfunction
+
+  // segment s holds the s-th lowest selected page, and a used segment whose page is not one
+  // above the page before it starts a run
+  // a point without a fine shot has no page
+  function automatic void set_layout(ref chan_t ch);
+    int pages[$];
+    int run;
+    if (ch.cfg.zoom && !ch.short_point) begin
+      for (int q = 0; q < PAGES; q++) if (ch.mask[q]) pages.push_back(q);
+    end
+    run = -1;
+    for (int b = 0; b < BINS; b++) begin
+      int sg;
+      int o;
+      sg = b / PAGE_BINS;
+      o = b % PAGE_BINS;
+      ch.used[b] = 1'b1;
+      ch.rstart[b] = 1'b0;
+      if (!ch.cfg.zoom) begin
+        ch.tb[b]  = b;
+        ch.rid[b] = 0;
+      end else if (sg < pages.size()) begin
+        ch.tb[b] = PAGE_BINS * pages[sg] + o;
+        if (o == 0 && (sg == 0 || pages[sg] != pages[sg-1] + 1)) begin
+          ch.rstart[b] = 1'b1;
+          run++;
+        end
+        ch.rid[b] = run;
+      end else begin
+        ch.used[b] = 1'b0;
+        ch.tb[b]   = -1;
+        ch.rid[b]  = -1;
+      end
+    end
+  endfunction
+
+  // buffer bin of time bin t on a selected page, or -1
+  function automatic int bin_of(input chan_t ch, input int t);
+    for (int sg = 0; sg < SEGMENTS; sg++) begin
+      if (ch.used[PAGE_BINS*sg] && ch.tb[PAGE_BINS*sg] / PAGE_BINS == t / PAGE_BINS)
+        return PAGE_BINS * sg + t % PAGE_BINS;
+    end
+    return -1;
+  endfunction
+
+  // fold bin of the run that holds the lowest selected page at or above page q, or -1
+  function automatic int fold_of(input chan_t ch, input int q);
+    for (int sg = 0; sg < SEGMENTS; sg++) begin
+      if (ch.used[PAGE_BINS*sg] && ch.tb[PAGE_BINS*sg] / PAGE_BINS >= q) begin
+        while (!ch.rstart[PAGE_BINS*sg]) sg--;
+        return PAGE_BINS * sg;
+      end
+    end
+    return -1;
+  endfunction
+
+  // fine events of a whole time range into the buffer, by the event rules of a zoom point
+  function automatic void map_events(ref chan_t ch, input int th[TBINS]);
+    for (int b = 0; b < BINS; b++) ch.h[b] = 0;
+    if (ch.short_point) return;
+    for (int t = 0; t < TBINS; t++) begin
+      int b;
+      if (th[t] == 0 || t > int'(ch.cfg.gate_hi)) continue;
+      b = t >= int'(ch.cfg.gate_lo) ? bin_of(ch, t) : -1;
+      if (b < 0 && ch.cfg.mode == MODE_FIRST_PHOTON) b = fold_of(ch, t / PAGE_BINS);
+      if (b >= 0) ch.h[b] = clamp_count(ch.h[b] + th[t]);
+    end
+  endfunction
+
+  // a time bin on a selected page, often near a page edge
+  function automatic int page_time(input chan_t ch);
+    int pages[$];
+    int o;
+    for (int q = 0; q < PAGES; q++) if (ch.mask[q]) pages.push_back(q);
+    if (pages.size() == 0) return urange(0, TBINS - 1);
+    o = urange(0, 2) == 0 ? (urange(0, 1) == 0 ? urange(0, 3) : urange(124, 127)) : urange(0, 127);
+    return PAGE_BINS * pages[urange(0, pages.size()-1)] + o;
+  endfunction
+
+  localparam int ZOOM_KIND = 16;
+
+  function automatic void make_zoom_channel(ref chan_t ch, input int kind);
+    int th [TBINS];
+    int bg;
+    int n;
+    int q;
+    ch.cfg.zoom = 1'b1;
+    ch.n_fine = urange(1, 250);
+    ch.mask = random_mask(urange(1, SEGMENTS));
+    ch.cfg.gate_lo = '0;
+    ch.cfg.gate_hi = TBIN_W'(TBINS - 1);
+    if (urange(0, 2) == 0) begin
+      ch.cfg.gate_lo = TBIN_W'(urange(0, 700));
+      ch.cfg.gate_hi = TBIN_W'(urange(int'(ch.cfg.gate_lo) + 64, TBINS - 1));
+    end
+    bg = urange(0, 3) == 0 ? 0 : urange(0, 12);
+    for (int t = 0; t < TBINS; t++) th[t] = bg == 0 ? 0 : urange(0, bg);
+    case (kind - ZOOM_KIND)
+      0: begin
+        // surfaces on the selected pages
+        n = urange(1, 6);
+        for (int i = 0; i < n; i++) begin
+          add_time_pulse(th, page_time(ch), urange(5, 600), urange(0, 4), urange(0, 1));
+        end
+      end
+      1: begin
+        // first photon, early returns folded into the runs
+        ch.cfg.mode   = MODE_FIRST_PHOTON;
+        ch.cfg.pileup = urange(0, 4) == 0 ? PILEUP_NONE : PILEUP_COATES;
+        if (urange(0, 1) == 0) ch.cfg.gate_lo = TBIN_W'(urange(1, 400));
+        for (int t = 0; t < TBINS; t++) th[t] = urange(0, 60) == 0 ? urange(0, 2) : 0;
+        n = urange(1, 4);
+        for (int i = 0; i < n; i++) begin
+          add_time_pulse(th, page_time(ch), urange(1, ch.n_fine / 3 + 1), urange(0, 2), 0);
+        end
+        if (urange(0, 2) == 0) begin
+          // a steady background without correction, quiet only on the first block of every run,
+          // which holds the run's fold bin and is left out of the background
+          ch.cfg.pileup  = PILEUP_NONE;
+          ch.cfg.gate_lo = '0;
+          for (int t = 0; t < TBINS; t++) th[t] = urange(1, 3);
+          for (int x = 0; x < PAGES; x++) begin
+            if (ch.mask[x] && (x == 0 || !ch.mask[x-1])) begin
+              for (int t = PAGE_BINS * x; t < PAGE_BINS * x + BG_BLOCK_BINS; t++) th[t] = 0;
+            end
+          end
+        end else begin
+          add_time_pulse(th, urange(0, int'(ch.cfg.gate_lo) + 20), urange(1, ch.n_fine / 2 + 1), 1,
+                         0);
+        end
+        if (urange(0, 2) == 0) begin
+          n = page_time(ch);
+          th[n] = clamp_count(th[n] + ch.n_fine / 2 + urange(0, 300));
+        end
+      end
+      2: begin
+        // no fine shot: the masks count as empty and the buffer holds nothing
+        ch.short_point = 1'b1;
+        ch.n_fine = 0;
+        if (urange(0, 1) == 0) ch.cfg.mode = MODE_FIRST_PHOTON;
+        if (ch.cfg.mode == MODE_FIRST_PHOTON && urange(0, 1) == 0) ch.cfg.pileup = PILEUP_COATES;
+      end
+      3: begin
+        // no page selected, every fine event counted out
+        ch.mask = '0;
+        add_time_pulse(th, urange(0, TBINS - 1), urange(5, 600), urange(0, 4), 0);
+      end
+      4: begin
+        // two runs, surfaces on both sides of the gap and across a page edge inside a run
+        // single-bin surfaces on the last bin of a run and the first of the next one make two
+        // maxima on adjacent steps
+        n = urange(0, 2);
+        if (n == 0) ch.cfg.mode = MODE_FIRST_PHOTON;
+        if (n == 1) begin
+          ch.cfg.gate_lo = '0;
+          ch.cfg.gate_hi = TBIN_W'(TBINS - 1);
+          for (int k = 0; k < TAPS; k++) ch.cfg.taps[k] = '0;
+          ch.cfg.taps[3] = TAP_W'(urange(1, 255));
+        end
+        ch.mask = '0;
+        q = urange(0, 9);
+        for (int i = urange(1, 3); i > 0; i--) ch.mask[q++] = 1'b1;
+        q += urange(1, 2);
+        for (int i = urange(1, 3); i > 0 && q < PAGES; i--) ch.mask[q++] = 1'b1;
+        for (int x = 0; x < PAGES; x++) begin
+          if (!ch.mask[x]) continue;
+          if (n == 1) begin
+            if (x == 0 || !ch.mask[x-1]) th[PAGE_BINS*x] += urange(50, 400);
+            if (x == PAGES - 1 || !ch.mask[x+1]) th[PAGE_BINS*x+PAGE_BINS-1] += urange(50, 400);
+          end else if (x == 0 || !ch.mask[x-1]) begin
+            add_time_pulse(th, PAGE_BINS * x + urange(0, 2), urange(50, 400), urange(0, 2), 0);
+          end else begin
+            add_time_pulse(th, PAGE_BINS * x + urange(-2, 1), urange(50, 400), urange(0, 2), 0);
+          end
+          if (x == PAGES - 1 || !ch.mask[x+1]) begin
+            add_time_pulse(th, PAGE_BINS * x + urange(125, 127), urange(50, 400), urange(0, 2), 0);
+          end
+        end
+      end
+      default: begin
+        // the last pages, surfaces up to the end of the range and at GATE_HI
+        ch.mask = random_mask(urange(0, 6)) | (PAGES'(3) << (PAGES - 2));
+        while ($countones(ch.mask) > SEGMENTS) ch.mask[urange(0, PAGES-3)] = 1'b0;
+        ch.cfg.gate_hi = TBIN_W'(urange(0, 1) == 0 ? TBINS - 1 : urange(TBINS - 200, TBINS - 1));
+        ch.cfg.gate_lo = TBIN_W'(urange(0, 1000));
+        add_time_pulse(th, int'(ch.cfg.gate_hi), urange(50, 400), urange(0, 2), 0);
+        add_time_pulse(th, urange(TBINS - 6, TBINS - 1), urange(50, 400), urange(0, 2), 0);
+        add_time_pulse(th, page_time(ch), urange(50, 400), urange(0, 2), 0);
+      end
+    endcase
+    set_layout(ch);
+    map_events(ch, th);
+  endfunction
+
   function automatic void make_channel(ref chan_t ch, input int kind, input int index);
     int bg;
     int n;
@@ -205,6 +474,11 @@ module tb_peak;
     ch.ctx = index % CONTEXTS;
     ch.slot = index % SLOTS;
     ch.cfg = random_cfg(kind);
+    ch.short_point = 1'b0;
+    ch.n_fine = urange(0, 250);
+    ch.mask = PAGES'($urandom);
+    ch.coarse_sat = urange(0, 3) == 0;
+    ch.coarse_stuck = urange(0, 1);
     bg = urange(0, 3) == 0 ? 0 : urange(0, 12);
     for (int b = 0; b < BINS; b++) begin
       ch.h[b] = bg == 0 ? 0 : urange(0, bg);
@@ -213,15 +487,15 @@ module tb_peak;
       1: begin
         // echoes at the first and the last bin
         ch.cfg.gate_lo = '0;
-        ch.cfg.gate_hi = '1;
+        ch.cfg.gate_hi = TBIN_W'(BINS - 1);
         add_pulse(ch.h, 0, urange(60, 400), urange(0, 3), 0);
         add_pulse(ch.h, 1023, urange(60, 400), urange(0, 3), 0);
         if (urange(0, 1) == 1) add_pulse(ch.h, urange(100, 900), urange(60, 400), 2, 0);
       end
       2: begin
         // echoes on the gate edges
-        ch.cfg.gate_lo = BIN_W'(urange(1, 300));
-        ch.cfg.gate_hi = BIN_W'(urange(ch.cfg.gate_lo + 100, 1022));
+        ch.cfg.gate_lo = TBIN_W'(urange(1, 300));
+        ch.cfg.gate_hi = TBIN_W'(urange(ch.cfg.gate_lo + 100, 1022));
         add_pulse(ch.h, ch.cfg.gate_lo, urange(60, 400), urange(0, 3), 0);
         add_pulse(ch.h, ch.cfg.gate_hi, urange(60, 400), urange(0, 3), 0);
         add_pulse(ch.h, ch.cfg.gate_lo - 1, urange(60, 400), 0, 0);
@@ -254,8 +528,8 @@ module tb_peak;
       end
       6: begin
         // no whole block inside the gate
-        ch.cfg.gate_lo = BIN_W'(urange(1, 63) + 64 * urange(0, 14));
-        ch.cfg.gate_hi = BIN_W'(urange(ch.cfg.gate_lo, (ch.cfg.gate_lo / 64 + 1) * 64 + 62));
+        ch.cfg.gate_lo = TBIN_W'(urange(1, 63) + 64 * urange(0, 14));
+        ch.cfg.gate_hi = TBIN_W'(urange(ch.cfg.gate_lo, (ch.cfg.gate_lo / 64 + 1) * 64 + 62));
         add_pulse(ch.h, urange(ch.cfg.gate_lo, ch.cfg.gate_hi), urange(60, 400), 1, 0);
       end
       7: begin
@@ -289,9 +563,9 @@ module tb_peak;
       10: begin
         // gate on block edges, the quietest block at one edge
         n = urange(0, 6);
-        ch.cfg.gate_lo = BIN_W'(64 * n);
+        ch.cfg.gate_lo = TBIN_W'(64 * n);
         n = urange(n + 2, 15);
-        ch.cfg.gate_hi = BIN_W'(64 * n + 63);
+        ch.cfg.gate_hi = TBIN_W'(64 * n + 63);
         for (int b = 0; b < BINS; b++) ch.h[b] = urange(8, 12);
         n = urange(0, 1) == 0 ? int'(ch.cfg.gate_lo) : int'(ch.cfg.gate_hi) - 63;
         for (int b = n; b < n + 64; b++) ch.h[b] = urange(0, 2);
@@ -300,17 +574,18 @@ module tb_peak;
       end
       11: begin
         // empty channel, gate up to the last bin
-        ch.cfg.gate_hi = '1;
+        ch.cfg.gate_hi = TBIN_W'(BINS - 1);
         for (int b = 0; b < BINS; b++) ch.h[b] = 0;
       end
       12: begin
         // empty channel, gate ending below the last bin
-        ch.cfg.gate_hi = BIN_W'(urange(int'(ch.cfg.gate_lo), 1022));
+        ch.cfg.gate_hi = TBIN_W'(urange(int'(ch.cfg.gate_lo), 1022));
         for (int b = 0; b < BINS; b++) ch.h[b] = 0;
       end
       13: begin
         // the only nonzero filter output is at GATE_HI, through tap 3 or tap 0
-        ch.cfg.gate_hi = urange(0, 1) == 0 ? '1 : BIN_W'(urange(int'(ch.cfg.gate_lo) + 3, 1022));
+        ch.cfg.gate_hi = urange(0, 1) == 0 ? TBIN_W'(BINS - 1) :
+            TBIN_W'(urange(int'(ch.cfg.gate_lo) + 3, 1022));
         for (int k = 0; k < TAPS; k++) ch.cfg.taps[k] = '0;
         n = urange(0, 1) == 0 ? 3 : 0;
         ch.cfg.taps[n] = TAP_W'(urange(1, 255));
@@ -325,17 +600,32 @@ module tb_peak;
           add_pulse(ch.h, urange(0, 1023), urange(5, 600), urange(0, 4), urange(0, 1));
         end
       end
+      15: begin
+        // gates above the last bin, which act as the last bin without zoom
+        ch.cfg.gate_hi = TBIN_W'(urange(BINS, TBINS - 1));
+        if (urange(0, 2) == 0) ch.cfg.gate_lo = TBIN_W'(urange(BINS - 1, int'(ch.cfg.gate_hi)));
+        add_pulse(ch.h, urange(BINS - 3, BINS - 1), urange(60, 400), urange(0, 2), 0);
+        add_pulse(ch.h, urange(0, 1023), urange(60, 400), urange(0, 2), 0);
+      end
       default: begin
-        n = urange(0, 6);
-        for (int i = 0; i < n; i++) begin
-          add_pulse(ch.h, urange(0, 1023), urange(5, 600), urange(0, 4), urange(0, 1));
+        if (kind >= ZOOM_KIND) begin
+          make_zoom_channel(ch, kind);
+        end else begin
+          n = urange(0, 6);
+          for (int i = 0; i < n; i++) begin
+            add_pulse(ch.h, urange(0, 1023), urange(5, 600), urange(0, 4), urange(0, 1));
+          end
         end
       end
     endcase
-    if (ch.cfg.mode == MODE_MULTI_EVENT) begin
-      // ingress discards events outside the gate
-      for (int b = 0; b < BINS; b++) begin
-        if (b < int'(ch.cfg.gate_lo) || b > int'(ch.cfg.gate_hi)) ch.h[b] = 0;
+    if (!ch.cfg.zoom) begin
+      set_layout(ch);
+      if (ch.cfg.mode == MODE_MULTI_EVENT) begin
+        // ingress discards events outside the gate
+        for (int b = 0; b < BINS; b++) begin
+          if (b < eff_gate(ch.cfg, ch.cfg.gate_lo) || b > eff_gate(ch.cfg, ch.cfg.gate_hi))
+            ch.h[b] = 0;
+        end
       end
     end
     for (int b = 0; b < BINS; b++) begin
@@ -345,8 +635,12 @@ module tb_peak;
 
   int bubble_pct = 0;
 
+  // the zoom results of a channel hold for its bins, and between them and without zoom they
+  // are random and must not matter
   task automatic drive_channel(input chan_t ch);
     ctx[ch.ctx].cfg = ch.cfg;
+    ctx[ch.ctx].n_fine = SHOTS_W'(ch.n_fine);
+    ctx[ch.ctx].zoom_short = ch.short_point;
     for (int b = 0; b < BINS; b++) begin
       sent_t s;
       while (int'($urandom % 100) < bubble_pct) begin
@@ -354,8 +648,15 @@ module tb_peak;
         sweep.valid = 1'b0;
         sweep_bin   = bin_t'($urandom);
         sweep.bin   = BIN_W'($urandom);
+        sweep_zinfo = zinfo_t'($urandom);
       end
       @(negedge i_clk);
+      sweep_zinfo = zinfo_t'($urandom);
+      if (ch.cfg.zoom) begin
+        sweep_zinfo.mask = ch.mask;
+        sweep_zinfo.coarse_sat = ch.coarse_sat;
+        sweep_zinfo.coarse_stuck = ch.coarse_stuck;
+      end
       sweep.valid = 1'b1;
       sweep.ctx = CTX_W'(ch.ctx);
       sweep.slot = SLOT_W'(ch.slot);
@@ -464,6 +765,7 @@ module tb_peak;
       int    exp_cf;
       bit    exp_sat;
       bit    exp_floor;
+      int    shots;
       if (sent_q.size() == 0) begin
         fail("pileup output without input");
       end else begin
@@ -478,10 +780,43 @@ module tb_peak;
           fail($sformatf("pileup latency %0d, expected %0d", cycle - s.t, PILEUP_LATENCY));
         end
         if (lane_bin.pos.first) pile_s = 0;
-        d = int'(cf.shots) - pile_s;
+        // N is the fine-shot count in a zoom point, and a bin without a page is never a floor bin
+        shots = cf.zoom ? ch.n_fine : int'(cf.shots);
+        d = shots - pile_s;
         coates = cf.mode == MODE_FIRST_PHOTON && cf.pileup == PILEUP_COATES;
         exp_sat = 0;
-        exp_floor = coates && d < int'(cf.ns_floor);
+        exp_floor = coates && d < int'(cf.ns_floor) && ch.used[b];
+        if (ch.used[b]) begin
+          if (int'(lane_bin.z.tbin) != ch.tb[b] || lane_bin.z.run_start != ch.rstart[b]
+              || lane_bin.z.unused) begin
+            fail($sformatf(
+                 "bin %0d: time bin %0d run start %0b unused %0b, expected %0d %0b 0",
+                 b,
+                 lane_bin.z.tbin,
+                 lane_bin.z.run_start,
+                 lane_bin.z.unused,
+                 ch.tb[b],
+                 ch.rstart[b]
+                 ));
+          end
+        end else if (!lane_bin.z.unused || lane_bin.z.run_start) begin
+          fail($sformatf(
+               "bin %0d: run start %0b unused %0b, expected 0 1",
+               b,
+               lane_bin.z.run_start,
+               lane_bin.z.unused
+               ));
+        end
+        if (lane_coarse_sat != (cf.zoom && ch.coarse_sat)) begin
+          fail($sformatf(
+               "bin %0d: coarse saturation %0b, expected %0b",
+               b,
+               lane_coarse_sat,
+               cf.zoom && ch.coarse_sat
+               ));
+        end
+        if (ch.rstart[b]) cov_run_starts++;
+        if (ch.rstart[b] && cf.mode == MODE_FIRST_PHOTON && s.h > 0) cov_fold_bins++;
         if (!coates) begin
           exp_c  = s.h * 16;
           exp_cf = s.h * 256;
@@ -493,7 +828,7 @@ module tb_peak;
           exp_cf  = (1 << 20) - 1;
           exp_sat = 1;
         end else begin
-          coates_model(int'(cf.shots), d, s.h, exp_c, exp_cf);
+          coates_model(shots, d, s.h, exp_c, exp_cf);
         end
         if (int'(lane_bin.c) != exp_c || int'(lane_bin.cf) != exp_cf)
           fail($sformatf(
@@ -505,7 +840,7 @@ module tb_peak;
           real tol;
           real diff;
           real diff_fine;
-          cr   = coates_real(int'(cf.shots), pile_s, s.h);
+          cr   = coates_real(shots, pile_s, s.h);
           tol  = 0.005 * cr > 0.5 ? 0.005 * cr : 0.5;
           diff = real'(lane_bin.c) / 16.0 - cr;
           if (diff < 0) diff = -diff;
@@ -528,7 +863,7 @@ module tb_peak;
                  lane_bin.c,
                  real'(lane_bin.c) / 16.0,
                  cr,
-                 cf.shots,
+                 shots,
                  pile_s,
                  s.h
                  ));
@@ -564,6 +899,7 @@ module tb_peak;
   // lane model
   typedef struct {
     int p;
+    int t;
     longint f;
   } cand_t;
 
@@ -584,18 +920,31 @@ module tb_peak;
     bit floor_any;
     bit psat;
     exp_bg_t eb;
+    int lo;
+    int hi;
+    int last_max;
     cf = ch.cfg;
+    lo = eff_gate(cf, cf.gate_lo);
+    hi = eff_gate(cf, cf.gate_hi);
 
+    // in a zoom point a bin also needs a page, and in FIRST_PHOTON mode it must not be the
+    // fold bin of a run
     for (int b = 0; b < BINS; b++) begin
-      valid[b] = b >= int'(cf.gate_lo) && b <= int'(cf.gate_hi) && !o.floor_hit[b];
+      valid[b] = ch.used[b] && ch.tb[b] >= lo && ch.tb[b] <= hi && !o.floor_hit[b]
+          && !(cf.mode == MODE_FIRST_PHOTON && ch.rstart[b]);
     end
 
-    // background
+    // background, where a zoom point takes the blocks whose bins are all valid
     have = 0;
     bmin = 0;
     for (int j = 0; j < BG_BLOCKS; j++) begin
       bit incl;
-      incl = 64 * j >= int'(cf.gate_lo) && 64 * j + 63 <= int'(cf.gate_hi);
+      if (cf.zoom) begin
+        incl = 1;
+        for (int b = 64 * j; b < 64 * j + 64; b++) incl &= valid[b];
+      end else begin
+        incl = 64 * j >= lo && 64 * j + 63 <= hi;
+      end
       bsum = 0;
       for (int b = 64 * j; b < 64 * j + 64; b++) begin
         bsum += o.c[b];
@@ -619,7 +968,7 @@ module tb_peak;
     eb.t = o.last_t + BG_LATENCY;
     exp_bg_q.push_back(eb);
 
-    // filter
+    // filter, in which a bin of another run counts as invalid
     tapsum = 0;
     for (int k = 0; k < TAPS; k++) tapsum += int'(cf.taps[k]);
     for (int b = 0; b < BINS; b++) begin
@@ -627,46 +976,52 @@ module tb_peak;
       for (int k = 0; k < TAPS; k++) begin
         int x;
         x = b + k - 3;
-        if (x >= 0 && x < BINS && valid[x]) f[b] += longint'(cf.taps[k]) * longint'(o.c[x]);
+        if (x >= 0 && x < BINS && valid[x] && ch.rid[x] == ch.rid[b])
+          f[b] += longint'(cf.taps[k]) * longint'(o.c[x]);
       end
     end
 
-    // maxima and capture
+    // maxima and capture, on time bins
+    last_max = -2;
     for (int b = 0; b < BINS; b++) begin
       bit lok;
       bit rok;
       bit stronger_near;
       int weakest;
+      int t;
       if (!valid[b]) continue;
-      lok = b == 0 || !valid[b-1] || f[b] >= f[b-1];
-      rok = b == BINS - 1 || !valid[b+1] || f[b] > f[b+1];
+      t   = ch.tb[b];
+      lok = b == 0 || !valid[b-1] || ch.rid[b-1] != ch.rid[b] || f[b] >= f[b-1];
+      rok = b == BINS - 1 || !valid[b+1] || ch.rid[b+1] != ch.rid[b] || f[b] > f[b+1];
       if (!(lok && rok && f[b] > 0)) continue;
+      if (b == last_max + 1) cov_adjacent_max++;
+      last_max = b;
       stronger_near = 0;
       foreach (list[i]) begin
-        if (b - list[i].p <= int'(cf.pulse_width) && list[i].f >= f[b]) stronger_near = 1;
+        if (t - list[i].t <= int'(cf.pulse_width) && list[i].f >= f[b]) stronger_near = 1;
       end
       if (stronger_near) begin
         cov_drop_near++;
         continue;
       end
       for (int i = list.size() - 1; i >= 0; i--) begin
-        if (b - list[i].p <= int'(cf.pulse_width)) begin
+        if (t - list[i].t <= int'(cf.pulse_width)) begin
           list.delete(i);
           cov_replace_near++;
         end
       end
       if (list.size() < CANDIDATES) begin
-        list.push_back('{b, f[b]});
+        list.push_back('{b, t, f[b]});
       end else begin
         weakest = 0;
         foreach (list[i]) begin
-          if (list[i].f < list[weakest].f || (list[i].f == list[weakest].f && list[i].p > list[weakest].p)) begin
+          if (list[i].f < list[weakest].f || (list[i].f == list[weakest].f && list[i].t > list[weakest].t)) begin
             weakest = i;
           end
         end
         if (f[b] > list[weakest].f) begin
           list.delete(weakest);
-          list.push_back('{b, f[b]});
+          list.push_back('{b, t, f[b]});
           cov_replace_weak++;
         end else begin
           cov_full_drop++;
@@ -688,7 +1043,7 @@ module tb_peak;
         merged = 0;
         for (int i = 0; i < list.size() && !merged; i++) begin
           for (int j = 0; j < list.size() && !merged; j++) begin
-            if (i != j && list[j].p > list[i].p && list[j].p - list[i].p <= int'(cf.pulse_width)) begin
+            if (i != j && list[j].t > list[i].t && list[j].t - list[i].t <= int'(cf.pulse_width)) begin
               if (list[i].f >= list[j].f) list.delete(j);
               else list.delete(i);
               merged = 1;
@@ -697,10 +1052,10 @@ module tb_peak;
         end
       end
     end
-    // strongest first, earlier bin first on a tie
+    // strongest first, earlier time bin first on a tie
     for (int i = 0; i < list.size(); i++) begin
       for (int j = i + 1; j < list.size(); j++) begin
-        if (list[j].f > list[i].f || (list[j].f == list[i].f && list[j].p < list[i].p)) begin
+        if (list[j].f > list[i].f || (list[j].f == list[i].f && list[j].t < list[i].t)) begin
           cand_t tmp;
           tmp = list[i];
           list[i] = list[j];
@@ -712,9 +1067,9 @@ module tb_peak;
     if (list.size() < n) n = list.size();
     else if (list.size() > n) cov_echo_limit++;
     for (int i = 0; i < n; i++) kept.push_back(list[i]);
-    kept.sort() with (item.p);
+    kept.sort() with (item.t);
 
-    sat = 0;
+    sat = cf.zoom && ch.coarse_sat;
     floor_any = 0;
     psat = 0;
     if (!have) cov_no_block++;
@@ -738,16 +1093,27 @@ module tb_peak;
       e.item.flags.pileup_sat = psat;
       e.item.bsum = BSUM_W'(bmin);
       if (n != 0) begin
-        e.item.pos = BIN_W'(kept[i].p);
+        bit cut;
+        e.item.pos = TBIN_W'(kept[i].t);
+        cut = 0;
         for (int k = 0; k < WIN_BINS; k++) begin
           int x;
           x = kept[i].p - WIN_HALF + k;
-          if (x >= 0 && x < BINS && valid[x]) begin
+          if (x >= 0 && x < BINS && valid[x] && ch.rid[x] == ch.rid[kept[i].p]) begin
             e.item.wvalid[k] = 1'b1;
             e.item.wh[k] = CNT_W'(o.h[x]);
             e.item.wr[k] = RSUM_W'(o.r[x]);
             e.item.wc[k] = CF_W'(o.cf[x]);
+          end else if (x >= 0 && x < BINS && valid[x]) begin
+            cut = 1;
           end
+        end
+        if (cf.zoom) cov_zoom_echo++;
+        if (kept[i].t >= BINS) cov_high_echo++;
+        if (cut) cov_run_cut++;
+        if (cf.zoom && ch.rid[kept[i].p] >= 0 && kept[i].p % PAGE_BINS <= WIN_HALF
+            && !ch.rstart[kept[i].p-kept[i].p%PAGE_BINS]) begin
+          cov_page_edge++;
         end
       end
       e.t = o.last_t + PEAK_LATENCY + i;
@@ -874,6 +1240,18 @@ module tb_peak;
           directed_edge++;
           checks++;
         end
+        // a zoom point without a fine shot or without a page has neither an echo nor a block
+        if (e.kind == ZOOM_KIND + 2 || e.kind == ZOOM_KIND + 3) begin
+          if (cand.has_echo || !cand.flags.no_block)
+            fail($sformatf(
+                 "chan %0d: echo %0b or a block in a zoom point without pages",
+                 e.item.chan,
+                 cand.has_echo
+                 ));
+          directed_empty++;
+          checks++;
+        end
+        if (e.kind == 15 && cand.has_echo) cov_gate_clamp++;
         if (cand.has_echo) echoes_seen++;
         if (cand.last) channels_done++;
         checks++;
@@ -882,7 +1260,7 @@ module tb_peak;
   end
 
   // sequence
-  localparam int KINDS = 15;
+  localparam int KINDS = ZOOM_KIND + 6;
   int kinds_count[KINDS];
 
   initial begin
@@ -891,7 +1269,8 @@ module tb_peak;
     ctx = '0;
     sweep = '0;
     sweep_bin = '0;
-    if (!$value$plusargs("channels=%d", channels)) channels = 160;
+    sweep_zinfo = '0;
+    if (!$value$plusargs("channels=%d", channels)) channels = 300;
     repeat (5) @(negedge i_clk);
     i_rst_n = 1'b1;
     repeat (3) @(negedge i_clk);
@@ -904,6 +1283,7 @@ module tb_peak;
       if (kind >= KINDS) kind = 0;
       kinds_count[kind]++;
       make_channel(ch, kind, index);
+      if (ch.cfg.zoom) zoom_channels++;
       index++;
       bubble_pct = urange(0, 3) == 0 ? urange(1, 60) : 0;
       chan_q.push_back(ch);
@@ -933,6 +1313,19 @@ module tb_peak;
     $display(
         "directed: empty channel items %0d, GATE_HI-only items %0d (with an echo at GATE_HI %0d)",
         directed_empty, directed_edge, directed_edge_echo);
+    $display("zoom: channels %0d, echoes %0d (above bin 1023 %0d, beside a page edge in a run %0d)",
+             zoom_channels, cov_zoom_echo, cov_high_echo, cov_page_edge);
+    $display("zoom: run starts %0d, fold bins with counts %0d, windows cut at a run start %0d",
+             cov_run_starts, cov_fold_bins, cov_run_cut);
+    $display("echoes with a gate above bin 1023 without zoom %0d, maxima on adjacent bins %0d",
+             cov_gate_clamp, cov_adjacent_max);
+    // the random channels must have reached every zoom case
+    if (channels >= 300) begin
+      if (cov_zoom_echo == 0 || cov_high_echo == 0 || cov_page_edge == 0 || cov_run_cut == 0
+          || cov_fold_bins == 0 || cov_gate_clamp == 0 || cov_adjacent_max == 0) begin
+        fail("a zoom case was not reached");
+      end
+    end
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
