@@ -33,7 +33,8 @@ module lrp_cal
     output logic                        o_drift
 );
 
-  localparam int TREF_W = TIME_W + 2;
+  // reference times are those of a point without zoom, below 2^20
+  localparam int TREF_W = TIME_W + 1;
   localparam int COEF_W = OFFS_I_W + GDEV_I_W;
 
   // factory access to the active copy

@@ -1,7 +1,7 @@
 module lrp_cal_range
   import lrp_pkg::*;
 #(
-    localparam int TREF_W  = TIME_W + 2,
+    localparam int TREF_W  = TIME_W + 1,
     localparam int COEF_W  = OFFS_I_W + GDEV_I_W,
     localparam int RX_CH_W = $clog2(RX_CHANNELS)
 ) (
@@ -65,6 +65,8 @@ module lrp_cal_range
     logic [2:0] walk_shift;
     pt_flags_t  pt_flags;
     logic       factory;
+    logic       zoom;
+    logic       zoom_short;
   } tag_t;
 
   typedef struct packed {
@@ -90,10 +92,13 @@ module lrp_cal_range
   endfunction
   localparam x_t ROUND_HALF = x_t'(2 ** (INTERP_EXTRA - 1));
 
-  // stage 1: capture
+  // stage 1: capture, with N of the walk argument the fine-shot count in a zoom point
   logic valid1_r;
   tag_t tag1_r;
   logic [SHOTS_W-1:0] shots1_r;
+  logic [SHOTS_W-1:0] walk_shots;
+
+  assign walk_shots = i_ctx[i_meas.ctx].cfg.zoom ? i_ctx[i_meas.ctx].n_fine : i_ctx[i_meas.ctx].cfg.shots;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,7 +113,9 @@ module lrp_cal_range
     tag1_r.walk_shift <= i_ctx[i_meas.ctx].cfg.walk_shift;
     tag1_r.pt_flags   <= i_ctx[i_meas.ctx].flags;
     tag1_r.factory    <= i_ctx[i_meas.ctx].factory;
-    shots1_r          <= i_ctx[i_meas.ctx].cfg.shots;
+    tag1_r.zoom       <= i_ctx[i_meas.ctx].cfg.zoom;
+    tag1_r.zoom_short <= i_ctx[i_meas.ctx].zoom_short;
+    shots1_r          <= walk_shots;
   end
 
   // signal per shot
@@ -117,7 +124,7 @@ module lrp_cal_range
   logic [TAG_BITS-1:0] div_tag;
   tag_t                tag_d;
 
-  // the remainder is not used and SHOTS is never zero
+  // the remainder is not used, and N is zero only in a ZOOM_SHORT point, which has no echo
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ SHOTS_W-1:0] div_rem;
   logic                div_zero;
@@ -188,6 +195,7 @@ module lrp_cal_range
     item_d.flags.pileup_sat   = tag_d.meas.flags.pileup_sat;
     item_d.flags.floor_hit    = tag_d.meas.flags.floor_hit;
     item_d.flags.factory      = tag_d.factory;
+    item_d.flags.zoom_short   = tag_d.zoom_short;
     item_d.bsum               = tag_d.meas.bsum;
     item_d.ref_missing        = i_missing[ctx_d];
     item_d.ref_double         = i_double[ctx_d];
@@ -220,16 +228,21 @@ module lrp_cal_range
   logic        [ IDX_W-1:0] walk_idx1_r;
   logic        [  WW_W-1:0] walk_weight1_r;
   logic        [       2:0] walk_shift1_r;
+  logic                     zoom1_r;
 
   always_ff @(posedge i_clk) begin
     time1_r        <= tag_d.meas.time16;
+    zoom1_r        <= tag_d.zoom;
     t_use1_r       <= i_t_use[ctx_d];
     walk_idx1_r    <= walk_idx;
     walk_weight1_r <= walk_weight;
     walk_shift1_r  <= tag_d.walk_shift;
   end
 
-  // stage 2: time difference, saturated
+  // stage 2: time difference, saturated to 21 bits, or to 22 bits in a zoom point
+  localparam dt_t DT_MAX = dt_t'(2 ** (DT_W - 2) - 1);
+  localparam dt_t ZOOM_DT_MAX = dt_t'(2 ** (DT_W - 1) - 1);
+
   logic signed [ TREF_W:0] dt_full;
   logic                    dt_high;
   logic                    dt_low;
@@ -238,15 +251,15 @@ module lrp_cal_range
   logic        [ WW_W-1:0] walk_weight2_r;
   logic        [      2:0] walk_shift2_r;
 
-  assign dt_full = $signed({3'b0, time1_r}) - (TREF_W + 1)'(t_use1_r);
-  assign dt_high = !dt_full[TREF_W] && dt_full[TREF_W-1:DT_W-1] != '0;
-  assign dt_low  = dt_full[TREF_W] && dt_full[TREF_W-1:DT_W-1] != '1;
+  assign dt_full = $signed({2'b0, time1_r}) - (TREF_W + 1)'(t_use1_r);
+  assign dt_high = !dt_full[TREF_W] && (dt_full[TREF_W-1:DT_W-1] != '0 || (!zoom1_r && dt_full[DT_W-2]));
+  assign dt_low  = dt_full[TREF_W] && (dt_full[TREF_W-1:DT_W-1] != '1 || (!zoom1_r && !dt_full[DT_W-2]));
 
   always_ff @(posedge i_clk) begin
     if (dt_high) begin
-      dt2_r <= dt_t'(2 ** (DT_W - 1) - 1);
+      dt2_r <= zoom1_r ? ZOOM_DT_MAX : DT_MAX;
     end else if (dt_low) begin
-      dt2_r <= dt_t'(-(2 ** (DT_W - 1)));
+      dt2_r <= zoom1_r ? ~ZOOM_DT_MAX : ~DT_MAX;
     end else begin
       dt2_r <= DT_W'(dt_full);
     end
@@ -269,7 +282,9 @@ module lrp_cal_range
   // gain and time difference in three slices each, the top slice signed; each of the nine slice products has
   // its own copy of its operands to keep the fanout low, and the copies carry keep because synthesis would
   // join equal registers again
+  // the time difference has one bit more than the slices, which becomes the sign of its top slice
   (* keep *)logic        [SLICES-1:0][SLICES-1:0][SLICE_W-1:0] dt_slice3_r;
+  (* keep *)logic        [SLICES-1:0]                          dt_sign3_r;
   (* keep *)logic        [SLICES-1:0][SLICES-1:0][SLICE_W-1:0] gain_slice3_r;
   dt_t                                               dt3_r;
   off_t                                              off3_r;
@@ -284,6 +299,7 @@ module lrp_cal_range
         dt_slice3_r[i][j]   <= dt2_r[SLICE_W*i+:SLICE_W];
         gain_slice3_r[i][j] <= gain_i[SLICE_W*j+:SLICE_W];
       end
+      dt_sign3_r[i] <= dt2_r[DT_W-1];
     end
     dt3_r          <= dt2_r;
     off3_r         <= off_i;
@@ -305,7 +321,7 @@ module lrp_cal_range
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < SLICES; i++) begin
       for (int j = 0; j < SLICES; j++) begin
-        prod4_r[i][j] <= slice_ext(dt_slice3_r[i][j], i == SLICES - 1) *
+        prod4_r[i][j] <= $signed({i == SLICES - 1 && dt_sign3_r[j], dt_slice3_r[i][j]}) *
             slice_ext(gain_slice3_r[i][j], j == SLICES - 1);
       end
     end
@@ -415,7 +431,11 @@ module lrp_cal_range
       i_meas_valid |-> i_ref_ready[i_meas.ctx] && i_snap_ready[i_meas.ctx]);
 
   a_shots_nonzero :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) valid1_r |-> shots1_r != '0);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) valid1_r && !tag1_r.zoom_short |-> shots1_r != '0);
+
+  a_short_without_echo :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) valid1_r && tag1_r.zoom_short |->
+      !tag1_r.meas.has_echo && tag1_r.zoom);
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_meas_valid |-> ##LATENCY o_rec_valid);

@@ -1,7 +1,7 @@
 module lrp_cal_track
   import lrp_pkg::*;
 #(
-    localparam int TREF_W = TIME_W + 2
+    localparam int TREF_W = TIME_W + 1
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -125,9 +125,9 @@ module lrp_cal_track
   always_ff @(posedge i_clk) begin
     ctx3_r <= ctx2_r;
     case (have2_r)
-      2'b11:   t_ref3_r <= $signed({2'b00, pair2_r[TIME_W:1]});
+      2'b11:   t_ref3_r <= $signed({1'b0, pair2_r[TIME_W:1]});
       2'b00:   t_ref3_r <= TREF_W'(nom_sum2_r >>> 5);
-      default: t_ref3_r <= $signed({2'b00, lone2_r}) + TREF_W'(gap2_r >>> 5);
+      default: t_ref3_r <= $signed({1'b0, lone2_r}) + TREF_W'(gap2_r >>> 5);
     endcase
     t_nom3_r   <= TREF_W'(nom_sum2_r >>> 5);
     lost3_r    <= have2_r == 2'b00;
@@ -406,6 +406,10 @@ module lrp_cal_track
 
   a_results_spaced :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_ref_valid |-> valid_r == '0);
+
+  a_times_without_zoom :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_ref_valid |-> !i_ref.ch_time[0][TIME_W-1] && !i_ref.ch_time[1][TIME_W-1]);
 `endif
 
 endmodule

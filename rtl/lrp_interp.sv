@@ -22,7 +22,7 @@ module lrp_interp
   localparam int NUM_W = 37;
   localparam int DEN_W = 22;
   localparam int S0_USED_W = 25;
-  localparam int QSAT_W = 22;
+  localparam int QSAT_W = 23;
   localparam int T_W = 23;
   localparam int FRAC_W = 26;
   localparam int EDGE_BITS = 9;
@@ -52,7 +52,7 @@ module lrp_interp
     logic              has_echo;
     ch_flags_t         flags;
     logic [BSUM_W-1:0] bsum;
-    logic [BIN_W-1:0]  pos;
+    logic [TBIN_W-1:0] pos;
   } item_t;
 
   typedef struct packed {
@@ -105,7 +105,7 @@ module lrp_interp
     carry_r[1].item.has_echo <= i_cand.has_echo;
     carry_r[1].item.flags    <= i_cand.flags;
     carry_r[1].item.bsum     <= i_cand.bsum;
-    carry_r[1].item.pos      <= BIN_W'(i_cand.pos);
+    carry_r[1].item.pos      <= i_cand.pos;
     carry_r[1].drop          <= 1'b0;
     carry_r[1].sig           <= '0;
     carry_r[1].width         <= '0;
@@ -667,13 +667,13 @@ module lrp_interp
       .o_div0 (div_zero)
   );
 
-  // offset saturated, signed
+  // offset, signed; a quotient of 2^21 or more is held at 2^21, which clamps the time in every point
   logic                     out1_valid_r;
   carry_t                   out1_carry_r;
   logic signed [QSAT_W-1:0] offset1_r;
   logic        [QSAT_W-2:0] quo_sat;
 
-  assign quo_sat = (|div_quo[NUM_W-1:QSAT_W-1]) ? {1'b1, {(QSAT_W - 2) {1'b0}}} : div_quo[QSAT_W-2:0];
+  assign quo_sat = (|div_quo[NUM_W-1:QSAT_W-2]) ? {1'b1, {(QSAT_W - 2) {1'b0}}} : {1'b0, div_quo[QSAT_W-3:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -703,20 +703,26 @@ module lrp_interp
 
   always_ff @(posedge i_clk) begin
     out2_carry_r <= out1_carry_r;
-    time2_r      <= $signed({4'b0, out1_carry_r.item.pos, 9'b0}) + T_W'(offset1_r);
+    time2_r      <= $signed({3'b0, out1_carry_r.item.pos, 9'b0}) + offset1_r;
   end
 
   // clamp and output
+  localparam logic [TIME_W-1:0] TIME_MAX = TIME_W'(2 ** (TIME_W - 1) - 1);
+  localparam logic [TIME_W-1:0] ZOOM_TIME_MAX = TIME_W'(2 ** TIME_W - 1);
+
   logic [TIME_W-1:0] time_clamped;
+  logic [TIME_W-1:0] time_max;
   logic              has_time;
 
+  // the zoom bit is read as the item leaves, a context keeps it until its records are written
+  assign time_max = i_ctx[out2_carry_r.item.ctx].cfg.zoom ? ZOOM_TIME_MAX : TIME_MAX;
   assign has_time = out2_carry_r.item.has_echo && !out2_carry_r.drop;
 
   always_comb begin
     if (time2_r < 0) begin
       time_clamped = '0;
-    end else if (time2_r > T_W'(2 ** TIME_W - 1)) begin
-      time_clamped = '1;
+    end else if (time2_r > $signed({2'b0, time_max})) begin
+      time_clamped = time_max;
     end else begin
       time_clamped = TIME_W'(time2_r);
     end

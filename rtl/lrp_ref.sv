@@ -248,7 +248,7 @@ module lrp_ref
         .o_div0 (div_zero)
     );
 
-    // time and clamp
+    // time and clamp, to the range of a point without zoom in every point
     logic                     time_valid_r;
     logic signed [   T_W-1:0] time_r;
     logic                     have4_r;
@@ -277,8 +277,8 @@ module lrp_ref
         out_time_r <= '0;
       end else if (time_r < 0) begin
         out_time_r <= '0;
-      end else if (time_r > T_W'(2 ** TIME_W - 1)) begin
-        out_time_r <= '1;
+      end else if (time_r > T_W'(2 ** (TIME_W - 1) - 1)) begin
+        out_time_r <= TIME_W'(2 ** (TIME_W - 1) - 1);
       end else begin
         out_time_r <= TIME_W'(time_r);
       end

@@ -22,6 +22,8 @@ the used counts, Sd = h(p+1) - h(p-1) over used neighbours and Sr the sum of the
 
 This is the lrp_interp arithmetic with B = 0, W = 1 and MULTI_EVENT weighting in every mode. A channel has a time
 (``have`` bit set) only when its largest count is at least REF_MIN and at least 1. Without a time its ``ch_time`` is 0.
+A zoom point is measured in the same way, so reference times always lie below 2^20 and the top bit of ``ch_time``
+is 0. lrp_cal relies on this, and an assertion checks it.
 
 The result (``ref_res_t``) is presented on ``o_ref_valid`` for one cycle, 31 cycles after the cycle that carried
 slot-0 bin 1023. It carries the sweep's context, both ``have`` bits and times, and the point's missing and double
@@ -169,18 +171,20 @@ REF_FAULT of the point is set when its missing or double pulse count is nonzero.
 Range
 -----
 
-Every measured echo of the point becomes one record item. The signal per shot is u = floor(16 sig / SHOTS) (lrp_div),
-walk index j = u >> WALK_SHIFT and walk weight w = u mod 2^WALK_SHIFT. If j >= 31 the walk is entry 31 and w = 0.
-Otherwise walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT) in 1/256 LSB.
+Every measured echo of the point becomes one record item. The signal per shot is u = floor(16 sig / N) (lrp_div)
+with N = SHOTS, or N = N_f (``n_fine`` of the context) in a zoom point. The walk index is j = u >> WALK_SHIFT and
+the walk weight w = u mod 2^WALK_SHIFT. If j >= 31 the walk is entry 31 and w = 0. Otherwise
+walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT) in 1/256 LSB.
 
 With the channel's offset_i and g_i from the snapshot:
 
-* dt = time16 - t_use, saturated to [-2^20, 2^20 - 1],
+* dt = time16 - t_use, saturated to [-2^20, 2^20 - 1], or to [-2^21, 2^21 - 1] in a zoom point,
 * X = 16 dt + floor(g_i * dt / 2^19) - offset_i - walk_i (1/256 LSB),
 * range16 = floor((X + 8) / 16).
 
 X is the exact value of gain * dt - offset - walk with 4 extra fractional bits, and range16 is X rounded to
-1/16 LSB with halves up. dt and g_i are each cut into three 7-bit slices, the top slice signed, and the nine slice
+1/16 LSB with halves up. dt (22 bits) and g_i (21 bits) are each cut into three slices of 7 bits, the top slice
+signed. The top slice of dt takes bit 21 as its sign bit, so every slice product is still 8 by 8 bits. The nine slice
 products (one stage) are added by weight 2^(7k) in the next. The three lowest weights are then summed and shifted
 down by 19 while the two highest, which are multiples of 2^19, go in whole, so the floor is exact. The time
 difference is taken from a registered t_use and saturated in the stage of its subtraction.
@@ -222,7 +226,11 @@ EVENT_ERR       context flags
 PILEUP_SAT      item's channel flags
 FLOOR_HIT       item's channel flags
 FACTORY         context factory bit
+ZOOM_SHORT      context ``zoom_short`` bit
 ==============  ====================================================================
+
+A ZOOM_SHORT point has N_f = 0, and none of its items has an echo, which an assertion checks. The quotient of its
+division by zero is therefore never used.
 
 The items of a point must come after the point's reference result has been handled, which is complete 10 cycles
 after ``o_ref_valid``. lrp_merge holds a point's channels until its reference result, and lrp_interp adds 63 cycles.
@@ -234,6 +242,8 @@ A factory run is made of the points whose context has the FACTORY bit; the point
 lrp_regs sets both bits at point start. The run begins in the cycle after the start of its first point, which
 clears every sum and count, and ``o_factory_busy`` is high from the following cycle until the results are written.
 ``i_factory_start`` marks the start cycle of a run's first point and is used only by the checks below. Points of a run use their own snapshot like any other point.
+Zoom points take part like any other point. A ZOOM_SHORT point with a reference counts in N but adds to no receive
+channel's sum, because it has no echo.
 
 A run ends in the cycle in which ``o_factory_busy`` falls, with the pulse of ``o_cal_done`` or ``o_cal_err`` and the
 new ``o_cal_fail``. CAL_CTRL.FACTORY reads 1 up to the cycle before, so a new request is taken at the earliest in

@@ -9,8 +9,9 @@ The unit holds no state beyond its pipeline, and reset only clears the valid bit
 Inputs
 ------
 
-Every item (``echo_cand_t``) carries the peak bin p, the background block sum B (``bsum``, 22 bits, read as
-background in 1/1024 count per bin) and a window of seven bins p-3..p+3. Window entry i (0..6) holds bin
+Every item (``echo_cand_t``) carries the peak position p, the background block sum B (``bsum``, 22 bits, read as
+background in 1/1024 count per bin) and a window of seven bins p-3..p+3. The position is a time bin of 11 bits,
+0 to 1,023 in a point without zoom and 0 to 2,047 in a zoom point. Window entry i (0..6) holds bin
 b = p + d with d = i - 3: raw count h (10 bits), raw residual sum r (15 bits), fine count cf (``wc``, 20 bits,
 1/256 count) and a valid bit. The configuration comes from the item's context: WINDOW (W, 1..3)
 and MODE.
@@ -61,11 +62,12 @@ S0 <= 0 drops the echo: ``dropped = 1``, ``has_echo`` stays 1, and time16, sig a
 * k = 0 for S0 < 2^22, otherwise the number of bits S0 has beyond 22 (1 to 3, S0 being at most 7 * 4 * (2^20 - 1)),
 * q = sgn(S1x2) * floor((floor(8 \|S1x2\| / 2^k) + floor(S0_k / 2)) / S0_k) with S0_k = floor(S0 / 2^k), which is
   8 S1x2 / S0 rounded to the nearest integer with halves away from zero, the operands first cut to a 22-bit divisor,
-* time16 = 512 p + q, clamped to [0, 2^20 - 1],
+* time16 = 512 p + q, clamped to [0, 2^20 - 1], or to [0, 2^21 - 1] in a zoom point,
 * sig = floor(S0 / 1024), saturated to 65535.
 
 The quotient is taken with lrp_div (37-bit numerator, 22-bit divisor). For k = 0, q equals
-sgn(S1x2) * floor((16 \|S1x2\| + S0) / (2 S0)).
+sgn(S1x2) * floor((16 \|S1x2\| + S0) / (2 S0)). A quotient magnitude of 2^21 or more is held at 2^21 before the
+add, which leaves the clamped time unchanged in every point, because 512 p is below 2^20.
 
 Width
 -----
@@ -110,4 +112,6 @@ Latency
 -------
 
 ``o_valid`` and ``o_meas`` follow ``i_valid`` and ``i_cand`` by exactly 63 cycles. The configuration (WINDOW, MODE)
-is read from ``i_ctx`` in the cycle the item is presented.
+is read from ``i_ctx`` in the cycle the item is presented. ZOOM, which selects the clamp, is read from the item's
+context in the cycle before the item leaves. It is latched at the point start and held until the context is
+released, which is after the point's items have passed.

@@ -78,6 +78,11 @@ module tb_cal;
   int unsigned        clamped_points = 0;
   int unsigned        lost_points = 0;
   int unsigned        lone_points = 0;
+  int unsigned        zoom_points = 0;
+  int unsigned        short_points = 0;
+  int unsigned        zoom_echoes = 0;
+  int unsigned        zoom_wide = 0;
+  int unsigned        dt_sat              [       2] = '{0, 0};
   int                 cycles = 0;
   int                 load_words = 0;
   int                 held_loads = 0;
@@ -110,6 +115,9 @@ module tb_cal;
   int                 filt_epoch = 0;
   int                 epoch_restarts = 0;
   int                 force_have = -1;
+  // kind of the next points: -1 random, 0 without zoom, 1 zoom, 2 ZOOM_SHORT
+  int                 force_zoom = -1;
+  bit                 low_nominal = 0;
   bit                 tail_point = 0;
 
   echo_rec_t          expect_q            [       $];
@@ -234,7 +242,7 @@ module tb_cal;
   function automatic echo_rec_t model_item(echo_meas_t m);
     echo_rec_t e;
     int c;
-    longint u, j, w, walk_i, dt, x, ws;
+    longint u, j, w, walk_i, dt, x, ws, n, lim;
     c = m.ctx;
     e = '0;
     e.ctx = m.ctx;
@@ -254,6 +262,7 @@ module tb_cal;
     e.flags.pileup_sat = m.flags.pileup_sat;
     e.flags.floor_hit = m.flags.floor_hit;
     e.flags.factory = ctx[c].factory;
+    e.flags.zoom_short = ctx[c].zoom_short;
     e.bsum = m.bsum;
     e.ref_missing = 8'(pt_missing[c]);
     e.ref_double = 8'(pt_double[c]);
@@ -262,7 +271,9 @@ module tb_cal;
     e.width = m.width;
     if (!e.has_echo) return e;
     ws = ctx[c].cfg.walk_shift;
-    u  = (16 * longint'(m.sig)) / longint'(ctx[c].cfg.shots);
+    // N is the fine-shot count in a zoom point
+    n  = ctx[c].cfg.zoom ? longint'(ctx[c].n_fine) : longint'(ctx[c].cfg.shots);
+    u  = (16 * longint'(m.sig)) / n;
     j  = u >> ws;
     w  = u & ((1 << ws) - 1);
     if (j >= 31) begin
@@ -270,9 +281,13 @@ module tb_cal;
     end else begin
       walk_i = 16 * snap_walk[c][j] + asr(16 * (snap_walk[c][j+1] - snap_walk[c][j]) * w, int'(ws));
     end
-    dt = longint'(m.time16) - pt_t_use[c];
-    if (dt > (1 << 20) - 1) dt = (1 << 20) - 1;
-    if (dt < -(1 << 20)) dt = -(1 << 20);
+    dt  = longint'(m.time16) - pt_t_use[c];
+    lim = ctx[c].cfg.zoom ? 1 << 21 : 1 << 20;
+    if (dt > lim - 1 || dt < -lim) dt_sat[ctx[c].cfg.zoom]++;
+    else if (ctx[c].cfg.zoom && (dt >= 1 << 20 || dt < -(1 << 20))) zoom_wide++;
+    if (dt > lim - 1) dt = lim - 1;
+    if (dt < -lim) dt = -lim;
+    if (ctx[c].cfg.zoom) zoom_echoes++;
     x = 16 * dt + asr(snap_gain[c][m.chan] * dt, 19) - snap_off[c][m.chan] - walk_i;
     e.range16 = RANGE_W'(asr(x + 8, 4));
     last_uncal = asr(x + snap_off[c][m.chan] + 8, 4);
@@ -289,6 +304,7 @@ module tb_cal;
       base_gain = $urandom_range(0, 4) == 0 ? int'($urandom_range(0, 65535)) - 32768 :
           int'($urandom_range(0, 2000)) - 1000;
       if (ch >= RX_CHANNELS) base_off = 16000 + int'($urandom_range(0, 4000));
+      if (ch >= RX_CHANNELS && low_nominal) base_off = -32000 + int'($urandom_range(0, 200));
       for (int k = 0; k < BREAKPOINTS; k++) begin
         int off;
         int gain;
@@ -376,8 +392,11 @@ module tb_cal;
     int shift;
     int span;
     int temp;
+    int shots;
+    int fine;
+    bit zoom;
     // configuration of the context as latched at the point start
-    ctx[c].cfg.shots <= SHOTS_W'($urandom_range(8, 256));
+    shots = $urandom_range(8, 256);
     ctx[c].cfg.walk_shift <= 3'($urandom_range(0, 7));
     // mostly inside the table, sometimes on or beyond its ends
     base  = $urandom_range(0, 2000);
@@ -411,6 +430,17 @@ module tb_cal;
         0, 400
     ));
     ctx[c].flags <= pt_flags_t'($urandom_range(0, 7));
+    // a zoom point has at least four coarse shots and one guard shot, its fine-shot count is known at the close
+    zoom = force_zoom < 0 ? $urandom_range(0, 2) == 0 : force_zoom != 0;
+    fine = force_zoom == 2 ? 0 :
+        force_zoom < 0 && $urandom_range(0, 5) == 0 ? 0 : $urandom_range(1, shots - 5);
+    if (!zoom) fine = 0;
+    ctx[c].cfg.shots <= SHOTS_W'(shots);
+    ctx[c].cfg.zoom <= zoom;
+    ctx[c].n_fine <= SHOTS_W'(fine);
+    ctx[c].zoom_short <= zoom && fine == 0;
+    if (zoom) zoom_points++;
+    if (zoom && fine == 0) short_points++;
     ctx[c].factory <= factory_on;
     ctx[c].factory_last <= factory_last;
     point_start <= 1'b1;
@@ -441,6 +471,9 @@ module tb_cal;
     r.ch_time[0] = TIME_W'(nom64 + drift + $urandom_range(0, 40));
     r.ch_time[1] = TIME_W'(nom65 + drift + $urandom_range(0, 40));
     if ($urandom_range(0, 15) == 0) r.ch_time[0] = TIME_W'($urandom());
+    // reference times are those of a point without zoom, below 2^20
+    r.ch_time[0][TIME_W-1] = 1'b0;
+    r.ch_time[1][TIME_W-1] = 1'b0;
     if (!r.have[0]) r.ch_time[0] = '0;
     if (!r.have[1]) r.ch_time[1] = '0;
     r.missing = 8'($urandom_range(0, 2) == 0 ? $urandom_range(0, 255) : 0);
@@ -465,11 +498,12 @@ module tb_cal;
         m.ctx = CTX_W'(c);
         m.chan = CH_W'(ch);
         m.last = i == (n == 0 ? 1 : n) - 1;
-        m.has_echo = n != 0;
+        m.has_echo = n != 0 && !ctx[c].zoom_short;
         m.dropped = m.has_echo && $urandom_range(0, 7) == 0;
         m.bsum = BSUM_W'($urandom());
         if (m.has_echo && !m.dropped) begin
-          m.time16 = TIME_W'(pt_t_use[c] + 5000 * ch + $urandom_range(0, 300));
+          m.time16 = echo_time(
+              c, pt_t_use[c] + (ctx[c].cfg.zoom ? 30000 : 5000) * ch + $urandom_range(0, 300));
           m.sig =
               SIG_W'(best_valid && $urandom_range(0, 3) == 0 ? best_sig : $urandom_range(0, 4000));
           m.width = WIDTH_W'($urandom_range(0, 4000));
@@ -533,7 +567,10 @@ module tb_cal;
       fixed_base   = base;
       fixed_shift  = shift;
       fixed_value  = temp;
+      // the second point of every run is a ZOOM_SHORT point, which counts in N without an echo
+      force_zoom   = p == 1 ? 2 : -1;
       start_point(c, first_p + p);
+      force_zoom    = -1;
       fixed_temp    = 0;
       factory_on    = 0;
       factory_first = 0;
@@ -635,8 +672,39 @@ module tb_cal;
     end
   endtask
 
+  // echo times of a point lie below 2^20, or below 2^21 in a zoom point
+  function automatic longint time_end(int c);
+    return ctx[c].cfg.zoom ? 2 ** 21 : 2 ** 20;
+  endfunction
+
+  function automatic logic [TIME_W-1:0] echo_time(int c, longint t);
+    return TIME_W'(t & (time_end(c) - 1));
+  endfunction
+
+  // nominal reference times far below zero and points without a reference, so that echo times at the top of
+  // either range saturate the time difference
+  task automatic saturation_points(int first_p);
+    low_nominal = 1;
+    load_table();
+    low_nominal = 0;
+    for (int i = 0; i < 4; i++) begin
+      int c;
+      c = (first_p + i) % CONTEXTS;
+      force_zoom = i % 2;
+      start_point(c, first_p + i);
+      force_zoom = -1;
+      repeat (SNAP_CYCLES) @(posedge clk);
+      force_have = 0;
+      send_reference(c, first_p + i);
+      force_have = -1;
+      repeat (10) @(posedge clk);
+      send_items(c);
+    end
+  endtask
+
   task automatic send_items(int c);
     int n;
+    int kind;
     n = $urandom_range(20, 120);
     for (int i = 0; i < n; i++) begin
       echo_meas_t m;
@@ -644,14 +712,20 @@ module tb_cal;
       m.ctx = CTX_W'(c);
       m.chan = CH_W'($urandom_range(0, 63));
       m.last = 1'($urandom_range(0, 1));
-      m.has_echo = $urandom_range(0, 5) != 0;
+      m.has_echo = $urandom_range(0, 5) != 0 && !ctx[c].zoom_short;
       m.dropped = m.has_echo && $urandom_range(0, 9) == 0;
       m.flags = ch_flags_t'($urandom_range(0, 15));
       m.bsum = BSUM_W'($urandom());
       if (m.has_echo && !m.dropped) begin
-        m.time16 = TIME_W
-            '($urandom_range(0, 3) == 0 ? $urandom() : pt_t_use[c] + $urandom_range(0, 200000));
-        m.sig = SIG_W'($urandom_range(0, 2) == 0 ? $urandom() : $urandom_range(0, 3000));
+        // anywhere, at the top or the bottom of the point's range, or after the reference
+        kind = $urandom_range(0, 7);
+        case (kind)
+          0, 1: m.time16 = echo_time(c, $urandom());
+          2: m.time16 = echo_time(c, time_end(c) - $urandom_range(1, 3000));
+          3: m.time16 = echo_time(c, $urandom_range(0, 3000));
+          default: m.time16 = echo_time(c, pt_t_use[c] + $urandom_range(0, 200000));
+        endcase
+        m.sig   = SIG_W'($urandom_range(0, 2) == 0 ? $urandom() : $urandom_range(0, 3000));
         m.width = WIDTH_W'($urandom_range(0, 4000));
       end
       while ($urandom_range(
@@ -821,7 +895,14 @@ module tb_cal;
         $error("model: %0d filter restarts in the epoch sequence, expected 2", epoch_restarts - restarts_before);
       end
     end
+    saturation_points(POINTS + 40);
     repeat (60) @(posedge clk);
+    checks++;
+    if (zoom_points == 0 || short_points == 0 || zoom_wide == 0 || dt_sat[0] == 0 || dt_sat[1] == 0) begin
+      errors++;
+      $error("zoom cases not reached: %0d zoom points, %0d short, %0d wide, %0d and %0d saturated",
+             zoom_points, short_points, zoom_wide, dt_sat[0], dt_sat[1]);
+    end
     if (expect_q.size() != 0) begin
       errors++;
       $error("%0d items never came out", expect_q.size());
@@ -835,6 +916,9 @@ module tb_cal;
         "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d filter restarts on a new table, %0d clamped, %0d lost, %0d lone, %0d factory rows",
         checks, echo_checks, errors, drift_points, epoch_restarts, clamped_points, lost_points, lone_points,
         factory_written);
+    $display(
+        "tb_cal: %0d zoom points (%0d ZOOM_SHORT), %0d zoom echoes, %0d beyond 2^20, %0d and %0d saturated without and with zoom",
+        zoom_points, short_points, zoom_echoes, zoom_wide, dt_sat[0], dt_sat[1]);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

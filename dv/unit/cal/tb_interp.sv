@@ -29,6 +29,8 @@ module tb_interp;
   int unsigned dropped_seen = 0;
   int unsigned clamped_seen = 0;
   int unsigned scaled_seen = 0;
+  int unsigned top_seen[2] = '{0, 0};
+  int unsigned far_seen = 0;
   echo_meas_t expect_q[$];
 
   // model of the spec fragment
@@ -39,11 +41,11 @@ module tb_interp;
     return q;
   endfunction
 
-  function automatic echo_meas_t model(echo_cand_t c, int win, bit fp);
+  function automatic echo_meas_t model(echo_cand_t c, int win, bit fp, bit zoom);
     echo_meas_t m;
     bit used[7];
     longint v[7];
-    longint s0, dsum, msum, rsum, s1x2, q, t, bsum, centre, width;
+    longint s0, dsum, msum, rsum, s1x2, q, t, bsum, centre, width, t_max;
     int shift;
     int inner[2];
     longint frac[2];
@@ -98,9 +100,15 @@ module tb_interp;
     q = q / (s0 >> shift);
     if (s1x2 < 0) q = -q;
     if (shift > 0) scaled_seen++;
+    // times reach 2^21 - 1 in a zoom point
     t = 512 * longint'(c.pos) + q;
+    t_max = zoom ? (1 << 21) - 1 : (1 << 20) - 1;
     if (t < 0) t = 0;
-    if (t > (1 << 20) - 1) t = (1 << 20) - 1;
+    if (t > t_max) begin
+      t = t_max;
+      top_seen[zoom]++;
+    end
+    if (t >= 1 << 20 && t < t_max) far_seen++;
     m.time16 = TIME_W'(t);
     m.sig = (s0 >> 10) > 65535 ? 16'hffff : SIG_W'(s0 >> 10);
 
@@ -144,6 +152,7 @@ module tb_interp;
     int peak;
     int spread;
     int bg;
+    int top;
 
     c = '0;
     c.ctx = CTX_W'($urandom_range(0, CONTEXTS - 1));
@@ -152,7 +161,10 @@ module tb_interp;
     c.has_echo = $urandom_range(0, 9) != 0;
     c.idx = 2'($urandom_range(0, 3));
     c.flags = ch_flags_t'($urandom_range(0, 15));
-    c.pos = BIN_W'($urandom_range(0, 1023));
+    // peak positions are time bins up to 2,047 in a zoom point, often near the end of the range
+    top = ctx[c.ctx].cfg.zoom ? 2047 : 1023;
+    c.pos =
+        TBIN_W'($urandom_range(0, 7) == 0 ? $urandom_range(top - 7, top) : $urandom_range(0, top));
     case (kind)
       0: begin
         // pulse over a flat background
@@ -187,6 +199,16 @@ module tb_interp;
           c.wvalid[i] = 1'($urandom_range(0, 1));
         end
       end
+      3: begin
+        // a centroid far from the peak: little signal with large residual sums and no background
+        c.bsum = '0;
+        for (int i = 0; i < 7; i++) begin
+          c.wh[i] = CNT_W'($urandom_range(1, 1023));
+          c.wr[i] = RSUM_W'($urandom_range(0, 32767) >> $urandom_range(0, 14));
+          c.wc[i] = CF_W'($urandom_range(1, 64));
+          c.wvalid[i] = 1'b1;
+        end
+      end
       default: begin
         // any field value
         c.bsum = BSUM_W'($urandom());
@@ -206,6 +228,7 @@ module tb_interp;
     for (int i = 0; i < CONTEXTS; i++) begin
       ctx[i].cfg.window = 2'($urandom_range(1, 3));
       ctx[i].cfg.mode   = acq_mode_e'($urandom_range(0, 1));
+      ctx[i].cfg.zoom   = 1'($urandom_range(0, 1));
     end
   endtask
 
@@ -220,7 +243,9 @@ module tb_interp;
         e = expect_q.pop_front();
         checks++;
         if (e.dropped) dropped_seen++;
-        if (e.has_echo && !e.dropped && (e.time16 == 0 || e.time16 == '1)) clamped_seen++;
+        if (e.has_echo && !e.dropped && (e.time16 == 0 || e.time16 == '1 || e.time16 == (1 << 20) - 1)) begin
+          clamped_seen++;
+        end
         if (meas !== e) begin
           errors++;
           if (errors < 20) begin
@@ -262,7 +287,7 @@ module tb_interp;
         set_config();
         @(posedge clk);
       end
-      c = random_cand($urandom_range(0, 2));
+      c = random_cand($urandom_range(0, 3));
       if ($urandom_range(0, 3) == 0) begin
         in_valid <= 1'b0;
         repeat ($urandom_range(1, 3)) @(posedge clk);
@@ -270,7 +295,11 @@ module tb_interp;
       in_valid <= 1'b1;
       cand <= c;
       expect_q.push_back(model(
-                         c, int'(ctx[c.ctx].cfg.window), ctx[c.ctx].cfg.mode == MODE_FIRST_PHOTON));
+                         c,
+                         int'(ctx[c.ctx].cfg.window),
+                         ctx[c.ctx].cfg.mode == MODE_FIRST_PHOTON,
+                         ctx[c.ctx].cfg.zoom
+                         ));
       @(posedge clk);
     end
     in_valid <= 1'b0;
@@ -279,8 +308,17 @@ module tb_interp;
       $error("%0d items never came out", expect_q.size());
       errors++;
     end
+    if (top_seen[0] == 0 || top_seen[1] == 0 || far_seen == 0) begin
+      $error(
+          "time clamps not reached: %0d and %0d at the top without and with zoom, %0d beyond 2^20",
+          top_seen[0], top_seen[1], far_seen);
+      errors++;
+    end
     $display("tb_interp: %0d checks, %0d errors, %0d dropped, %0d clamped, %0d scaled", checks,
              errors, dropped_seen, clamped_seen, scaled_seen);
+    $display(
+        "tb_interp: %0d and %0d clamped at the top without and with zoom, %0d zoom times beyond 2^20",
+        top_seen[0], top_seen[1], far_seen);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -146,6 +146,8 @@ module tb_ref;
     ctx[c].cfg.ref_min = CNT_W'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 300));
     ctx[c].cfg.pulse_width = PW_W'($urandom_range(1, 15));
     ctx[c].cfg.mode = acq_mode_e'($urandom_range(0, 1));
+    // the reference path is that of a point without zoom in a zoom point too
+    ctx[c].cfg.zoom = 1'($urandom_range(0, 1));
   endtask
 
   // shots of one point, with events of the next shot sometimes in the close cycle

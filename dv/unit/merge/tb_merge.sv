@@ -224,6 +224,8 @@ module tb_merge;
   bit in_channel = 0;
   int items = 0;
   int channels = 0;
+  // peak positions are time bins of 11 bits, above 1,023 in zoom points
+  int far_items = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n && out_valid) begin
@@ -256,6 +258,7 @@ module tb_merge;
         end
         in_channel = !e.last;
         items++;
+        if (e.pos > TBIN_W'(BINS - 1)) far_items++;
         checks++;
         if (e.last) begin
           channels++;
@@ -288,8 +291,9 @@ module tb_merge;
       if (job_q[l].size() != 0) fail($sformatf("lane %0d has jobs left", l));
     end
     if (channels != points * RX_CHANNELS) fail($sformatf("%0d channels forwarded", channels));
-    $display("points %0d, channels %0d, items %0d, most records ahead %0d", points, channels,
-             items, max_ahead);
+    if (far_items == 0) fail("no item with a position above 1,023");
+    $display("points %0d, channels %0d, items %0d (%0d beyond bin 1,023), most records ahead %0d",
+             points, channels, items, far_items, max_ahead);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
