@@ -33,6 +33,9 @@ module lrp_dma
     input  bin_t      [    RX_BANKS-1:0] i_sweep_data,
     input  bin_t      [REF_CHANNELS-1:0] i_ref_data,
     output logic                         o_dump_ok,
+    output logic                         o_mask_buf,
+    output logic      [             2:0] o_mask_beat,
+    input  logic      [  AXI_DATA_W-1:0] i_masks,
     output logic                         o_tbl_load_start,
     output logic                         o_tbl_wr_valid,
     output tbl_wr_t                      o_tbl_wr,
@@ -138,9 +141,6 @@ module lrp_dma
   logic dump_end;
   logic dump_issue;
   logic dump_streaming;
-  logic dump_beat_valid;
-  logic [AXI_DATA_W-1:0] dump_beat_data;
-  logic dump_beat_pop;
 
   // record buffer
   logic item_discard;
@@ -266,6 +266,11 @@ module lrp_dma
       .i_point_written_ctx(b_ctx)
   );
 
+  // dump beats, histogram words or the mask block
+  logic dump_beat_valid;
+  logic [AXI_DATA_W-1:0] dump_beat_data;
+  logic dump_beat_pop;
+
   lrp_dma_axi u_axi (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -381,6 +386,7 @@ module lrp_dma
       .i_rst_n      (i_rst_n),
       .i_live_start (dump_start),
       .i_live_ctx   (claim_sel),
+      .i_ctx        (i_ctx),
       .i_ctx_buf    (ctx_buf_r),
       .i_halted     (halted_r),
       .i_halt_set   (halt_set),
@@ -388,6 +394,9 @@ module lrp_dma
       .i_sweep_data (i_sweep_data),
       .i_ref_data   (i_ref_data),
       .o_dump_ok    (o_dump_ok),
+      .o_mask_buf   (o_mask_buf),
+      .o_mask_beat  (o_mask_beat),
+      .i_masks      (i_masks),
       .o_burst_valid(dump_valid),
       .o_burst_addr (dump_addr),
       .o_burst_len  (dump_len),

@@ -5,6 +5,7 @@ module lrp_dma_dump
     input  logic                                      i_rst_n,
     input  logic                                      i_live_start,
     input  logic   [       CTX_W-1:0]                 i_live_ctx,
+    input  ctx_t   [    CONTEXTS-1:0]                 i_ctx,
     input  logic   [    CONTEXTS-1:0][AXI_ADDR_W-1:0] i_ctx_buf,
     input  logic                                      i_halted,
     input  logic                                      i_halt_set,
@@ -12,6 +13,9 @@ module lrp_dma_dump
     input  bin_t   [    RX_BANKS-1:0]                 i_sweep_data,
     input  bin_t   [REF_CHANNELS-1:0]                 i_ref_data,
     output logic                                      o_dump_ok,
+    output logic                                      o_mask_buf,
+    output logic   [             2:0]                 o_mask_beat,
+    input  logic   [  AXI_DATA_W-1:0]                 i_masks,
     output logic                                      o_burst_valid,
     output logic   [  AXI_ADDR_W-1:0]                 o_burst_addr,
     output logic   [             3:0]                 o_burst_len,
@@ -187,15 +191,11 @@ module lrp_dma_dump
   logic [SPACE_W-1:0] ram_space_nxt;
   logic [SPACE_W-1:0] ram_step;
 
-  // beat queue
-  logic beat_push;
-  beat_t beat_in;
-  beat_t beat_out;
-  logic beat_full;
-  logic beat_empty;
-  logic beat_pop;
-  logic drop_pop;
-  logic [$clog2(BEAT_FIFO_DEPTH):0] beat_level;
+  // mask block of a zoom point, the first burst of its dump
+  logic mask_pend_r;
+  logic mask_pend_nxt;
+  logic mask_empty_r;
+  logic mask_go;
 
   assign ser_go = gat_full_r[ser_r];
   assign ser_lane_last = ser_lane_r == last_lane(gat_slot_r[ser_r]);
@@ -315,6 +315,16 @@ module lrp_dma_dump
   assign gath_space_nxt = gath_space_r + gath_step;
   assign ram_space_nxt  = ram_space_r + ram_step;
 
+  // beat queue
+  logic beat_push;
+  beat_t beat_in;
+  beat_t beat_out;
+  logic beat_full;
+  logic beat_empty;
+  logic beat_pop;
+  logic drop_pop;
+  logic [$clog2(BEAT_FIFO_DEPTH):0] beat_level;
+
   // queue room counts the reads still in the ram pipeline
   always_comb begin
     case ({
@@ -326,12 +336,65 @@ module lrp_dma_dump
     endcase
   end
 
+  // The mask block waits until the blocks of the previous point have left the path, and the
+  // sweep of its own point is held until the generator takes the mask block up, so the mask
+  // block is the first dump burst of the point.
+  logic gen_mask_r;
+  logic gen_mask_nxt;
+  logic mask_stream_r;
+  logic mask_stream_nxt;
+  logic [2:0] mask_left_r;
+  logic [2:0] mask_left_nxt;
+  logic [2:0] mask_beat_nxt;
+
+  gen_e gen_r;
+
+  assign mask_go = mask_pend_r && gen_r == GEN_IDLE && ok_hist_r == '0 && !in_take_r &&
+      gat_full_r == '0 && gen_pend_r == '0;
+
+  always_comb begin
+    mask_pend_nxt = mask_pend_r;
+    if (mask_go) begin
+      mask_pend_nxt = 1'b0;
+    end
+    if (i_live_start) begin
+      mask_pend_nxt = i_ctx[i_live_ctx].cfg.zoom;
+    end
+  end
+
+  // mask beats on the write channel
+  always_comb begin
+    mask_stream_nxt = mask_stream_r;
+    mask_left_nxt   = mask_left_r;
+    mask_beat_nxt   = o_mask_beat;
+    if (mask_go) begin
+      mask_beat_nxt = '0;
+    end
+    if (mask_stream_r && i_beat_pop) begin
+      mask_beat_nxt = o_mask_beat + 1'b1;
+      mask_left_nxt = mask_left_r - 1'b1;
+      if (mask_left_r == '0) begin
+        mask_stream_nxt = 1'b0;
+      end
+    end
+    if (gen_mask_r && i_burst_issue) begin
+      mask_stream_nxt = 1'b1;
+      mask_left_nxt   = o_burst_len[2:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= 1'b0;
       abort_r <= 1'b0;
       ok_hist_r <= '0;
       o_dump_ok <= 1'b1;
+      mask_pend_r <= 1'b0;
+      mask_empty_r <= 1'b0;
+      o_mask_buf <= 1'b0;
+      o_mask_beat <= '0;
+      mask_stream_r <= 1'b0;
+      mask_left_r <= '0;
       gat_full_r <= '0;
       fill_r <= 1'b0;
       ser_r <= 1'b0;
@@ -349,8 +412,16 @@ module lrp_dma_dump
     end else begin
       live_r <= live_nxt;
       abort_r <= abort_nxt;
+      mask_pend_r <= mask_pend_nxt;
+      if (i_live_start) begin
+        mask_empty_r <= i_ctx[i_live_ctx].zoom_short;
+        o_mask_buf   <= i_ctx[i_live_ctx].buf_sel;
+      end
+      o_mask_beat <= mask_beat_nxt;
+      mask_stream_r <= mask_stream_nxt;
+      mask_left_r <= mask_left_nxt;
       ok_hist_r <= {ok_hist_r[SWEEP_LAT-2:0], ok_eff};
-      o_dump_ok <= !live_nxt || (gath_space_nxt != '0 && ram_space_nxt != '0);
+      o_dump_ok <= !live_nxt || (gath_space_nxt != '0 && ram_space_nxt != '0 && !mask_pend_nxt);
       gat_full_r <= gat_full_nxt;
       fill_r <= fill_nxt;
       ser_r <= ser_nxt;
@@ -430,7 +501,7 @@ module lrp_dma_dump
   // beat queue
   assign beat_push = rd_pipe_r[1];
   assign beat_in   = ram_rdata[rd_pipe_half_r[1]];
-  assign beat_pop  = i_beat_pop || drop_pop;
+  assign beat_pop  = (i_beat_pop && !mask_stream_r) || drop_pop;
 
   lrp_fifo #(
       .WIDTH(WORDS * HIST_W),
@@ -454,12 +525,18 @@ module lrp_dma_dump
       bin = beat_out[word];
       o_beat_data[32*word+:32] = {1'b0, bin.rsum, 6'b000000, bin.cnt};
     end
+    if (mask_stream_r) begin
+      o_beat_data = mask_empty_r ? '0 : i_masks;
+    end
   end
 
-  assign o_beat_valid = !beat_empty;
+  assign o_beat_valid = mask_stream_r || !beat_empty;
 
-  // burst generator
-  gen_e gen_r;
+  // burst generator, the mask block at page 67 after the 66 histograms
+  localparam logic [CH_W+3:0] MASK_PAGE = {CH_W'(CHANNELS + 1), 4'h0};
+  localparam logic [3:0] MASK_LEN = 4'(MASK_BLOCK_BYTES / AXI_STRB_W - 1);
+  localparam logic [3:0] MASK_PART_LEN = 4'(MASK_BLOCK_BYTES / AXI_STRB_W / 2 - 1);
+
   gen_e gen_nxt;
   logic gen_half_nxt;
   logic [DLANE_W-1:0] gen_lane_r;
@@ -473,6 +550,8 @@ module lrp_dma_dump
   logic [CH_W-1:0] page_chan;
   logic [3:0] split_page;
   logic split;
+  logic mask_split;
+  logic part_split;
   logic [AXI_ADDR_W-1:0] head_addr_nxt;
   logic [3:0] head_len_nxt;
   logic head_end_nxt;
@@ -486,6 +565,8 @@ module lrp_dma_dump
   assign buf_quarter = gen_buf_r[7:6];
   assign split_page = gen_buf_r[11:8] + gen_meta_r.blk;
   assign split = split_page == 4'hF && buf_quarter != 2'b00;
+  assign mask_split = gen_buf_r[11:6] == '1;
+  assign part_split = gen_mask_r ? mask_split : split;
   assign discard = i_halted || gen_meta_r.stale;
 
   always_comb begin
@@ -501,14 +582,16 @@ module lrp_dma_dump
   always_comb begin
     head_addr_nxt = (gen_part_r ? {gen_buf_r[AXI_ADDR_W-1:8], 8'h00} : gen_buf_r) +
         {13'h0000, page_r, 8'h00};
-    if (gen_part_r) begin
+    if (gen_mask_r) begin
+      head_len_nxt = (gen_part_r || mask_split) ? MASK_PART_LEN : MASK_LEN;
+    end else if (gen_part_r) begin
       head_len_nxt = {buf_quarter - 2'd1, 2'b11};
     end else if (split) begin
       head_len_nxt = {~buf_quarter, 2'b11};
     end else begin
       head_len_nxt = 4'(BLOCK_BEATS - 1);
     end
-    head_end_nxt = gen_meta_r.slot == LAST_SLOT && gen_meta_r.blk == 4'hF &&
+    head_end_nxt = !gen_mask_r && gen_meta_r.slot == LAST_SLOT && gen_meta_r.blk == 4'hF &&
         gen_lane_r == LAST_LANE_RX && (gen_part_r || !split);
   end
 
@@ -517,6 +600,7 @@ module lrp_dma_dump
     gen_half_nxt = gen_half_r;
     gen_lane_nxt = gen_lane_r;
     gen_part_nxt = gen_part_r;
+    gen_mask_nxt = gen_mask_r;
     page_nxt = page_r;
     drop_left_nxt = drop_left_r;
     gen_advance = 1'b0;
@@ -526,7 +610,11 @@ module lrp_dma_dump
 
     case (gen_r)
       GEN_IDLE: begin
-        if (gen_pend_r[gen_half_r]) begin
+        if (mask_go) begin
+          gen_part_nxt = 1'b0;
+          gen_mask_nxt = 1'b1;
+          gen_nxt = GEN_PAGE;
+        end else if (gen_pend_r[gen_half_r]) begin
           gen_lane_nxt = '0;
           gen_part_nxt = 1'b0;
           gen_nxt = GEN_PAGE;
@@ -534,8 +622,14 @@ module lrp_dma_dump
       end
 
       GEN_PAGE: begin
-        page_nxt = gen_part_r ? page_r + 1'b1 : {page_chan, gen_meta_r.blk};
-        gen_nxt  = GEN_ADDR;
+        if (gen_part_r) begin
+          page_nxt = page_r + 1'b1;
+        end else if (gen_mask_r) begin
+          page_nxt = MASK_PAGE;
+        end else begin
+          page_nxt = {page_chan, gen_meta_r.blk};
+        end
+        gen_nxt = GEN_ADDR;
       end
 
       GEN_ADDR: begin
@@ -545,6 +639,8 @@ module lrp_dma_dump
       GEN_HOLD: begin
         o_burst_valid = !discard;
         if (i_burst_issue) begin
+          gen_advance = 1'b1;
+        end else if (discard && gen_mask_r) begin
           gen_advance = 1'b1;
         end else if (discard && !i_streaming) begin
           drop_left_nxt = o_burst_len;
@@ -569,8 +665,11 @@ module lrp_dma_dump
 
     if (gen_advance) begin
       gen_nxt = GEN_PAGE;
-      if (!gen_part_r && split) begin
+      if (!gen_part_r && part_split) begin
         gen_part_nxt = 1'b1;
+      end else if (gen_mask_r) begin
+        gen_mask_nxt = 1'b0;
+        gen_nxt = GEN_IDLE;
       end else if (gen_lane_r == last_lane(gen_meta_r.slot)) begin
         gen_done = 1'b1;
         gen_half_nxt = !gen_half_r;
@@ -588,12 +687,14 @@ module lrp_dma_dump
       gen_half_r <= 1'b0;
       gen_lane_r <= '0;
       gen_part_r <= 1'b0;
+      gen_mask_r <= 1'b0;
       drop_left_r <= '0;
     end else begin
       gen_r <= gen_nxt;
       gen_half_r <= gen_half_nxt;
       gen_lane_r <= gen_lane_nxt;
       gen_part_r <= gen_part_nxt;
+      gen_mask_r <= gen_mask_nxt;
       drop_left_r <= drop_left_nxt;
     end
   end
@@ -604,6 +705,11 @@ module lrp_dma_dump
       gen_meta_r <= blk_meta_r[gen_half_r];
       gen_meta_r.stale <= blk_meta_r[gen_half_r].stale || i_halt_set;
       gen_buf_r <= i_ctx_buf[blk_meta_r[gen_half_r].ctx];
+      if (mask_go) begin
+        gen_meta_r.ctx <= live_ctx_r;
+        gen_meta_r.stale <= abort_r || i_halt_set;
+        gen_buf_r <= i_ctx_buf[live_ctx_r];
+      end
     end else if (i_halt_set) begin
       gen_meta_r.stale <= 1'b1;
     end
@@ -618,7 +724,8 @@ module lrp_dma_dump
   assign o_burst_ctx = gen_meta_r.ctx;
 
   assign o_idle = !live_r && ok_hist_r == '0 && !in_take_r && gat_full_r == '0 &&
-      blk_ready_r == '0 && gen_pend_r == '0 && gen_r == GEN_IDLE && reserved_r == '0;
+      blk_ready_r == '0 && gen_pend_r == '0 && gen_r == GEN_IDLE && reserved_r == '0 &&
+      !mask_pend_r && !mask_stream_r;
 
   // lint waiver: the level, full flag and the sweep flags not used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -652,7 +759,22 @@ module lrp_dma_dump
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(i_beat_pop && drop_pop));
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_beat_pop |-> !beat_empty);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_beat_pop && !mask_stream_r |-> !beat_empty);
+
+  // no bin of the point is credited or taken while its mask block waits
+  a_mask_before_blocks :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      mask_pend_r |-> !ok_eff && !(in_take_r && in_pos_r.ctx == live_ctx_r));
+
+  // mask beats bypass the beat queue, which nothing else pops meanwhile
+  a_mask_stream_alone :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      mask_stream_r |-> !drop_pop && gen_r != GEN_DROP);
+
+  a_mask_beats :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      mask_stream_r && i_beat_pop && mask_left_r == '0 |-> o_mask_beat == 3'd3 || o_mask_beat == 3'd7);
 
   a_issue_held :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_burst_issue |-> o_burst_valid);

@@ -94,7 +94,7 @@ module lrp_dma_rec
   assign fill_flags = head_r[fill_slot_r].flags;
   assign fill_discard = head_r[fill_slot_r].discard;
   assign fill_count = started_r ? head_r[fill_slot_r].count : 3'd0;
-  assign item_flags = {3'b000, item_r.flags[12:0]};
+  assign item_flags = {2'b00, item_r.flags[13:0]};
 
   assign item_echo.range16 = item_r.range16;
   assign item_echo.time16 = item_r.time16;
@@ -197,17 +197,32 @@ module lrp_dma_rec
     end
   end
 
+  // The fine-shot count and ZOOM_SHORT are read from the context as the record leaves. They are
+  // set at the close, and the context stays in use until the point's write-back.
+  logic [15:0] out_flags;
+  logic [15:0] out_fine;
+
+  always_comb begin
+    out_flags = out_head.flags;
+    out_fine  = '0;
+    if (i_ctx[out_head.ctx].cfg.zoom) begin
+      out_flags[13] = out_head.flags[13] || i_ctx[out_head.ctx].zoom_short;
+      out_fine = 16'(i_ctx[out_head.ctx].n_fine);
+    end
+  end
+
   // record layout, byte 0 in bits 7:0
   always_comb begin
     out_record = '0;
     out_record[31:0] = out_head.point;
-    out_record[47:32] = out_head.flags;
+    out_record[47:32] = out_flags;
     out_record[55:48] = {1'b0, out_head.chan};
     out_record[63:56] = {5'b00000, out_head.count};
     out_record[79:64] = {4'b0000, out_head.temp};
     out_record[95:80] = out_head.bg;
     out_record[103:96] = out_head.ref_missing;
     out_record[111:104] = out_head.ref_double;
+    out_record[127:112] = out_fine;
     for (int idx = 0; idx < MAX_ECHOES; idx++) begin
       out_record[128+96*idx+:32] = out_echo[idx].range16;
       out_record[160+96*idx+:32] = {11'h000, out_echo[idx].time16};

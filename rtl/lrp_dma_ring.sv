@@ -60,6 +60,7 @@ module lrp_dma_ring
   localparam int unsigned MAX_BURST = 16;
   localparam logic [31:0] POINT_MIN_BYTES = POINT_REC_BYTES;
   localparam logic [31:0] DUMP_MIN_BYTES = POINT_REC_BYTES + DUMP_BYTES;
+  localparam logic [31:0] ZOOM_DUMP_MIN_BYTES = DUMP_MIN_BYTES + MASK_BLOCK_BYTES;
   localparam logic [31:0] TABLE_MIN_BYTES = TBL_IMAGE_BYTES;
 
   typedef enum logic [1:0] {
@@ -166,10 +167,15 @@ module lrp_dma_ring
   assign wbq_full = wbq_count_r == (WBQ_W + 1)'(WBQ_DEPTH);
   assign wbq_head = wbq_r[wbq_head_r];
 
-  // a dump point also needs room for the 66 histograms
+  // a dump point also needs room for the 66 histograms, and a zoom point for its masks
   logic [31:0] point_min;
 
-  assign point_min = i_ctx[claim_ctx_r].cfg.dump ? DUMP_MIN_BYTES : POINT_MIN_BYTES;
+  always_comb begin
+    point_min = POINT_MIN_BYTES;
+    if (i_ctx[claim_ctx_r].cfg.dump) begin
+      point_min = i_ctx[claim_ctx_r].cfg.zoom ? ZOOM_DUMP_MIN_BYTES : DUMP_MIN_BYTES;
+    end
+  end
 
   // table burst length, never across 4 KB
   assign tbl_edge_beats = TBL_BEATS_W'(256) - TBL_BEATS_W'(tbl_addr_r[11:4]);

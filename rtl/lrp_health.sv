@@ -16,9 +16,10 @@ module lrp_health
     input  logic                                  i_overrun,
     input  ctx_t   [    CONTEXTS-1:0]             i_ctx,
     input  sweep_t                                i_sweep,
-    // the residual sums are not needed
+    // the residual sums, page masks and coarse saturation are not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  bin_t   [    RX_BANKS-1:0]             i_sweep_data,
+    input  zinfo_t [  PROC_LANES-1:0]             i_sweep_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   [     STUCK_W-1:0]             i_stuck_thr,
     input  logic   [       CNT_W-1:0]             i_stuck_min,
@@ -190,34 +191,40 @@ module lrp_health
   logic in_first_r;
   logic in_last_r;
   logic in_fold_r;
+  logic in_zoom_r;
   logic [SLOT_W-1:0] in_slot_r;
   logic [RX_BANKS-1:0][CNT_W-1:0] in_cnt_r;
+  logic [RX_BANKS-1:0] in_coarse_stuck_r;
   acq_mode_e sweep_mode;
-  logic [BIN_W-1:0] sweep_gate_lo;
+  logic [TBIN_W-1:0] sweep_gate_lo;
   logic fold_bin;
 
   // the FIRST_PHOTON fold bin gathers every early detection, so it never counts as the largest
   assign sweep_mode = i_ctx[i_sweep.ctx].cfg.mode;
-  assign sweep_gate_lo = BIN_W'(i_ctx[i_sweep.ctx].cfg.gate_lo);
+  assign sweep_gate_lo = i_ctx[i_sweep.ctx].cfg.gate_lo;
   assign fold_bin = sweep_mode == MODE_FIRST_PHOTON && sweep_gate_lo != '0
-      && i_sweep.bin == sweep_gate_lo - 1'b1;
+      && {1'b0, i_sweep.bin} == sweep_gate_lo - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
       in_first_r <= 1'b0;
-      in_last_r  <= 1'b0;
-      in_fold_r  <= 1'b0;
-      in_slot_r  <= '0;
-      in_cnt_r   <= '0;
+      in_last_r <= 1'b0;
+      in_fold_r <= 1'b0;
+      in_zoom_r <= 1'b0;
+      in_slot_r <= '0;
+      in_cnt_r <= '0;
+      in_coarse_stuck_r <= '0;
     end else begin
       in_valid_r <= i_sweep.valid;
       in_first_r <= i_sweep.first;
       in_last_r  <= i_sweep.last;
       in_fold_r  <= fold_bin;
+      in_zoom_r  <= i_ctx[i_sweep.ctx].cfg.zoom;
       in_slot_r  <= i_sweep.slot;
       for (int lane = 0; lane < RX_BANKS; lane++) begin
         in_cnt_r[lane] <= i_sweep_data[lane].cnt;
+        in_coarse_stuck_r[lane] <= i_sweep_info[lane].coarse_stuck;
       end
     end
   end
@@ -229,6 +236,8 @@ module lrp_health
   logic [RX_BANKS-1:0][CNT_W-1:0] peak_nxt;
   logic chan_end_r;
   logic [SLOT_W-1:0] end_slot_r;
+  logic end_zoom_r;
+  logic [RX_BANKS-1:0] end_coarse_stuck_r;
 
   always_comb begin
     logic [SUM_W-1:0] base;
@@ -246,13 +255,17 @@ module lrp_health
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_r      <= '0;
-      peak_r     <= '0;
-      chan_end_r <= 1'b0;
-      end_slot_r <= '0;
+      sum_r              <= '0;
+      peak_r             <= '0;
+      chan_end_r         <= 1'b0;
+      end_slot_r         <= '0;
+      end_zoom_r         <= 1'b0;
+      end_coarse_stuck_r <= '0;
     end else begin
       chan_end_r <= in_valid_r && in_last_r;
       end_slot_r <= in_slot_r;
+      end_zoom_r <= in_zoom_r;
+      end_coarse_stuck_r <= in_coarse_stuck_r;
       if (in_valid_r) begin
         sum_r  <= sum_nxt;
         peak_r <= peak_nxt;
@@ -260,7 +273,7 @@ module lrp_health
     end
   end
 
-  // stuck in this point
+  // stuck in this point, in a zoom point as decided by the pick from the coarse histogram
   logic [RX_BANKS-1:0] stuck_r;
   logic check_r;
   logic [SLOT_W-1:0] check_slot_r;
@@ -275,8 +288,12 @@ module lrp_health
       check_slot_r <= end_slot_r;
       if (chan_end_r) begin
         for (int lane = 0; lane < RX_BANKS; lane++) begin
-          stuck_r[lane] <= sum_r[lane] == '0
-              || (sum_r[lane] >= SUM_W'(i_stuck_min) && SUM_W'(peak_r[lane]) == sum_r[lane]);
+          if (end_zoom_r) begin
+            stuck_r[lane] <= end_coarse_stuck_r[lane];
+          end else begin
+            stuck_r[lane] <= sum_r[lane] == '0
+                || (sum_r[lane] >= SUM_W'(i_stuck_min) && SUM_W'(peak_r[lane]) == sum_r[lane]);
+          end
         end
       end
     end

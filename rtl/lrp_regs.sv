@@ -29,6 +29,8 @@ module lrp_regs
     input  logic                                     i_point_close,
     input  logic      [       CTX_W-1:0]             i_close_ctx,
     input  pt_flags_t                                i_close_flags,
+    input  logic      [     SHOTS_W-1:0]             i_close_n_fine,
+    input  logic                                     i_close_short,
     input  logic                                     i_synced,
     input  logic                                     i_running,
     input  cnt_inc_t                                 i_cnt,
@@ -103,10 +105,14 @@ module lrp_regs
   localparam logic [CAL_SHOTS_W-1:0] CAL_SHOTS_MIN = CAL_SHOTS_W'(8);
   localparam logic [STUCK_W-1:0] STUCK_POINTS_RESET = STUCK_W'(4);
   localparam logic [CNT_W-1:0] STUCK_MIN_RESET = CNT_W'(8);
+  localparam logic [COARSE_SHOTS_W-1:0] COARSE_SHOTS_MIN = COARSE_SHOTS_W'(ZOOM_MIN_COARSE);
+  localparam logic [COARSE_SHOTS_W-1:0] COARSE_SHOTS_RESET = COARSE_SHOTS_W'(8);
+  localparam logic [CNT_W-1:0] MIN_COUNT_RESET = CNT_W'(4);
+  localparam logic [TBIN_W-1:0] LAST_BIN = TBIN_W'(BINS - 1);
 
   // counter indices, in register order
-  localparam int unsigned CNT_DROP = 13;
-  localparam int unsigned COUNTERS = 14;
+  localparam int unsigned CNT_DROP = 15;
+  localparam int unsigned COUNTERS = 16;
   localparam int unsigned CNT_INDEX_W = 4;
 
 
@@ -117,8 +123,8 @@ module lrp_regs
   pileup_e pileup_r;
   logic dump_r;
   logic [2:0] echoes_r;
-  logic [BIN_W-1:0] gate_lo_r;
-  logic [BIN_W-1:0] gate_hi_r;
+  logic [TBIN_W-1:0] gate_lo_r;
+  logic [TBIN_W-1:0] gate_hi_r;
   logic [31:0] taps0_r;
   logic [31:0] taps1_r;
   logic [K_W-1:0] k_r;
@@ -136,6 +142,9 @@ module lrp_regs
   logic [15:0] track_margin_r;
   logic [TEMP_W-1:0] t_base_r;
   logic [3:0] t_shift_r;
+  logic zoom_r;
+  logic [COARSE_SHOTS_W-1:0] coarse_shots_r;
+  logic [CNT_W-1:0] min_count_r;
   logic [AXI_ADDR_W-1:4] ring_base_r;
   logic [15:0] ring_size_r;
   logic [15:0] desc_head_r;
@@ -180,6 +189,8 @@ module lrp_regs
       .i_point_close    (i_point_close),
       .i_close_ctx      (i_close_ctx),
       .i_close_flags    (i_close_flags),
+      .i_close_n_fine   (i_close_n_fine),
+      .i_close_short    (i_close_short),
       .i_ctx_release    (i_ctx_release),
       .i_release_ctx    (i_release_ctx),
       .i_fence_done     (i_fence_done),
@@ -216,12 +227,14 @@ module lrp_regs
   logic illegal;
   logic tbl_read;
   logic dma_locked;
+  logic zoom_locked;
   logic factory_reads;
 
   assign decode = i_psel && !pready_r && !tbl_wait_r;
   assign access = i_psel && i_penable && pready_r;
   assign write = access && i_pwrite && write_ok_r;
   assign dma_locked = arm_r || i_running || i_dma_busy || ctx_in_use != '0;
+  assign zoom_locked = arm_r || i_running || ctx_in_use != '0;
   assign factory_reads = factory_pending || i_factory_busy;
   assign tbl_read = !i_pwrite && i_paddr == REG_TBL_DATA;
 
@@ -259,12 +272,13 @@ module lrp_regs
         read_data[18:16] = echoes_r;
         illegal = i_pwdata[8:0] < SHOTS_MIN || i_pwdata[8:0] > SHOTS_MAX
             || i_pwdata[18:16] == 3'd0 || i_pwdata[18:16] > 3'(MAX_ECHOES)
-            || (i_pwdata[13] && !i_pwdata[12]);
+            || (i_pwdata[13] && !i_pwdata[12])
+            || (zoom_r && i_pwdata[8:0] < {coarse_shots_r, 1'b0});
       end
       REG_FRAME_GATE: begin
-        read_data[9:0] = gate_lo_r;
-        read_data[25:16] = gate_hi_r;
-        illegal = i_pwdata[9:0] > i_pwdata[25:16];
+        read_data[10:0] = gate_lo_r;
+        read_data[26:16] = gate_hi_r;
+        illegal = i_pwdata[10:0] > i_pwdata[26:16];
       end
       REG_DET_TAPS0: begin
         read_data = taps0_r;
@@ -322,6 +336,13 @@ module lrp_regs
         read_data[1] = i_shadow_ready;
         read_data[2] = factory_err_r;
         read_only = 1'b1;
+      end
+      REG_ZOOM_CFG: begin
+        read_data[0] = zoom_r;
+        read_data[15:8] = coarse_shots_r;
+        read_data[25:16] = min_count_r;
+        illegal = i_pwdata[15:8] < COARSE_SHOTS_MIN || {i_pwdata[15:8], 1'b0} > shots_r
+            || (i_pwdata[0] != zoom_r && zoom_locked);
       end
       REG_DMA_BASE: begin
         read_data[31:4] = ring_base_r;
@@ -412,7 +433,7 @@ module lrp_regs
         read_only = 1'b1;
       end
       default: begin
-        if (i_paddr >= REG_CNT_ACCEPTED && i_paddr <= REG_CNT_REF_DOUBLE && i_paddr[1:0] == 2'b00)
+        if (i_paddr >= REG_CNT_ACCEPTED && i_paddr <= REG_CNT_ZOOM_OUT && i_paddr[1:0] == 2'b00)
         begin
           read_data = counter_table[i_paddr[CNT_INDEX_W+1:2]];
           read_only = 1'b1;
@@ -477,7 +498,7 @@ module lrp_regs
       dump_r <= 1'b0;
       echoes_r <= 3'd4;
       gate_lo_r <= '0;
-      gate_hi_r <= '1;
+      gate_hi_r <= LAST_BIN;
       taps0_r <= 32'h0100_0000;
       taps1_r <= '0;
       k_r <= 8'h50;
@@ -495,6 +516,9 @@ module lrp_regs
       track_margin_r <= 16'h0100;
       t_base_r <= '0;
       t_shift_r <= 4'd8;
+      zoom_r <= 1'b0;
+      coarse_shots_r <= COARSE_SHOTS_RESET;
+      min_count_r <= MIN_COUNT_RESET;
       ring_base_r <= '0;
       ring_size_r <= '0;
       desc_head_r <= '0;
@@ -519,8 +543,8 @@ module lrp_regs
           echoes_r <= i_pwdata[18:16];
         end
         REG_FRAME_GATE: begin
-          gate_lo_r <= i_pwdata[9:0];
-          gate_hi_r <= i_pwdata[25:16];
+          gate_lo_r <= i_pwdata[10:0];
+          gate_hi_r <= i_pwdata[26:16];
         end
         REG_DET_TAPS0: begin
           taps0_r <= i_pwdata;
@@ -560,6 +584,11 @@ module lrp_regs
         REG_TEMP_CFG: begin
           t_base_r  <= i_pwdata[11:0];
           t_shift_r <= i_pwdata[19:16];
+        end
+        REG_ZOOM_CFG: begin
+          zoom_r <= i_pwdata[0];
+          coarse_shots_r <= i_pwdata[15:8];
+          min_count_r <= i_pwdata[25:16];
         end
         REG_DMA_BASE: begin
           ring_base_r <= i_pwdata[31:4];
@@ -718,6 +747,8 @@ module lrp_regs
   end
 
   // configuration and dma outputs
+  // A point without zoom sees gates above 1,023 as 1,023, so every unit that latches the
+  // configuration gets the values of a short-range point unchanged.
   always_comb begin
     o_cfg = '0;
     o_cfg.shots = shots_r;
@@ -725,8 +756,8 @@ module lrp_regs
     o_cfg.pileup = pileup_r;
     o_cfg.dump = dump_r;
     o_cfg.echoes = echoes_r;
-    o_cfg.gate_lo = TBIN_W'(gate_lo_r);
-    o_cfg.gate_hi = TBIN_W'(gate_hi_r);
+    o_cfg.gate_lo = (zoom_r || !gate_lo_r[TBIN_W-1]) ? gate_lo_r : LAST_BIN;
+    o_cfg.gate_hi = (zoom_r || !gate_hi_r[TBIN_W-1]) ? gate_hi_r : LAST_BIN;
     o_cfg.taps = {taps1_r, taps0_r};
     o_cfg.k = k_r;
     o_cfg.pulse_width = pulse_width_r;
@@ -741,6 +772,9 @@ module lrp_regs
     o_cfg.walk_shift = walk_shift_r;
     o_cfg.t_base = t_base_r;
     o_cfg.t_shift = t_shift_r;
+    o_cfg.zoom = zoom_r;
+    o_cfg.coarse_shots = coarse_shots_r;
+    o_cfg.min_count = min_count_r;
   end
 
   assign o_arm = arm_r;
@@ -772,7 +806,26 @@ module lrp_regs
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       shots_r >= SHOTS_MIN && shots_r <= SHOTS_MAX && gate_lo_r <= gate_hi_r
       && ref_lo_r <= ref_hi_r && echoes_r != 3'd0 && pulse_width_r != '0 && window_r != '0
-      && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT) && stuck_points_r != '0);
+      && !(pileup_r == PILEUP_COATES && mode_r == MODE_MULTI_EVENT) && stuck_points_r != '0
+      && coarse_shots_r >= COARSE_SHOTS_MIN);
+
+  // ENABLE moves only with the pool empty, and a zoom point always latches a legal pair
+  a_zoom_config_legal :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      zoom_r |-> {coarse_shots_r, 1'b0} <= shots_r);
+
+  a_zoom_enable_idle :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) zoom_r != $past(
+      zoom_r
+  ) |-> ctx_in_use == '0 && !$past(
+      i_running
+  ) && !$past(
+      arm_r
+  ));
+
+  a_zoom_gates_short :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      !o_cfg.zoom |-> o_cfg.gate_lo < TBIN_W'(BINS) && o_cfg.gate_hi < TBIN_W'(BINS));
 
   a_flush_one_outcome :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(

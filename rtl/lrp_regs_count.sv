@@ -1,7 +1,7 @@
 module lrp_regs_count
   import lrp_pkg::*;
 #(
-    parameter int unsigned COUNTERS = 14
+    parameter int unsigned COUNTERS = 16
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -16,7 +16,6 @@ module lrp_regs_count
 );
 
   localparam int unsigned SAT_SUM_W = 6;
-  localparam int unsigned INC_W = SAT_SUM_W;
 
   typedef enum int unsigned {
     CNT_ACCEPTED,
@@ -32,6 +31,8 @@ module lrp_regs_count
     CNT_POINTS,
     CNT_REF_MISSING,
     CNT_REF_DOUBLE,
+    CNT_ZOOM_GUARD,
+    CNT_ZOOM_OUT,
     CNT_DROP,
     COUNTER_KINDS
   } counter_e;
@@ -42,7 +43,6 @@ module lrp_regs_count
 
   // saturated hits of all banks, one cycle late
   logic [SAT_SUM_W-1:0] sat_sum;
-  logic [SAT_SUM_W-1:0] sat_sum_r;
 
   always_comb begin
     sat_sum = '0;
@@ -50,6 +50,8 @@ module lrp_regs_count
       sat_sum = sat_sum + SAT_SUM_W'(i_sat_events[b]);
     end
   end
+
+  logic [SAT_SUM_W-1:0] sat_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,6 +62,8 @@ module lrp_regs_count
   end
 
   // increments
+  localparam int unsigned INC_W = SAT_SUM_W;
+
   logic [COUNTERS-1:0][INC_W-1:0] increment;
 
   always_comb begin
@@ -77,6 +81,8 @@ module lrp_regs_count
     increment[CNT_POINTS] = INC_W'(i_point_close);
     increment[CNT_REF_MISSING] = INC_W'(i_ref_missing_inc);
     increment[CNT_REF_DOUBLE] = INC_W'(i_ref_double_inc);
+    increment[CNT_ZOOM_GUARD] = INC_W'(i_cnt.zoom_guard);
+    increment[CNT_ZOOM_OUT] = INC_W'(i_cnt.zoom_out);
     increment[CNT_DROP] = INC_W'(i_drop_inc);
   end
 
@@ -128,7 +134,8 @@ module lrp_regs_count
   a_increments_in_range :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_cnt.accepted <= 3'd4 && i_cnt.tag_err <= 3'd4 && i_cnt.chan_err <= 3'd4
-      && i_cnt.tdc_err <= 3'd4 && i_cnt.gated <= 3'd4 && i_cnt.disarmed <= 3'd4);
+      && i_cnt.tdc_err <= 3'd4 && i_cnt.gated <= 3'd4 && i_cnt.disarmed <= 3'd4
+      && i_cnt.zoom_guard <= 3'd4 && i_cnt.zoom_out <= 3'd4);
 
   a_counters_monotonic :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

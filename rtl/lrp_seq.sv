@@ -19,6 +19,8 @@ module lrp_seq
     input  logic                        i_point_close,
     input  logic      [      CTX_W-1:0] i_close_ctx,
     input  pt_flags_t                   i_close_flags,
+    input  logic      [    SHOTS_W-1:0] i_close_n_fine,
+    input  logic                        i_close_short,
     input  logic                        i_ctx_release,
     input  logic      [      CTX_W-1:0] i_release_ctx,
     // sweeps
@@ -141,10 +143,16 @@ module lrp_seq
         ctx_r[i_point_ctx].factory <= factory_point;
         ctx_r[i_point_ctx].factory_last <= factory_point && factory_last;
         ctx_r[i_point_ctx].flags <= '0;
+        ctx_r[i_point_ctx].n_fine <= '0;
+        ctx_r[i_point_ctx].zoom_short <= 1'b0;
         last_temp_r <= i_temp_code;
       end
       if (i_point_close) begin
         ctx_r[i_close_ctx].flags <= i_close_flags;
+        if (ctx_r[i_close_ctx].cfg.zoom) begin
+          ctx_r[i_close_ctx].n_fine <= i_close_n_fine;
+          ctx_r[i_close_ctx].zoom_short <= i_close_short;
+        end
       end
     end
   end
@@ -257,6 +265,11 @@ module lrp_seq
 
   a_sweep_start_pulse :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_sweep_start |=> !o_sweep_start);
+
+  a_fine_shots_of_zoom_point :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_point_close && ctx_r[i_close_ctx].cfg.zoom |-> i_close_n_fine < ctx_r[i_close_ctx].cfg.shots
+      && (i_close_short == (i_close_n_fine == '0)));
 
   a_queue_level :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) queue_level <= (CTX_W + 1)'(CONTEXTS));

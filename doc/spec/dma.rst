@@ -21,7 +21,7 @@ descriptor back with its status.
    * - lrp_dma_rec
      - record buffer and record assembly
    * - lrp_dma_dump
-     - histogram gathering, dump credit, dump bursts
+     - histogram gathering, dump credit, dump bursts, mask block of a zoom point
 
 lrp_health watches event rates, saturation, reference loss, overrun and stuck channels per point.
 
@@ -93,7 +93,8 @@ Checks are made in the order of the table, and the first that fails gives the co
      - ``w0[5:0] != 0``
      - MISALIGNED
    * - POINT
-     - ``w1 < 4096``, or ``w1 < 274432`` when ``cfg.dump`` of the claiming context is set
+     - ``w1 < 4096``, or ``w1 < 274432`` when ``cfg.dump`` of the claiming context is set, or
+       ``w1 < 274560`` when ``cfg.dump`` and ``cfg.zoom`` are both set
      - SHORT
    * - TABLE
      - ``w0[3:0] != 0``
@@ -109,7 +110,7 @@ Checks are made in the order of the table, and the first that fails gives the co
 ``o_factory_reads`` of lrp_regs, so a table load can never replace the results of a run. A POINT descriptor with any code other than OK is written back with that code, and the point
 that claimed it is dropped and counted. A TABLE descriptor that fails a check is written back
 with its code and not executed. A dump point needs 4,096 bytes of records and 270,336 bytes of
-histograms (see Dump mode).
+histograms (see Dump mode), and a zoom dump point 128 bytes more for its mask block.
 
 Claims
 ------
@@ -186,11 +187,15 @@ A record is assembled from the items of one channel:
 
 * ECHO_COUNT is the number of items with ``has_echo`` set, at most 4. Echo ``i`` is taken from
   the ``i``-th such item.
-* FLAGS is the OR of the ``flags`` of every item of the channel, with bits 15:13 written as 0.
+* FLAGS is the OR of the ``flags`` of every item of the channel, with bits 15:14 written as 0. In a
+  zoom point bit 13 (ZOOM_SHORT) is also set when ``zoom_short`` of the context is set.
 * CHANNEL, BG, REF_MISSING and REF_DOUBLE are taken from the channel's last item.
   BG is ``bsum[21:6]``.
 * POINT and TEMP are ``i_ctx[ctx].point`` and ``i_ctx[ctx].temp`` of the item's context,
   sampled at the last item.
+* FINE_SHOTS is ``n_fine`` of the context in a zoom point and 0 otherwise. It is read together
+  with ZOOM_SHORT as the record is written. Both are set at the point's close, long before its
+  records, and the context stays in use until the point's write-back.
 
 .. list-table:: Record (64 bytes, little-endian)
    :header-rows: 1
@@ -214,7 +219,7 @@ A record is assembled from the items of one channel:
    * - 13
      - REF_DOUBLE
    * - 14 .. 15
-     - 0
+     - FINE_SHOTS
    * - 16 + 12 i .. 19 + 12 i
      - echo i RANGE (``range16``, signed)
    * - 20 + 12 i .. 23 + 12 i
@@ -283,6 +288,9 @@ AXI behaviour
    * - histogram dump
      - AW/W
      - 16 beats, or two bursts at a 4 KB boundary (Dump mode)
+   * - mask block
+     - AW/W
+     - 8 beats at ``w0 + 274432``, or two bursts of 4 at a 4 KB boundary (Mask block)
 
 AxID is 0, AxSIZE 4, AxBURST INCR, AxCACHE ``4'b0011``, AxPROT 0 and WSTRB all ones.
 ``o_awvalid``, ``o_wvalid`` and ``o_arvalid`` and their payloads come from registers. One read
@@ -440,10 +448,52 @@ the gather space G (8 after reset) and the RAM space R (128 after reset).
   of a block has been read.
 
 ``o_dump_ok`` is high in the next cycle when no point is live then, or when G and R, after
-the changes of the cycle, are both non-zero. The sweep can therefore never deliver a bin
+the changes of the cycle, are both non-zero and no mask block is pending (Mask block). The sweep can therefore never deliver a bin
 for which there is no room, whatever the stalls on AXI. With the W channel as the limit
 (8 beats per 4 bins in slots 1 to 7, 10 in slot 0), a dump sweep takes about twice as long as
 a sweep without dump when the bus does not stall.
+
+Mask block
+~~~~~~~~~~
+
+A zoom dump point writes the page masks of its 64 receive channels as a block of 128 bytes at
+``w0 + 274432``, after the 66 histograms. Bytes ``2c`` and ``2c + 1`` hold the mask of channel
+``c``, so beat ``k`` of the block holds channels ``8k`` to ``8k + 7``, channel ``8k + i`` in bits
+``16i + 15 .. 16i``. The block is the first dump burst of the point, 8 beats long. It is split
+into 4 beats at its address and 4 beats at the 4 KB boundary when ``w0[11:6] = 63``.
+
+The masks are read from lrp_zoom through a combinational port while the beats go out on W. The
+mask set of a buffer stays unchanged until the next pick of that buffer, which comes only after
+the sweep of the point has ended, and the sweep cannot end before the mask block has been sent,
+because the block goes ahead of every histogram burst of the point. A ZOOM_SHORT point writes
+zeros.
+
+.. list-table:: Mask port
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``o_mask_buf``
+     - out
+     - 1
+     - buffer of the live zoom dump point (register)
+   * - ``o_mask_beat``
+     - out
+     - 3
+     - beat of the block sent next (register)
+   * - ``i_masks``
+     - in
+     - 128
+     - masks of channels ``8 o_mask_beat`` to ``8 o_mask_beat + 7`` of buffer ``o_mask_buf``
+
+The block becomes pending when the point goes live. While it is pending ``o_dump_ok`` stays low,
+so no bin of the point is issued. The burst generator takes the block up once no credited bin,
+group or pending block of the previous point is left, and ``o_dump_ok`` may rise from then on.
+The mask beats bypass the beat queue. A mask block whose point is aborted, or that is taken up
+while the ring is halted, is discarded without a bus cycle. A point without zoom never holds its
+sweep for a mask block, so its timing is unchanged.
 
 Dropped and aborted dump points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -474,7 +524,9 @@ events in the current point, and one 16-bit saturating count of saturated events
      - the saturated count
 
 Every cycle, each lane ``l`` with ``i_acc_valid[l]`` and ``i_acc_chan[l] < 64`` adds one to
-its channel; up to four lanes may name the same channel. An accepted event presented in the
+its channel; up to four lanes may name the same channel. In a zoom point ingress also reports
+guard and out events on ``i_acc_valid``, so the count takes every event of rules 8 to 13 and
+covers every shot of the point. The monitor treats them like accepted events. An accepted event presented in the
 same cycle as ``i_point_close`` counts towards the next point. At ``i_point_close`` every
 channel count is compared, in parallel, with the thresholds as they stand in the close cycle
 (the thresholds are registered on entry), and the counts restart from the inputs of the close
@@ -574,3 +626,10 @@ that cycle.
 
 The last check of a point therefore ends a few cycles after the sweep, long before the
 write-back of its descriptor, which waits for the records of the last slot.
+
+In a zoom point the fine histogram of a channel without a selected page is empty, so the
+condition is taken from the coarse histogram instead. The pick decides it with STUCK_MIN as it
+stands during the pick, and lrp_zoom presents it as ``coarse_stuck`` of ``i_sweep_info[l]``, for
+the channel on lane ``l`` and aligned with ``i_sweep``. The bit of the channel's last bin is
+taken, and the count n, the map and STUCK follow with the latencies of the table above. T and M
+of the swept bins are not used in a zoom point.

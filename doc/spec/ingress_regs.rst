@@ -3,8 +3,9 @@ Ingress, point sequencing and registers
 
 lrp_ingress accepts up to four events and one shot marker per cycle, frames shots into points, checks and
 gates every event, merges the hits of one cycle that fall into one bin and pushes the resulting updates into the
-ten bank FIFOs of lrp_hist. lrp_regs holds the APB register file, the shadowed configuration, the pool of four
-point contexts, the sweep sequencer, the counters and the interrupt.
+ten bank FIFOs of lrp_hist. In a zoom point it also tracks the phases of the open point and maps the fine events
+through the page masks held by lrp_zoom. lrp_regs holds the APB register file, the shadowed configuration, the pool
+of four point contexts, the sweep sequencer, the counters and the interrupt.
 
 Cycle numbering
 ---------------
@@ -19,16 +20,20 @@ that transfer appears at fixed offsets from t:
    * - Cycle
      - Visible effect
    * - t
-     - framing state updated (shot count, point open, sync), ``o_running`` and ``o_synced`` change in t+1
+     - framing state updated (shot count, point open, sync, zoom phase), ``o_running`` and ``o_synced`` change in
+       t+1. ``o_coarse_valid`` for a coarse marker, and the page mask reads of the events
    * - t+1
      - ``o_point_start``, ``o_point_ctx``, ``o_point_buf`` for the point that starts with the shot after the marker
    * - t+2
      - ``o_cnt``, ``o_acc_*``, ``o_ref_evt_*``, ``o_shot_close``, ``o_shot_ctx``, ``o_point_close``,
-       ``o_close_ctx``, ``o_close_flags``
-   * - t+3
-     - ``o_upd_valid`` and ``o_upd`` of the events of cycle t, and the close fence of a marker of cycle t
+       ``o_close_ctx``, ``o_close_flags``, ``o_close_n_fine``, ``o_close_short``
    * - t+4
-     - ``o_upd_valid`` and ``o_upd`` of the events of a cycle that also carried a closing marker
+     - ``o_upd_valid`` and ``o_upd`` of the events of cycle t, and the close or coarse fence of a marker of cycle t
+   * - t+5
+     - ``o_upd_valid`` and ``o_upd`` of the events of a cycle that also carried a closing or coarse marker
+
+The updates take four stages: the checks, the page lookup, the merge and the push register. The lookup has a stage
+of its own in every point, so a point without zoom pushes one cycle later than the checks alone would need.
 
 Event word
 ----------
@@ -39,7 +44,8 @@ Event word
    * - Bits
      - Field
    * - [31]
-     - flag1, the TDC dropped later events of this channel in this shot (informational)
+     - flag1, the TDC dropped later events of this channel in this shot (informational). Timestamp bit 15 in a
+       zoom point
    * - [30]
      - flag0, TDC conversion error
    * - [29:22]
@@ -50,6 +56,8 @@ Event word
      - bin
    * - [4:0]
      - residual
+
+The time bin t of an event is {bit 31, bin} (0 to 2,047) in a zoom point and the bin (0 to 1,023) in other points.
 
 Framing
 -------
@@ -76,7 +84,8 @@ value of ``i_arm`` in cycle t.
        point starts at once (RUN). With ``i_arm`` high and no start possible ingress goes to SYNC,
        otherwise to IDLE
 
-A start is possible when the next buffer is available and ``i_ctx_free`` is high. Points use the buffers
+A start is possible when the next buffer is available, ``i_ctx_free`` is high and no pick is running (Zoom
+points). Points use the buffers
 alternately, starting with buffer 0 after reset, and the alternation continues across disarm and rearm. Buffer b
 is available when ``i_buf_free[b]`` is high and b is not held. Buffer b is held from the ``o_point_start`` cycle
 of a point with ``o_point_buf`` = b up to and including the first cycle from then on in which ``i_buf_free[b]`` is
@@ -92,8 +101,8 @@ starts no new point, are disarmed events.
 
 The shot count of the point is the number of markers accepted in RUN since the point started. SHOTS is taken
 from the point's configuration, which ingress latches from ``i_cfg`` in the ``o_point_start`` cycle, the same
-cycle in which lrp_regs latches the context. Clearing ARM therefore ends acquisition at the next point close, or at
-once in SYNC.
+cycle in which lrp_regs latches the context. ZOOM, COARSE_SHOTS, GATE_LO, GATE_HI and MODE are latched in the same
+cycle. Clearing ARM therefore ends acquisition at the next point close, or at once in SYNC.
 
 At a point start ``o_point_start`` is high for one cycle (t+1) with ``o_point_ctx`` equal to ``i_ctx_next`` of
 cycle t and ``o_point_buf`` the buffer. ``o_running`` is high in SYNC and RUN, ``o_synced`` in RUN.
@@ -106,6 +115,35 @@ marker's tag plus one (mod 256), whether or not the marker was in sequence. It i
 stands after the marker of its own cycle. A marker accepted in RUN whose tag differs from the open tag before it is
 a marker error: CNT_MARKER_ERR, point flag MARKER_ERR of the point it belongs to. It still closes the shot and
 counts as one shot.
+
+Zoom points
+-----------
+
+A point whose latched ZOOM bit is 1 is a zoom point. Ingress keeps the phase of the open point, which is COARSE
+from the start. The coarse marker is the marker accepted in RUN while the shot count is COARSE_SHOTS - 1. It
+moves the phase to PICK, raises ``o_coarse_valid`` in its own cycle with ``o_coarse_ctx`` and ``o_coarse_buf`` of
+the open point, sets the pick flag and loads a timer with PICK_CYCLES - 1. The timer counts down to 0 and stays
+there. The first marker accepted in PICK while the timer is 0, at least PICK_CYCLES cycles after the coarse marker,
+is the guard marker. Unless it closes the point it moves the phase to FINE and stores N_f = SHOTS - m, where m is
+the shot count after the marker. The events of a marker's cycle take the phase after the marker. COARSE_SHOTS is
+at most SHOTS / 2, so the coarse marker never closes the point, and an assertion checks both bounds at each zoom
+point start.
+
+At the close ``o_close_n_fine`` is N_f and ``o_close_short`` is 0 when the phase is FINE. In a zoom point closed
+in COARSE or PICK, the guard marker included, they are 0 and 1. A point without zoom closes with 0 and 0.
+
+The pick flag is cleared by ``i_pick_done``. While it is set no point can start, so a point that closes during
+its pick holds ready low as for a missing buffer, and the cycles count in CNT_OVERRUN. Assertions check that one
+pick runs at a time, that ``i_pick_done`` comes while the flag is set and before the timer reaches 0, and that the
+pick has ended at the guard marker and whenever a fine event is checked.
+
+The page masks are read in cycle t on four ports, lane l asking for channel ``i_tdc_data[l][20:15]`` of the open
+point's buffer. The events of a start cycle are never fine events, so the buffer of a starting point is never
+needed. lrp_zoom answers on ``i_mask`` in the same cycle, and the masks are registered with the events. The checks
+use the mask bit of the event's page p = t[10:7] and whether any page from p up is selected. The lookup stage
+then counts the selected pages below p (the segment s) and, for an event that folds onto a selected page, leaves
+out the selected pages directly below p, which belong to the same run. An assertion checks that a mask has at
+most eight pages whenever a fine event reads it.
 
 Event checks
 ------------
@@ -141,42 +179,82 @@ Every accepted event gets exactly one outcome, tested in this order:
      - CNT_TAG_ERR
      - TAG_ERR
    * - 5
-     - channel < 64 and bin > GATE_HI
+     - channel 64 or 65, zoom point, t > 1023
      - discarded
      - CNT_GATED
      - none
    * - 6
-     - channel < 64 and bin < GATE_LO in MULTI_EVENT
+     - channel < 64 and t > GATE_HI
      - discarded
      - CNT_GATED
      - none
    * - 7
-     - channel < 64 and bin < GATE_LO in FIRST_PHOTON
+     - channel < 64 and t < GATE_LO in MULTI_EVENT
+     - discarded
+     - CNT_GATED
+     - none
+   * - 8
+     - channel < 64, zoom point, PICK
+     - discarded (guard event)
+     - CNT_ZOOM_GUARD
+     - none
+   * - 9
+     - channel < 64, zoom point, COARSE, t < GATE_LO
+     - accumulated into bin 0
+     - CNT_ACCEPTED
+     - none
+   * - 10
+     - channel < 64, zoom point, COARSE
+     - accumulated into bin t[10:5] + 1
+     - CNT_ACCEPTED
+     - none
+   * - 11
+     - channel < 64, zoom point, FINE, FIRST_PHOTON, t < GATE_LO or page p not selected, a page from p up
+       selected
+     - accumulated into bin 128 s of the first segment of the run holding the lowest selected page from p up
+     - CNT_ACCEPTED
+     - none
+   * - 12
+     - channel < 64, zoom point, FINE, page p selected
+     - accumulated into bin 128 s + t[6:0]
+     - CNT_ACCEPTED
+     - none
+   * - 13
+     - channel < 64, zoom point, FINE
+     - discarded (out)
+     - CNT_ZOOM_OUT
+     - none
+   * - 14
+     - channel < 64 and t < GATE_LO in FIRST_PHOTON
      - accumulated into bin GATE_LO - 1, residual unchanged
      - CNT_ACCEPTED
      - none
-   * - 8
+   * - 15
      - otherwise
-     - accumulated
+     - accumulated into bin t
      - CNT_ACCEPTED
      - none
 
-GATE_LO, GATE_HI and MODE are those of the event's point. Flag1 has no effect. Reference channels 64 and 65 are
-never gated.
+GATE_LO, GATE_HI and MODE are those of the event's point. They are time bins of 11 bits. In a point without zoom
+a gate above 1,023 acts as 1,023. Ingress applies this itself, which changes only the low gate test of bin 1,023
+and the fold bin, so it does not rely on lrp_regs to clamp. Flag1 has no effect. Reference channels 64 and 65 are
+gated only by rule 5.
 
 Merging and bank FIFOs
 ----------------------
 
 Receive channel c goes to bank ``c % 8``, slot ``c / 8``. Channel 64 goes to bank 8 and channel 65 to bank 9,
-slot 0. Accumulated events of one cycle with equal channel and bin (after the fold of rule 7) form one group. The
-group becomes one ``upd_t`` with fence = 0, ``buf_sel`` of the point, hits = group size (1 to 4), and res[k] the
-residual of the k-th member in lane order. Unused res entries are zero. The groups of one cycle that go to one bank
-take the push slots ``o_upd_valid[bank][0..]`` in the lane order of their first members. Unused slots have valid
-low and all fields zero.
+slot 0. Accumulated events of one cycle with equal channel and buffer bin (the bin of rules 9 to 15) form one group.
+The group becomes one ``upd_t`` with fence = 0, ``buf_sel`` of the point, hits = group size (1 to 4), and res[k]
+the residual of the k-th member in lane order. Unused res entries are zero. The groups of one cycle that go to one
+bank take the push slots ``o_upd_valid[bank][0..]`` in the lane order of their first members. Unused slots have
+valid low and all fields zero.
 
-When a marker closes a point in cycle t, ingress pushes in cycle t+3 one fence entry into slot 0 of every bank
-(fence = 1, ``buf_sel`` of the closing point, all other fields zero), and in cycle t+4 the updates of the events of
+When a marker closes a point in cycle t, ingress pushes in cycle t+4 one fence entry into slot 0 of every bank
+(fence = 1, ``buf_sel`` of the closing point, all other fields zero), and in cycle t+5 the updates of the events of
 cycle t. The fence therefore follows every update of the closing point and precedes every update of the next one.
+For a coarse marker in cycle t the coarse fence (fence = 1, coarse = 1, ``buf_sel`` of the open point) goes into
+slot 0 of the eight receive banks only, also in cycle t+4, and the updates of cycle t follow in cycle t+5.
 
 Ready
 -----
@@ -187,11 +265,12 @@ all of the following held in cycle t:
 * ``i_rst_n`` high and ``i_init_done`` high;
 * for every bank b: ``i_fifo_level[b] + F(b) <= 27``. F(b) counts the entries of bank b inside ingress: one for
   every accepted event whose channel (0 to 65, before any check or merge) maps to bank b, in each cycle from its
-  acceptance cycle up to the cycle before its push cycle (t+3, or t+4 after a closing marker), the push slots of bank b
-  valid in cycle t, and one for every fence in the two cycles before its push. The 27 leaves room for four updates
-  and a fence accepted in cycle t+1. ``i_fifo_level`` must count an entry pushed in cycle p from cycle p+1 on;
-* no marker closing a point was accepted in cycle t (the fence needs a cycle of its own, so ready is low for one
-  cycle after every point close);
+  acceptance cycle up to the cycle before its push cycle (t+4, or t+5 after a closing or coarse marker), the push
+  slots of bank b valid in cycle t, and one for every fence of bank b in the three cycles before its push. A coarse
+  fence counts in the receive banks only. The 27 leaves room for four updates and a fence accepted in cycle t+1.
+  ``i_fifo_level`` must count an entry pushed in cycle p from cycle p+1 on;
+* no marker closing a point and no coarse marker was accepted in cycle t (the fence needs a cycle of its own, so
+  ready is low for one cycle after each);
 * not start-blocked. Ingress is start-blocked when ``i_arm`` is high, no start is possible, and either the state
   after cycle t is SYNC, or it is RUN and the next accepted marker will close the point.
 
@@ -207,7 +286,9 @@ Outputs for the monitors
    * - Output (cycle t+2)
      - Meaning
    * - ``o_acc_valid[l]``, ``o_acc_chan[l]``
-     - the event of lane l was accumulated (rules 7 and 8), its channel
+     - the event of lane l was accumulated (rules 9 to 12, 14 and 15), or is a guard or out event of a receive
+       channel in a zoom point (rules 8 and 13), and its channel. In a zoom point the rate count of a receive
+       channel thus takes every event of rules 8 to 13
    * - ``o_ref_evt_valid[l]``, ``o_ref_evt_chan[l]``, ``o_ref_evt_ts[l]``
      - the event of lane l is an accumulated event of channel 64 (chan 0) or 65 (chan 1), its 15-bit timestamp
    * - ``o_shot_close``, ``o_shot_ctx``
@@ -217,16 +298,42 @@ Outputs for the monitors
    * - ``o_point_close``, ``o_close_ctx``, ``o_close_flags``
      - the point of context ``o_close_ctx`` closed, with its flags: TAG_ERR and EVENT_ERR from its own events,
        MARKER_ERR from its own markers including the closing one
+   * - ``o_close_n_fine``, ``o_close_short``
+     - valid with ``o_point_close``: N_f and ZOOM_SHORT of the closed point (Zoom points)
    * - ``o_cnt``
      - per-cycle counter increments (0 to 4 events per field, 1 bit for markers). ``overrun`` is the exception:
        it is set in the cycle in which ready is held low
+
+Zoom ports
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``o_coarse_valid``, ``o_coarse_ctx``, ``o_coarse_buf``
+     - out
+     - a coarse marker is accepted in this cycle, with the context and buffer of its point. The valid is
+       ``i_mrk_valid && o_mrk_ready`` gated by a registered condition
+   * - ``i_pick_done``
+     - in
+     - one-cycle pulse when the running pick has written all 64 masks
+   * - ``o_mask_buf[l]``, ``o_mask_chan[l]``
+     - out
+     - buffer and receive channel of the mask read of lane l, driven from the event port in the transfer cycle
+   * - ``i_mask[l]``
+     - in
+     - the page mask asked for by lane l, in the same cycle
 
 Reset
 -----
 
 After reset ingress is in IDLE with ready low, the open tag is 0, the next buffer is 0, no buffer is held and the
-point configuration is SHOTS 8, GATE_LO 0, GATE_HI 1023, MULTI_EVENT (used only before the first point starts).
-Nothing inside ingress survives a reset, and ready stays low until ``i_init_done``.
+point configuration is SHOTS 8, GATE_LO 0, GATE_HI 1023, MULTI_EVENT, no zoom (used only before the first point
+starts). The phase is COARSE, no pick is running and the pick timer is 0. Nothing inside ingress survives a reset,
+and ready stays low until ``i_init_done``.
 
 Registers
 ---------
@@ -264,11 +371,12 @@ value ends with PSLVERR high and has no effect.
      - FRAME_CFG
      - shadow
      - SHOTS [8:0] (32); MODE [12] (0); PILEUP [13] (0); DUMP [14] (0); ECHOES [18:16] (4)
-     - SHOTS outside 8..256, ECHOES outside 1..4, PILEUP = 1 with MODE = 0
+     - SHOTS outside 8..256, ECHOES outside 1..4, PILEUP = 1 with MODE = 0, SHOTS < 2 COARSE_SHOTS
+       while ENABLE is set
    * - 0x014
      - FRAME_GATE
      - shadow
-     - GATE_LO [9:0] (0); GATE_HI [25:16] (1023)
+     - GATE_LO [10:0] (0); GATE_HI [26:16] (1023), time bins
      - GATE_LO > GATE_HI
    * - 0x018
      - DET_TAPS0
@@ -336,6 +444,11 @@ value ends with PSLVERR high and has no effect.
      - RO
      - FACTORY_BUSY [0]; SHADOW_READY [1]; FACTORY_ERR [2]
      -
+   * - 0x04C
+     - ZOOM_CFG
+     - RW, shadow except ENABLE
+     - ENABLE [0] (0); COARSE_SHOTS [15:8] (8); MIN_COUNT [25:16] (4)
+     - COARSE_SHOTS < 4, 2 COARSE_SHOTS > SHOTS, a change of ENABLE while locked (below)
    * - 0x050
      - DMA_BASE
      - RW, locked
@@ -381,7 +494,7 @@ value ends with PSLVERR high and has no effect.
      - RW
      - bits 0..9 (0)
      -
-   * - 0x080..0x0B0
+   * - 0x080..0x0B8
      - counters
      - RO
      - 32 bits, saturating (0)
@@ -446,9 +559,10 @@ taken yet. A point start in the access cycle of that write takes the request fir
 is set by ``i_evt_cal_err`` and cleared when the next run starts. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY
 are ``i_factory_busy``.
 
-The counters at 0x080..0x0B0 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
-MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING and REF_DOUBLE, in this order. They count the ``i_cnt`` fields,
-``i_point_close`` (POINTS), ``i_ref_missing_inc`` and ``i_ref_double_inc``. SATURATED counts the sum of
+The counters at 0x080..0x0B8 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
+MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING, REF_DOUBLE, ZOOM_GUARD and ZOOM_OUT, in this order. They count the
+``i_cnt`` fields (``zoom_guard`` and ``zoom_out`` for the last two), ``i_point_close`` (POINTS),
+``i_ref_missing_inc`` and ``i_ref_double_inc``. SATURATED counts the sum of
 ``i_sat_events`` over the ten banks, delayed by one cycle. Increments are registered before they are added, so an
 increment present in cycle t is in the counter from cycle t+2 (SATURATED, with its own delay, from t+3). A counter
 that would pass 0xFFFFFFFF stays there.
@@ -476,6 +590,18 @@ has exactly one outcome, two cycles after the access cycle. An accepted flush cl
 sets it, and DMA_STATUS read in the outcome's cycle already shows it. Accesses are at least two cycles apart, so the
 outcomes of two requests never fall in one cycle. Should ``i_flush_done`` meet a refusal anyway, the accepted flush
 wins, and an assertion flags the case.
+
+Zoom configuration
+------------------
+
+ZOOM_CFG.ENABLE drives ``o_cfg.zoom`` and is not shadowed. A write that changes it is refused while ENABLE is
+locked, which is while ARM is 1, ``i_running`` is high or a context is in use (DMA_BUSY does not lock it). A write
+that leaves ENABLE as it is may change COARSE_SHOTS and MIN_COUNT at any time. Every ZOOM_CFG write is checked
+against SHOTS as it reads during the access, and a FRAME_CFG write against COARSE_SHOTS while ENABLE is 1. While
+ENABLE is 1, SHOTS >= 2 COARSE_SHOTS therefore holds at every point start, and an assertion checks it.
+
+FRAME_GATE reads back its 11-bit fields as written. While ENABLE is 0 a gate above 1,023 drives ``o_cfg`` as
+1,023, so ingress and the context of a point without zoom see the values of a short-range point.
 
 Writes at a point boundary
 --------------------------
@@ -563,8 +689,12 @@ one (0 when none is). In the ``i_point_start`` cycle context ``i_point_ctx`` lat
      - factory run bookkeeping, below
    * - flags
      - 0
+   * - n_fine, zoom_short
+     - 0
 
-In the ``i_point_close`` cycle ``flags`` of ``i_close_ctx`` takes ``i_close_flags``. TEMP_STATUS[27:16] takes
+In the ``i_point_close`` cycle ``flags`` of ``i_close_ctx`` takes ``i_close_flags``. When the context is that of
+a zoom point (``cfg.zoom`` set), ``n_fine`` and ``zoom_short`` take ``i_close_n_fine`` and ``i_close_short`` in
+the same cycle, and a point without zoom keeps them at 0. TEMP_STATUS[27:16] takes
 the temperature latched by the last started point.
 
 Factory run

@@ -88,6 +88,19 @@ module tb_lrp_dma;
   bin_t [RX_BANKS-1:0] sweep_data = '0;
   bin_t [REF_CHANNELS-1:0] ref_data = '0;
 
+  // page masks of both buffers as the zoom unit holds them, read combinationally by beat
+  logic mask_buf;
+  logic [2:0] mask_beat;
+  logic [AXI_DATA_W-1:0] masks;
+  logic [PAGES-1:0] page_mask[BUFFERS][RX_CHANNELS] = '{default: '0};
+  int mask_reads = 0;
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      masks[16*i+:16] = page_mask[mask_buf][8*mask_beat+i];
+    end
+  end
+
   lrp_dma u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -121,6 +134,9 @@ module tb_lrp_dma;
       .i_sweep_data    (sweep_data),
       .i_ref_data      (ref_data),
       .o_dump_ok       (dump_ok),
+      .o_mask_buf      (mask_buf),
+      .o_mask_beat     (mask_beat),
+      .i_masks         (masks),
       .o_tbl_load_start(tbl_load_start),
       .o_tbl_wr_valid  (tbl_wr_valid),
       .o_tbl_wr        (tbl_wr),
@@ -268,6 +284,7 @@ module tb_lrp_dma;
         check((awaddr[11:4] + awlen) < 256, "aw burst crosses 4 KB");
         burst.addr = awaddr;
         burst.len  = int'(awlen) + 1;
+        dump_order(awaddr, int'(awlen) + 1);
         aw_q.push_back(burst);
         wr_outstanding++;
         aw_count++;
@@ -321,6 +338,60 @@ module tb_lrp_dma;
     end
   end
 
+  // Dump buffers by base address: a zoom dump point writes its mask block as its first dump burst,
+  // split into two halves when it crosses 4 KB, and a point without zoom never writes there.
+  typedef enum int {
+    DUMP_PLAIN,
+    DUMP_MASK_FIRST,
+    DUMP_MASK_SECOND,
+    DUMP_MASK_DONE
+  } dump_kind_e;
+
+  dump_kind_e dump_kind[logic [31:0]];
+  // the dump bursts of a point all go out before the first of the next point
+  bit dump_closed[logic [31:0]];
+  logic [31:0] dump_last_base = '1;
+  int mask_bursts = 0;
+  int mask_splits = 0;
+
+  function automatic void dump_order(input logic [31:0] addr, input int len);
+    foreach (dump_kind[base]) begin
+      logic [31:0] mask_at;
+      bit split;
+      mask_at = base + 32'd274432;
+      split   = base[11:6] == 6'h3f;
+      if (addr < base + 32'd4096 || addr >= mask_at + 32'd128) continue;
+      if (base != dump_last_base) begin
+        check(!dump_closed[base], $sformatf("dump burst of %08x after the next point's", base));
+        if (dump_kind.exists(dump_last_base)) dump_closed[dump_last_base] = 1;
+        dump_last_base = base;
+      end
+      case (dump_kind[base])
+        DUMP_MASK_FIRST: begin
+          check(addr == mask_at && len == (split ? 4 : 8), $sformatf(
+                "first dump burst of %08x at %08x, %0d beats: expected the mask block",
+                base,
+                addr,
+                len
+                ));
+          mask_bursts++;
+          if (split) mask_splits++;
+          dump_kind[base] = split ? DUMP_MASK_SECOND : DUMP_MASK_DONE;
+        end
+        DUMP_MASK_SECOND: begin
+          check(addr == mask_at + 32'd64 && len == 4, $sformatf(
+                "second dump burst of %08x at %08x: expected the rest of the mask block", base, addr
+                ));
+          dump_kind[base] = DUMP_MASK_DONE;
+        end
+        default: begin
+          check(addr < mask_at, $sformatf("dump burst of %08x at %08x in the mask block", base, addr
+                ));
+        end
+      endcase
+    end
+  endfunction
+
   // read channels
   burst_t ar_q[$];
   int r_beat = 0;
@@ -373,7 +444,10 @@ module tb_lrp_dma;
     bit is_point;
     int ctx;
     bit dump;
+    bit zoom;
+    bit short;
     int point;
+    logic [PAGES-1:0] masks[RX_CHANNELS];
     logic [7:0] recs[64][64];
   } wb_exp_t;
 
@@ -407,6 +481,27 @@ module tb_lrp_dma;
         end
         dump_words_checked++;
       end
+    end
+    return bad;
+  endfunction
+
+  // mask of channel c at bytes 2c and 2c + 1 of the block, empty for a point without fine shots
+  function automatic int mask_mismatches(input wb_exp_t exp);
+    int bad;
+    bad = 0;
+    for (int c = 0; c < RX_CHANNELS; c++) begin
+      logic [31:0] addr;
+      logic [15:0] got;
+      logic [15:0] want;
+      addr = exp.w[0] + 32'd274432 + 32'(2 * c);
+      got  = {mem_byte(addr + 1), mem_byte(addr)};
+      want = exp.short ? 16'h0000 : exp.masks[c];
+      if (got != want) begin
+        if (bad < 4)
+          $display("mask of channel %0d at %08x: %04x expected %04x", c, addr, got, want);
+        bad++;
+      end
+      mask_reads++;
     end
     return bad;
   endfunction
@@ -466,6 +561,9 @@ module tb_lrp_dma;
             if (exp.dump) begin
               check(dump_mismatches(exp.w[0], exp.point) == 0, $sformatf(
                     "histograms of descriptor %0d word-exact", exp.idx));
+            end
+            if (exp.dump && exp.zoom) begin
+              check(mask_mismatches(exp) == 0, $sformatf("mask block of descriptor %0d", exp.idx));
             end
             if (!exp.dump) begin
               wb_latency_q.push_back(cycle - last_item_cycle[exp.ctx]);
@@ -583,7 +681,8 @@ module tb_lrp_dma;
   typedef struct {echo_rec_t items[$];} chan_items_t;
 
   function automatic void build_record(input chan_items_t ci, input logic [31:0] point,
-                                       input logic [11:0] temp, output logic [7:0] rec_b[64]);
+                                       input logic [11:0] temp, input bit zoom, input int n_fine,
+                                       input bit short, output logic [7:0] rec_b[64]);
     logic [15:0] flags;
     int count;
     echo_rec_t last_item;
@@ -591,7 +690,7 @@ module tb_lrp_dma;
     count = 0;
     foreach (rec_b[b]) rec_b[b] = 8'h00;
     foreach (ci.items[k]) begin
-      flags |= ci.items[k].flags & 16'h1fff;
+      flags |= ci.items[k].flags & 16'h3fff;
       if (ci.items[k].has_echo && count < 4) begin
         int base;
         base = 16 + 12 * count;
@@ -614,6 +713,12 @@ module tb_lrp_dma;
     rec_b[11] = last_item.bsum[21:14];
     rec_b[12] = last_item.ref_missing;
     rec_b[13] = last_item.ref_double;
+    // FINE_SHOTS and ZOOM_SHORT of a zoom point
+    if (zoom) begin
+      rec_b[5]  = rec_b[5] | (short ? 8'h20 : 8'h00);
+      rec_b[14] = 8'(n_fine);
+      rec_b[15] = 8'(n_fine >> 8);
+    end
   endfunction
 
   function automatic chan_items_t gen_chan(input int c, input int ch);
@@ -707,7 +812,8 @@ module tb_lrp_dma;
   // claim of one point; expect: 0 claimed, 1 dropped
   task automatic claim_point(input bit expect_drop, input logic [31:0] desc_w[3],
                              input logic [2:0] wb_code, input bit wb_expected, output int c,
-                             input bit dump = 0);
+                             input bit dump = 0, input bit zoom = 0, input int n_fine = 0,
+                             input bit short = 0);
     wb_exp_t exp;
     logic [11:0] temp;
     int wait_cycles;
@@ -724,6 +830,21 @@ module tb_lrp_dma;
     ctx[c].point <= 32'(point_number) | 32'h5a00_0000;
     ctx[c].temp <= temp;
     ctx[c].cfg.dump <= dump;
+    ctx[c].cfg.zoom <= zoom;
+    ctx[c].n_fine <= SHOTS_W'(n_fine);
+    ctx[c].zoom_short <= short;
+    ctx[c].buf_sel <= 1'(point_number);
+    exp.zoom  = zoom;
+    exp.short = short;
+    // the masks of the point's buffer, held from here until the next pick of that buffer
+    for (int ch = 0; ch < RX_CHANNELS; ch++) begin
+      if (zoom) page_mask[point_number%2][ch] = PAGES'($urandom);
+      exp.masks[ch] = page_mask[point_number%2][ch];
+    end
+    if (dump && !expect_drop) begin
+      dump_kind[desc_w[0]]   = zoom ? DUMP_MASK_FIRST : DUMP_PLAIN;
+      dump_closed[desc_w[0]] = 0;
+    end
     @(posedge i_clk);
     claim_req <= 1'b1;
     claim_ctx <= CTX_W'(c);
@@ -761,7 +882,8 @@ module tb_lrp_dma;
       pend_chans[c][ch] = gen_chan(c, ch);
       if (!expect_drop) begin
         logic [7:0] rec_b[64];
-        build_record(pend_chans[c][ch], 32'(point_number) | 32'h5a00_0000, temp, rec_b);
+        build_record(pend_chans[c][ch], 32'(point_number) | 32'h5a00_0000, temp, zoom, n_fine,
+                     short, rec_b);
         foreach (rec_b[b]) exp.recs[ch][b] = rec_b[b];
       end
     end
@@ -851,6 +973,10 @@ module tb_lrp_dma;
         end
       end
       sweep_cycles++;
+      // the pick of the other buffer may rewrite its masks meanwhile
+      if (ctx[sweep_ctx].cfg.zoom) begin
+        page_mask[1-sweep_point%2][$urandom%RX_CHANNELS] = PAGES'($urandom);
+      end
     end
     sweep <= sweep_pipe[SWEEP_PIPE-1].pos;
     sweep_data <= sweep_pipe[SWEEP_PIPE-1].data;
@@ -883,9 +1009,10 @@ module tb_lrp_dma;
   // claim, then sweep and items together
   task automatic run_dump_point(input bit expect_drop, input logic [31:0] desc_w[3],
                                 input logic [2:0] wb_code, input bit wb_expected,
-                                input bit dump = 1, output longint cycles);
+                                input bit dump = 1, output longint cycles, input bit zoom = 0,
+                                input int n_fine = 0, input bit short = 0);
     int c;
-    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, dump);
+    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, dump, zoom, n_fine, short);
     fork
       run_sweep(c, dump, dump && !expect_drop);
       send_point(c, expect_drop);
@@ -896,6 +1023,13 @@ module tb_lrp_dma;
   task automatic new_dump_desc(input logic [31:0] addr, output logic [31:0] desc[3]);
     desc[0] = addr;
     desc[1] = 32'(POINT_REC_BYTES + DUMP_BYTES) + ($urandom % 2) * 32'd16;
+    desc[2] = 32'h0000_0001 | (32'($urandom) & 32'hffff_fff0);
+    post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
+  task automatic new_zoom_dump_desc(input logic [31:0] addr, output logic [31:0] desc[3]);
+    desc[0] = addr;
+    desc[1] = 32'(POINT_REC_BYTES + DUMP_BYTES + MASK_BLOCK_BYTES) + ($urandom % 2) * 32'd16;
     desc[2] = 32'h0000_0001 | (32'($urandom) & 32'hffff_fff0);
     post_desc(desc[0], desc[1], desc[2]);
   endtask
@@ -1526,6 +1660,11 @@ module tb_lrp_dma;
             @(posedge i_clk);
             k++;
           end
+          // the last beat of record 62 may still wait in W, so hold W only once it has gone
+          while (!(aw_q.size() != 0 && aw_q[0].addr == rec63) && k < 200000) begin
+            @(posedge i_clk);
+            k++;
+          end
           w_hold = 1;
         end
       join
@@ -1589,6 +1728,109 @@ module tb_lrp_dma;
       wait_idle("point after the record flush");
     end
 
+    // zoom points: FINE_SHOTS and ZOOM_SHORT in the records; a point without zoom writes neither,
+    // whatever its context holds
+    for (int p = 0; p < 4; p++) begin
+      new_point_desc(d);
+      publish_head();
+      case (p)
+        0: claim_point(0, d, DESC_OK, 1, c_a, 0, 1, 23, 0);
+        1: claim_point(0, d, DESC_OK, 1, c_a, 0, 1, 0, 1);
+        2: claim_point(0, d, DESC_OK, 1, c_a, 0, 1, 200 + $urandom % 56, 0);
+        default: claim_point(0, d, DESC_OK, 1, c_a, 0, 0, 1 + $urandom % 255, 1);
+      endcase
+      send_point(c_a, 0);
+    end
+    wait_idle("zoom records");
+
+    // a zoom dump point needs 128 more bytes for its mask block
+    begin
+      longint sc;
+      logic [31:0] ds[3];
+      ds = '{
+          32'h0500_0000,
+          32'(POINT_REC_BYTES + DUMP_BYTES + MASK_BLOCK_BYTES - 16),
+          32'h0000_0001
+      };
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      n = aw_count;
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 1, 20, 0);
+      wait_idle("short zoom dump descriptor");
+      check(aw_count == n + 1, "only the write-back for a short zoom dump descriptor");
+      ds = '{32'h0500_0000, 32'(POINT_REC_BYTES + DUMP_BYTES), 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(0, ds, DESC_OK, 1, 1, sc, 0);
+      wait_idle("dump point without zoom in a buffer without room for masks");
+    end
+
+    // zoom dump points at several 64-byte phases of a 4 KB page, the last of which splits the
+    // mask block, back to back with points without zoom, and one without fine shots
+    begin
+      int bursts_before;
+      bursts_before = mask_bursts;
+      for (int p = 0; p < 7; p++) begin
+        longint sc;
+        logic [31:0] phase;
+        case (p)
+          0: phase = 32'h0000;
+          1: phase = 32'h0fc0;
+          2: phase = 32'h0040;
+          3: phase = 32'h07c0;
+          4: phase = 32'h0fc0;
+          5: phase = 32'h00c0;
+          default: phase = 32'h0f80;
+        endcase
+        bubble_pct = (p % 3 == 0) ? 0 : 15;
+        if (p == 3) begin
+          new_dump_desc(32'h0600_0000 + 32'(p) * 32'h0005_0000 + phase, d);
+          publish_head();
+          run_dump_point(0, d, DESC_OK, 1, 1, sc, 0);
+        end else begin
+          new_zoom_dump_desc(32'h0600_0000 + 32'(p) * 32'h0005_0000 + phase, d);
+          publish_head();
+          run_dump_point(0, d, DESC_OK, 1, 1, sc, 1, p == 5 ? 0 : 1 + $urandom % 250, p == 5);
+        end
+        $display("zoom dump point %0d at %08x: sweep %0d cycles", p, d[0], sc);
+      end
+      wait_idle("zoom dump points");
+      check(mask_bursts == bursts_before + 6, $sformatf(
+            "%0d mask blocks written, expected 6", mask_bursts - bursts_before));
+    end
+
+    // zoom dump point halted by an error on its mask block: nothing more of it is written, the
+    // sweep completes, and after the clear the point is dumped again
+    begin
+      longint sc;
+      int c_m;
+      new_zoom_dump_desc(32'h0700_0fc0, d);
+      publish_head();
+      err_lo = d[0] + 32'd274432;
+      err_hi = err_lo + 32'd63;
+      n = evt_count_axi_err;
+      bubble_pct = 0;
+      claim_point(0, d, DESC_OK, 0, c_m, 1, 1, 30, 0);
+      fork
+        run_sweep(c_m, 1, 1);
+        send_point(c_m, 1);
+      join
+      wait_idle("zoom dump point halted on its mask block");
+      check(halted && evt_count_axi_err == n + 1 && err_addr == err_lo,
+            "mask block error halts with its address");
+      check(!mem.exists(28'((d[0] + 32'd4096 * 65 + 32'd256 * 15) / 16)),
+            "no histogram of the halted zoom dump point written at its end");
+      err_lo = 32'hffff_ffff;
+      err_hi = 32'h0;
+      pulse_clear();
+      repeat (3) @(posedge i_clk);
+      check(!halted, "mask block error cleared");
+      bubble_pct = 20;
+      run_dump_point(0, d, DESC_OK, 1, 1, sc, 1, 30, 0);
+      wait_idle("zoom dump point after the error clear");
+    end
+    bubble_pct = 0;
+
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
     check(wb_q.size() == 0, "every write-back seen");
     check(credits == 4, "every credit returned");
@@ -1611,6 +1853,9 @@ module tb_lrp_dma;
         checks, errors, desc_done_count, drop_count, tbl_loads, claim_acks, cycle);
     $display("dump words checked %0d, dump_ok low cycles %0d", dump_words_checked,
              dump_ok_low_cycles);
+    $display("mask blocks %0d, split %0d, mask words checked %0d", mask_bursts, mask_splits,
+             mask_reads);
+    check(mask_splits >= 2 && mask_reads >= 7 * RX_CHANNELS, "mask blocks written and checked");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -25,6 +25,7 @@ module tb_lrp_health;
   ctx_t [CONTEXTS-1:0] ctx = '0;
   sweep_t sweep = '0;
   bin_t [RX_BANKS-1:0] sweep_data = '0;
+  zinfo_t [PROC_LANES-1:0] sweep_info = '0;
   logic [STUCK_W-1:0] stuck_thr = STUCK_W'(4);
   logic [CNT_W-1:0] stuck_min = CNT_W'(8);
   logic [HEALTH_W-1:0] clear = '0;
@@ -51,6 +52,7 @@ module tb_lrp_health;
       .i_ctx        (ctx),
       .i_sweep      (sweep),
       .i_sweep_data (sweep_data),
+      .i_sweep_info (sweep_info),
       .i_stuck_thr  (stuck_thr),
       .i_stuck_min  (stuck_min),
       .i_clear      (clear),
@@ -74,6 +76,8 @@ module tb_lrp_health;
   int thr_moves = 0;
   int full_channels = 0;
   int fold_saves = 0;
+  int zoom_channels = 0;
+  int zoom_overrides = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -123,6 +127,8 @@ module tb_lrp_health;
   typedef struct {
     int edge_at;
     int slot;
+    bit zoom;
+    bit coarse_stuck[RX_BANKS];
     int total[RX_BANKS];
     int largest[RX_BANKS];
     int largest_all[RX_BANKS];
@@ -269,7 +275,7 @@ module tb_lrp_health;
   // sum and largest count of each lane's channel, from this edge's sweep inputs
   // the fold bin of the swept point's context, or -1
   function automatic int fold_of(int c);
-    if (ctx[c].cfg.mode == MODE_FIRST_PHOTON && ctx[c].cfg.gate_lo != 0) begin
+    if (!ctx[c].cfg.zoom && ctx[c].cfg.mode == MODE_FIRST_PHOTON && ctx[c].cfg.gate_lo != 0) begin
       return int'(ctx[c].cfg.gate_lo) - 1;
     end
     return -1;
@@ -295,7 +301,9 @@ module tb_lrp_health;
     if (!sweep.last) return;
     entry.edge_at = cycle;
     entry.slot = int'(sweep.slot);
+    entry.zoom = ctx[sweep.ctx].cfg.zoom;
     for (int l = 0; l < RX_BANKS; l++) begin
+      entry.coarse_stuck[l] = sweep_info[l].coarse_stuck;
       entry.total[l] = lane_total[l];
       entry.largest[l] = lane_largest[l];
       entry.largest_all[l] = lane_largest_all[l];
@@ -317,6 +325,13 @@ module tb_lrp_health;
           total = stuck_queue[i].total[l];
           largest = stuck_queue[i].largest[l];
           stuck_queue[i].stuck[l] = total == 0 || (total >= int'(stuck_min) && largest == total);
+          // a zoom point takes the condition that the pick found in the coarse histogram
+          if (stuck_queue[i].zoom) begin
+            zoom_channels++;
+            if (stuck_queue[i].coarse_stuck[l] != stuck_queue[i].stuck[l]) zoom_overrides++;
+            stuck_queue[i].stuck[l] = stuck_queue[i].coarse_stuck[l];
+            continue;
+          end
           // an 11-bit sum that wrapped instead of saturating would call this channel stuck
           if (total >= 2048 && total % 2048 == largest && largest >= int'(stuck_min)) wrap_traps++;
           // the fold bin alone would have made this channel stuck
@@ -370,6 +385,9 @@ module tb_lrp_health;
   pattern_e pattern[RX_CHANNELS];
   int pattern_left[RX_CHANNELS];
   int one_bin_value[RX_CHANNELS];
+  // the coarse condition of a channel holds over runs of zoom points, as the fine patterns do
+  bit coarse_value[RX_CHANNELS];
+  int coarse_left[RX_CHANNELS];
 
   function automatic pattern_e pick_pattern();
     int roll;
@@ -428,10 +446,19 @@ module tb_lrp_health;
     int len;
     int counts[RX_BANKS][];
     int point_ctx;
+    bit zoom;
+    bit coarse_stuck[RX_BANKS];
     // the swept point's context, FIRST_PHOTON with a fold bin inside short channels half the time
+    // and a zoom point one time in three, whose gates are time bins up to 2,047
     point_ctx = $urandom % CONTEXTS;
+    zoom = $urandom % 3 == 0;
+    ctx[point_ctx].cfg.zoom <= zoom;
     ctx[point_ctx].cfg.mode <= ($urandom % 2 == 0) ? MODE_FIRST_PHOTON : MODE_MULTI_EVENT;
-    ctx[point_ctx].cfg.gate_lo <= ($urandom % 4 == 0) ? BIN_W'($urandom) : BIN_W'($urandom % 12);
+    if (zoom) begin
+      ctx[point_ctx].cfg.gate_lo <= TBIN_W'($urandom);
+    end else begin
+      ctx[point_ctx].cfg.gate_lo <= ($urandom % 4 == 0) ? BIN_W'($urandom) : BIN_W'($urandom % 12);
+    end
     @(posedge i_clk);
     for (int c = 0; c < RX_CHANNELS; c++) begin
       if (pattern_left[c] == 0) begin
@@ -443,6 +470,13 @@ module tb_lrp_health;
         if (one_bin_value[c] > 1023) one_bin_value[c] = 1023;
       end
       pattern_left[c]--;
+      if (zoom) begin
+        if (coarse_left[c] == 0) begin
+          coarse_value[c] = $urandom % 2 == 0;
+          coarse_left[c]  = 1 + $urandom % 20;
+        end
+        coarse_left[c]--;
+      end
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       case ($urandom % 100)
@@ -455,12 +489,20 @@ module tb_lrp_health;
       endcase
       for (int l = 0; l < RX_BANKS; l++) begin
         fill_channel(RX_BANKS * slot + l, len, fold_of(point_ctx), counts[l]);
+        // the coarse condition, now and then against what the swept bins would say
+        coarse_stuck[l] = coarse_value[RX_BANKS*slot+l];
       end
       for (int b = 0; b < len; b++) begin
-        // pauses as the lanes or the dump path hold the sweep
+        // pauses as the lanes or the dump path hold the sweep, with no channel info meanwhile
         if ($urandom % 5 == 0) begin
           sweep.valid <= 1'b0;
+          sweep_info  <= {PROC_LANES{zinfo_t'($urandom)}};
           repeat (1 + $urandom % 3) @(posedge i_clk);
+        end
+        for (int l = 0; l < RX_BANKS; l++) begin
+          sweep_info[l].mask <= PAGES'($urandom);
+          sweep_info[l].coarse_sat <= 1'($urandom);
+          sweep_info[l].coarse_stuck <= zoom ? coarse_stuck[l] : 1'($urandom);
         end
         sweep.valid <= 1'b1;
         sweep.ctx   <= CTX_W'(point_ctx);
@@ -482,6 +524,7 @@ module tb_lrp_health;
 
   initial begin
     foreach (pattern_left[c]) pattern_left[c] = 0;
+    foreach (coarse_left[c]) coarse_left[c] = 0;
     @(posedge i_clk iff i_rst_n);
     while (!sweep_stop) begin
       sweep_point();
@@ -572,12 +615,12 @@ module tb_lrp_health;
         "checks %0d, errors %0d, rate trips %0d, saturation trips %0d, decided at the fence %0d",
         checks, errors, trips, sat_trips, fence_decided);
     $display(
-        "stuck: points %0d, full channels %0d, status sets %0d, map exits %0d, runs at 15 %0d, wrap traps %0d, threshold moves %0d, fold saves %0d",
+        "stuck: points %0d, full channels %0d, status sets %0d, map exits %0d, runs at 15 %0d, wrap traps %0d, threshold moves %0d, fold saves %0d, zoom channels %0d, coarse overrides %0d",
         sweep_points, full_channels, stuck_sets, stuck_exits, stuck_full_runs, wrap_traps,
-        thr_moves, fold_saves);
+        thr_moves, fold_saves, zoom_channels, zoom_overrides);
     if (errors == 0 && checks > 0 && trips > 0 && sat_trips > 0 && fence_decided > 0
         && stuck_sets > 0 && stuck_exits > 0 && stuck_full_runs > 0 && wrap_traps > 0
-        && thr_moves > 0 && full_channels > 0 && fold_saves > 0) begin
+        && thr_moves > 0 && full_channels > 0 && fold_saves > 0 && zoom_overrides > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED");

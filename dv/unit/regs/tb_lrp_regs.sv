@@ -29,6 +29,8 @@ module tb_lrp_regs;
   logic point_close;
   logic [CTX_W-1:0] close_ctx;
   pt_flags_t close_flags;
+  logic [SHOTS_W-1:0] close_n_fine;
+  logic close_short;
   logic synced;
   logic running;
   cnt_inc_t cnt_in;
@@ -118,6 +120,8 @@ module tb_lrp_regs;
       .i_point_close    (point_close),
       .i_close_ctx      (close_ctx),
       .i_close_flags    (close_flags),
+      .i_close_n_fine   (close_n_fine),
+      .i_close_short    (close_short),
       .i_synced         (synced),
       .i_running        (running),
       .i_cnt            (cnt_in),
@@ -212,7 +216,7 @@ module tb_lrp_regs;
 
   reg_t map[$];
   logic [31:0] model[int];
-  int n_counters = 13;
+  int n_counters = 15;
 
   function automatic void add(int offset, string name, kind_e kind, logic [31:0] reset,
                               logic [31:0] mask);
@@ -230,7 +234,7 @@ module tb_lrp_regs;
     add('h004, "CTRL", K_RW, 0, 32'h1);
     add('h008, "STATUS", K_RO, 0, 0);
     add('h010, "FRAME_CFG", K_RW, 32'h0004_0020, 32'h0007_71FF);
-    add('h014, "FRAME_GATE", K_RW, 32'h03FF_0000, 32'h03FF_03FF);
+    add('h014, "FRAME_GATE", K_RW, 32'h03FF_0000, 32'h07FF_07FF);
     add('h018, "DET_TAPS0", K_RW, 32'h0100_0000, 32'hFFFF_FFFF);
     add('h01C, "DET_TAPS1", K_RW, 0, 32'hFFFF_FFFF);
     add('h020, "DET_CFG", K_RW, 32'h0000_2250, 32'h0000_3FFF);
@@ -244,6 +248,7 @@ module tb_lrp_regs;
     add('h040, "TEMP_CFG", K_RW, 32'h0008_0000, 32'h000F_0FFF);
     add('h044, "TEMP_STATUS", K_RO, 0, 0);
     add('h048, "CAL_STATUS", K_RO, 0, 0);
+    add('h04C, "ZOOM_CFG", K_RW, 32'h0004_0800, 32'h03FF_FF01);
     add('h050, "DMA_BASE", K_RW, 0, 32'hFFFF_FFF0);
     add('h054, "DMA_SIZE", K_RW, 0, 32'hFFFF);
     add('h058, "DESC_HEAD", K_RW, 0, 32'hFFFF);
@@ -396,6 +401,8 @@ module tb_lrp_regs;
         model_ctx[point_ctx].factory = factory_point;
         model_ctx[point_ctx].factory_last = factory_last;
         model_ctx[point_ctx].flags = '0;
+        model_ctx[point_ctx].n_fine = '0;
+        model_ctx[point_ctx].zoom_short = 1'b0;
         model_points++;
         model_last_temp = temp_code;
         if (factory_point) begin
@@ -407,6 +414,11 @@ module tb_lrp_regs;
       if (point_start) model_claimed[point_ctx] = 0;
       if (point_close) begin
         model_ctx[close_ctx].flags = close_flags;
+        // only a zoom point takes its fine-shot count
+        if (model_ctx[close_ctx].cfg.zoom) begin
+          model_ctx[close_ctx].n_fine = close_n_fine;
+          model_ctx[close_ctx].zoom_short = close_short;
+        end
         model_close_order.push_back(close_ctx);
       end
     end
@@ -418,11 +430,17 @@ module tb_lrp_regs;
   // legality of a write, from the register table
   function automatic bit legal(int offset, logic [31:0] d);
     bit locked;
+    bit zoom_locked;
     locked = model['h004][0] || running || dma_busy || model_in_use() != 0;
+    zoom_locked = model['h004][0] || running || model_in_use() != 0;
     case (offset)
       'h010:
-      return d[8:0] >= 8 && d[8:0] <= 256 && d[18:16] >= 1 && d[18:16] <= 4 && !(d[13] && !d[12]);
-      'h014: return d[9:0] <= d[25:16];
+      return d[8:0] >= 8 && d[8:0] <= 256 && d[18:16] >= 1 && d[18:16] <= 4 && !(d[13] && !d[12])
+          && !(model['h04C][0] && int'(d[8:0]) < 2 * int'(model['h04C][15:8]));
+      'h014: return d[10:0] <= d[26:16];
+      'h04C:
+      return d[15:8] >= 4 && 2 * int'(d[15:8]) <= int'(model['h010][8:0])
+          && (d[0] == model['h04C][0] || !zoom_locked);
       'h020: return d[11:8] != 0 && d[13:12] != 0;
       'h024: return d[9:0] <= d[25:16];
       'h02C: return d[8:0] <= 256;
@@ -446,8 +464,14 @@ module tb_lrp_regs;
     c.pileup = pileup_e'(model['h010][13]);
     c.dump = model['h010][14];
     c.echoes = model['h010][18:16];
-    c.gate_lo = model['h014][9:0];
-    c.gate_hi = model['h014][25:16];
+    c.zoom = model['h04C][0];
+    c.coarse_shots = model['h04C][15:8];
+    c.min_count = model['h04C][25:16];
+    // a point without zoom sees a gate above 1,023 as 1,023
+    c.gate_lo = model['h014][10:0];
+    c.gate_hi = model['h014][26:16];
+    if (!c.zoom && c.gate_lo > 1023) c.gate_lo = 1023;
+    if (!c.zoom && c.gate_hi > 1023) c.gate_hi = 1023;
     c.taps = {model['h01C], model['h018]};
     c.k = model['h020][7:0];
     c.pulse_width = model['h020][11:8];
@@ -577,6 +601,8 @@ module tb_lrp_regs;
     point_close = 0;
     close_ctx = 0;
     close_flags = '0;
+    close_n_fine = '0;
+    close_short = 1;
     synced = 0;
     running = 0;
     cnt_in = '0;
@@ -708,9 +734,17 @@ module tb_lrp_regs;
           d[8:0]   = 9'($urandom_range(0, 300));
           d[18:16] = 3'($urandom_range(0, 5));
         end
-        'h014, 'h024: begin
+        'h014: begin
+          d[10:0]  = 11'($urandom_range(0, 1200));
+          d[26:16] = 11'($urandom_range(600, 2047));
+        end
+        'h024: begin
           d[9:0]   = 10'($urandom_range(0, 600));
           d[25:16] = 10'($urandom_range(300, 1023));
+        end
+        'h04C: begin
+          d[15:8] = 8'($urandom_range(0, 140));
+          d[0] = $urandom_range(3) == 0 ? !model['h04C][0] : model['h04C][0];
         end
         'h02C:   d[8:0] = 9'($urandom_range(250, 260));
         'h030:   d[7:4] = 4'($urandom_range(10, 15));
@@ -774,7 +808,7 @@ module tb_lrp_regs;
     for (int n = 0; n < 200; n++) begin
       int i;
       i = $urandom_range(map.size() - 1);
-      if (map[i].kind != K_RO || map[i].offset >= 'h080 && map[i].offset <= 'h0B0
+      if (map[i].kind != K_RO || map[i].offset >= 'h080 && map[i].offset <= 'h0B8
           || map[i].offset == 'h060 || map[i].offset == 'h0D4) begin
         continue;
       end
@@ -944,13 +978,13 @@ module tb_lrp_regs;
   endtask
 
   // counters
-  longint cnt_model[14];
+  longint cnt_model[16];
 
   task automatic test_counters();
     logic [31:0] d;
     int clear_at;
     reg_write('h0BC, 1);
-    for (int i = 0; i < 14; i++) cnt_model[i] = 0;
+    for (int i = 0; i < 16; i++) cnt_model[i] = 0;
     // increments while software clears
     clear_at = 300;
     for (int n = 0; n < 600; n++) begin
@@ -983,11 +1017,13 @@ module tb_lrp_regs;
       cnt_in.marker_err = $urandom();
       cnt_in.marker_disarmed = $urandom();
       cnt_in.overrun = $urandom();
+      cnt_in.zoom_guard = 3'($urandom_range(4));
+      cnt_in.zoom_out = 3'($urandom_range(4));
       for (int b = 0; b < BANKS; b++) sat_events[b] = 3'($urandom_range(4));
       ref_missing_inc = $urandom();
       ref_double_inc = $urandom();
       drop_inc = $urandom();
-      if (clear_now) for (int i = 0; i < 14; i++) cnt_model[i] = 0;
+      if (clear_now) for (int i = 0; i < 16; i++) cnt_model[i] = 0;
       cnt_model[0] += cnt_in.accepted;
       cnt_model[1] += cnt_in.tag_err;
       cnt_model[2] += cnt_in.chan_err;
@@ -1000,7 +1036,9 @@ module tb_lrp_regs;
       cnt_model[9] += cnt_in.overrun;
       cnt_model[11] += ref_missing_inc;
       cnt_model[12] += ref_double_inc;
-      cnt_model[13] += drop_inc;
+      cnt_model[13] += cnt_in.zoom_guard;
+      cnt_model[14] += cnt_in.zoom_out;
+      cnt_model[15] += drop_inc;
       @(negedge clk);
     end
     clear_events();
@@ -1014,12 +1052,12 @@ module tb_lrp_regs;
       sat_events = '0;
     end
     @(negedge clk);
-    for (int i = 0; i < 13; i++) begin
+    for (int i = 0; i < 15; i++) begin
       reg_read('h080 + 4 * i, d);
       check(d == cnt_model[i], $sformatf("counter %0d: %0d, expected %0d", i, d, cnt_model[i]));
     end
     reg_read('h060, d);
-    check(d == cnt_model[13], $sformatf("DROP_COUNT %0d, expected %0d", d, cnt_model[13]));
+    check(d == cnt_model[15], $sformatf("DROP_COUNT %0d, expected %0d", d, cnt_model[15]));
     // saturation at the top
     force u_dut.u_count.g_counter[0].value_r = 32'hFFFF_FFFD;
     @(negedge clk);
@@ -1600,6 +1638,169 @@ module tb_lrp_regs;
         ));
   endtask
 
+  // close a point with its fine-shot count, then let its claim and sweep pass and free its context
+  task automatic close_swept(input int c, input bit pbuf, input int n_fine, input bit short);
+    int waited;
+    point_close  = 1;
+    close_ctx    = CTX_W'(c);
+    close_n_fine = SHOTS_W'(n_fine);
+    close_short  = short;
+    @(negedge clk);
+    point_close  = 0;
+    close_n_fine = '0;
+    close_short  = 1;
+    fence_done   = 1;
+    fence_buf    = pbuf;
+    @(negedge clk);
+    fence_done = 0;
+    waited = 0;
+    while (!claim_req && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(claim_req && claim_ctx == CTX_W'(c), "claim of the closed point");
+    claim_ack = 1;
+    @(negedge clk);
+    claim_ack = 0;
+    check(sweep_start && sweep_ctx == CTX_W'(c), "sweep start of the closed point");
+    sweep_busy = 1;
+    repeat (3) @(negedge clk);
+    sweep_busy  = 0;
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+  endtask
+
+  // ZOOM_CFG: the ENABLE rule, the cross checks with SHOTS, the gate clamp and the context fields
+  task automatic test_zoom();
+    logic [31:0] d;
+    int c;
+    cfg_t cfg_before;
+    idle_inputs();
+    init_done = 1;
+    reg_write('h010, 32'h0004_0020);
+    reg_write('h04C, 32'h0004_0800);
+    // ENABLE changes only while disarmed, idle and with no context in use
+    reg_write('h004, 1);
+    reg_write('h04C, 32'h0004_0801);
+    check(last_err, "ENABLE change refused while ARM is set");
+    reg_write('h04C, 32'h0010_0900);
+    check(!last_err, "COARSE_SHOTS and MIN_COUNT written while armed");
+    reg_write('h004, 0);
+    running = 1;
+    reg_write('h04C, 32'h0010_0901);
+    check(last_err, "ENABLE change refused while ingress runs");
+    running = 0;
+    start_point(0, c);
+    reg_write('h04C, 32'h0010_0901);
+    check(last_err, "ENABLE change refused while a context is in use");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    dma_busy = 1;
+    reg_write('h04C, 32'h0010_0901);
+    check(!last_err, "ENABLE set with the pool empty, DMA_BUSY does not lock it");
+    dma_busy = 0;
+    reg_read('h04C, d);
+    check(d == 32'h0010_0901 && cfg.zoom && cfg.coarse_shots == 9 && cfg.min_count == 16,
+          "ZOOM_CFG fields");
+    // COARSE_SHOTS against SHOTS both ways
+    reg_write('h04C, 32'h0010_0301);
+    check(last_err, "COARSE_SHOTS below 4 refused");
+    reg_write('h04C, 32'h0010_1101);
+    check(last_err, "2 COARSE_SHOTS above SHOTS refused");
+    reg_write('h04C, 32'h0010_1001);
+    check(!last_err, "2 COARSE_SHOTS equal to SHOTS accepted");
+    reg_write('h010, 32'h0004_001F);
+    check(last_err, "SHOTS below 2 COARSE_SHOTS refused while ENABLE is set");
+    reg_write('h04C, 32'h0010_0401);
+    reg_write('h010, 32'h0004_0008);
+    check(!last_err, "SHOTS equal to 2 COARSE_SHOTS accepted");
+    reg_write('h04C, 32'h0010_0400);
+    check(!last_err, "ENABLE cleared");
+    reg_write('h04C, 32'h0010_0500);
+    check(last_err, "2 COARSE_SHOTS above SHOTS refused with ENABLE clear too");
+    reg_write('h04C, 32'h0010_0400);
+    reg_write('h010, 32'h0004_0007);
+    check(last_err, "SHOTS below 8 refused");
+    reg_write('h010, 32'h0004_0008);
+    reg_write('h04C, 32'h0004_0800);
+    check(last_err, "ENABLE clear: COARSE_SHOTS 8 against SHOTS 8 refused");
+    reg_write('h010, 32'h0004_0020);
+    reg_write('h04C, 32'h0004_0800);
+    check(!last_err, "reset value of ZOOM_CFG written back");
+    // gates above 1,023 read back as written and act as 1,023 without zoom
+    reg_write('h014, 32'h07FF_05DC);
+    check(!last_err, "11-bit gates accepted");
+    reg_read('h014, d);
+    check(d == 32'h07FF_05DC, "FRAME_GATE reads back 11-bit gates");
+    check(cfg.gate_lo == 1023 && cfg.gate_hi == 1023 && !cfg.zoom, "gates clamped without zoom");
+    reg_write('h014, 32'h0400_0005);
+    check(cfg.gate_lo == 5 && cfg.gate_hi == 1023, "GATE_HI 1,024 acts as 1,023");
+    reg_write('h014, 32'h0005_0006);
+    check(last_err, "GATE_LO above GATE_HI refused");
+    reg_write('h014, 32'h07FF_05DC);
+    reg_write('h04C, 32'h0010_0801);
+    check(cfg.gate_lo == 1500 && cfg.gate_hi == 2047 && cfg.zoom, "zoom gates unclamped");
+    // a zoom point latches its configuration at the start and N_f at the close
+    start_point(1, c);
+    check(ctx[c].cfg == model_cfg() && ctx[c].cfg.zoom && ctx[c].n_fine == 0, "zoom point start");
+    fork
+      close_swept(c, 1, 23, 0);
+      begin
+        repeat (2) @(negedge clk);
+        check(ctx[c].n_fine == 23 && !ctx[c].zoom_short, "fine-shot count at the close");
+      end
+    join
+    start_point(0, c);
+    fork
+      close_swept(c, 0, 0, 1);
+      begin
+        repeat (2) @(negedge clk);
+        check(ctx[c].n_fine == 0 && ctx[c].zoom_short, "ZOOM_SHORT at the close");
+      end
+    join
+    // a write whose access cycle is the start cycle belongs to the next point
+    cfg_before = cfg;
+    psel = 1;
+    pwrite = 1;
+    paddr = 'h04C;
+    pwdata = 32'h0020_0A01;
+    @(negedge clk);
+    penable = 1;
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 1;
+    c = ctx_next;
+    @(negedge clk);
+    point_start = 0;
+    psel = 0;
+    penable = 0;
+    model['h04C] = 32'h0020_0A01;
+    points_started++;
+    check(ctx[c].cfg == cfg_before && cfg.coarse_shots == 10 && cfg.min_count == 32,
+          "ZOOM_CFG write in the start cycle belongs to the next point");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    // without zoom the close leaves N_f and ZOOM_SHORT at 0
+    reg_write('h04C, 32'h0004_0800);
+    check(!last_err && !cfg.zoom, "ENABLE cleared with the pool empty");
+    start_point(0, c);
+    check(ctx[c].cfg.gate_lo == 1023 && ctx[c].cfg.gate_hi == 1023, "point without zoom, gates");
+    fork
+      close_swept(c, 0, 17, 1);
+      begin
+        repeat (2) @(negedge clk);
+        check(ctx[c].n_fine == 0 && !ctx[c].zoom_short, "point without zoom keeps N_f at 0");
+      end
+    join
+    reg_write('h014, 32'h03FF_0000);
+  endtask
+
   initial begin
     checks = 0;
     errors = 0;
@@ -1621,6 +1822,7 @@ module tb_lrp_regs;
     test_factory_one_point();
     test_factory_withdraw();
     test_table_and_pulses();
+    test_zoom();
     test_flush();
     if (errors == 0 && checks > 0) begin
       $display("tb_lrp_regs: %0d checks", checks);
