@@ -309,7 +309,7 @@ cycle t:
 * for every bank b, the bank FIFO occupancy at the start of cycle t plus the entries of bank b still inside ingress
   is at most 27. Every event transferred in cycle a whose channel (0 to 65, before any check or merge) maps to bank
   b counts from cycle a up to the cycle before its push. The entries pushed into bank b in cycle t count, and a
-  fence counts in the two cycles before its push;
+  fence counts in the three cycles before its push, a coarse fence only in the eight receive banks;
 * no marker that closed a point or ended the COARSE phase of a zoom point was accepted in cycle t, because a fence
   needs a cycle of its own;
 * ingress is not start-blocked. It is start-blocked when ARM(t) = 1, no start is possible, and either it is in SYNC
@@ -338,11 +338,12 @@ effect in transfer order, so the final value of a bin equals the sequential appl
 order, lane order within a cycle.
 
 Each bank has a FIFO of 32 entries. The updates of one cycle for one bank are pushed in the lane order of their first
-events, and the events of cycle t are pushed in cycle t+3. For a marker that closes a point in cycle t, a fence entry
-is pushed into every bank FIFO in cycle t+3 and the updates of the events of cycle t follow in cycle t+4, so the
-fence lies between the last updates of the closing point and the first of the next. For the coarse marker of a zoom
-point in cycle t, a coarse fence is pushed into each of the eight receive bank FIFOs in cycle t+3, and the updates of
-the events of cycle t follow in cycle t+4. A bank takes one entry per cycle from its FIFO. An entry pushed into an
+events, and the events of cycle t are pushed in cycle t+4, after a stage that looks up the page masks of zoom
+points in every point. For a marker that closes a point in cycle t, a fence entry is pushed into every bank FIFO in
+cycle t+4 and the updates of the events of cycle t follow in cycle t+5, so the fence lies between the last updates of
+the closing point and the first of the next. For the coarse marker of a zoom point in cycle t, a coarse fence is
+pushed into each of the eight receive bank FIFOs in cycle t+4, and the updates of the events of cycle t follow in
+cycle t+5. A bank takes one entry per cycle from its FIFO. An entry pushed into an
 empty FIFO of an idle bank is taken two cycles later. The bank skips a cycle when the entry at the head must read the
 sub-array (bin bits [1:0], same buffer) that the entry taken four cycles earlier writes in that cycle, unless the
 head entry's bin is still in the bank's pipeline, in which case it takes the pipeline value and never waits.
@@ -423,7 +424,8 @@ point's buffer in the eight receive banks in lockstep, 520 cycles, and clears ev
 does. The pick sweep never pauses. It runs beside the processing sweep of the other buffer, in DUMP mode too, and
 neither sweep delays the other. A receive bank takes no entry behind the coarse fence until the pick has ended. The
 pick ends when it has written the page masks of all 64 receive channels, at the latest in cycle
-t_c + PICK_CYCLES - 1, and it runs from the cycle after the coarse marker until then.
+t_c + PICK_CYCLES - 1, and it runs from the cycle after the coarse marker up to and including the cycle in which
+it ends, so a point start decided in that cycle still waits.
 
 The pick shows at the ports only through its results. These are the page masks, which decide the outcome of every
 fine event and are written out in DUMP mode (Point buffer), and two bits per receive channel that the point keeps:

@@ -134,6 +134,24 @@ module lrp_top
   logic                                        shot_close;
   logic       [       CTX_W-1:0]               shot_ctx;
 
+  // zoom points
+  logic                                        coarse_valid;
+  logic       [       CTX_W-1:0]               coarse_ctx;
+  logic                                        coarse_buf;
+  logic                                        pick_done;
+  pick_pos_t                                   pick_pos;
+  bin_t       [    RX_BANKS-1:0]               pick_data;
+  logic       [    EV_LANES-1:0]               mask_buf;
+  logic       [    EV_LANES-1:0][         5:0] mask_chan;
+  logic       [    EV_LANES-1:0][   PAGES-1:0] ing_mask;
+  logic       [     SHOTS_W-1:0]               close_n_fine;
+  logic                                        close_short;
+  zinfo_t     [  PROC_LANES-1:0]               sweep_info;
+  logic       [  PROC_LANES-1:0]               lane_coarse_sat;
+  logic                                        dma_mask_buf;
+  logic       [             2:0]               dma_mask_beat;
+  logic       [  AXI_DATA_W-1:0]               dma_masks;
+
   // sweep
   logic                                        sweep_start;
   logic                                        sweep_buf;
@@ -260,43 +278,80 @@ module lrp_top
       .o_ref_evt_chan (ref_evt_chan),
       .o_ref_evt_ts   (ref_evt_ts),
       .o_shot_close   (shot_close),
-      .o_shot_ctx     (shot_ctx)
+      .o_shot_ctx     (shot_ctx),
+      .o_coarse_valid (coarse_valid),
+      .o_coarse_ctx   (coarse_ctx),
+      .o_coarse_buf   (coarse_buf),
+      .i_pick_done    (pick_done),
+      .o_mask_buf     (mask_buf),
+      .o_mask_chan    (mask_chan),
+      .i_mask         (ing_mask),
+      .o_close_n_fine (close_n_fine),
+      .o_close_short  (close_short)
   );
 
   // histogram banks
   lrp_hist u_hist (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n[RST_HIST]),
-      .i_upd_valid  (upd_valid),
-      .i_upd        (upd),
-      .o_fifo_level (fifo_level),
-      .o_init_done  (init_done),
-      .o_fence_done (fence_done),
-      .o_fence_buf  (fence_buf),
-      .o_sat_events (sat_events),
-      .i_sweep_start(sweep_start),
-      .i_sweep_buf  (sweep_buf),
-      .i_sweep_ctx  (sweep_ctx),
-      .i_sweep_dump (ctx[sweep_ctx].cfg.dump),
-      .o_sweep_busy (sweep_busy),
-      .o_buf_free   (buf_free),
-      .i_chan_credit(chan_credit),
-      .o_slot_issue (slot_issue),
-      .i_dump_ok    (dump_ok),
-      .o_sweep      (sweep),
-      .o_sweep_data (sweep_data),
-      .o_ref_data   (ref_data)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n[RST_HIST]),
+      .i_upd_valid   (upd_valid),
+      .i_upd         (upd),
+      .o_fifo_level  (fifo_level),
+      .o_init_done   (init_done),
+      .o_fence_done  (fence_done),
+      .o_fence_buf   (fence_buf),
+      .o_sat_events  (sat_events),
+      .i_sweep_start (sweep_start),
+      .i_sweep_buf   (sweep_buf),
+      .i_sweep_ctx   (sweep_ctx),
+      .i_sweep_dump  (ctx[sweep_ctx].cfg.dump),
+      .o_sweep_busy  (sweep_busy),
+      .o_buf_free    (buf_free),
+      .i_chan_credit (chan_credit),
+      .o_slot_issue  (slot_issue),
+      .i_dump_ok     (dump_ok),
+      .o_sweep       (sweep),
+      .o_sweep_data  (sweep_data),
+      .o_ref_data    (ref_data),
+      .i_coarse_valid(coarse_valid),
+      .i_coarse_ctx  (coarse_ctx),
+      .i_coarse_buf  (coarse_buf),
+      .i_pick_done   (pick_done),
+      .o_pick_pos    (pick_pos),
+      .o_pick_data   (pick_data)
+  );
+
+  // page masks and pickers
+  lrp_zoom u_zoom (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n[RST_ZOOM]),
+      .i_ctx       (ctx),
+      .i_stuck_min (stuck_min),
+      .i_pick_pos  (pick_pos),
+      .i_pick_data (pick_data),
+      .o_pick_done (pick_done),
+      .i_ing_buf   (mask_buf),
+      .i_ing_chan  (mask_chan),
+      .o_ing_mask  (ing_mask),
+      .i_sweep_buf (ctx[sweep.ctx].buf_sel),
+      .i_sweep_slot(sweep.slot),
+      .o_sweep_info(sweep_info),
+      .i_dma_buf   (dma_mask_buf),
+      .i_dma_beat  (dma_mask_beat),
+      .o_dma_masks (dma_masks)
   );
 
   // processing lanes
   for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_lane
     lrp_pileup u_pileup (
-        .i_clk  (i_clk),
-        .i_rst_n(rst_n[RST_LANE+RST_PER_LANE*lane]),
-        .i_ctx  (ctx),
-        .i_sweep(sweep),
-        .i_bin  (sweep_data[lane]),
-        .o_bin  (lane_bin[lane])
+        .i_clk       (i_clk),
+        .i_rst_n     (rst_n[RST_LANE+RST_PER_LANE*lane]),
+        .i_ctx       (ctx),
+        .i_sweep     (sweep),
+        .i_bin       (sweep_data[lane]),
+        .i_zinfo     (sweep_info[lane]),
+        .o_bin       (lane_bin[lane]),
+        .o_coarse_sat(lane_coarse_sat[lane])
     );
 
     lrp_bg u_bg (
@@ -315,6 +370,7 @@ module lrp_top
         .i_ctx         (ctx),
         .i_bin         (lane_bin[lane]),
         .i_bg          (lane_bg[lane]),
+        .i_coarse_sat  (lane_coarse_sat[lane]),
         .o_cand_valid  (cand_valid[lane]),
         .o_cand        (cand[lane]),
         .i_win_read    (win_read[lane]),
@@ -437,6 +493,9 @@ module lrp_top
       .i_sweep_data    (sweep_data),
       .i_ref_data      (ref_data),
       .o_dump_ok       (dump_ok),
+      .o_mask_buf      (dma_mask_buf),
+      .o_mask_beat     (dma_mask_beat),
+      .i_masks         (dma_masks),
       .o_tbl_load_start(tbl_load_start),
       .o_tbl_wr_valid  (tbl_wr_valid),
       .o_tbl_wr        (tbl_wr),
@@ -497,6 +556,7 @@ module lrp_top
       .i_ctx        (ctx),
       .i_sweep      (sweep),
       .i_sweep_data (sweep_data),
+      .i_sweep_info (sweep_info),
       .i_stuck_thr  (stuck_thr),
       .i_stuck_min  (stuck_min),
       .i_clear      (health_clear),
@@ -534,6 +594,8 @@ module lrp_top
       .i_point_close    (point_close),
       .i_close_ctx      (close_ctx),
       .i_close_flags    (close_flags),
+      .i_close_n_fine   (close_n_fine),
+      .i_close_short    (close_short),
       .i_synced         (synced),
       .i_running        (running),
       .i_cnt            (cnt_inc),
