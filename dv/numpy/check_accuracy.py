@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Compare the echoes of a dump file with the double-precision model.
 
-usage: check_accuracy.py DUMP [--verbose]
+usage: check_accuracy.py DUMP [--zoom] [--verbose]
+
+With --zoom every point of the file must be a zoom point.
 
 Exit status 0 and 'TEST PASSED' only when every limit of README.rst holds, 1 when a limit is missed and 2 when the
 file cannot be read.
@@ -23,13 +25,16 @@ MATCH_LIMIT = 512.0
 SHARE = 0.999
 MIN_COMPARED = 100
 UNMATCHED_SHARE = 0.02
-EXACT_FLAGS = ("saturated", "no_block", "floor_hit", "pileup_sat")
+EXACT_FLAGS = ("saturated", "no_block", "floor_hit", "pileup_sat", "zoom_short")
 
 
-def mode_name(cfg):
+def mode_name(point):
+    cfg = point.cfg
     if cfg.mode == 0:
-        return "MULTI_EVENT"
-    return "FIRST_PHOTON/COATES" if cfg.pileup else "FIRST_PHOTON/NONE"
+        name = "MULTI_EVENT"
+    else:
+        name = "FIRST_PHOTON/COATES" if cfg.pileup else "FIRST_PHOTON/NONE"
+    return f"ZOOM {name}" if point.zoom else name
 
 
 def match(model_times, design_times):
@@ -48,6 +53,7 @@ def match(model_times, design_times):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dump")
+    parser.add_argument("--zoom", action="store_true", help="every point must be a zoom point")
     parser.add_argument("--verbose", action="store_true")
     args = parser.parse_args()
 
@@ -63,17 +69,35 @@ def main():
     signal_bad = defaultdict(int)
     width_deltas = []
     unmatched = []
+    moved = []
     model_total = 0
     channels = 0
 
     for point in points:
         cfg = point.cfg
-        name = mode_name(cfg)
+        zoom = point.zoom
+        name = mode_name(point)
+        if args.zoom and zoom is None:
+            errors.append(f"point {point.number} is not a zoom point")
         for ch in range(lrp_dump.RECEIVE):
             channels += 1
             where = f"point {point.number} channel {ch}"
             rec = point.records[ch]
-            model = lrp_float_model.channel(point.counts[ch], point.residuals[ch], cfg)
+            if zoom is None:
+                model = lrp_float_model.channel(point.counts[ch], point.residuals[ch], cfg)
+            else:
+                model = lrp_float_model.channel(point.counts[ch], point.residuals[ch], cfg, zoom.mask(ch),
+                                                zoom.fine_shots, zoom.saturated(ch))
+
+            # zoom fields and empty segments
+            fine_shots = zoom.fine_shots if zoom else 0
+            if rec.fine_shots is not None and rec.fine_shots != fine_shots:
+                errors.append(f"{where}: FINE_SHOTS {rec.fine_shots}, the point has {fine_shots}")
+            if zoom:
+                unused = ~lrp_float_model.zoom_layout(zoom.mask(ch)).used
+                full = np.flatnonzero(unused & ((point.counts[ch] != 0) | (point.residuals[ch] != 0)))
+                if full.size:
+                    errors.append(f"{where}: {full.size} bins of unused segments not zero, first bin {full[0]}")
 
             # record format
             if not 0 <= rec.echo_count <= min(cfg.echoes, 4):
@@ -101,6 +125,13 @@ def main():
             for i, j in pairs:
                 echo = model.echoes[i]
                 time, signal, width = rec.slots[j]
+                if abs(time - echo.time16) > TIME_LIMIT:
+                    # a peak that the fixed-point rounding moved to a tied bin is measured there
+                    turned = [e for e in echo.alternates if abs(time - e.time16) <= TIME_LIMIT]
+                    if turned:
+                        moved.append(f"{where} ({name}): record echo {j} at time {time} measured at bin "
+                                      f"{turned[0].peak} in place of bin {echo.peak}, a near tie")
+                        echo = turned[0]
                 deltas[name].append(time - echo.time16)
                 if abs(signal - echo.sig) > echo.sig_tolerance:
                     signal_bad[name] += 1
@@ -124,22 +155,28 @@ def main():
 
     # report
     print(f"points {len(points)}, receive channels {channels}, model echoes {model_total}")
-    print(f"{'mode':22s} {'compared':>9s} {'within':>9s} {'share':>9s} {'mean':>9s} {'max |d|':>9s} "
+    print(f"{'mode':26s} {'compared':>9s} {'within':>9s} {'share':>9s} {'mean':>9s} {'max |d|':>9s} "
           f"{'signal out':>10s}")
     compared = within = signal_out = 0
+    short_modes = []
     for name in sorted(deltas):
         d = np.array(deltas[name])
         ok = int((np.abs(d) <= TIME_LIMIT).sum())
         compared += len(d)
         within += ok
         signal_out += signal_bad[name]
-        print(f"{name:22s} {len(d):9d} {ok:9d} {ok / len(d):9.5f} {d.mean():9.4f} {np.abs(d).max():9.4f} "
+        if ok < SHARE * len(d):
+            short_modes.append(f"{name}: {ok} of {len(d)} echo times within 1/4 LSB, below {SHARE:.1%}")
+        print(f"{name:26s} {len(d):9d} {ok:9d} {ok / len(d):9.5f} {d.mean():9.4f} {np.abs(d).max():9.4f} "
               f"{signal_bad[name]:10d}")
     print("time difference in 1/16 TDC LSB (design minus model), limit 4 (1/4 LSB)")
     if width_deltas:
         w = np.abs(np.array(width_deltas))
         print(f"WIDTH (not a limit): median |d| {np.median(w):.2f}, 99th percentile {np.percentile(w, 99):.2f}, "
               f"max {w.max():.2f} (1/16 LSB)")
+    print(f"matched echoes measured at a tied neighbour bin {len(moved)}")
+    for line in moved:
+        print(f"  {line}")
     unexplained = sum(1 for explained, _ in unmatched if not explained)
     print(f"unmatched echoes {len(unmatched)} of {model_total} model echoes, {unexplained} without a near tie")
     for explained, line in unmatched:
@@ -155,6 +192,7 @@ def main():
         failures.append(f"only {compared} echoes compared, at least {MIN_COMPARED} needed")
     if compared and within < SHARE * compared:
         failures.append(f"{within} of {compared} echo times within 1/4 LSB, below {SHARE:.1%}")
+    failures += short_modes
     if compared and compared - signal_out < SHARE * compared:
         failures.append(f"{signal_out} of {compared} SIGNAL values outside their bound")
     if len(unmatched) > UNMATCHED_SHARE * max(model_total, 1):
@@ -170,7 +208,6 @@ def main():
         return 1
     print("TEST PASSED")
     return 0
-
 
 
 if __name__ == "__main__":

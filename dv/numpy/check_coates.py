@@ -4,9 +4,9 @@
 usage: check_coates.py [--seed N] [--histograms N]
 
 The fixed-point side is lrp_fixed_model.py, written from the arithmetic of the specification. The check covers
-every input of the logarithm, every (N, D, h) with 8 <= N <= 256 and 0 <= h < D <= N, and random first-photon
-histograms, for the working count c and, separately, for the fine count cf. A deliberately coarse variant must fail
-the bound of c, which shows that the check can fail.
+every input of the logarithm, every (N, D, h) with 1 <= N <= 256 and 0 <= h < D <= N (N is as low as 1 for the N_f
+of a zoom point), and random first-photon histograms, for the working count c and, separately, for the fine count
+cf. A deliberately coarse variant must fail the bound of c, which shows that the check can fail.
 """
 
 import argparse
@@ -63,7 +63,7 @@ def check_log():
 
 
 def grid_cases():
-    for n in range(8, 257):
+    for n in range(1, 257):
         d, h = np.meshgrid(np.arange(1, n + 1), np.arange(0, n), indexing="ij")
         keep = h < d
         d, h = d[keep].astype(np.int64), h[keep].astype(np.int64)

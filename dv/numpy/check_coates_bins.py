@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """Compare the Coates-corrected bins that left the design's lanes with -N ln(1 - h / (N - S)) in double precision.
 
-usage: check_coates_bins.py DUMP LANES
+usage: check_coates_bins.py DUMP LANES [--zoom]
 
 DUMP is a dump file (README.rst) with the raw histograms of the points, LANES the file of the lane monitor, one line
 per channel and lane. Each lane is identified by the raw counts it carried, which must equal the dumped histogram of
 one channel of its slot, and every receive channel of every point must appear once. For every bin of a COATES point,
 D <= 0 must give c = cf = 0, h >= D must give the saturated values, and otherwise c / 16 and cf / 256 must lie within
-0.5% or half a count of the estimate, whichever is larger.
+0.5% or half a count of the estimate, whichever is larger. N is SHOTS, or N_f in a zoom point. With --zoom every
+point must be a zoom point.
 """
 
 import sys
@@ -56,6 +57,8 @@ def assign_lanes(records, points):
     """Lane of every monitor name, from the histograms it carried."""
     candidates = {}
     for name, number, slot, _, _, _, fields in records:
+        if number not in points:
+            raise LaneError(f"{name}: point {number} is not in the dump file")
         counts = points[number].counts
         match = {lane for lane in range(LANES) if np.array_equal(counts[LANES * slot + lane], fields[:, 0])}
         if not match:
@@ -118,12 +121,16 @@ class Tally:
 
 
 def main():
-    if len(sys.argv) != 3:
+    args = sys.argv[1:]
+    zoom_only = "--zoom" in args
+    if zoom_only:
+        args.remove("--zoom")
+    if len(args) != 2:
         print(__doc__.strip().splitlines()[2], file=sys.stderr)
         return 2
     try:
-        points = {p.number: p for p in lrp_dump.read(sys.argv[1])}
-        records = read_lanes(sys.argv[2])
+        points = {p.number: p for p in lrp_dump.read(args[0])}
+        records = read_lanes(args[1])
         lanes = assign_lanes(records, points)
     except (OSError, lrp_dump.DumpError, LaneError) as error:
         print(f"FAIL {error}")
@@ -138,8 +145,12 @@ def main():
     empty = saturated = relative = 0
     largest = 0.0
     smallest_d = None
+    for number, point in sorted(points.items()):
+        if zoom_only and point.zoom is None:
+            failures.append(f"point {number} is not a zoom point")
     for name, number, slot, shots, mode, pileup, fields in records:
         cfg = points[number].cfg
+        zoom = points[number].zoom
         ch = LANES * slot + lanes[name]
         if (number, ch) in seen:
             failures.append(f"point {number} channel {ch} left the lanes twice")
@@ -152,7 +163,8 @@ def main():
             failures.append(f"point {number} is not a COATES point")
             continue
         h, c, cf = fields[:, 0], fields[:, 1], fields[:, 2]
-        d, work, exact = coates(h, shots)
+        n = zoom.fine_shots if zoom else shots
+        d, work, exact = coates(h, n)
         low = d <= 0
         full = (d > 0) & (h >= d)
         empty += int(low.sum())
@@ -173,7 +185,7 @@ def main():
                 smallest_d = low_d if smallest_d is None else min(smallest_d, low_d)
 
         def where(i, bins=bins):
-            return f"point {number} channel {ch} bin {bins[i]} (N {shots}, D {int(d[bins[i]])}, h {h[bins[i]]})"
+            return f"point {number} channel {ch} bin {bins[i]} (N {n}, D {int(d[bins[i]])}, h {h[bins[i]]})"
 
         tally_c.add(c[work].astype(np.float64), exact[work], h[work], where)
         tally_cf.add(cf[work].astype(np.float64), exact[work], h[work], where)
