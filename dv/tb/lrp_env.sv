@@ -56,11 +56,14 @@ package lrp_env_pkg;
       apb.write(REG_DESC_HEAD, head);
     endtask
 
-    task post_point(bit dump = 0);
-      int len = POINT_REC_BYTES + (dump ? DUMP_BYTES : 0);
+    task post_point(bit dump = 0, bit zoom = 0);
+      int len = POINT_REC_BYTES + (dump ? DUMP_BYTES + (zoom ? MASK_BLOCK_BYTES : 0) : 0);
       bit [31:0] a = alloc(len);
       // fill the buffer so stale bytes are visible
       for (int i = 0; i < POINT_REC_BYTES; i += 16) mem.write16(a + i, {4{32'hcccc_cccc}}, '1);
+      if (dump && zoom)
+        for (int i = 0; i < MASK_BLOCK_BYTES; i += 16)
+        mem.write16(a + POINT_REC_BYTES + DUMP_BYTES + i, {4{32'hcccc_cccc}}, '1);
       post(a, len, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)} & 32'h0fff_fff1 | 1);
     endtask
 
@@ -123,6 +126,7 @@ package lrp_env_pkg;
     int unsigned writebacks = 0;
     int unsigned dumps_checked = 0;
     int unsigned empty_checked = 0;
+    int unsigned masks_checked = 0;
     longint worst_latency = 0;
     longint worst_wb_latency = 0;
     bit print_records = 0;
@@ -142,7 +146,7 @@ package lrp_env_pkg;
       dv_point q[$];
       q = errored ? model.err_points : model.claim_q;
       foreach (q[i]) begin
-        int len = POINT_REC_BYTES + (q[i].cfg.dump ? DUMP_BYTES : 0);
+        int len = model.point_bytes(q[i]);
         if (a >= q[i].buf_addr && a < q[i].buf_addr + len) return q[i];
       end
       return null;
@@ -195,7 +199,7 @@ package lrp_env_pkg;
           if (e.dropped) continue;
           got = mem.read32(p.buf_addr + 64 * ch + 20 + 12 * k);
           if (got != e.time16) begin
-            for (int b = e.pos - 3; b <= e.pos + 3; b++)
+            for (int b = e.bin - 3; b <= e.bin + 3; b++)
             if (b >= 0 && b < 1024) win = {win, $sformatf(" %0d:%0d/%0d", b, p.h[ch][b], p.r[ch][b])};
             $display("time: point %0d ch %0d echo %0d bin %0d expected %0d seen %0d bsum %0d window%s",
                      p.num, ch, k, e.pos, e.time16, got, p.bsum[ch], win);
@@ -210,7 +214,10 @@ package lrp_env_pkg;
       for (int ch = 0; ch < 64; ch++) begin
         bit empty = 1;
         bit [15:0] flags;
-        for (int b = p.cfg.gate_lo; b <= p.cfg.gate_hi; b++) if (p.h[ch][b] != 0) empty = 0;
+        for (int b = 0; b < 1024; b++) begin
+          int t = model.time_bin(p, ch, b);
+          if (t >= p.cfg.gate_lo && t <= p.cfg.gate_hi && p.h[ch][b] != 0) empty = 0;
+        end
         if (!empty) continue;
         flags = {mem.read8(p.buf_addr + 64 * ch + 5), mem.read8(p.buf_addr + 64 * ch + 4)};
         check(!flags[6] && mem.read8(p.buf_addr + 64 * ch + 7) == 0,
@@ -275,6 +282,7 @@ package lrp_env_pkg;
           end
         end
         check(dbad == 0, $sformatf("point %0d dump: %0d words differ", p.num, dbad));
+        if (p.zoom) check_mask_block(p);
         dumps_checked++;
       end
       if (p.last_rec_cycle - p.close_cycle > worst_latency)
@@ -282,6 +290,33 @@ package lrp_env_pkg;
       if (wb_cycle - p.close_cycle > worst_wb_latency) worst_wb_latency = wb_cycle - p.close_cycle;
       p.state = PT_DONE;
       points_checked++;
+    endfunction
+
+    // page masks of a zoom DUMP point after its histograms
+    function void check_mask_block(dv_point p);
+      int mbad = 0;
+      for (int i = 0; i < MASK_BLOCK_BYTES; i++) begin
+        byte unsigned got = mem.read8(p.buf_addr + POINT_REC_BYTES + DUMP_BYTES + i);
+        byte unsigned exp = model.mask_byte(p, i);
+        if (got != exp) begin
+          mbad++;
+          if (mbad <= 4)
+            fail($sformatf("point %0d mask block byte %0d (channel %0d): expected %02h seen %02h", p.num, i,
+                           i / 2, exp, got));
+        end
+      end
+      check(mbad == 0, $sformatf("point %0d mask block: %0d bytes differ", p.num, mbad));
+      check(p.dump_writes > 0, $sformatf("point %0d: no dump burst seen", p.num));
+      masks_checked++;
+    endfunction
+
+    // the mask block is the first dump burst of a zoom point, split at a 4 KB boundary
+    function void check_first_dump(dv_point p, axi_wburst_t d);
+      bit [31:0] at = p.buf_addr + POINT_REC_BYTES + DUMP_BYTES;
+      int beats = (p.buf_addr[11:6] == 63) ? 4 : 8;
+      check(d.addr == at && d.len == beats,
+            $sformatf("point %0d: first dump burst at 0x%08h of %0d beats, expected %0d at 0x%08h", p.num, d.addr,
+                      d.len, beats, at));
     endfunction
 
     function void on_write(axi_wburst_t d);
@@ -337,6 +372,8 @@ package lrp_env_pkg;
           p.last_rec_cycle = d.last_cycle;
         end else begin
           check(p.cfg.dump, $sformatf("point %0d: dump write at offset %0d without DUMP", p.num, off));
+          if (p.zoom && p.dump_writes == 0) check_first_dump(p, d);
+          p.dump_writes++;
         end
       end
     endfunction
@@ -361,6 +398,8 @@ package lrp_env_pkg;
     int unsigned table_loads = 0;
     int unsigned table_starts = 0;
     bit [31:0] last_apb_rdata;
+    // check_counters reads CNT_ZOOM_GUARD and CNT_ZOOM_OUT too, set by zoom_config
+    bit zoom_regs = 0;
 
     function new(virtual lrp_tb_if vif);
       this.vif = vif;
@@ -447,7 +486,7 @@ package lrp_env_pkg;
       return a == REG_STATUS || a == REG_TEMP_STATUS || a == REG_CAL_STATUS || a == REG_DESC_TAIL ||
           a == REG_DROP_COUNT || a == REG_DMA_STATUS || a == REG_DMA_ERR_ADDR ||
           a == REG_INT_STATUS || a == REG_HEALTH_STATUS || a == REG_HEALTH_CHAN ||
-          a == REG_TBL_DATA || (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE) ||
+          a == REG_TBL_DATA || (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT) ||
           a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL ||
           a == REG_STUCK_MAP0 || a == REG_STUCK_MAP1;
     endfunction
@@ -612,8 +651,49 @@ package lrp_env_pkg;
       cycles(200);
     endtask
 
-    task post_points(int n, bit dump = 0);
-      repeat (n) fw.post_point(dump);
+    task post_points(int n, bit dump = 0, bit zoom = 0);
+      repeat (n) fw.post_point(dump, zoom);
+    endtask
+
+    // zoom points
+
+    // shot period for a laser rate, rounded up to whole cycles
+    function void shot_rate(real khz);
+      stream.shot_period = int'($ceil(1.0e6 / (khz * CLK_NS)));
+    endfunction
+
+    // wait until a change of ENABLE is allowed (ARM must be clear already)
+    task wait_disarmed_idle(int limit = 200000);
+      bit [31:0] st;
+      longint t0 = vif.cycle;
+      do begin
+        apb.read(REG_STATUS, st);
+        if (st[0] || st[11:8] != 0) cycles(64);
+      end while ((st[0] || st[11:8] != 0) && vif.cycle - t0 < limit);
+      check(!st[0] && st[11:8] == 0, $sformatf("STATUS %08h: still running or a context in use", st));
+    endtask
+
+    // ZOOM_CFG and the plant's timestamp width. FRAME_CFG.SHOTS must already be at least 2 COARSE_SHOTS.
+    task zoom_config(bit enable, int coarse_shots = 8, int min_count = 4);
+      bit [31:0] v = 32'(enable) | (32'(coarse_shots) << 8) | (32'(min_count) << 16);
+      if (enable != model.regs[REG_ZOOM_CFG][0]) wait_disarmed_idle();
+      write(REG_ZOOM_CFG, v);
+      check(model.regs[REG_ZOOM_CFG] == v, $sformatf("ZOOM_CFG %08h refused (FRAME_CFG %08h)", v,
+                                                     model.regs[REG_FRAME_CFG]));
+      plant.long_range = enable;
+      zoom_regs = 1;
+    endtask
+
+    task zoom_gate(int gate_lo = 24, int gate_hi = 2047);
+      write(REG_FRAME_GATE, (32'(gate_hi) << 16) | 32'(gate_lo));
+    endtask
+
+    // bring_up for zoom points, with the gate to 2,047, ENABLE set and 200 kHz shots
+    task zoom_bring_up(bit [31:0] frame_cfg = 32'h0004_0020, int gate_lo = 24, int coarse_shots = 8,
+                       int min_count = 4, real shot_khz = 200.0, int ring = 64);
+      bring_up(frame_cfg, (32'd2047 << 16) | 32'(gate_lo), ring);
+      zoom_config(1, coarse_shots, min_count);
+      shot_rate(shot_khz);
     endtask
 
     task arm();
@@ -663,11 +743,12 @@ package lrp_env_pkg;
 
     // counters and status against the model, when nothing moves
     task check_counters(bit overrun_zero = 1);
-      string names[13] = '{"ACCEPTED", "TAG_ERR", "CHAN_ERR", "TDC_ERR", "GATED", "DISARMED",
+      string names[15] = '{"ACCEPTED", "TAG_ERR", "CHAN_ERR", "TDC_ERR", "GATED", "DISARMED",
                            "SATURATED", "MARKER_ERR", "MARKER_DISARMED", "OVERRUN", "POINTS",
-                           "REF_MISSING", "REF_DOUBLE"};
+                           "REF_MISSING", "REF_DOUBLE", "ZOOM_GUARD", "ZOOM_OUT"};
       bit [31:0] d;
-      for (int i = 0; i < 13; i++) begin
+      for (int i = 0; i < 15; i++) begin
+        if (i >= model.CNT_ZOOM_GUARD && !zoom_regs) continue;
         apb.read(12'(REG_CNT_ACCEPTED + 4 * i), d);
         if (i == model.CNT_OVERRUN) begin
           if (overrun_zero) check(d == 0, $sformatf("CNT_OVERRUN %0d, expected 0", d));

@@ -12,7 +12,9 @@ package lrp_model_pkg;
   } pt_state_e;
 
   class dv_echo;
+    // time bin, and the buffer bin it was found at (the same outside zoom points)
     int pos;
+    int bin;
     longint f;
     longint s0;
     longint s1x2;
@@ -48,6 +50,22 @@ package lrp_model_pkg;
     bit [63:0] stuck_map;
     int ref_missing;
     int ref_double;
+
+    // zoom point, with the coarse fold bin at 0 and coarse bin k at k + 1
+    bit zoom;
+    int phase;
+    longint coarse_cycle;
+    int guard_shot;
+    int n_fine;
+    bit zoom_short;
+    bit picked;
+    bit [9:0] coarse_h[64][65];
+    bit [15:0] mask[64];
+    bit [63:0] coarse_sat;
+    bit [63:0] coarse_stuck;
+    int unsigned guard_events;
+    int unsigned out_events;
+    int dump_writes;
 
     // per-shot reference monitor
     int ref_shot_n[2];
@@ -86,6 +104,19 @@ package lrp_model_pkg;
         acc_events[ch] = 0;
       end
       foreach (rec_writes[ch]) rec_writes[ch] = 0;
+      foreach (coarse_h[ch, b]) coarse_h[ch][b] = 0;
+      foreach (mask[ch]) mask[ch] = 0;
+      coarse_sat = 0;
+      coarse_stuck = 0;
+      phase = 0;
+      coarse_cycle = -1;
+      guard_shot = -1;
+      n_fine = 0;
+      zoom_short = 0;
+      picked = 0;
+      guard_events = 0;
+      out_events = 0;
+      dump_writes = 0;
       accepted = 0;
       saturated = 0;
       ref_missing = 0;
@@ -132,7 +163,7 @@ package lrp_model_pkg;
     longint now;
 
     // counters, in register order from 0x080
-    longint unsigned cnt[13];
+    longint unsigned cnt[15];
     longint unsigned drop_count;
 
     // ring
@@ -177,6 +208,22 @@ package lrp_model_pkg;
     localparam int CNT_POINTS = 10;
     localparam int CNT_REF_MISSING = 11;
     localparam int CNT_REF_DOUBLE = 12;
+    localparam int CNT_ZOOM_GUARD = 13;
+    localparam int CNT_ZOOM_OUT = 14;
+
+    // zoom phases, and the cycles after the coarse marker within which the pick still runs
+    localparam int PHASE_COARSE = 0;
+    localparam int PHASE_PICK = 1;
+    localparam int PHASE_FINE = 2;
+    localparam int PICK_RUNS_CYCLES = 520;
+
+    // map of the buffer bins of the channel being processed
+    int tbin_of[1024];
+    int run_of[1024];
+    bit fold_of[1024];
+    bit vbin[1024];
+    // ARM(t) is 1 from this cycle on, after a rising write
+    longint arm_rise_cycle = -1;
     bit arm_pending;
     // temperature codes of this cycle and the one before, and of the last started point
     int temp_hist[2];
@@ -254,6 +301,7 @@ package lrp_model_pkg;
       regs[REG_CAL_SHOTS] = 4096;
       regs[REG_TRACK_CFG] = 32'h0000_0100;
       regs[REG_TEMP_CFG] = 32'h0008_0000;
+      regs[REG_ZOOM_CFG] = 32'h0004_0800;
       regs[REG_DMA_BASE] = 0;
       regs[REG_DMA_SIZE] = 0;
       regs[REG_DESC_HEAD] = 0;
@@ -270,6 +318,7 @@ package lrp_model_pkg;
       stuck_chan = 0;
       foreach (stuck_n[ch]) stuck_n[ch] = 0;
       armed = 0;
+      arm_rise_cycle = -1;
       temp_hist = '{0, 0};
       last_start_temp = 0;
       arm_pending = 0;
@@ -315,13 +364,13 @@ package lrp_model_pkg;
       case (a)
         REG_ID, REG_CTRL, REG_STATUS, REG_FRAME_CFG, REG_FRAME_GATE, REG_DET_TAPS0, REG_DET_TAPS1,
         REG_DET_CFG, REG_REF_WIN, REG_REF_CFG, REG_PILEUP_CFG, REG_CAL_CTRL, REG_CAL_TARGET,
-        REG_CAL_SHOTS, REG_TRACK_CFG, REG_TEMP_CFG, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DMA_BASE,
-        REG_DMA_SIZE, REG_DESC_HEAD, REG_DESC_TAIL, REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR,
+        REG_CAL_SHOTS, REG_TRACK_CFG, REG_TEMP_CFG, REG_TEMP_STATUS, REG_CAL_STATUS, REG_ZOOM_CFG,
+        REG_DMA_BASE, REG_DMA_SIZE, REG_DESC_HEAD, REG_DESC_TAIL, REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR,
         REG_INT_STATUS, REG_INT_ENABLE, REG_CNT_CLEAR, REG_HEALTH_CFG, REG_HEALTH_SAT,
         REG_HEALTH_STATUS, REG_HEALTH_CHAN, REG_TBL_ADDR, REG_TBL_DATA, REG_CAL_FAIL0,
         REG_CAL_FAIL1, REG_CAL_FAIL2, REG_HEALTH_STUCK, REG_STUCK_MAP0, REG_STUCK_MAP1:
         return 1;
-        default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE && a[1:0] == 0);
+        default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT && a[1:0] == 0);
       endcase
     endfunction
 
@@ -331,7 +380,7 @@ package lrp_model_pkg;
         REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN, REG_TBL_DATA, REG_CAL_FAIL0,
         REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1:
         return 1;
-        default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE);
+        default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT);
       endcase
     endfunction
 
@@ -340,7 +389,9 @@ package lrp_model_pkg;
       case (a)
         REG_CTRL: return 32'h1;
         REG_FRAME_CFG: return 32'h0007_71ff;
-        REG_FRAME_GATE, REG_REF_WIN: return 32'h03ff_03ff;
+        REG_FRAME_GATE: return 32'h07ff_07ff;
+        REG_REF_WIN: return 32'h03ff_03ff;
+        REG_ZOOM_CFG: return 32'h03ff_ff01;
         REG_DET_TAPS0, REG_DET_TAPS1, REG_HEALTH_CFG: return 32'hffff_ffff;
         REG_DET_CFG: return 32'h0000_3fff;
         REG_REF_CFG: return 32'h0000_03ff;
@@ -366,12 +417,22 @@ package lrp_model_pkg;
       return (cur != null) || !dma_idle();
     endfunction
 
+    // ENABLE may change with ARM clear, ingress in IDLE and no context in use
+    function bit zoom_switch_ok();
+      return !regs[REG_CTRL][0] && !armed && !in_flight();
+    endfunction
+
     // value is legal for the register
     function bit legal(bit [11:0] a, bit [31:0] d);
       case (a)
         REG_FRAME_CFG:
-        return d[8:0] >= 8 && d[8:0] <= 256 && !(d[13] && !d[12]) && d[18:16] >= 1 && d[18:16] <= 4;
-        REG_FRAME_GATE, REG_REF_WIN: return d[9:0] <= d[25:16];
+        return d[8:0] >= 8 && d[8:0] <= 256 && !(d[13] && !d[12]) && d[18:16] >= 1 && d[18:16] <= 4 &&
+            !(regs[REG_ZOOM_CFG][0] && d[8:0] < 2 * regs[REG_ZOOM_CFG][15:8]);
+        REG_FRAME_GATE: return d[10:0] <= d[26:16];
+        REG_REF_WIN: return d[9:0] <= d[25:16];
+        REG_ZOOM_CFG:
+        return d[15:8] >= 4 && 2 * d[15:8] <= regs[REG_FRAME_CFG][8:0] &&
+            (d[0] == regs[REG_ZOOM_CFG][0] || zoom_switch_ok());
         REG_DET_CFG: return d[11:8] >= 1 && d[13:12] >= 1;
         REG_PILEUP_CFG: return d[8:0] <= 256;
         REG_CAL_CTRL: return d[7:4] <= 12;
@@ -434,6 +495,7 @@ package lrp_model_pkg;
       if (d && !armed) begin
         armed = 1;
         synced = 0;
+        arm_rise_cycle = now + 1;
       end else if (!d && armed) begin
         armed = 0;
         if (cur == null) synced = 0;
@@ -445,7 +507,7 @@ package lrp_model_pkg;
       known = 1;
       v = 0;
       if (!is_defined(a)) return 1;
-      if (a >= REG_CNT_ACCEPTED && a <= REG_CNT_REF_DOUBLE) begin
+      if (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT) begin
         v = sat32(cnt[(a-REG_CNT_ACCEPTED)/4]);
         if (a == REG_CNT_OVERRUN) known = 0;
         return 0;
@@ -497,8 +559,14 @@ package lrp_model_pkg;
       c.pileup = f[13];
       c.dump = f[14];
       c.echoes = f[18:16];
-      c.gate_lo = regs[REG_FRAME_GATE][9:0];
-      c.gate_hi = regs[REG_FRAME_GATE][25:16];
+      c.zoom = regs[REG_ZOOM_CFG][0];
+      c.coarse_shots = regs[REG_ZOOM_CFG][15:8];
+      c.min_count = regs[REG_ZOOM_CFG][25:16];
+      c.gate_lo = regs[REG_FRAME_GATE][10:0];
+      c.gate_hi = regs[REG_FRAME_GATE][26:16];
+      // without zoom a gate above 1,023 acts as 1,023
+      if (!c.zoom && c.gate_lo > 1023) c.gate_lo = 1023;
+      if (!c.zoom && c.gate_hi > 1023) c.gate_hi = 1023;
       for (int k = 0; k < 4; k++) begin
         c.taps[k] = regs[REG_DET_TAPS0][8*k+:8];
         c.taps[k+4] = regs[REG_DET_TAPS1][8*k+:8];
@@ -531,6 +599,7 @@ package lrp_model_pkg;
       cur = new(next_num);
       next_num++;
       cur.cfg = decode_cfg();
+      cur.zoom = cur.cfg.zoom;
       cur.temp = temp_now;
       last_start_temp = temp_now;
       cur.start_cycle = now;
@@ -586,10 +655,11 @@ package lrp_model_pkg;
       open_tag = tag + 8'd1;
       ref_shot_end();
       cur.shots_seen++;
+      if (cur.zoom) zoom_marker();
       if (cur.shots_seen == cur.cfg.shots) begin
         dv_point p = cur;
         close_point();
-        if (armed) start_point();
+        if (armed && !pick_blocks_start(p)) start_point();
         else begin
           cur = null;
           synced = 0;
@@ -598,12 +668,38 @@ package lrp_model_pkg;
       end
     endfunction
 
+    // the coarse marker runs the pick, the guard marker opens the fine phase
+    function void zoom_marker();
+      if (cur.shots_seen == cur.cfg.coarse_shots) begin
+        cur.coarse_cycle = now;
+        cur.phase = PHASE_PICK;
+        pick(cur);
+      end else if (cur.phase == PHASE_PICK && now >= cur.coarse_cycle + PICK_CYCLES) begin
+        cur.phase = PHASE_FINE;
+        cur.guard_shot = cur.shots_seen;
+      end
+    endfunction
+
+    // A closing marker taken with ARM just risen, while the point's pick still runs, starts no point and leaves
+    // ingress in SYNC. Ready is low in that case whenever ARM was already high, so only this cycle needs the rule.
+    function bit pick_blocks_start(dv_point p);
+      if (!p.zoom || arm_rise_cycle != now) return 0;
+      if (now <= p.coarse_cycle + PICK_RUNS_CYCLES) begin
+        note("zoom_close_to_sync");
+        return 1;
+      end
+      if (now < p.coarse_cycle + PICK_CYCLES)
+        unmodeled = {unmodeled, $sformatf("a closing marker with ARM just set during a pick (cycle %0d) ", now)};
+      return 0;
+    endfunction
+
     function void on_event(bit [31:0] w);
       bit [1:0] flags = w[31:30];
       bit [7:0] tag = w[29:22];
       int ch = w[21:15];
       int bin = w[14:5];
       int res = w[4:0];
+      int tbin;
       if (cur == null) begin
         cnt[CNT_DISARMED]++;
         return;
@@ -622,6 +718,21 @@ package lrp_model_pkg;
         cnt[CNT_TAG_ERR]++;
         cur.tag_err = 1;
         return;
+      end
+      if (cur.zoom) begin
+        tbin = {w[31], w[14:5]};
+        if (ch >= 64 && tbin > 1023) begin
+          cnt[CNT_GATED]++;
+          return;
+        end
+        if (ch < 64) begin
+          if (tbin > cur.cfg.gate_hi || (tbin < cur.cfg.gate_lo && cur.cfg.mode == 0)) begin
+            cnt[CNT_GATED]++;
+            return;
+          end
+          zoom_event(ch, tbin, res);
+          return;
+        end
       end
       if (ch < 64) begin
         if (bin > cur.cfg.gate_hi) begin
@@ -655,6 +766,163 @@ package lrp_model_pkg;
       end
     endfunction
 
+    // receive event of a zoom point that passed the gate (rules 8 to 13)
+    function void zoom_event(int ch, int t, int res);
+      int b;
+      cur.acc_events[ch]++;
+      case (cur.phase)
+        PHASE_PICK: begin
+          cnt[CNT_ZOOM_GUARD]++;
+          cur.guard_events++;
+          return;
+        end
+        PHASE_COARSE: begin
+          b = (t < cur.cfg.gate_lo) ? 0 : (t >> 5) + 1;
+          cnt[CNT_ACCEPTED]++;
+          cur.accepted++;
+          if (cur.coarse_h[ch][b] < 1023) cur.coarse_h[ch][b]++;
+          else begin
+            cnt[CNT_SATURATED]++;
+            cur.sat_events[ch]++;
+            cur.saturated++;
+          end
+          return;
+        end
+        default: begin
+          b = fine_bin(cur.mask[ch], cur.cfg.mode, cur.cfg.gate_lo, t);
+          if (b < 0) begin
+            cnt[CNT_ZOOM_OUT]++;
+            cur.out_events++;
+            return;
+          end
+          cnt[CNT_ACCEPTED]++;
+          cur.accepted++;
+          if (cur.h[ch][b] < 1023) begin
+            cur.h[ch][b]++;
+            cur.r[ch][b] += res;
+          end else begin
+            cnt[CNT_SATURATED]++;
+            cur.sat_events[ch]++;
+            cur.saturated++;
+          end
+        end
+      endcase
+    endfunction
+
+    // zoom pages
+
+    // segment of page q, the number of selected pages below it
+    function int segment_of(bit [15:0] mask, int q);
+      int s = 0;
+      for (int j = 0; j < q; j++) s += mask[j];
+      return s;
+    endfunction
+
+    // fold bin of the run that holds selected page q
+    function int fold_bin_of(bit [15:0] mask, int q);
+      while (q > 0 && mask[q-1]) q--;
+      return 128 * segment_of(mask, q);
+    endfunction
+
+    // buffer bin of a fine event in the gate or below it (FIRST_PHOTON), -1 when it is counted out
+    function int fine_bin(bit [15:0] mask, bit mode, int gate_lo, int t);
+      int p = t >> 7;
+      if (t >= gate_lo && mask[p]) return 128 * segment_of(mask, p) + (t & 127);
+      if (mode) for (int q = p; q < 16; q++) if (mask[q]) return fold_bin_of(mask, q);
+      return -1;
+    endfunction
+
+    // page mask of one channel from its coarse bins h, coarse fold bin h_f and COARSE_SHOTS n_c
+    function bit [15:0] pick_mask(int h[64], int h_f, bit mode, int n_c, int min_count);
+      int d[64];
+      int cand[$];
+      int kept[$];
+      int s = h_f;
+      bit [15:0] mask = 0;
+      for (int k = 0; k < 64; k++) begin
+        bit ok = h[k] >= min_count && h[k] >= 1;
+        d[k] = n_c - s;
+        s += h[k];
+        if (k > 0 && h[k] < h[k-1]) ok = 0;
+        if (k < 63 && h[k] <= h[k+1]) ok = 0;
+        if (mode && d[k] <= 0) ok = 0;
+        if (ok) cand.push_back(k);
+      end
+
+      // rank order, the earlier bin first among equals
+      while (cand.size() > 0 && kept.size() < 8) begin
+        int best = 0;
+        for (int i = 1; i < cand.size(); i++)
+        if (ranks_higher(h, d, mode, cand[i], cand[best])) best = i;
+        kept.push_back(cand[best]);
+        cand.delete(best);
+      end
+
+      // pages in rank order, a candidate skipped when its pages do not fit
+      foreach (kept[i]) begin
+        int k = kept[i];
+        int q = k / 4;
+        bit [15:0] need = 16'(1) << q;
+        if (k % 4 == 0 && q > 0) need[q-1] = 1;
+        if (k % 4 == 3 && q < 15) need[q+1] = 1;
+        if ($countones(mask | need) <= 8) mask |= need;
+      end
+      return mask;
+    endfunction
+
+    function bit ranks_higher(int h[64], int d[64], bit mode, int a, int b);
+      longint ha;
+      longint hb;
+      if (!mode) return h[a] > h[b];
+      ha = (h[a] < d[a]) ? h[a] : d[a];
+      hb = (h[b] < d[b]) ? h[b] : d[b];
+      return ha * d[b] > hb * d[a];
+    endfunction
+
+    // the pick of one point at its coarse marker, with STUCK_MIN as it stands then
+    function void pick(dv_point p);
+      int stuck_min = regs[REG_HEALTH_STUCK][25:16];
+      for (int ch = 0; ch < 64; ch++) begin
+        int h[64];
+        int total = p.coarse_h[ch][0];
+        int top = 0;
+        p.coarse_sat[ch] = (p.coarse_h[ch][0] == 1023);
+        for (int k = 0; k < 64; k++) begin
+          h[k] = p.coarse_h[ch][k+1];
+          total += h[k];
+          if (h[k] > top) top = h[k];
+          if (h[k] == 1023) p.coarse_sat[ch] = 1;
+        end
+        p.mask[ch] = pick_mask(h, p.coarse_h[ch][0], p.cfg.mode, p.cfg.coarse_shots, p.cfg.min_count);
+        p.coarse_stuck[ch] = (total == 0) || (total >= stuck_min && top == total);
+        if ($countones(p.mask[ch]) == 8) note("zoom_pages_full");
+      end
+      p.picked = 1;
+    endfunction
+
+    // page mask as processing and the mask block see it
+    function bit [15:0] point_mask(dv_point p, int ch);
+      return (p.zoom && !p.zoom_short) ? p.mask[ch] : 16'h0;
+    endfunction
+
+    // time bin of a buffer bin, -1 in an unused segment
+    function int time_bin(dv_point p, int ch, int b);
+      bit [15:0] m = point_mask(p, ch);
+      int s = b / 128;
+      if (!p.zoom) return b;
+      for (int q = 0; q < 16; q++)
+      if (m[q]) begin
+        if (s == 0) return 128 * q + b % 128;
+        s--;
+      end
+      return -1;
+    endfunction
+
+    // bytes a point's descriptor must provide
+    function int point_bytes(dv_point p);
+      return POINT_REC_BYTES + (p.cfg.dump ? DUMP_BYTES + (p.zoom ? MASK_BLOCK_BYTES : 0) : 0);
+    endfunction
+
     function void ref_shot_end();
       for (int i = 0; i < 2; i++) begin
         if (cur.ref_shot_n[i] == 0) begin
@@ -672,6 +940,13 @@ package lrp_model_pkg;
     function void close_point();
       cur.close_cycle = now;
       cnt[CNT_POINTS]++;
+      if (cur.zoom) begin
+        cur.n_fine = (cur.phase == PHASE_FINE) ? cur.cfg.shots - cur.guard_shot : 0;
+        cur.zoom_short = (cur.n_fine == 0);
+        note(cur.zoom_short ? "zoom_short" : "zoom_fine");
+        if (cur.guard_shot == cur.cfg.coarse_shots + 1) note("zoom_one_guard_shot");
+        else if (cur.guard_shot > 0) note("zoom_guard_shots");
+      end
       if (cur.tag_err || cur.marker_err || cur.event_err) int_must[IRQ_EVENT_ERR] = 1;
       process(cur);
       if (cur.ref_lost || cur.ref_missing != 0 || cur.ref_double != 0) int_must[IRQ_REF_FAULT] = 1;
@@ -729,6 +1004,8 @@ package lrp_model_pkg;
           if (p.h[ch][b] > top && !(p.cfg.mode && b == p.cfg.gate_lo - 1)) top = p.h[ch][b];
         end
         p.stuck[ch] = (t == 0) || (t >= stuck_min && top == t);
+        // a zoom point decides it from the coarse histogram at the pick
+        if (p.zoom) p.stuck[ch] = p.coarse_stuck[ch];
         if (t > 0 && top == t && t < stuck_min) note("stuck_below_min");
         if (p.stuck[ch]) stuck_n[ch] = (stuck_n[ch] < 15) ? stuck_n[ch] + 1 : 15;
         else stuck_n[ch] = 0;
@@ -818,7 +1095,7 @@ package lrp_model_pkg;
         bit [31:0] len = desc_word(tail, 1);
         bit [3:0] typ = desc_word(tail, 2)[3:0];
         bit [2:0] code = DESC_OK;
-        int need = POINT_REC_BYTES + (p.cfg.dump ? DUMP_BYTES : 0);
+        int need = point_bytes(p);
         if (typ != DESC_TYPE_POINT) code = DESC_WRONG_TYPE;
         else if (a[5:0] != 0) code = DESC_MISALIGNED;
         else if (len < need) code = DESC_SHORT;
@@ -902,7 +1179,37 @@ package lrp_model_pkg;
 
 
     function bit valid_bin(dv_cfg_t c, int b);
-      return b >= 0 && b <= 1023 && b >= c.gate_lo && b <= c.gate_hi && !floor_bin[b];
+      return b >= 0 && b <= 1023 && vbin[b];
+    endfunction
+
+    // valid and in the run of bin centre, so each run of a zoom point is searched on its own
+    function bit valid_near(dv_cfg_t c, int b, int centre);
+      return valid_bin(c, b) && run_of[b] == run_of[centre];
+    endfunction
+
+    // time bins, runs and fold bins of the buffer bins of one channel
+    function void map_channel(dv_point p, int ch);
+      bit [15:0] m = point_mask(p, ch);
+      int s = 0;
+      int run = -1;
+      int last = -2;
+      for (int b = 0; b < 1024; b++) begin
+        tbin_of[b] = p.zoom ? -1 : b;
+        run_of[b] = p.zoom ? -1 : 0;
+        fold_of[b] = 0;
+      end
+      if (!p.zoom) return;
+      for (int q = 0; q < 16; q++) begin
+        if (!m[q]) continue;
+        if (q != last + 1) run++;
+        for (int o = 0; o < 128; o++) begin
+          tbin_of[128*s+o] = 128 * q + o;
+          run_of[128*s+o] = run;
+        end
+        fold_of[128*s] = (q != last + 1);
+        last = q;
+        s++;
+      end
     endfunction
 
     // working count in 1/16 count
@@ -954,14 +1261,21 @@ package lrp_model_pkg;
       return (y > y_max) ? y_max : y;
     endfunction
 
+    // shots of the pile-up correction and the walk index
+    function int point_shots(dv_point p);
+      return p.zoom ? p.n_fine : p.cfg.shots;
+    endfunction
+
     // pile-up stage: working and fine counts, floor bins and saturation of one channel
     function void working_counts(dv_point p, int ch);
       longint run = 0;
+      longint n = point_shots(p);
       any_floor = 0;
       any_csat = 0;
+      map_channel(p, ch);
       for (int b = 0; b < 1024; b++) begin
         longint hh = p.h[ch][b];
-        longint d = longint'(p.cfg.shots) - run;
+        longint d = n - run;
         floor_bin[b] = 0;
         if (p.cfg.mode == 0 || p.cfg.pileup == 0) begin
           cw[b] = hh << 4;
@@ -976,18 +1290,25 @@ package lrp_model_pkg;
             any_csat = 1;
           end else begin
             longint x = ((d - hh) * 65536) / d;
-            longint pp = longint'(p.cfg.shots) * neg_ln(x);
+            longint pp = n * neg_ln(x);
             longint c = (pp + (1 << 11)) >> 12;
             longint cf = (pp + (1 << 7)) >> 8;
             cw[b] = (c > 65535) ? 65535 : c;
             cfw[b] = (cf > CF_MAX) ? CF_MAX : cf;
           end
-          if (d < p.cfg.ns_floor) begin
+          // the bins of unused segments are never floor bins
+          if (d < p.cfg.ns_floor && !(p.zoom && run_of[b] < 0)) begin
             floor_bin[b] = 1;
             any_floor = 1;
           end
         end
         run += hh;
+      end
+      for (int b = 0; b < 1024; b++) begin
+        if (!p.zoom) vbin[b] = b >= p.cfg.gate_lo && b <= p.cfg.gate_hi && !floor_bin[b];
+        else
+          vbin[b] = run_of[b] >= 0 && tbin_of[b] >= p.cfg.gate_lo && tbin_of[b] <= p.cfg.gate_hi &&
+              !floor_bin[b] && !(p.cfg.mode && fold_of[b]);
       end
     endfunction
 
@@ -1009,9 +1330,9 @@ package lrp_model_pkg;
       return q;
     endfunction
 
-    // working count of a window bin, 0 when it is not used
-    function bit used_bin(dv_cfg_t c, int b, int d, int w);
-      return valid_bin(c, b) && d >= -w && d <= w;
+    // a window bin of the echo at bin centre that enters the sums
+    function bit used_bin(dv_cfg_t c, int b, int centre, int w);
+      return valid_near(c, b, centre) && b - centre >= -w && b - centre <= w;
     endfunction
 
     // residual term r'_f in 1/256 count times LSB
@@ -1050,15 +1371,17 @@ package lrp_model_pkg;
       return (s1x2 < 0) ? -q : q;
     endfunction
 
-    function void centroid(dv_point p, int ch, int pos, int w, longint bsum, dv_echo e);
+    function void centroid(dv_point p, int ch, int w, longint bsum, dv_echo e);
+      int pos = e.bin;
       longint s0 = 0;
       longint dd = 0;
       longint rr = 0;
       longint mm = 0;
       longint t;
+      longint t_max = p.zoom ? (1 << 21) - 1 : (1 << 20) - 1;
       for (int d = -w; d <= w; d++) begin
         int b = pos + d;
-        if (!used_bin(p.cfg, b, d, w)) continue;
+        if (!used_bin(p.cfg, b, pos, w)) continue;
         s0 += vval(p, ch, b, bsum);
         dd += d * cfval(p, ch, b);
         rr += rq(p, ch, b);
@@ -1074,9 +1397,9 @@ package lrp_model_pkg;
         return;
       end
       if (s0 >= (1 << 22)) note("centroid_cut_divisor");
-      t = 512 * pos + centre_offset(e.s1x2, s0);
+      t = 512 * longint'(e.pos) + centre_offset(e.s1x2, s0);
       if (t < 0) t = 0;
-      if (t > (1 << 20) - 1) t = (1 << 20) - 1;
+      if (t > t_max) t = t_max;
       e.time16 = t;
       e.sig = ((s0 >> 10) > 65535) ? 65535 : (s0 >> 10);
       e.width = fwhm(p, ch, pos, w, bsum);
@@ -1088,7 +1411,7 @@ package lrp_model_pkg;
       for (int k = 1; k <= w; k++) begin
         int b = pos + dir * k;
         longint v;
-        if (!used_bin(p.cfg, b, dir * k, w)) return 512 * (k - 1);
+        if (!used_bin(p.cfg, b, pos, w)) return 512 * (k - 1);
         v = vval(p, ch, b, bsum);
         if (2 * v < v0) return 512 * (k - 1) + (512 * (2 * vprev - v0)) / (2 * (vprev - v));
         vprev = v;
@@ -1098,7 +1421,7 @@ package lrp_model_pkg;
 
     function int fwhm(dv_point p, int ch, int pos, int w, longint bsum);
       longint v0;
-      if (!used_bin(p.cfg, pos, 0, w)) return 0;
+      if (!used_bin(p.cfg, pos, pos, w)) return 0;
       v0 = vval(p, ch, pos, bsum);
       if (v0 <= 0) return 0;
       return int'(half_edge(p, ch, pos, w, bsum, 1, v0) + half_edge(p, ch, pos, w, bsum, -1, v0));
@@ -1145,7 +1468,7 @@ package lrp_model_pkg;
 
     // walk correction in 1/256 LSB
     function longint walk(dv_point p, int sig);
-      longint u = (16 * longint'(sig)) / p.cfg.shots;
+      longint u = (16 * longint'(sig)) / point_shots(p);
       longint j = u >> p.cfg.walk_shift;
       longint w = u & ((1 << p.cfg.walk_shift) - 1);
       longint a;
@@ -1245,13 +1568,13 @@ package lrp_model_pkg;
 
       working_counts(p, ch);
 
-      // background
+      // background, in a zoom point from the blocks whose bins are all valid
       bsum = 0;
       for (int j = 0; j < 16; j++) begin
         longint s = 0;
         bit fl = 0;
-        if (64 * j < c.gate_lo || 64 * j + 63 > c.gate_hi) continue;
-        for (int b = 64 * j; b < 64 * j + 64; b++) fl |= floor_bin[b];
+        if (!p.zoom && (64 * j < c.gate_lo || 64 * j + 63 > c.gate_hi)) continue;
+        for (int b = 64 * j; b < 64 * j + 64; b++) fl |= p.zoom ? !vbin[b] : floor_bin[b];
         if (fl) continue;
         for (int b = 64 * j; b < 64 * j + 64; b++) s += cval(p, ch, b);
         if (no_block || s < bsum) bsum = s;
@@ -1268,27 +1591,30 @@ package lrp_model_pkg;
         f[b] = 0;
         for (int k = 0; k < 8; k++) begin
           int x = b + k - 3;
-          if (valid_bin(c, x)) f[b] += c.taps[k] * cval(p, ch, x);
+          if (valid_near(c, x, b)) f[b] += c.taps[k] * cval(p, ch, x);
         end
         if (p.h[ch][b] == 1023) sat = 1;
       end
+      if (p.zoom && p.coarse_sat[ch]) sat = 1;
 
-      // capture of local maxima
-      for (int b = c.gate_lo; b <= c.gate_hi; b++) begin
+      // capture of local maxima, positions in time bins
+      for (int b = p.zoom ? 0 : c.gate_lo; b <= (p.zoom ? 1023 : c.gate_hi); b++) begin
         // a maximum must have some height, so an empty channel yields no candidate
         bit is_max = valid_bin(c, b) && f[b] > 0;
         bit weaker = 0;
-        if (valid_bin(c, b - 1) && !(f[b] >= f[b-1])) is_max = 0;
-        if (valid_bin(c, b + 1) && !(f[b] > f[b+1])) is_max = 0;
+        int t = tbin_of[b];
+        if (valid_near(c, b - 1, b) && !(f[b] >= f[b-1])) is_max = 0;
+        if (valid_near(c, b + 1, b) && !(f[b] > f[b+1])) is_max = 0;
         if (!is_max) continue;
-        foreach (list[i]) if (b - list[i].pos <= c.pulse_width && list[i].f >= f[b]) weaker = 1;
+        foreach (list[i]) if (t - list[i].pos <= c.pulse_width && list[i].f >= f[b]) weaker = 1;
         if (weaker) continue;
         for (int i = list.size() - 1; i >= 0; i--)
-        if (b - list[i].pos <= c.pulse_width) list.delete(i);
+        if (t - list[i].pos <= c.pulse_width) list.delete(i);
         if (list.size() == CANDIDATES) note("candidate_list_full");
         if (list.size() < CANDIDATES) begin
           dv_echo e = new();
-          e.pos = b;
+          e.pos = t;
+          e.bin = b;
           e.f = f[b];
           list.push_back(e);
         end else begin
@@ -1297,7 +1623,8 @@ package lrp_model_pkg;
           if (list[i].f < list[wi].f || (list[i].f == list[wi].f && list[i].pos > list[wi].pos))
             wi = i;
           if (f[b] > list[wi].f) begin
-            list[wi].pos = b;
+            list[wi].pos = t;
+            list[wi].bin = b;
             list[wi].f = f[b];
           end
         end
@@ -1329,7 +1656,8 @@ package lrp_model_pkg;
         if (kept[i].pos == c.gate_lo && c.gate_lo > 0) note({"echo_at_gate_lo_", m});
         if (kept[i].pos == c.gate_hi && c.gate_hi < 1023) note({"echo_at_gate_hi_", m});
         if (i > 0 && kept[i].pos - kept[i-1].pos <= c.pulse_width + 1) note("echoes_closest");
-        centroid(p, ch, kept[i].pos, c.window, bsum, kept[i]);
+        if (p.zoom) zoom_echo_notes(p, ch, kept[i]);
+        centroid(p, ch, c.window, bsum, kept[i]);
         if (!kept[i].dropped) calibrate(p, ch, kept[i]);
       end
       p.echoes[ch] = kept;
@@ -1339,15 +1667,29 @@ package lrp_model_pkg;
       format(p, ch, kept, no_block, sat, any_floor, any_csat);
     endfunction
 
+    // scenario notes of a zoom echo
+    function void zoom_echo_notes(dv_point p, int ch, dv_echo e);
+      if (e.pos > 1023) note("zoom_echo_beyond_1023");
+      if (e.pos >= 1792) note("zoom_echo_last_two_pages");
+      if (e.bin % 128 == 0 && !fold_of[e.bin]) note("zoom_echo_on_continued_segment");
+      if (e.bin % 128 == 0 || e.bin % 128 == 127) note("zoom_echo_on_page_edge");
+    endfunction
+
+    // dt saturation, one bit wider in a zoom point
+    function longint clamp_dt(dv_point p, longint dt);
+      longint lim = p.zoom ? (longint'(1) << 21) : (longint'(1) << 20);
+      if (dt < -lim) return -lim;
+      if (dt > lim - 1) return lim - 1;
+      return dt;
+    endfunction
+
     function void calibrate(dv_point p, int ch, dv_echo e);
       longint off4;
       longint g4;
       longint dt;
       longint x;
       coeffs(p, ch, off4, g4);
-      dt = longint'(e.time16) - p.t_use;
-      if (dt < -(1 << 20)) dt = -(1 << 20);
-      if (dt > (1 << 20) - 1) dt = (1 << 20) - 1;
+      dt = clamp_dt(p, longint'(e.time16) - p.t_use);
       x = 16 * dt + fdiv(g4 * dt, 1 << 19) - off4 - walk(p, e.sig);
       e.range16 = fdiv(x + 8, 16);
     endfunction
@@ -1384,6 +1726,7 @@ package lrp_model_pkg;
       flags[8] = p.marker_err;
       flags[9] = p.event_err;
       flags[12] = p.factory;
+      flags[13] = p.zoom_short;
       flags[10] = csat;
       flags[11] = fl;
       put(p, ch, 0, 4, p.num);
@@ -1394,6 +1737,7 @@ package lrp_model_pkg;
       put(p, ch, 10, 2, (bg > 65535) ? 65535 : bg);
       p.rec[ch][12] = (p.ref_missing > 255) ? 255 : p.ref_missing;
       p.rec[ch][13] = (p.ref_double > 255) ? 255 : p.ref_double;
+      if (p.zoom) put(p, ch, 14, 2, p.n_fine);
     endfunction
 
     function void process(dv_point p);
@@ -1440,9 +1784,7 @@ package lrp_model_pkg;
             longint g4;
             longint dt;
             coeffs(p, ch, off4, g4);
-            dt = longint'(e.time16) - p.t_use;
-            if (dt < -(1 << 20)) dt = -(1 << 20);
-            if (dt > (1 << 20) - 1) dt = (1 << 20) - 1;
+            dt = clamp_dt(p, longint'(e.time16) - p.t_use);
             fact_sum[ch] += fdiv(16 * dt + fdiv(g4 * dt, 1 << 19) - walk(p, e.sig) + 8, 16);
             fact_cnt[ch]++;
           end
@@ -1493,6 +1835,12 @@ package lrp_model_pkg;
     // expected dump word of one bin
     function bit [31:0] dump_word(dv_point p, int ch, int b);
       return {1'b0, p.r[ch][b], 6'b0, p.h[ch][b]};
+    endfunction
+
+    // expected byte i of the mask block of a zoom DUMP point
+    function byte unsigned mask_byte(dv_point p, int i);
+      bit [15:0] m = point_mask(p, i / 2);
+      return m[8*(i%2)+:8];
     endfunction
 
   endclass

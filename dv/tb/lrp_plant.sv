@@ -3,6 +3,7 @@ package lrp_plant_pkg;
 
   localparam real TDC_LSB_NS = 0.0625;
   localparam real WINDOW_NS = 2047.9;
+  localparam real LONG_WINDOW_NS = 4095.9;
   localparam real PI = 3.14159265358979;
 
   class lrp_plant;
@@ -17,6 +18,9 @@ package lrp_plant_pkg;
     real jitter_sigma_ns = 0.05;
     real dead_time_ns = 4.0;
     bit first_photon = 0;
+
+    // long range, with 16-bit timestamps to 4.096 us and timestamp bit 15 in bit 31 of the word
+    bit long_range = 0;
 
     // temperature and drift, x = (temp - 25) / 100
     real temp_c = 25.0;
@@ -196,6 +200,10 @@ package lrp_plant_pkg;
       ref_drift_ns = 0.0;
     endfunction
 
+    function real window_ns();
+      return long_range ? LONG_WINDOW_NS : WINDOW_NS;
+    endfunction
+
     function void channel_arrivals(int ch, real fire_ns, ref real t[$]);
       int n;
       t.delete();
@@ -211,8 +219,8 @@ package lrp_plant_pkg;
           repeat (n) t.push_back(fire_ns + ref_ns + 30.0 + 0.4 * gauss());
         end
       end
-      n = poisson(ambient_per_ns[ch] * WINDOW_NS);
-      repeat (n) t.push_back(WINDOW_NS * uniform());
+      n = poisson(ambient_per_ns[ch] * window_ns());
+      repeat (n) t.push_back(window_ns() * uniform());
       t.sort();
     endfunction
 
@@ -224,6 +232,8 @@ package lrp_plant_pkg;
       real last;
       real m;
       int ts;
+      real span_ns = long_range ? 4096.0 : 2048.0;
+      int ts_max = long_range ? 65535 : 32767;
       words.delete();
       for (int ch = 0; ch < 66; ch++) begin
         channel_arrivals(ch, fire_ns, t);
@@ -232,16 +242,18 @@ package lrp_plant_pkg;
           if (t[i] < last + dead_time_ns) continue;
           last = t[i];
           m = measured_ns(ch, t[i]);
-          if (m < 0.0 || m >= 2048.0) continue;
+          if (m < 0.0 || m >= span_ns) continue;
           ts = int'($floor(m / TDC_LSB_NS));
-          if (ts > 32767 || dead[ch]) continue;
+          if (ts > ts_max || dead[ch]) continue;
           if (stuck_ts[ch] >= 0) ts = stuck_ts[ch];
-          ev.push_back(ev_word(2'b00, tag, 7'(ch), 15'(ts)));
+          if (long_range) ev.push_back(ev_word_long(1'b0, tag, 7'(ch), 16'(ts)));
+          else ev.push_back(ev_word(2'b00, tag, 7'(ch), 15'(ts)));
           if (first_photon) break;
         end
       end
       // order by timestamp as a serializer would deliver them
-      ev.sort() with (item[14:0]);
+      if (long_range) ev.sort() with ({item[31], item[14:0]});
+      else ev.sort() with (item[14:0]);
       words = ev;
       shots++;
     endfunction

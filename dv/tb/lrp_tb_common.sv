@@ -31,6 +31,11 @@ package lrp_tb_common_pkg;
     return {flags, tag, chan, ts};
   endfunction
 
+  // event word of a zoom point, bit 31 carrying timestamp bit 15
+  function automatic bit [31:0] ev_word_long(bit flag0, bit [7:0] tag, bit [6:0] chan, bit [15:0] ts);
+    return {ts[15], flag0, tag, chan, ts[14:0]};
+  endfunction
+
   // one shot as the driver presents it
   class tb_shot;
     bit [31:0] words[$];
@@ -104,6 +109,9 @@ package lrp_tb_common_pkg;
     int walk_shift;
     int t_base;
     int t_shift;
+    bit zoom;
+    int coarse_shots;
+    int min_count;
   } dv_cfg_t;
 
   // sparse byte-addressed memory in 16-byte words
