@@ -35,20 +35,22 @@
     // register access
 
     task t_reg_access();
-      bit [11:0] undefined[] = '{12'h00c, 12'h04c, 12'h06c, 12'h078, 12'h07c, 12'h0b4, 12'h0b8,
-                                 12'h0dc, 12'h0ec, 12'h0f8, 12'h0fc, 12'h100, 12'h400, 12'hffc};
+      bit [11:0] undefined[] = '{12'h00c, 12'h06c, 12'h078, 12'h07c, 12'h0dc, 12'h0ec, 12'h0f8,
+                                 12'h0fc, 12'h100, 12'h400, 12'hffc};
       bit [11:0] ro[] = '{REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL,
                           REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN,
                           REG_TBL_DATA, REG_CAL_FAIL0, REG_CAL_FAIL1, REG_CAL_FAIL2,
-                          REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE, REG_STUCK_MAP0,
-                          REG_STUCK_MAP1};
+                          REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE, REG_CNT_ZOOM_GUARD,
+                          REG_CNT_ZOOM_OUT, REG_STUCK_MAP0, REG_STUCK_MAP1};
       bit [11:0] rw[] = '{REG_FRAME_CFG, REG_FRAME_GATE, REG_DET_TAPS0, REG_DET_TAPS1, REG_DET_CFG,
                           REG_REF_WIN, REG_REF_CFG, REG_PILEUP_CFG, REG_CAL_TARGET, REG_CAL_SHOTS,
                           REG_TRACK_CFG, REG_TEMP_CFG, REG_INT_ENABLE, REG_HEALTH_CFG,
-                          REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE, REG_HEALTH_STUCK};
+                          REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE, REG_HEALTH_STUCK,
+                          REG_ZOOM_CFG};
       bit [31:0] d;
       lrp_table t;
       max_cycles = 300000;
+      zoom_regs = 1;
       temp.code = 12'h5a3;
       reset();
       cycles(4);
@@ -58,7 +60,8 @@
       for (int a = 0; a < 12'h100; a += 4) if (model.is_defined(12'(a))) apb.read(12'(a), d);
       expect_reg(REG_STATUS, 32'h0000_3004, 32'h0000_3f7f, "after reset");
       expect_reg(REG_TEMP_STATUS, 32'h5a3, 32'hfff, "code now");
-      for (int i = 0; i < 13; i++) expect_reg(12'(REG_CNT_ACCEPTED + 4 * i), 0);
+      for (int i = 0; i < 15; i++) expect_reg(12'(REG_CNT_ACCEPTED + 4 * i), 0);
+      expect_reg(REG_ZOOM_CFG, 32'h0004_0800);
       expect_reg(REG_DESC_TAIL, 0);
       expect_reg(REG_DROP_COUNT, 0);
       expect_reg(REG_DMA_STATUS, 0);
@@ -95,10 +98,17 @@
           case (rw[i])
             REG_FRAME_CFG: v = frame($urandom_range(256, 8), $urandom_range(4, 1),
                                      $urandom_range(1, 0), $urandom_range(1, 0));
-            REG_FRAME_GATE, REG_REF_WIN: begin
+            REG_FRAME_GATE: begin
+              int lo = $urandom_range(2047, 0);
+              v = gate_reg(lo, $urandom_range(2047, lo));
+            end
+            REG_REF_WIN: begin
               int lo = $urandom_range(1023, 0);
               v = gate_reg(lo, $urandom_range(1023, lo));
             end
+            // COARSE_SHOTS within the SHOTS that FRAME_CFG reads back
+            REG_ZOOM_CFG: v = $urandom_range(1, 0) |
+                ($urandom_range(model.regs[REG_FRAME_CFG][8:0] / 2, 4) << 8) | ($urandom_range(1023, 0) << 16);
             REG_DET_CFG: v = $urandom_range(255, 0) | ($urandom_range(15, 1) << 8) |
                 ($urandom_range(3, 1) << 12);
             REG_PILEUP_CFG: v = $urandom_range(256, 0);
@@ -139,6 +149,18 @@
       write(REG_DMA_SIZE, 1);
       write(REG_HEALTH_STUCK, 32'h0008_0000);
       apb.read(REG_HEALTH_STUCK, d);
+      write(REG_ZOOM_CFG, 32'h0004_0400);
+      write(REG_FRAME_CFG, frame(32, 4));
+      write(REG_ZOOM_CFG, 32'h0004_0301);
+      write(REG_ZOOM_CFG, 32'h0004_1101);
+      write(REG_ZOOM_CFG, 32'h0004_1001);
+      write(REG_FRAME_CFG, frame(31, 4));
+      write(REG_FRAME_CFG, frame(32, 4) | (1 << 14));
+      write(REG_FRAME_GATE, gate_reg(2047, 2046));
+      write(REG_FRAME_GATE, gate_reg(1500, 2047));
+      apb.read(REG_FRAME_GATE, d);
+      apb.read(REG_ZOOM_CFG, d);
+      apb.read(REG_FRAME_CFG, d);
       apb.read(REG_PILEUP_CFG, d);
       apb.read(REG_CAL_SHOTS, d);
       apb.read(REG_TEMP_CFG, d);
@@ -149,7 +171,8 @@
       apb.read(REG_DESC_HEAD, d);
       write(REG_DESC_HEAD, 0);
 
-      // ring registers refuse writes while armed
+      // ring registers and ENABLE refuse writes while armed
+      write(REG_ZOOM_CFG, 32'h0004_0400);
       write(REG_FRAME_CFG, frame(8, 4));
       write(REG_FRAME_GATE, gate_reg(0, 1023));
       write(REG_DMA_SIZE, 0);
@@ -157,8 +180,11 @@
       write(REG_CTRL, 1);
       write(REG_DMA_SIZE, 8);
       write(REG_DMA_BASE, 32'h0002_0000);
+      write(REG_ZOOM_CFG, 32'h0004_0401);
+      write(REG_ZOOM_CFG, 32'h0007_0400);
       apb.read(REG_DMA_SIZE, d);
       apb.read(REG_CTRL, d);
+      apb.read(REG_ZOOM_CFG, d);
 
       // one point with the ring off: dropped, raising DROP and REF_FAULT
       sync_shot();
@@ -1199,6 +1225,7 @@
       if (c != ch) check(p.echoes[c].size() == 0, "model: candidate in an empty channel");
       check(p.rec[ch][7] == 1 && p.rec[ch][4] == 8'h00 && p.rec[0][7] == 0 && p.rec[0][4] == 8'h00,
             "model: record header");
+      model_selftest_zoom();
     endtask
 
     // second review cases
@@ -1621,6 +1648,8 @@
     `include "lrp_test_same_cycle.svh"
     `include "lrp_test_unreached.svh"
     `include "lrp_test_win_store.svh"
+    `include "lrp_test_zoom.svh"
+    `include "lrp_test_model_zoom.svh"
 
     // dispatch
 
@@ -1679,6 +1708,16 @@
         "stuck_all_channels": t_stuck_all_channels();
         "factory_withdraw": t_factory_withdraw();
         "win_store_stress": t_win_store_stress();
+        "zoom_long_range": t_zoom_long_range(full_name);
+        "zoom_close_surfaces": t_zoom_close_surfaces();
+        "zoom_enable_rule": t_zoom_enable_rule();
+        "zoom_first_photon": t_zoom_first_photon(full_name);
+        "zoom_range_ends": t_zoom_range_ends();
+        "zoom_short": t_zoom_short();
+        "zoom_reset": t_zoom_reset();
+        "zoom_throughput": t_zoom_throughput();
+        "zoom_latency": t_zoom_latency();
+        "zoom_cal": t_zoom_cal();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
