@@ -352,7 +352,7 @@ module lrp_dma_axi
       ws_len_r   <= '0;
       o_awvalid  <= 1'b0;
       o_wvalid   <= 1'b0;
-      o_bready   <= 1'b0;
+      o_bready   <= 1'b1;
     end else begin
       rd_busy_r  <= rd_busy_nxt;
       rd_table_r <= rd_table_nxt;

@@ -26,9 +26,10 @@ descriptor back with its status.
 lrp_health watches event rates, saturation, reference loss, overrun and stuck channels per point.
 
 All state is reset synchronously by ``i_rst_n``. After the first reset edge the AXI master
-drives ``o_awvalid``, ``o_wvalid``, ``o_arvalid``, ``o_bready`` and ``o_rready`` low. In the
-cycle before it they still show their last value, so the top level gates them with the
-DMA's port enable, a register that is low exactly while the DMA's reset is.
+drives ``o_awvalid``, ``o_wvalid``, ``o_arvalid`` and ``o_rready`` low and ``o_bready`` high,
+so that ``o_bready`` is high from the first cycle out of reset. In the cycle before that edge
+they still show their last value, so the top level gates them with the DMA's port enable, a
+register that is low exactly while the DMA's reset is.
 
 Descriptor ring
 ---------------
