@@ -1,222 +1,42 @@
 `timescale 1ns / 1ps
 
 module tb_reset_x;
-  import lrp_pkg::*;
-
-  localparam int DEFAULT_RESET_CYCLES = 20;
-  localparam int DEFAULT_CHECK_CYCLES = 3000;
-  localparam int MAX_REPORTS = 20;
 
   logic clk = 1'b0;
   always #0.938 clk = ~clk;
 
-  // idle inputs
-  logic                        rst_n = 1'b0;
-  logic [  EV_LANES-1:0]       tdc_valid = '0;
-  logic [  EV_LANES-1:0][31:0] tdc_data = '0;
-  logic                        mrk_valid = 1'b0;
-  logic [     TAG_W-1:0]       mrk_tag = '0;
-  logic [    TEMP_W-1:0]       temp_code = TEMP_W'(2048);
-  logic                        psel = 1'b0;
-  logic                        penable = 1'b0;
-  logic                        pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0]       paddr = '0;
-  logic [          31:0]       pwdata = '0;
-  logic [           3:0]       pstrb = '0;
-  logic [           2:0]       pprot = '0;
-  logic                        awready = 1'b0;
-  logic                        wready = 1'b0;
-  logic                        bvalid = 1'b0;
-  logic [  AXI_ID_W-1:0]       bid = '0;
-  logic [           1:0]       bresp = '0;
-  logic                        arready = 1'b0;
-  logic                        rvalid = 1'b0;
-  logic [  AXI_ID_W-1:0]       rid = '0;
-  logic [AXI_DATA_W-1:0]       rdata = '0;
-  logic [           1:0]       rresp = '0;
-  logic                        rlast = 1'b0;
+  // a long reset and a single cycle, each from unknown values
+  logic long_done;
+  int long_errors;
+  int long_checks;
+  logic single_done;
+  int single_errors;
+  int single_checks;
 
-  // outputs
-  logic [  EV_LANES-1:0]       tdc_ready;
-  logic                        mrk_ready;
-  logic [          31:0]       prdata;
-  logic                        pready;
-  logic                        pslverr;
-  logic                        irq;
-  logic                        awvalid;
-  logic [  AXI_ID_W-1:0]       awid;
-  logic [AXI_ADDR_W-1:0]       awaddr;
-  logic [           7:0]       awlen;
-  logic [           2:0]       awsize;
-  logic [           1:0]       awburst;
-  logic [           3:0]       awcache;
-  logic [           2:0]       awprot;
-  logic                        wvalid;
-  logic [AXI_DATA_W-1:0]       wdata;
-  logic [AXI_STRB_W-1:0]       wstrb;
-  logic                        wlast;
-  logic                        bready;
-  logic                        arvalid;
-  logic [  AXI_ID_W-1:0]       arid;
-  logic [AXI_ADDR_W-1:0]       araddr;
-  logic [           7:0]       arlen;
-  logic [           2:0]       arsize;
-  logic [           1:0]       arburst;
-  logic [           3:0]       arcache;
-  logic [           2:0]       arprot;
-  logic                        rready;
-
-  lrp_top dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_tdc_valid(tdc_valid),
-      .i_tdc_data (tdc_data),
-      .o_tdc_ready(tdc_ready),
-      .i_mrk_valid(mrk_valid),
-      .i_mrk_tag  (mrk_tag),
-      .o_mrk_ready(mrk_ready),
-      .i_temp_code(temp_code),
-      .i_psel     (psel),
-      .i_penable  (penable),
-      .i_pwrite   (pwrite),
-      .i_paddr    (paddr),
-      .i_pwdata   (pwdata),
-      .i_pstrb    (pstrb),
-      .i_pprot    (pprot),
-      .o_prdata   (prdata),
-      .o_pready   (pready),
-      .o_pslverr  (pslverr),
-      .o_irq      (irq),
-      .o_awvalid  (awvalid),
-      .i_awready  (awready),
-      .o_awid     (awid),
-      .o_awaddr   (awaddr),
-      .o_awlen    (awlen),
-      .o_awsize   (awsize),
-      .o_awburst  (awburst),
-      .o_awcache  (awcache),
-      .o_awprot   (awprot),
-      .o_wvalid   (wvalid),
-      .i_wready   (wready),
-      .o_wdata    (wdata),
-      .o_wstrb    (wstrb),
-      .o_wlast    (wlast),
-      .i_bvalid   (bvalid),
-      .o_bready   (bready),
-      .i_bid      (bid),
-      .i_bresp    (bresp),
-      .o_arvalid  (arvalid),
-      .i_arready  (arready),
-      .o_arid     (arid),
-      .o_araddr   (araddr),
-      .o_arlen    (arlen),
-      .o_arsize   (arsize),
-      .o_arburst  (arburst),
-      .o_arcache  (arcache),
-      .o_arprot   (arprot),
-      .i_rvalid   (rvalid),
-      .o_rready   (rready),
-      .i_rid      (rid),
-      .i_rdata    (rdata),
-      .i_rresp    (rresp),
-      .i_rlast    (rlast)
+  lrp_reset_x_case #(
+      .NAME        ("long reset"),
+      .SINGLE_CYCLE(1'b0)
+  ) u_long (
+      .clk   (clk),
+      .done  (long_done),
+      .errors(long_errors),
+      .checks(long_checks)
   );
 
-  // control outputs by name
-  localparam int CONTROLS = 10;
-  localparam int PSLVERR_INDEX = 3;
-  localparam string CONTROL_NAMES[CONTROLS] = '{
-      "o_tdc_ready",
-      "o_mrk_ready",
-      "o_pready",
-      "o_pslverr",
-      "o_irq",
-      "o_awvalid",
-      "o_wvalid",
-      "o_bready",
-      "o_arvalid",
-      "o_rready"
-  };
+  lrp_reset_x_case #(
+      .NAME        ("single-cycle reset"),
+      .SINGLE_CYCLE(1'b1)
+  ) u_single (
+      .clk   (clk),
+      .done  (single_done),
+      .errors(single_errors),
+      .checks(single_checks)
+  );
 
-  function automatic logic [EV_LANES-1:0] control_value(int index);
-    case (index)
-      0: return tdc_ready;
-      1: return EV_LANES'(mrk_ready);
-      2: return EV_LANES'(pready);
-      3: return EV_LANES'(pslverr);
-      4: return EV_LANES'(irq);
-      5: return EV_LANES'(awvalid);
-      6: return EV_LANES'(wvalid);
-      7: return EV_LANES'(bready);
-      8: return EV_LANES'(arvalid);
-      default: return EV_LANES'(rready);
-    endcase
-  endfunction
-
-  int errors = 0;
-  int checks = 0;
-  int first_unknown [CONTROLS];
-  int unknown_cycles[CONTROLS];
-
-  function automatic void report(string message);
-    errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR: %s", message);
-  endfunction
-
-  // Inputs change and outputs are read at the falling edge, half a cycle away
-  // from the rising edge, so a netlist without delays is read after it settles.
-  // Cycle 0 is the first cycle with the reset high.
   initial begin
-    int reset_cycles;
-    int check_cycles;
-    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = DEFAULT_RESET_CYCLES;
-    if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = DEFAULT_CHECK_CYCLES;
-    foreach (first_unknown[i]) begin
-      first_unknown[i]  = -1;
-      unknown_cycles[i] = 0;
-    end
-    $display("reset held for %0d cycles, outputs checked for %0d cycles after it", reset_cycles,
-             check_cycles);
-
-    // in reset, from the second edge on, the outputs of the port table are low
-    // and PSLVERR, which the table leaves open, is known
-    for (int cycle = 0; cycle < reset_cycles; cycle++) begin
-      @(negedge clk);
-      if (cycle < 1) continue;
-      for (int i = 0; i < CONTROLS; i++) begin
-        checks++;
-        if (i == PSLVERR_INDEX ? $isunknown(control_value(i)) : control_value(i) !== '0) begin
-          report($sformatf("%s is %b in reset cycle %0d", CONTROL_NAMES[i], control_value(i), cycle
-                 ));
-        end
-      end
-    end
-    rst_n = 1'b1;
-
-    // after reset every control output is known in every cycle
-    for (int cycle = 0; cycle < check_cycles; cycle++) begin
-      @(negedge clk);
-      for (int i = 0; i < CONTROLS; i++) begin
-        checks++;
-        if ($isunknown(control_value(i))) begin
-          if (first_unknown[i] < 0) first_unknown[i] = cycle;
-          unknown_cycles[i]++;
-          report($sformatf(
-                 "%s is %b in cycle %0d after reset", CONTROL_NAMES[i], control_value(i), cycle));
-        end
-      end
-    end
-
-    for (int i = 0; i < CONTROLS; i++) begin
-      if (unknown_cycles[i] > 0) begin
-        $display("%s unknown in %0d of %0d cycles, first in cycle %0d", CONTROL_NAMES[i],
-                 unknown_cycles[i], check_cycles, first_unknown[i]);
-      end else begin
-        $display("%s known in all %0d cycles", CONTROL_NAMES[i], check_cycles);
-      end
-    end
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    wait (long_done === 1'b1 && single_done === 1'b1);
+    $display("%0d checks, %0d errors", long_checks + single_checks, long_errors + single_errors);
+    if (long_errors + single_errors == 0 && long_checks > 0 && single_checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end

@@ -332,10 +332,13 @@ package lrp_bfm_pkg;
     int unsigned ar_stall = 0;
     int unsigned r_stall = 0;
     int unsigned b_lat_max = 4;
+    int unsigned r_lat_min = 1;
     int unsigned r_lat_max = 8;
     // long stall windows: every period cycles all readies drop for len cycles
     int unsigned freeze_period = 0;
     int unsigned freeze_len = 0;
+    // readies low and no new B or R beat before this cycle, so a test can place handshakes
+    longint hold_until = 0;
 
     // error ranges
     bit [31:0] err_lo[$];
@@ -412,6 +415,7 @@ package lrp_bfm_pkg;
     endfunction
 
     function bit frozen();
+      if (vif.cycle < hold_until) return 1;
       if (freeze_period == 0) return 0;
       return (vif.cycle % freeze_period) < freeze_len;
     endfunction
@@ -551,7 +555,7 @@ package lrp_bfm_pkg;
       vif.bresp <= p_b ? bq[0].resp : 2'b00;
       if (!p_r && arq.size() > 0) begin
         if (r_first) begin
-          r_due = vif.cycle + $urandom_range(r_lat_max, 1);
+          r_due = vif.cycle + $urandom_range(r_lat_max, r_lat_min);
           r_first = 0;
         end
         if (held(arq[0].addr + 16 * r_beat)) hold_hit = 1;

@@ -377,15 +377,31 @@ package lrp_env_pkg;
 
     // cycle loop
 
+    // cycles left with the reset pin low
     int unsigned rst_count = 0;
+    // first cycle out of reset (cycle 0) of the latest reset
+    longint out_of_reset_cycle = -1;
 
+    // Inputs are driven at time 0 and then at every falling edge, and sampled
+    // at the rising edge. The pin follows rst_count, so a reset asked for at
+    // time 0 holds it low from cycle 0. The BFMs follow the block's reset.
     task run_loop();
       bit live;
+      bit was_in_reset = 1;
       forever begin
+        vif.rst_pin_n <= (rst_count == 0);
+        if (rst_count > 0) rst_count--;
+        live = (vif.rst_n === 1'b1);
+        stream.drive(live);
+        apb.drive(live);
+        axi.drive(live);
+        temp.drive();
+
         @(posedge vif.clk);
         model.now = vif.cycle;
         if (!vif.rst_n) model.reset();
         if (vif.rst_n) begin
+          if (was_in_reset) out_of_reset_cycle = vif.cycle;
           model.apply_flush();
           if (model.fact_pending && model.fact_end_at >= 0 && vif.cycle >= model.fact_end_at) model.factory_done();
           // register writes of this cycle count for a point starting now, ARM only from the next
@@ -403,20 +419,10 @@ package lrp_env_pkg;
           apb.sample();
           axi.sample();
         end
+        was_in_reset = !vif.rst_n;
         // a factory run is seen to end by its interrupt, which its test enables
         if (model.fact_pending && vif.irq && vif.rst_n) model.factory_done();
         @(negedge vif.clk);
-        // reset is driven from here, so that an access can start in the first cycle after it
-        live = 1;
-        if (rst_count > 0) begin
-          rst_count--;
-          vif.rst_n <= (rst_count == 0);
-          live = (rst_count == 0);
-        end
-        stream.drive(live);
-        apb.drive(live);
-        axi.drive(live);
-        temp.drive();
       end
     endtask
 
@@ -528,10 +534,21 @@ package lrp_env_pkg;
       repeat (n) @(posedge vif.clk);
     endtask
 
-    task reset(int len = 20);
+    // pin low for len cycles from the next falling edge, back once the block is in reset
+    task reset_begin(int len = 20);
       rst_count = len;
-      while (rst_count > 0) @(posedge vif.clk);
+      while (vif.rst_n) @(posedge vif.clk);
+    endtask
+
+    // after reset_begin, back at the end of cycle 1
+    task reset_end();
+      while (rst_count > 0 || !vif.rst_n) @(posedge vif.clk);
       @(posedge vif.clk);
+    endtask
+
+    task reset(int len = 20);
+      reset_begin(len);
+      reset_end();
     endtask
 
     task wait_init();

@@ -5,8 +5,25 @@ interface lrp_tb_if (
 );
   import lrp_pkg::*;
 
-  logic rst_n;
+  logic rst_pin_n;
   longint cycle;
+
+  // reset as the logic sees it
+  // The block takes i_rst_n RESET_LATENCY cycles late, so rst_n is the pin
+  // delayed by that much. Wherever the testbench asks whether the block is in
+  // reset, it reads rst_n and never the pin. It is two-state, so the block
+  // counts as in reset from time 0.
+  bit [RESET_LATENCY-1:0] rst_history;
+  logic [RESET_LATENCY:0] rst_chain;
+  bit rst_n;
+  bit rst_pending;
+
+  always @(posedge clk) rst_history <= rst_chain[RESET_LATENCY-1:0];
+
+  assign rst_chain = {rst_history, rst_pin_n};
+  assign rst_n = rst_history[RESET_LATENCY-1];
+  // pin low, logic not yet in reset (cycles a and a + 1)
+  assign rst_pending = rst_n && !(&rst_chain[RESET_LATENCY-1:0]);
 
   // event lanes and markers
   logic [EV_LANES-1:0] tdc_valid;

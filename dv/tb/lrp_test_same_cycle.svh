@@ -3,6 +3,7 @@
     // reads queued so that the first setup cycle is cycle 0 after the reset
     task reads_at_reset(bit [11:0] a, int n, int len, output apb_done_t d[$], output longint first_cycle);
       int ids[$];
+      reset_begin(len);
       for (int i = 0; i < n; i++) begin
         apb_req_t r;
         r.id = apb.next_id++;
@@ -12,8 +13,6 @@
         ids.push_back(r.id);
         apb.q.push_back(r);
       end
-      rst_count = len;
-      while (vif.rst_n) @(posedge vif.clk);
       while (!vif.rst_n) @(posedge vif.clk);
       first_cycle = vif.cycle;
       foreach (ids[i]) begin

@@ -11,7 +11,7 @@ module tb_top;
   lrp_tb_if vif (.clk(clk));
 
   initial begin
-    vif.rst_n = 1'b0;
+    vif.rst_pin_n = 1'b0;
     vif.tdc_valid = '0;
     vif.tdc_data = '0;
     vif.mrk_valid = 1'b0;
@@ -45,7 +45,7 @@ module tb_top;
   // because the netlist keeps few internal names.
   lrp_top dut (
     .i_clk(clk),
-    .i_rst_n(vif.rst_n),
+    .i_rst_n(vif.rst_pin_n),
     .i_tdc_valid(vif.tdc_valid),
     .i_tdc_data(vif.tdc_data),
     .o_tdc_ready(vif.tdc_ready),
@@ -99,12 +99,33 @@ module tb_top;
     .i_rlast(vif.rlast)
   );
 
-  // cycles since reset release
+  // cycles since the block left reset, 0 in cycle 0
   int unsigned since_reset;
   always @(posedge clk) begin
     if (!vif.rst_n) since_reset <= 0;
     else if (since_reset < 32'hffff_ffff) since_reset <= since_reset + 1;
   end
+
+  // the block's state is unknown until the first reset has reached the logic
+  logic started;
+  assign started = vif.cycle >= RESET_LATENCY;
+
+  // The design's own assertions are held off until the block leaves its first
+  // reset. The reset registers start at random values in the *_rinit variants
+  // and can let a unit run on random state in cycles 0 and 1, and a disable iff
+  // reads the unit's reset after the edge, so at the edge that ends a one-cycle
+  // reset from power-up the checked values are still unknown.
+  initial begin
+    $assertoff(0, dut);
+    wait (started && vif.rst_n === 1'b1);
+    @(negedge clk);
+    $asserton(0, dut);
+  end
+
+  // handshake outputs
+  logic [EV_LANES+6:0] handshake;
+  assign handshake = {vif.tdc_ready, vif.mrk_ready, vif.pready, vif.awvalid, vif.wvalid, vif.bready,
+                      vif.arvalid, vif.rready};
 
   // port rules
   ready_lanes_equal :
@@ -115,18 +136,35 @@ module tb_top;
   assert property (@(posedge clk) vif.rst_n |-> vif.mrk_ready == vif.tdc_ready[0])
   else fail("o_mrk_ready differs from o_tdc_ready");
 
+  // low in cycles 0 to CLEAR_CYCLES, as ready may rise in cycle CLEAR_CYCLES + 1 at the earliest
   ready_low_in_init :
-  assert property (@(posedge clk) (vif.cycle > 1 && (!vif.rst_n || since_reset < CLEAR_CYCLES)) |->
+  assert property (@(posedge clk) (started && vif.rst_n && since_reset <= CLEAR_CYCLES) |->
                    (vif.tdc_ready == '0 && !vif.mrk_ready))
-  else fail($sformatf("ready high in reset or before the initial clear ends (reset %0b, cycle %0d after release)",
-               !$sampled(vif.rst_n), $sampled(since_reset)));
+  else fail($sformatf("ready high in cycle %0d after reset, before the initial clear ends", $sampled(since_reset)));
 
   quiet_in_reset :
-  assert property (@(posedge clk) (vif.cycle > 1 && !vif.rst_n) |->
-                   (!vif.pready && !vif.awvalid && !vif.wvalid && !vif.arvalid && !vif.bready && !vif.rready))
-  else fail($sformatf("port active in reset: pready %0b awvalid %0b wvalid %0b arvalid %0b bready %0b rready %0b",
-               $sampled(vif.pready), $sampled(vif.awvalid), $sampled(vif.wvalid), $sampled(vif.arvalid),
-               $sampled(vif.bready), $sampled(vif.rready)));
+  assert property (@(posedge clk) (started && !vif.rst_n) |-> handshake == '0)
+  else fail($sformatf({"handshake output high in reset: tdc_ready %b mrk_ready %0b pready %0b awvalid %0b ",
+                       "wvalid %0b bready %0b arvalid %0b rready %0b"}, $sampled(vif.tdc_ready),
+                      $sampled(vif.mrk_ready), $sampled(vif.pready), $sampled(vif.awvalid), $sampled(vif.wvalid),
+                      $sampled(vif.bready), $sampled(vif.arvalid), $sampled(vif.rready)));
+
+  // o_bready is high out of reset, in the reset latency as well. Cycle 0 is
+  // left to the test reset_bready, because the block raises it a cycle late.
+  bready_out_of_reset :
+  assert property (@(posedge clk) (started && vif.rst_n && since_reset > 0) |-> vif.bready)
+  else fail($sformatf("o_bready low out of reset%s", $sampled(vif.rst_pending) ? ", in the reset latency" : ""));
+
+  // no wait state but for a TBL_DATA read, in the reset latency as well
+  apb_no_wait :
+  assert property (@(posedge clk) (started && vif.rst_n && vif.psel && vif.penable &&
+                                   (vif.pwrite || vif.paddr != REG_TBL_DATA)) |-> vif.pready)
+  else fail($sformatf("no PREADY in the access cycle at 0x%03h%s", $sampled(vif.paddr),
+               $sampled(vif.rst_pending) ? ", in the reset latency" : ""));
+
+  irq_low_in_reset :
+  assert property (@(posedge clk) (started && !vif.rst_n) |-> !vif.irq)
+  else fail("o_irq high in reset");
 
   outputs_known :
   assert property (@(posedge clk) vif.rst_n |->
@@ -139,6 +177,7 @@ module tb_top;
                    !$isunknown({vif.prdata, vif.pslverr}))
   else fail("apb read data or PSLVERR unknown");
 
+  // held in the reset latency as well, until the logic is in reset
   aw_stable :
   assert property (@(posedge clk) disable iff (!vif.rst_n)
                    (vif.awvalid && !vif.awready) |=> (vif.awvalid && $stable(vif.awaddr) && $stable(vif.awlen)))
