@@ -1,3 +1,15 @@
+module lrp_cover_win_owner (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic at_bound
+);
+
+  // window write as close to its bank's release as the channel credit allows
+  c_win_write_at_credit_bound :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) at_bound);
+
+endmodule
+
 module lrp_cover_hist_bank #(
     parameter int LEVEL_BITS = 6,
     parameter int HITS_BITS  = 3,
@@ -388,4 +400,10 @@ bind lrp_dma lrp_cover_dma_table u_cover_table (
     .load_done     (o_tbl_load_done),
     .hold          (i_tbl_hold),
     .factory_active(i_factory_active)
+);
+
+bind lrp_win_owner_mon lrp_cover_win_owner u_cover (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n === 1'b1 && armed),
+    .at_bound(rewrite && distance == longint'(CREDIT_BOUND))
 );
