@@ -74,6 +74,13 @@ package lrp_model_pkg;
     bit [31:0] buf_addr;
     longint last_rec_cycle;
     int rec_writes[64];
+    // records whose address was issued at the ports
+    int rec_issued;
+    // abort by a halt seen at the ports, with the cycle from which its context is known to be free (-1 while
+    // that is not known) and whether the DMA may still hold its histogram data
+    longint aborted_at = -1;
+    longint ctx_free_at = -1;
+    bit hist_open;
 
     function new(int num);
       this.num = num;
@@ -86,6 +93,7 @@ package lrp_model_pkg;
         acc_events[ch] = 0;
       end
       foreach (rec_writes[ch]) rec_writes[ch] = 0;
+      rec_issued = 0;
       accepted = 0;
       saturated = 0;
       ref_missing = 0;
@@ -110,6 +118,8 @@ package lrp_model_pkg;
     bit check_point_field;
     dv_point pt;
     bit is_table;
+    // address seen at the ports, so a halt no longer stops it
+    bit issued;
   endclass
 
   class lrp_model;
@@ -218,6 +228,21 @@ package lrp_model_pkg;
     // a test that knows the end cycle of a run sets it here, otherwise the end is seen by the interrupt
     longint fact_end_at = -1;
 
+    // AXI port view, attached by a test
+    // With it the model sees error responses and halts by itself, keeps every claimed point open to an error
+    // response and knows the writes in flight. Without it an error range pushed into err_lo fails the point at
+    // its claim.
+    virtual lrp_tb_if vif;
+    bit [31:0] aw_open[$];
+    bit writes_in_flight;
+    longint halt_at = -1;
+    bit [31:0] halt_addr;
+    dv_point aborted[$];
+    // outcome of the latest flush request: 1 refused, 0 accepted, -1 open until flush_resolve()
+    int flush_verdict = 0;
+    longint flush_cycle = -1;
+    bit flush_open;
+
     function void note(string name);
       if (stat.exists(name)) stat[name]++;
       else stat[name] = 1;
@@ -307,6 +332,13 @@ package lrp_model_pkg;
       table_bufs.delete();
       table_descs.delete();
       table_desc_bufs.delete();
+      aw_open.delete();
+      writes_in_flight = 0;
+      halt_at = -1;
+      aborted.delete();
+      flush_verdict = 0;
+      flush_cycle = -1;
+      flush_open = 0;
     endfunction
 
     // registers
@@ -359,7 +391,7 @@ package lrp_model_pkg;
     endfunction
 
     function bit dma_idle();
-      return (wb_q.size() == 0) && (claim_q.size() == 0) && (wb_b_pending == 0);
+      return (wb_q.size() == 0) && (claim_q.size() == 0) && (wb_b_pending == 0) && !writes_in_flight;
     endfunction
 
     function bit in_flight();
@@ -832,7 +864,7 @@ package lrp_model_pkg;
           wb_q.push_back(wb);
           tail = (tail + 1) % size;
           drop(p);
-        end else if (mem_error_in(a, need)) begin
+        end else if (vif == null && mem_error_in(a, need)) begin
           // the failing descriptor is neither written back nor consumed
           p.state = PT_ERRORED;
           p.buf_addr = a;
@@ -848,6 +880,8 @@ package lrp_model_pkg;
           p.buf_addr = a;
           wb_q.push_back(wb);
           claim_q.push_back(p);
+          // any burst of a claimed point may be answered with an error
+          if (vif != null) err_points.push_back(p);
           tail = (tail + 1) % size;
         end
       end
@@ -873,8 +907,179 @@ package lrp_model_pkg;
       wb_free_at.push_back(b_cycle + 3);
     endfunction
 
+    // AXI port view
+
+    function void attach_ports(virtual lrp_tb_if ports);
+      vif = ports;
+    endfunction
+
+    function int ring_index(bit [31:0] a);
+      return (a - regs[REG_DMA_BASE]) / 16;
+    endfunction
+
+    function bit in_ring(bit [31:0] a);
+      return a >= regs[REG_DMA_BASE] && a < regs[REG_DMA_BASE] + 16 * regs[REG_DMA_SIZE][15:0];
+    endfunction
+
+    function bit in_buffer(dv_point p, bit [31:0] a);
+      return a >= p.buf_addr && a < p.buf_addr + POINT_REC_BYTES + (p.cfg.dump ? DUMP_BYTES : 0);
+    endfunction
+
+    // a burst address taken at the ports
+    function void aw_issued(bit [31:0] a);
+      if (in_ring(a)) begin
+        foreach (wb_q[i])
+        if (wb_q[i].addr == a && !wb_q[i].issued) begin
+          wb_q[i].issued = 1;
+          break;
+        end
+        return;
+      end
+      foreach (claim_q[i])
+      if (a >= claim_q[i].buf_addr && a < claim_q[i].buf_addr + POINT_REC_BYTES) claim_q[i].rec_issued++;
+    endfunction
+
+    // The state of cycle now, before its handshakes take effect: a burst whose B response is taken in this
+    // cycle is still in flight, and an error response halts the ring from the next cycle.
+    function void watch_ports();
+      if (vif == null) return;
+      writes_in_flight = vif.awvalid || vif.wvalid || aw_open.size() > 0;
+      if (halt_at >= 0 && now >= halt_at) apply_halt();
+      if (vif.awvalid && vif.awready) begin
+        aw_issued(vif.awaddr);
+        aw_open.push_back(vif.awaddr);
+      end
+      if (vif.bvalid && vif.bready) begin
+        bit [31:0] a = (aw_open.size() > 0) ? aw_open.pop_front() : 32'h0;
+        if (vif.bresp[1] && !halted && halt_at < 0) begin
+          halt_at = now + 1;
+          halt_addr = a;
+        end
+      end
+      if (vif.rvalid && vif.rready && vif.rresp[1] && !halted)
+        unmodeled = {unmodeled, "a read error response with the port view attached; "};
+      drain();
+    endfunction
+
+    // The halt is applied after the other events of the error cycle, so an address shown in the next cycle was
+    // chosen before it and still goes out.
+    function void apply_halt();
+      bit pending = vif.awvalid;
+      bit [31:0] a = vif.awaddr;
+      int first = -1;
+      dv_wb keep[$];
+      halt_at = -1;
+      halted = 1;
+      int_must[IRQ_AXI_ERR] = 1;
+      err_addr = halt_addr;
+      err_addr_valid = 1;
+      note("halt_at_ports");
+      foreach (wb_q[i]) begin
+        dv_wb wb = wb_q[i];
+        if (wb.issued || (pending && wb.addr == a)) begin
+          keep.push_back(wb);
+          continue;
+        end
+        if (first < 0) first = ring_index(wb.addr);
+        if (wb.pt != null && wb.pt.state == PT_CLAIMED) begin
+          dv_point p = wb.pt;
+          p.state = PT_ERRORED;
+          p.aborted_at = now;
+          // A point whose records have all gone out is released at the halt, any other at its last record,
+          // which the model does not time.
+          if (p.rec_issued == 64 || (p.rec_issued == 63 && pending && a == p.buf_addr + 64 * 63)) begin
+            p.ctx_free_at = now + 3;
+            note("aborted_with_records_out");
+          end else p.ctx_free_at = -1;
+          p.hist_open = p.cfg.dump;
+          aborted.push_back(p);
+        end
+        if (wb.is_table) begin
+          // a load stopped by the halt never completes
+          foreach (table_bufs[k])
+          if (table_bufs[k] == wb.w[0]) begin
+            table_bufs.delete(k);
+            table_loading = 0;
+            break;
+          end
+          foreach (table_desc_bufs[k])
+          if (table_desc_bufs[k] == wb.w[0]) begin
+            table_descs.delete(k);
+            table_desc_bufs.delete(k);
+            break;
+          end
+        end
+      end
+      wb_q = keep;
+      if (first >= 0) tail = first;
+    endfunction
+
+    // An aborted point leaves the claimed points once no burst into its buffer is in flight. Its bursts reach the
+    // scoreboard when their data is in, before their B responses.
+    function void drain();
+      dv_point q[$];
+      foreach (claim_q[i]) begin
+        dv_point p = claim_q[i];
+        bit busy = 0;
+        if (p.state != PT_ERRORED) begin
+          q.push_back(p);
+          continue;
+        end
+        foreach (aw_open[k]) if (in_buffer(p, aw_open[k])) busy = 1;
+        if (vif.awvalid && in_buffer(p, vif.awaddr)) busy = 1;
+        if (busy || now <= p.aborted_at) q.push_back(p);
+        else note("aborted_drained");
+      end
+      claim_q = q;
+      q.delete();
+      foreach (err_points[i])
+      if (err_points[i].state == PT_CLAIMED || (err_points[i].state == PT_ERRORED && claim_q_has(err_points[i])))
+        q.push_back(err_points[i]);
+      err_points = q;
+    endfunction
+
+    function bit claim_q_has(dv_point p);
+      foreach (claim_q[i]) if (claim_q[i] == p) return 1;
+      return 0;
+    endfunction
+
+    // the test saw STATUS with no context in use while ingress was idle, so every aborted point is released
+    function void contexts_free();
+      foreach (aborted[i])
+      if (aborted[i].ctx_free_at < 0 || aborted[i].ctx_free_at > now) aborted[i].ctx_free_at = now;
+    endfunction
+
+    // 1 refused, 0 accepted, -1 when only an aborted point's context or histogram data, which the model does
+    // not time, can decide it
+    function int flush_outcome();
+      if (armed || cur != null || wb_q.size() > 0 || wb_b_pending > 0 || writes_in_flight) return 1;
+      foreach (claim_q[i]) if (claim_q[i].state == PT_CLAIMED) return 1;
+      foreach (aborted[i])
+      if (aborted[i].ctx_free_at < 0 || now < aborted[i].ctx_free_at || aborted[i].hist_open) return -1;
+      return 0;
+    endfunction
+
+    function void flush_accept();
+      tail = regs[REG_DESC_HEAD][15:0];
+      flush_refused = 0;
+      // nothing of an aborted point is left once a flush is accepted
+      aborted.delete();
+    endfunction
+
+    // an open outcome is settled by the test from DMA_BUSY in the request cycle
+    function void flush_resolve(bit refused);
+      if (!flush_open) begin
+        unmodeled = {unmodeled, "a flush resolved that was not open; "};
+        return;
+      end
+      flush_open = 0;
+      if (refused) flush_refused = 1;
+      else flush_accept();
+    endfunction
+
     // a flush is decided with the state of the cycle after its access cycle
     function void apply_flush();
+      watch_ports();
       while (wb_free_at.size() > 0 && wb_free_at[0] <= now) begin
         void'(wb_free_at.pop_front());
         if (wb_b_pending > 0) wb_b_pending--;
@@ -885,10 +1090,19 @@ package lrp_model_pkg;
     endfunction
 
     function void ring_flush();
-      if (!armed && cur == null && dma_idle()) begin
-        tail = regs[REG_DESC_HEAD][15:0];
-        flush_refused = 0;
-      end else flush_refused = 1;
+      if (vif == null) begin
+        if (!armed && cur == null && dma_idle()) begin
+          tail = regs[REG_DESC_HEAD][15:0];
+          flush_refused = 0;
+        end else flush_refused = 1;
+        return;
+      end
+      if (flush_open) unmodeled = {unmodeled, "a flush outcome left open; "};
+      flush_verdict = flush_outcome();
+      flush_cycle = now;
+      flush_open = (flush_verdict < 0);
+      if (flush_verdict == 1) flush_refused = 1;
+      else if (flush_verdict == 0) flush_accept();
     endfunction
 
     function void err_clear();

@@ -3,6 +3,7 @@
     bit first_read_done;
     bit [31:0] first_read_data;
     bit first_read_err;
+    longint first_read_cycle;
     string edge_cases[] = '{"echo_at_bin_0", "echo_at_bin_1023", "echo_at_gate_lo_me", "echo_at_gate_hi_me",
                             "echo_at_gate_lo_fp", "echo_at_gate_hi_fp"};
     string temp_cases[] = '{"temp_below_table", "temp_above_table", "temp_last_breakpoint",
@@ -415,16 +416,20 @@
       wait_markers(1 + 32 + 9);
       cycles($urandom_range(50, 0));
 
-      // reset with traffic on every port; an access and an event are ready for the first cycle after it
+      // reset with traffic on every port, which runs on until the logic is in reset
+      reset_begin(7);
+
+      // an access and an event wait for cycle 0
       stream.clear();
       one.push_back(ev_word(0, 8'h00, 7'd3, 15'd4000));
       new_shot(one, 0, 0);
       apb_first_read();
-      reset(7);
+      reset_end();
       cycles(4);
-      check(first_read_done && first_read_data == LRP_ID && !first_read_err,
-            $sformatf("access in the first cycle after reset: done %0d data %08h PSLVERR %0d",
-                      first_read_done, first_read_data, first_read_err));
+      check(first_read_done && first_read_data == LRP_ID && !first_read_err &&
+            first_read_cycle == out_of_reset_cycle + 1,
+            $sformatf("access set up in cycle 0 after reset: done %0d, access in cycle %0d, data %08h PSLVERR %0d",
+                      first_read_done, first_read_cycle - out_of_reset_cycle, first_read_data, first_read_err));
       wait_init();
       wait_stream_idle();
       cycles(20);
@@ -463,6 +468,7 @@
           while (!apb.results.exists(r.id)) @(posedge vif.clk);
           first_read_data = apb.results[r.id].rdata;
           first_read_err = apb.results[r.id].err;
+          first_read_cycle = apb.results[r.id].cycle;
           first_read_done = 1;
           apb.results.delete(r.id);
         end
@@ -1619,8 +1625,10 @@
     `include "lrp_test_health.svh"
     `include "lrp_test_table_hazards.svh"
     `include "lrp_test_same_cycle.svh"
+    `include "lrp_test_reset_ports.svh"
     `include "lrp_test_unreached.svh"
     `include "lrp_test_win_store.svh"
+    `include "lrp_test_flush_halt.svh"
 
     // dispatch
 
@@ -1676,9 +1684,13 @@
         "flush_outcome": t_flush_outcome();
         "cal_err_start": t_cal_err_start();
         "factory_read_gap": t_factory_read_gap();
+        "reset_ports": t_reset_ports();
+        "reset_bready": t_reset_bready();
+        "reset_pulse_power_up": t_reset_pulse_power_up();
         "stuck_all_channels": t_stuck_all_channels();
         "factory_withdraw": t_factory_withdraw();
         "win_store_stress": t_win_store_stress();
+        "flush_after_halt": t_flush_after_halt();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
