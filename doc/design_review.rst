@@ -206,6 +206,66 @@ design.
      - ``dma_unit``; ``table_during_factory``
 
 The reviewer also recomputed the record latency with the merge's extra cycle per echo (about 16.1 us against
-25 us) and noted that a claim behind several table loads waits for each of them. One point is still open: the DMA
-notes ask for an idle dump path before a ring flush, and the specification's list of flush conditions does not name
-it.
+25 us) and noted that a claim behind several table loads waits for each of them. The DMA notes also asked for an idle
+dump path before a ring flush, which the specification's list of flush conditions did not name (settled under V4).
+
+Review of release 1.0
+---------------------
+
+A review of release 1.0 against the requirements and the specification found the cases below. The fixes are in the
+design, the specification and the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - V1
+     - high
+     - ``i_rst_n`` was one net from the port to about 168,000 register resets, and eight handshake outputs were
+       ANDed with the port. The path from ``i_rst_n`` through the reset buffers to ``o_rready`` failed by 94.7 ps
+       in the whole-design layout, and a port-to-port path through a reset is not acceptable at a block boundary.
+     - The reset is registered at the port by a synchronizer wrapper and again by one register per unit
+       (``lrp_reset``), so the logic sees it two cycles late. Each group of handshake outputs is gated by a register
+       of the same input, low exactly while its unit is in reset. The specification states the latency, cycle 0
+       and the ports in reset.
+     - ``reset_ports``; ``reset_midtraffic``; ``reset_x``; ``make gls-reset``; ``make synth``
+   * - V2
+     - medium
+     - A bank of a lane's window store is written again once the merge returns the channel credit, and only an
+       assertion on a write and a read of one bank in the same cycle guarded it. A write into a bank whose item was
+       still held by the merge and read later would not have been seen.
+     - A checker bound into every lane asserts that a window write goes only into a bank of which the merge holds
+       no item, in every top-level test, and measures the closest write after a bank's release (54 cycles, the
+       bound of the credit path).
+     - ``win_store_stress``; every top-level test
+   * - V3
+     - low
+     - No test reached every receive channel in the stuck map at once, nor the withdrawal of a factory request by
+       a write of FACTORY = 0.
+     - Tests of both.
+     - ``stuck_all_channels``; ``factory_withdraw``
+   * - V4
+     - medium
+     - The DMA refused a ring flush while its dump path held data, which the specification's flush conditions did
+       not name. After an AXI error halts the ring, a DUMP point aborted by the halt releases its context while its
+       histogram data is still discarded, so firmware saw a refusal the specification did not explain.
+     - The specification names the condition, and DMA_BUSY stays high until the data is discarded.
+     - ``dma_unit``; ``flush_after_halt``
+   * - V5
+     - high
+     - Found while settling V4. After a halt, a point aborted by it releases its context while its record and dump
+       bursts may still be on the bus. A flush accepted then handed the buffer back to firmware, and the block
+       wrote into it afterwards.
+     - A flush also waits until no AW or W beat is pending and every write burst has its B response, and DMA_BUSY
+       stays high until then.
+     - ``dma_unit``; ``flush_after_halt``
+   * - V6
+     - low
+     - The README named a tag that a landed repository does not hold.
+     - The release is stated by its version, with a change history in the README.
+     - none (documents)

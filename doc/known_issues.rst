@@ -35,6 +35,12 @@ Failing tests and missed targets
        an add of ``lrp_interp`` (``r19_r`` to ``s1x2_20_r``). That unit meets the clock alone and after routing
        alone (``make pnr``, +266.5 ps). The whole-design figure swung between -35.7 ps and -169.7 ps over the
        runs of the last changes, so this miss stands after more than two attempts.
+       With the reset registered at the port and once per unit, the same target gives 589,907 cells and 167,818
+       registers, 12 ps to spare by the estimate, and a worst slack of -121.0 ps (total -1,167.0 ps over 38 of the
+       200 worst endpoints), worst on the same add of ``lrp_interp``. The design before that change gives exactly
+       its earlier figures (583,988 cells, -92.5 ps) in the same run conditions, so the 5,919 extra cells and the
+       worse slack come from the tool's different choices in the kept lanes, whose resets are no longer the
+       design's reset input; ``lrp_peak`` swings by up to 3,100 cells per lane in either direction.
 
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
@@ -42,17 +48,11 @@ Failing tests and missed targets
        and detailed placement finished, and the run was stopped by the kernel's out-of-memory killer in the
        repair after the clock tree, with the router at 8.6 GB, because the shared machine ran out of memory.
        Its best figure is the worst setup slack of -94.7 ps at the slow corner after that repair (16 endpoints,
-       -752 ps in total, before routing), at the output ``o_rready``. The run was not repeated, because the
+       -752 ps in total, before routing), at the output ``o_rready``, on a path from ``i_rst_n`` through the reset
+       buffers and the output gate. That path no longer exists, because the reset is now registered at the port
+       and once per unit and the handshake outputs are gated by registers. The run was not repeated, because the
        remaining steps would have taken over an hour. The layout is built unit by unit instead (see below and
        ``README.md``).
-   * - Reset to output ports in ``lrp_top``
-     - ``o_tdc_ready``, ``o_mrk_ready``, ``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_arvalid``, ``o_rready`` and
-       ``o_pready`` are gated by ``i_rst_n`` without a register, and ``i_rst_n`` also drives the synchronous reset
-       of every register. In the whole-design layout the path from ``i_rst_n`` through the reset buffer tree and
-       an ``AND3`` to ``o_rready`` is the worst: 2,422 ps against 1,501 ps required after placement (ideal clock,
-       -921 ps), and -94.7 ps after the repair that follows the clock tree. A port-to-port path has 1.126 ns
-       between the budgets of the two ports. Gating these outputs with a registered copy of the reset would
-       remove the path. No unit layout contains this logic.
 
 Sign-off steps not run
 ----------------------
@@ -96,15 +96,25 @@ Design
 * The design is large (558,975 cells after synthesis). The window stores of the eight lanes hold 41,216 bits in
   flops, because each field array stays within the 4,096 bits that may be built from flops.
 * A bank of a lane's window store is written again only after the merge has given back the channel credit of
-  the channel before, and nothing else guards an entry whose item still waits in the merge. An assertion in
-  ``lrp_peak_post`` flags a write and a read of the same bank in one cycle, but not a write into the bank of an
-  item that is read later.
+  the channel before. A testbench checker bound into every lane (``dv/tb/lrp_win_owner_mon.sv``) asserts in every
+  top-level test that no window write goes into a bank of which the merge still holds an item, and
+  ``win_store_stress`` brings writes to 54 cycles after a bank's release, the bound of the credit path. Only lane
+  7 can reach that bound, because the merge forwards the lanes of a slot in order, so lanes 0 to 3 stay about 157
+  cycles or more from it. Items without an echo hold no window and are not tracked, and a credit returned up to
+  53 cycles early would not be flagged (a planted early return of one to three items showed only as a smaller
+  closest-write figure). The checker is left out of the gate-level build.
 * A table load that starts while coefficient snapshots are queued holds its image reads until they have ended,
   up to about 640 cycles for four snapshots, and a claim waiting behind the load waits as long (seen in
   ``table_snapshot_race``). A TABLE descriptor taken while a factory run is requested or busy is refused with
   CAL_BUSY, so firmware must post it again after the run (``table_during_factory``).
 * ``lrp_dma``: a ring flush requested during a look-ahead descriptor read is refused, so firmware has to retry.
   A table load that has finished but not been written back when the ring halts is loaded again after ERR_CLEAR.
+* After a halt, a ring flush waits until the DMA has discarded the histogram data of an aborted DUMP point and
+  every write already on the bus has its B response (``dma_unit``, ``flush_after_halt``). ERR_CLEAR still waits
+  only for write-backs and reads, so the halt can end while bursts of aborted points are on the bus, and the
+  failed descriptor is fetched again beside them; same-ID ordering makes this harmless, but the specification
+  does not state it. A context in DROP or ABORT refuses a flush without raising DMA_BUSY (it shows in STATUS as a
+  context in use). After a halt the lock of DMA_BASE and DMA_SIZE lasts until the writes in flight have ended.
 * ``lrp_dma`` dump: the dump credit relies on the fixed four-cycle latency of the sweep outputs (an assertion
   checks it). The sweep of a dropped or aborted DUMP point is still paced by the gather rate, about half speed.
   Each dump burst loses one idle write-data cycle, about 6% of dump throughput.
@@ -117,10 +127,11 @@ Design
 Layout
 ~~~~~~
 
-* The reset is a false path before placement (``pnr/lrp.sdc``), because it is one unbuffered net to every
-  register until placement buffers it, and it is timed again from post-placement repair on. Placement therefore
-  builds the reset tree for fan-out and slew alone, and the repair after the clock tree has to win its delay
-  back. In the whole design that left the reset-to-output paths failing (see above).
+* In a unit laid out alone the reset port is a false path before placement (``pnr/lrp.sdc``), because it is one
+  unbuffered net to every register of the unit until placement buffers it, and it is timed again from
+  post-placement repair on. Placement therefore builds the unit's reset tree for fan-out and slew alone. In the
+  whole design each unit's reset comes from its register in ``lrp_reset``, whose net is not excepted; the
+  whole-design layout that would time it has not been run.
 * Each unit is floorplanned alone as a square core at 40% utilization, with its macros placed by the flow's
   macro placer and its pins on every routing track (``lrp_ingress`` has 2,103 pins, more than every second
   track of its core holds). There is no chip floorplan that places the units together.
@@ -206,19 +217,25 @@ Verification
 * The tests added for the stuck check, the table hazards and the same-cycle rules (``health``,
   ``table_snapshot_race``, ``table_during_factory``, ``flush_outcome``, ``cal_err_start``) passed at seeds 1 to 3,
   and ``temp_status_reset``, ``factory_read_gap`` and ``factory_atomic`` at seeds 1 and 2, each on the merged
-  design of that time. The model's withdrawal of a factory request by a write of FACTORY = 0 is not exercised by
-  any test.
+  design of that time. ``factory_withdraw`` withdraws a request while disarmed, within a point and in the cycles
+  around a point start, but not while the request waits behind a table load.
 * ``flush_outcome`` checks that a context stays in use for two cycles after the B response of its write-back only
   through the ring flush of a claimed point. The point-start pool, STATUS contexts-in-use and the DMA_BASE and
   DMA_SIZE lock see the same release but are not checked in those cycles.
-* The DMA's unit notes ask for an idle dump path before a ring flush is accepted, and the specification's list of
-  flush conditions does not name it. Whether the dump path can still be busy when no context is in use was not
-  settled, so a test of the specification alone may not reach the difference.
+* ``flush_after_halt`` cannot predict the outcome of a flush that held histogram data alone decides, because the
+  model does not time the discard. It then takes the outcome from DMA_BUSY by the specification's rule, so a
+  design that left the data out of both DMA_BUSY and the flush decision would not be caught there (``dma_unit``
+  checks it). The model counts a B response taken in the cycle of the flush request as still in flight, which the
+  specification does not settle, and reports R error responses as not modelled.
 * The outcomes of two ring flush requests cannot meet in one cycle, because APB accesses are at least two cycles
   apart. The priority of an accepted flush over a refusal in ``lrp_regs`` is therefore never exercised, and an
   assertion flags the case.
-* Every receive channel in the stuck map at once (cover point ``c_stuck_map_full``) is not reached by any test
-  and is listed in ``dv/coverage/known.txt``.
+* The top-level model runs the stuck check of a point at its close with STUCK_MIN and STUCK_POINTS as they stand
+  then, while the design checks as each channel's sweep ends. A write to HEALTH_STUCK between a close and the end
+  of that point's sweep would make the model disagree with a correct design, so ``health`` and
+  ``stuck_all_channels`` write it away from that window.
+* ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
+  CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
 * The mutation table (``make mutants``) has 30 standing rows: 25 are killed, 3 are proved equivalent with eqy
   and 2 are waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
   requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the
@@ -249,8 +266,14 @@ Gate-level checks
   the only planted fault it was tried on.
 * The gate-level simulations run the cell models without their timing, so they check function from unknown
   register values and say nothing about setup or hold. The macro models start with random contents, not x.
-* ``reset_x`` holds the reset for 20 cycles with every input idle and known, and checks the control outputs for
-  3,000 cycles after it, which covers the end of the initial clear at cycle 2,048. Shorter resets and unknown
-  inputs in or after reset are not tried.
+* ``reset_x`` runs a reset of 20 cycles and one of a single cycle, each from unknown register values with every
+  input idle and known, and checks the control outputs for 3,000 cycles after it, which covers the end of the
+  initial clear. Unknown inputs in or after reset are not tried. In the single-cycle case the design's own
+  assertions are off until the block leaves reset, so that case checks the ports only.
+* A ``disable iff`` reads a unit's reset after the clock edge, and the unit's reset now comes from a register. At
+  the edge that ends a reset of one cycle the design's assertions are therefore enabled while they check the
+  values of the cycle before it. After a reset from power-up those values are unknown, so the top-level
+  testbench enables the design's assertions only once the block has left its first reset. A one-cycle reset in
+  mid-run checks the state the block had before it, which holds in every test run (``reset_ports``).
 * Testbench files named ``*_mon.sv``, which bind monitors into RTL modules, and testbench code under
   ``ifndef LRP_GATE_LEVEL`` are left out of the gate-level build, so their checks do not run on the netlist.

@@ -5,7 +5,7 @@ channels and two internal reference channels on four event lanes, histograms the
 echoes per channel, calibrates them over temperature and writes 64-byte records to memory over AXI4. It runs on
 one 533 MHz clock on ASAP7 with the platform's SRAM macros. The specification is `doc/interface.rst`.
 
-This is release 1.0 (tag `v1.0`). Every feature of the requirements is built and tested at the top level. The
+This is release 1.0 with the changes listed under Change history. Every feature of the requirements is built and tested at the top level. The
 known-issues list gives the targets it misses, among them the whole-design netlist timing and a whole-design
 layout, and the sign-off steps that were not run.
 
@@ -83,14 +83,14 @@ requirements' figures. Every test of `dv/tests.txt` also passes at seeds 2 to 10
 | calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 13.9 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.2% of lines, 97.4% of branches, 32 of 33 cover points (every receive channel stuck at once is not reached, listed) | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 583,988 cells, 167,709 registers; met by the layout estimate (+20 ps), netlist slack -92.5 ps | no negative slack | `make synth` |
+| whole design at the slow corner, 1.876 ns | 589,907 cells, 167,818 registers; met by the layout estimate (+12 ps), netlist slack -121.0 ps | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (26 minutes on two threads) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,093 cycles in 26 minutes on one thread | passes | `make gls` |
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after reset, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | planted faults | 25 killed, 3 equivalent, 2 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of twelve units, 1.876 ns at the slow (WC) and fast (BC) corners | 12 of 12 routed, every net routed, no router violation; worst setup slack +146.2 ps (`lrp_cal`, WC), worst hold slack +11.4 ps (`lrp_pileup`, BC) | no negative slack, no violation | `make pnr` |
-| routed netlists against their RTL | 12 of 12 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
+| layout of thirteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 13 of 13 routed, every net routed, no router violation; worst setup slack +146.2 ps (`lrp_cal`, WC), worst hold slack +11.4 ps (`lrp_pileup`, BC) | no negative slack, no violation | `make pnr` |
+| routed netlists against their RTL | 13 of 13 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
 The known-issues list says what these figures do not cover.
@@ -99,8 +99,8 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros. The rows of `lrp_cal`, `lrp_dma`, `lrp_regs` and `lrp_health` were run again after their
-last changes; the other eight units have not changed since their run.
+area includes the macros. The rows of `lrp_dma` and `lrp_reset` were run after the reset and ring flush changes.
+The other units have the same netlists as in their last run, because their logic did not change.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -109,13 +109,21 @@ last changes; the other eight units have not changed since their run.
 | `lrp_peak` | 35,067 | 0 | 4,975.0 | 43.3 | 408.2 | 53.6 | 814.7 | 22.1 | 0 | 36,604 of 36,604 | proved, x as don't-care |
 | `lrp_hist_bank` | 13,245 | 8 | 28,853.9 | 40.6 | 396.7 | 46.2 | 994.8 | 18.0 | 0 | 13,692 of 13,692 | proved, x as don't-care |
 | `lrp_cal` | 66,697 | 10 | 19,475.4 | 41.5 | 146.2 | 33.0 | 917.2 | 15.7 | 0 | 69,362 of 69,362 | proved, x as don't-care |
-| `lrp_dma` | 29,004 | 8 | 6,968.0 | 43.8 | 425.2 | 55.8 | 988.9 | 24.6 | 0 | 30,052 of 30,052 | proved, unique case as don't-care |
+| `lrp_dma` | 29,864 | 8 | 7,019.5 | 44.1 | 377.7 | 63.4 | 973.1 | 25.4 | 0 | 30,912 of 30,912 | proved, unique case as don't-care |
 | `lrp_ingress` | 7,908 | 0 | 1,075.7 | 48.1 | 689.3 | 29.3 | 1,122.4 | 19.6 | 0 | 8,291 of 8,291 | proved |
 | `lrp_regs` | 10,470 | 0 | 1,323.0 | 47.1 | 664.7 | 40.4 | 955.5 | 20.8 | 0 | 10,905 of 10,905 | proved, x as don't-care |
 | `lrp_merge` | 21,425 | 0 | 2,747.0 | 50.0 | 911.2 | 29.6 | 1,295.5 | 17.4 | 0 | 24,441 of 24,441 | proved, x as don't-care |
 | `lrp_interp` | 38,232 | 0 | 7,142.9 | 42.8 | 266.5 | 35.0 | 1,082.7 | 12.0 | 0 | 42,327 of 42,327 | proved |
 | `lrp_ref` | 9,928 | 0 | 1,697.9 | 43.2 | 680.8 | 41.4 | 1,184.1 | 15.2 | 0 | 10,826 of 10,826 | proved |
 | `lrp_health` | 13,261 | 0 | 1,762.5 | 43.3 | 851.3 | 37.2 | 987.2 | 20.8 | 0 | 13,833 of 13,833 | proved |
+| `lrp_reset` | 113 | 0 | 15.5 | 52.0 | 1,326.7 | 43.1 | 1,416.7 | 36.2 | 0 | 115 of 115 | proved |
+
+## Change history
+
+| release | changes |
+|---|---|
+| 1.0 | every feature of the requirements built and tested at the top level, with the figures above |
+| after 1.0 | the reset is registered at the port and once per unit, so the logic sees it two cycles late, and the handshake outputs are gated by registers instead of by `i_rst_n` |
 
 ## Known issues
 
