@@ -7,6 +7,10 @@ derived from the seed, so a draw can be repeated. The fault of a row is the
 first operator of OPERATORS, starting at the row's id and wrapping around,
 that applies to its line. An existing table is never rewritten: a draw only
 adds rows, up to the wanted number of each class.
+
+With --changed-since REV only the lines that `git diff -U0 REV -- rtl/` shows
+as added or changed in the working tree are drawn, and the seed line of the
+table names the commit of REV, so the draw can be repeated.
 """
 
 import argparse
@@ -36,6 +40,7 @@ HEADER = """\
 
 # unit test of each source file, first match wins
 TESTS = [
+    (r"lrp_zoom", "zoom_unit"),
     (r"lrp_hist", "hist_unit"),
     (r"lrp_cal", "cal_cal"),
     (r"lrp_interp", "cal_interp"),
@@ -512,6 +517,26 @@ def shuf(items, count, source):
 REMOVED_TITLE = "# removed rows: id, reason, file:line"
 
 
+def changed_lines(rev):
+    """Commit of rev, and the (file, line) pairs of rtl/ added or changed since."""
+    commit = subprocess.run(["git", "rev-parse", "--short", f"{rev}^{{commit}}"], cwd=ROOT,
+                            capture_output=True, text=True, check=True).stdout.strip()
+    diff = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", commit, "--",
+                           "rtl/"], cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    lines = set()
+    path = None
+    for raw in diff.splitlines():
+        if raw.startswith("+++ "):
+            path = raw[6:] if raw.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", raw)
+        if hunk and path:
+            first = int(hunk.group(1))
+            count = 1 if hunk.group(2) is None else int(hunk.group(2))
+            lines.update((path, n) for n in range(first, first + count))
+    return commit, lines
+
+
 def read_table(path):
     """Rows, seeds drawn, removed rows as (id, file, line), and the text."""
     rows, seeds, removed = [], [], []
@@ -540,11 +565,18 @@ def main():
     parser.add_argument("--seed", type=int, required=True, help="seed of this draw, used once")
     parser.add_argument("--per-class", type=int, default=15, help="rows wanted of each class")
     parser.add_argument("--list", action="store_true", help="print the candidates and stop")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only lines of rtl/ added or changed since REV")
     args = parser.parse_args()
 
     files = sorted(p.relative_to(ROOT).as_posix() for p in (ROOT / "rtl").glob("lrp_*.sv")
                    if p.name not in EXCLUDED)
     pool = [c for f in files for c in candidates(f)]
+    since = ""
+    if args.changed_since:
+        commit, changed = changed_lines(args.changed_since)
+        pool = [c for c in pool if (c["file"], c["line"]) in changed]
+        since = f", lines changed since {commit}"
     if args.list:
         for c in pool:
             print(f"{c['file']}:{c['line']}\t{c['class']}\t{','.join(c['ops'])}\t{c['old']}")
@@ -588,7 +620,7 @@ def main():
         return
     text = existing if existing is not None else HEADER + "\t".join(COLUMNS) + "\n"
     first, last = new_rows[0]["id"], new_rows[-1]["id"]
-    marker = f"# draw seed {args.seed}: rows {first} to {last}\n"
+    marker = f"# draw seed {args.seed}: rows {first} to {last}{since}\n"
     if existing is None:
         text = HEADER + marker + "\t".join(COLUMNS) + "\n"
     else:
