@@ -197,9 +197,12 @@ module lrp_reset_x_case #(
     for (int cycle = 1; cycle < out_of_reset + check_cycles; cycle++) begin
       @(negedge clk);
 
-      // in reset the outputs of the port table are low and PSLVERR, which the table leaves open, is known
+      // In reset the outputs of the port table are low. PSLVERR, which the table
+      // leaves open, is a register output, so it is known only after the first
+      // reset edge, at the end of the first cycle in reset.
       if (cycle >= RESET_LATENCY && cycle < out_of_reset) begin
         for (int i = 0; i < CONTROLS; i++) begin
+          if (i == PSLVERR_INDEX && cycle == RESET_LATENCY) continue;
           checks++;
           if (i == PSLVERR_INDEX ? $isunknown(control_value(i)) : control_value(i) !== '0)
             report($sformatf("%s is %b in reset, cycle %0d", CONTROL_NAMES[i], control_value(i), cycle));
