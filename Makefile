@@ -191,7 +191,7 @@ synth: $(SYN_FILES) $(SYN_SDC)
 # receive bank with its macros, calibration, DMA, ingress and registers, and
 # the smaller units between them.
 PNR_UNITS ?= lrp_pileup lrp_bg lrp_peak lrp_hist_bank lrp_cal lrp_dma lrp_ingress lrp_regs \
-  lrp_merge lrp_interp lrp_ref lrp_health lrp_reset
+  lrp_merge lrp_interp lrp_ref lrp_health lrp_reset lrp_zoom
 include tools/pnr.mk
 
 # mutation run
