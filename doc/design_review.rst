@@ -269,3 +269,126 @@ design, the specification and the tests.
      - The README named a tag that a landed repository does not hold.
      - The release is stated by its version, with a change history in the README.
      - none (documents)
+
+Review of the long-range zoom plan
+----------------------------------
+
+The plan of zoom points was reviewed from the requirements and the plan alone. Rows Z1 to Z5 are the reviewer's,
+fixed in the plan before design. Rows Z6 to Z17 were found while the specification was written from the plan, and
+are fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - Z1
+     - high
+     - Sliding windows were placed around candidates merged at capture. A pedestrian at coarse bin 15 (count 30)
+       and a wall at 19 (count 90) left one window at [16, 23], so the pedestrian's fine events were counted out
+       and three windows stayed unused.
+     - Fixed pages of 256 ns on a grid. The picker keeps the eight best coarse maxima without merging, and in rank
+       order each adds its page and, at a page edge, the neighbouring page.
+     - ``zoom_close_surfaces``; ``zoom_unit``
+   * - Z2
+     - high
+     - Bit 31 was read with the point's shadowed setting while the TDC die switched its long-range mode on another
+       shot, so a return at 3.0 us read as a ghost at 143 m, or flag1 read as timestamp bit 15.
+     - ZOOM_CFG.ENABLE can change only while ingress is disarmed and no point is in flight (PSLVERR otherwise).
+     - ``zoom_enable_rule``; ``reg_access``; ``regs_unit``
+   * - Z3
+     - medium
+     - In FIRST_PHOTON mode the cover-glass fold landed in coarse bin 0, always a top-ranked maximum, and took a
+       window from a surface at 550 m.
+     - Coarse bins hold only events in the gate; the coarse fold bin enters the running sum and is never a
+       candidate.
+     - ``zoom_first_photon``
+   * - Z4
+     - medium
+     - Forward placement of sliding windows could not fit candidates near 600 m: window starts past 56 wrapped the
+       11-bit end, and clamping overlapped windows.
+     - Pages on a fixed grid of 16, selected by a mask, cannot overlap or wrap.
+     - ``zoom_range_ends``
+   * - Z5
+     - medium
+     - Bin 0 of every window was blanked in FIRST_PHOTON mode, even in a window continuing the one before, so an
+       echo there lost its largest bin.
+     - Only the first bin of a run is a fold bin and blanked.
+     - ``zoom_first_photon``; ``lanes_peak``
+   * - Z6
+     - medium
+     - The end of the pick, and so the fine-shot count, depended on the drain of the bank FIFOs, which no port
+       shows, so a model could not predict N_f.
+     - The guard marker is the first marker accepted PICK_CYCLES = 1,024 cycles or more after the coarse marker,
+       and the pick must end before then (asserted).
+     - ``ingress_unit``; ``zoom_short``; every zoom test
+   * - Z7
+     - medium
+     - A point shorter than its pick closed during the pick, and the next point's coarse fence waited behind it
+       while its fine events met masks not yet written.
+     - No point starts while a pick runs; ready is held low and the cycles count as overrun.
+     - ``ingress_unit``; ``zoom_short``
+   * - Z8
+     - medium
+     - A channel facing open sky selects no page, so its fine histogram is empty and the stuck check flagged it in
+       every zoom point, as it did every channel of a ZOOM_SHORT point.
+     - The stuck condition of a zoom point is taken from its coarse histogram during the pick.
+     - ``health_unit``; ``zoom_unit``
+   * - Z9
+     - low
+     - The rate monitor counted only accumulated events, so RATE_LO tripped on sky channels in zoom points.
+     - Guard and out events count towards the rates.
+     - ``ingress_unit``; ``health_unit``
+   * - Z10
+     - medium
+     - The FIRST_PHOTON rank h/(N_c - S) was undefined for N_c - S <= 0, and a cross product with a negative
+       divisor reversed the order.
+     - A bin with D <= 0 is not a candidate, and h is capped at D.
+     - ``zoom_unit``; ``model_selftest``
+   * - Z11
+     - medium
+     - An early FIRST_PHOTON event inside a run (GATE_LO = 300, pages 1 to 3, an event at bin 280) folded into the
+       next non-continuing segment, after the bins it precedes, so the pile-up correction under-counted echoes
+       just above GATE_LO.
+     - It folds into the fold bin of the run that holds the lowest selected page at or above its page.
+     - ``ingress_unit``; ``zoom_first_photon``
+   * - Z12
+     - medium
+     - With 11-bit gates, a point without zoom in FIRST_PHOTON mode and GATE_LO above 1,024 had no fold bin, and
+       a 10-bit bin address wrapped.
+     - In a point without zoom a gate value above 1,023 acts as 1,023.
+     - ``regs_unit``; ``lanes_peak``; ``reg_access``
+   * - Z13
+     - low
+     - A later SHOTS write could leave COARSE_SHOTS above SHOTS / 2, because both are shadowed.
+     - Each write is checked against the other register as it reads back.
+     - ``regs_unit``; ``zoom_enable_rule``
+   * - Z14
+     - low
+     - MIN_COUNT = 0 made an empty coarse bin 63 a candidate.
+     - A candidate also needs a count of at least 1.
+     - ``zoom_unit``
+   * - Z15
+     - medium
+     - Widening the time clamp and the saturation of dt for every point would change records of points without zoom
+       when S0 is tiny.
+     - The old limits stay for points without zoom; zoom points use 2^21.
+     - ``cal_interp``; ``cal_cal``
+   * - Z16
+     - low
+     - A ZOOM_SHORT point in FIRST_PHOTON mode with Coates has N = 0, so every bin would be a floor bin and every
+       record would carry FLOOR_HIT.
+     - A ZOOM_SHORT point's masks count as empty, and bins of unused segments are never floor bins.
+     - ``zoom_short``; ``lanes_peak``
+   * - Z17
+     - low
+     - A saturated coarse bin was not flagged, although its count limited the pick.
+     - A coarse bin or coarse fold bin at 1,023 sets SATURATED of its channel.
+     - ``zoom_unit``; ``lanes_peak``
+
+The record latency of the plan was corrected for the 4.1 us window of the last long-range shot: about 21 us against
+25 us. This eased no requirement.

@@ -3,11 +3,13 @@
 Lahnstein-LRP is the digital half of an automotive lidar receiver. It takes TDC timestamps from 64 receive
 channels and two internal reference channels on four event lanes, histograms them per point, finds up to four
 echoes per channel, calibrates them over temperature and writes 64-byte records to memory over AXI4. It runs on
-one 533 MHz clock on ASAP7 with the platform's SRAM macros. The specification is `doc/interface.rst`.
+one 533 MHz clock on ASAP7 with the platform's SRAM macros. Long-range points reach 600 m by coarse-then-fine
+zoom histogramming in the same 1,024 bins per channel. The specification is `doc/interface.rst`.
 
-This is release 1.0 with the changes listed under Change history. Every feature of the requirements is built and tested at the top level. The
-known-issues list gives the targets it misses, among them the whole-design netlist timing and a whole-design
-layout, and the sign-off steps that were not run.
+This is release 1.1 (see Change history). Every feature of the requirements up to long-range zoom points is built
+and tested at the top level. The later work of the requirements after zoom (coincidence filtering, shot coding,
+angle tables, ECC) is not started. The known-issues list gives the targets the release misses, among them the
+whole-design netlist timing and a whole-design layout, and the sign-off steps that were not run.
 
 ```
  4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- dma -- AXI4
@@ -47,7 +49,7 @@ Python 3 with NumPy.
 
 ## Features
 
-All eleven units are built and wired into `lrp_top`, and top-level tests run every one of them.
+All twelve units are built and wired into `lrp_top`, and top-level tests run every one of them.
 
 - Four 32-bit event lanes with a registered ready that counts the entries in flight, a shot-marker stream, tag,
   channel and TDC-flag checks, range gates with the FIRST_PHOTON fold, and a counter for every event not
@@ -66,31 +68,44 @@ All eleven units are built and wired into `lrp_top`, and top-level tests run eve
   ring flush.
 - APB4 registers, a point sequencer with four contexts, interrupts and a health monitor with event-rate,
   stuck-channel (dead or on one TDC code), reference-loss, saturation and overrun checks.
+- Long-range zoom points to 600 m (ZOOM_CFG): 16-bit timestamps with bit 15 in event bit 31, a coarse histogram of
+  64 bins of 64 ns in the first shots, a pick sweep beside the processing sweep, eight pickers (`lrp_zoom`) that
+  select up to eight pages of 256 ns per channel, fine accumulation on the selected pages with fold bins per run,
+  processing in 11-bit time bins with runs as separate ranges, the fine-shot count in the records and the page
+  masks in DUMP mode.
+- A registered reset: the port reset is registered once and again per unit, and the handshake outputs are gated by
+  registers.
 - A C register header, `sw/lrp_regs.h`.
 
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1 unless another seed is named. The targets are the
-requirements' figures. Every test of `dv/tests.txt` also passes at seeds 2 to 10 (`make test SEED=n`).
+requirements' figures. The tests of release 1.0 passed at seeds 2 to 10 on that release (`make test SEED=n`), and
+the tests of zoom points and of the reset at seeds 1 to 3 on this design.
 
 | item | figure | target | measured by |
 |---|---|---|---|
 | throughput, four events per cycle over all channels | ready on 99.998% of cycles, no event lost | 99.5% | `make test TEST=throughput` |
+| the same in zoom points | ready on 99.996% of cycles, every event accumulated or counted | 99.5% | `make test TEST=zoom_throughput` |
 | record latency at 32 shots and four echoes | 15.96 us from the last shot's marker | 25 us | `make test TEST=latency` |
-| echo time against the double-precision model | 100% of 1,358 MULTI_EVENT and 1,737 COATES echoes within 1/4 LSB | 99.9% | `make test TEST=accuracy` |
+| record latency of zoom points at 32 shots and four echoes | 20.06 us from the last shot's fire | 25 us | `make test TEST=zoom_latency` |
+| echo time against the double-precision model | 100% of 1,210 MULTI_EVENT and 1,680 COATES echoes within 1/4 LSB | 99.9% | `make test TEST=accuracy` |
+| echo time of zoom points to 590 m against the double-precision model | 100% of 506 MULTI_EVENT, 461 COATES and 141 FIRST_PHOTON without correction within 1/4 LSB, no model echo unmatched | 99.9% | `make test TEST=zoom_long_range` |
 | Coates arithmetic of the specification (integer model) against the double-precision value | worst 0.131 of the bound (0.5% or half a count) | 0.5% or half a count | `make test TEST=accuracy` |
-| Coates-corrected counts at the lane outputs against the double-precision value of the same raw histogram | all 292,645 corrected bins of six bright-sun points within the bound (29,807 with h > 0), worst 0.081 of it (fine count 0.022) | 0.5% or half a count | `make test TEST=coates_bins` |
-| calibration bias after factory calibration | worst channel mean 16.7 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
-| calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 13.9 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
+| Coates-corrected counts at the lane outputs against the double-precision value of the same raw histogram | all 283,832 corrected bins of six bright-sun points within the bound (30,360 with h > 0), worst 0.081 of it (fine count 0.022) | 0.5% or half a count | `make test TEST=coates_bins` |
+| the same in zoom points with a cover-glass return and surfaces to 550 m | all 256,645 bins within the bound (3,016 with h > 0), worst 0.068 of it (fine count 0.015) | 0.5% or half a count | `make test TEST=zoom_first_photon` |
+| calibration bias after factory calibration | worst channel mean 11.1 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
+| calibration bias of zoom points to 590 m, tracking on at its reset values | worst channel mean 14.6 ps over 50 temperatures (12,800 echoes of at least 200 counts) | 30 ps | `make test TEST=zoom_cal` |
+| calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 9.2 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11 on release 1.0, not run again) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.2% of lines, 97.4% of branches, 32 of 33 cover points (every receive channel stuck at once is not reached, listed) | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 589,907 cells, 167,818 registers; met by the layout estimate (+12 ps), netlist slack -121.0 ps | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof (26 minutes on two threads) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes: 4 points, 256 records, 13,832 checks, 183,093 cycles in 26 minutes on one thread | passes | `make gls` |
-| control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after reset, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
+| whole design at the slow corner, 1.876 ns | 651,478 cells, 180,122 registers; met by the layout estimate (+27 ps), netlist slack -299.2 ps | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof (269 s on three threads) | equivalent | `make equiv-synth` |
+| first_call on the synthesized netlist, from unknown values | passes in 175 s on two threads | passes | `make gls` |
+| control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | planted faults | 25 killed, 3 equivalent, 2 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of thirteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 13 of 13 routed, every net routed, no router violation; worst setup slack +146.2 ps (`lrp_cal`, WC), worst hold slack +11.4 ps (`lrp_pileup`, BC) | no negative slack, no violation | `make pnr` |
-| routed netlists against their RTL | 13 of 13 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
+| layout of fourteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 14 of 14 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC), worst hold slack +13.3 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
+| routed netlists against their RTL | 14 of 14 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
 The known-issues list says what these figures do not cover.
@@ -99,31 +114,31 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros. The rows of `lrp_dma` and `lrp_reset` were run after the reset and ring flush changes.
-The other units have the same netlists as in their last run, because their logic did not change.
+area includes the macros. Every row was run on the design with zoom points.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lrp_pileup` | 6,027 | 0 | 1,143.4 | 42.8 | 404.0 | 35.7 | 1,169.4 | 11.4 | 0 | 6,637 of 6,637 | proved |
-| `lrp_bg` | 2,386 | 0 | 370.0 | 44.2 | 626.8 | 22.8 | 1,267.1 | 19.0 | 0 | 2,740 of 2,740 | proved |
-| `lrp_peak` | 35,067 | 0 | 4,975.0 | 43.3 | 408.2 | 53.6 | 814.7 | 22.1 | 0 | 36,604 of 36,604 | proved, x as don't-care |
-| `lrp_hist_bank` | 13,245 | 8 | 28,853.9 | 40.6 | 396.7 | 46.2 | 994.8 | 18.0 | 0 | 13,692 of 13,692 | proved, x as don't-care |
-| `lrp_cal` | 66,697 | 10 | 19,475.4 | 41.5 | 146.2 | 33.0 | 917.2 | 15.7 | 0 | 69,362 of 69,362 | proved, x as don't-care |
-| `lrp_dma` | 29,864 | 8 | 7,019.5 | 44.1 | 377.7 | 63.4 | 973.1 | 25.4 | 0 | 30,912 of 30,912 | proved, unique case as don't-care |
-| `lrp_ingress` | 7,908 | 0 | 1,075.7 | 48.1 | 689.3 | 29.3 | 1,122.4 | 19.6 | 0 | 8,291 of 8,291 | proved |
-| `lrp_regs` | 10,470 | 0 | 1,323.0 | 47.1 | 664.7 | 40.4 | 955.5 | 20.8 | 0 | 10,905 of 10,905 | proved, x as don't-care |
-| `lrp_merge` | 21,425 | 0 | 2,747.0 | 50.0 | 911.2 | 29.6 | 1,295.5 | 17.4 | 0 | 24,441 of 24,441 | proved, x as don't-care |
-| `lrp_interp` | 38,232 | 0 | 7,142.9 | 42.8 | 266.5 | 35.0 | 1,082.7 | 12.0 | 0 | 42,327 of 42,327 | proved |
-| `lrp_ref` | 9,928 | 0 | 1,697.9 | 43.2 | 680.8 | 41.4 | 1,184.1 | 15.2 | 0 | 10,826 of 10,826 | proved |
-| `lrp_health` | 13,261 | 0 | 1,762.5 | 43.3 | 851.3 | 37.2 | 987.2 | 20.8 | 0 | 13,833 of 13,833 | proved |
-| `lrp_reset` | 113 | 0 | 15.5 | 52.0 | 1,326.7 | 43.1 | 1,416.7 | 36.2 | 0 | 115 of 115 | proved |
+| `lrp_pileup` | 9,036 | 0 | 1,370.4 | 42.6 | 426.2 | 49.3 | 1,169.2 | 20.5 | 0 | 9,724 of 9,724 | proved |
+| `lrp_bg` | 2,681 | 0 | 387.9 | 44.5 | 671.1 | 23.9 | 1,289.1 | 19.6 | 0 | 3,054 of 3,054 | proved |
+| `lrp_peak` | 31,660 | 0 | 5,040.4 | 43.6 | 325.3 | 55.1 | 813.7 | 20.0 | 0 | 33,234 of 33,234 | proved, x as don't-care |
+| `lrp_hist_bank` | 14,652 | 8 | 28,996.0 | 40.7 | 197.5 | 47.7 | 905.5 | 24.1 | 0 | 15,119 of 15,119 | proved, x as don't-care |
+| `lrp_cal` | 68,085 | 10 | 19,607.1 | 41.7 | 313.0 | 34.5 | 954.9 | 13.3 | 0 | 70,816 of 70,816 | proved, x as don't-care |
+| `lrp_dma` | 30,312 | 8 | 7,108.5 | 44.5 | 316.2 | 50.3 | 936.8 | 28.9 | 0 | 31,538 of 31,538 | proved, unique case as don't-care |
+| `lrp_ingress` | 10,998 | 0 | 1,346.9 | 47.5 | 565.7 | 34.5 | 1,024.0 | 17.2 | 0 | 11,537 of 11,537 | proved |
+| `lrp_regs` | 11,629 | 0 | 1,471.0 | 47.3 | 682.5 | 35.0 | 932.8 | 20.9 | 0 | 12,084 of 12,084 | proved, x as don't-care |
+| `lrp_merge` | 21,770 | 0 | 2,765.4 | 49.7 | 826.4 | 31.4 | 1,277.1 | 16.2 | 0 | 24,794 of 24,794 | proved, x as don't-care |
+| `lrp_interp` | 50,399 | 0 | 7,793.5 | 42.9 | 217.7 | 42.8 | 1,097.0 | 15.3 | 0 | 54,470 of 54,470 | proved |
+| `lrp_ref` | 11,823 | 0 | 1,786.8 | 43.2 | 735.2 | 45.8 | 1,141.4 | 19.7 | 0 | 12,719 of 12,719 | proved |
+| `lrp_health` | 13,350 | 0 | 1,777.0 | 43.4 | 805.7 | 41.6 | 986.8 | 18.4 | 0 | 13,938 of 13,938 | proved |
+| `lrp_reset` | 116 | 0 | 15.9 | 52.4 | 1,326.5 | 42.7 | 1,417.1 | 36.1 | 0 | 118 of 118 | proved |
+| `lrp_zoom` | 57,038 | 0 | 7,765.1 | 42.2 | 417.0 | 59.3 | 783.8 | 26.8 | 0 | 61,744 of 61,744 | proved |
 
 ## Change history
 
 | release | changes |
 |---|---|
 | 1.0 | every feature of the requirements built and tested at the top level, with the figures above |
-| after 1.0 | the reset is registered at the port and once per unit, so the logic sees it two cycles late, and the handshake outputs are gated by registers instead of by `i_rst_n` |
+| 1.1 | long-range zoom points to 600 m (`lrp_zoom`, ZOOM_CFG, CNT_ZOOM_GUARD, CNT_ZOOM_OUT, FINE_SHOTS and ZOOM_SHORT in the records, the mask block in DUMP mode); updates pushed into the bank FIFOs one cycle later in every point; the reset registered at the port and once per unit, so the logic sees it two cycles late, and the handshake outputs gated by registers instead of by `i_rst_n`; `o_bready` high from cycle 0; a ring flush that waits for held histogram data and writes in flight after a halt |
 
 ## Known issues
 
