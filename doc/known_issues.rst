@@ -14,6 +14,10 @@ Failing tests and missed targets
 
    * - Item
      - Reason
+   * - Later work of the requirements
+     - Digital coincidence filtering across neighbouring channels and points, pseudo-random shot coding, per-channel
+       angle tables with a Cartesian transform, and ECC with scrubbing on histogram and table SRAM are not built.
+       The spare bits of the histogram macros are tied off for ECC.
    * - Whole-design setup timing
      - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (6 ps to spare), but the netlist
        timing with ideal clocks and fan-out wire loads gives a worst slack of -88.6 ps (total -444.9 ps over 11 of
@@ -41,6 +45,12 @@ Failing tests and missed targets
        its earlier figures (583,988 cells, -92.5 ps) in the same run conditions, so the 5,919 extra cells and the
        worse slack come from the tool's different choices in the kept lanes, whose resets are no longer the
        design's reset input; ``lrp_peak`` swings by up to 3,100 cells per lane in either direction.
+       With zoom points, the same target gives 651,478 cells and 180,122 registers (``lrp_zoom`` alone has about
+       57,000 cells), 27 ps to spare by the estimate, and a worst slack of -299.2 ps (total -2,990.3 ps over 97 of
+       the 200 worst endpoints), worst on the input of the factory run's divider in ``lrp_cal`` (``chan_r`` through
+       the 66-to-1 choice of a channel's sum into the first divider stage), which zoom did not change, then the add
+       of ``lrp_interp`` and the threshold split of ``lrp_peak_post``. Each of these units meets the clock alone and
+       after routing alone (``make pnr``).
 
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
@@ -236,26 +246,67 @@ Verification
   ``stuck_all_channels`` write it away from that window.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
-* The mutation table (``make mutants``) has 30 standing rows: 25 are killed, 3 are proved equivalent with eqy
-  and 2 are waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
-  requires of the writer. The waived row 15 changes only the reset value of ``o_fence_buf``, which the
-  specification defines only while ``o_fence_done`` is high. The waived row 53 sets only pairs of ``ev_same`` that
-  nothing reads. An eqy proof of it failed on those pairs matched by name, and with them unmatched it had not
-  finished after eight minutes. Twenty-six earlier rows left the table because their lines changed, and are
-  listed at its end. The eight rows drawn with seed 6 replace the eight that left last.
+* The mutation table (``make mutants``) has 30 standing rows: 27 are killed, 3 are proved equivalent with eqy
+  and none is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
+  requires of the writer. The zoom work moved the lines of nine rows, among them the two waived rows 15 and 53.
+  With them, thirty-five earlier rows have left the table because their lines changed, and are listed at its
+  end. The nine rows drawn with seed 7 replace them and lie only on lines of ``rtl/`` that the zoom work added
+  or changed. Rows 57, 58 and 59 also trip assertions of the design, but their unit tests fail on them with
+  those assertions turned off as well.
 * Every test of ``dv/tests.txt`` was run at seeds 1 to 10 (``make test SEED=n``) on the merged design, and
   ``bank_storm`` at seed 3 and ``cal_temp_sweep`` at seed 11 as the requirements give them. Only ``track_drift``
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point
   measurement of the reference offset spreads by about 20/16 LSB over seeds, against a margin of 24. With the
   margin at 32 it passes at seeds 1 to 10. The design's records matched the model at every seed. CI runs seed 1.
+* Under coverage ``zoom_cal`` ran for 591 s and 597 s in two runs of ``make coverage``, against the limit of 600 s
+  per test (``COV_TIMEOUT``), so the target can fail by a time-out on a slower machine. A merge of the other 62
+  tests of the same run gives the same line, branch and cover point figures.
+
+Long-range zoom points
+~~~~~~~~~~~~~~~~~~~~~~
+
+* The page lookup reads the page masks in the cycle an event is transferred, so a path runs from the event port
+  through the 64-to-1 read of ``lrp_zoom`` into a register of ingress. It is timed only in the unit layouts, each
+  with a fifth of the period at its ports, and the whole-design layout that would time it end to end was not run.
+* The proof of the update pipeline covers the receive banks with the pick idle. The hold of a bank behind a coarse
+  fence and the pick sweep are covered by simulation only (``hist_unit``, ``zoom_unit`` and the zoom tests).
+  ``lrp_zoom`` cannot see its readers, so that no pick overwrites masks still read rests on an assertion in
+  ``lrp_hist`` that the earlier sweep of the buffer has ended and on the DMA writing the mask block as its first
+  dump burst.
+* Capping h at D in the FIRST_PHOTON rank never changes the order: only the last candidate of a channel can have
+  h >= D, and it ranks first either way. A design without the cap would pass every test.
+* The pick samples STUCK_MIN for each channel three cycles after the channel's last coarse bin, and the top-level
+  model reads it at the coarse marker, so a write of STUCK_MIN during a pick is not predicted.
+* The top-level model cannot tell when a dropped point's context is freed, so an ENABLE write right after a dropped
+  point may be predicted wrongly; the tests wait on STATUS before they change ENABLE. When ARM rises in the cycle
+  of a closing marker taken between t_c + 521 and t_c + 1,023, the model cannot tell whether the pick has ended and
+  fails the test as not covered. Overrun from a start held back by a pick is not predicted, as overrun never was.
+* No test runs a point without zoom whose gate value lies above 1,023 on the design; ``regs_unit`` and
+  ``lanes_peak`` check the rule at unit level and ``reg_access`` writes such a gate.
+* ``zoom_close_surfaces`` requires both surfaces in every MULTI_EVENT channel but in at least 60 of 64 FIRST_PHOTON
+  channels, because a lone page loses its lower block to the run's fold bin and the background then comes from the
+  upper block, which can hold the stronger echo. ``zoom_first_photon`` allows 2 of 16 page-edge echoes to get one
+  page only, as the pick rule gives when neither coarse bin of the edge becomes a candidate.
+* ``zoom_cal`` runs its points with back-to-back shots to keep its run time, so each pick spans about ten guard
+  shots (N_f of 236 or more). ``zoom_first_photon`` uses ECHOES = 3 for its dim-sky point, because with four the
+  last slot took single detections.
+* The NumPy checker allows up to 2% of model echoes unmatched. In dim COATES zoom scenes with an ambient level below
+  about 0.0005 photons per ns, 4 to 11% of echoes were unmatched in synthetic runs, all at near ties of one- or
+  two-count echoes over zero background, so the zoom tests keep the ambient level above that. The NumPy checker
+  takes the page masks as the design wrote them; only the scoreboard checks them against the reference model.
+* ZOOM_CFG refuses every write whose COARSE_SHOTS is above SHOTS / 2, also while ENABLE is 0, so with SHOTS = 8 the
+  reset value of COARSE_SHOTS cannot be written back. FRAME_CFG is checked against COARSE_SHOTS only while ENABLE
+  is 1.
+* ID still reads 0x4C520100, so firmware cannot tell from it that ZOOM_CFG exists.
+* A zoom DUMP point holds the dump credit until its mask block is taken, and the block waits for the previous
+  point's blocks to leave the dump path, which delays its dump sweep slightly.
+* Two ``make test`` runs with the same BUILD folder and SEED overwrite each other's list of selected tests.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth`` was run on the design before the last changes of calibration, DMA, sequencer and health
-  monitor (the drift filter restarts, the table-load hold, CAL_BUSY and the factory start rule), and was not run
-  again on the final netlist, because it needs about 8 GB and 26 minutes beside the final CI check. ``make gls``
-  (first_call, 725 s) and ``make gls-reset`` were run again on the final netlist and pass.
+* ``make equiv-synth``, ``make gls`` (first_call, 175 s) and ``make gls-reset`` were run on the netlist of the
+  design with zoom points and pass. No zoom test runs on the netlist.
 
 * The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of
   the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context
