@@ -191,7 +191,7 @@ module lrp_cover_cal (
 endmodule
 
 module lrp_cover_merge #(
-    parameter int BIN_BITS = 10
+    parameter int BIN_BITS = 11
 ) (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -203,7 +203,13 @@ module lrp_cover_merge #(
   cover property (@(posedge i_clk) disable iff (!i_rst_n) echo_valid && echo_bin == '0);
 
   c_echo_at_bin_1023 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) echo_valid && echo_bin == '1);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      echo_valid && echo_bin == BIN_BITS'(1023));
+
+  // beyond the range of a point without zoom
+  c_echo_above_bin_1023 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      echo_valid && echo_bin > BIN_BITS'(1023));
 
 endmodule
 
@@ -280,6 +286,173 @@ module lrp_cover_dma_table (
   // a factory run requested while a load taken before it still runs
   c_table_load_in_factory_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) loading_r && factory_active);
+
+endmodule
+
+module lrp_cover_hist_pick #(
+    parameter int RX_BANKS = 8
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                coarse_marker,
+    input logic                draining,
+    input logic [RX_BANKS-1:0] fence_seen,
+    input logic [RX_BANKS-1:0] fence_now,
+    input logic                pick_read,
+    input logic                sweep_read,
+    input logic                sweep_dump
+);
+
+  // coarse marker and its fence
+  c_zoom_coarse_marker :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) coarse_marker);
+
+  c_coarse_fence_all_banks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) draining && &(fence_seen | fence_now));
+
+  // the last fences leave after the first ones, so the banks seen so far are held
+  c_coarse_fences_apart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      draining && &(fence_seen | fence_now) && fence_seen != '0);
+
+  // pick beside a processing sweep of the other buffer
+  c_pick_beside_sweep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pick_read && sweep_read);
+
+  c_pick_beside_dump_sweep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pick_read && sweep_read && sweep_dump);
+
+endmodule
+
+module lrp_cover_zoom_phase #(
+    parameter int COUNT_BITS = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic marker,
+    input logic in_pick,
+    input logic coarse_marker,
+    input logic guard_marker,
+    input logic close,
+    input logic close_short
+);
+
+  // markers taken after the coarse marker and before the guard marker
+  logic [COUNT_BITS-1:0] early_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) early_r <= '0;
+    else if (coarse_marker) early_r <= '0;
+    else if (marker && in_pick && !guard_marker && early_r != '1) early_r <= early_r + 1'b1;
+  end
+
+  // guard shots before the guard marker
+  c_guard_after_one_shot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) guard_marker && early_r == '0);
+
+  c_guard_after_several_shots :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      guard_marker && early_r >= COUNT_BITS'(2));
+
+  // points without a fine shot
+  c_zoom_short_close :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close && close_short);
+
+  c_zoom_short_guard_closes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close && guard_marker);
+
+endmodule
+
+module lrp_cover_zoom_fine #(
+    parameter int LANES = 4
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [LANES-1:0] run_fold,
+    input logic [LANES-1:0] out
+);
+
+  c_fine_run_fold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) run_fold != '0);
+
+  c_fine_counted_out :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) out != '0);
+
+endmodule
+
+module lrp_cover_zoom_pick #(
+    parameter int COARSE_BITS = 6,
+    parameter int PAGE_COUNT  = 16,
+    parameter int COUNT_BITS  = 4,
+    parameter int SEGMENTS    = 8
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   placing,
+    input logic                   valid,
+    input logic                   fits,
+    input logic [COARSE_BITS-1:0] coarse_bin,
+    input logic [ PAGE_COUNT-1:0] added,
+    input logic                   write,
+    input logic [ COUNT_BITS-1:0] pages
+);
+
+  localparam logic [COARSE_BITS-1:0] LAST_BIN = '1;
+
+  logic [COARSE_BITS-3:0] page;
+  logic [ PAGE_COUNT-1:0] own;
+
+  assign page = coarse_bin[COARSE_BITS-1:2];
+  assign own  = PAGE_COUNT'(1) << page;
+
+  // placement of a kept candidate
+  c_pick_candidate_skipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) placing && valid && !fits);
+
+  c_pick_eight_pages :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) write && pages == COUNT_BITS'(SEGMENTS));
+
+  // page edges, with and without a neighbouring page
+  c_page_below_added :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      placing && fits && coarse_bin[1:0] == 2'd0 && page != '0 && (added & (own >> 1)) != '0);
+
+  c_page_above_added :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      placing && fits && coarse_bin[1:0] == 2'd3 && page != '1 && (added & (own << 1)) != '0);
+
+  c_candidate_at_coarse_bin_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) placing && fits && coarse_bin == '0);
+
+  c_candidate_at_coarse_bin_63 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      placing && fits && coarse_bin == LAST_BIN);
+
+endmodule
+
+module lrp_cover_zoom_segment #(
+    parameter int BIN_BITS  = 10,
+    parameter int OFFS_BITS = 7
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                zoom_bin,
+    input logic [BIN_BITS-1:0] bin,
+    input logic                run_start,
+    input logic                unused
+);
+
+  logic segment_head;
+
+  assign segment_head = zoom_bin && !unused && bin[OFFS_BITS-1:0] == '0 &&
+      bin[BIN_BITS-1:OFFS_BITS] != '0;
+
+  // first bin of a used segment above segment 0
+  c_run_start_in_sweep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) segment_head && run_start);
+
+  c_segment_continues :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) segment_head && !run_start);
 
 endmodule
 
@@ -365,7 +538,7 @@ bind lrp_cal lrp_cover_cal u_cover (
 );
 
 bind lrp_merge lrp_cover_merge #(
-    .BIN_BITS(lrp_pkg::BIN_W)
+    .BIN_BITS($bits(o_cand.pos))
 ) u_cover (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
@@ -406,4 +579,67 @@ bind lrp_win_owner_mon lrp_cover_win_owner u_cover (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n === 1'b1 && armed),
     .at_bound(rewrite && distance == longint'(CREDIT_BOUND))
+);
+
+bind lrp_hist lrp_cover_hist_pick #(
+    .RX_BANKS($bits(coarse_seen_r))
+) u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .coarse_marker(i_coarse_valid),
+    .draining     (pick_state_r == PICK_DRAIN),
+    .fence_seen   (coarse_seen_r),
+    .fence_now    (fence_coarse[$bits(coarse_seen_r)-1:0]),
+    .pick_read    (pick_read_r),
+    .sweep_read   (sweep_read),
+    .sweep_dump   (u_sweep.dump_r)
+);
+
+bind lrp_ingress lrp_cover_zoom_phase u_cover_phase (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .marker       (mrk_take && state_r == FRAME_RUN),
+    .in_pick      (zoom && phase_r == PHASE_PICK),
+    .coarse_marker(coarse_mrk),
+    .guard_marker (guard_mrk),
+    .close        (close_now),
+    .close_short  (close_short)
+);
+
+bind lrp_ingress lrp_cover_zoom_fine #(
+    .LANES($bits(ev_out))
+) u_cover_fine (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .run_fold(ev_run_fold),
+    .out     (ev_out)
+);
+
+bind lrp_zoom_pick lrp_cover_zoom_pick #(
+    .COARSE_BITS($bits(place_r[0].k)),
+    .PAGE_COUNT ($bits(mask_r)),
+    .COUNT_BITS ($bits(count_r)),
+    .SEGMENTS   (lrp_pkg::SEGMENTS)
+) u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .placing   (place_busy_r),
+    .valid     (place_r[0].valid),
+    .fits      (fits),
+    .coarse_bin(place_r[0].k),
+    .added     (added),
+    .write     (write_r),
+    .pages     (count_r)
+);
+
+bind lrp_peak lrp_cover_zoom_segment #(
+    .BIN_BITS ($bits(i_bin.pos.bin)),
+    .OFFS_BITS(lrp_pkg::PAGE_OFFS_W)
+) u_cover_segment (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .zoom_bin (i_bin.pos.valid && i_ctx[i_bin.pos.ctx].cfg.zoom),
+    .bin      (i_bin.pos.bin),
+    .run_start(i_bin.z.run_start),
+    .unused   (i_bin.z.unused)
 );
