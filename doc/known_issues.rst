@@ -258,9 +258,10 @@ Verification
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point
   measurement of the reference offset spreads by about 20/16 LSB over seeds, against a margin of 24. With the
   margin at 32 it passes at seeds 1 to 10. The design's records matched the model at every seed. CI runs seed 1.
-* Under coverage ``zoom_cal`` ran for 591 s and 597 s in two runs of ``make coverage``, against the limit of 600 s
-  per test (``COV_TIMEOUT``), so the target can fail by a time-out on a slower machine. A merge of the other 62
-  tests of the same run gives the same line, branch and cover point figures.
+* ``zoom_cal`` is left out of ``make coverage`` (``COV_SKIP``), because under coverage it ran for 591 s and 597 s
+  against the limit of 600 s per test (``COV_TIMEOUT``). A merge of the other 62 tests of the same run gave the same
+  line, branch and cover point figures. ``c_pick_beside_sweep`` is then reached by ``zoom_short`` alone, beside
+  DUMP sweeps; a pick beside a processing sweep without DUMP is reached only by ``zoom_cal``.
 
 Long-range zoom points
 ~~~~~~~~~~~~~~~~~~~~~~
