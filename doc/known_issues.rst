@@ -262,6 +262,10 @@ Verification
   against the limit of 600 s per test (``COV_TIMEOUT``). A merge of the other 62 tests of the same run gave the same
   line, branch and cover point figures. ``c_pick_beside_sweep`` is then reached by ``zoom_short`` alone, beside
   DUMP sweeps; a pick beside a processing sweep without DUMP is reached only by ``zoom_cal``.
+* slang refuses the bind of the cover point ``c_win_write_at_credit_bound`` into the testbench checker (a bind
+  beneath another bind); ``make lint`` does not read ``dv/coverage/lrp_cover.sv``, and only Verilator builds it.
+  No test reaches a close that sends an armed frame to SYNC after a disarm (``lrp_ingress.sv`` lines 210 and 211),
+  a GATE_LO above 1,023, or the negative saturation of dt in a zoom point.
 
 Long-range zoom points
 ~~~~~~~~~~~~~~~~~~~~~~
