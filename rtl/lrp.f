@@ -7,6 +7,9 @@ rtl/lrp_div.sv
 rtl/lrp_sqrt.sv
 rtl/lrp_log.sv
 rtl/lrp_ingress_merge.sv
+rtl/lrp_ingress_frame.sv
+rtl/lrp_ingress_check.sv
+rtl/lrp_ingress_lookup.sv
 rtl/lrp_ingress.sv
 rtl/lrp_hist_fifo.sv
 rtl/lrp_hist_bank.sv

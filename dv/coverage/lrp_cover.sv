@@ -595,10 +595,10 @@ bind lrp_hist lrp_cover_hist_pick #(
     .sweep_dump   (u_sweep.dump_r)
 );
 
-bind lrp_ingress lrp_cover_zoom_phase u_cover_phase (
+bind lrp_ingress_frame lrp_cover_zoom_phase u_cover_phase (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .marker       (mrk_take && state_r == FRAME_RUN),
+    .marker       (i_mrk_take && state_r == FRAME_RUN),
     .in_pick      (zoom && phase_r == PHASE_PICK),
     .coarse_marker(coarse_mrk),
     .guard_marker (guard_mrk),
@@ -606,7 +606,7 @@ bind lrp_ingress lrp_cover_zoom_phase u_cover_phase (
     .close_short  (close_short)
 );
 
-bind lrp_ingress lrp_cover_zoom_fine #(
+bind lrp_ingress_check lrp_cover_zoom_fine #(
     .LANES($bits(ev_out))
 ) u_cover_fine (
     .i_clk   (i_clk),
