@@ -25,9 +25,9 @@ module lrp_peak
   localparam int unsigned FLUSH_STEPS = STAGE_CAPTURE + 1;
   localparam int unsigned FLUSH_W = $clog2(FLUSH_STEPS + 1);
   localparam int unsigned PTR_W = $clog2(CANDIDATES);
-  localparam int unsigned PROD_W = TAP_W + C_W;
   localparam int unsigned HALF_W = C_W / 2;
   localparam int unsigned PART_W = TAP_W + HALF_W;
+  localparam int unsigned TAPSUM_W = TAP_W + $clog2(TAPS);
   localparam logic [TBIN_W-1:0] LAST_BIN = TBIN_W'(BINS - 1);
 
   // without zoom a gate above the last bin acts as the last bin
@@ -232,17 +232,33 @@ module lrp_peak
 
   // channel settings, taken as the first bin of a channel enters the stage that uses them
   logic [TAPS-1:0][TAP_W-1:0] taps_r;
+  // a copy of the taps for the high products, kept apart from its twin for a low fanout
+  (* keep *)logic [TAPS-1:0][TAP_W-1:0] taps_hi_r;
   logic [PW_W-1:0]            pulse_width_r;
 
   always_ff @(posedge i_clk) begin
     if (step && real_r[STAGE_FILTER-1] && first_r[STAGE_FILTER-1]) begin
-      taps_r <= i_ctx[stage_r[STAGE_FILTER-1].ctx].cfg.taps;
+      taps_r    <= i_ctx[stage_r[STAGE_FILTER-1].ctx].cfg.taps;
+      taps_hi_r <= i_ctx[stage_r[STAGE_FILTER-1].ctx].cfg.taps;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (step && real_r[STAGE_COMPARE-1] && first_r[STAGE_COMPARE-1]) begin
-      pulse_width_r <= i_ctx[stage_r[STAGE_COMPARE-1].ctx].cfg.pulse_width;
+    if (step && real_r[STAGE_DECIDE-1] && first_r[STAGE_DECIDE-1]) begin
+      pulse_width_r <= i_ctx[stage_r[STAGE_DECIDE-1].ctx].cfg.pulse_width;
+    end
+  end
+
+  // tap sum of the channel for the threshold, held from its last bin to its end
+  logic [TAPSUM_W-1:0] tapsum_r;
+  logic [TAPSUM_W-1:0] info_tapsum_r;
+
+  always_ff @(posedge i_clk) begin
+    tapsum_r <= TAPSUM_W'(taps_r[0]) + TAPSUM_W'(taps_r[1]) + TAPSUM_W'(taps_r[2])
+        + TAPSUM_W'(taps_r[3]) + TAPSUM_W'(taps_r[4]) + TAPSUM_W'(taps_r[5])
+        + TAPSUM_W'(taps_r[6]) + TAPSUM_W'(taps_r[7]);
+    if (i_bin.pos.valid && i_bin.pos.last) begin
+      info_tapsum_r <= tapsum_r;
     end
   end
 
@@ -255,7 +271,7 @@ module lrp_peak
     if (step) begin
       for (int k = 0; k < TAPS; k++) begin
         part_lo_r[k] <= PART_W'(taps_r[k]) * PART_W'(stage_r[STAGE_FILTER+3-k].c[HALF_W-1:0]);
-        part_hi_r[k] <= PART_W'(taps_r[k]) * PART_W'(stage_r[STAGE_FILTER+3-k].c[C_W-1:HALF_W]);
+        part_hi_r[k] <= PART_W'(taps_hi_r[k]) * PART_W'(stage_r[STAGE_FILTER+3-k].c[C_W-1:HALF_W]);
         part_use_r[k] <= counts(
             real_r[STAGE_FILTER+3-k],
             ok[STAGE_FILTER+3-k],
@@ -266,38 +282,42 @@ module lrp_peak
     end
   end
 
-  // an invalid bin is masked once its product is whole
-  logic [TAPS-1:0][PROD_W-1:0] prod_r;
-
-  always_ff @(posedge i_clk) begin
-    if (step) begin
-      for (int k = 0; k < TAPS; k++) begin
-        if (part_use_r[k]) begin
-          prod_r[k] <= PROD_W'(part_lo_r[k]) + (PROD_W'(part_hi_r[k]) << HALF_W);
-        end else begin
-          prod_r[k] <= '0;
-        end
-      end
-    end
-  end
-
-  // adder tree, then f of the bins at the decide, compare and capture stages
-  logic [       3:0][  PROD_W:0] pair_r;
-  logic [       1:0][PROD_W+1:0] quad_r;
+  // the low and the high parts are summed apart, with a bin that does not count as zero, and
+  // joined last
+  logic [  TAPS-1:0][PART_W-1:0] used_lo;
+  logic [  TAPS-1:0][PART_W-1:0] used_hi;
+  logic [TAPS/2-1:0][  PART_W:0] pair_lo_r;
+  logic [TAPS/2-1:0][  PART_W:0] pair_hi_r;
+  logic [TAPS/4-1:0][PART_W+1:0] quad_lo_r;
+  logic [TAPS/4-1:0][PART_W+1:0] quad_hi_r;
+  logic [PART_W+2:0]             sum_lo_r;
+  logic [PART_W+2:0]             sum_hi_r;
   logic [FILT_W-1:0]             f_next_r;
   logic [FILT_W-1:0]             f_decide_r;
   logic [FILT_W-1:0]             f_compare_r;
   logic [FILT_W-1:0]             f_capture_r;
 
+  always_comb begin
+    for (int k = 0; k < TAPS; k++) begin
+      used_lo[k] = part_use_r[k] ? part_lo_r[k] : '0;
+      used_hi[k] = part_use_r[k] ? part_hi_r[k] : '0;
+    end
+  end
+
+  // adder tree, then f of the bins at the decide, compare and capture stages
   always_ff @(posedge i_clk) begin
     if (step) begin
-      for (int i = 0; i < 4; i++) begin
-        pair_r[i] <= (PROD_W + 1)'(prod_r[2*i]) + (PROD_W + 1)'(prod_r[2*i+1]);
+      for (int i = 0; i < TAPS / 2; i++) begin
+        pair_lo_r[i] <= (PART_W + 1)'(used_lo[2*i]) + (PART_W + 1)'(used_lo[2*i+1]);
+        pair_hi_r[i] <= (PART_W + 1)'(used_hi[2*i]) + (PART_W + 1)'(used_hi[2*i+1]);
       end
-      for (int i = 0; i < 2; i++) begin
-        quad_r[i] <= (PROD_W + 2)'(pair_r[2*i]) + (PROD_W + 2)'(pair_r[2*i+1]);
+      for (int i = 0; i < TAPS / 4; i++) begin
+        quad_lo_r[i] <= (PART_W + 2)'(pair_lo_r[2*i]) + (PART_W + 2)'(pair_lo_r[2*i+1]);
+        quad_hi_r[i] <= (PART_W + 2)'(pair_hi_r[2*i]) + (PART_W + 2)'(pair_hi_r[2*i+1]);
       end
-      f_next_r    <= FILT_W'(quad_r[0]) + FILT_W'(quad_r[1]);
+      sum_lo_r    <= (PART_W + 3)'(quad_lo_r[0]) + (PART_W + 3)'(quad_lo_r[1]);
+      sum_hi_r    <= (PART_W + 3)'(quad_hi_r[0]) + (PART_W + 3)'(quad_hi_r[1]);
+      f_next_r    <= FILT_W'(sum_lo_r) + (FILT_W'(sum_hi_r) << HALF_W);
       f_decide_r  <= f_next_r;
       f_compare_r <= f_decide_r;
       f_capture_r <= f_compare_r;
@@ -331,7 +351,6 @@ module lrp_peak
   // compare against the held list, sorted by f descending and bin ascending
   held_t [CANDIDATES-1:0] list_r;
   logic  [CANDIDATES-1:0] list_valid_r;
-  logic  [    TBIN_W-1:0] cmp_bin;
   logic  [    TBIN_W-1:0] cap_bin;
   logic                   cap_par;
   logic                   clear_now;
@@ -348,7 +367,8 @@ module lrp_peak
   logic  [     PTR_W-1:0] near_ptr;
   logic  [     PTR_W-1:0] free_ptr;
   logic  [     PTR_W-1:0] new_ptr;
-  logic  [    TBIN_W-1:0] distance        [CANDIDATES];
+  logic  [      TBIN_W:0] near_low;
+  logic  [    TBIN_W-1:0] near_low_r;
   logic  [CANDIDATES-1:0] above_held;
   logic  [CANDIDATES-1:0] near_held;
   logic                   above_fresh;
@@ -360,10 +380,19 @@ module lrp_peak
   logic  [CANDIDATES-1:0] sel_shift_r;
   logic  [     PTR_W-1:0] ptr_r;
 
-  assign cmp_bin   = stage_r[STAGE_COMPARE].bin;
   assign cap_bin   = stage_r[STAGE_CAPTURE].bin;
   assign cap_par   = stage_r[STAGE_CAPTURE].par;
   assign clear_now = real_r[STAGE_CAPTURE] && last_r[STAGE_CAPTURE];
+
+  // a held bin is near when it is not below the compare bin less PULSE_WIDTH, as held bins are
+  // earlier bins of the channel; that bound is formed while the bin is at the decide stage
+  assign near_low  = {1'b0, stage_r[STAGE_DECIDE].bin} - (TBIN_W + 1)'(pulse_width_r);
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      near_low_r <= near_low[TBIN_W] ? '0 : near_low[TBIN_W-1:0];
+    end
+  end
 
   // the compare sees the list as the capture of the same step leaves it, because in MULTI_EVENT
   // mode the last bin of a run and the first bin of the next one can be maxima on adjacent steps
@@ -371,12 +400,11 @@ module lrp_peak
   // keeps the capture select off the compare path
   always_comb begin
     for (int i = 0; i < CANDIDATES; i++) begin
-      distance[i]   = cmp_bin - list_r[i].bin;
       above_held[i] = list_r[i].f >= f_compare_r;
-      near_held[i]  = distance[i] <= TBIN_W'(pulse_width_r);
+      near_held[i]  = list_r[i].bin >= near_low_r;
     end
     above_fresh = f_capture_r >= f_compare_r;
-    near_fresh  = cmp_bin - cap_bin <= TBIN_W'(pulse_width_r);
+    near_fresh  = cap_bin >= near_low_r;
 
     for (int i = 0; i < CANDIDATES; i++) begin
       held[i] = list_valid_next[i] && !clear_now;
@@ -542,6 +570,7 @@ module lrp_peak
       .i_end_list_f    (end_list_f),
       .i_end_list_bin  (end_list_bin),
       .i_end_list_ptr  (end_list_ptr),
+      .i_end_tapsum    (info_tapsum_r),
       .i_bg            (i_bg),
       .o_cand_valid    (o_cand_valid),
       .o_cand          (o_cand),

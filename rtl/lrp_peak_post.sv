@@ -24,6 +24,7 @@ module lrp_peak_post
     input  logic       [        CANDIDATES-1:0][            FILT_W-1:0] i_end_list_f,
     input  logic       [        CANDIDATES-1:0][            TBIN_W-1:0] i_end_list_bin,
     input  logic       [        CANDIDATES-1:0][$clog2(CANDIDATES)-1:0] i_end_list_ptr,
+    input  logic       [TAP_W+$clog2(TAPS)-1:0]                         i_end_tapsum,
     // background of the channel
     input  bg_res_t                                                     i_bg,
     output logic                                                        o_cand_valid,
@@ -46,8 +47,8 @@ module lrp_peak_post
 
   typedef enum logic [2:0] {
     POST_IDLE,
-    POST_MUL,
-    POST_ADD,
+    POST_PAIR,
+    POST_LOW,
     POST_THR,
     POST_PASS,
     POST_RANK,
@@ -99,7 +100,6 @@ module lrp_peak_post
   logic        [    BSUM_W-1:0]             bg_bsum_r;
   logic        [     THR_W-1:0]             bg_thr_r;
   logic                                     bg_no_block_r;
-  logic        [      TAPS-1:0][ TAP_W-1:0] taps_r;
   logic        [           2:0]             echoes_r;
   logic                                     done;
 
@@ -123,7 +123,6 @@ module lrp_peak_post
       f_r      <= i_end_list_f;
       bin_r    <= i_end_list_bin;
       ptr_r    <= i_end_list_ptr;
-      taps_r   <= i_ctx[i_end_ctx].cfg.taps;
       echoes_r <= i_ctx[i_end_ctx].cfg.echoes;
     end
   end
@@ -149,31 +148,32 @@ module lrp_peak_post
   end
 
   // sequence
-  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned SLICE_W = 4;
+  localparam int unsigned SLICES = (THR_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned PAIRS = SLICES / 2;
   localparam int unsigned PART_W = SLICE_W + TAPSUM_W;
-  localparam int unsigned LOW_SUM_W = PART_W + SLICE_W;
+  localparam int unsigned PAIR_W = PART_W + SLICE_W;
+  localparam int unsigned LOW_W = PAIR_W + 2 * SLICE_W;
 
-  logic [  TAPSUM_W-1:0]                 tapsum;
-  // one tap sum copy for each product slice, kept apart from its twins to keep the fanout low
-  (* keep *)logic [  TAPSUM_W-1:0]                 tapsum_lo_r;
-  (* keep *)logic [  TAPSUM_W-1:0]                 tapsum_mid_r;
-  (* keep *)logic [  TAPSUM_W-1:0]                 tapsum_hi_r;
-  logic [    PART_W-1:0]                 part_lo_r;
-  logic [    PART_W-1:0]                 part_mid_r;
-  logic [    PART_W-1:0]                 part_hi_r;
-  logic [    PART_W-1:0]                 part_top_r;
-  logic [ LOW_SUM_W-1:0]                 low_sum_r;
-  logic [   LIMIT_W-1:0]                 limit_r;
-  logic [CANDIDATES-1:0]                 pass_r;
-  logic [MAX_ECHOES-1:0][MAX_ECHOES-1:0] before_r;
-  logic [   COUNT_W-1:0]                 pass_count;
-  logic [ECHO_CNT_W-1:0]                 echo_limit;
-  logic [ECHO_CNT_W-1:0]                 keep;
-  logic [ECHO_CNT_W-1:0]                 keep_r;
-  logic [MAX_ECHOES-1:0][    RANK_W-1:0] rank;
-  logic [MAX_ECHOES-1:0][    RANK_W-1:0] rank_r;
-  logic [    RANK_W-1:0]                 emit_r;
-  logic                                  emit_last;
+  // one tap sum copy for each pair of product slices, kept apart from its twins for a low fanout
+  (* keep *)logic [         PAIRS-1:0][  TAPSUM_W-1:0] tapsum_r;
+  logic [SLICES*SLICE_W-1:0]                 thr_slices;
+  logic [        SLICES-1:0][    PART_W-1:0] part_r;
+  logic [         PAIRS-1:0][    PAIR_W-1:0] pair_r;
+  logic [         LOW_W-1:0]                 low_r;
+  logic [        PAIR_W-1:0]                 top_r;
+  logic [       LIMIT_W-1:0]                 limit_r;
+
+  logic [    CANDIDATES-1:0]                 pass_r;
+  logic [    MAX_ECHOES-1:0][MAX_ECHOES-1:0] before_r;
+  logic [       COUNT_W-1:0]                 pass_count;
+  logic [    ECHO_CNT_W-1:0]                 echo_limit;
+  logic [    ECHO_CNT_W-1:0]                 keep;
+  logic [    ECHO_CNT_W-1:0]                 keep_r;
+  logic [    MAX_ECHOES-1:0][    RANK_W-1:0] rank;
+  logic [    MAX_ECHOES-1:0][    RANK_W-1:0] rank_r;
+  logic [        RANK_W-1:0]                 emit_r;
+  logic                                      emit_last;
 
   always_comb begin
     pass_count = '0;
@@ -206,11 +206,11 @@ module lrp_peak_post
       case (state_r)
         POST_IDLE: begin
           if (full_r && bg_have_r) begin
-            state_r <= POST_MUL;
+            state_r <= POST_PAIR;
           end
         end
-        POST_MUL:  state_r <= POST_ADD;
-        POST_ADD:  state_r <= POST_THR;
+        POST_PAIR: state_r <= POST_LOW;
+        POST_LOW:  state_r <= POST_THR;
         POST_THR:  state_r <= POST_PASS;
         POST_PASS: state_r <= POST_RANK;
         POST_RANK: state_r <= POST_EMIT;
@@ -224,30 +224,30 @@ module lrp_peak_post
     end
   end
 
-  assign tapsum = TAPSUM_W'(taps_r[0]) + TAPSUM_W'(taps_r[1]) + TAPSUM_W'(taps_r[2])
-      + TAPSUM_W'(taps_r[3]) + TAPSUM_W'(taps_r[4]) + TAPSUM_W'(taps_r[5])
-      + TAPSUM_W'(taps_r[6]) + TAPSUM_W'(taps_r[7]);
+  always_ff @(posedge i_clk) begin
+    if (i_end_valid) begin
+      tapsum_r <= {PAIRS{i_end_tapsum}};
+    end
+  end
 
-  // the tap sum is formed while the buffer waits for its background
+  // threshold times tap sum from slices of T, every cycle, as T and the tap sum hold still from
+  // the cycle before POST_PAIR until the buffer is released
+  assign thr_slices = (SLICES * SLICE_W)'(bg_thr_r);
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLICES; s++) begin
+      part_r[s] <= PART_W'(thr_slices[s*SLICE_W+:SLICE_W]) * PART_W'(tapsum_r[s/2]);
+    end
+    for (int p = 0; p < PAIRS; p++) begin
+      pair_r[p] <= PAIR_W'(part_r[2*p]) + (PAIR_W'(part_r[2*p+1]) << SLICE_W);
+    end
+    low_r   <= LOW_W'(pair_r[0]) + (LOW_W'(pair_r[1]) << (2 * SLICE_W));
+    top_r   <= pair_r[2];
+    limit_r <= LIMIT_W'(low_r) + (LIMIT_W'(top_r) << (4 * SLICE_W));
+  end
+
   always_ff @(posedge i_clk) begin
     case (state_r)
-      POST_IDLE: begin
-        tapsum_lo_r  <= tapsum;
-        tapsum_mid_r <= tapsum;
-        tapsum_hi_r  <= tapsum;
-      end
-      POST_MUL: begin
-        part_lo_r  <= PART_W'(bg_thr_r[SLICE_W-1:0]) * PART_W'(tapsum_lo_r);
-        part_mid_r <= PART_W'(bg_thr_r[2*SLICE_W-1:SLICE_W]) * PART_W'(tapsum_mid_r);
-        part_hi_r  <= PART_W'(bg_thr_r[THR_W-1:2*SLICE_W]) * PART_W'(tapsum_hi_r);
-      end
-      POST_ADD: begin
-        low_sum_r  <= LOW_SUM_W'(part_lo_r) + (LOW_SUM_W'(part_mid_r) << SLICE_W);
-        part_top_r <= part_hi_r;
-      end
-      POST_THR: begin
-        limit_r <= LIMIT_W'(low_sum_r) + (LIMIT_W'(part_top_r) << (2 * SLICE_W));
-      end
       POST_PASS: begin
         for (int i = 0; i < CANDIDATES; i++) begin
           pass_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= limit_r;
@@ -325,9 +325,23 @@ module lrp_peak_post
   a_one_background :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_bg.valid |-> !bg_have_r);
 
+  // the tap sum comes from the taps of the filter, which are those of the context
+  logic [TAPSUM_W-1:0] ctx_tapsum;
+
+  always_comb begin
+    ctx_tapsum = '0;
+    for (int k = 0; k < TAPS; k++) begin
+      ctx_tapsum = ctx_tapsum + TAPSUM_W'(i_ctx[i_end_ctx].cfg.taps[k]);
+    end
+  end
+
+  a_tapsum_of_context :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_end_valid |-> i_end_tapsum == ctx_tapsum);
+
   a_background_matches :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      state_r == POST_MUL |-> bg_ctx_r == ctx_r && bg_slot_r == slot_r);
+      state_r == POST_PAIR |-> bg_ctx_r == ctx_r && bg_slot_r == slot_r);
 
   // the capture keeps entries apart, so the merge at channel end has nothing to do
   for (genvar i = 0; i < CANDIDATES; i++) begin : g_apart
