@@ -25,7 +25,7 @@ module lrp_log #(
   localparam int BASE_W = 16;
   localparam int SLOPE_W = 11;
   localparam int ENTRY_W = BASE_W + SLOPE_W;
-  localparam int PRODUCT_W = SLOPE_W + STEP_W;
+  localparam int STEP_LO_W = STEP_W / 2;
   localparam int INTERP_W = BASE_W + STEP_W;
   localparam int LN2_W = 16;
   localparam int SCALED_W = BASE_W + LN2_W;
@@ -182,15 +182,19 @@ module lrp_log #(
     table_step_r <= norm_mant_r[STEP_W-1:0];
   end
 
-  // interpolation multiply
-  logic [    SUM_W-1:0] product_exp_r;
-  logic [   BASE_W-1:0] product_base_r;
-  logic [PRODUCT_W-1:0] product_r;
+  // interpolation multiply, as two products on the halves of the step
+  localparam int PART_W = SLOPE_W + STEP_W - STEP_LO_W;
+
+  logic [ SUM_W-1:0] product_exp_r;
+  logic [BASE_W-1:0] product_base_r;
+  logic [PART_W-1:0] product_lo_r;
+  logic [PART_W-1:0] product_hi_r;
 
   always_ff @(posedge i_clk) begin
     product_exp_r  <= table_exp_r;
     product_base_r <= table_base_r;
-    product_r      <= table_slope_r * table_step_r;
+    product_lo_r   <= PART_W'(table_slope_r) * PART_W'(table_step_r[STEP_LO_W-1:0]);
+    product_hi_r   <= PART_W'(table_slope_r) * PART_W'(table_step_r[STEP_W-1:STEP_LO_W]);
   end
 
   // interpolation add
@@ -198,24 +202,27 @@ module lrp_log #(
   logic [BASE_W-1:0] mant_log_r;
   logic [BASE_W-1:0] interp;
 
-  // the rounding half takes the empty low bits of the base, so one add remains
-  assign interp = BASE_W'(({product_base_r, HALF_STEP} + INTERP_W'(product_r)) >> STEP_W);
+  // the rounding half takes the empty low bits of the base
+  assign interp = BASE_W'(({product_base_r, HALF_STEP} + INTERP_W'(product_lo_r)
+      + (INTERP_W'(product_hi_r) << STEP_LO_W)) >> STEP_W);
 
   always_ff @(posedge i_clk) begin
     mant_exp_r <= product_exp_r;
     mant_log_r <= interp;
   end
 
-  // scale by ln 2
-  logic [   SUM_W-1:0] scaled_exp_r;
-  logic [SUM_FRAC-1:0] scaled_r;
-  logic [SUM_FRAC-1:0] scaled;
+  // scale by ln 2 with the constant split at the shift, because the whole part gives an exact
+  // multiple of T that can leave the exponent term at once, and only the fraction part is rounded
+  localparam int LN2_SHIFT = SCALED_W - SUM_FRAC;
+  localparam logic [LN2_W-1:0] LN2_WHOLE = LN2_MANT >> LN2_SHIFT;
+  localparam logic [LN2_W-1:0] LN2_FRAC = LN2_MANT & ((LN2_W'(1) << LN2_SHIFT) - 1'b1);
 
-  assign scaled = SUM_FRAC'((SCALED_W'(mant_log_r) * SCALED_W'(LN2_MANT)) >> (SCALED_W - SUM_FRAC));
+  logic [ SUM_W-1:0] scaled_exp_r;
+  logic [BASE_W-1:0] scaled_r;
 
   always_ff @(posedge i_clk) begin
-    scaled_exp_r <= mant_exp_r;
-    scaled_r     <= scaled;
+    scaled_exp_r <= mant_exp_r - SUM_W'(mant_log_r) * SUM_W'(LN2_WHOLE);
+    scaled_r     <= BASE_W'((SCALED_W'(mant_log_r) * SCALED_W'(LN2_FRAC)) >> LN2_SHIFT);
   end
 
   // subtract, round and saturate
@@ -249,7 +256,8 @@ module lrp_log #(
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      valid_r[LATENCY-2] && !zero_r[LATENCY-2] |-> scaled_exp_r >= SUM_W'(scaled_r));
+      valid_r[LATENCY-3] && !zero_r[LATENCY-3]
+          |-> mant_exp_r >= SUM_W'((SCALED_W'(mant_log_r) * SCALED_W'(LN2_MANT)) >> LN2_SHIFT));
 `endif
 
 endmodule

@@ -169,11 +169,15 @@ stage  work
 ====== ==========================================================================
 1      leading-one detection and normalising shift (step 2)
 2      table read, and the exponent term E * 726817 + 2^(19 - OUT_FRAC)
-3      slope times step, 11 x 10 bits
-4      interpolation add (step 5)
-5      multiply by 45426, 16 x 16 bits (step 6)
+3      slope times each half of the step, two products of 11 x 5 bits
+4      interpolation add of both products (step 5)
+5      step 6 and the first part of step 7, with 45426 split as 11 * 2^12 + 370 (below)
 6      subtraction, rounding and saturation (steps 7 and 8)
 ====== ==========================================================================
+
+Stage 5 takes the whole multiple 11 T from the exponent term at once and keeps only
+floor(370 T / 2^12) for stage 6. Since Q = 11 T + floor(370 T / 2^12) exactly, stage 6 forms the
+same Z as step 7.
 
 Accuracy
 ~~~~~~~~
