@@ -153,6 +153,8 @@ module lrp_bg
   logic [ CTX_W-1:0] bg_ctx_r;
   logic [SLOT_W-1:0] bg_slot_r;
   logic [   K_W-1:0] k_r;
+  // a copy of K for the high product, kept apart from its twin for a low fanout
+  (* keep *)logic [   K_W-1:0] k_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,6 +171,7 @@ module lrp_bg
       bg_ctx_r   <= done_ctx_r;
       bg_slot_r  <= done_slot_r;
       k_r        <= i_ctx[done_ctx_r].cfg.k;
+      k_hi_r     <= i_ctx[done_ctx_r].cfg.k;
     end
   end
 
@@ -217,7 +220,7 @@ module lrp_bg
 
   always_ff @(posedge i_clk) begin
     part_lo_r <= PART_W'(k_r) * PART_W'(root[HALF_W-1:0]);
-    part_hi_r <= PART_W'(k_r) * PART_W'(root[ROOT_W-1:HALF_W]);
+    part_hi_r <= PART_W'(k_hi_r) * PART_W'(root[ROOT_W-1:HALF_W]);
   end
 
   always_ff @(posedge i_clk) begin
