@@ -48,29 +48,6 @@ module lrp_seq
     SEQ_CLAIM = 1'b1
   } seq_e;
 
-  // context pool
-  logic [CONTEXTS-1:0] busy_r;
-  ctx_t [CONTEXTS-1:0] ctx_r;
-  logic [ POINT_W-1:0] point_count_r;
-  logic [ POINT_W-1:0] point_number;
-  logic                point_started_r;
-  logic [  TEMP_W-1:0] last_temp_r;
-
-  always_comb begin
-    o_ctx_free   = 1'b0;
-    o_ctx_next   = '0;
-    o_ctx_in_use = '0;
-    for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (!busy_r[c]) begin
-        o_ctx_free = 1'b1;
-        o_ctx_next = CTX_W'(c);
-      end
-    end
-    for (int c = 0; c < CONTEXTS; c++) begin
-      o_ctx_in_use = o_ctx_in_use + (CTX_W + 1)'(busy_r[c]);
-    end
-  end
-
   // factory bookkeeping
   logic factory_req_r;
   logic factory_run_r;
@@ -79,6 +56,7 @@ module lrp_seq
   logic factory_first;
   logic factory_point;
   logic factory_last;
+  logic factory_last_point;
   logic [CAL_SHOTS_W-1:0] factory_left;
 
   // a run begins only at a start with no table load in progress, so no load can swap in or land after the group
@@ -86,6 +64,7 @@ module lrp_seq
   assign factory_point = factory_first || factory_run_r;
   assign factory_left = factory_first ? i_cal_shots : factory_left_r;
   assign factory_last = factory_left <= CAL_SHOTS_W'(i_cfg.shots);
+  assign factory_last_point = factory_point && factory_last;
   assign o_factory_start = i_point_start && factory_first;
   // The cycle after the start is covered too, because a run of one point leaves no run flag and
   // lrp_cal raises FACTORY_BUSY only in the second cycle after the start.
@@ -111,54 +90,30 @@ module lrp_seq
     end
   end
 
-  // The count takes a start one cycle late, so the start, which arrives late in the cycle, only
-  // enables registers and never feeds the increment. A start in the cycle after another adds one.
-  assign point_number = point_started_r ? point_count_r + 1'b1 : point_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      point_count_r   <= '0;
-      point_started_r <= 1'b0;
-    end else begin
-      point_started_r <= i_point_start;
-      point_count_r   <= point_number;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= '0;
-      ctx_r <= '0;
-      last_temp_r <= '0;
-    end else begin
-      if (i_ctx_release) begin
-        busy_r[i_release_ctx] <= 1'b0;
-      end
-      if (i_point_start) begin
-        busy_r[i_point_ctx] <= 1'b1;
-        ctx_r[i_point_ctx].cfg <= i_cfg;
-        ctx_r[i_point_ctx].temp <= i_temp_code;
-        ctx_r[i_point_ctx].point <= point_number;
-        ctx_r[i_point_ctx].buf_sel <= i_point_buf;
-        ctx_r[i_point_ctx].factory <= factory_point;
-        ctx_r[i_point_ctx].factory_last <= factory_point && factory_last;
-        ctx_r[i_point_ctx].flags <= '0;
-        ctx_r[i_point_ctx].n_fine <= '0;
-        ctx_r[i_point_ctx].zoom_short <= 1'b0;
-        last_temp_r <= i_temp_code;
-      end
-      if (i_point_close) begin
-        ctx_r[i_close_ctx].flags <= i_close_flags;
-        if (ctx_r[i_close_ctx].cfg.zoom) begin
-          ctx_r[i_close_ctx].n_fine <= i_close_n_fine;
-          ctx_r[i_close_ctx].zoom_short <= i_close_short;
-        end
-      end
-    end
-  end
-
-  assign o_ctx = ctx_r;
-  assign o_last_temp = last_temp_r;
+  // context pool
+  lrp_regs_ctx u_ctx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_temp_code   (i_temp_code),
+      .o_ctx         (o_ctx),
+      .o_ctx_free    (o_ctx_free),
+      .o_ctx_next    (o_ctx_next),
+      .o_ctx_in_use  (o_ctx_in_use),
+      .o_last_temp   (o_last_temp),
+      .i_point_start (i_point_start),
+      .i_point_ctx   (i_point_ctx),
+      .i_point_buf   (i_point_buf),
+      .i_factory     (factory_point),
+      .i_factory_last(factory_last_point),
+      .i_point_close (i_point_close),
+      .i_close_ctx   (i_close_ctx),
+      .i_close_flags (i_close_flags),
+      .i_close_n_fine(i_close_n_fine),
+      .i_close_short (i_close_short),
+      .i_ctx_release (i_ctx_release),
+      .i_release_ctx (i_release_ctx)
+  );
 
   // closed points in close order
   logic queue_empty;
@@ -183,7 +138,7 @@ module lrp_seq
       .o_level(queue_level)
   );
 
-  assign head_buf = ctx_r[head_ctx].buf_sel;
+  assign head_buf = o_ctx[head_ctx].buf_sel;
 
   // sweep start after fence, previous sweep and claim
   seq_e state_r;
@@ -245,15 +200,6 @@ module lrp_seq
   assign o_sweep_ctx   = sweep_ctx_r;
 
 `ifndef SYNTHESIS
-  a_start_on_free_context :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_start |-> !busy_r[i_point_ctx]);
-
-  a_release_of_busy_context :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_ctx_release |-> busy_r[i_release_ctx]);
-
-  a_close_of_busy_context :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_close |-> busy_r[i_close_ctx]);
-
   a_closed_queue_room :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_close |-> !queue_full);
 
@@ -265,11 +211,6 @@ module lrp_seq
 
   a_sweep_start_pulse :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_sweep_start |=> !o_sweep_start);
-
-  a_fine_shots_of_zoom_point :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      i_point_close && ctx_r[i_close_ctx].cfg.zoom |-> i_close_n_fine < ctx_r[i_close_ctx].cfg.shots
-      && (i_close_short == (i_close_n_fine == '0)));
 
   a_queue_level :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) queue_level <= (CTX_W + 1)'(CONTEXTS));

@@ -5,7 +5,10 @@ lrp_ingress accepts up to four events and one shot marker per cycle, frames shot
 gates every event, merges the hits of one cycle that fall into one bin and pushes the resulting updates into the
 ten bank FIFOs of lrp_hist. In a zoom point it also tracks the phases of the open point and maps the fine events
 through the page masks held by lrp_zoom. lrp_regs holds the APB register file, the shadowed configuration, the pool
-of four point contexts, the sweep sequencer, the counters and the interrupt.
+of four point contexts, the sweep sequencer, the counters and the interrupt. The APB port and the registers outside
+the point configuration are in lrp_regs_apb, the shadowed configuration in lrp_regs_cfg, the factory run and sweep
+sequencing in lrp_seq, which contains the context pool lrp_regs_ctx, and the counters in lrp_regs_count. The
+interrupt logic is in lrp_regs itself.
 
 Cycle numbering
 ---------------
