@@ -12,6 +12,11 @@ Long-range zoom points range to 4.096 us of round trip (about 600 m) with the sa
 first shots build a coarse histogram of the whole range, and the remaining shots fill 2 ns bins only on the parts of
 the range in which the coarse histogram found returns.
 
+The coincidence filter gives every echo its support, the number of neighbouring records (the channels beside it in
+the same point, and the same and the neighbouring channels in the previous point) that hold an echo at nearly the same
+range. It can flag echoes without support or remove them, so firmware can range at a lower threshold without more
+false echoes.
+
 Times are given in TDC LSB (62.5 ps) or in 1/16 LSB (3.906 ps). A bin is 32 LSB, or 512 in 1/16 LSB. All multi-byte
 values in memory are little endian.
 
@@ -31,6 +36,9 @@ Data flow
                                                                           |
                reference banks --> reference time --------------------> calibration
                                                                           |
+                                                                          v
+                                                          point store <--> coincidence filter
+                                                                          |
                                         table image, descriptors <--> DMA --> records,
                                                                    AXI4     dump
 
@@ -40,8 +48,9 @@ buffer, the buffer of the previous point is swept bin by bin and cleared. In a z
 also read and cleared once in mid-point by the pick, which selects the parts of the range that the rest of the point
 accumulates. Each of eight processing lanes takes the bins of its bank, corrects pile-up, estimates background and
 threshold, filters the counts and holds echo candidates. The channel results are put into channel order, measured
-(centroid, signal count and width), calibrated against the reference time and the point's coefficients, formatted as
-records and written through the AXI master.
+(centroid, signal count and width), calibrated against the reference time and the point's coefficients, judged by
+the coincidence filter against their neighbours, cut to ECHOES, formatted as records and written through the AXI
+master.
 
 Each point owns a context, which holds its configuration, temperature code, point number, buffer, factory bits,
 coefficient set and, in a zoom point, fine-shot count. There are four contexts, so up to four points can be in flight
@@ -283,7 +292,9 @@ context latches:
 * the point number, which counts points started since reset from 0;
 * the buffer index, which alternates between 0 and 1 from point to point across disarm and rearm;
 * the factory bits (Factory calibration);
-* ZOOM_CFG.ENABLE, which makes the point a zoom point.
+* ZOOM_CFG.ENABLE, which makes the point a zoom point;
+* the first-point mark, set in the first point to start after each arming (the point started by the sync marker)
+  and clear in every later point of the armed run.
 
 The point flags TAG_ERR, MARKER_ERR and EVENT_ERR collect the errors of the point's events and markers. They are
 complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points. At the close the
@@ -593,8 +604,11 @@ Echo selection
 ~~~~~~~~~~~~~~
 
 At the end of the channel an entry passes when ``64 f >= T TAPSUM``. Passing entries are never within PULSE_WIDTH of
-each other, because of the capture rule, so no merge is left to do. The n = min(passing, ECHOES) entries with the
-largest f are kept, on a tie the earlier bin first, and they are measured in ascending bin order.
+each other, because of the capture rule, so no merge is left to do. Every passing entry is a candidate of the
+channel, up to eight. Candidate ranks run from 0 for the largest f up, on a tie the earlier bin first. Every
+candidate is measured and calibrated, in ascending bin order, and the cut to ECHOES is made after the coincidence
+filter (Echo cut). With the filter off the cut keeps the ECHOES best-ranked candidates, so the records are those of
+a selection of the n = min(passing, ECHOES) entries with the largest f.
 
 A channel has the SATURATED flag when any of its bins, valid or not, has h = 1,023, or in a zoom point when the pick
 found a coarse bin or the coarse fold bin of the channel at 1,023. It has PILEUP_SAT when any bin has a saturated c.
@@ -602,7 +616,7 @@ found a coarse bin or the coarse fold bin of the channel at 1,023. It has PILEUP
 Centroid, signal and width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each kept entry at bin p is measured over the window bins p + d with ``|d| <= W`` (W = DET_CFG.WINDOW) that are
+Each candidate at bin p is measured over the window bins p + d with ``|d| <= W`` (W = DET_CFG.WINDOW) that are
 valid. Such a bin is used. Every sum below runs over the used bins and takes the fine count cf of each bin.
 
 The residual term r'_f is 256 r in MULTI_EVENT mode. In FIRST_PHOTON mode it is ``floor(m cf / 64)`` with the mean
@@ -620,8 +634,9 @@ R     sum of r'_f                  1/256 count x LSB
 S1x2  ``256 Sdc + 8 R - M B``      1/2048 count x LSB
 ====  ===========================  ===================
 
-All sums are exact. S1x2 is 2048 times the moment ``sum(32 d c + r' - bg (32 d + 15.5))`` with bg = B / 1024. An
-echo with S0 <= 0 is dropped. It takes no echo slot in the record and sets ECHO_DROPPED. Otherwise
+All sums are exact. S1x2 is 2048 times the moment ``sum(32 d c + r' - bg (32 d + 15.5))`` with bg = B / 1024. A
+candidate with S0 <= 0 is dropped. It has no time and no range, takes no echo slot in the record and takes its place
+in the echo cut, where it sets ECHO_DROPPED. Otherwise
 
 * ``j = max(0, bits(S0) - 22)``, where bits(S0) is the bit length of S0, so j is 0 to 3,
 * ``z = sgn(S1x2) floor((floor(8 |S1x2| / 2^j) + floor(S0_j / 2)) / S0_j)`` with ``S0_j = floor(S0 / 2^j)``,
@@ -782,9 +797,10 @@ their own snapshots like any other point. The run ends after its last point has 
 acquisition was disarmed and rearmed in between. Its sums are formed whether or not the records are written.
 
 Points flagged REF_LOST are left out of every sum and count, and N is the number of the run's points with a
-reference. For each receive channel, every such point in which the channel has an echo that was not dropped adds
-``v = floor((16 dt + floor(g_i dt / 2^19) - walk_i + 8) / 16)`` of its strongest echo (largest sig, the first on a
-tie) to the channel's sum and one to its count. v is the range of the echo without its offset, in 1/16 LSB, with dt
+reference. For each receive channel, every such point in which one of the channel's ECHOES best-ranked candidates
+was not dropped adds ``v = floor((16 dt + floor(g_i dt / 2^19) - walk_i + 8) / 16)`` of the strongest of those (largest
+sig, the earliest on a tie) to the channel's sum and one to its count. These are the echoes that the point would
+report with the coincidence filter off, whatever COINC_CFG holds. v is the range of the echo without its offset, in 1/16 LSB, with dt
 and walk_i as in the Range section. Row 64 + j sums the time t of reference channel j over the points with a
 reference in which that channel had a time, and counts those points.
 
@@ -807,6 +823,77 @@ descriptor is taken in the cycle in which the DMA decides on it, which is the cy
 cycle before its write-back is queued when it fails a check. A descriptor read ahead before the FACTORY write and
 decided after it is therefore written back with CAL_BUSY. FACTORY_BUSY is high from the second cycle after the start cycle of the run's
 first point until the group is written or the error is raised.
+
+Coincidence filter
+------------------
+
+A real surface is seen by several neighbouring receive channels, which look along one line in channel order, and
+again by the same channels in the next point of the scan. A false echo from ambient light is not. The filter gives
+every candidate its support from the neighbouring records and decides whether it passes. It then makes the cut to
+ECHOES. Every point passes the filter, and the point's COINC_CFG, latched into its context at its start, decides
+how.
+
+Neighbours and support
+~~~~~~~~~~~~~~~~~~~~~~
+
+The candidate list of channel c in a point holds the candidates of the channel that were not dropped by the centroid,
+each with its range16 saturated to 22 bits, ``rs = min(max(range16, -2^21), 2^21 - 1)``. The lists are formed in every
+point, also with ENABLE clear, in DUMP mode, in factory runs and in points that the DMA drops or aborts.
+
+The neighbour records of channel c in point P are up to five lists, each enabled by a field of COINC_CFG:
+
+======  ========================================  ===========
+Field   Lists                                     Records
+======  ========================================  ===========
+SPACE   channels c - 1 and c + 1 of P             2
+PREV    channel c of the previous point           1
+DIAG    channels c - 1 and c + 1 of the previous  2
+        point
+======  ========================================  ===========
+
+The previous point of P is the point that started just before P. P has no previous point when it carries the
+first-point mark (the first point after an arming, which includes the first point after a reset) or when the point
+before it carried ZOOM_SHORT. A point dropped or aborted by the DMA is still the previous point of the next one.
+
+A neighbour record is absent when its channel lies outside 0 to 63, or when it belongs to the previous point and P has
+none. Otherwise it is present. A present record supports candidate e when it holds a candidate e' with
+``|rs(e) - rs(e')| <= 16 WINDOW``. The support of e is the number of enabled neighbour records that are absent or
+support e, 0 to 5. An absent neighbour thus counts as support, so channels 0 and 63 and the first point of a run are
+never judged harder than the rest. Support is judged on the whole lists, before any candidate is removed and before
+the cut, so a removed candidate still supports its neighbours and the outcome does not depend on processing order.
+
+Candidate e passes when its support is at least NEED, or when STRONG is nonzero and ``sig >= STRONG``. With NEED
+above the number of enabled records only strong candidates pass.
+
+Echo cut
+~~~~~~~~
+
+The candidates of a channel are taken in rank order with a count k of used slots, starting at 0, until k = ECHOES or
+none is left:
+
+* a candidate dropped by the centroid increments k, sets ECHO_DROPPED and is not reported;
+* with ENABLE = 1 and ACTION = DROP, a candidate that does not pass is removed. It does not count in k, is not
+  reported, increments CNT_COINC_DROP and sets the record flag COINC_DROP;
+* any other candidate is kept and increments k.
+
+Candidates after the cut are not reported. In DROP mode every candidate that does not pass is removed and counted,
+whether or not the cut would have reached it, so CNT_COINC_DROP counts each removed candidate once. The kept
+candidates fill the echo slots in ascending bin order and ECHO_COUNT is their number. A channel whose candidates are
+all removed has a record without echo. In FLAG mode no candidate is removed. With ENABLE = 0 the filter removes
+nothing and writes no support, so the records are exactly those of a selection of the ECHOES best-ranked candidates.
+
+With ENABLE = 1 the TIME word of each reported echo carries the support in bits [30:28] and the pass decision in bit
+31 (1 for a candidate that passes), above time16 in bits [20:0]. In DROP mode every reported echo has bit 31 set.
+With ENABLE = 0 bits [31:21] of TIME are 0.
+
+Timing
+~~~~~~
+
+Channel c is decided once the last candidate of channel c + 1 has been calibrated, and channel 63 as soon as its own
+candidates are. A record is therefore held until the next channel's candidates arrive, up to a slot of the sweep
+(about 1,030 cycles) for channels 8 s + 7. The last record of a point is handed to the DMA at most 64 cycles after the
+last candidate of channel 63 has been calibrated, so the record latency grows by at most 64 cycles over a point
+without the filter. Records keep their channel order and there is one per channel and point, as in every point.
 
 DMA and the descriptor ring
 ---------------------------
@@ -888,14 +975,15 @@ bytes 16k to 16k+15 of the record, byte 0 in ``o_wdata[7:0]``.
    0..3            POINT        point number
    4..5            FLAGS        record flags, below
    6               CHANNEL      0 to 63
-   7               ECHO_COUNT   bits [2:0], number of echoes that were kept and not dropped (0 to 4)
+   7               ECHO_COUNT   bits [2:0], number of echoes kept by the echo cut (0 to 4)
    8..9            TEMP         temperature code of the point, 12 bits
    10..11          BG           ``floor(B / 64)`` (1/16 count per bin), which fits 16 bits
    12              REF_MISSING  missing reference pulses of the point, saturated at 255
    13              REF_DOUBLE   double reference pulses of the point, saturated at 255
    14..15          FINE_SHOTS   fine-shot count N_f of a zoom point, 0 in other points
    16+12i..19+12i  RANGE        echo i, range16, signed
-   20+12i..23+12i  TIME         echo i, time16, zero extended
+   20+12i..23+12i  TIME         echo i, time16 in bits [20:0], with the support in [30:28] and the pass
+                                decision in [31] when COINC_CFG.ENABLE = 1 (Echo cut), other bits 0
    24+12i..25+12i  SIGNAL       echo i, sig
    26+12i..27+12i  WIDTH        echo i, width
    ==============  ===========  ====================================================================
@@ -913,7 +1001,7 @@ Echoes fill slots 0 to ECHO_COUNT-1 in ascending order of their peak bins, and t
    3       DRIFT         the drift filter left the margin in this point
    4       SATURATED     a bin of the channel has count 1,023
    5       NO_BG         no background block was included
-   6       ECHO_DROPPED  an echo of the channel had S0 <= 0
+   6       ECHO_DROPPED  a candidate that the echo cut reached had S0 <= 0
    7       TAG_ERR       the point had a tag error
    8       MARKER_ERR    the point had a marker error
    9       EVENT_ERR     the point had a flag0 or channel error
@@ -921,7 +1009,8 @@ Echoes fill slots 0 to ECHO_COUNT-1 in ascending order of their peak bins, and t
    11      FLOOR_HIT     the channel had a floor bin
    12      FACTORY       the point belongs to a factory run
    13      ZOOM_SHORT    the zoom point had no fine shot
-   15..14                0
+   14      COINC_DROP    the coincidence filter removed a candidate of the channel
+   15                    0
    ======  ============  ============================================================
 
 In DUMP mode the histogram of channel ch (0 to 65) follows at ``w0 + 4096 + 4096 ch``, one 32-bit word per bin in
@@ -1013,60 +1102,64 @@ at the next point start (Points and contexts). A locked register is read-write w
 
 .. table:: Register map
 
-   ============  =============  ======  ============================================================================
-   Offset        Name           Access  Fields [bits] (reset value)
-   ============  =============  ======  ============================================================================
-   0x000         ID             RO      0x4C520100
-   0x004         CTRL           RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
-                                        action, both read 0
-   0x008         STATUS         RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],
-                                        FACTORY_BUSY [5], DMA_BUSY [6], number of contexts in use [11:8], free
-                                        buffers [13:12] (one bit per buffer)
-   0x010         FRAME_CFG      shadow  SHOTS [8:0] (32), MODE [12] (0, 0 MULTI_EVENT, 1 FIRST_PHOTON), PILEUP [13]
-                                        (0, 0 NONE, 1 COATES), DUMP [14] (0), ECHOES [18:16] (4)
-   0x014         FRAME_GATE     shadow  GATE_LO [10:0] (0), GATE_HI [26:16] (1023), time bins
-   0x018         DET_TAPS0      shadow  TAP_k in [8k+7:8k] for k = 0 to 3 (TAP_3 = 1, the others 0)
-   0x01C         DET_TAPS1      shadow  TAP_(4+k) in [8k+7:8k] for k = 0 to 3 (0)
-   0x020         DET_CFG        shadow  K [7:0] (0x50, Q4.4), PULSE_WIDTH [11:8] (2), WINDOW [13:12] (2)
-   0x024         REF_WIN        shadow  REF_LO [9:0] (0), REF_HI [25:16] (1023)
-   0x028         REF_CFG        shadow  REF_MIN [9:0] (4)
-   0x02C         PILEUP_CFG     shadow  NS_FLOOR [8:0] (1)
-   0x030         CAL_CTRL       RW      FACTORY [0] (0), not shadowed. TRACK [1] (0), TRACK_SHIFT [7:4] (4) and
-                                        WALK_SHIFT [10:8] (3), shadowed
-   0x034         CAL_TARGET     RW      TARGET_T [15:0] (0), unsigned, TDC LSB
-   0x038         CAL_SHOTS      RW      shots of a factory run [19:0] (4096)
-   0x03C         TRACK_CFG      shadow  TRACK_MARGIN [15:0] (0x0100), 1/16 LSB
-   0x040         TEMP_CFG       shadow  T_BASE [11:0] (0), T_SHIFT [19:16] (8)
-   0x044         TEMP_STATUS    RO      ``i_temp_code`` of the previous cycle [11:0] (0 in cycle 0), temperature code
-                                        of the last started point [27:16] (0)
-   0x048         CAL_STATUS     RO      FACTORY_BUSY [0], SHADOW_READY [1], FACTORY_ERR [2] (0)
-   0x04C         ZOOM_CFG       RW      ENABLE [0] (0), not shadowed. COARSE_SHOTS [15:8] (8) and MIN_COUNT [25:16]
-                                        (4), shadowed
-   0x050         DMA_BASE       locked  BASE [31:4] (0), ring base address
-   0x054         DMA_SIZE       locked  SIZE [15:0] (0), descriptors in the ring, 0 turns the ring off
-   0x058         DESC_HEAD      RW      HEAD [15:0] (0)
-   0x05C         DESC_TAIL      RO      TAIL [15:0] (0)
-   0x060         DROP_COUNT     RO      dropped points, 32 bits saturating (0)
-   0x064         DMA_STATUS     RO      HALTED [0], BUSY [1], FLUSH_REFUSED [2] (0)
-   0x068         DMA_ERR_ADDR   RO      start address of the failing burst (0)
-   0x070         INT_STATUS     W1C     interrupt bits [9:0] (0)
-   0x074         INT_ENABLE     RW      enable bits [9:0] (0)
-   0x080..0x0B8  counters       RO      32 bits saturating (0), listed below
-   0x0BC         CNT_CLEAR      WO      a write with bit 0 = 1 clears every counter and DROP_COUNT, reads 0
-   0x0C0         HEALTH_CFG     RW      RATE_HI [15:0] (0xFFFF), RATE_LO [31:16] (0)
-   0x0C4         HEALTH_SAT     RW      SAT_THR [15:0] (0xFFFF)
-   0x0C8         HEALTH_STATUS  W1C     RATE_HIGH [0], RATE_LOW [1], SATURATION [2], REF_LOSS [3], OVERRUN [4],
-                                        STUCK [5] (0)
-   0x0CC         HEALTH_CHAN    RO      RATE_CHAN [6:0] (0), channel of the latest rate trip. STUCK_CHAN [14:8] (0),
-                                        channel of the latest stuck check that left a channel in the map
-   0x0D0         TBL_ADDR       RW      WORD [10:0] (0), SHADOW [16] (0, the active copy)
-   0x0D4         TBL_DATA       RO      table word at TBL_ADDR
-   0x0D8         HEALTH_STUCK   RW      STUCK_POINTS [3:0] (4), STUCK_MIN [25:16] (8), stuck-channel check
-   0x0E0..0x0E8  CAL_FAIL0..2   RO      channels not written by the last factory run, bits [31:0], [63:32] and
-                                        [65:64] (0)
-   0x0F0         STUCK_MAP0     RO      stuck receive channels 31 to 0, one bit each (0)
-   0x0F4         STUCK_MAP1     RO      stuck receive channels 63 to 32, one bit each (0)
-   ============  =============  ======  ============================================================================
+   ============  ==============  ======  ============================================================================
+   Offset        Name            Access  Fields [bits] (reset value)
+   ============  ==============  ======  ============================================================================
+   0x000         ID              RO      0x4C520102
+   0x004         CTRL            RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
+                                         action, both read 0
+   0x008         STATUS          RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],
+                                         FACTORY_BUSY [5], DMA_BUSY [6], number of contexts in use [11:8], free
+                                         buffers [13:12] (one bit per buffer)
+   0x010         FRAME_CFG       shadow  SHOTS [8:0] (32), MODE [12] (0, 0 MULTI_EVENT, 1 FIRST_PHOTON), PILEUP [13]
+                                         (0, 0 NONE, 1 COATES), DUMP [14] (0), ECHOES [18:16] (4)
+   0x014         FRAME_GATE      shadow  GATE_LO [10:0] (0), GATE_HI [26:16] (1023), time bins
+   0x018         DET_TAPS0       shadow  TAP_k in [8k+7:8k] for k = 0 to 3 (TAP_3 = 1, the others 0)
+   0x01C         DET_TAPS1       shadow  TAP_(4+k) in [8k+7:8k] for k = 0 to 3 (0)
+   0x020         DET_CFG         shadow  K [7:0] (0x50, Q4.4), PULSE_WIDTH [11:8] (2), WINDOW [13:12] (2)
+   0x024         REF_WIN         shadow  REF_LO [9:0] (0), REF_HI [25:16] (1023)
+   0x028         REF_CFG         shadow  REF_MIN [9:0] (4)
+   0x02C         PILEUP_CFG      shadow  NS_FLOOR [8:0] (1)
+   0x030         CAL_CTRL        RW      FACTORY [0] (0), not shadowed. TRACK [1] (0), TRACK_SHIFT [7:4] (4) and
+                                         WALK_SHIFT [10:8] (3), shadowed
+   0x034         CAL_TARGET      RW      TARGET_T [15:0] (0), unsigned, TDC LSB
+   0x038         CAL_SHOTS       RW      shots of a factory run [19:0] (4096)
+   0x03C         TRACK_CFG       shadow  TRACK_MARGIN [15:0] (0x0100), 1/16 LSB
+   0x040         TEMP_CFG        shadow  T_BASE [11:0] (0), T_SHIFT [19:16] (8)
+   0x044         TEMP_STATUS     RO      ``i_temp_code`` of the previous cycle [11:0] (0 in cycle 0), temperature code
+                                         of the last started point [27:16] (0)
+   0x048         CAL_STATUS      RO      FACTORY_BUSY [0], SHADOW_READY [1], FACTORY_ERR [2] (0)
+   0x04C         ZOOM_CFG        RW      ENABLE [0] (0), not shadowed. COARSE_SHOTS [15:8] (8) and MIN_COUNT [25:16]
+                                         (4), shadowed
+   0x050         DMA_BASE        locked  BASE [31:4] (0), ring base address
+   0x054         DMA_SIZE        locked  SIZE [15:0] (0), descriptors in the ring, 0 turns the ring off
+   0x058         DESC_HEAD       RW      HEAD [15:0] (0)
+   0x05C         DESC_TAIL       RO      TAIL [15:0] (0)
+   0x060         DROP_COUNT      RO      dropped points, 32 bits saturating (0)
+   0x064         DMA_STATUS      RO      HALTED [0], BUSY [1], FLUSH_REFUSED [2] (0)
+   0x068         DMA_ERR_ADDR    RO      start address of the failing burst (0)
+   0x070         INT_STATUS      W1C     interrupt bits [9:0] (0)
+   0x074         INT_ENABLE      RW      enable bits [9:0] (0)
+   0x078         COINC_CFG       shadow  ENABLE [0] (0), ACTION [1] (0, 0 FLAG, 1 DROP), NEED [4:2] (2), SPACE [5]
+                                         (1), PREV [6] (0), DIAG [7] (0), WINDOW [17:8] (16, TDC LSB), STRONG
+                                         [31:18] (0, signal counts, 0 turns it off)
+   0x07C         CNT_COINC_DROP  RO      candidates removed by the coincidence filter, 32 bits saturating (0)
+   0x080..0x0B8  counters        RO      32 bits saturating (0), listed below
+   0x0BC         CNT_CLEAR       WO      a write with bit 0 = 1 clears every counter and DROP_COUNT, reads 0
+   0x0C0         HEALTH_CFG      RW      RATE_HI [15:0] (0xFFFF), RATE_LO [31:16] (0)
+   0x0C4         HEALTH_SAT      RW      SAT_THR [15:0] (0xFFFF)
+   0x0C8         HEALTH_STATUS   W1C     RATE_HIGH [0], RATE_LOW [1], SATURATION [2], REF_LOSS [3], OVERRUN [4],
+                                         STUCK [5] (0)
+   0x0CC         HEALTH_CHAN     RO      RATE_CHAN [6:0] (0), channel of the latest rate trip. STUCK_CHAN [14:8] (0),
+                                         channel of the latest stuck check that left a channel in the map
+   0x0D0         TBL_ADDR        RW      WORD [10:0] (0), SHADOW [16] (0, the active copy)
+   0x0D4         TBL_DATA        RO      table word at TBL_ADDR
+   0x0D8         HEALTH_STUCK    RW      STUCK_POINTS [3:0] (4), STUCK_MIN [25:16] (8), stuck-channel check
+   0x0E0..0x0E8  CAL_FAIL0..2    RO      channels not written by the last factory run, bits [31:0], [63:32] and
+                                         [65:64] (0)
+   0x0F0         STUCK_MAP0      RO      stuck receive channels 31 to 0, one bit each (0)
+   0x0F4         STUCK_MAP1      RO      stuck receive channels 63 to 32, one bit each (0)
+   ============  ==============  ======  ============================================================================
 
 A write is refused with PSLVERR in these cases, besides a write to a read-only register:
 
@@ -1089,6 +1182,7 @@ DMA_SIZE       SIZE = 1, or any write while locked
 DESC_HEAD      HEAD >= DMA_SIZE
 TBL_ADDR       WORD >= 1072
 HEALTH_STUCK   STUCK_POINTS = 0
+COINC_CFG      NEED outside 1 to 5
 =============  ================================================================================================
 
 With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless ARM = 0, ingress is
@@ -1134,8 +1228,10 @@ MIN_COUNT.
 
 Counters are updated a fixed number of cycles after their events. An event transferred in cycle t, and a point
 closed by a marker in cycle t, are counted from cycle t+4. A write of bit 0 = 1 to CNT_CLEAR takes effect at the end
-of the cycle after its access cycle. Every counter and DROP_COUNT then holds only the increment it takes in that
-cycle, so an increment that meets the clear is kept.
+of the cycle after its access cycle. Every counter, CNT_COINC_DROP and DROP_COUNT then holds only the increment it
+takes in that cycle, so an increment that meets the clear is kept. CNT_COINC_DROP counts the removed candidates of
+a channel before the channel's record is handed to the DMA, so the count of a point is complete before the
+write-back of its descriptor is issued.
 
 APB timing
 ~~~~~~~~~~
@@ -1238,7 +1334,8 @@ no buffer or context, or a running pick      ready low from the last shot on    
 Coates bin with h >= N - S                   c = 65535                             PILEUP_SAT
 Coates bin with N - S < NS_FLOOR             bin invalid for detection             FLOOR_HIT
 no background block                          B = 0                                 NO_BG
-echo with S0 <= 0                            echo left out                         ECHO_DROPPED
+candidate with S0 <= 0                       no echo, takes its place in the cut   ECHO_DROPPED
+candidate without support, filter in DROP    removed before the echo cut           COINC_DROP, CNT_COINC_DROP
 missing or double reference pulse            counted                               REF_MISSING, REF_DOUBLE, REF_FAULT,
                                                                                    counters, IRQ_REF_FAULT
 no reference time                            nominal reference time used           REF_LOST, IRQ_REF_FAULT,
@@ -1354,6 +1451,12 @@ ZOOM_CFG.ENABLE      a change while ARM is set, ingress  the write is refused wi
                      runs or a context is in use
 ZOOM_CFG             a write of COARSE_SHOTS or          a write whose access cycle is the point start cycle belongs
                      MIN_COUNT and a point start         to the next point, like every shadowed field
+COINC_CFG            a write and a point start           a write whose access cycle is the point start cycle belongs
+                                                         to the next point, and every field changes at one point
+                                                         start
+point store          the previous point's lists and the  each channel's decision reads the previous point's lists
+                     current point's lists               before they are replaced, so a point is always judged
+                                                         against the whole previous point
 FRAME_CFG, ZOOM_CFG  writes of SHOTS and COARSE_SHOTS    each write is checked against the other register as it
                                                          reads in the access cycle, so the pair that a point latches
                                                          is always legal

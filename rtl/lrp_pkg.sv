@@ -447,6 +447,8 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_ERR_ADDR = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_COINC_CFG = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_COINC_DROP = 12'h07c;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ACCEPTED = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TAG_ERR = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CHAN_ERR = 12'h088;
@@ -490,6 +492,46 @@ package lrp_pkg;
   localparam int unsigned IRQ_OVERRUN = 8;
   localparam int unsigned IRQ_EVENT_ERR = 9;
   localparam int unsigned IRQ_W = 10;
+
+  // coincidence filter
+  localparam int unsigned CAND_RANK_W = 3;
+  localparam int unsigned COINC_NEED_W = 3;
+  localparam int unsigned COINC_NEED_MAX = 5;
+  localparam int unsigned COINC_WIN_W = 10;
+  localparam int unsigned COINC_STRONG_W = 14;
+  localparam int unsigned COINC_RANGE_W = 22;
+  localparam int unsigned SUPPORT_W = 3;
+  localparam int unsigned COINC_NEIGHBOURS = 5;
+  localparam int unsigned TIME_SUPPORT_LSB = 28;
+  localparam int unsigned TIME_PASS_BIT = 31;
+
+  typedef enum logic [0:0] {
+    COINC_FLAG = 1'b0,
+    COINC_DROP = 1'b1
+  } coinc_action_e;
+
+  // COINC_CFG as written, ENABLE in bit 0
+  typedef struct packed {
+    logic [COINC_STRONG_W-1:0] strong_min;
+    logic [COINC_WIN_W-1:0] window;
+    logic diag;
+    logic prev;
+    logic space;
+    logic [COINC_NEED_W-1:0] need;
+    coinc_action_e action;
+    logic enable;
+  } coinc_cfg_t;
+
+  localparam coinc_cfg_t COINC_CFG_RESET = '{
+    strong_min: '0,
+    window: COINC_WIN_W'(16),
+    diag: 1'b0,
+    prev: 1'b0,
+    space: 1'b1,
+    need: COINC_NEED_W'(2),
+    action: COINC_FLAG,
+    enable: 1'b0
+  };
 
   // health monitor
   localparam int unsigned HEALTH_W = 6;

@@ -30,6 +30,8 @@
 #define LRP_DMA_ERR_ADDR            0x068u
 #define LRP_INT_STATUS              0x070u
 #define LRP_INT_ENABLE              0x074u
+#define LRP_COINC_CFG               0x078u
+#define LRP_CNT_COINC_DROP          0x07Cu
 #define LRP_CNT_ACCEPTED            0x080u
 #define LRP_CNT_TAG_ERR             0x084u
 #define LRP_CNT_CHAN_ERR            0x088u
@@ -59,7 +61,7 @@
 #define LRP_STUCK_MAP0              0x0F0u
 #define LRP_STUCK_MAP1              0x0F4u
 
-#define LRP_ID_VALUE                0x4C520100u
+#define LRP_ID_VALUE                0x4C520102u
 
 /* CTRL */
 #define LRP_CTRL_ARM_SHIFT          0u
@@ -179,6 +181,52 @@
 #define LRP_ZOOM_COARSE_SHOTS_MIN        4u
 #define LRP_ZOOM_TIME_BINS               2048u
 #define LRP_ZOOM_PAGES                   16u
+
+/* COINC_CFG (shadowed) */
+#define LRP_COINC_CFG_ENABLE_SHIFT       0u
+#define LRP_COINC_CFG_ENABLE_MASK        0x00000001u
+#define LRP_COINC_CFG_ACTION_SHIFT       1u
+#define LRP_COINC_CFG_ACTION_MASK        0x00000002u
+#define LRP_COINC_ACTION_FLAG            0u
+#define LRP_COINC_ACTION_DROP            1u
+#define LRP_COINC_CFG_NEED_SHIFT         2u
+#define LRP_COINC_CFG_NEED_MASK          0x0000001Cu
+#define LRP_COINC_CFG_SPACE_SHIFT        5u
+#define LRP_COINC_CFG_SPACE_MASK         0x00000020u
+#define LRP_COINC_CFG_PREV_SHIFT         6u
+#define LRP_COINC_CFG_PREV_MASK          0x00000040u
+#define LRP_COINC_CFG_DIAG_SHIFT         7u
+#define LRP_COINC_CFG_DIAG_MASK          0x00000080u
+#define LRP_COINC_CFG_WINDOW_SHIFT       8u
+#define LRP_COINC_CFG_WINDOW_MASK        0x0003FF00u
+#define LRP_COINC_CFG_STRONG_SHIFT       18u
+#define LRP_COINC_CFG_STRONG_MASK        0xFFFC0000u
+#define LRP_COINC_NEED_MIN               1u
+#define LRP_COINC_NEED_MAX               5u
+
+/* point record */
+#define LRP_REC_BYTES                    64u
+#define LRP_REC_FLAG_REF_LOST            (1u << 0)
+#define LRP_REC_FLAG_REF_FAULT           (1u << 1)
+#define LRP_REC_FLAG_TEMP_CLAMPED        (1u << 2)
+#define LRP_REC_FLAG_DRIFT               (1u << 3)
+#define LRP_REC_FLAG_SATURATED           (1u << 4)
+#define LRP_REC_FLAG_NO_BG               (1u << 5)
+#define LRP_REC_FLAG_ECHO_DROPPED        (1u << 6)
+#define LRP_REC_FLAG_TAG_ERR             (1u << 7)
+#define LRP_REC_FLAG_MARKER_ERR          (1u << 8)
+#define LRP_REC_FLAG_EVENT_ERR           (1u << 9)
+#define LRP_REC_FLAG_PILEUP_SAT          (1u << 10)
+#define LRP_REC_FLAG_FLOOR_HIT           (1u << 11)
+#define LRP_REC_FLAG_FACTORY             (1u << 12)
+#define LRP_REC_FLAG_ZOOM_SHORT          (1u << 13)
+#define LRP_REC_FLAG_COINC_DROP          (1u << 14)
+#define LRP_REC_TIME_SHIFT               0u
+#define LRP_REC_TIME_MASK                0x001FFFFFu
+#define LRP_REC_TIME_SUPPORT_SHIFT       28u
+#define LRP_REC_TIME_SUPPORT_MASK        0x70000000u
+#define LRP_REC_TIME_PASS_SHIFT          31u
+#define LRP_REC_TIME_PASS_MASK           0x80000000u
 
 /* descriptor ring */
 #define LRP_DMA_BASE_SHIFT          4u
