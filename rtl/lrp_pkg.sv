@@ -130,6 +130,46 @@ package lrp_pkg;
   localparam int unsigned POINT_REC_BYTES = RX_CHANNELS * RECORD_BYTES;
   localparam int unsigned DUMP_BYTES = CHANNELS * BINS * 4;
 
+  // coincidence filter
+  localparam int unsigned CAND_RANK_W = 3;
+  localparam int unsigned COINC_NEED_W = 3;
+  localparam int unsigned COINC_NEED_MAX = 5;
+  localparam int unsigned COINC_WIN_W = 10;
+  localparam int unsigned COINC_STRONG_W = 14;
+  localparam int unsigned COINC_RANGE_W = 22;
+  localparam int unsigned SUPPORT_W = 3;
+  localparam int unsigned COINC_NEIGHBOURS = 5;
+  localparam int unsigned TIME_SUPPORT_LSB = 28;
+  localparam int unsigned TIME_PASS_BIT = 31;
+
+  typedef enum logic [0:0] {
+    COINC_FLAG = 1'b0,
+    COINC_DROP = 1'b1
+  } coinc_action_e;
+
+  // COINC_CFG as written, ENABLE in bit 0
+  typedef struct packed {
+    logic [COINC_STRONG_W-1:0] strong_min;
+    logic [COINC_WIN_W-1:0] window;
+    logic diag;
+    logic prev;
+    logic space;
+    logic [COINC_NEED_W-1:0] need;
+    coinc_action_e action;
+    logic enable;
+  } coinc_cfg_t;
+
+  localparam coinc_cfg_t COINC_CFG_RESET = '{
+    strong_min: '0,
+    window: COINC_WIN_W'(16),
+    diag: 1'b0,
+    prev: 1'b0,
+    space: 1'b1,
+    need: COINC_NEED_W'(2),
+    action: COINC_FLAG,
+    enable: 1'b0
+  };
+
   // event word {flags, tag, channel, timestamp}
   typedef struct packed {
     logic [1:0] flags;
@@ -332,6 +372,34 @@ package lrp_pkg;
     logic signed [RANGE_W-1:0] range16;
   } echo_rec_t;
 
+  // calibrated candidate towards lrp_coinc: every candidate of a channel in time order,
+  // or one item without candidate for a channel with none
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [CH_W-1:0] chan;
+    logic last;
+    logic has_echo;
+    logic dropped;
+    logic [CAND_RANK_W-1:0] rank;
+    rec_flags_t flags;
+    logic [BSUM_W-1:0] bsum;
+    logic [7:0] ref_missing;
+    logic [7:0] ref_double;
+    logic [TIME_W-1:0] time16;
+    logic [SIG_W-1:0] sig;
+    logic [WIDTH_W-1:0] width;
+    logic signed [RANGE_W-1:0] range16;
+  } cand_rec_t;
+
+  // record item towards lrp_dma: a kept echo, or one item without echo, with the
+  // support and pass decision that go into TIME while the point's filter is on
+  typedef struct packed {
+    echo_rec_t rec;
+    logic coinc_on;
+    logic [SUPPORT_W-1:0] support;
+    logic pass;
+  } coinc_rec_t;
+
   // reference result of a point
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
@@ -492,46 +560,6 @@ package lrp_pkg;
   localparam int unsigned IRQ_OVERRUN = 8;
   localparam int unsigned IRQ_EVENT_ERR = 9;
   localparam int unsigned IRQ_W = 10;
-
-  // coincidence filter
-  localparam int unsigned CAND_RANK_W = 3;
-  localparam int unsigned COINC_NEED_W = 3;
-  localparam int unsigned COINC_NEED_MAX = 5;
-  localparam int unsigned COINC_WIN_W = 10;
-  localparam int unsigned COINC_STRONG_W = 14;
-  localparam int unsigned COINC_RANGE_W = 22;
-  localparam int unsigned SUPPORT_W = 3;
-  localparam int unsigned COINC_NEIGHBOURS = 5;
-  localparam int unsigned TIME_SUPPORT_LSB = 28;
-  localparam int unsigned TIME_PASS_BIT = 31;
-
-  typedef enum logic [0:0] {
-    COINC_FLAG = 1'b0,
-    COINC_DROP = 1'b1
-  } coinc_action_e;
-
-  // COINC_CFG as written, ENABLE in bit 0
-  typedef struct packed {
-    logic [COINC_STRONG_W-1:0] strong_min;
-    logic [COINC_WIN_W-1:0] window;
-    logic diag;
-    logic prev;
-    logic space;
-    logic [COINC_NEED_W-1:0] need;
-    coinc_action_e action;
-    logic enable;
-  } coinc_cfg_t;
-
-  localparam coinc_cfg_t COINC_CFG_RESET = '{
-    strong_min: '0,
-    window: COINC_WIN_W'(16),
-    diag: 1'b0,
-    prev: 1'b0,
-    space: 1'b1,
-    need: COINC_NEED_W'(2),
-    action: COINC_FLAG,
-    enable: 1'b0
-  };
 
   // health monitor
   localparam int unsigned HEALTH_W = 6;
