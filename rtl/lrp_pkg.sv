@@ -339,7 +339,8 @@ package lrp_pkg;
 
   // record flags
   typedef struct packed {
-    logic [1:0] rsvd;
+    logic rsvd;
+    logic coinc_drop;
     logic zoom_short;
     logic factory;
     logic floor_hit;
@@ -442,6 +443,7 @@ package lrp_pkg;
     logic zoom;
     logic [COARSE_SHOTS_W-1:0] coarse_shots;
     logic [CNT_W-1:0] min_count;
+    coinc_cfg_t coinc;
   } cfg_t;
 
   typedef struct packed {
@@ -454,6 +456,7 @@ package lrp_pkg;
     pt_flags_t flags;
     logic [SHOTS_W-1:0] n_fine;
     logic zoom_short;
+    logic run_first;
   } ctx_t;
 
   // per-cycle counter increments from ingress
