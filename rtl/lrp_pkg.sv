@@ -141,6 +141,9 @@ package lrp_pkg;
   localparam int unsigned COINC_NEIGHBOURS = 5;
   localparam int unsigned TIME_SUPPORT_LSB = 28;
   localparam int unsigned TIME_PASS_BIT = 31;
+  // channels in lrp_coinc at once, held to the record credits of the merge
+  localparam int unsigned COINC_SLOTS = 4;
+  localparam int unsigned COINC_DROP_INC_W = 4;
 
   typedef enum logic [0:0] {
     COINC_FLAG = 1'b0,
@@ -158,6 +161,13 @@ package lrp_pkg;
     coinc_action_e action;
     logic enable;
   } coinc_cfg_t;
+
+  // candidate list of one channel as the filter compares it, entry r the candidate of rank r;
+  // valid is clear for a rank the channel lacks and for a candidate dropped by the centroid
+  typedef struct packed {
+    logic [CANDIDATES-1:0] valid;
+    logic [CANDIDATES-1:0][COINC_RANGE_W-1:0] rs;
+  } coinc_list_t;
 
   localparam coinc_cfg_t COINC_CFG_RESET = '{
     strong_min: '0,
