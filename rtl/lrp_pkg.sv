@@ -130,6 +130,56 @@ package lrp_pkg;
   localparam int unsigned POINT_REC_BYTES = RX_CHANNELS * RECORD_BYTES;
   localparam int unsigned DUMP_BYTES = CHANNELS * BINS * 4;
 
+  // coincidence filter
+  localparam int unsigned CAND_RANK_W = 3;
+  localparam int unsigned COINC_NEED_W = 3;
+  localparam int unsigned COINC_NEED_MAX = 5;
+  localparam int unsigned COINC_WIN_W = 10;
+  localparam int unsigned COINC_STRONG_W = 14;
+  localparam int unsigned COINC_RANGE_W = 22;
+  localparam int unsigned SUPPORT_W = 3;
+  localparam int unsigned COINC_NEIGHBOURS = 5;
+  localparam int unsigned TIME_SUPPORT_LSB = 28;
+  localparam int unsigned TIME_PASS_BIT = 31;
+  // channels in lrp_coinc at once, held to the record credits of the merge
+  localparam int unsigned COINC_SLOTS = 4;
+  localparam int unsigned COINC_DROP_INC_W = 4;
+
+  typedef enum logic [0:0] {
+    COINC_FLAG = 1'b0,
+    COINC_DROP = 1'b1
+  } coinc_action_e;
+
+  // COINC_CFG as written, ENABLE in bit 0
+  typedef struct packed {
+    logic [COINC_STRONG_W-1:0] strong_min;
+    logic [COINC_WIN_W-1:0] window;
+    logic diag;
+    logic prev;
+    logic space;
+    logic [COINC_NEED_W-1:0] need;
+    coinc_action_e action;
+    logic enable;
+  } coinc_cfg_t;
+
+  // candidate list of one channel as the filter compares it, entry r the candidate of rank r;
+  // valid is clear for a rank the channel lacks and for a candidate dropped by the centroid
+  typedef struct packed {
+    logic [CANDIDATES-1:0] valid;
+    logic [CANDIDATES-1:0][COINC_RANGE_W-1:0] rs;
+  } coinc_list_t;
+
+  localparam coinc_cfg_t COINC_CFG_RESET = '{
+    strong_min: '0,
+    window: COINC_WIN_W'(16),
+    diag: 1'b0,
+    prev: 1'b0,
+    space: 1'b1,
+    need: COINC_NEED_W'(2),
+    action: COINC_FLAG,
+    enable: 1'b0
+  };
+
   // event word {flags, tag, channel, timestamp}
   typedef struct packed {
     logic [1:0] flags;
@@ -299,7 +349,8 @@ package lrp_pkg;
 
   // record flags
   typedef struct packed {
-    logic [1:0] rsvd;
+    logic rsvd;
+    logic coinc_drop;
     logic zoom_short;
     logic factory;
     logic floor_hit;
@@ -331,6 +382,34 @@ package lrp_pkg;
     logic [WIDTH_W-1:0] width;
     logic signed [RANGE_W-1:0] range16;
   } echo_rec_t;
+
+  // calibrated candidate towards lrp_coinc: every candidate of a channel in time order,
+  // or one item without candidate for a channel with none
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [CH_W-1:0] chan;
+    logic last;
+    logic has_echo;
+    logic dropped;
+    logic [CAND_RANK_W-1:0] rank;
+    rec_flags_t flags;
+    logic [BSUM_W-1:0] bsum;
+    logic [7:0] ref_missing;
+    logic [7:0] ref_double;
+    logic [TIME_W-1:0] time16;
+    logic [SIG_W-1:0] sig;
+    logic [WIDTH_W-1:0] width;
+    logic signed [RANGE_W-1:0] range16;
+  } cand_rec_t;
+
+  // record item towards lrp_dma: a kept echo, or one item without echo, with the
+  // support and pass decision that go into TIME while the point's filter is on
+  typedef struct packed {
+    echo_rec_t rec;
+    logic coinc_on;
+    logic [SUPPORT_W-1:0] support;
+    logic pass;
+  } coinc_rec_t;
 
   // reference result of a point
   typedef struct packed {
@@ -374,6 +453,7 @@ package lrp_pkg;
     logic zoom;
     logic [COARSE_SHOTS_W-1:0] coarse_shots;
     logic [CNT_W-1:0] min_count;
+    coinc_cfg_t coinc;
   } cfg_t;
 
   typedef struct packed {
@@ -386,6 +466,7 @@ package lrp_pkg;
     pt_flags_t flags;
     logic [SHOTS_W-1:0] n_fine;
     logic zoom_short;
+    logic run_first;
   } ctx_t;
 
   // per-cycle counter increments from ingress
@@ -447,6 +528,8 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_ERR_ADDR = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_COINC_CFG = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_COINC_DROP = 12'h07c;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ACCEPTED = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_TAG_ERR = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CHAN_ERR = 12'h088;
