@@ -392,3 +392,94 @@ are fixed in the specification.
 
 The record latency of the plan was corrected for the 4.1 us window of the last long-range shot: about 21 us against
 25 us. This eased no requirement.
+
+Review of coincidence filtering
+-------------------------------
+
+Reviewers with only the requirements and the whole plan worked cases through the section on coincidence filtering.
+A first pass stopped after its first finding, and a second pass, told of it, looked for the rest. The plan was fixed
+for each finding (C1 to C5). Rows C6 to C10 were found while the specification was written, and the specification
+carries their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - C1
+     - high
+     - The point store wrote row c - 1 after deciding channel c, so row 63 was never written. With PREV only,
+       NEED = 1 and DROP against a wall that channel 63 sees in every point, channels 63 (PREV) and 62 (DIAG) read a
+       row unwritten since reset.
+     - After channel 63 is decided both rows 62 and 63 are written, so every row holds the point before when it is
+       read. An assertion checks that no unwritten row is read.
+     - ``coinc_edges``; ``coinc_unit``
+   * - C2
+     - high
+     - The ECHOES cut was made in lrp_peak before support was known. With ECHOES = 1, a low K, DROP, SPACE and
+       NEED = 1, a channel kept only an ambient echo over a supported weaker echo. The filter removed it and the
+       record was empty while both neighbours held the real echo.
+     - lrp_peak hands on every candidate over the threshold, up to eight, with its rank. The filter judges all of
+       them and then keeps the ECHOES best-ranked that pass. With the filter off the records are those of release
+       1.1.
+     - ``coinc_echo_cut``
+   * - C3
+     - medium
+     - A NumPy model that decided every echo itself in double precision flipped decisions near 16 WINDOW and near
+       STRONG on more than 0.1% of echoes.
+     - The NumPy model applies the filter to the design's integer ranges and signal counts and compares only echo
+       times. The SystemVerilog model decides bit for bit.
+     - ``coinc_accuracy``
+   * - C4
+     - medium
+     - One stage formed the difference of two ranges and compared its magnitude with 16 WINDOW, two dependent carry
+       chains of about 1.8 ns at the slow corner.
+     - The subtract and the compare are in separate stages.
+     - ``make synth``; ``make pnr`` of ``lrp_coinc``
+   * - C5
+     - medium
+     - STRONG was a register of its own. A point boundary between two firmware writes applied NEED = 3 with
+       STRONG = 0 and dropped strong echoes with little support.
+     - STRONG is a field of COINC_CFG, so one write changes the whole setting at one point start.
+     - ``coinc_cfg_change``
+   * - C6
+     - medium
+     - The plan had the factory run take the rank-0 candidate. Release 1.1 takes the largest signal among the
+       reported echoes, which can be another echo, so a factory run without the filter would have written other
+       offsets.
+     - The factory run takes the largest signal among the ECHOES best-ranked candidates that were not dropped,
+       whatever COINC_CFG holds, which is the echo of release 1.1.
+     - ``factory``; ``cal_cal``
+   * - C7
+     - medium
+     - With the filter off in one point and on in the next, a store written only while the filter was on left the
+       second point judged against an older point.
+     - Every point writes its lists into the store, whatever COINC_CFG holds. Dropped and aborted points count as
+       previous points as well.
+     - ``coinc_cfg_change``; ``coinc_backpressure``
+   * - C8
+     - low
+     - The record had no place to say why an echo slot stayed empty when the centroid dropped a candidate that the
+       cut had reached, because the cut now follows the centroid.
+     - A dropped candidate takes its place in the cut and sets ECHO_DROPPED, so with the filter off the flag is
+       that of release 1.1.
+     - ``coinc_echo_cut``; ``coinc_unit``
+   * - C9
+     - low
+     - Ranges of zoom points with the largest gain deviation can pass 2^21 in 1/16 LSB, beyond the 22 bits of the
+       store.
+     - Ranges are saturated to 22 bits for the filter only, so two saturated ranges count as coincident.
+     - ``coinc_unit``
+   * - C10
+     - low
+     - NEED above the number of enabled neighbour records can never be met.
+     - The write is legal and then only strong candidates pass, which gives firmware a filter on signal alone.
+       NEED outside 1 to 5 is refused.
+     - ``coinc_strong``; ``regs_unit``
+
+The record latency grows by the filter's pipeline only, at most 64 cycles after the last candidate of channel 63,
+because channel 63 waits for no later channel. This eased no requirement.
