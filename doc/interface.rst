@@ -293,8 +293,9 @@ context latches:
 * the buffer index, which alternates between 0 and 1 from point to point across disarm and rearm;
 * the factory bits (Factory calibration);
 * ZOOM_CFG.ENABLE, which makes the point a zoom point;
-* the first-point mark, set in the first point to start after each arming (the point started by the sync marker)
-  and clear in every later point of the armed run.
+* the first-point mark, set in every point started by a sync marker (Framing), which is the first point after an
+  arming, and clear in every point started by the closing marker of the point before it. A run whose ARM is
+  cleared and set again before its next point start goes on without a new mark.
 
 The point flags TAG_ERR, MARKER_ERR and EVENT_ERR collect the errors of the point's events and markers. They are
 complete at the close, where a nonzero set raises IRQ_EVENT_ERR. CNT_POINTS counts closed points. At the close the
@@ -857,7 +858,7 @@ before it carried ZOOM_SHORT. A point dropped or aborted by the DMA is still the
 
 A neighbour record is absent when its channel lies outside 0 to 63, or when it belongs to the previous point and P has
 none. Otherwise it is present. A present record supports candidate e when it holds a candidate e' with
-``|rs(e) - rs(e')| <= 16 WINDOW``. The support of e is the number of enabled neighbour records that are absent or
+``|rs(e) - rs(e')| <= 16 WINDOW``, so WINDOW = 0 asks for equal ranges. The support of e is the number of enabled neighbour records that are absent or
 support e, 0 to 5. An absent neighbour thus counts as support, so channels 0 and 63 and the first point of a run are
 never judged harder than the rest. Support is judged on the whole lists, before any candidate is removed and before
 the cut, so a removed candidate still supports its neighbours and the outcome does not depend on processing order.
@@ -872,12 +873,14 @@ The candidates of a channel are taken in rank order with a count k of used slots
 none is left:
 
 * a candidate dropped by the centroid increments k, sets ECHO_DROPPED and is not reported;
-* with ENABLE = 1 and ACTION = DROP, a candidate that does not pass is removed. It does not count in k, is not
-  reported, increments CNT_COINC_DROP and sets the record flag COINC_DROP;
+* with ENABLE = 1 and ACTION = DROP, a candidate that was not dropped and does not pass is removed. It does not
+  count in k, is not reported, increments CNT_COINC_DROP and sets the record flag COINC_DROP;
 * any other candidate is kept and increments k.
 
-Candidates after the cut are not reported. In DROP mode every candidate that does not pass is removed and counted,
-whether or not the cut would have reached it, so CNT_COINC_DROP counts each removed candidate once. The kept
+Candidates after the cut are not reported. In DROP mode every candidate that does not pass is removed, counted and
+sets COINC_DROP, whether or not the cut would have reached it, so CNT_COINC_DROP counts each removed candidate once.
+A candidate dropped by the centroid has no range, so it is never judged, removed or counted. Removed candidates are
+counted in every point, dropped and aborted points included. The kept
 candidates fill the echo slots in ascending bin order and ECHO_COUNT is their number. A channel whose candidates are
 all removed has a record without echo. In FLAG mode no candidate is removed. With ENABLE = 0 the filter removes
 nothing and writes no support, so the records are exactly those of a selection of the ECHOES best-ranked candidates.
@@ -1335,7 +1338,7 @@ Coates bin with h >= N - S                   c = 65535                          
 Coates bin with N - S < NS_FLOOR             bin invalid for detection             FLOOR_HIT
 no background block                          B = 0                                 NO_BG
 candidate with S0 <= 0                       no echo, takes its place in the cut   ECHO_DROPPED
-candidate without support, filter in DROP    removed before the echo cut           COINC_DROP, CNT_COINC_DROP
+candidate that does not pass, filter DROP    removed before the echo cut           COINC_DROP, CNT_COINC_DROP
 missing or double reference pulse            counted                               REF_MISSING, REF_DOUBLE, REF_FAULT,
                                                                                    counters, IRQ_REF_FAULT
 no reference time                            nominal reference time used           REF_LOST, IRQ_REF_FAULT,
