@@ -174,10 +174,11 @@ package lrp_env_pkg;
         s = {s, $sformatf("  e%0d time    %8h   %8h\n", e, le(p.rec[ch], 20+12*e, 4), le(got, 20+12*e, 4))};
         s = {s, $sformatf("  e%0d sig/wid %8h   %8h\n", e, le(p.rec[ch], 24+12*e, 4), le(got, 24+12*e, 4))};
       end
-      foreach (p.echoes[ch][i])
-      s = {s, $sformatf("  model candidate bin %0d f %0d s0 %0d s1x2 %0d dropped %0d\n",
-                        p.echoes[ch][i].pos, p.echoes[ch][i].f, p.echoes[ch][i].s0,
-                        p.echoes[ch][i].s1x2, p.echoes[ch][i].dropped)};
+      foreach (p.cands[ch][i])
+      s = {s, $sformatf("  model candidate bin %0d rank %0d f %0d s0 %0d s1x2 %0d dropped %0d range %0d support %0d pass %0d removed %0d\n",
+                        p.cands[ch][i].pos, p.cands[ch][i].rank, p.cands[ch][i].f, p.cands[ch][i].s0,
+                        p.cands[ch][i].s1x2, p.cands[ch][i].dropped, p.cands[ch][i].range16,
+                        p.cands[ch][i].support, p.cands[ch][i].pass, p.cands[ch][i].removed)};
       s = {s, $sformatf("  model bsum %0d t_ref %0d ref %0d/%0d have %0d%0d", p.bsum[ch], p.t_ref,
                         p.ref_time[0], p.ref_time[1], p.have_ref[0], p.have_ref[1])};
       return s;
@@ -192,13 +193,12 @@ package lrp_env_pkg;
     function void time_detail(dv_point p);
       for (int ch = 0; ch < 64; ch++) begin
         int k = 0;
-        foreach (p.echoes[ch][i]) begin
+        foreach (p.reported[ch][i]) begin
           bit [31:0] got;
-          dv_echo e = p.echoes[ch][i];
+          dv_echo e = p.reported[ch][i];
           string win = "";
-          if (e.dropped) continue;
           got = mem.read32(p.buf_addr + 64 * ch + 20 + 12 * k);
-          if (got != e.time16) begin
+          if (got[20:0] != e.time16) begin
             for (int b = e.bin - 3; b <= e.bin + 3; b++)
             if (b >= 0 && b < 1024) win = {win, $sformatf(" %0d:%0d/%0d", b, p.h[ch][b], p.r[ch][b])};
             $display("time: point %0d ch %0d echo %0d bin %0d expected %0d seen %0d bsum %0d window%s",
@@ -398,8 +398,10 @@ package lrp_env_pkg;
     int unsigned table_loads = 0;
     int unsigned table_starts = 0;
     bit [31:0] last_apb_rdata;
-    // check_counters reads CNT_ZOOM_GUARD and CNT_ZOOM_OUT too, set by zoom_config
+    // check_counters reads CNT_ZOOM_GUARD and CNT_ZOOM_OUT too, set by zoom_config, and CNT_COINC_DROP, set by the
+    // tests of the coincidence filter
     bit zoom_regs = 0;
+    bit coinc_regs = 0;
 
     function new(virtual lrp_tb_if vif);
       this.vif = vif;
@@ -494,7 +496,7 @@ package lrp_env_pkg;
           a == REG_INT_STATUS || a == REG_HEALTH_STATUS || a == REG_HEALTH_CHAN ||
           a == REG_TBL_DATA || (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT) ||
           a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL ||
-          a == REG_STUCK_MAP0 || a == REG_STUCK_MAP1;
+          a == REG_STUCK_MAP0 || a == REG_STUCK_MAP1 || a == REG_CNT_COINC_DROP;
     endfunction
 
     function void monitor_apb();
@@ -776,6 +778,11 @@ package lrp_env_pkg;
       end
       apb.read(REG_DROP_COUNT, d);
       check(d == model.drop_count, $sformatf("DROP_COUNT %0d, expected %0d", d, model.drop_count));
+      if (coinc_regs) begin
+        apb.read(REG_CNT_COINC_DROP, d);
+        check(d == model.sat32(model.coinc_drops), $sformatf("CNT_COINC_DROP %0d, expected %0d", d,
+                                                            model.coinc_drops));
+      end
       apb.read(REG_DESC_TAIL, d);
       check(d == model.tail, $sformatf("DESC_TAIL %0d, expected %0d", d, model.tail));
       apb.read(REG_DMA_STATUS, d);

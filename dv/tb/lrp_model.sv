@@ -2,6 +2,10 @@ package lrp_model_pkg;
   import lrp_pkg::*;
   import lrp_tb_common_pkg::*;
 
+  // ID as the register map gives it, so a wrong value in the design's package is caught
+  localparam bit [31:0] SPEC_ID = 32'h4c52_0102;
+  localparam bit [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
+
   // point states at the memory side
   typedef enum int {
     PT_OPEN,
@@ -23,6 +27,11 @@ package lrp_model_pkg;
     int sig;
     int width;
     int range16;
+    // rank among the candidates of the channel, 0 for the largest f
+    int rank;
+    int support;
+    bit pass;
+    bit removed;
   endclass
 
   class dv_point;
@@ -83,8 +92,21 @@ package lrp_model_pkg;
     longint nom4[2];
     bit temp_clamped;
     byte unsigned rec[64][64];
+    // the ECHOES best-ranked candidates (the selection with the filter off), every candidate, and the echoes
+    // reported, each in ascending bin order
     dv_echo echoes[64][$];
+    dv_echo cands[64][$];
+    dv_echo reported[64][$];
     longint bsum[64];
+    bit no_block[64];
+    bit sat[64];
+    bit floor_hit[64];
+    bit pileup_sat[64];
+
+    // coincidence filter: the first-point mark, whether the point had a previous point, and its removed candidates
+    bit run_first;
+    bit has_prev;
+    int coinc_removed;
 
     // memory side
     pt_state_e state = PT_OPEN;
@@ -130,6 +152,9 @@ package lrp_model_pkg;
       ref_missing = 0;
       ref_double = 0;
       shots_seen = 0;
+      run_first = 0;
+      has_prev = 0;
+      coinc_removed = 0;
       ref_shot_reset();
     endfunction
 
@@ -175,6 +200,9 @@ package lrp_model_pkg;
     // counters, in register order from 0x080
     longint unsigned cnt[15];
     longint unsigned drop_count;
+    longint unsigned coinc_drops;
+    // the point processed last, whose lists the next point reads
+    dv_point coinc_last;
 
     // ring
     int tail;
@@ -335,6 +363,7 @@ package lrp_model_pkg;
       regs[REG_HEALTH_SAT] = 32'h0000_ffff;
       regs[REG_HEALTH_STUCK] = 32'h0008_0004;
       regs[REG_TBL_ADDR] = 0;
+      regs[REG_COINC_CFG] = COINC_CFG_RESET_VALUE;
       int_must = 0;
       int_may = 0;
       health_must = 0;
@@ -358,6 +387,8 @@ package lrp_model_pkg;
       next_num = 0;
       foreach (cnt[i]) cnt[i] = 0;
       drop_count = 0;
+      coinc_drops = 0;
+      coinc_last = null;
       tail = 0;
       halted = 0;
       flush_refused = 0;
@@ -400,7 +431,8 @@ package lrp_model_pkg;
         REG_DMA_BASE, REG_DMA_SIZE, REG_DESC_HEAD, REG_DESC_TAIL, REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR,
         REG_INT_STATUS, REG_INT_ENABLE, REG_CNT_CLEAR, REG_HEALTH_CFG, REG_HEALTH_SAT,
         REG_HEALTH_STATUS, REG_HEALTH_CHAN, REG_TBL_ADDR, REG_TBL_DATA, REG_CAL_FAIL0,
-        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_HEALTH_STUCK, REG_STUCK_MAP0, REG_STUCK_MAP1:
+        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_HEALTH_STUCK, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_COINC_CFG,
+        REG_CNT_COINC_DROP:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT && a[1:0] == 0);
       endcase
@@ -410,7 +442,7 @@ package lrp_model_pkg;
       case (a)
         REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL, REG_DROP_COUNT,
         REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN, REG_TBL_DATA, REG_CAL_FAIL0,
-        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1:
+        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_CNT_COINC_DROP:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT);
       endcase
@@ -424,7 +456,7 @@ package lrp_model_pkg;
         REG_FRAME_GATE: return 32'h07ff_07ff;
         REG_REF_WIN: return 32'h03ff_03ff;
         REG_ZOOM_CFG: return 32'h03ff_ff01;
-        REG_DET_TAPS0, REG_DET_TAPS1, REG_HEALTH_CFG: return 32'hffff_ffff;
+        REG_DET_TAPS0, REG_DET_TAPS1, REG_HEALTH_CFG, REG_COINC_CFG: return 32'hffff_ffff;
         REG_DET_CFG: return 32'h0000_3fff;
         REG_REF_CFG: return 32'h0000_03ff;
         REG_PILEUP_CFG: return 32'h0000_01ff;
@@ -475,6 +507,7 @@ package lrp_model_pkg;
         REG_DESC_HEAD: return d[15:0] < regs[REG_DMA_SIZE][15:0];
         REG_TBL_ADDR: return d[10:0] < TABLE_WORDS;
         REG_HEALTH_STUCK: return d[3:0] != 0;
+        REG_COINC_CFG: return d[4:2] >= 1 && d[4:2] <= 5;
         default: return 1;
       endcase
     endfunction
@@ -509,6 +542,7 @@ package lrp_model_pkg;
         if (d[0]) begin
           foreach (cnt[i]) cnt[i] = 0;
           drop_count = 0;
+          coinc_drops = 0;
         end
         REG_DESC_HEAD: begin
           regs[a] = d & rw_mask(a);
@@ -545,7 +579,8 @@ package lrp_model_pkg;
         return 0;
       end
       case (a)
-        REG_ID: v = LRP_ID;
+        REG_ID: v = SPEC_ID;
+        REG_CNT_COINC_DROP: v = sat32(coinc_drops);
         REG_STATUS: known = 0;
         REG_TEMP_STATUS: v = {4'b0, 12'(last_start_temp), 4'b0, 12'(temp_hist[1])};
         REG_CAL_STATUS: begin
@@ -616,6 +651,14 @@ package lrp_model_pkg;
       c.walk_shift = regs[REG_CAL_CTRL][10:8];
       c.t_base = regs[REG_TEMP_CFG][11:0];
       c.t_shift = regs[REG_TEMP_CFG][19:16];
+      c.coinc_en = regs[REG_COINC_CFG][0];
+      c.coinc_drop = regs[REG_COINC_CFG][1];
+      c.coinc_need = regs[REG_COINC_CFG][4:2];
+      c.coinc_space = regs[REG_COINC_CFG][5];
+      c.coinc_prev = regs[REG_COINC_CFG][6];
+      c.coinc_diag = regs[REG_COINC_CFG][7];
+      c.coinc_window = regs[REG_COINC_CFG][17:8];
+      c.coinc_strong = regs[REG_COINC_CFG][31:18];
       return c;
     endfunction
 
@@ -627,9 +670,11 @@ package lrp_model_pkg;
       temp_hist[0] = code;
     endfunction
 
-    function void start_point();
+    // first is set for the point that the sync marker starts
+    function void start_point(bit first);
       cur = new(next_num);
       next_num++;
+      cur.run_first = first;
       cur.cfg = decode_cfg();
       cur.zoom = cur.cfg.zoom;
       cur.temp = temp_now;
@@ -677,7 +722,7 @@ package lrp_model_pkg;
         cnt[CNT_MARKER_DISARMED]++;
         synced = 1;
         open_tag = tag + 8'd1;
-        start_point();
+        start_point(1);
         return;
       end
       if (tag != open_tag) begin
@@ -691,7 +736,7 @@ package lrp_model_pkg;
       if (cur.shots_seen == cur.cfg.shots) begin
         dv_point p = cur;
         close_point();
-        if (armed && !pick_blocks_start(p)) start_point();
+        if (armed && !pick_blocks_start(p)) start_point(0);
         else begin
           cur = null;
           synced = 0;
@@ -1844,9 +1889,8 @@ package lrp_model_pkg;
         end
       end
 
-      // threshold, merge, rank
+      // threshold and rank, the strongest first and the earlier bin first among equals
       for (int i = list.size() - 1; i >= 0; i--) if (64 * list[i].f < thr * tapsum) list.delete(i);
-      // strongest first, earlier bin first among equals
       for (int i = 0; i < list.size(); i++)
       for (int j = i + 1; j < list.size(); j++)
       if (list[j].f > list[i].f || (list[j].f == list[i].f && list[j].pos < list[i].pos)) begin
@@ -1855,14 +1899,17 @@ package lrp_model_pkg;
         list[j] = t;
       end
       foreach (list[i]) begin
-        bit near = 0;
-        foreach (kept[j]) if (list[i].pos - kept[j].pos <= c.pulse_width &&
-                                 kept[j].pos - list[i].pos <= c.pulse_width) near = 1;
-        if (!near && kept.size() < c.echoes) kept.push_back(list[i]);
+        list[i].rank = i;
+        list[i].support = 0;
+        list[i].pass = 1;
+        list[i].removed = 0;
+        if (i < c.echoes) kept.push_back(list[i]);
       end
+      list.sort() with (item.pos);
       kept.sort() with (item.pos);
+      if (list.size() > c.echoes) note("candidates_past_echoes");
 
-      // centroid and calibration
+      // centroid and calibration of every candidate
       foreach (kept[i]) begin
         string m = c.mode ? "fp" : "me";
         if (kept[i].pos == 0) note("echo_at_bin_0");
@@ -1871,14 +1918,130 @@ package lrp_model_pkg;
         if (kept[i].pos == c.gate_hi && c.gate_hi < 1023) note({"echo_at_gate_hi_", m});
         if (i > 0 && kept[i].pos - kept[i-1].pos <= c.pulse_width + 1) note("echoes_closest");
         if (p.zoom) zoom_echo_notes(p, ch, kept[i]);
-        centroid(p, ch, c.window, bsum, kept[i]);
-        if (!kept[i].dropped) calibrate(p, ch, kept[i]);
+      end
+      foreach (list[i]) begin
+        centroid(p, ch, c.window, bsum, list[i]);
+        if (!list[i].dropped) calibrate(p, ch, list[i]);
       end
       p.echoes[ch] = kept;
+      p.cands[ch] = list;
+      p.no_block[ch] = no_block;
+      p.sat[ch] = sat;
+      p.floor_hit[ch] = any_floor;
+      p.pileup_sat[ch] = any_csat;
       if (kept.size() >= 3) note("three_or_more_echoes");
       if (any_floor) note("floor_bin");
       if (any_csat) note("pileup_saturated");
-      format(p, ch, kept, no_block, sat, any_floor, any_csat);
+      void'(echo_cut(p, ch));
+      format(p, ch);
+    endfunction
+
+    // coincidence filter
+
+    // range16 saturated to 22 bits
+    function longint coinc_range(dv_echo e);
+      longint r = e.range16;
+      if (r < -(longint'(1) << 21)) return -(longint'(1) << 21);
+      if (r > (longint'(1) << 21) - 1) return (longint'(1) << 21) - 1;
+      return r;
+    endfunction
+
+    // a present neighbour record supports e when one of its candidates lies within 16 WINDOW
+    function bit supports(dv_echo list[$], dv_echo e, int window, string kind);
+      longint closest = -1;
+      foreach (list[i]) begin
+        longint d;
+        if (list[i].dropped) continue;
+        d = coinc_range(e) - coinc_range(list[i]);
+        if (d < 0) d = -d;
+        if (closest < 0 || d < closest) closest = d;
+      end
+      if (closest == 16 * window) note({"coinc_", kind, "_at_window"});
+      if (closest == 16 * window + 1) note({"coinc_", kind, "_window_plus_one"});
+      if (closest >= 0 && closest <= 16 * window) begin
+        note({"coinc_", kind, "_support"});
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // support and pass of every candidate of the point, from the whole lists of this point and of the previous
+    // one, then the cut and the records of every channel
+    function void coinc(dv_point p);
+      dv_cfg_t c = p.cfg;
+      dv_point prev = coinc_last;
+      p.has_prev = !p.run_first && prev != null && !prev.zoom_short;
+      if (p.run_first) note("coinc_first_point");
+      else if (prev != null && prev.zoom_short) note("coinc_after_zoom_short");
+      // support and pass matter only to a point with the filter on
+      if (c.coinc_en)
+      for (int ch = 0; ch < 64; ch++)
+      foreach (p.cands[ch][i]) begin
+        dv_echo e = p.cands[ch][i];
+        int n = 0;
+        if (e.dropped) continue;
+        if (c.coinc_space)
+          for (int s = -1; s <= 1; s += 2) begin
+            if (ch + s < 0 || ch + s > 63) begin
+              n++;
+              note("coinc_absent_edge");
+            end else n += supports(p.cands[ch+s], e, c.coinc_window, "space");
+          end
+        if (c.coinc_prev) begin
+          if (!p.has_prev) n++;
+          else n += supports(prev.cands[ch], e, c.coinc_window, "prev");
+        end
+        if (c.coinc_diag)
+          for (int s = -1; s <= 1; s += 2) begin
+            if (ch + s < 0 || ch + s > 63 || !p.has_prev) begin
+              n++;
+              if (p.has_prev) note("coinc_diag_absent_edge");
+            end else n += supports(prev.cands[ch+s], e, c.coinc_window, "diag");
+          end
+        e.support = n;
+        e.pass = (n >= c.coinc_need) || (c.coinc_strong != 0 && e.sig >= c.coinc_strong);
+        if (c.coinc_en && n < c.coinc_need && e.pass) note("coinc_strong_pass");
+        if (c.coinc_en && n < c.coinc_need && !e.pass && c.coinc_strong != 0) note("coinc_strong_short");
+      end
+      for (int ch = 0; ch < 64; ch++) begin
+        int removed = echo_cut(p, ch);
+        if (c.coinc_en) begin
+          p.coinc_removed += removed;
+          coinc_drops += removed;
+        end
+        format(p, ch);
+      end
+      coinc_last = p;
+    endfunction
+
+    // the cut to ECHOES in rank order, into p.reported; returns the candidates removed by the filter
+    function int echo_cut(dv_point p, int ch);
+      dv_cfg_t c = p.cfg;
+      dv_echo ranked[$] = p.cands[ch];
+      int k = 0;
+      int removed = 0;
+      bit late_keep = 0;
+      ranked.sort() with (item.rank);
+      p.reported[ch].delete();
+      foreach (ranked[i]) begin
+        dv_echo e = ranked[i];
+        e.removed = 0;
+        if (e.dropped) begin
+          if (k < c.echoes) k++;
+        end else if (c.coinc_en && c.coinc_drop && !e.pass) begin
+          e.removed = 1;
+          removed++;
+          if (k >= c.echoes) note("coinc_removed_past_cut");
+        end else if (k < c.echoes) begin
+          k++;
+          p.reported[ch].push_back(e);
+          if (e.rank >= c.echoes) late_keep = 1;
+        end
+      end
+      if (late_keep) note("coinc_slot_taken_by_lower_rank");
+      if (removed > 0 && p.reported[ch].size() == 0) note("coinc_channel_emptied");
+      p.reported[ch].sort() with (item.pos);
+      return removed;
     endfunction
 
     // scenario notes of a zoom echo
@@ -1912,37 +2075,49 @@ package lrp_model_pkg;
       for (int i = 0; i < n; i++) p.rec[ch][at+i] = v[8*i+:8];
     endfunction
 
-    function void format(dv_point p, int ch, dv_echo kept[$], bit no_block, bit sat, bit fl, bit csat);
+    // the record of a channel from its cut
+    function void format(dv_point p, int ch);
       bit [15:0] flags = 0;
       int n = 0;
+      int k = 0;
       bit dropped = 0;
+      bit coinc_drop = 0;
+      dv_echo ranked[$] = p.cands[ch];
       longint bg = p.bsum[ch] >> 6;
-      foreach (p.rec[ch][i]) p.rec[ch][i] = 0;
-      foreach (kept[i]) begin
-        if (kept[i].dropped) begin
-          dropped = 1;
-          continue;
+      ranked.sort() with (item.rank);
+      foreach (ranked[i]) begin
+        if (ranked[i].removed) coinc_drop = 1;
+        else if (k < p.cfg.echoes) begin
+          k++;
+          if (ranked[i].dropped) dropped = 1;
         end
-        put(p, ch, 16 + 12 * n, 4, kept[i].range16);
-        put(p, ch, 20 + 12 * n, 4, kept[i].time16);
-        put(p, ch, 24 + 12 * n, 2, kept[i].sig);
-        put(p, ch, 26 + 12 * n, 2, kept[i].width);
+      end
+      foreach (p.rec[ch][i]) p.rec[ch][i] = 0;
+      foreach (p.reported[ch][i]) begin
+        dv_echo e = p.reported[ch][i];
+        bit [31:0] t = e.time16;
+        if (p.cfg.coinc_en) t = t | (32'(e.support) << 28) | (32'(e.pass) << 31);
+        put(p, ch, 16 + 12 * n, 4, e.range16);
+        put(p, ch, 20 + 12 * n, 4, t);
+        put(p, ch, 24 + 12 * n, 2, e.sig);
+        put(p, ch, 26 + 12 * n, 2, e.width);
         n++;
       end
       flags[0] = p.ref_lost;
       flags[1] = (p.ref_missing != 0) || (p.ref_double != 0);
       flags[2] = p.temp_clamped;
       flags[3] = p.drift;
-      flags[4] = sat;
-      flags[5] = no_block;
+      flags[4] = p.sat[ch];
+      flags[5] = p.no_block[ch];
       flags[6] = dropped;
       flags[7] = p.tag_err;
       flags[8] = p.marker_err;
       flags[9] = p.event_err;
       flags[12] = p.factory;
       flags[13] = p.zoom_short;
-      flags[10] = csat;
-      flags[11] = fl;
+      flags[10] = p.pileup_sat[ch];
+      flags[11] = p.floor_hit[ch];
+      flags[14] = coinc_drop;
       put(p, ch, 0, 4, p.num);
       put(p, ch, 4, 2, flags);
       p.rec[ch][6] = ch;
@@ -1959,6 +2134,7 @@ package lrp_model_pkg;
       p.temp_clamped = temp_clamped(p);
       reference(p);
       for (int ch = 0; ch < 64; ch++) channel(p, ch);
+      coinc(p);
       if (p.factory) factory_point(p);
     endfunction
 

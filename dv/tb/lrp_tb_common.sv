@@ -10,6 +10,11 @@ package lrp_tb_common_pkg;
   int lane_bins_fd;
   int unsigned lane_bins_channels;
 
+  // The candidate monitor at the input of the coincidence filter writes every candidate to this file while it is
+  // open, and counts the items written.
+  int coinc_cands_fd;
+  int unsigned coinc_cands_items;
+
   // errors raised by the testbench itself
   int unsigned tb_errors = 0;
   int unsigned tb_checks = 0;
@@ -112,6 +117,14 @@ package lrp_tb_common_pkg;
     bit zoom;
     int coarse_shots;
     int min_count;
+    bit coinc_en;
+    bit coinc_drop;
+    int coinc_need;
+    bit coinc_space;
+    bit coinc_prev;
+    bit coinc_diag;
+    int coinc_window;
+    int coinc_strong;
   } dv_cfg_t;
 
   // sparse byte-addressed memory in 16-byte words

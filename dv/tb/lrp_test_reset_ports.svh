@@ -288,7 +288,7 @@
       check(out_of_reset_cycle == c0, $sformatf("%s: out of reset in cycle %0d, expected %0d", what,
                                                 out_of_reset_cycle, c0));
       apb_wait(zero_id, d);
-      check(d.cycle == c0 + 1 && !d.err && d.rdata == LRP_ID, $sformatf(
+      check(d.cycle == c0 + 1 && !d.err && d.rdata == SPEC_ID, $sformatf(
             "%s: ID set up in cycle 0: access in cycle %0d, %08h PSLVERR %0d", what, d.cycle - c0, d.rdata, d.err));
       check(valid_at_zero != 0, {what, ": no event presented in cycle 0"});
       check(axi_ready_at_zero, {what, ": AXI readies not all high in cycle 0"});

@@ -46,7 +46,7 @@
         cycles(50);
       end
       apb.read(REG_ID, v);
-      check(v == LRP_ID, "ID after the resets");
+      check(v == SPEC_ID, "ID after the resets");
     endtask
 
     function int apb_at(bit write, bit [11:0] a, bit [31:0] d, longint at);

@@ -36,18 +36,18 @@
     // register access
 
     task t_reg_access();
-      bit [11:0] undefined[] = '{12'h00c, 12'h06c, 12'h078, 12'h07c, 12'h0dc, 12'h0ec, 12'h0f8,
+      bit [11:0] undefined[] = '{12'h00c, 12'h06c, 12'h104, 12'h200, 12'h0dc, 12'h0ec, 12'h0f8,
                                  12'h0fc, 12'h100, 12'h400, 12'hffc};
       bit [11:0] ro[] = '{REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL,
                           REG_DROP_COUNT, REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN,
                           REG_TBL_DATA, REG_CAL_FAIL0, REG_CAL_FAIL1, REG_CAL_FAIL2,
                           REG_CNT_ACCEPTED, REG_CNT_POINTS, REG_CNT_REF_DOUBLE, REG_CNT_ZOOM_GUARD,
-                          REG_CNT_ZOOM_OUT, REG_STUCK_MAP0, REG_STUCK_MAP1};
+                          REG_CNT_ZOOM_OUT, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_CNT_COINC_DROP};
       bit [11:0] rw[] = '{REG_FRAME_CFG, REG_FRAME_GATE, REG_DET_TAPS0, REG_DET_TAPS1, REG_DET_CFG,
                           REG_REF_WIN, REG_REF_CFG, REG_PILEUP_CFG, REG_CAL_TARGET, REG_CAL_SHOTS,
                           REG_TRACK_CFG, REG_TEMP_CFG, REG_INT_ENABLE, REG_HEALTH_CFG,
                           REG_HEALTH_SAT, REG_TBL_ADDR, REG_DMA_BASE, REG_DMA_SIZE, REG_HEALTH_STUCK,
-                          REG_ZOOM_CFG};
+                          REG_ZOOM_CFG, REG_COINC_CFG};
       bit [31:0] d;
       lrp_table t;
       max_cycles = 300000;
@@ -63,6 +63,8 @@
       expect_reg(REG_TEMP_STATUS, 32'h5a3, 32'hfff, "code now");
       for (int i = 0; i < 15; i++) expect_reg(12'(REG_CNT_ACCEPTED + 4 * i), 0);
       expect_reg(REG_ZOOM_CFG, 32'h0004_0800);
+      expect_reg(REG_COINC_CFG, COINC_CFG_RESET_VALUE);
+      expect_reg(REG_CNT_COINC_DROP, 0);
       expect_reg(REG_DESC_TAIL, 0);
       expect_reg(REG_DROP_COUNT, 0);
       expect_reg(REG_DMA_STATUS, 0);
@@ -88,7 +90,7 @@
         write(ro[i], $urandom);
         apb.read(ro[i], d);
       end
-      expect_reg(REG_ID, LRP_ID);
+      expect_reg(REG_ID, SPEC_ID);
       expect_reg(REG_DESC_TAIL, 0);
       expect_reg(REG_CNT_ACCEPTED, 0);
 
@@ -118,6 +120,7 @@
             REG_DMA_SIZE: v = $urandom_range(65535, 2);
             REG_TBL_ADDR: v = $urandom_range(1071, 0) | ($urandom_range(1, 0) << 16);
             REG_HEALTH_STUCK: v = $urandom_range(15, 1) | ($urandom_range(1023, 0) << 16);
+            REG_COINC_CFG: v = ($urandom & 32'hffff_ffe3) | ($urandom_range(5, 1) << 2);
             default: ;
           endcase
           write(rw[i], v);
@@ -150,6 +153,10 @@
       write(REG_DMA_SIZE, 1);
       write(REG_HEALTH_STUCK, 32'h0008_0000);
       apb.read(REG_HEALTH_STUCK, d);
+      write(REG_COINC_CFG, 32'h0000_1021);
+      write(REG_COINC_CFG, 32'h0000_1039);
+      write(REG_COINC_CFG, 32'h0000_103d);
+      apb.read(REG_COINC_CFG, d);
       write(REG_ZOOM_CFG, 32'h0004_0400);
       write(REG_FRAME_CFG, frame(32, 4));
       write(REG_ZOOM_CFG, 32'h0004_0301);
@@ -452,7 +459,7 @@
       apb_first_read();
       reset_end();
       cycles(4);
-      check(first_read_done && first_read_data == LRP_ID && !first_read_err &&
+      check(first_read_done && first_read_data == SPEC_ID && !first_read_err &&
             first_read_cycle == out_of_reset_cycle + 1,
             $sformatf("access set up in cycle 0 after reset: done %0d, access in cycle %0d, data %08h PSLVERR %0d",
                       first_read_done, first_read_cycle - out_of_reset_cycle, first_read_data, first_read_err));

@@ -230,7 +230,7 @@ module tb_lrp_regs;
   endfunction
 
   function automatic void build_map();
-    add('h000, "ID", K_RO, 32'h4C52_0100, 0);
+    add('h000, "ID", K_RO, 32'h4C52_0102, 0);
     add('h004, "CTRL", K_RW, 0, 32'h1);
     add('h008, "STATUS", K_RO, 0, 0);
     add('h010, "FRAME_CFG", K_RW, 32'h0004_0020, 32'h0007_71FF);
@@ -258,6 +258,8 @@ module tb_lrp_regs;
     add('h068, "DMA_ERR_ADDR", K_RO, 0, 0);
     add('h070, "INT_STATUS", K_W1C, 0, 32'h3FF);
     add('h074, "INT_ENABLE", K_RW, 0, 32'h3FF);
+    add('h078, "COINC_CFG", K_RW, 32'h0000_1028, 32'hFFFF_FFFF);
+    add('h07C, "CNT_COINC_DROP", K_RO, 0, 0);
     for (int i = 0; i < n_counters; i++) add('h080 + 4 * i, $sformatf("CNT%0d", i), K_RO, 0, 0);
     add('h0BC, "CNT_CLEAR", K_WO, 0, 0);
     add('h0C0, "HEALTH_CFG", K_RW, 32'h0000_FFFF, 32'hFFFF_FFFF);
@@ -452,6 +454,7 @@ module tb_lrp_regs;
       'h058: return d[15:0] < model['h054][15:0];
       'h0D0: return d[10:0] < 1072;
       'h0D8: return d[3:0] != 0;
+      'h078: return d[4:2] >= 1 && d[4:2] <= 5;
       default: return 1;
     endcase
   endfunction
@@ -486,6 +489,7 @@ module tb_lrp_regs;
     c.track_margin = model['h03C][15:0];
     c.t_base = model['h040][11:0];
     c.t_shift = model['h040][19:16];
+    c.coinc = coinc_cfg_t'(model['h078]);
     return c;
   endfunction
 
@@ -556,7 +560,7 @@ module tb_lrp_regs;
       return model[addr];
     end
     case (addr)
-      'h000: return 32'h4C52_0100;
+      'h000: return 32'h4C52_0102;
       'h008:
       return {
         18'b0,
@@ -666,7 +670,7 @@ module tb_lrp_regs;
     // setup phase in the first cycle after reset
     do_reset();
     apb(0, 'h000, 0);
-    check(last_rdata == 32'h4C52_0100 && !last_err, "ID read in the first cycle after reset");
+    check(last_rdata == 32'h4C52_0102 && !last_err, "ID read in the first cycle after reset");
     do_reset();
     apb(1, 'h074, 32'h155);
     check(!last_err, "write in the first cycle after reset");
@@ -754,6 +758,7 @@ module tb_lrp_regs;
         'h058:   d[15:0] = 16'($urandom_range(0, 20));
         'h0D0:   d[10:0] = 11'($urandom_range(1060, 1080));
         'h0D8:   d[3:0] = 4'($urandom_range(0, 2));
+        'h078:   d[4:2] = 3'($urandom_range(0, 6));
         default: ;
       endcase
     end
