@@ -11,6 +11,8 @@ package lrp_plant_pkg;
     int n_surf[66];
     real surf_ns[66][4];
     real surf_photons[66][4];
+    // receive channels that see the surface, 1 for a target of one channel
+    int surf_span[66][4];
     real ambient_per_ns[66];
 
     // optics and detector
@@ -100,11 +102,59 @@ package lrp_plant_pkg;
       return n;
     endfunction
 
-    function void add_surface(int ch, real range_m, real photons);
+    function void add_surface(int ch, real range_m, real photons, int span = 1);
       if (n_surf[ch] >= 4) return;
       surf_ns[ch][n_surf[ch]] = 2.0 * range_m / 0.299792458;
       surf_photons[ch][n_surf[ch]] = photons;
+      surf_span[ch][n_surf[ch]] = span;
       n_surf[ch]++;
+    endfunction
+
+    // a flat surface seen by channels ch_lo to ch_hi, tilted so that its range grows by slope_m per channel
+    function void add_wall(int ch_lo, int ch_hi, real range_m, real slope_m, real photons);
+      for (int ch = ch_lo; ch <= ch_hi; ch++)
+      if (ch >= 0 && ch < 64) add_surface(ch, range_m + slope_m * (ch - ch_lo), photons, ch_hi - ch_lo + 1);
+    endfunction
+
+    // ambient light of every receive channel
+    function void sun(real per_ns);
+      for (int ch = 0; ch < 64; ch++) ambient_per_ns[ch] = per_ns;
+    endfunction
+
+    // surface of channel ch whose measured time lies within tol_ns of t_ns, -1 for none
+    function int surface_at(int ch, real t_ns, real tol_ns);
+      int best = -1;
+      real best_d = tol_ns;
+      for (int s = 0; s < n_surf[ch]; s++) begin
+        real d = measured_ns(ch, surf_ns[ch][s]) - t_ns;
+        if (d < 0.0) d = -d;
+        if (d <= best_d) begin
+          best = s;
+          best_d = d;
+        end
+      end
+      return best;
+    endfunction
+
+    function lrp_plant copy_scene();
+      lrp_plant c = new();
+      c.n_surf = n_surf;
+      c.surf_ns = surf_ns;
+      c.surf_photons = surf_photons;
+      c.surf_span = surf_span;
+      c.ambient_per_ns = ambient_per_ns;
+      c.temp_c = temp_c;
+      c.off0_ns = off0_ns;
+      c.off1_ns = off1_ns;
+      c.off2_ns = off2_ns;
+      c.off3_ns = off3_ns;
+      c.wave_ns = wave_ns;
+      c.wave_per_x = wave_per_x;
+      c.wave_phase = wave_phase;
+      c.gain1 = gain1;
+      c.gain2 = gain2;
+      c.gain3 = gain3;
+      return c;
     endfunction
 
     function void clear_scene();
