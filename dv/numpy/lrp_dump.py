@@ -12,13 +12,14 @@ ECHO_SLOTS = 4
 CFG_KEYS = ("shots", "mode", "pileup", "gate_lo", "gate_hi", "echoes", "taps", "k", "pulse_width", "window",
             "ns_floor")
 ZOOM_KEYS = ("coarse_shots", "min_count", "fine_shots", "coarse_sat")
+COINC_KEYS = ("enable", "action", "need", "space", "prev", "diag", "window", "strong", "first")
 PAGES = 16
 SEGMENTS = 8
 
 FLAG_BITS = {
     "ref_lost": 0, "ref_fault": 1, "temp_clamped": 2, "drift": 3, "saturated": 4, "no_block": 5,
     "echo_dropped": 6, "tag_err": 7, "marker_err": 8, "event_err": 9, "pileup_sat": 10, "floor_hit": 11,
-    "factory": 12, "zoom_short": 13,
+    "factory": 12, "zoom_short": 13, "coinc_drop": 14,
 }
 
 
@@ -87,6 +88,28 @@ class Zoom:
 
 
 @dataclass
+class Coinc:
+    """COINC_CFG of the point, and first = 1 when the point has no previous point."""
+    enable: int
+    action: int
+    need: int
+    space: int
+    prev: int
+    diag: int
+    window: int
+    strong: int
+    first: int
+
+    def check(self):
+        limits = {"enable": 1, "action": 1, "need": 7, "space": 1, "prev": 1, "diag": 1, "window": 1023,
+                  "strong": (1 << 14) - 1, "first": 1}
+        for name, hi in limits.items():
+            value = getattr(self, name)
+            if not 0 <= value <= hi:
+                raise DumpError(f"coinc {name} = {value} outside 0 to {hi}")
+
+
+@dataclass
 class Record:
     flags: int
     echo_count: int
@@ -106,6 +129,7 @@ class Point:
     residuals: dict = field(default_factory=dict)
     records: dict = field(default_factory=dict)
     zoom: Zoom = None
+    coinc: Coinc = None
 
 
 def _ints(tokens, where):
@@ -143,6 +167,14 @@ def _parse_zoom(tokens, where):
     except ValueError:
         raise DumpError(f"{where}: coarse_sat must be hexadecimal") from None
     return Zoom(*values, coarse_sat)
+
+
+def _parse_coinc(tokens, where):
+    if len(tokens) != 2 * len(COINC_KEYS) or tuple(tokens[0::2]) != COINC_KEYS:
+        raise DumpError(f"{where}: coinc needs the keys {' '.join(COINC_KEYS)} in this order, each with one value")
+    coinc = Coinc(*_ints(tokens[1::2], where))
+    coinc.check()
+    return coinc
 
 
 def _parse_mask(tokens, where):
@@ -215,6 +247,10 @@ def read(path):
                 raise DumpError(f"{where}: second zoom line")
             current.zoom = _parse_zoom(rest, where)
             current.zoom.masks = pending_masks
+        elif kind == "coinc":
+            if current.coinc is not None:
+                raise DumpError(f"{where}: second coinc line")
+            current.coinc = _parse_coinc(rest, where)
         elif kind == "mask":
             if pending_masks is not None:
                 raise DumpError(f"{where}: second mask line")

@@ -30,6 +30,7 @@ class Echo:
     width: float
     sig_tolerance: float
     alternates: list = field(default_factory=list)
+    rank: int = -1
 
 
 @dataclass
@@ -168,10 +169,11 @@ def _measure(b, h, r, c, near, layout, bg, cfg, tolerance_of, time_max):
     return Echo(p, time16, s0, width, sig_tolerance)
 
 
-def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False):
+def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False, every_candidate=False):
     """Process one receive channel from its raw counts h and residual sums r.
 
-    mask is the page mask of a zoom point's channel (None in a point without zoom), fine_shots its N_f.
+    mask is the page mask of a zoom point's channel (None in a point without zoom), fine_shots its N_f. With
+    every_candidate all passing entries are measured, not only the ECHOES best-ranked ones.
     """
     h = np.asarray(h, dtype=np.float64)
     r = np.asarray(r, dtype=np.float64)
@@ -237,7 +239,9 @@ def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False):
     # selection
     passing = [e for e in held if e[1] >= threshold * tapsum]
     passing.sort(key=lambda e: (-e[1], e[0]))
-    kept = sorted((p, b) for p, _, b in passing[:min(len(passing), min(cfg.echoes, 4))])
+    rank = {b: i for i, (_, _, b) in enumerate(passing)}
+    cut = len(passing) if every_candidate else min(len(passing), min(cfg.echoes, 4))
+    kept = sorted((p, b) for p, _, b in passing[:cut])
 
     # decisions the fixed-point rounding can turn
     if coates_on:
@@ -257,6 +261,7 @@ def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False):
         if echo is None:
             dropped += 1
         else:
+            echo.rank = rank[b]
             echoes.append(echo)
             # the peak the design takes when the rounding turns a tie with a nearby bin of the run
             for n in range(max(b - cfg.pulse_width, 0), min(b + cfg.pulse_width + 1, BINS)):

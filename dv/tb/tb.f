@@ -9,3 +9,4 @@ dv/tb/lrp_env.sv
 dv/tb/tb_top.sv
 dv/tb/lrp_pileup_mon.sv
 dv/tb/lrp_win_owner_mon.sv
+dv/tb/lrp_coinc_mon.sv
