@@ -100,7 +100,7 @@
     endfunction
 
     // one point in the dump file format of dv/numpy/README.rst, from the memory as written back
-    function void accuracy_put_point(int fd, dv_point p);
+    function void accuracy_put_point(int fd, dv_point p, string extra = "");
       dv_cfg_t c = p.cfg;
       $fwrite(fd, "point %0d\n", p.num);
       $fwrite(fd, "cfg shots %0d mode %0d pileup %0d gate_lo %0d gate_hi %0d echoes %0d taps", c.shots, c.mode,
@@ -120,7 +120,7 @@
                 rec_u16(p, ch, 26 + 12 * e));
         $fwrite(fd, "\n");
       end
-      $fwrite(fd, "end\n");
+      $fwrite(fd, "%send\n", extra);
     endfunction
 
     task t_accuracy(string test, bit multi_only);

@@ -1665,6 +1665,7 @@
     `include "lrp_test_zoom.svh"
     `include "lrp_test_model_zoom.svh"
     `include "lrp_test_flush_halt.svh"
+    `include "lrp_test_coinc.svh"
 
     // dispatch
 
@@ -1737,6 +1738,18 @@
         "zoom_latency": t_zoom_latency();
         "zoom_cal": t_zoom_cal();
         "flush_after_halt": t_flush_after_halt();
+        "coinc_wall": t_coinc_wall();
+        "coinc_noise": t_coinc_noise();
+        "coinc_echo_cut": t_coinc_echo_cut();
+        "coinc_edges": t_coinc_edges();
+        "coinc_strong": t_coinc_strong();
+        "coinc_cfg_change": t_coinc_cfg_change();
+        "coinc_backpressure": t_coinc_backpressure();
+        "coinc_burst": t_coinc_burst();
+        "coinc_accuracy": t_coinc_accuracy(full_name);
+        "coinc_latency": t_coinc_latency();
+        "coinc_reset": t_coinc_reset();
+        "coinc_zoom": t_coinc_zoom();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
