@@ -105,14 +105,22 @@ module lrp_cal_coef
 `endif
   end
 
-  logic [1:0][CTX_W-1:0] rd_ctx_r;
+  // the context picks the set two cycles after the read, with one copy of it for each output, kept apart from
+  // its twins
+  logic [CTX_W-1:0] rd_ctx_r;
+  (* keep *)logic [CTX_W-1:0] coef_ctx_r;
+  (* keep *)logic [CTX_W-1:0] even_ctx_r;
+  (* keep *)logic [CTX_W-1:0] odd_ctx_r;
 
   always_ff @(posedge i_clk) begin
-    rd_ctx_r <= {rd_ctx_r[0], i_rd_ctx};
+    rd_ctx_r   <= i_rd_ctx;
+    coef_ctx_r <= rd_ctx_r;
+    even_ctx_r <= rd_ctx_r;
+    odd_ctx_r  <= rd_ctx_r;
   end
 
-  assign o_coef      = coef_rdata[rd_ctx_r[1]];
-  assign o_walk_even = even_rdata[rd_ctx_r[1]];
-  assign o_walk_odd  = odd_rdata[rd_ctx_r[1]];
+  assign o_coef      = coef_rdata[coef_ctx_r];
+  assign o_walk_even = even_rdata[even_ctx_r];
+  assign o_walk_odd  = odd_rdata[odd_ctx_r];
 
 endmodule

@@ -255,43 +255,59 @@ module lrp_cal_factory
     add_value_r <= commit_value_r;
   end
 
-  // the sum is formed and written in two halves, the low half one cycle after the add, the high half with the
-  // carry one cycle after that
+  // The sum is formed and written in thirds, the lowest one cycle after the add and each of the others with
+  // the carry of the third below it one cycle later. Reference rows keep halves.
+  localparam int PART_W = (SUM_W + 2) / 3;
+  localparam int TOP_W = SUM_W - 2 * PART_W;
   localparam int SUM_LO_W = SUM_W / 2;
-  localparam int SUM_HI_W = SUM_W - SUM_LO_W;
 
-  sum_t                add_value_ext;
-  logic [  SUM_LO_W:0] commit_lo;
-  logic                high_valid_r;
-  logic [ RX_CH_W-1:0] high_chan_r;
-  logic [SUM_HI_W-1:0] high_sum_r;
-  logic [SUM_HI_W-1:0] high_value_r;
-  logic [  SUM_LO_W:0] low_sum_r;
-  logic                write_valid_r;
-  logic [ RX_CH_W-1:0] write_chan_r;
-  logic [SUM_HI_W-1:0] write_high_r;
+  sum_t               add_value_ext;
+  logic               mid_valid_r;
+  logic [RX_CH_W-1:0] mid_chan_r;
+  logic [   PART_W:0] low_part_r;
+  logic [ PART_W-1:0] mid_sum_r;
+  logic [ PART_W-1:0] mid_value_r;
+  logic [  TOP_W-1:0] mid_top_sum_r;
+  logic [  TOP_W-1:0] mid_top_value_r;
+  logic               high_valid_r;
+  logic [RX_CH_W-1:0] high_chan_r;
+  logic [   PART_W:0] mid_part_r;
+  logic [  TOP_W-1:0] top_sum_r;
+  logic [  TOP_W-1:0] top_value_r;
+  logic               write_valid_r;
+  logic [RX_CH_W-1:0] write_chan_r;
+  logic [  TOP_W-1:0] top_part_r;
 
   assign add_value_ext = SUM_W'($signed(add_value_r));
-  assign commit_lo     = {1'b0, add_sum_r[SUM_LO_W-1:0]} + {1'b0, add_value_ext[SUM_LO_W-1:0]};
   assign commit_count  = add_count_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      mid_valid_r   <= 1'b0;
       high_valid_r  <= 1'b0;
       write_valid_r <= 1'b0;
     end else begin
-      high_valid_r  <= add_valid_r;
+      mid_valid_r   <= add_valid_r;
+      high_valid_r  <= mid_valid_r;
       write_valid_r <= high_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    high_chan_r  <= add_chan_r;
-    high_sum_r   <= add_sum_r[SUM_W-1:SUM_LO_W];
-    high_value_r <= add_value_ext[SUM_W-1:SUM_LO_W];
-    low_sum_r    <= commit_lo;
-    write_chan_r <= high_chan_r;
-    write_high_r <= high_sum_r + high_value_r + SUM_HI_W'(low_sum_r[SUM_LO_W]);
+    mid_chan_r      <= add_chan_r;
+    low_part_r      <= {1'b0, add_sum_r[PART_W-1:0]} + {1'b0, add_value_ext[PART_W-1:0]};
+    mid_sum_r       <= add_sum_r[2*PART_W-1:PART_W];
+    mid_value_r     <= add_value_ext[2*PART_W-1:PART_W];
+    mid_top_sum_r   <= add_sum_r[SUM_W-1:2*PART_W];
+    mid_top_value_r <= add_value_ext[SUM_W-1:2*PART_W];
+
+    high_chan_r     <= mid_chan_r;
+    mid_part_r      <= {1'b0, mid_sum_r} + {1'b0, mid_value_r} + (PART_W + 1)'(low_part_r[PART_W]);
+    top_sum_r       <= mid_top_sum_r;
+    top_value_r     <= mid_top_value_r;
+
+    write_chan_r    <= high_chan_r;
+    top_part_r      <= top_sum_r + top_value_r + TOP_W'(mid_part_r[PART_W]);
   end
 
   // reference rows add a time below 2^20, so their high half only takes the carry
@@ -328,11 +344,14 @@ module lrp_cal_factory
       if (add_valid_r) begin
         rx_count_r[add_chan_r] <= commit_count;
       end
+      if (mid_valid_r) begin
+        rx_sum_r[mid_chan_r][PART_W-1:0] <= low_part_r[PART_W-1:0];
+      end
       if (high_valid_r) begin
-        rx_sum_r[high_chan_r][SUM_LO_W-1:0] <= low_sum_r[SUM_LO_W-1:0];
+        rx_sum_r[high_chan_r][2*PART_W-1:PART_W] <= mid_part_r[PART_W-1:0];
       end
       if (write_valid_r) begin
-        rx_sum_r[write_chan_r][SUM_W-1:SUM_LO_W] <= write_high_r;
+        rx_sum_r[write_chan_r][SUM_W-1:2*PART_W] <= top_part_r;
       end
       for (int j = 0; j < REF_CHANNELS; j++) begin
         if (ref_take_r && ref_have_r[j]) begin
@@ -346,23 +365,17 @@ module lrp_cal_factory
     end
   end
 
-  logic [       15:0] offset_r    [CHANNELS];
+  logic [15:0] offset_r    [CHANNELS];
 
-  // values of the channel in hand, selected without reading past the last channel
-  sum_t               chan_sum;
-  logic [COUNT_W-1:0] chan_count;
-  logic               chan_fail;
-  logic [       15:0] chan_offset;
+  // fail bit and offset of the channel being written
+  logic        chan_fail;
+  logic [15:0] chan_offset;
 
   always_comb begin
-    chan_sum    = '0;
-    chan_count  = '0;
     chan_fail   = 1'b0;
     chan_offset = '0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       if (int'(chan_r) == ch) begin
-        chan_sum    = ch < RX_CHANNELS ? rx_sum_r[ch%RX_CHANNELS] : ref_sum_r[ch%REF_CHANNELS];
-        chan_count  = ch < RX_CHANNELS ? rx_count_r[ch%RX_CHANNELS] : ref_count_r[ch%REF_CHANNELS];
         chan_fail   = fail_r[ch];
         chan_offset = offset_r[ch];
       end
@@ -441,8 +454,86 @@ module lrp_cal_factory
     end
   end
 
+  // sums and counts of every channel, receive channels first
+  sum_t               all_sum  [CHANNELS];
+  logic [COUNT_W-1:0] all_count[CHANNELS];
+
+  always_comb begin
+    for (int ch = 0; ch < RX_CHANNELS; ch++) begin
+      all_sum[ch]   = rx_sum_r[ch];
+      all_count[ch] = rx_count_r[ch];
+    end
+    for (int j = 0; j < REF_CHANNELS; j++) begin
+      all_sum[RX_CHANNELS+j]   = ref_sum_r[j];
+      all_count[RX_CHANNELS+j] = ref_count_r[j];
+    end
+  end
+
+  // The channel of each division is chosen over three registered stages, a member of every group of eight,
+  // then the group, then the magnitude of its sum. Each group has its own copy of the member number to keep
+  // the fanout of the select low.
+  localparam int MEMBER_W = 3;
+  localparam int GROUP_SIZE = 2 ** MEMBER_W;
+  localparam int GROUPS = (CHANNELS + GROUP_SIZE - 1) / GROUP_SIZE;
+
+  logic                             pick1_valid_r;
+  logic [   CH_W-1:0]               pick1_chan_r;
+  (* keep *)logic [ GROUPS-1:0][MEMBER_W-1:0] pick1_member_r;
+  logic                             pick2_valid_r;
+  logic [   CH_W-1:0]               pick2_chan_r;
+  sum_t                             pick2_sum_r    [GROUPS];
+  logic [COUNT_W-1:0]               pick2_count_r  [GROUPS];
+  logic                             pick3_valid_r;
+  logic [   CH_W-1:0]               pick3_chan_r;
+  sum_t                             pick3_sum_r;
+  logic [COUNT_W-1:0]               pick3_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick1_valid_r <= 1'b0;
+      pick2_valid_r <= 1'b0;
+      pick3_valid_r <= 1'b0;
+    end else begin
+      pick1_valid_r <= state_r == FAC_DIVIDE;
+      pick2_valid_r <= pick1_valid_r;
+      pick3_valid_r <= pick2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick1_chan_r <= chan_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      pick1_member_r[g] <= chan_r[MEMBER_W-1:0];
+    end
+
+    pick2_chan_r <= pick1_chan_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      pick2_sum_r[g]   <= '0;
+      pick2_count_r[g] <= '0;
+      for (int m = 0; m < GROUP_SIZE; m++) begin
+        if (g * GROUP_SIZE + m < CHANNELS && int'(pick1_member_r[g]) == m) begin
+          pick2_sum_r[g]   <= all_sum[(g*GROUP_SIZE+m)%CHANNELS];
+          pick2_count_r[g] <= all_count[(g*GROUP_SIZE+m)%CHANNELS];
+        end
+      end
+    end
+
+    pick3_chan_r  <= pick2_chan_r;
+    pick3_sum_r   <= '0;
+    pick3_count_r <= '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (int'(pick2_chan_r[CH_W-1:MEMBER_W]) == g) begin
+        pick3_sum_r   <= pick2_sum_r[g];
+        pick3_count_r <= pick2_count_r[g];
+      end
+    end
+  end
+
   // means, with the channel check made as each division is issued
-  logic [  SUM_W-1:0] div_num;
+  logic               div_in_valid_r;
+  logic [  SUM_W-1:0] div_num_r;
+  logic [COUNT_W-1:0] div_den_r;
+  logic [     CH_W:0] div_in_tag_r;
   logic               div_valid;
   logic [  SUM_W-1:0] div_quo;
   logic [COUNT_W-1:0] div_rem;
@@ -453,7 +544,19 @@ module lrp_cal_factory
   logic               div_zero;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign div_num = chan_sum < 0 ? SUM_W'(-chan_sum) : SUM_W'(chan_sum);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_in_valid_r <= 1'b0;
+    end else begin
+      div_in_valid_r <= pick3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    div_num_r    <= pick3_sum_r < 0 ? SUM_W'(-pick3_sum_r) : SUM_W'(pick3_sum_r);
+    div_den_r    <= pick3_count_r;
+    div_in_tag_r <= {pick3_sum_r < 0, pick3_chan_r};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -462,8 +565,8 @@ module lrp_cal_factory
       fail_r <= '0;
     end else if (state_r == FAC_ACCUM && drain_r == 3'd1 && run_err_r) begin
       fail_r <= '1;
-    end else if (state_r == FAC_DIVIDE) begin
-      fail_r[chan_r] <= chan_count == '0 || {chan_count, 1'b0} < {1'b0, points_r};
+    end else if (pick3_valid_r) begin
+      fail_r[pick3_chan_r] <= pick3_count_r == '0 || {pick3_count_r, 1'b0} < {1'b0, points_r};
     end
   end
 
@@ -474,10 +577,10 @@ module lrp_cal_factory
   ) u_div (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(state_r == FAC_DIVIDE),
-      .i_num  (div_num),
-      .i_den  (chan_count),
-      .i_tag  ({chan_sum < 0, chan_r}),
+      .i_valid(div_in_valid_r),
+      .i_num  (div_num_r),
+      .i_den  (div_den_r),
+      .i_tag  (div_in_tag_r),
       .o_valid(div_valid),
       .o_quo  (div_quo),
       .o_rem  (div_rem),
@@ -577,8 +680,13 @@ module lrp_cal_factory
 
   a_commit_not_in_flight :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) commit_valid_r |->
-      !(add_valid_r && add_chan_r == commit_chan_r) && !(high_valid_r && high_chan_r == commit_chan_r)
-      && !(write_valid_r && write_chan_r == commit_chan_r));
+      !(add_valid_r && add_chan_r == commit_chan_r) && !(mid_valid_r && mid_chan_r == commit_chan_r)
+      && !(high_valid_r && high_chan_r == commit_chan_r) && !(write_valid_r && write_chan_r == commit_chan_r));
+
+  a_sums_still_while_chosen :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      pick1_valid_r |-> !add_valid_r && !mid_valid_r && !high_valid_r && !write_valid_r
+      && !ref_take_r && ref_carry_r == '0);
 
   a_results_before_write :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) state_r == FAC_WRITE |-> mean_valid_r == '0);

@@ -42,12 +42,18 @@ module lrp_cal_range
   localparam int SLICES = 3;
   localparam int SLICE_W = 7;
   localparam int SUM_W = 2 * SLICE_W + 4;
-  localparam int W_SLICE = 3;
+  localparam int W_SLICE = 2;
+  localparam int WS_W = WW_W + 1;
+  localparam int W_SLICES = WS_W / W_SLICE;
   localparam int GDEV_SHIFT = 19;
   localparam int X_W = 32;
   localparam int WD_W = WALK_W + 1;
   localparam int WP_W = WD_W + WW_W + 1;
+  localparam int WPART_W = WD_W + W_SLICE + 1;
+  localparam int WPAIR_W = WD_W + 2 * W_SLICE + 1;
   localparam int WI_W = WALK_W + INTERP_EXTRA + 2;
+  localparam int HALF = X_W / 2;
+  localparam int LOW_W = HALF + 3;
   localparam int DIV_LAT = U_W;
   localparam int LATENCY = 1 + DIV_LAT + 9;
 
@@ -57,8 +63,12 @@ module lrp_cal_range
   typedef logic signed [X_W-1:0] x_t;
   typedef logic signed [OFFS_I_W-1:0] off_t;
   typedef logic signed [WD_W-1:0] wd_t;
+  typedef logic signed [WPART_W-1:0] wpart_t;
+  typedef logic signed [WPAIR_W-1:0] wpair_t;
   typedef logic signed [WP_W-1:0] wp_t;
   typedef logic signed [WI_W-1:0] wi_t;
+  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic [HALF-1:0] half_t;
 
   typedef struct packed {
     echo_meas_t meas;
@@ -150,30 +160,34 @@ module lrp_cal_range
 
   assign tag_d = tag_t'(div_tag);
 
-  // stage d: walk index, table reads, point values
-  logic  [  U_W-1:0] walk_pos;
-  logic  [IDX_W-1:0] walk_idx;
-  logic  [ WW_W-1:0] walk_weight;
-  logic  [CTX_W-1:0] ctx_d;
-  item_t             item_d;
+  // stage d: walk index, table reads, point values; every WALK_SHIFT gives its own index and read addresses,
+  // so the shift only selects, and the walk weight follows from the quotient later
+  localparam int SHIFTS = 8;
 
-  assign ctx_d    = tag_d.meas.ctx;
-  assign walk_pos = div_quo >> tag_d.walk_shift;
+  logic  [SHIFTS-1:0]            last_of;
+  logic  [SHIFTS-1:0][IDX_W-1:0] idx_of;
+  logic  [SHIFTS-1:0][      3:0] even_of;
+  logic                          walk_last;
+  logic  [ IDX_W-1:0]            walk_idx;
+  logic  [ CTX_W-1:0]            ctx_d;
+  item_t                         item_d;
 
   always_comb begin
-    if (walk_pos >= U_W'(WALK_ENTRIES - 1)) begin
-      walk_idx    = IDX_W'(WALK_ENTRIES - 1);
-      walk_weight = '0;
-    end else begin
-      walk_idx    = IDX_W'(walk_pos);
-      walk_weight = WW_W'(div_quo & ~(U_W'('1) << tag_d.walk_shift));
+    for (int k = 0; k < SHIFTS; k++) begin
+      last_of[k] = (div_quo >> k) >= U_W'(WALK_ENTRIES - 1);
+      idx_of[k]  = last_of[k] ? IDX_W'(WALK_ENTRIES - 1) : IDX_W'(div_quo >> k);
+      even_of[k] = 4'((idx_of[k] + 1'b1) >> 1);
     end
   end
+
+  assign ctx_d     = tag_d.meas.ctx;
+  assign walk_last = last_of[tag_d.walk_shift];
+  assign walk_idx  = idx_of[tag_d.walk_shift];
 
   assign o_rd      = div_valid;
   assign o_rd_ctx  = ctx_d;
   assign o_rd_chan = RX_CH_W'(tag_d.meas.chan);
-  assign o_rd_even = 4'((walk_idx + 1'b1) >> 1);
+  assign o_rd_even = even_of[tag_d.walk_shift];
   assign o_rd_odd  = 4'(walk_idx >> 1);
 
   always_comb begin
@@ -222,36 +236,48 @@ module lrp_cal_range
     item_r <= {item_r[TAIL-1:1], item_d};
   end
 
-  // stage 1 after the divider: reference time of the point
-  logic        [TIME_W-1:0] time1_r;
-  logic signed [TREF_W-1:0] t_use1_r;
-  logic        [ IDX_W-1:0] walk_idx1_r;
-  logic        [  WW_W-1:0] walk_weight1_r;
-  logic        [       2:0] walk_shift1_r;
-  logic                     zoom1_r;
+  // stage 1 after the divider: reference time of the point, the time difference of the low bits
+  localparam int DT_LO_W = TIME_W / 2;
+
+  logic signed [    TREF_W-1:0] t_use_d;
+  logic        [     DT_LO_W:0] dt_lo1_r;
+  logic signed [TREF_W:DT_LO_W] time_hi1_r;
+  logic signed [TREF_W:DT_LO_W] t_use_hi1_r;
+  logic        [       U_W-1:0] quo1_r;
+  logic                         walk_last1_r;
+  logic                         walk_odd1_r;
+  logic        [           2:0] walk_shift1_r;
+  logic                         zoom1_r;
+
+  assign t_use_d = i_t_use[ctx_d];
 
   always_ff @(posedge i_clk) begin
-    time1_r        <= tag_d.meas.time16;
-    zoom1_r        <= tag_d.zoom;
-    t_use1_r       <= i_t_use[ctx_d];
-    walk_idx1_r    <= walk_idx;
-    walk_weight1_r <= walk_weight;
-    walk_shift1_r  <= tag_d.walk_shift;
+    dt_lo1_r      <= {1'b0, tag_d.meas.time16[DT_LO_W-1:0]} - {1'b0, t_use_d[DT_LO_W-1:0]};
+    time_hi1_r    <= $signed({2'b00, tag_d.meas.time16[TIME_W-1:DT_LO_W]});
+    t_use_hi1_r   <= $signed({t_use_d[TREF_W-1], t_use_d[TREF_W-1:DT_LO_W]});
+    zoom1_r       <= tag_d.zoom;
+    quo1_r        <= div_quo;
+    walk_last1_r  <= walk_last;
+    walk_odd1_r   <= walk_idx[0];
+    walk_shift1_r <= tag_d.walk_shift;
   end
 
-  // stage 2: time difference, saturated to 21 bits, or to 22 bits in a zoom point
+  // stage 2: time difference of the high bits with the borrow, saturated to 21 bits, or to 22 bits in a zoom
+  // point; the walk weight w = u mod 2^WALK_SHIFT is held as w * 2^(7 - WALK_SHIFT), which is exact, so the
+  // walk product is shifted by the constant 7
   localparam dt_t DT_MAX = dt_t'(2 ** (DT_W - 2) - 1);
   localparam dt_t ZOOM_DT_MAX = dt_t'(2 ** (DT_W - 1) - 1);
 
-  logic signed [ TREF_W:0] dt_full;
-  logic                    dt_high;
-  logic                    dt_low;
-  dt_t                     dt2_r;
-  logic        [IDX_W-1:0] walk_idx2_r;
-  logic        [ WW_W-1:0] walk_weight2_r;
-  logic        [      2:0] walk_shift2_r;
+  logic signed [TREF_W:DT_LO_W] dt_hi;
+  logic signed [      TREF_W:0] dt_full;
+  logic                         dt_high;
+  logic                         dt_low;
+  dt_t                          dt2_r;
+  logic                         walk_odd2_r;
+  logic        [      WW_W-1:0] walk_weight2_r;
 
-  assign dt_full = $signed({2'b0, time1_r}) - (TREF_W + 1)'(t_use1_r);
+  assign dt_hi = time_hi1_r - t_use_hi1_r - (TREF_W - DT_LO_W + 1)'(dt_lo1_r[DT_LO_W]);
+  assign dt_full = {dt_hi, dt_lo1_r[DT_LO_W-1:0]};
   assign dt_high = !dt_full[TREF_W] && (dt_full[TREF_W-1:DT_W-1] != '0 || (!zoom1_r && dt_full[DT_W-2]));
   assign dt_low  = dt_full[TREF_W] && (dt_full[TREF_W-1:DT_W-1] != '1 || (!zoom1_r && !dt_full[DT_W-2]));
 
@@ -263,21 +289,25 @@ module lrp_cal_range
     end else begin
       dt2_r <= DT_W'(dt_full);
     end
-    walk_idx2_r    <= walk_idx1_r;
-    walk_weight2_r <= walk_weight1_r;
-    walk_shift2_r  <= walk_shift1_r;
+    walk_odd2_r    <= walk_odd1_r;
+    walk_weight2_r <= walk_last1_r ? '0 : WW_W'(quo1_r << (3'(WW_W) - walk_shift1_r));
   end
 
-  // stage 3: coefficients and walk entries arrive, walk difference
+  // stage 3: coefficients and walk entries arrive; the walk difference is always the odd entry less the even
+  // one, and for an odd index, where the two swap roles, the weight takes the sign instead
   logic signed [GDEV_I_W-1:0] gain_i;
   off_t                       off_i;
   logic        [  WALK_W-1:0] walk_lo;
-  logic        [  WALK_W-1:0] walk_hi;
+  wd_t                        odd_entry;
+  wd_t                        even_entry;
+  logic signed [    WS_W-1:0] weight2;
 
-  assign gain_i = i_coef[COEF_W-1:OFFS_I_W];
-  assign off_i = i_coef[OFFS_I_W-1:0];
-  assign walk_lo = walk_idx2_r[0] ? i_walk_odd : i_walk_even;
-  assign walk_hi = walk_idx2_r == IDX_W'(WALK_ENTRIES - 1) ? walk_lo : walk_idx2_r[0] ? i_walk_even : i_walk_odd;
+  assign gain_i     = i_coef[COEF_W-1:OFFS_I_W];
+  assign off_i      = i_coef[OFFS_I_W-1:0];
+  assign walk_lo    = walk_odd2_r ? i_walk_odd : i_walk_even;
+  assign odd_entry  = wd_t'($signed(i_walk_odd));
+  assign even_entry = wd_t'($signed(i_walk_even));
+  assign weight2    = {1'b0, walk_weight2_r};
 
   // gain and time difference in three slices each, the top slice signed; each of the nine slice products has
   // its own copy of its operands to keep the fanout low, and the copies carry keep because synthesis would
@@ -290,8 +320,7 @@ module lrp_cal_range
   off_t                                              off3_r;
   logic signed [WALK_W-1:0]                          wlo3_r;
   wd_t                                               wdiff3_r;
-  logic        [  WW_W-1:0]                          walk_weight3_r;
-  logic        [       2:0]                          walk_shift3_r;
+  logic signed [  WS_W-1:0]                          walk_weight3_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < SLICES; i++) begin
@@ -301,22 +330,19 @@ module lrp_cal_range
       end
       dt_sign3_r[i] <= dt2_r[DT_W-1];
     end
-    dt3_r          <= dt2_r;
-    off3_r         <= off_i;
-    wlo3_r         <= walk_lo;
-    wdiff3_r       <= $signed({walk_hi[WALK_W-1], walk_hi}) - $signed({walk_lo[WALK_W-1], walk_lo});
-    walk_weight3_r <= walk_weight2_r;
-    walk_shift3_r  <= walk_shift2_r;
+    dt3_r <= dt2_r;
+    off3_r <= off_i;
+    wlo3_r <= walk_lo;
+    wdiff3_r <= odd_entry - even_entry;
+    walk_weight3_r <= walk_odd2_r ? -weight2 : weight2;
   end
 
-  // stage 4: nine slice products, walk product in two
-  slice_prod_t [SLICES-1:0][SLICES-1:0] prod4_r;
-  dt_t                                  dt4_r;
-  off_t                                 off4_r;
-  logic signed [WALK_W-1:0]             wlo4_r;
-  wp_t                                  wp_lo4_r;
-  wp_t                                  wp_hi4_r;
-  logic        [       2:0]             walk_shift4_r;
+  // stage 4: nine slice products, walk product in four 2-bit slices of the weight, the top one signed
+  slice_prod_t [  SLICES-1:0][SLICES-1:0] prod4_r;
+  dt_t                                    dt4_r;
+  off_t                                   off4_r;
+  logic signed [  WALK_W-1:0]             wlo4_r;
+  wpart_t      [W_SLICES-1:0]             wpart4_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < SLICES; i++) begin
@@ -325,41 +351,47 @@ module lrp_cal_range
             slice_ext(gain_slice3_r[i][j], j == SLICES - 1);
       end
     end
-    dt4_r         <= dt3_r;
-    off4_r        <= off3_r;
-    wlo4_r        <= wlo3_r;
-    wp_lo4_r      <= wdiff3_r * $signed({1'b0, walk_weight3_r[W_SLICE-1:0]});
-    wp_hi4_r      <= wdiff3_r * $signed({1'b0, walk_weight3_r[WW_W-1:W_SLICE]});
-    walk_shift4_r <= walk_shift3_r;
+    dt4_r  <= dt3_r;
+    off4_r <= off3_r;
+    wlo4_r <= wlo3_r;
+    for (int k = 0; k < W_SLICES; k++) begin
+      wpart4_r[k] <= wdiff3_r * $signed({k == W_SLICES - 1 && walk_weight3_r[W_SLICE*k+W_SLICE-1],
+                                         walk_weight3_r[W_SLICE*k+:W_SLICE]});
+    end
   end
 
-  // stage 5: products of equal weight 2^(7 k) added, walk product combined
+  // stage 5: products of equal weight 2^(7 k) added, walk slice products added in pairs
   wsum_t       [2*SLICES-2:0] wsum5_r;
   dt_t                        dt5_r;
   off_t                       off5_r;
   logic signed [  WALK_W-1:0] wlo5_r;
-  wp_t                        wprod5_r;
-  logic        [         2:0] walk_shift5_r;
+  wpair_t      [         1:0] wpair5_r;
 
   always_ff @(posedge i_clk) begin
-    wsum5_r[0]    <= SUM_W'(prod4_r[0][0]);
-    wsum5_r[1]    <= SUM_W'(prod4_r[0][1]) + SUM_W'(prod4_r[1][0]);
-    wsum5_r[2]    <= SUM_W'(prod4_r[0][2]) + SUM_W'(prod4_r[1][1]) + SUM_W'(prod4_r[2][0]);
-    wsum5_r[3]    <= SUM_W'(prod4_r[1][2]) + SUM_W'(prod4_r[2][1]);
-    wsum5_r[4]    <= SUM_W'(prod4_r[2][2]);
-    dt5_r         <= dt4_r;
-    off5_r        <= off4_r;
-    wlo5_r        <= wlo4_r;
-    wprod5_r      <= (wp_hi4_r <<< W_SLICE) + wp_lo4_r;
-    walk_shift5_r <= walk_shift4_r;
+    wsum5_r[0] <= SUM_W'(prod4_r[0][0]);
+    wsum5_r[1] <= SUM_W'(prod4_r[0][1]) + SUM_W'(prod4_r[1][0]);
+    wsum5_r[2] <= SUM_W'(prod4_r[0][2]) + SUM_W'(prod4_r[1][1]) + SUM_W'(prod4_r[2][0]);
+    wsum5_r[3] <= SUM_W'(prod4_r[1][2]) + SUM_W'(prod4_r[2][1]);
+    wsum5_r[4] <= SUM_W'(prod4_r[2][2]);
+    dt5_r      <= dt4_r;
+    off5_r     <= off4_r;
+    wlo5_r     <= wlo4_r;
+    for (int k = 0; k < 2; k++) begin
+      wpair5_r[k] <= wpair_t'(wpart4_r[2*k]) + (wpair_t'(wpart4_r[2*k+1]) <<< W_SLICE);
+    end
   end
 
   // stage 6: the three low weights, whose sum is shifted down by 19 next, and the two high weights with the
-  // time difference; the high weights are multiples of 2^19, so the floor of the whole is exact
-  x_t   low6_r;
-  x_t   hb6_r;
-  off_t off6_r;
-  wi_t  walk6_r;
+  // time difference; the high weights are multiples of 2^19, so the floor of the whole is exact; the walk
+  // product is complete
+  x_t                       low6_r;
+  x_t                       hb6_r;
+  off_t                     off6_r;
+  logic signed [WALK_W-1:0] wlo6_r;
+  wi_t                      wstep6_r;
+  wp_t                      wprod5;
+
+  assign wprod5 = wp_t'(wpair5_r[0]) + (wp_t'(wpair5_r[1]) <<< (2 * W_SLICE));
 
   always_ff @(posedge i_clk) begin
     low6_r <= (X_W'(wsum5_r[2]) <<< (2 * SLICE_W)) + (X_W'(wsum5_r[1]) <<< SLICE_W) + X_W'(wsum5_r[0]);
@@ -368,27 +400,54 @@ module lrp_cal_range
         {dt5_r, ROUND_HALF[INTERP_EXTRA-1:0]}
     ));
     off6_r <= off5_r;
-    walk6_r <= (WI_W'(wlo5_r) <<< INTERP_EXTRA) + WI_W'((WP_W + INTERP_EXTRA)'(wprod5_r) <<< INTERP_EXTRA >>> walk_shift5_r);
+    wlo6_r <= wlo5_r;
+    wstep6_r <= WI_W'((WP_W + INTERP_EXTRA)'(wprod5) <<< INTERP_EXTRA >>> WW_W);
   end
 
-  // stage 7: gain term complete, walk with offset
-  x_t  gx7_r;
-  wi_t walk7_r;
-  x_t  walk_off7_r;
+  // stages 7 and 8: X = gain term - walk - offset, and the same without the offset for factory runs, added in
+  // halves of 16 bits; stage 7 sums the low halves of the terms, taken as unsigned, into a signed sum whose
+  // upper bits carry into the high halves, and adds the high halves common to both
+  x_t    gain_term;
+  x_t    floor_term;
+  x_t    base_term;
+  x_t    step_term;
+  x_t    offset_term;
+  low_t  gain_low;
+  low_t  floor_low;
+  low_t  base_low;
+  low_t  step_low;
+  low_t  offset_low;
+  low_t  x_low7_r;
+  low_t  uncal_low7_r;
+  half_t common_high7_r;
+  half_t offset_high7_r;
+
+  assign gain_term   = hb6_r;
+  assign floor_term  = low6_r >>> GDEV_SHIFT;
+  assign base_term   = X_W'(wlo6_r) <<< INTERP_EXTRA;
+  assign step_term   = X_W'(wstep6_r);
+  assign offset_term = X_W'(off6_r);
+  assign gain_low    = $signed({3'b000, gain_term[HALF-1:0]});
+  assign floor_low   = $signed({3'b000, floor_term[HALF-1:0]});
+  assign base_low    = $signed({3'b000, base_term[HALF-1:0]});
+  assign step_low    = $signed({3'b000, step_term[HALF-1:0]});
+  assign offset_low  = $signed({3'b000, offset_term[HALF-1:0]});
 
   always_ff @(posedge i_clk) begin
-    gx7_r       <= hb6_r + (low6_r >>> GDEV_SHIFT);
-    walk7_r     <= walk6_r;
-    walk_off7_r <= X_W'(walk6_r) + X_W'(off6_r);
+    x_low7_r <= gain_low + floor_low - base_low - step_low - offset_low;
+    uncal_low7_r <= gain_low + floor_low - base_low - step_low;
+    common_high7_r <= gain_term[X_W-1:HALF] + floor_term[X_W-1:HALF] - base_term[X_W-1:HALF]
+        - step_term[X_W-1:HALF];
+    offset_high7_r <= offset_term[X_W-1:HALF];
   end
 
-  // stage 8: walk and offset taken off
+  // stage 8: high halves with the carries of the low ones
   x_t x8_r;
   x_t uncal8_r;
 
   always_ff @(posedge i_clk) begin
-    x8_r     <= gx7_r - walk_off7_r;
-    uncal8_r <= gx7_r - X_W'(walk7_r);
+    x8_r <= {common_high7_r - offset_high7_r + half_t'(x_low7_r >>> HALF), x_low7_r[HALF-1:0]};
+    uncal8_r <= {common_high7_r + half_t'(uncal_low7_r >>> HALF), uncal_low7_r[HALF-1:0]};
   end
 
   // stage 9: 1/16 LSB, the rounding half is already in

@@ -41,19 +41,25 @@ module lrp_cal_snap
   localparam int STEP_W = $clog2(STEPS + 1);
   localparam int D_W = TEMP_W + 1;
   localparam int W_W = 8;
-  localparam int W_HALF = W_W / 2;
+  localparam int W_SLICE = 2;
+  localparam int W_SLICES = W_W / W_SLICE;
   localparam int DIFF_W = OFFS_W + 1;
+  localparam int PART_W = DIFF_W + W_SLICE + 1;
+  localparam int PAIR_W = DIFF_W + 2 * W_SLICE + 1;
   localparam int PROD_W = DIFF_W + W_W;
   localparam logic [TBL_ADDR_W-1:0] WALK_BASE = TBL_ADDR_W'(TBL_ROWS);
 
-  typedef enum logic [1:0] {
-    SNAP_IDLE  = 2'd0,
-    SNAP_SETUP = 2'd1,
-    SNAP_READ  = 2'd2,
-    SNAP_DRAIN = 2'd3
+  typedef enum logic [2:0] {
+    SNAP_IDLE  = 3'd0,
+    SNAP_SETUP = 3'd1,
+    SNAP_ROWS  = 3'd2,
+    SNAP_READ  = 3'd3,
+    SNAP_DRAIN = 3'd4
   } snap_state_e;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [OFFS_I_W-1:0] value_t;
 
@@ -88,9 +94,7 @@ module lrp_cal_snap
   logic        [       3:0] row_lo_r;
   logic        [       3:0] row_hi_r;
   logic        [   W_W-1:0] weight_r;
-  // one shift copy for each of the two scaled sums, kept apart from its twin
-  (* keep *)logic        [       3:0] shift_off_r;
-  (* keep *)logic        [       3:0] shift_gain_r;
+  logic        [       3:0] shift_r;
   logic        [       3:0] drain_r;
   logic                     last_step;
 
@@ -106,6 +110,9 @@ module lrp_cal_snap
         end
       end
       SNAP_SETUP: begin
+        state_nxt = SNAP_ROWS;
+      end
+      SNAP_ROWS: begin
         state_nxt = SNAP_READ;
       end
       SNAP_READ: begin
@@ -167,8 +174,10 @@ module lrp_cal_snap
 
   assign o_load_hold = load_wait_r != '0;
 
-  // breakpoint rows and weight
+  // Breakpoint rows and weight, from the temperature difference taken in the setup cycle. The weight w is
+  // held as w * 2^(8 - S), which is exact because w < 2^S, so the scaled product is shifted by the constant 8.
   logic signed [D_W-1:0] temp_delta;
+  logic signed [D_W-1:0] delta_r;
   logic        [D_W-1:0] top_delta;
   logic        [    3:0] setup_shift;
   logic        [    3:0] ctx_shift;
@@ -176,7 +185,7 @@ module lrp_cal_snap
   assign ctx_shift = i_ctx[ctx_r].cfg.t_shift;
   assign setup_shift = ctx_shift > 4'd8 ? 4'd8 : ctx_shift;
   assign temp_delta = $signed({1'b0, i_ctx[ctx_r].temp}) - $signed({1'b0, i_ctx[ctx_r].cfg.t_base});
-  assign top_delta = D_W'(15) << setup_shift;
+  assign top_delta = D_W'(15) << shift_r;
 
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
@@ -190,20 +199,22 @@ module lrp_cal_snap
 
   always_ff @(posedge i_clk) begin
     if (state_r == SNAP_SETUP) begin
-      shift_off_r  <= setup_shift;
-      shift_gain_r <= setup_shift;
-      if (temp_delta < 0) begin
+      delta_r <= temp_delta;
+      shift_r <= setup_shift;
+    end
+    if (state_r == SNAP_ROWS) begin
+      if (delta_r < 0) begin
         row_lo_r <= 4'd0;
         row_hi_r <= 4'd0;
         weight_r <= '0;
-      end else if (unsigned'(temp_delta) >= top_delta) begin
+      end else if (unsigned'(delta_r) >= top_delta) begin
         row_lo_r <= 4'd15;
         row_hi_r <= 4'd15;
         weight_r <= '0;
       end else begin
-        row_lo_r <= 4'(unsigned'(temp_delta) >> setup_shift);
-        row_hi_r <= 4'(unsigned'(temp_delta) >> setup_shift) + 4'd1;
-        weight_r <= W_W'(unsigned'(temp_delta) & ~(D_W'('1) << setup_shift));
+        row_lo_r <= 4'(unsigned'(delta_r) >> shift_r);
+        row_hi_r <= 4'(unsigned'(delta_r) >> shift_r) + 4'd1;
+        weight_r <= W_W'(unsigned'(delta_r) << (4'(W_W) - shift_r));
       end
     end
   end
@@ -214,8 +225,8 @@ module lrp_cal_snap
       ready_r   <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (state_r == SNAP_SETUP && int'(ctx_r) == c) begin
-          clamped_r[c] <= temp_delta < 0 || unsigned'(temp_delta) > top_delta;
+        if (state_r == SNAP_ROWS && int'(ctx_r) == c) begin
+          clamped_r[c] <= delta_r < 0 || unsigned'(delta_r) > top_delta;
         end
         if (i_point_start && int'(i_point_ctx) == c) begin
           ready_r[c] <= 1'b0;
@@ -350,7 +361,7 @@ module lrp_cal_snap
     int1_gain_r <= lower_r[31:16];
   end
 
-  // the weight drives four multipliers, so each pair gets its own copy, kept apart from its twin
+  // the weight drives eight multipliers, so each value gets its own copy, kept apart from its twin
   (* keep *)logic [W_W-1:0] off_weight_r;
   (* keep *)logic [W_W-1:0] gain_weight_r;
 
@@ -359,15 +370,13 @@ module lrp_cal_snap
     gain_weight_r <= weight_r;
   end
 
-  // stage 2: products with the two halves of the weight
-  logic             int2_valid_r;
-  logic  [CH_W-1:0] int2_chan_r;
-  prod_t            int2_off_lo_r;
-  prod_t            int2_off_hi_r;
-  prod_t            int2_gain_lo_r;
-  prod_t            int2_gain_hi_r;
-  logic  [    15:0] int2_off_r;
-  logic  [    15:0] int2_gain_r;
+  // stage 2: products with the four 2-bit slices of the weight
+  logic                 int2_valid_r;
+  logic  [    CH_W-1:0] int2_chan_r;
+  part_t [W_SLICES-1:0] int2_off_part_r;
+  part_t [W_SLICES-1:0] int2_gain_part_r;
+  logic  [        15:0] int2_off_r;
+  logic  [        15:0] int2_gain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -378,20 +387,20 @@ module lrp_cal_snap
   end
 
   always_ff @(posedge i_clk) begin
-    int2_chan_r    <= int1_chan_r;
-    int2_off_lo_r  <= int1_off_diff_r * $signed({1'b0, off_weight_r[W_HALF-1:0]});
-    int2_off_hi_r  <= int1_off_diff_r * $signed({1'b0, off_weight_r[W_W-1:W_HALF]});
-    int2_gain_lo_r <= int1_gain_diff_r * $signed({1'b0, gain_weight_r[W_HALF-1:0]});
-    int2_gain_hi_r <= int1_gain_diff_r * $signed({1'b0, gain_weight_r[W_W-1:W_HALF]});
-    int2_off_r     <= int1_off_r;
-    int2_gain_r    <= int1_gain_r;
+    int2_chan_r <= int1_chan_r;
+    for (int k = 0; k < W_SLICES; k++) begin
+      int2_off_part_r[k]  <= int1_off_diff_r * $signed({1'b0, off_weight_r[W_SLICE*k+:W_SLICE]});
+      int2_gain_part_r[k] <= int1_gain_diff_r * $signed({1'b0, gain_weight_r[W_SLICE*k+:W_SLICE]});
+    end
+    int2_off_r  <= int1_off_r;
+    int2_gain_r <= int1_gain_r;
   end
 
-  // stage 3: products complete
+  // stage 3: slice products added in pairs
   logic             int3_valid_r;
   logic  [CH_W-1:0] int3_chan_r;
-  prod_t            int3_off_prod_r;
-  prod_t            int3_gain_prod_r;
+  pair_t [     1:0] int3_off_pair_r;
+  pair_t [     1:0] int3_gain_pair_r;
   logic  [    15:0] int3_off_r;
   logic  [    15:0] int3_gain_r;
 
@@ -404,21 +413,27 @@ module lrp_cal_snap
   end
 
   always_ff @(posedge i_clk) begin
-    int3_chan_r      <= int2_chan_r;
-    int3_off_prod_r  <= (int2_off_hi_r <<< W_HALF) + int2_off_lo_r;
-    int3_gain_prod_r <= (int2_gain_hi_r <<< W_HALF) + int2_gain_lo_r;
-    int3_off_r       <= int2_off_r;
-    int3_gain_r      <= int2_gain_r;
+    int3_chan_r <= int2_chan_r;
+    for (int k = 0; k < 2; k++) begin
+      int3_off_pair_r[k] <= pair_t'(int2_off_part_r[2*k]) + (pair_t'(int2_off_part_r[2*k+1]) <<< W_SLICE);
+      int3_gain_pair_r[k] <= pair_t'(int2_gain_part_r[2*k]) + (pair_t'(int2_gain_part_r[2*k+1]) <<< W_SLICE);
+    end
+    int3_off_r  <= int2_off_r;
+    int3_gain_r <= int2_gain_r;
   end
 
-  // stage 4: scaled products, 4 extra fractional bits; the shift is taken apart from the sum, because its select
-  // fans out over the whole product
+  // stage 4: products complete and scaled, 4 extra fractional bits
   logic                       int4_valid_r;
   logic        [    CH_W-1:0] int4_chan_r;
   value_t                     int4_off_base_r;
   logic signed [GDEV_I_W-1:0] int4_gain_base_r;
   value_t                     int4_off_step_r;
   logic signed [GDEV_I_W-1:0] int4_gain_step_r;
+  prod_t                      off_prod3;
+  prod_t                      gain_prod3;
+
+  assign off_prod3 = prod_t'(int3_off_pair_r[0]) + (prod_t'(int3_off_pair_r[1]) <<< (2 * W_SLICE));
+  assign gain_prod3 = prod_t'(int3_gain_pair_r[0]) + (prod_t'(int3_gain_pair_r[1]) <<< (2 * W_SLICE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -432,8 +447,8 @@ module lrp_cal_snap
     int4_chan_r <= int3_chan_r;
     int4_off_base_r <= OFFS_I_W'($signed(int3_off_r)) <<< INTERP_EXTRA;
     int4_gain_base_r <= GDEV_I_W'($signed(int3_gain_r)) <<< INTERP_EXTRA;
-    int4_off_step_r  <= OFFS_I_W'((PROD_W + INTERP_EXTRA)'(int3_off_prod_r) <<< INTERP_EXTRA >>> shift_off_r);
-    int4_gain_step_r <= GDEV_I_W'((PROD_W + INTERP_EXTRA)'(int3_gain_prod_r) <<< INTERP_EXTRA >>> shift_gain_r);
+    int4_off_step_r <= OFFS_I_W'((PROD_W + INTERP_EXTRA)'(off_prod3) <<< INTERP_EXTRA >>> W_W);
+    int4_gain_step_r <= GDEV_I_W'((PROD_W + INTERP_EXTRA)'(gain_prod3) <<< INTERP_EXTRA >>> W_W);
   end
 
   // stage 5: interpolated values

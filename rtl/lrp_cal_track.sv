@@ -180,7 +180,6 @@ module lrp_cal_track
   // stage 5: filter step, with f + 2^11 held so that rounding needs no add
   filt_t             filt_r;
   logic              filt_valid_r;
-  filt_t             step5_r;
   logic              seed5_r;
   logic              use5_r;
   logic  [CTX_W-1:0] ctx5_r;
@@ -196,31 +195,34 @@ module lrp_cal_track
 
   assign dev_scaled4 = {dev4_r, 1'b1, (FILT_FRAC - 1)'(0)};
 
-  // the 34-bit step is formed as two halves, the upper one both with and without the borrow of the lower one
-  logic [  LO_W:0] step_lo4;
-  logic            step_borrow4;
-  logic [HI_W-1:0] step_hi4;
-  logic [HI_W-1:0] step_hi_less4;
+  // the 34-bit step is formed as two halves, the upper one both with and without the borrow of the lower one,
+  // and the borrow picks one in the next stage
+  logic  [  LO_W:0] step_lo4;
+  logic  [  LO_W:0] step_lo5_r;
+  logic  [HI_W-1:0] step_hi5_r;
+  logic  [HI_W-1:0] step_hi_less5_r;
+  filt_t            step5;
 
-  assign step_lo4      = {1'b0, dev_scaled4[LO_W-1:0]} - {1'b0, filt_r[LO_W-1:0]};
-  assign step_borrow4  = step_lo4[LO_W];
-  assign step_hi4      = dev_scaled4[F_W-1:LO_W] - filt_r[F_W-1:LO_W];
-  assign step_hi_less4 = dev_scaled4[F_W-1:LO_W] + ~filt_r[F_W-1:LO_W];
+  assign step_lo4 = {1'b0, dev_scaled4[LO_W-1:0]} - {1'b0, filt_r[LO_W-1:0]};
 
   always_ff @(posedge i_clk) begin
-    step5_r    <= {step_borrow4 ? step_hi_less4 : step_hi4, step_lo4[LO_W-1:0]};
-    seed5_r    <= !filt_valid_r || epoch_moved_r || new4_r;
-    use5_r     <= track4_r && !lost4_r;
-    ctx5_r     <= ctx4_r;
-    dev5_r     <= dev4_r;
-    t_ref5_r   <= t_ref4_r;
-    t_nom5_r   <= t_nom4_r;
-    lost5_r    <= lost4_r;
-    missing5_r <= missing4_r;
-    double5_r  <= double4_r;
-    shift5_r   <= shift4_r;
-    margin5_r  <= margin4_r;
+    step_lo5_r      <= step_lo4;
+    step_hi5_r      <= dev_scaled4[F_W-1:LO_W] - filt_r[F_W-1:LO_W];
+    step_hi_less5_r <= dev_scaled4[F_W-1:LO_W] + ~filt_r[F_W-1:LO_W];
+    seed5_r         <= !filt_valid_r || epoch_moved_r || new4_r;
+    use5_r          <= track4_r && !lost4_r;
+    ctx5_r          <= ctx4_r;
+    dev5_r          <= dev4_r;
+    t_ref5_r        <= t_ref4_r;
+    t_nom5_r        <= t_nom4_r;
+    lost5_r         <= lost4_r;
+    missing5_r      <= missing4_r;
+    double5_r       <= double4_r;
+    shift5_r        <= shift4_r;
+    margin5_r       <= margin4_r;
   end
+
+  assign step5 = {step_lo5_r[LO_W] ? step_hi_less5_r : step_hi5_r, step_lo5_r[LO_W-1:0]};
 
   // stage 6: scaled filter step
   filt_t             delta6_r;
@@ -236,7 +238,7 @@ module lrp_cal_track
   logic  [     15:0] margin6_r;
 
   always_ff @(posedge i_clk) begin
-    delta6_r   <= step5_r >>> shift5_r;
+    delta6_r   <= step5 >>> shift5_r;
     seed6_r    <= seed5_r;
     ctx6_r     <= ctx5_r;
     dev6_r     <= dev5_r;

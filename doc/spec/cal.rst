@@ -89,7 +89,7 @@ Coefficient snapshot
 --------------------
 
 At every point start the context's coefficient set is filled from the copy that is active after any swap of that
-cycle. The set is complete 158 cycles after the point start cycle, long before the point's reference result or
+cycle. The set is complete 159 cycles after the point start cycle, long before the point's reference result or
 records can arrive. Point starts that come while a snapshot runs are queued (up to four) and served in order, each
 reading the copy that was active after its own start. A later start can swap that copy into the shadow, which a
 table load then rewrites. At ``i_tbl_load_start`` the number of snapshots queued or running is therefore taken into a
@@ -187,7 +187,9 @@ X is the exact value of gain * dt - offset - walk with 4 extra fractional bits, 
 signed. The top slice of dt takes bit 21 as its sign bit, so every slice product is still 8 by 8 bits. The nine slice
 products (one stage) are added by weight 2^(7k) in the next. The three lowest weights are then summed and shifted
 down by 19 while the two highest, which are multiples of 2^19, go in whole, so the floor is exact. The time
-difference is taken from a registered t_use and saturated in the stage of its subtraction.
+difference is formed over two stages, its low 10 bits first, and is saturated in the stage of its upper bits. The
+walk weight is held as w 2^(7 - WALK_SHIFT), which is exact because w < 2^WALK_SHIFT, so the walk product is
+shifted by the constant 7. X is summed in halves of 16 bits over two stages, the low halves first.
 
 Record items
 ------------
