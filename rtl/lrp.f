@@ -19,7 +19,11 @@ rtl/lrp_bg.sv
 rtl/lrp_peak_post.sv
 rtl/lrp_peak.sv
 rtl/lrp_merge.sv
+rtl/lrp_interp_pkg.sv
 rtl/lrp_interp_frac.sv
+rtl/lrp_interp_sums.sv
+rtl/lrp_interp_width.sv
+rtl/lrp_interp_time.sv
 rtl/lrp_interp.sv
 rtl/lrp_ref.sv
 rtl/lrp_cal_table.sv

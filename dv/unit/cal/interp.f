@@ -1,5 +1,9 @@
 rtl/lrp_pkg.sv
+rtl/lrp_interp_pkg.sv
 rtl/lrp_div.sv
 rtl/lrp_interp_frac.sv
+rtl/lrp_interp_sums.sv
+rtl/lrp_interp_width.sv
+rtl/lrp_interp_time.sv
 rtl/lrp_interp.sv
 dv/unit/cal/tb_interp.sv
