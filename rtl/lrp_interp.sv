@@ -11,12 +11,11 @@ module lrp_interp
     output echo_meas_t                o_meas
 );
 
-  localparam int LATENCY = 63;
+  localparam int V_LO = 12;
+  localparam int V_HI = V_W - V_LO;
 
-  // stages at which the width and the sums meet the item
-  localparam int SIG_STAGE = 6;
-  localparam int WIDTH_STAGE = 15;
-  localparam int SUM_STAGE = 20;
+  // stage at which the width meets the item
+  localparam int WIDTH_STAGE = 17;
 
   // valid chain up to the sums
   logic   [SUM_STAGE:1] valid_r;
@@ -57,9 +56,10 @@ module lrp_interp
     fp1_r                    <= i_ctx[i_cand.ctx].cfg.mode == MODE_FIRST_PHOTON;
   end
 
-  // stage 1: used bins and background-corrected values
+  // stage 1: used bins, halves of the background-corrected values and residual operands
   logic        [WIN_BINS-1:0]           used1;
-  value_t                               value1    [WIN_BINS];
+  logic        [WIN_BINS-1:0][  V_LO:0] value_l1;
+  logic signed [    V_HI-1:0]           value_h1  [WIN_BINS];
   logic        [WIN_BINS-1:0][CF_W-1:0] cused1;
   logic        [WIN_BINS-1:0][CF_W-1:0] operand1;
   logic        [WIN_BINS-1:0][    15:0] mean_num1;
@@ -67,13 +67,19 @@ module lrp_interp
   logic signed [         3:0]           dsum1;
   logic        [         2:0]           count1;
 
+  // v = 4 cf - B, each half without the borrow of the lower one
   always_comb begin
     dsum1  = '0;
     count1 = '0;
     for (int i = 0; i < WIN_BINS; i++) begin
+      logic [BSUM_W-1:0] scaled;
+      logic [BSUM_W-1:0] bsum;
+
       used1[i] = wvalid1_r[i] && (i >= 3 - int'(window1_r)) && (i <= 3 + int'(window1_r));
-      value1[i] = used1[i] ?
-          $signed({2'b00, wc1_r[i], 2'b0}) - $signed({2'b00, carry_r[1].item.bsum}) : '0;
+      scaled = used1[i] ? {wc1_r[i], 2'b0} : '0;
+      bsum = used1[i] ? carry_r[1].item.bsum : '0;
+      value_l1[i] = {1'b0, scaled[V_LO-1:0]} - {1'b0, bsum[V_LO-1:0]};
+      value_h1[i] = $signed({1'b0, scaled[BSUM_W-1:V_LO]}) - $signed({1'b0, bsum[BSUM_W-1:V_LO]});
       cused1[i] = used1[i] ? wc1_r[i] : '0;
       if (!fp1_r) begin
         operand1[i]  = used1[i] ? CF_W'({wr1_r[i], 4'b0}) : '0;
@@ -101,7 +107,8 @@ module lrp_interp
 
   // stage 2
   logic        [WIN_BINS-1:0]           used2_r;
-  value_t                               value2_r    [WIN_BINS];
+  logic        [WIN_BINS-1:0][  V_LO:0] value_l2_r;
+  logic signed [    V_HI-1:0]           value_h2_r  [WIN_BINS];
   logic        [WIN_BINS-1:0][CF_W-1:0] cused2_r;
   logic        [WIN_BINS-1:0][CF_W-1:0] operand2_r;
   logic        [WIN_BINS-1:0][    15:0] mean_num2_r;
@@ -112,7 +119,8 @@ module lrp_interp
 
   always_ff @(posedge i_clk) begin
     used2_r     <= used1;
-    value2_r    <= value1;
+    value_l2_r  <= value_l1;
+    value_h2_r  <= value_h1;
     cused2_r    <= cused1;
     operand2_r  <= operand1;
     mean_num2_r <= mean_num1;
@@ -120,6 +128,31 @@ module lrp_interp
     dsum2_r     <= dsum1;
     count2_r    <= count1;
     window2_r   <= window1_r;
+  end
+
+  // stage 3: values whole
+  logic        [WIN_BINS-1:0]           used3_r;
+  value_t                               value3_r    [WIN_BINS];
+  logic        [WIN_BINS-1:0][CF_W-1:0] cused3_r;
+  logic        [WIN_BINS-1:0][CF_W-1:0] operand3_r;
+  logic        [WIN_BINS-1:0][    15:0] mean_num3_r;
+  logic        [WIN_BINS-1:0][    15:0] mean_den3_r;
+  logic signed [         3:0]           dsum3_r;
+  logic        [         2:0]           count3_r;
+  logic        [         1:0]           window3_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < WIN_BINS; i++) begin
+      value3_r[i] <= {value_h2_r[i] - V_HI'(value_l2_r[i][V_LO]), value_l2_r[i][V_LO-1:0]};
+    end
+    used3_r     <= used2_r;
+    cused3_r    <= cused2_r;
+    operand3_r  <= operand2_r;
+    mean_num3_r <= mean_num2_r;
+    mean_den3_r <= mean_den2_r;
+    dsum3_r     <= dsum2_r;
+    count3_r    <= count2_r;
+    window3_r   <= window2_r;
   end
 
   // S0, S1x2 and the signal count
@@ -132,20 +165,20 @@ module lrp_interp
   lrp_interp_sums u_sums (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (valid_r[2]),
-      .i_bsum    (carry_r[2].item.bsum),
-      .i_value   (value2_r),
-      .i_cused   (cused2_r),
-      .i_operand (operand2_r),
-      .i_mean_num(mean_num2_r),
-      .i_mean_den(mean_den2_r),
-      .i_dsum    (dsum2_r),
-      .i_count   (count2_r),
-      .o_s0_le0  (s0_le0),
-      .o_sig     (sig),
+      .i_valid   (valid_r[3]),
+      .i_bsum    (carry_r[3].item.bsum),
+      .i_value   (value3_r),
+      .i_cused   (cused3_r),
+      .i_operand (operand3_r),
+      .i_mean_num(mean_num3_r),
+      .i_mean_den(mean_den3_r),
+      .i_dsum    (dsum3_r),
+      .i_count   (count3_r),
       .o_valid   (sums_valid),
       .o_s1x2    (s1x2),
-      .o_s0      (s0)
+      .o_s0      (s0),
+      .o_s0_le0  (s0_le0),
+      .o_sig     (sig)
   );
 
   // pulse width
@@ -155,23 +188,19 @@ module lrp_interp
   lrp_interp_width u_width (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (valid_r[2]),
-      .i_window(window2_r),
-      .i_used  (used2_r),
-      .i_value (value2_r),
+      .i_valid (valid_r[3]),
+      .i_window(window3_r),
+      .i_used  (used3_r),
+      .i_value (value3_r),
       .o_valid (width_valid),
       .o_width (width)
   );
 
-  // item fields up to the sums
+  // item fields up to the sums, which add the drop and the signal count
+  carry_t carry_sums;
+
   for (genvar s = 2; s <= SUM_STAGE; s++) begin : g_carry
-    if (s == SIG_STAGE) begin : g_sig
-      always_ff @(posedge i_clk) begin
-        carry_r[s]      <= carry_r[s-1];
-        carry_r[s].drop <= carry_r[s-1].item.has_echo && s0_le0;
-        carry_r[s].sig  <= sig;
-      end
-    end else if (s == WIDTH_STAGE + 1) begin : g_width
+    if (s == WIDTH_STAGE + 1) begin : g_width
       always_ff @(posedge i_clk) begin
         carry_r[s]       <= carry_r[s-1];
         carry_r[s].width <= width;
@@ -183,13 +212,19 @@ module lrp_interp
     end
   end
 
+  always_comb begin
+    carry_sums      = carry_r[SUM_STAGE];
+    carry_sums.drop = carry_r[SUM_STAGE].item.has_echo && s0_le0;
+    carry_sums.sig  = sig;
+  end
+
   // centroid time and output
   lrp_interp_time u_time (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_ctx  (i_ctx),
       .i_valid(valid_r[SUM_STAGE]),
-      .i_carry(carry_r[SUM_STAGE]),
+      .i_carry(carry_sums),
       .i_s1x2 (s1x2),
       .i_s0   (s0),
       .o_valid(o_valid),

@@ -4,7 +4,7 @@ module lrp_interp_sums
 (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
-    // window of stage 2
+    // window of stage 3
     input  logic                                 i_valid,
     input  logic        [  BSUM_W-1:0]           i_bsum,
     input  value_t                               i_value   [WIN_BINS],
@@ -14,233 +14,216 @@ module lrp_interp_sums
     input  logic        [WIN_BINS-1:0][    15:0] i_mean_den,
     input  logic signed [         3:0]           i_dsum,
     input  logic        [         2:0]           i_count,
-    // signal of stage 5
-    output logic                                 o_s0_le0,
-    output logic        [   SIG_W-1:0]           o_sig,
-    // sums of stage 20
+    // sums and signal of stage 21
     output logic                                 o_valid,
     output s1_t                                  o_s1x2,
-    output s0_t                                  o_s0
+    output s0_t                                  o_s0,
+    output logic                                 o_s0_le0,
+    output logic        [   SIG_W-1:0]           o_sig
 );
 
-  localparam int E_W = CF_W + 1;
-  localparam int D_W = 24;
-  localparam int BM_W = 32;
-  localparam int MEAN_BITS = 11;
-  localparam int RQ_W = 25;
-  localparam int R_W = 28;
+  localparam int IN_STAGE = 3;
+  localparam int S0_STAGE = 7;
+  localparam int MOMENT_STAGE = 10;
+  localparam int EARLY_STAGE = 11;
+  localparam int LATE_STAGE = 17;
+  localparam int V_LO = 12;
+  localparam int V_HI = V_W - V_LO;
+  localparam int HALF = 16;
+  localparam int LO_W = HALF + 4;
+  localparam int HI_W = 18;
 
-  localparam int SUM_STAGE = 20;
+  // a sum kept as hi * 2^16 + lo, with the two parts added apart until the last stage
+  typedef struct packed {
+    logic signed [HI_W-1:0] hi;
+    logic [LO_W-1:0]        lo;
+  } part_t;
 
-  typedef logic signed [E_W-1:0] diff_t;
-  typedef logic signed [D_W-1:0] d_t;
-  typedef logic signed [BM_W-1:0] bm_t;
+  function automatic part_t part_add(part_t a, part_t b);
+    part_t sum;
+    sum.hi = a.hi + b.hi;
+    sum.lo = a.lo + b.lo;
+    return sum;
+  endfunction
 
-  logic [SUM_STAGE:3] valid_r;
+  logic [SUM_STAGE:IN_STAGE+1] valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[SUM_STAGE-1:3], i_valid};
+      valid_r <= {valid_r[SUM_STAGE-1:IN_STAGE+1], i_valid};
     end
   end
 
-  // mean residual per bin
-  // MULTI_EVENT divides 1 by 2, so the product below scales its operand 16 r by 1024 / 64
-  logic [WIN_BINS-1:0][MEAN_BITS-1:0] mean13;
+  // stages 4 to 7: S0 over both halves of the values
+  logic        [     3:0][  V_LO:0] s0_l4_r;
+  logic signed [  V_HI:0]           s0_h4_r [4];
+  logic        [     1:0][V_LO+1:0] s0_l5_r;
+  logic signed [V_HI+1:0]           s0_h5_r [2];
+  logic        [V_LO+2:0]           s0_l6_r;
+  logic signed [V_HI+2:0]           s0_h6_r;
+  s0_t                              s0_7_r;
 
-  for (genvar i = 0; i < WIN_BINS; i++) begin : g_mean
-    lrp_interp_frac #(
-        .WIDTH    (16),
-        .FRAC_BITS(MEAN_BITS)
-    ) u_mean (
-        .i_clk(i_clk),
-        .i_num(i_mean_num[i]),
-        .i_den(i_mean_den[i]),
-        .o_quo(mean13[i])
-    );
-  end
-
-  // stage 2: background moment, centre-weighted sum, weight pairs
-  logic [BSUM_W+1:0] bg_dlo2;
-  logic signed [BSUM_W+1:0] bg_dhi2;
-  logic [BSUM_W+1:0] bg_clo2;
-  logic [BSUM_W-1:0] bg_chi2;
-  diff_t diff2[3];
-  s0_t s0_pair2[4];
-
-  // B * M = 64 B sum(d) + 31 B n, each product taken two bits of sum(d) or n at a time
-  always_comb begin
-    logic [BSUM_W+1:0] bsum;
-
-    bsum    = (BSUM_W + 2)'(i_bsum);
-    bg_dlo2 = (i_dsum[1] ? bsum << 1 : '0) + (i_dsum[0] ? bsum : '0);
-    bg_dhi2 = $signed(i_dsum[2] ? bsum : '0) - $signed(i_dsum[3] ? bsum << 1 : '0);
-    bg_clo2 = (i_count[1] ? bsum << 1 : '0) + (i_count[0] ? bsum : '0);
-    bg_chi2 = i_count[2] ? i_bsum : '0;
-  end
-
-  always_comb begin
-    for (int k = 1; k <= 3; k++) begin
-      diff2[k-1] = $signed({1'b0, i_cused[3+k]}) - $signed({1'b0, i_cused[3-k]});
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 3; j++) begin
+      s0_l4_r[j] <= (V_LO + 1)'(i_value[2*j][V_LO-1:0]) + (V_LO + 1)'(i_value[2*j+1][V_LO-1:0]);
+      s0_h4_r[j] <= (V_HI + 1)'(i_value[2*j] >>> V_LO) + (V_HI + 1)'(i_value[2*j+1] >>> V_LO);
     end
-    s0_pair2[0] = S0_W'(i_value[0]) + S0_W'(i_value[1]);
-    s0_pair2[1] = S0_W'(i_value[2]) + S0_W'(i_value[3]);
-    s0_pair2[2] = S0_W'(i_value[4]) + S0_W'(i_value[5]);
-    s0_pair2[3] = S0_W'(i_value[6]);
+    s0_l4_r[3] <= (V_LO + 1)'(i_value[6][V_LO-1:0]);
+    s0_h4_r[3] <= (V_HI + 1)'(i_value[6] >>> V_LO);
+
+    for (int j = 0; j < 2; j++) begin
+      s0_l5_r[j] <= (V_LO + 2)'(s0_l4_r[2*j]) + (V_LO + 2)'(s0_l4_r[2*j+1]);
+      s0_h5_r[j] <= (V_HI + 2)'(s0_h4_r[2*j]) + (V_HI + 2)'(s0_h4_r[2*j+1]);
+    end
+
+    s0_l6_r <= (V_LO + 3)'(s0_l5_r[0]) + (V_LO + 3)'(s0_l5_r[1]);
+    s0_h6_r <= (V_HI + 3)'(s0_h5_r[0]) + (V_HI + 3)'(s0_h5_r[1]);
+
+    s0_7_r  <= {s0_h6_r + (V_HI + 3)'(s0_l6_r[V_LO+2:V_LO]), s0_l6_r[V_LO-1:0]};
   end
 
-  // stage 3
-  logic [BSUM_W+1:0] bg_dlo3_r;
-  logic signed [BSUM_W+1:0] bg_dhi3_r;
-  logic [BSUM_W+1:0] bg_clo3_r;
-  logic [BSUM_W-1:0] bg_chi3_r;
-  diff_t diff3_r[3];
-  s0_t s0_pair3_r[4];
+  // S0 waits for the first moment
+  localparam int S0_DELAY = SUM_STAGE - 1 - S0_STAGE;
+
+  s0_t s0_dly_r[S0_DELAY];
+  s0_t s0_last;
 
   always_ff @(posedge i_clk) begin
-    bg_dlo3_r  <= bg_dlo2;
-    bg_dhi3_r  <= bg_dhi2;
-    bg_clo3_r  <= bg_clo2;
-    bg_chi3_r  <= bg_chi2;
-    diff3_r    <= diff2;
-    s0_pair3_r <= s0_pair2;
-  end
-
-  // stage 3: partial sums
-  d_t  d_part3 [2];
-  s0_t s0_quad3[2];
-
-  assign d_part3[0]  = D_W'(diff3_r[0]) + (D_W'(diff3_r[1]) <<< 1);
-  assign d_part3[1]  = D_W'(diff3_r[2]) + (D_W'(diff3_r[2]) <<< 1);
-  assign s0_quad3[0] = s0_pair3_r[0] + s0_pair3_r[1];
-  assign s0_quad3[1] = s0_pair3_r[2] + s0_pair3_r[3];
-
-  // stage 4
-  logic signed [BSUM_W+3:0] bg_dsum4_r;
-  logic        [BSUM_W+2:0] bg_count4_r;
-  d_t                       d_part4_r   [2];
-  s0_t                      s0_quad4_r  [2];
-
-  always_ff @(posedge i_clk) begin
-    bg_dsum4_r  <= $signed((BSUM_W + 4)'(bg_dlo3_r)) + ((BSUM_W + 4)'(bg_dhi3_r) <<< 2);
-    bg_count4_r <= (BSUM_W + 3)'(bg_clo3_r) + ((BSUM_W + 3)'(bg_chi3_r) << 2);
-    d_part4_r   <= d_part3;
-    s0_quad4_r  <= s0_quad3;
-  end
-
-  // stage 4: weight and centre-weighted sum complete
-  d_t  d_sum4;
-  s0_t s0_sum4;
-
-  assign d_sum4  = d_part4_r[0] + d_part4_r[1];
-  assign s0_sum4 = s0_quad4_r[0] + s0_quad4_r[1];
-
-  // stage 5
-  s0_t               s0_5_r;
-  d_t                d_5_r;
-  bm_t               bg_part5_r;
-  logic [BSUM_W+2:0] bg_count5_r;
-  bm_t               bg_moment6_r;
-
-  always_ff @(posedge i_clk) begin
-    s0_5_r       <= s0_sum4;
-    d_5_r        <= d_sum4;
-    bg_part5_r   <= (BM_W'(bg_dsum4_r) <<< 6) - BM_W'(bg_count4_r);
-    bg_count5_r  <= bg_count4_r;
-    bg_moment6_r <= bg_part5_r + (BM_W'(bg_count5_r) << 5);
-  end
-
-  assign o_s0_le0 = s0_5_r <= 0;
-  assign o_sig = o_s0_le0 ? '0 : s0_5_r[S0_W-1:10] > (S0_W - 10)'(16'hffff) ? 16'hffff : SIG_W'(s0_5_r[S0_W-1:10]);
-
-  // moment without the residual term, 256 D - B * M
-  s1_t moment7_r;
-  d_t  d6_r;
-
-  always_ff @(posedge i_clk) begin
-    d6_r      <= d_5_r;
-    moment7_r <= (S1_W'(d6_r) <<< 8) - S1_W'(bg_moment6_r);
-  end
-
-  // S0 and the moment wait for the residual sum
-  localparam int S0_DELAY = SUM_STAGE - 6;
-  localparam int MOMENT_DELAY = SUM_STAGE - 8;
-
-  s0_t s0_dly_r    [    S0_DELAY];
-  s1_t moment_dly_r[MOMENT_DELAY];
-
-  always_ff @(posedge i_clk) begin
-    s0_dly_r[0]     <= s0_5_r;
-    moment_dly_r[0] <= moment7_r;
+    s0_dly_r[0] <= s0_7_r;
     for (int i = 1; i < S0_DELAY; i++) begin
       s0_dly_r[i] <= s0_dly_r[i-1];
     end
+  end
+
+  assign s0_last = s0_dly_r[S0_DELAY-1];
+
+  // moment without the residual term
+  logic moment_valid;
+  s1_t  moment;
+
+  lrp_interp_moment u_moment (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_valid),
+      .i_bsum  (i_bsum),
+      .i_cused (i_cused),
+      .i_dsum  (i_dsum),
+      .i_count (i_count),
+      .o_valid (moment_valid),
+      .o_moment(moment)
+  );
+
+  // residual term of each bin
+  logic [WIN_BINS-1:0]              mean_valid;
+  logic [WIN_BINS-1:0][EARLY_W-1:0] early;
+  logic [WIN_BINS-1:0][ LATE_W-1:0] late;
+
+  for (genvar i = 0; i < WIN_BINS; i++) begin : g_mean
+    lrp_interp_mean u_mean (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (i_valid),
+        .i_num    (i_mean_num[i]),
+        .i_den    (i_mean_den[i]),
+        .i_operand(i_operand[i]),
+        .o_early  (early[i]),
+        .o_valid  (mean_valid[i]),
+        .o_late   (late[i])
+    );
+  end
+
+  // the moment waits for the early residual parts; its low three bits stay out of the sums,
+  // so the tree adds R + floor(moment / 8) and S1x2 = 8 (R + floor(moment / 8)) + moment[2:0]
+  localparam int MOMENT_DELAY = EARLY_STAGE - MOMENT_STAGE;
+  localparam int LOW_DELAY = SUM_STAGE - 1 - EARLY_STAGE;
+
+  s1_t        moment_dly_r[MOMENT_DELAY];
+  logic [2:0] moment_low_r[   LOW_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    moment_dly_r[0] <= moment;
     for (int i = 1; i < MOMENT_DELAY; i++) begin
       moment_dly_r[i] <= moment_dly_r[i-1];
     end
-  end
-
-  // residual operands wait for the mean residual
-  localparam int RES_DELAY = MEAN_BITS;
-
-  logic [RES_DELAY-1:0][WIN_BINS-1:0][CF_W-1:0] operand_dly_r;
-
-  always_ff @(posedge i_clk) begin
-    operand_dly_r <= {operand_dly_r[RES_DELAY-2:0], i_operand};
-  end
-
-  // stages 14 to 16: residual product floor(m * X / 64) from four slices per bin
-  // with m = 64 m_hi + m_lo and X = 1024 X_hi + X_lo it is
-  // 1024 m_hi X_hi + m_hi X_lo + 16 m_lo X_hi + floor(m_lo X_lo / 64)
-  localparam int MEAN_LO = 6;
-  localparam int MEAN_HI = MEAN_BITS - MEAN_LO;
-  localparam int OP_LO = CF_W / 2;
-  localparam int OP_HI = CF_W - OP_LO;
-  localparam int PAIR_W = CF_W + 1;
-
-  logic [WIN_BINS-1:0][MEAN_HI+OP_HI-1:0] hi_hi14_r;
-  logic [WIN_BINS-1:0][MEAN_HI+OP_LO-1:0] hi_lo14_r;
-  logic [WIN_BINS-1:0][MEAN_LO+OP_HI-1:0] lo_hi14_r;
-  logic [WIN_BINS-1:0][MEAN_LO+OP_LO-1:0] lo_lo14_r;
-  logic [WIN_BINS-1:0][         RQ_W-1:0] upper15_r;
-  logic [WIN_BINS-1:0][       PAIR_W-1:0] lower15_r;
-  logic [WIN_BINS-1:0][         RQ_W-1:0] rq16_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < WIN_BINS; i++) begin
-      logic [CF_W-1:0] operand;
-      operand = operand_dly_r[RES_DELAY-1][i];
-      hi_hi14_r[i] <= mean13[i][MEAN_BITS-1:MEAN_LO] * operand[CF_W-1:OP_LO];
-      hi_lo14_r[i] <= mean13[i][MEAN_BITS-1:MEAN_LO] * operand[OP_LO-1:0];
-      lo_hi14_r[i] <= mean13[i][MEAN_LO-1:0] * operand[CF_W-1:OP_LO];
-      lo_lo14_r[i] <= mean13[i][MEAN_LO-1:0] * operand[OP_LO-1:0];
-      upper15_r[i] <= (RQ_W'(hi_hi14_r[i]) << OP_LO) + RQ_W'(hi_lo14_r[i]);
-      lower15_r[i] <= (PAIR_W'(lo_hi14_r[i]) << (OP_LO - MEAN_LO)) + PAIR_W'(lo_lo14_r[i] >> MEAN_LO);
-      rq16_r[i] <= upper15_r[i] + RQ_W'(lower15_r[i]);
+    moment_low_r[0] <= moment_dly_r[MOMENT_DELAY-1][2:0];
+    for (int i = 1; i < LOW_DELAY; i++) begin
+      moment_low_r[i] <= moment_low_r[i-1];
     end
   end
 
-  // stages 17 to 19: residual adder tree
-  logic [    3:0][R_W-1:0] rq17_r;
-  logic [    1:0][R_W-1:0] rq18_r;
-  logic [R_W-1:0]          r19_r;
+  // stages 12 to 14: early residual parts and the moment
+  part_t early_part[WIN_BINS+1];
+  part_t early12_r[4];
+  part_t early13_r[2];
+  part_t early14_r;
 
-  always_ff @(posedge i_clk) begin
-    rq17_r[0] <= R_W'(rq16_r[0]) + R_W'(rq16_r[1]);
-    rq17_r[1] <= R_W'(rq16_r[2]) + R_W'(rq16_r[3]);
-    rq17_r[2] <= R_W'(rq16_r[4]) + R_W'(rq16_r[5]);
-    rq17_r[3] <= R_W'(rq16_r[6]);
-    rq18_r[0] <= rq17_r[0] + rq17_r[1];
-    rq18_r[1] <= rq17_r[2] + rq17_r[3];
-    r19_r     <= rq18_r[0] + rq18_r[1];
+  always_comb begin
+    for (int i = 0; i < WIN_BINS; i++) begin
+      early_part[i].hi = HI_W'(early[i][EARLY_W-1:HALF]);
+      early_part[i].lo = LO_W'(early[i][HALF-1:0]);
+    end
+    early_part[WIN_BINS].hi = HI_W'(moment_dly_r[MOMENT_DELAY-1] >>> (HALF + 3));
+    early_part[WIN_BINS].lo = LO_W'(moment_dly_r[MOMENT_DELAY-1][HALF+2:3]);
   end
 
-  // stage 20: first moment
   always_ff @(posedge i_clk) begin
-    o_s1x2 <= moment_dly_r[MOMENT_DELAY-1] + $signed({{(S1_W - R_W - 3) {1'b0}}, r19_r, 3'b0});
-    o_s0   <= s0_dly_r[S0_DELAY-1];
+    for (int j = 0; j < 4; j++) begin
+      early12_r[j] <= part_add(early_part[2*j], early_part[2*j+1]);
+    end
+    for (int j = 0; j < 2; j++) begin
+      early13_r[j] <= part_add(early12_r[2*j], early12_r[2*j+1]);
+    end
+    early14_r <= part_add(early13_r[0], early13_r[1]);
+  end
+
+  // the early sum waits for the late residual parts
+  localparam int EARLY_DELAY = LATE_STAGE - EARLY_STAGE - 3;
+
+  part_t early_dly_r[EARLY_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    early_dly_r[0] <= early14_r;
+    for (int i = 1; i < EARLY_DELAY; i++) begin
+      early_dly_r[i] <= early_dly_r[i-1];
+    end
+  end
+
+  // stages 18 to 20: late residual parts and the early sum
+  part_t late_part[WIN_BINS+1];
+  part_t late18_r[4];
+  part_t late19_r[2];
+  part_t late20_r;
+
+  always_comb begin
+    for (int i = 0; i < WIN_BINS; i++) begin
+      late_part[i].hi = HI_W'(late[i][LATE_W-1:HALF]);
+      late_part[i].lo = LO_W'(late[i][HALF-1:0]);
+    end
+    late_part[WIN_BINS] = early_dly_r[EARLY_DELAY-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 4; j++) begin
+      late18_r[j] <= part_add(late_part[2*j], late_part[2*j+1]);
+    end
+    for (int j = 0; j < 2; j++) begin
+      late19_r[j] <= part_add(late18_r[2*j], late18_r[2*j+1]);
+    end
+    late20_r <= part_add(late19_r[0], late19_r[1]);
+  end
+
+  // stage 21: both parts joined, S0 and the signal count
+  logic [S1_W-HALF-4:0] upper;
+
+  assign upper = (S1_W - HALF - 3)'(late20_r.hi + HI_W'(late20_r.lo[LO_W-1:HALF]));
+
+  always_ff @(posedge i_clk) begin
+    o_s1x2 <= {upper, late20_r.lo[HALF-1:0], moment_low_r[LOW_DELAY-1]};
+    o_s0 <= s0_last;
+    o_s0_le0 <= s0_last <= 0;
+    o_sig    <= s0_last <= 0 ? '0 : s0_last[S0_W-1:10] > (S0_W - 10)'(16'hffff) ? 16'hffff : SIG_W'(s0_last[S0_W-1:10]);
   end
 
   assign o_valid = valid_r[SUM_STAGE];
@@ -249,12 +232,14 @@ module lrp_interp_sums
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_valid));
 
-  // each mean residual divider returns a fraction below one
-  for (genvar i = 0; i < WIN_BINS; i++) begin : g_mean_check
-    a_mean_below_one :
-    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-        i_valid |-> i_mean_num[i] < i_mean_den[i]);
-  end
+  // the moment and the residual terms reach the sums at their own stages
+  a_moment_aligned :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) moment_valid == valid_r[MOMENT_STAGE]);
+
+  a_mean_aligned :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      mean_valid == {WIN_BINS{valid_r[LATE_STAGE]}});
+
 `endif
 
 endmodule

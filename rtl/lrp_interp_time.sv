@@ -5,7 +5,7 @@ module lrp_interp_time
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  ctx_t       [CONTEXTS-1:0] i_ctx,
-    // item and sums of stage 20
+    // item and sums of stage 21
     input  logic                      i_valid,
     input  carry_t                    i_carry,
     input  s1_t                       i_s1x2,
@@ -19,13 +19,15 @@ module lrp_interp_time
 
   localparam int NUM_W = 37;
   localparam int DEN_W = 22;
+  localparam int QUO_W = 21;
   localparam int S0_USED_W = 25;
-  localparam int QSAT_W = 23;
+  localparam int QSAT_W = QUO_W + 2;
   localparam int T_W = 23;
 
-  // operand stages before the divider, the divider and the output stages
-  localparam int PREP_STAGES = 3;
-  localparam int LATENCY = PREP_STAGES + NUM_W + 3;
+  // the operands take four stages and the divider QUO_W; the quotient then waits so that
+  // the item leaves after the unit's latency
+  localparam int PREP_STAGES = 4;
+  localparam int QUO_DELAY = LATENCY - SUM_STAGE - PREP_STAGES - QUO_W - 3;
 
   typedef struct packed {
     carry_t carry;
@@ -49,34 +51,16 @@ module lrp_interp_time
     carry_r <= {carry_r[PREP_STAGES-1:1], i_carry};
   end
 
-  // stages 21 to 23: magnitude and divider operands
-  // the rounding add into the numerator is split into parts of NUM_LO_W bits over stages 22 and 23
-  localparam int NUM_LO_W = 11;
-  localparam int NUM_HI_W = NUM_W - 2 * NUM_LO_W;
-
-  logic [          S1_W-1:0] abs21_r;
-  logic                      neg21_r;
-  logic [               1:0] shift21_r;
-  logic [         DEN_W-1:0] den21_r;
-  logic [        NUM_LO_W:0] low22_r;
-  logic [      NUM_LO_W-1:0] mid22_r;
-  logic [DEN_W-NUM_LO_W-2:0] half_mid22_r;
-  logic [      NUM_HI_W-1:0] high22_r;
-  logic [      NUM_HI_W-1:0] high_next22_r;
-  logic [         DEN_W-1:0] den22_r;
-  logic                      neg22_r;
-  logic [         NUM_W-1:0] num23_r;
-  logic [         DEN_W-1:0] den23_r;
-  logic                      neg23_r;
-
+  // stage 22: sign and ones' complement of S1x2, divisor and its shift
   // a divisor of 2^22 or more is shifted into 22 bits together with the numerator
-  logic [     S0_USED_W-1:0] s0_used;
-  logic [               1:0] s0_shift;
-  logic [         NUM_W-1:0] scaled21;
-  logic [        NUM_LO_W:0] mid23;
+  logic [S0_USED_W-1:0] s0_used;
+  logic [          1:0] s0_shift;
+  logic                 neg22_r;
+  logic [     S1_W-1:0] mag22_r;
+  logic [          1:0] shift22_r;
+  logic [    DEN_W-1:0] den22_r;
 
-  assign s0_used  = S0_USED_W'(unsigned'(i_s0));
-  assign scaled21 = NUM_W'({abs21_r, 3'b0}) >> shift21_r;
+  assign s0_used = S0_USED_W'(unsigned'(i_s0));
 
   always_comb begin
     s0_shift = '0;
@@ -87,76 +71,122 @@ module lrp_interp_time
     end
   end
 
-  // numerator rounding: scaled plus half the divisor, added in three parts with the top one
-  // selected from its two values by the carry
-  assign mid23 = (NUM_LO_W + 1)'(mid22_r) + (NUM_LO_W + 1)'(half_mid22_r)
-      + (NUM_LO_W + 1)'(low22_r[NUM_LO_W]);
-
   always_ff @(posedge i_clk) begin
-    abs21_r <= i_s1x2 < 0 ? -i_s1x2 : i_s1x2;
-    neg21_r <= i_s1x2 < 0;
-    shift21_r <= s0_shift;
-    den21_r <= DEN_W'(s0_used >> s0_shift);
-    low22_r <= (NUM_LO_W + 1)'(scaled21[NUM_LO_W-1:0]) + (NUM_LO_W + 1)'(den21_r[NUM_LO_W:1]);
-    mid22_r <= scaled21[2*NUM_LO_W-1:NUM_LO_W];
-    half_mid22_r <= den21_r[DEN_W-1:NUM_LO_W+1];
-    high22_r <= scaled21[NUM_W-1:2*NUM_LO_W];
-    high_next22_r <= scaled21[NUM_W-1:2*NUM_LO_W] + 1'b1;
-    den22_r <= den21_r;
-    neg22_r <= neg21_r;
-    num23_r <= {
-      mid23[NUM_LO_W] ? high_next22_r : high22_r, mid23[NUM_LO_W-1:0], low22_r[NUM_LO_W-1:0]
-    };
-    den23_r <= den22_r;
-    neg23_r <= neg22_r;
+    neg22_r   <= i_s1x2 < 0;
+    mag22_r   <= i_s1x2 < 0 ? ~i_s1x2 : i_s1x2;
+    shift22_r <= s0_shift;
+    den22_r   <= DEN_W'(s0_used >> s0_shift);
   end
 
-  // centroid division
+  // stage 23: scaled magnitude; a negative S1x2 is ~S1x2 + 1, so 8 / 2^k joins the rounding
+  logic [NUM_W-1:0] scaled23_r;
+  logic [      3:0] plus23_r;
+  logic [DEN_W-1:0] den23_r;
+  logic             neg23_r;
+
+  always_ff @(posedge i_clk) begin
+    scaled23_r <= NUM_W'({mag22_r, 3'b0}) >> shift22_r;
+    plus23_r   <= neg22_r ? 4'd8 >> shift22_r : '0;
+    den23_r    <= den22_r;
+    neg23_r    <= neg22_r;
+  end
+
+  // stages 24 and 25: scaled plus half the divisor, in three parts with the upper two
+  // taken for both carries and selected a stage later
+  localparam int LOW_W = 13;
+  localparam int MID_W = 13;
+  localparam int HIGH_W = NUM_W - LOW_W - MID_W;
+
+  logic [      LOW_W:0] low24_r;
+  logic [      MID_W:0] mid24_r;
+  logic [      MID_W:0] mid_next24_r;
+  logic [   HIGH_W-1:0] high24_r;
+  logic [   HIGH_W-1:0] high_next24_r;
+  logic [    DEN_W-1:0] den24_r;
+  logic                 neg24_r;
+  logic [LOW_W+MID_W:0] low_mid;
+  logic [    NUM_W-1:0] num25_r;
+  logic [    DEN_W-1:0] den25_r;
+  logic                 neg25_r;
+
+  always_ff @(posedge i_clk) begin
+    low24_r <= (LOW_W + 1)'(scaled23_r[LOW_W-1:0]) + (LOW_W + 1)'(den23_r[LOW_W:1])
+        + (LOW_W + 1)'(plus23_r);
+    mid24_r <= (MID_W + 1)'(scaled23_r[LOW_W+MID_W-1:LOW_W]) + (MID_W + 1)'(den23_r[DEN_W-1:LOW_W+1]);
+    mid_next24_r <= (MID_W + 1)'(scaled23_r[LOW_W+MID_W-1:LOW_W])
+        + (MID_W + 1)'(den23_r[DEN_W-1:LOW_W+1]) + (MID_W + 1)'(1);
+    high24_r <= scaled23_r[NUM_W-1:LOW_W+MID_W];
+    high_next24_r <= scaled23_r[NUM_W-1:LOW_W+MID_W] + HIGH_W'(1);
+    den24_r <= den23_r;
+    neg24_r <= neg23_r;
+  end
+
+  assign low_mid = {low24_r[LOW_W] ? mid_next24_r : mid24_r, low24_r[LOW_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    num25_r <= {low_mid[LOW_W+MID_W] ? high_next24_r : high24_r, low_mid[LOW_W+MID_W-1:0]};
+    den25_r <= den24_r;
+    neg25_r <= neg24_r;
+  end
+
+  // centroid division, saturated at 2^21
   logic                div_valid;
-  logic [   NUM_W-1:0] div_quo;
-  // the remainder is not needed, halves are rounded in the numerator
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [   DEN_W-1:0] div_rem;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  QSAT_W-2:0] div_quo;
   logic [TAG_BITS-1:0] div_tag;
-  logic                div_zero;
   tag_t                tag_in;
-  tag_t                tag_out;
 
-  assign tag_in  = '{carry: carry_r[PREP_STAGES], neg: neg23_r};
-  assign tag_out = tag_t'(div_tag);
+  assign tag_in = '{carry: carry_r[PREP_STAGES], neg: neg25_r};
 
-  lrp_div #(
+  lrp_interp_div #(
       .NUM_W(NUM_W),
       .DEN_W(DEN_W),
+      .QUO_W(QUO_W),
       .TAG_W(TAG_BITS)
   ) u_div (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid_r[PREP_STAGES]),
-      .i_num  (num23_r),
-      .i_den  (den23_r),
+      .i_num  (num25_r),
+      .i_den  (den25_r),
       .i_tag  (tag_in),
       .o_valid(div_valid),
       .o_quo  (div_quo),
-      .o_rem  (div_rem),
-      .o_tag  (div_tag),
-      .o_div0 (div_zero)
+      .o_tag  (div_tag)
   );
+
+  // the quotient waits
+  logic [QUO_DELAY-1:0]             wait_valid_r;
+  logic [QUO_DELAY-1:0][QSAT_W-2:0] wait_quo_r;
+  tag_t [QUO_DELAY-1:0]             wait_tag_r;
+  logic [   QSAT_W-2:0]             quo_sat;
+  tag_t                             tag_out;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_valid_r <= '0;
+    end else begin
+      wait_valid_r <= {wait_valid_r[QUO_DELAY-2:0], div_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wait_quo_r <= {wait_quo_r[QUO_DELAY-2:0], div_quo};
+    wait_tag_r <= {wait_tag_r[QUO_DELAY-2:0], tag_t'(div_tag)};
+  end
+
+  assign quo_sat = wait_quo_r[QUO_DELAY-1];
+  assign tag_out = wait_tag_r[QUO_DELAY-1];
 
   // offset, signed; a quotient of 2^21 or more is held at 2^21, which clamps the time in every point
   logic                     out1_valid_r;
   carry_t                   out1_carry_r;
   logic signed [QSAT_W-1:0] offset1_r;
-  logic        [QSAT_W-2:0] quo_sat;
-
-  assign quo_sat = (|div_quo[NUM_W-1:QSAT_W-2]) ? {1'b1, {(QSAT_W - 2) {1'b0}}} : {1'b0, div_quo[QSAT_W-3:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out1_valid_r <= 1'b0;
     end else begin
-      out1_valid_r <= div_valid;
+      out1_valid_r <= wait_valid_r[QUO_DELAY-1];
     end
   end
 
@@ -231,7 +261,7 @@ module lrp_interp_time
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_valid));
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> ##LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> ##(LATENCY - SUM_STAGE) o_valid);
 
   // a kept echo has a positive S0, so the divisor is never zero
   a_kept_s0_positive :
@@ -240,7 +270,8 @@ module lrp_interp_time
 
   a_no_div0_on_kept :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      div_valid && tag_out.carry.item.has_echo && !tag_out.carry.drop |-> !div_zero);
+      valid_r[PREP_STAGES] && carry_r[PREP_STAGES].item.has_echo && !carry_r[PREP_STAGES].drop
+      |-> den25_r != '0);
 `endif
 
 endmodule

@@ -65,9 +65,10 @@ S0 <= 0 drops the echo: ``dropped = 1``, ``has_echo`` stays 1, and time16, sig a
 * time16 = 512 p + q, clamped to [0, 2^20 - 1], or to [0, 2^21 - 1] in a zoom point,
 * sig = floor(S0 / 1024), saturated to 65535.
 
-The quotient is taken with lrp_div (37-bit numerator, 22-bit divisor). For k = 0, q equals
-sgn(S1x2) * floor((16 \|S1x2\| + S0) / (2 S0)). A quotient magnitude of 2^21 or more is held at 2^21 before the
-add, which leaves the clamped time unchanged in every point, because 512 p is below 2^20.
+The quotient is taken with lrp_interp_div (37-bit numerator, 22-bit divisor). It compares the top 16 bits of the
+numerator with the divisor to find a quotient of 2^21 or more, and forms the 21 lower quotient bits by restoring
+steps. For k = 0, q equals sgn(S1x2) * floor((16 \|S1x2\| + S0) / (2 S0)). A quotient magnitude of 2^21 or more is
+held at 2^21 before the add, which leaves the clamped time unchanged in every point, because 512 p is below 2^20.
 
 Width
 -----
