@@ -40,8 +40,6 @@ module lrp_peak_post
   localparam int unsigned TAPSUM_W = TAP_W + $clog2(TAPS);
   localparam int unsigned LIMIT_W = FILT_W + 7;
   localparam int unsigned COUNT_W = $clog2(CANDIDATES + 1);
-  localparam int unsigned RANK_W = $clog2(MAX_ECHOES);
-  localparam int unsigned ECHO_CNT_W = $clog2(MAX_ECHOES + 1);
   localparam int unsigned LANE_ID_W = $clog2(PROC_LANES);
   localparam logic [LANE_ID_W-1:0] LANE_ID = LANE_ID_W'(LANE);
 
@@ -100,7 +98,6 @@ module lrp_peak_post
   logic        [    BSUM_W-1:0]             bg_bsum_r;
   logic        [     THR_W-1:0]             bg_thr_r;
   logic                                     bg_no_block_r;
-  logic        [           2:0]             echoes_r;
   logic                                     done;
 
   always_ff @(posedge i_clk) begin
@@ -115,15 +112,14 @@ module lrp_peak_post
 
   always_ff @(posedge i_clk) begin
     if (i_end_valid) begin
-      bank_r   <= i_end_bank;
-      ctx_r    <= i_end_ctx;
-      slot_r   <= i_end_slot;
-      flags_r  <= i_end_flags;
-      valid_r  <= i_end_list_valid;
-      f_r      <= i_end_list_f;
-      bin_r    <= i_end_list_bin;
-      ptr_r    <= i_end_list_ptr;
-      echoes_r <= i_ctx[i_end_ctx].cfg.echoes;
+      bank_r  <= i_end_bank;
+      ctx_r   <= i_end_ctx;
+      slot_r  <= i_end_slot;
+      flags_r <= i_end_flags;
+      valid_r <= i_end_list_valid;
+      f_r     <= i_end_list_f;
+      bin_r   <= i_end_list_bin;
+      ptr_r   <= i_end_list_ptr;
     end
   end
 
@@ -165,14 +161,12 @@ module lrp_peak_post
   logic [       LIMIT_W-1:0]                 limit_r;
 
   logic [    CANDIDATES-1:0]                 pass_r;
-  logic [    MAX_ECHOES-1:0][MAX_ECHOES-1:0] before_r;
+  logic [    CANDIDATES-1:0][CANDIDATES-1:0] before_r;
   logic [       COUNT_W-1:0]                 pass_count;
-  logic [    ECHO_CNT_W-1:0]                 echo_limit;
-  logic [    ECHO_CNT_W-1:0]                 keep;
-  logic [    ECHO_CNT_W-1:0]                 keep_r;
-  logic [    MAX_ECHOES-1:0][    RANK_W-1:0] rank;
-  logic [    MAX_ECHOES-1:0][    RANK_W-1:0] rank_r;
-  logic [        RANK_W-1:0]                 emit_r;
+  logic [       COUNT_W-1:0]                 keep_r;
+  logic [    CANDIDATES-1:0][CAND_IDX_W-1:0] order;
+  logic [    CANDIDATES-1:0][CAND_IDX_W-1:0] order_r;
+  logic [    CAND_IDX_W-1:0]                 emit_r;
   logic                                      emit_last;
 
   always_comb begin
@@ -180,23 +174,21 @@ module lrp_peak_post
     for (int i = 0; i < CANDIDATES; i++) begin
       pass_count = pass_count + COUNT_W'(pass_r[i]);
     end
-    echo_limit = echoes_r > 3'(MAX_ECHOES) ? ECHO_CNT_W'(MAX_ECHOES) : echoes_r;
-    keep = COUNT_W'(echo_limit) < pass_count ? echo_limit : ECHO_CNT_W'(pass_count);
   end
 
-  // output order is the count of kept entries at an earlier bin
+  // place in time order, the count of passing entries at an earlier bin
   always_comb begin
-    for (int i = 0; i < MAX_ECHOES; i++) begin
-      rank[i] = '0;
-      for (int j = 0; j < MAX_ECHOES; j++) begin
-        if (j != i && ECHO_CNT_W'(j) < keep && before_r[j][i]) begin
-          rank[i] = rank[i] + 1'b1;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      order[i] = '0;
+      for (int j = 0; j < CANDIDATES; j++) begin
+        if (j != i && pass_r[j] && before_r[j][i]) begin
+          order[i] = order[i] + 1'b1;
         end
       end
     end
   end
 
-  assign emit_last = keep_r == '0 || ECHO_CNT_W'(emit_r) == keep_r - 1'b1;
+  assign emit_last = keep_r == '0 || COUNT_W'(emit_r) == keep_r - 1'b1;
   assign done = state_r == POST_EMIT && emit_last;
 
   always_ff @(posedge i_clk) begin
@@ -246,22 +238,24 @@ module lrp_peak_post
     limit_r <= LIMIT_W'(low_r) + (LIMIT_W'(top_r) << (4 * SLICE_W));
   end
 
+  // the list is held in rank order and the passing entries lead it, so the rank of an entry is its
+  // place in the list
   always_ff @(posedge i_clk) begin
     case (state_r)
       POST_PASS: begin
         for (int i = 0; i < CANDIDATES; i++) begin
           pass_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= limit_r;
-        end
-        for (int i = 0; i < MAX_ECHOES; i++) begin
-          for (int j = 0; j < MAX_ECHOES; j++) begin
+          before_r[i][i] <= 1'b0;
+          for (int j = i + 1; j < CANDIDATES; j++) begin
             before_r[i][j] <= bin_r[i] < bin_r[j];
+            before_r[j][i] <= !(bin_r[i] < bin_r[j]);
           end
         end
       end
       POST_RANK: begin
-        keep_r <= keep;
-        rank_r <= rank;
-        emit_r <= '0;
+        keep_r  <= pass_count;
+        order_r <= order;
+        emit_r  <= '0;
       end
       POST_EMIT: begin
         emit_r <= emit_r + 1'b1;
@@ -271,16 +265,14 @@ module lrp_peak_post
     endcase
   end
 
-  // item of the current output position
+  // entry of the current output place
   logic       [PTR_W-1:0] pick;
   echo_item_t             item;
 
   always_comb begin
     pick = '0;
-    for (int i = 0; i < MAX_ECHOES; i++) begin
-      if (ECHO_CNT_W'(i) < keep_r && rank_r[i] == emit_r) begin
-        pick = PTR_W'(i);
-      end
+    for (int i = 0; i < CANDIDATES; i++) begin
+      pick = pick | (pass_r[i] && order_r[i] == emit_r ? PTR_W'(i) : '0);
     end
 
     item = '0;
@@ -293,6 +285,7 @@ module lrp_peak_post
     item.flags.no_block = bg_no_block_r;
     item.bsum = bg_bsum_r;
     if (keep_r != '0) begin
+      item.rank = pick;
       item.pos = bin_r[pick];
       item.win.bank = bank_r;
       item.win.slot = ptr_r[pick];
@@ -362,6 +355,21 @@ module lrp_peak_post
   a_pass_is_prefix :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       state_r == POST_RANK |-> ((pass_r + 1'b1) & pass_r) == '0);
+
+  // every output place is held by exactly one passing entry
+  logic [CANDIDATES-1:0] place_hit;
+
+  always_comb begin
+    for (int i = 0; i < CANDIDATES; i++) begin
+      place_hit[i] = pass_r[i] && order_r[i] == emit_r;
+    end
+  end
+
+  a_one_entry_per_place :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == POST_EMIT && keep_r != '0 |-> $onehot(
+      place_hit
+  ));
 `endif
 
 endmodule

@@ -83,6 +83,8 @@ package lrp_pkg;
   localparam int unsigned SHOTS_W = 9;
   localparam int unsigned POINT_W = 32;
   localparam int unsigned TEMP_W = 12;
+  localparam int unsigned CAND_IDX_W = $clog2(CANDIDATES);
+  localparam int unsigned CAND_RANK_W = $clog2(CANDIDATES);
 
   // working count c, unsigned, C_FRAC fractional bits
   localparam int unsigned C_W = 16;
@@ -131,7 +133,6 @@ package lrp_pkg;
   localparam int unsigned DUMP_BYTES = CHANNELS * BINS * 4;
 
   // coincidence filter
-  localparam int unsigned CAND_RANK_W = 3;
   localparam int unsigned COINC_NEED_W = 3;
   localparam int unsigned COINC_NEED_MAX = 5;
   localparam int unsigned COINC_WIN_W = 10;
@@ -290,13 +291,15 @@ package lrp_pkg;
     logic saturated;
   } ch_flags_t;
 
-  // lane result item: one per echo, or one empty item for a channel without echoes
+  // lane result item: one per candidate, or one empty item for a channel without candidates;
+  // idx is the place in the channel's time order and rank the place in its order of f
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
     logic [CH_W-1:0] chan;
     logic last;
     logic has_echo;
-    logic [1:0] idx;
+    logic [CAND_IDX_W-1:0] idx;
+    logic [CAND_RANK_W-1:0] rank;
     ch_flags_t flags;
     logic [BSUM_W-1:0] bsum;
     logic [TBIN_W-1:0] pos;
@@ -326,20 +329,22 @@ package lrp_pkg;
     logic [CH_W-1:0] chan;
     logic last;
     logic has_echo;
-    logic [1:0] idx;
+    logic [CAND_IDX_W-1:0] idx;
+    logic [CAND_RANK_W-1:0] rank;
     ch_flags_t flags;
     logic [BSUM_W-1:0] bsum;
     logic [TBIN_W-1:0] pos;
     win_ptr_t win;
   } echo_item_t;
 
-  // measured echo after lrp_interp
+  // measured candidate after lrp_interp
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
     logic [CH_W-1:0] chan;
     logic last;
     logic has_echo;
     logic dropped;
+    logic [CAND_RANK_W-1:0] rank;
     ch_flags_t flags;
     logic [BSUM_W-1:0] bsum;
     logic [TIME_W-1:0] time16;

@@ -10,11 +10,11 @@ lanes are put back into channel order by lrp_merge.
 Every configuration field used by a lane is read from ``i_ctx[ctx].cfg``, where ``ctx`` is the context index
 that travels with the bin (``pos.ctx``). Widths and field layouts are those of ``lrp_pkg``.
 
-In a zoom point the sweep keeps its order and length, but the bins of a channel are segments of the range. Each bin
-therefore carries its time bin and two segment marks (``zbin_t``, formed in lrp_pileup), and the lane works on time
-bins wherever the bin position matters: gates, peak positions, the near test, ties and the echo order. The buffer
-order of the bins is their time order. In a point without zoom the time bin equals the bin, there are no marks, and
-the lane behaves exactly as described for the bin.
+In a zoom point the sweep keeps its order and length, but the bins of a channel are segments of the range. Each
+bin therefore carries its time bin and two segment marks (``zbin_t``, formed in lrp_pileup), and the lane works on
+time bins wherever the bin position matters: gates, peak positions, the near test, ties and the candidate order.
+The buffer order of the bins is their time order. In a point without zoom the time bin equals the bin, there are
+no marks, and the lane behaves exactly as described for the bin.
 
 Number formats
 --------------
@@ -177,8 +177,8 @@ lrp_peak
 --------
 
 lrp_peak filters the working counts, finds local maxima, holds up to eight candidates while the channel
-streams by, and at the end of the channel selects and emits the echoes. Its input ``i_coarse_sat`` is
-``o_coarse_sat`` of the lane's lrp_pileup, aligned with ``i_bin``.
+streams by, and at the end of the channel emits the candidates that pass the threshold. Its input
+``i_coarse_sat`` is ``o_coarse_sat`` of the lane's lrp_pileup, aligned with ``i_bin``.
 
 Filter
 ~~~~~~
@@ -238,18 +238,22 @@ Post-processing waits for the channel's ``o_bg`` result and then works as follow
 1. An entry passes when ``64 f >= T * TAPSUM`` (exact, 34 bits).
 2. Merging pairs still within ``PULSE_WIDTH`` is part of the rule set, but it never applies, because the
    capture already keeps held entries further apart.
-3. The ``n`` passing entries with the largest ``f`` are kept, on a tie the earlier bin first, where
-   ``n = min(passing entries, ECHOES)``. ECHOES above 4 are read as 4, and ``ECHOES = 0`` keeps none.
-4. The kept entries are emitted in ascending bin order.
+3. Every passing entry is a candidate, so a channel has ``n`` candidates with ``n`` from 0 to 8. The rank of
+   a candidate is its place among them in order of ``f``, 0 for the largest, the earlier bin first on a tie.
+4. The candidates are emitted in ascending bin order.
+
+The held list is kept in rank order, so the passing entries lead it and the rank of an entry is its place in
+the list. ECHOES is not used by the lane. The cut to ECHOES is made after calibration by lrp_coinc
+(doc/spec/coinc.rst).
 
 Result items
 ~~~~~~~~~~~~
 
 Every channel yields a result on ``o_cand_valid`` / ``o_cand`` (``echo_item_t``), one item per cycle on
-consecutive cycles. With ``n > 0`` there are ``n`` items with ``has_echo = 1`` and ``idx`` 0 to ``n - 1``, and
-``last = 1`` on the final one. With ``n = 0`` there is one item with ``has_echo = 0``, ``last = 1``,
-``idx = 0``, ``pos = 0`` and ``win = 0``. The window of an echo stays in the window store of the lane, and the
-item carries its place there.
+consecutive cycles. With ``n > 0`` there are ``n`` items with ``has_echo = 1``, ``idx`` 0 to ``n - 1`` and
+their ranks, and ``last = 1`` on the final one. With ``n = 0`` there is one item with ``has_echo = 0``,
+``last = 1``, ``idx = 0``, ``rank = 0``, ``pos = 0`` and ``win = 0``. The window of a candidate stays in the
+window store of the lane, and the item carries its place there.
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +266,8 @@ item carries its place there.
      - ``8 slot + LANE``
    * - ``last``, ``has_echo``, ``idx``
      - as above
+   * - ``rank``
+     - rank of the candidate, 3 bits
    * - ``flags.saturated``
      - some bin of the channel (any bin, valid or not) has ``h = 1023``, or ``o_coarse_sat`` of lrp_pileup is
        set for the channel (a zoom point)
@@ -274,15 +280,15 @@ item carries its place there.
    * - ``bsum``
      - ``B``
    * - ``pos``
-     - time bin ``p`` of the echo, 11 bits
+     - time bin ``p`` of the candidate, 11 bits
    * - ``win.bank``, ``win.slot``
-     - entry of the echo's window in the window store
+     - entry of the candidate's window in the window store
 
 The first item of a channel appears on ``o_cand`` 8 cycles after the later of the channel end step and the
 ``o_bg`` result. This is 30 cycles after the bin 1023 of the channel was on ``i_bin``, unless the next channel
 begins within 13 cycles and has bubbles among its first bins, which only the dump throttle of the sweep can cause.
-Each such bubble delays the channel end by one cycle. The items of a channel are finished long before the next
-channel ends, because channels on a lane are at least 1,024 cycles apart.
+Each such bubble delays the channel end by one cycle. The items of a channel, at most eight, are finished long
+before the next channel ends, because channels on a lane are at least 1,024 cycles apart.
 
 A channel with ``TAPSUM = 0`` has ``f = 0`` everywhere, so it has no maxima and yields the single item with
 ``has_echo = 0``. The same holds for a channel whose valid bins all have ``c = 0``.
@@ -291,8 +297,8 @@ Window store
 ~~~~~~~~~~~~
 
 The window store of a lane has two banks of eight entries. A channel writes the bank of its slot's parity (the
-lane's channels of slots s and s + 1 alternate), and a candidate writes the entry of its place in the held list, which it keeps while it is
-held. Each entry holds the window of bins ``p - 3`` to ``p + 3``, ``echo_win_t``:
+lane's channels of slots s and s + 1 alternate), and a candidate writes the entry of its place in the held list,
+which it keeps while it is held. Each entry holds the window of bins ``p - 3`` to ``p + 3``, ``echo_win_t``:
 
 .. list-table::
    :header-rows: 1
@@ -303,11 +309,11 @@ held. Each entry holds the window of bins ``p - 3`` to ``p + 3``, ``echo_win_t``
      - bin ``p - 3 + k`` for ``k = 0..6``: its valid bit, and its ``h``, ``r`` and fine count ``cf``; all four
        are 0 when the bin is invalid
 
-The store has one read port for the merge, ``i_win_read``, ``i_win_read_ptr`` (``win_ptr_t``) and
-``o_win_data``. The read is combinational from the entry, and ``o_win_data`` is 0 while ``i_win_read`` is low.
-A bank is written again only by the channel after next, which the lane receives only after the merge has
-forwarded the last item of the channel before (see the channel credit of lrp_merge), so an entry is never
-overwritten while its item waits in the merge.
+Every candidate of a channel therefore has its own entry. The store has one read port for the merge,
+``i_win_read``, ``i_win_read_ptr`` (``win_ptr_t``) and ``o_win_data``. The read is combinational from the entry,
+and ``o_win_data`` is 0 while ``i_win_read`` is low. A bank is written again only by the channel after next, which
+the lane receives only after the merge has forwarded the last item of the channel before (see the channel credit
+of lrp_merge), so an entry is never overwritten while its item waits in the merge.
 
 lrp_merge
 ---------
