@@ -18,14 +18,19 @@ module lrp_merge
 );
 
   localparam int unsigned ITEM_W = $bits(echo_item_t);
-  localparam int unsigned LANE_FIFO_DEPTH = 2 * MAX_ECHOES;
+  localparam int unsigned CHAN_CREDITS = 2;
+  localparam int unsigned LANE_FIFO_DEPTH = CHAN_CREDITS * CANDIDATES;
   localparam int unsigned LEVEL_BITS = $clog2(LANE_FIFO_DEPTH) + 1;
   localparam int unsigned LANE_ID_W = $clog2(PROC_LANES);
-  localparam int unsigned CHAN_CREDITS = 2;
   localparam int unsigned CHAN_CREDIT_W = $clog2(CHAN_CREDITS + 1);
   localparam int unsigned REC_CREDITS = 4;
   localparam int unsigned REC_CREDIT_W = $clog2(REC_CREDITS + 1);
   localparam logic [CH_W-1:0] LAST_CHANNEL = CH_W'(RX_CHANNELS - 1);
+
+  // lrp_coinc holds one channel per record credit
+  if (REC_CREDITS != COINC_SLOTS) begin : g_bad_credits
+    $error("lrp_merge: REC_CREDITS must equal COINC_SLOTS");
+  end
 
   // lane result fifos
   logic       [PROC_LANES-1:0]                 fifo_full;
@@ -199,6 +204,7 @@ module lrp_merge
       o_cand.last     <= read_item_r.last;
       o_cand.has_echo <= read_item_r.has_echo;
       o_cand.idx      <= read_item_r.idx;
+      o_cand.rank     <= read_item_r.rank;
       o_cand.flags    <= read_item_r.flags;
       o_cand.bsum     <= read_item_r.bsum;
       o_cand.pos      <= read_item_r.pos;

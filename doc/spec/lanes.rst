@@ -318,10 +318,10 @@ of lrp_merge), so an entry is never overwritten while its item waits in the merg
 lrp_merge
 ---------
 
-lrp_merge holds the items of each lane in a FIFO of eight entries (two channels) and forwards them in channel
-order 0 to 63 (lanes 0 to 7 of slot 0, then slot 1, and so on) to ``o_valid`` / ``o_cand`` (``echo_cand_t``),
-one item per cycle. The merge forwards all items of one channel before it turns to the next lane, and it moves
-from lane 7 to lane 0 of the next slot.
+lrp_merge holds the items of each lane in a FIFO of sixteen entries (two channels of up to eight items) and
+forwards them in channel order 0 to 63 (lanes 0 to 7 of slot 0, then slot 1, and so on) to ``o_valid`` /
+``o_cand`` (``echo_cand_t``), one item per cycle. The merge forwards all items of one channel before it turns to
+the next lane, and it moves from lane 7 to lane 0 of the next slot. ``idx`` and ``rank`` pass unchanged.
 
 The FIFOs hold items without their windows. An item is forwarded in the cycle in which the merge takes it from
 its FIFO, two cycles before it appears on ``o_valid``. In the cycle after that, the merge reads its window
@@ -344,7 +344,8 @@ Three conditions can hold an item back.
    * - record credit
      - The first item of a channel is forwarded only when the record credit is above zero. The credit starts
        at 4, decreases after the first item of a channel is forwarded and increases after ``i_rec_pop``.
-       Both in one cycle leave it unchanged.
+       Both in one cycle leave it unchanged. The four credits are the only bound on the channels between the
+       merge and the record buffer of lrp_dma, and lrp_coinc holds one channel per credit (``COINC_SLOTS``).
    * - empty FIFO
      - The FIFO of the current lane holds no item.
 
@@ -352,8 +353,8 @@ Channel credit protects the FIFOs and the banks of the window stores. Every lane
 reset. ``i_slot_issue`` takes one credit from every lane, counted in the cycle after it. The last item of a
 lane's channel gives that lane one back in the cycle in which it appears on ``o_valid``, after its window has
 been read. ``o_chan_credit`` is high when every lane holds at least one credit. The sweep checks it before it
-issues a slot, so a lane never holds more than two channels, one per bank, and a FIFO never more than eight
-items.
+issues a slot, so a lane never holds more than two channels, one per bank, and a FIFO never more than
+sixteen items.
 
 Errors and limits
 -----------------
