@@ -42,6 +42,7 @@ module lrp_interp
     carry_r[1].item.chan     <= i_cand.chan;
     carry_r[1].item.last     <= i_cand.last;
     carry_r[1].item.has_echo <= i_cand.has_echo;
+    carry_r[1].item.rank     <= i_cand.rank;
     carry_r[1].item.flags    <= i_cand.flags;
     carry_r[1].item.bsum     <= i_cand.bsum;
     carry_r[1].item.pos      <= i_cand.pos;

@@ -23,13 +23,14 @@ package lrp_interp_pkg;
 
   // item fields that travel beside the arithmetic
   typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    logic [CH_W-1:0]   chan;
-    logic              last;
-    logic              has_echo;
-    ch_flags_t         flags;
-    logic [BSUM_W-1:0] bsum;
-    logic [TBIN_W-1:0] pos;
+    logic [CTX_W-1:0]       ctx;
+    logic [CH_W-1:0]        chan;
+    logic                   last;
+    logic                   has_echo;
+    logic [CAND_RANK_W-1:0] rank;
+    ch_flags_t              flags;
+    logic [BSUM_W-1:0]      bsum;
+    logic [TBIN_W-1:0]      pos;
   } item_t;
 
   typedef struct packed {

@@ -249,6 +249,7 @@ module lrp_interp_time
     o_meas.last     <= out2_carry_r.item.last;
     o_meas.has_echo <= out2_carry_r.item.has_echo;
     o_meas.dropped  <= out2_carry_r.drop;
+    o_meas.rank     <= out2_carry_r.item.rank;
     o_meas.flags    <= out2_carry_r.item.flags;
     o_meas.bsum     <= out2_carry_r.item.bsum;
     o_meas.time16   <= has_time ? time_clamped : '0;

@@ -1,10 +1,11 @@
 Echo interpolation (lrp_interp)
 ===============================
 
-lrp_interp turns each echo candidate of the merged lane stream into a measured echo: a background-corrected
+lrp_interp turns each candidate of the merged lane stream into a measured candidate: a background-corrected
 centroid time, a signal count and a pulse width. It accepts one item per cycle and returns every item after a fixed
-latency of 63 cycles, in input order. Items without an echo (``has_echo = 0``) pass through with the same latency.
-The unit holds no state beyond its pipeline, and reset only clears the valid bits.
+latency of 63 cycles, in input order. Items without a candidate (``has_echo = 0``) pass through with the same
+latency. A point has up to eight items per channel, 512 in all, and the unit never stalls. It holds no state beyond
+its pipeline, and reset only clears the valid bits.
 
 Inputs
 ------
@@ -14,7 +15,7 @@ background in 1/1024 count per bin) and a window of seven bins p-3..p+3. The pos
 0 to 1,023 in a point without zoom and 0 to 2,047 in a zoom point. Window entry i (0..6) holds bin
 b = p + d with d = i - 3: raw count h (10 bits), raw residual sum r (15 bits), fine count cf (``wc``, 20 bits,
 1/256 count) and a valid bit. The configuration comes from the item's context: WINDOW (W, 1..3)
-and MODE.
+and MODE. The rank of the candidate travels with the item, and its place in time order (``idx``) is not used.
 
 A window bin is *used* when its valid bit is set and \|d\| <= W. Unused bins contribute nothing to any sum, to the
 peak value or to the width. In the formulas below every sum runs over used bins only. The centre bin (d = 0) is
@@ -101,6 +102,7 @@ Pass-through and outputs
 field            value
 ===============  =====================================================================
 ctx, chan, last  copied
+rank             copied
 flags, bsum      copied
 has_echo         copied
 dropped          S0 <= 0 and has_echo; 0 for an item without an echo
