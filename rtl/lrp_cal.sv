@@ -12,7 +12,7 @@ module lrp_cal
     input  logic                        i_meas_valid,
     input  echo_meas_t                  i_meas,
     output logic                        o_rec_valid,
-    output echo_rec_t                   o_rec,
+    output cand_rec_t                   o_rec,
     input  logic                        i_tbl_load_start,
     input  logic                        i_tbl_wr_valid,
     input  tbl_wr_t                     i_tbl_wr,

@@ -15,7 +15,7 @@ module lrp_cal_factory
     input  ref_res_t                     i_ref,
     input  logic        [  CONTEXTS-1:0] i_lost,
     input  logic                         i_rec_valid,
-    input  echo_rec_t                    i_rec,
+    input  cand_rec_t                    i_rec,
     input  logic signed [          31:0] i_uncal,
     /* verilator lint_on UNUSEDSIGNAL */
     // table access on the active copy
@@ -87,8 +87,9 @@ module lrp_cal_factory
 
   assign run_start = state_r == FAC_IDLE && start_r && i_ctx[start_ctx_r].factory;
 
-  // strongest echo of each channel, per point
+  // strongest echo of each channel per point, among the ECHOES best-ranked candidates as without the filter
   logic               rec_take;
+  logic               ranked;
   logic               better;
   logic               best_valid_r;
   logic [  SIG_W-1:0] best_sig_r;
@@ -97,7 +98,8 @@ module lrp_cal_factory
   logic [VALUE_W-1:0] commit_value_r;
 
   assign rec_take = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory && !i_lost[i_rec.ctx];
-  assign better = i_rec.has_echo && (!best_valid_r || i_rec.sig > best_sig_r);
+  assign ranked = i_rec.rank < i_ctx[i_rec.ctx].cfg.echoes && i_rec.rank < CAND_RANK_W'(MAX_ECHOES);
+  assign better = i_rec.has_echo && !i_rec.dropped && ranked && (!best_valid_r || i_rec.sig > best_sig_r);
   assign run_end  = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory_last && i_rec.last
       && i_rec.chan == CH_W'(RX_CHANNELS - 1);
 

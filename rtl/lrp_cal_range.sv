@@ -31,7 +31,7 @@ module lrp_cal_range
     input  logic        [  WALK_W-1:0]             i_walk_odd,
     // record items
     output logic                                   o_rec_valid,
-    output echo_rec_t                              o_rec,
+    output cand_rec_t                              o_rec,
     // gain * (time16 - t_use) - walk in 1/16 LSB, for factory runs
     output logic signed [        31:0]             o_uncal
 );
@@ -80,17 +80,19 @@ module lrp_cal_range
   } tag_t;
 
   typedef struct packed {
-    logic [CTX_W-1:0]   ctx;
-    logic [CH_W-1:0]    chan;
-    logic               last;
-    logic               has_echo;
-    rec_flags_t         flags;
-    logic [BSUM_W-1:0]  bsum;
-    logic [7:0]         ref_missing;
-    logic [7:0]         ref_double;
-    logic [TIME_W-1:0]  time16;
-    logic [SIG_W-1:0]   sig;
-    logic [WIDTH_W-1:0] width;
+    logic [CTX_W-1:0]       ctx;
+    logic [CH_W-1:0]        chan;
+    logic                   last;
+    logic                   has_echo;
+    logic                   dropped;
+    logic [CAND_RANK_W-1:0] rank;
+    rec_flags_t             flags;
+    logic [BSUM_W-1:0]      bsum;
+    logic [7:0]             ref_missing;
+    logic [7:0]             ref_double;
+    logic [TIME_W-1:0]      time16;
+    logic [SIG_W-1:0]       sig;
+    logic [WIDTH_W-1:0]     width;
   } item_t;
 
   localparam int TAG_BITS = $bits(tag_t);
@@ -194,7 +196,9 @@ module lrp_cal_range
     item_d.ctx                = ctx_d;
     item_d.chan               = tag_d.meas.chan;
     item_d.last               = tag_d.meas.last;
-    item_d.has_echo           = tag_d.meas.has_echo && !tag_d.meas.dropped;
+    item_d.has_echo           = tag_d.meas.has_echo;
+    item_d.dropped            = tag_d.meas.dropped;
+    item_d.rank               = tag_d.meas.rank;
     item_d.flags              = '0;
     item_d.flags.ref_lost     = i_lost[ctx_d];
     item_d.flags.ref_fault    = i_fault[ctx_d];
@@ -202,7 +206,6 @@ module lrp_cal_range
     item_d.flags.drift        = i_drift[ctx_d];
     item_d.flags.saturated    = tag_d.meas.flags.saturated;
     item_d.flags.no_block     = tag_d.meas.flags.no_block;
-    item_d.flags.echo_dropped = tag_d.meas.has_echo && tag_d.meas.dropped;
     item_d.flags.tag_err      = tag_d.pt_flags.tag_err;
     item_d.flags.marker_err   = tag_d.pt_flags.marker_err;
     item_d.flags.event_err    = tag_d.pt_flags.event_err;
@@ -470,6 +473,8 @@ module lrp_cal_range
     o_rec.chan        <= item_r[TAIL].chan;
     o_rec.last        <= item_r[TAIL].last;
     o_rec.has_echo    <= item_r[TAIL].has_echo;
+    o_rec.dropped     <= item_r[TAIL].dropped;
+    o_rec.rank        <= item_r[TAIL].rank;
     o_rec.flags       <= item_r[TAIL].flags;
     o_rec.bsum        <= item_r[TAIL].bsum;
     o_rec.ref_missing <= item_r[TAIL].ref_missing;
@@ -477,7 +482,7 @@ module lrp_cal_range
     o_rec.time16      <= item_r[TAIL].time16;
     o_rec.sig         <= item_r[TAIL].sig;
     o_rec.width       <= item_r[TAIL].width;
-    o_rec.range16     <= item_r[TAIL].has_echo ? range_rounded : '0;
+    o_rec.range16     <= item_r[TAIL].has_echo && !item_r[TAIL].dropped ? range_rounded : '0;
     o_uncal           <= uncal_rounded;
   end
 

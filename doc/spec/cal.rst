@@ -1,9 +1,10 @@
 Reference path and calibration (lrp_ref, lrp_cal)
 =================================================
 
-lrp_ref measures the two reference channels of every point and watches their events shot by shot. lrp_cal holds the
-calibration table, takes a coefficient snapshot for every point, combines the reference times, runs the drift
-filter and turns each measured echo into a calibrated record item. Times and ranges are in 1/16 TDC LSB throughout.
+lrp_ref measures the two reference channels of every point and watches their events shot by shot. lrp_cal holds
+the calibration table, takes a coefficient snapshot for every point, combines the reference times, runs the drift
+filter and turns each measured candidate into a calibrated candidate item for lrp_coinc. Times and ranges are in
+1/16 TDC LSB throughout.
 
 Reference time (lrp_ref)
 ------------------------
@@ -171,10 +172,10 @@ REF_FAULT of the point is set when its missing or double pulse count is nonzero.
 Range
 -----
 
-Every measured echo of the point becomes one record item. The signal per shot is u = floor(16 sig / N) (lrp_div)
-with N = SHOTS, or N = N_f (``n_fine`` of the context) in a zoom point. The walk index is j = u >> WALK_SHIFT and
-the walk weight w = u mod 2^WALK_SHIFT. If j >= 31 the walk is entry 31 and w = 0. Otherwise
-walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT) in 1/256 LSB.
+Every measured candidate of the point becomes one candidate item. The signal per shot is
+u = floor(16 sig / N) (lrp_div) with N = SHOTS, or N = N_f (``n_fine`` of the context) in a zoom point. The walk
+index is j = u >> WALK_SHIFT and the walk weight w = u mod 2^WALK_SHIFT. If j >= 31 the walk is entry 31 and
+w = 0. Otherwise walk_i = 16 walk[j] + floor(16 (walk[j+1] - walk[j]) w / 2^WALK_SHIFT) in 1/256 LSB.
 
 With the channel's offset_i and g_i from the snapshot:
 
@@ -191,19 +192,22 @@ difference is formed over two stages, its low 10 bits first, and is saturated in
 walk weight is held as w 2^(7 - WALK_SHIFT), which is exact because w < 2^WALK_SHIFT, so the walk product is
 shifted by the constant 7. X is summed in halves of 16 bits over two stages, the low halves first.
 
-Record items
-------------
+Candidate items
+---------------
 
-lrp_cal emits one ``echo_rec_t`` item per ``echo_meas_t`` item, in the same order, 30 cycles after it. The record
-fields and flags of the point are taken when the item leaves the signal-per-shot divider, 21 cycles after it
-arrives.
+lrp_cal emits one ``cand_rec_t`` item per ``echo_meas_t`` item, in the same order, 30 cycles after it, so the
+items of a channel keep their time order. Every candidate is calibrated, up to eight per channel and 512 per point,
+and the unit takes one item per cycle without a stall. The record fields and flags of the point are taken when the
+item leaves the signal-per-shot divider, 21 cycles after it arrives.
 
 =============  ===================================================================================
 field          value
 =============  ===================================================================================
 ctx, chan      copied
 last           copied
-has_echo       has_echo and not dropped
+has_echo       copied, 0 for a channel without candidates
+dropped        copied, 1 for a candidate dropped by lrp_interp (S0 <= 0)
+rank           copied
 bsum, time16   copied
 sig, width     copied
 range16        as above for an item with has_echo and not dropped, 0 otherwise
@@ -221,7 +225,7 @@ TEMP_CLAMPED    point, from the snapshot
 DRIFT           point, drift filter
 SATURATED       item's channel flags
 NO_BG           item's channel flags (no_block)
-ECHO_DROPPED    item dropped by lrp_interp (S0 <= 0)
+ECHO_DROPPED    0, set by the echo cut of lrp_coinc
 TAG_ERR         context flags
 MARKER_ERR      context flags
 EVENT_ERR       context flags
@@ -229,6 +233,7 @@ PILEUP_SAT      item's channel flags
 FLOOR_HIT       item's channel flags
 FACTORY         context factory bit
 ZOOM_SHORT      context ``zoom_short`` bit
+COINC_DROP      0, set by lrp_coinc
 ==============  ====================================================================
 
 A ZOOM_SHORT point has N_f = 0, and none of its items has an echo, which an assertion checks. The quotient of its
@@ -245,7 +250,8 @@ lrp_regs sets both bits at point start. The run begins in the cycle after the st
 clears every sum and count, and ``o_factory_busy`` is high from the following cycle until the results are written.
 ``i_factory_start`` marks the start cycle of a run's first point and is used only by the checks below. Points of a run use their own snapshot like any other point.
 Zoom points take part like any other point. A ZOOM_SHORT point with a reference counts in N but adds to no receive
-channel's sum, because it has no echo.
+channel's sum, because it has no echo. A channel's echo is chosen among the echoes that the point would report with
+the coincidence filter off, whatever COINC_CFG holds.
 
 A run ends in the cycle in which ``o_factory_busy`` falls, with the pulse of ``o_cal_done`` or ``o_cal_err`` and the
 new ``o_cal_fail``. CAL_CTRL.FACTORY reads 1 up to the cycle before, so a new request is taken at the earliest in
@@ -258,9 +264,11 @@ that the first point of a run starts while no run is in progress and that no run
 quantity               rule
 =====================  ==========================================================================================
 N                      number of factory points with a reference (REF_LOST points are left out)
-receive channel sum    per point with a reference, the strongest echo of the channel (largest sig, the first on a
-                       tie, dropped echoes excluded) adds v = floor((16 dt + floor(g_i dt / 2^19) - walk_i + 8) / 16),
-                       the range of the echo without its offset in 1/16 LSB; its count is incremented
+receive channel sum    per point with a reference, the strongest echo of the channel adds
+                       v = floor((16 dt + floor(g_i dt / 2^19) - walk_i + 8) / 16), the range of the echo without
+                       its offset in 1/16 LSB, and its count is incremented; the echo is taken among the
+                       candidates with rank < ECHOES (ECHOES of the point's context) that were not dropped, the
+                       largest sig, the first in time order on a tie
 row 64 and 65 sums     per point with a reference, t64 (t65) adds to row 64 (65) when that channel has a time
 breakpoint k           per factory point, k = 0 if d < 0, else min(15, (d + 2^S / 2) >> S) with d = temp - T_BASE,
                        S = T_SHIFT (above 8 used as 8, 2^S / 2 is 0 for S = 0); every point of the run must give
