@@ -16,7 +16,7 @@ module tb_cal;
   logic                        meas_valid;
   echo_meas_t                  meas;
   logic                        rec_valid;
-  echo_rec_t                   rec;
+  cand_rec_t                   rec;
   logic                        tbl_load_start;
   logic                        tbl_wr_valid;
   tbl_wr_t                     tbl_wr;
@@ -120,7 +120,7 @@ module tb_cal;
   bit                 low_nominal = 0;
   bit                 tail_point = 0;
 
-  echo_rec_t          expect_q            [       $];
+  cand_rec_t          expect_q            [       $];
 
   // factory run model
   longint             last_uncal;
@@ -142,6 +142,10 @@ module tb_cal;
   longint             best_value;
   int                 done_pulses = 0;
   int                 err_pulses = 0;
+  int                 fac_ranked_out = 0;
+  int                 fac_dropped_out = 0;
+  int                 fac_ties = 0;
+  int                 fac_eight = 0;
 
   function automatic longint sext16(logic [15:0] v);
     return longint'($signed(v));
@@ -239,8 +243,8 @@ module tb_cal;
     pt_fault[c] = r.missing != 0 || r.double_pulse != 0;
   endtask
 
-  function automatic echo_rec_t model_item(echo_meas_t m);
-    echo_rec_t e;
+  function automatic cand_rec_t model_item(echo_meas_t m);
+    cand_rec_t e;
     int c;
     longint u, j, w, walk_i, dt, x, ws, n, lim;
     c = m.ctx;
@@ -248,14 +252,15 @@ module tb_cal;
     e.ctx = m.ctx;
     e.chan = m.chan;
     e.last = m.last;
-    e.has_echo = m.has_echo && !m.dropped;
+    e.has_echo = m.has_echo;
+    e.dropped = m.dropped;
+    e.rank = m.rank;
     e.flags.ref_lost = pt_lost[c];
     e.flags.ref_fault = pt_fault[c];
     e.flags.temp_clamped = snap_clamped[c];
     e.flags.drift = pt_drift[c];
     e.flags.saturated = m.flags.saturated;
     e.flags.no_block = m.flags.no_block;
-    e.flags.echo_dropped = m.has_echo && m.dropped;
     e.flags.tag_err = ctx[c].flags.tag_err;
     e.flags.marker_err = ctx[c].flags.marker_err;
     e.flags.event_err = ctx[c].flags.event_err;
@@ -269,7 +274,7 @@ module tb_cal;
     e.time16 = m.time16;
     e.sig = m.sig;
     e.width = m.width;
-    if (!e.has_echo) return e;
+    if (!m.has_echo || m.dropped) return e;
     ws = ctx[c].cfg.walk_shift;
     // N is the fine-shot count in a zoom point
     n  = ctx[c].cfg.zoom ? longint'(ctx[c].n_fine) : longint'(ctx[c].cfg.shots);
@@ -310,7 +315,9 @@ module tb_cal;
         int gain;
         off  = base_off + k * (int'($urandom_range(0, 60)) - 30);
         gain = base_gain + k * (int'($urandom_range(0, 200)) - 100);
-        if ($urandom_range(0, 20) == 0) off = int'($urandom_range(0, 65535)) - 32768;
+        // the nominal reference times of a low table stay low at every breakpoint
+        if ($urandom_range(0, 20) == 0 && !(ch >= RX_CHANNELS && low_nominal))
+          off = int'($urandom_range(0, 65535)) - 32768;
         if ($urandom_range(0, 20) == 0) gain = int'($urandom_range(0, 65535)) - 32768;
         if (off > 32767) off = 32767;
         if (off < -32768) off = -32768;
@@ -398,6 +405,7 @@ module tb_cal;
     // configuration of the context as latched at the point start
     shots = $urandom_range(8, 256);
     ctx[c].cfg.walk_shift <= 3'($urandom_range(0, 7));
+    ctx[c].cfg.echoes <= 3'($urandom_range(1, MAX_ECHOES));
     // mostly inside the table, sometimes on or beyond its ends
     base  = $urandom_range(0, 2000);
     shift = $urandom_range(0, 8);
@@ -447,7 +455,7 @@ module tb_cal;
     point_ctx <= CTX_W'(c);
     factory_start <= factory_first;
     @(posedge clk);
-    point_start <= 1'b0;
+    point_start   <= 1'b0;
     factory_start <= 1'b0;
     if (ready) begin
       active = 1 - active;
@@ -486,30 +494,53 @@ module tb_cal;
     last_ref = r;
   endtask
 
+  // Every channel sends up to eight candidates in time order with their ranks in any order. The
+  // channel's echo is the strongest of the candidates with rank < ECHOES that were not dropped, the
+  // first in time order on a tie.
   task automatic send_factory_items(int c, bit lost);
+    int echoes;
+    echoes = int'(ctx[c].cfg.echoes);
     for (int ch = 0; ch < RX_CHANNELS; ch++) begin
       int n;
-      n = $urandom_range(0, 3);
+      int ranks[$];
+      int strongest_out;
+      n = $urandom_range(0, 1) == 0 ? $urandom_range(0, CANDIDATES) : $urandom_range(0, 3);
+      if (ctx[c].zoom_short) n = 0;
+      if (n == CANDIDATES) fac_eight++;
+      for (int i = 0; i < n; i++) ranks.push_back(i);
+      ranks.shuffle();
       best_valid = 0;
+      strongest_out = -1;
       for (int i = 0; i < (n == 0 ? 1 : n); i++) begin
         echo_meas_t m;
-        echo_rec_t  e;
+        cand_rec_t  e;
+        bit         eligible;
         m = '0;
         m.ctx = CTX_W'(c);
         m.chan = CH_W'(ch);
         m.last = i == (n == 0 ? 1 : n) - 1;
-        m.has_echo = n != 0 && !ctx[c].zoom_short;
+        m.has_echo = n != 0;
+        m.rank = n == 0 ? '0 : CAND_RANK_W'(ranks[i]);
         m.dropped = m.has_echo && $urandom_range(0, 7) == 0;
         m.bsum = BSUM_W'($urandom());
         if (m.has_echo && !m.dropped) begin
           m.time16 = echo_time(
-              c, pt_t_use[c] + (ctx[c].cfg.zoom ? 30000 : 5000) * ch + $urandom_range(0, 300));
+              c,
+              pt_t_use[c] + (ctx[c].cfg.zoom ? 30000 : 5000) * ch + 30 * i + $urandom_range(
+                  0, 20)
+          );
           m.sig =
               SIG_W'(best_valid && $urandom_range(0, 3) == 0 ? best_sig : $urandom_range(0, 4000));
           m.width = WIDTH_W'($urandom_range(0, 4000));
         end
         e = model_item(m);
-        if (!lost && m.has_echo && !m.dropped && (!best_valid || int'(m.sig) > best_sig)) begin
+        eligible = m.has_echo && !m.dropped && int'(m.rank) < echoes;
+        if (!lost && m.has_echo && !eligible && (m.dropped || int'(m.sig) > strongest_out)) begin
+          if (m.dropped) fac_dropped_out++;
+          else strongest_out = int'(m.sig);
+        end
+        if (!lost && eligible && best_valid && int'(m.sig) == best_sig) fac_ties++;
+        if (!lost && eligible && (!best_valid || int'(m.sig) > best_sig)) begin
           best_valid = 1;
           best_sig   = m.sig;
           best_value = last_uncal;
@@ -525,6 +556,8 @@ module tb_cal;
         expect_q.push_back(e);
         @(posedge clk);
       end
+      // a candidate beyond ECHOES stronger than the channel's echo, which the sum must not take
+      if (best_valid && strongest_out > best_sig) fac_ranked_out++;
       if (best_valid) begin
         fac_sum[ch] += best_value;
         fac_count[ch]++;
@@ -713,6 +746,7 @@ module tb_cal;
       m.chan = CH_W'($urandom_range(0, 63));
       m.last = 1'($urandom_range(0, 1));
       m.has_echo = $urandom_range(0, 5) != 0 && !ctx[c].zoom_short;
+      m.rank = CAND_RANK_W'($urandom_range(0, CANDIDATES - 1));
       m.dropped = m.has_echo && $urandom_range(0, 9) == 0;
       m.flags = ch_flags_t'($urandom_range(0, 15));
       m.bsum = BSUM_W'($urandom());
@@ -753,7 +787,7 @@ module tb_cal;
     if (rst_n && cal_done) done_pulses++;
     if (rst_n && cal_err) err_pulses++;
     if (rst_n && rec_valid) begin
-      echo_rec_t e;
+      cand_rec_t e;
       if (expect_q.size() == 0) begin
         errors++;
         $error("record item without input");
@@ -765,9 +799,9 @@ module tb_cal;
           errors++;
           if (errors < 20) begin
             $error(
-                "item ctx %0d chan %0d: got range %0d flags %h has %0d missing %0d, expected range %0d flags %h has %0d missing %0d",
-                e.ctx, e.chan, rec.range16, rec.flags, rec.has_echo, rec.ref_missing, e.range16,
-                e.flags, e.has_echo, e.ref_missing);
+                "item ctx %0d chan %0d: got range %0d flags %h has %0d dropped %0d rank %0d missing %0d, expected range %0d flags %h has %0d dropped %0d rank %0d missing %0d",
+                e.ctx, e.chan, rec.range16, rec.flags, rec.has_echo, rec.dropped, rec.rank,
+                rec.ref_missing, e.range16, e.flags, e.has_echo, e.dropped, e.rank, e.ref_missing);
           end
         end
       end
@@ -892,11 +926,19 @@ module tb_cal;
       checks++;
       if (epoch_restarts != restarts_before + 2) begin
         errors++;
-        $error("model: %0d filter restarts in the epoch sequence, expected 2", epoch_restarts - restarts_before);
+        $error("model: %0d filter restarts in the epoch sequence, expected 2",
+               epoch_restarts - restarts_before);
       end
     end
     saturation_points(POINTS + 40);
     repeat (60) @(posedge clk);
+    checks++;
+    if (fac_ranked_out == 0 || fac_dropped_out == 0 || fac_ties == 0 || fac_eight == 0) begin
+      errors++;
+      $error(
+          "factory cases not reached: %0d stronger beyond ECHOES, %0d dropped, %0d ties, %0d full lists",
+          fac_ranked_out, fac_dropped_out, fac_ties, fac_eight);
+    end
     checks++;
     if (zoom_points == 0 || short_points == 0 || zoom_wide == 0 || dt_sat[0] == 0 || dt_sat[1] == 0) begin
       errors++;
@@ -914,8 +956,11 @@ module tb_cal;
     end
     $display(
         "tb_cal: %0d checks (%0d ranges), %0d errors, %0d drift points, %0d filter restarts on a new table, %0d clamped, %0d lost, %0d lone, %0d factory rows",
-        checks, echo_checks, errors, drift_points, epoch_restarts, clamped_points, lost_points, lone_points,
-        factory_written);
+        checks, echo_checks, errors, drift_points, epoch_restarts, clamped_points, lost_points,
+        lone_points, factory_written);
+    $display(
+        "tb_cal: factory channels with a stronger candidate beyond ECHOES %0d, dropped candidates %0d, ties %0d, eight candidates %0d",
+        fac_ranked_out, fac_dropped_out, fac_ties, fac_eight);
     $display(
         "tb_cal: %0d zoom points (%0d ZOOM_SHORT), %0d zoom echoes, %0d beyond 2^20, %0d and %0d saturated without and with zoom",
         zoom_points, short_points, zoom_echoes, zoom_wide, dt_sat[0], dt_sat[1]);

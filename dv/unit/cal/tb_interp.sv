@@ -55,6 +55,7 @@ module tb_interp;
     m.chan = c.chan;
     m.last = c.last;
     m.has_echo = c.has_echo;
+    m.rank = c.rank;
     m.flags = c.flags;
     m.bsum = c.bsum;
     if (!c.has_echo) return m;
@@ -159,7 +160,8 @@ module tb_interp;
     c.chan = CH_W'($urandom_range(0, 63));
     c.last = 1'($urandom_range(0, 1));
     c.has_echo = $urandom_range(0, 9) != 0;
-    c.idx = 2'($urandom_range(0, 3));
+    c.idx = CAND_IDX_W'($urandom_range(0, CANDIDATES - 1));
+    c.rank = CAND_RANK_W'($urandom_range(0, CANDIDATES - 1));
     c.flags = ch_flags_t'($urandom_range(0, 15));
     // peak positions are time bins up to 2,047 in a zoom point, often near the end of the range
     top = ctx[c.ctx].cfg.zoom ? 2047 : 1023;

@@ -119,6 +119,7 @@ module tb_merge;
     meta.last     = item.last;
     meta.has_echo = item.has_echo;
     meta.idx      = item.idx;
+    meta.rank     = item.rank;
     meta.flags    = item.flags;
     meta.bsum     = item.bsum;
     meta.pos      = item.pos;
@@ -141,15 +142,21 @@ module tb_merge;
         job_t job;
         int   n;
         int   chan;
+        int   ranks[$];
         while (job_q[lane].size() == 0) @(negedge i_clk);
         job  = job_q[lane].pop_front();
         bank = !bank;
         repeat (urange(0, 3) == 0 ? urange(1, 30) : urange(30, 2500)) @(negedge i_clk);
-        n = urange(0, MAX_ECHOES);
+        // often a full list of candidates, ranked in any order
+        n = urange(0, 1) == 0 ? CANDIDATES : urange(0, CANDIDATES);
+        ranks.delete();
+        for (int i = 0; i < n; i++) ranks.push_back(i);
+        ranks.shuffle();
         chan = 8 * job.slot + lane;
         for (int i = 0; i < (n == 0 ? 1 : n); i++) begin
           echo_cand_t item;
           item = echo_cand_t'({
+            $urandom,
             $urandom,
             $urandom,
             $urandom,
@@ -165,7 +172,8 @@ module tb_merge;
           item.ctx = CTX_W'(job.point % CONTEXTS);
           item.chan = CH_W'(chan);
           item.has_echo = n != 0;
-          item.idx = 2'(i);
+          item.idx = CAND_IDX_W'(i);
+          item.rank = n == 0 ? '0 : CAND_RANK_W'(ranks[i]);
           item.last = i == (n == 0 ? 0 : n - 1);
           exp_q[job.point][chan].push_back(item);
           @(negedge i_clk);
@@ -239,12 +247,14 @@ module tb_merge;
         e = exp_q[cur_point][cur_chan].pop_front();
         if (out_cand != e) begin
           fail($sformatf(
-               "point %0d channel %0d: got chan %0d idx %0d, expected idx %0d",
+               "point %0d channel %0d: got chan %0d idx %0d rank %0d, expected idx %0d rank %0d",
                cur_point,
                cur_chan,
                out_cand.chan,
                out_cand.idx,
-               e.idx
+               out_cand.rank,
+               e.idx,
+               e.rank
                ));
         end
         if (!ref_sent[cur_point] || ref_time[cur_point] >= cycle - 1) begin
@@ -282,6 +292,24 @@ module tb_merge;
     if (i_rst_n && started - popped > max_ahead) max_ahead = started - popped;
   end
 
+  // two channels of a full list fill a lane's fifo
+  int max_level = 0;
+  int full_lanes = 0;
+
+  for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_level
+    bit full_seen = 0;
+
+    always @(posedge i_clk) begin
+      if (i_rst_n) begin
+        if (int'(u_merge.fifo_level[lane]) > max_level) max_level = int'(u_merge.fifo_level[lane]);
+        if (int'(u_merge.fifo_level[lane]) == 2 * CANDIDATES && !full_seen) begin
+          full_seen = 1;
+          full_lanes++;
+        end
+      end
+    end
+  end
+
   initial begin
     repeat (5) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -292,8 +320,10 @@ module tb_merge;
     end
     if (channels != points * RX_CHANNELS) fail($sformatf("%0d channels forwarded", channels));
     if (far_items == 0) fail("no item with a position above 1,023");
+    if (full_lanes == 0) fail("no lane fifo held two channels of a full list");
     $display("points %0d, channels %0d, items %0d (%0d beyond bin 1,023), most records ahead %0d",
              points, channels, items, far_items, max_ahead);
+    $display("largest fifo level %0d, lanes whose fifo was full %0d", max_level, full_lanes);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -69,6 +69,7 @@ module tb_peak;
     cand.last     = cand_item.last;
     cand.has_echo = cand_item.has_echo;
     cand.idx      = cand_item.idx;
+    cand.rank     = cand_item.rank;
     cand.flags    = cand_item.flags;
     cand.bsum     = cand_item.bsum;
     cand.pos      = cand_item.pos;
@@ -90,7 +91,9 @@ module tb_peak;
   int     cov_replace_weak = 0;
   int     cov_full_drop = 0;
   int     cov_below_thr = 0;
-  int     cov_echo_limit = 0;
+  int     cov_many = 0;
+  int     cov_eight = 0;
+  int     cov_tie = 0;
   int     cov_floor = 0;
   int     cov_no_block = 0;
   int     directed_empty = 0;
@@ -352,7 +355,7 @@ module tb_peak;
     return PAGE_BINS * pages[urange(0, pages.size()-1)] + o;
   endfunction
 
-  localparam int ZOOM_KIND = 16;
+  localparam int ZOOM_KIND = 18;
 
   function automatic void make_zoom_channel(ref chan_t ch, input int kind);
     int th [TBINS];
@@ -606,6 +609,29 @@ module tb_peak;
         if (urange(0, 2) == 0) ch.cfg.gate_lo = TBIN_W'(urange(BINS - 1, int'(ch.cfg.gate_hi)));
         add_pulse(ch.h, urange(BINS - 3, BINS - 1), urange(60, 400), urange(0, 2), 0);
         add_pulse(ch.h, urange(0, 1023), urange(60, 400), urange(0, 2), 0);
+      end
+      16: begin
+        // more surfaces than the list holds, apart by more than PULSE_WIDTH
+        ch.cfg.gate_lo = '0;
+        ch.cfg.gate_hi = TBIN_W'(BINS - 1);
+        n = urange(20, 60);
+        for (int i = urange(6, 12); i > 0 && n < 1010; i--) begin
+          add_pulse(ch.h, n, urange(40, 600), urange(0, 2), urange(0, 1));
+          n += int'(ch.cfg.pulse_width) + urange(10, 140);
+        end
+      end
+      17: begin
+        // equal surfaces on an empty channel, whose ranks follow their bins
+        ch.cfg.gate_lo = '0;
+        ch.cfg.gate_hi = TBIN_W'(BINS - 1);
+        for (int b = 0; b < BINS; b++) ch.h[b] = 0;
+        bg = urange(40, 500);
+        n  = urange(20, 60);
+        for (int i = urange(4, 10); i > 0; i--) begin
+          add_pulse(ch.h, n, bg, 1, 0);
+          n += int'(ch.cfg.pulse_width) + urange(20, 90);
+        end
+        if (urange(0, 1) == 0) add_pulse(ch.h, n, bg + urange(-20, 20), 1, 0);
       end
       default: begin
         if (kind >= ZOOM_KIND) begin
@@ -901,6 +927,7 @@ module tb_peak;
     int p;
     int t;
     longint f;
+    int rank;
   } cand_t;
 
   function automatic void model_channel(input chan_t ch, input obs_t o);
@@ -1011,7 +1038,7 @@ module tb_peak;
         end
       end
       if (list.size() < CANDIDATES) begin
-        list.push_back('{b, t, f[b]});
+        list.push_back('{b, t, f[b], 0});
       end else begin
         weakest = 0;
         foreach (list[i]) begin
@@ -1021,7 +1048,7 @@ module tb_peak;
         end
         if (f[b] > list[weakest].f) begin
           list.delete(weakest);
-          list.push_back('{b, t, f[b]});
+          list.push_back('{b, t, f[b], 0});
           cov_replace_weak++;
         end else begin
           cov_full_drop++;
@@ -1063,10 +1090,15 @@ module tb_peak;
         end
       end
     end
-    n = int'(cf.echoes) > MAX_ECHOES ? MAX_ECHOES : int'(cf.echoes);
-    if (list.size() < n) n = list.size();
-    else if (list.size() > n) cov_echo_limit++;
-    for (int i = 0; i < n; i++) kept.push_back(list[i]);
+    // every passing entry is a candidate, ranked in this order, and leaves in time order
+    n = list.size();
+    if (n > MAX_ECHOES) cov_many++;
+    if (n == CANDIDATES) cov_eight++;
+    for (int i = 0; i < n; i++) begin
+      list[i].rank = i;
+      if (i > 0 && list[i].f == list[i-1].f) cov_tie++;
+      kept.push_back(list[i]);
+    end
     kept.sort() with (item.t);
 
     sat = cf.zoom && ch.coarse_sat;
@@ -1086,7 +1118,7 @@ module tb_peak;
       e.item.chan = CH_W'(8 * ch.slot + LANE);
       e.item.last = i == (n == 0 ? 0 : n - 1);
       e.item.has_echo = n != 0;
-      e.item.idx = 2'(i);
+      e.item.idx = CAND_IDX_W'(i);
       e.item.flags.saturated = sat;
       e.item.flags.no_block = !have;
       e.item.flags.floor_hit = floor_any;
@@ -1094,6 +1126,7 @@ module tb_peak;
       e.item.bsum = BSUM_W'(bmin);
       if (n != 0) begin
         bit cut;
+        e.item.rank = CAND_RANK_W'(kept[i].rank);
         e.item.pos = TBIN_W'(kept[i].t);
         cut = 0;
         for (int k = 0; k < WIN_BINS; k++) begin
@@ -1183,17 +1216,19 @@ module tb_peak;
         e = exp_item_q.pop_front();
         if (cand != e.item) begin
           fail($sformatf(
-               "item chan %0d idx %0d: got has %0b last %0b pos %0d flags %b bsum %0d wvalid %b, expected has %0b last %0b pos %0d flags %b bsum %0d wvalid %b",
+               "item chan %0d idx %0d: got has %0b last %0b rank %0d pos %0d flags %b bsum %0d wvalid %b, expected has %0b last %0b rank %0d pos %0d flags %b bsum %0d wvalid %b",
                e.item.chan,
                e.item.idx,
                cand.has_echo,
                cand.last,
+               cand.rank,
                cand.pos,
                cand.flags,
                cand.bsum,
                cand.wvalid,
                e.item.has_echo,
                e.item.last,
+               e.item.rank,
                e.item.pos,
                e.item.flags,
                e.item.bsum,
@@ -1307,8 +1342,9 @@ module tb_peak;
              coates_bins, kinds_count);
     $display("capture: near drops %0d, near replacements %0d, weakest replaced %0d, full drops %0d",
              cov_drop_near, cov_replace_near, cov_replace_weak, cov_full_drop);
-    $display("channel end: below threshold %0d, echo limit hit %0d, no block %0d", cov_below_thr,
-             cov_echo_limit, cov_no_block);
+    $display("channel end: below threshold %0d, no block %0d", cov_below_thr, cov_no_block);
+    $display("candidates: channels with more than %0d %0d, with %0d %0d, ties of f %0d",
+             MAX_ECHOES, cov_many, CANDIDATES, cov_eight, cov_tie);
     $display("channels with the nominal item latency %0d", latency_nominal);
     $display(
         "directed: empty channel items %0d, GATE_HI-only items %0d (with an echo at GATE_HI %0d)",
@@ -1319,8 +1355,9 @@ module tb_peak;
              cov_run_starts, cov_fold_bins, cov_run_cut);
     $display("echoes with a gate above bin 1023 without zoom %0d, maxima on adjacent bins %0d",
              cov_gate_clamp, cov_adjacent_max);
-    // the random channels must have reached every zoom case
+    // the random channels must have reached every zoom case and full candidate lists
     if (channels >= 300) begin
+      if (cov_many == 0 || cov_eight == 0 || cov_tie == 0) fail("a candidate case was not reached");
       if (cov_zoom_echo == 0 || cov_high_echo == 0 || cov_page_edge == 0 || cov_run_cut == 0
           || cov_fold_bins == 0 || cov_gate_clamp == 0 || cov_adjacent_max == 0) begin
         fail("a zoom case was not reached");
