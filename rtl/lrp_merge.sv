@@ -64,19 +64,27 @@ module lrp_merge
     assign fifo_head[lane] = echo_item_t'(head_bits);
   end
 
-  // forwarding decision
-  logic       [   LANE_ID_W-1:0] lane_r;
-  logic                          mid_r;
-  logic       [REC_CREDIT_W-1:0] rec_credit_r;
-  logic       [    CONTEXTS-1:0] ref_done_r;
-  echo_item_t                    head;
-  logic                          forward;
-  logic                          chan_done;
-  logic                          chan_start;
+  // forwarding decision; the wide item select has its own copy of the lane to keep the fanout of
+  // the decision low, and carries keep because synthesis would join the two copies again
+  logic [   LANE_ID_W-1:0] lane_r;
+  (* keep *)logic [   LANE_ID_W-1:0] item_lane_r;
+  logic                    mid_r;
+  logic [REC_CREDIT_W-1:0] rec_credit_r;
+  logic [    CONTEXTS-1:0] ref_done_r;
+  logic [       CTX_W-1:0] head_ctx;
+  logic [        CH_W-1:0] head_chan;
+  logic                    head_last;
+  logic                    head_has_echo;
+  logic                    forward;
+  logic                    chan_done;
+  logic                    chan_start;
 
-  assign head       = fifo_head[lane_r];
-  assign forward    = !fifo_empty[lane_r] && ref_done_r[head.ctx] && (mid_r || rec_credit_r != '0);
-  assign chan_done  = forward && head.last;
+  assign head_ctx = fifo_head[lane_r].ctx;
+  assign head_chan = fifo_head[lane_r].chan;
+  assign head_last = fifo_head[lane_r].last;
+  assign head_has_echo = fifo_head[lane_r].has_echo;
+  assign forward = !fifo_empty[lane_r] && ref_done_r[head_ctx] && (mid_r || rec_credit_r != '0);
+  assign chan_done = forward && head_last;
   assign chan_start = forward && !mid_r;
 
   always_comb begin
@@ -86,12 +94,14 @@ module lrp_merge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_r <= '0;
-      mid_r  <= 1'b0;
+      lane_r      <= '0;
+      item_lane_r <= '0;
+      mid_r       <= 1'b0;
     end else if (forward) begin
-      mid_r <= !head.last;
-      if (head.last) begin
-        lane_r <= lane_r + 1'b1;
+      mid_r <= !head_last;
+      if (head_last) begin
+        lane_r      <= lane_r + 1'b1;
+        item_lane_r <= item_lane_r + 1'b1;
       end
     end
   end
@@ -115,7 +125,7 @@ module lrp_merge
       for (int c = 0; c < CONTEXTS; c++) begin
         if (i_ref_valid && i_ref_ctx == CTX_W'(c)) begin
           ref_done_r[c] <= 1'b1;
-        end else if (chan_done && head.chan == LAST_CHANNEL && head.ctx == CTX_W'(c)) begin
+        end else if (chan_done && head_chan == LAST_CHANNEL && head_ctx == CTX_W'(c)) begin
           ref_done_r[c] <= 1'b0;
         end
       end
@@ -139,16 +149,18 @@ module lrp_merge
     end else begin
       read_valid_r <= forward;
       for (int lane = 0; lane < PROC_LANES; lane++) begin
-        o_win_read[lane] <= forward && head.has_echo && lane_r == LANE_ID_W'(lane);
+        o_win_read[lane] <= forward && head_has_echo && lane_r == LANE_ID_W'(lane);
       end
     end
   end
 
+  // loaded in every cycle and used only in the cycle after a forward, so the decision does not
+  // enable them
   always_ff @(posedge i_clk) begin
-    if (forward) begin
-      read_lane_r            <= lane_r;
-      read_item_r            <= head;
-      o_win_read_ptr[lane_r] <= head.win;
+    read_lane_r <= item_lane_r;
+    read_item_r <= fifo_head[item_lane_r];
+    for (int lane = 0; lane < PROC_LANES; lane++) begin
+      o_win_read_ptr[lane] <= fifo_head[lane].win;
     end
   end
 
@@ -247,6 +259,9 @@ module lrp_merge
 
   a_forward_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(forward));
+
+  a_lane_copies_equal :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) item_lane_r == lane_r);
 `endif
 
 endmodule
