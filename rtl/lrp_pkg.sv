@@ -559,7 +559,7 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP0 = 12'h0f0;
   localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP1 = 12'h0f4;
 
-  localparam logic [31:0] LRP_ID = 32'h4c52_0100;
+  localparam logic [31:0] LRP_ID = 32'h4c52_0102;
 
   // interrupt bits
   localparam int unsigned IRQ_DESC_DONE = 0;

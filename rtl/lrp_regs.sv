@@ -61,6 +61,7 @@ module lrp_regs
     input  logic                                     i_dma_busy,
     input  logic      [  AXI_ADDR_W-1:0]             i_dma_err_addr,
     input  logic                                     i_drop_inc,
+    input  logic      [COINC_DROP_INC_W-1:0]         i_coinc_drop_inc,
     input  logic                                     i_evt_desc_done,
     input  logic                                     i_evt_drop,
     input  logic                                     i_evt_axi_err,
@@ -97,7 +98,7 @@ module lrp_regs
 );
 
   localparam int unsigned CAL_SHOTS_W = 20;
-  localparam int unsigned COUNTERS = 16;
+  localparam int unsigned COUNTERS = 17;
 
   logic write;
   logic cfg_hit;
@@ -211,6 +212,7 @@ module lrp_regs
       .i_rst_n          (i_rst_n),
       .i_cfg            (o_cfg),
       .i_temp_code      (i_temp_code),
+      .i_synced         (i_synced),
       .o_ctx            (o_ctx),
       .o_ctx_free       (o_ctx_free),
       .o_ctx_next       (o_ctx_next),
@@ -257,6 +259,7 @@ module lrp_regs
       .i_ref_missing_inc(i_ref_missing_inc),
       .i_ref_double_inc (i_ref_double_inc),
       .i_drop_inc       (i_drop_inc),
+      .i_coinc_drop_inc (i_coinc_drop_inc),
       .o_value          (counter)
   );
 

@@ -1,7 +1,7 @@
 module lrp_regs_apb
   import lrp_pkg::*;
 #(
-    parameter int unsigned COUNTERS    = 16,
+    parameter int unsigned COUNTERS    = 17,
     parameter int unsigned CAL_SHOTS_W = 20
 ) (
     input  logic                         i_clk,
@@ -78,6 +78,7 @@ module lrp_regs_apb
 
   // counter indices, in register order
   localparam int unsigned CNT_DROP = 15;
+  localparam int unsigned CNT_COINC_DROP = 16;
   localparam int unsigned CNT_INDEX_W = 4;
 
   // register state
@@ -187,6 +188,10 @@ module lrp_regs_apb
       end
       REG_DROP_COUNT: begin
         read_data = i_counter[CNT_DROP];
+        read_only = 1'b1;
+      end
+      REG_CNT_COINC_DROP: begin
+        read_data = i_counter[CNT_COINC_DROP];
         read_only = 1'b1;
       end
       REG_DMA_STATUS: begin
@@ -428,10 +433,12 @@ module lrp_regs_apb
     end
   end
 
-  // counter reads, padded to a power of two
+  // counters of the block at 0x080, padded to a power of two
   always_comb begin
     counter_table = '0;
-    counter_table[COUNTERS-1:0] = i_counter;
+    for (int n = 0; n < CNT_DROP; n++) begin
+      counter_table[n] = i_counter[n];
+    end
   end
 
   assign o_arm = arm_r;

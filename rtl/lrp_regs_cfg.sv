@@ -25,6 +25,7 @@ module lrp_regs_cfg
   localparam logic [3:0] T_SHIFT_MAX = 4'd8;
   localparam logic [COARSE_SHOTS_W-1:0] COARSE_SHOTS_MIN = COARSE_SHOTS_W'(ZOOM_MIN_COARSE);
   localparam logic [TBIN_W-1:0] LAST_BIN = TBIN_W'(BINS - 1);
+  localparam logic [COINC_NEED_W-1:0] NEED_MAX = COINC_NEED_W'(COINC_NEED_MAX);
 
   localparam cfg_t CFG_RESET = '{
       shots: SHOTS_W'(32),
@@ -50,13 +51,16 @@ module lrp_regs_cfg
       t_shift: 4'd8,
       zoom: 1'b0,
       coarse_shots: COARSE_SHOTS_W'(8),
-      min_count: CNT_W'(4)
+      min_count: CNT_W'(4),
+      coinc: COINC_CFG_RESET
   };
 
   cfg_t cfg_r;
   logic zoom_locked;
+  coinc_cfg_t coinc_wdata;
 
   assign zoom_locked = i_arm || i_running || i_ctx_in_use != '0;
+  assign coinc_wdata = coinc_cfg_t'(i_wdata);
 
   // read data and write checks
   always_comb begin
@@ -126,6 +130,10 @@ module lrp_regs_cfg
         o_illegal = i_wdata[15:8] < COARSE_SHOTS_MIN || {i_wdata[15:8], 1'b0} > cfg_r.shots
             || (i_wdata[0] != cfg_r.zoom && zoom_locked);
       end
+      REG_COINC_CFG: begin
+        o_rdata = cfg_r.coinc;
+        o_illegal = coinc_wdata.need == '0 || coinc_wdata.need > NEED_MAX;
+      end
       default: begin
         o_hit = 1'b0;
       end
@@ -187,6 +195,9 @@ module lrp_regs_cfg
           cfg_r.coarse_shots <= i_wdata[15:8];
           cfg_r.min_count <= i_wdata[25:16];
         end
+        REG_COINC_CFG: begin
+          cfg_r.coinc <= coinc_wdata;
+        end
         default: begin
         end
       endcase
@@ -213,6 +224,10 @@ module lrp_regs_cfg
       && cfg_r.ref_lo <= cfg_r.ref_hi && cfg_r.echoes != 3'd0 && cfg_r.pulse_width != '0
       && cfg_r.window != '0 && !(cfg_r.pileup == PILEUP_COATES && cfg_r.mode == MODE_MULTI_EVENT)
       && cfg_r.coarse_shots >= COARSE_SHOTS_MIN);
+
+  a_coinc_need_legal :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      cfg_r.coinc.need != '0 && cfg_r.coinc.need <= NEED_MAX);
 
   // ENABLE moves only with the pool empty, and a zoom point always latches a legal pair
   a_zoom_config_legal :

@@ -1,7 +1,7 @@
 module lrp_regs_count
   import lrp_pkg::*;
 #(
-    parameter int unsigned COUNTERS = 16
+    parameter int unsigned COUNTERS = 17
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -12,6 +12,7 @@ module lrp_regs_count
     input  logic                                i_ref_missing_inc,
     input  logic                                i_ref_double_inc,
     input  logic                                i_drop_inc,
+    input  logic     [COINC_DROP_INC_W-1:0]     i_coinc_drop_inc,
     output logic     [COUNTERS-1:0][      31:0] o_value
 );
 
@@ -34,6 +35,7 @@ module lrp_regs_count
     CNT_ZOOM_GUARD,
     CNT_ZOOM_OUT,
     CNT_DROP,
+    CNT_COINC_DROP,
     COUNTER_KINDS
   } counter_e;
 
@@ -84,6 +86,7 @@ module lrp_regs_count
     increment[CNT_ZOOM_GUARD] = INC_W'(i_cnt.zoom_guard);
     increment[CNT_ZOOM_OUT] = INC_W'(i_cnt.zoom_out);
     increment[CNT_DROP] = INC_W'(i_drop_inc);
+    increment[CNT_COINC_DROP] = INC_W'(i_coinc_drop_inc);
   end
 
   // increments and clear, registered together so that a clear still keeps the increment of its cycle
@@ -135,7 +138,8 @@ module lrp_regs_count
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_cnt.accepted <= 3'd4 && i_cnt.tag_err <= 3'd4 && i_cnt.chan_err <= 3'd4
       && i_cnt.tdc_err <= 3'd4 && i_cnt.gated <= 3'd4 && i_cnt.disarmed <= 3'd4
-      && i_cnt.zoom_guard <= 3'd4 && i_cnt.zoom_out <= 3'd4);
+      && i_cnt.zoom_guard <= 3'd4 && i_cnt.zoom_out <= 3'd4
+      && i_coinc_drop_inc <= COINC_DROP_INC_W'(CANDIDATES));
 
   a_counters_monotonic :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

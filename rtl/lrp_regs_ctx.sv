@@ -16,6 +16,7 @@ module lrp_regs_ctx
     input  logic                     i_point_buf,
     input  logic                     i_factory,
     input  logic                     i_factory_last,
+    input  logic                     i_run_first,
     // close
     input  logic                     i_point_close,
     input  logic      [   CTX_W-1:0] i_close_ctx,
@@ -85,6 +86,7 @@ module lrp_regs_ctx
         ctx_r[i_point_ctx].flags <= '0;
         ctx_r[i_point_ctx].n_fine <= '0;
         ctx_r[i_point_ctx].zoom_short <= 1'b0;
+        ctx_r[i_point_ctx].run_first <= i_run_first;
         last_temp_r <= i_temp_code;
       end
       if (i_point_close) begin

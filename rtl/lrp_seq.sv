@@ -7,6 +7,7 @@ module lrp_seq
     input  logic                        i_rst_n,
     input  cfg_t                        i_cfg,
     input  logic      [     TEMP_W-1:0] i_temp_code,
+    input  logic                        i_synced,
     // contexts
     output ctx_t      [   CONTEXTS-1:0] o_ctx,
     output logic                        o_ctx_free,
@@ -90,6 +91,22 @@ module lrp_seq
     end
   end
 
+  // first point of an armed run
+  // The starting marker lies in the cycle before the start. Ingress was still in SYNC for the sync
+  // marker and already in RUN for a closing marker, so SYNCED of that cycle tells the two apart.
+  logic synced_r;
+  logic run_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      synced_r <= 1'b0;
+    end else begin
+      synced_r <= i_synced;
+    end
+  end
+
+  assign run_first = !synced_r;
+
   // context pool
   lrp_regs_ctx u_ctx (
       .i_clk         (i_clk),
@@ -106,6 +123,7 @@ module lrp_seq
       .i_point_buf   (i_point_buf),
       .i_factory     (factory_point),
       .i_factory_last(factory_last_point),
+      .i_run_first   (run_first),
       .i_point_close (i_point_close),
       .i_close_ctx   (i_close_ctx),
       .i_close_flags (i_close_flags),

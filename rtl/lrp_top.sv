@@ -626,6 +626,7 @@ module lrp_top
       .i_dma_busy       (dma_busy),
       .i_dma_err_addr   (dma_err_addr),
       .i_drop_inc       (drop_inc),
+      .i_coinc_drop_inc ('0),
       .i_evt_desc_done  (evt_desc_done),
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),

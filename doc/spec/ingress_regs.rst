@@ -356,7 +356,7 @@ value ends with PSLVERR high and has no effect.
    * - 0x000
      - ID
      - RO
-     - 0x4C520100
+     - 0x4C520102
      -
    * - 0x004
      - CTRL
@@ -497,6 +497,17 @@ value ends with PSLVERR high and has no effect.
      - RW
      - bits 0..9 (0)
      -
+   * - 0x078
+     - COINC_CFG
+     - shadow
+     - ENABLE [0] (0); ACTION [1] (0); NEED [4:2] (2); SPACE [5] (1); PREV [6] (0); DIAG [7] (0); WINDOW [17:8]
+       (16); STRONG [31:18] (0)
+     - NEED outside 1..5
+   * - 0x07C
+     - CNT_COINC_DROP
+     - RO
+     - saturating count of ``i_coinc_drop_inc`` (0)
+     -
    * - 0x080..0x0B8
      - counters
      - RO
@@ -505,7 +516,7 @@ value ends with PSLVERR high and has no effect.
    * - 0x0BC
      - CNT_CLEAR
      - WO, reads 0
-     - bit 0 = 1 clears every counter and DROP_COUNT
+     - bit 0 = 1 clears every counter, CNT_COINC_DROP and DROP_COUNT
      -
    * - 0x0C0
      - HEALTH_CFG
@@ -565,7 +576,8 @@ are ``i_factory_busy``.
 The counters at 0x080..0x0B8 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
 MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING, REF_DOUBLE, ZOOM_GUARD and ZOOM_OUT, in this order. They count the
 ``i_cnt`` fields (``zoom_guard`` and ``zoom_out`` for the last two), ``i_point_close`` (POINTS),
-``i_ref_missing_inc`` and ``i_ref_double_inc``. SATURATED counts the sum of
+``i_ref_missing_inc`` and ``i_ref_double_inc``. CNT_COINC_DROP adds ``i_coinc_drop_inc`` (0 to 8), which
+lrp_coinc raises in the cycle before the first record item of a channel. SATURATED counts the sum of
 ``i_sat_events`` over the ten banks, delayed by one cycle. Increments are registered before they are added, so an
 increment present in cycle t is in the counter from cycle t+2 (SATURATED, with its own delay, from t+3). A counter
 that would pass 0xFFFFFFFF stays there.
@@ -611,7 +623,8 @@ Writes at a point boundary
 
 Shadowed registers read back the last written value at once and drive ``o_cfg``. The context of a point latches
 ``o_cfg`` in the cycle in which ``i_point_start`` is high, so a write whose access cycle is that cycle belongs to
-the next point, and a write one cycle earlier belongs to the starting point.
+the next point, and a write one cycle earlier belongs to the starting point. COINC_CFG is one register, so all its
+fields change at the same point start.
 
 Interrupts
 ----------
@@ -660,7 +673,7 @@ access cycle has no event for that bit. ``o_irq`` is a register, high in the cyc
 Counter clear
 -------------
 
-A write of bit 0 = 1 to CNT_CLEAR sets every counter and DROP_COUNT to its increment of the access cycle (zero when
+A write of bit 0 = 1 to CNT_CLEAR sets every counter, CNT_COINC_DROP and DROP_COUNT to its increment of the access cycle (zero when
 there is none) at the end of the cycle after the access cycle. Increments of earlier cycles are lost, and those of
 later cycles are added as usual.
 
@@ -694,11 +707,17 @@ one (0 when none is). In the ``i_point_start`` cycle context ``i_point_ctx`` lat
      - 0
    * - n_fine, zoom_short
      - 0
+   * - run_first
+     - 1 when ``i_synced`` was low in the cycle before
 
 In the ``i_point_close`` cycle ``flags`` of ``i_close_ctx`` takes ``i_close_flags``. When the context is that of
 a zoom point (``cfg.zoom`` set), ``n_fine`` and ``zoom_short`` take ``i_close_n_fine`` and ``i_close_short`` in
 the same cycle, and a point without zoom keeps them at 0. TEMP_STATUS[27:16] takes
 the temperature latched by the last started point.
+
+The cycle before ``i_point_start`` is the cycle of the marker that starts the point. Ingress is still in SYNC
+there when the marker is the sync marker and already in RUN when it closes the previous point, so ``run_first`` is
+the first-point mark. ``i_synced`` is registered for this in lrp_seq, and the register is cleared by reset.
 
 Factory run
 -----------

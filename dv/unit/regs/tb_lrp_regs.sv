@@ -2,6 +2,9 @@ module tb_lrp_regs;
   import lrp_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 200_000;
+  // ID and COINC_CFG reset value, from the register map of the specification
+  localparam logic [31:0] ID_VALUE = 32'h4C52_0102;
+  localparam logic [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -61,6 +64,7 @@ module tb_lrp_regs;
   logic dma_busy;
   logic [AXI_ADDR_W-1:0] dma_err_addr;
   logic drop_inc;
+  logic [COINC_DROP_INC_W-1:0] coinc_drop_inc;
   logic evt_desc_done;
   logic evt_drop;
   logic evt_axi_err;
@@ -152,6 +156,7 @@ module tb_lrp_regs;
       .i_dma_busy       (dma_busy),
       .i_dma_err_addr   (dma_err_addr),
       .i_drop_inc       (drop_inc),
+      .i_coinc_drop_inc (coinc_drop_inc),
       .i_evt_desc_done  (evt_desc_done),
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
@@ -230,7 +235,7 @@ module tb_lrp_regs;
   endfunction
 
   function automatic void build_map();
-    add('h000, "ID", K_RO, 32'h4C52_0100, 0);
+    add('h000, "ID", K_RO, ID_VALUE, 0);
     add('h004, "CTRL", K_RW, 0, 32'h1);
     add('h008, "STATUS", K_RO, 0, 0);
     add('h010, "FRAME_CFG", K_RW, 32'h0004_0020, 32'h0007_71FF);
@@ -258,6 +263,8 @@ module tb_lrp_regs;
     add('h068, "DMA_ERR_ADDR", K_RO, 0, 0);
     add('h070, "INT_STATUS", K_W1C, 0, 32'h3FF);
     add('h074, "INT_ENABLE", K_RW, 0, 32'h3FF);
+    add('h078, "COINC_CFG", K_RW, COINC_CFG_RESET_VALUE, 32'hFFFF_FFFF);
+    add('h07C, "CNT_COINC_DROP", K_RO, 0, 0);
     for (int i = 0; i < n_counters; i++) add('h080 + 4 * i, $sformatf("CNT%0d", i), K_RO, 0, 0);
     add('h0BC, "CNT_CLEAR", K_WO, 0, 0);
     add('h0C0, "HEALTH_CFG", K_RW, 32'h0000_FFFF, 32'hFFFF_FFFF);
@@ -304,6 +311,10 @@ module tb_lrp_regs;
   // contexts whose claim has been answered, and closed points in claim order
   bit model_claimed[CONTEXTS];
   int model_close_order[$];
+  // SYNCED in the cycle before, which is the cycle of the starting marker at a point start
+  bit model_synced_prev;
+  int starts_first;
+  int starts_later;
 
   function automatic int model_in_use();
     int n;
@@ -403,6 +414,9 @@ module tb_lrp_regs;
         model_ctx[point_ctx].flags = '0;
         model_ctx[point_ctx].n_fine = '0;
         model_ctx[point_ctx].zoom_short = 1'b0;
+        model_ctx[point_ctx].run_first = !model_synced_prev;
+        if (model_synced_prev) starts_later++;
+        else starts_first++;
         model_points++;
         model_last_temp = temp_code;
         if (factory_point) begin
@@ -422,6 +436,7 @@ module tb_lrp_regs;
         model_close_order.push_back(close_ctx);
       end
     end
+    model_synced_prev = rst_n === 1'b1 && synced === 1'b1;
   endfunction
 
   // inputs change at negedge, so the posedge sees the whole cycle
@@ -452,6 +467,7 @@ module tb_lrp_regs;
       'h058: return d[15:0] < model['h054][15:0];
       'h0D0: return d[10:0] < 1072;
       'h0D8: return d[3:0] != 0;
+      'h078: return d[4:2] >= 1 && d[4:2] <= 5;
       default: return 1;
     endcase
   endfunction
@@ -486,6 +502,14 @@ module tb_lrp_regs;
     c.track_margin = model['h03C][15:0];
     c.t_base = model['h040][11:0];
     c.t_shift = model['h040][19:16];
+    c.coinc.enable = model['h078][0];
+    c.coinc.action = coinc_action_e'(model['h078][1]);
+    c.coinc.need = model['h078][4:2];
+    c.coinc.space = model['h078][5];
+    c.coinc.prev = model['h078][6];
+    c.coinc.diag = model['h078][7];
+    c.coinc.window = model['h078][17:8];
+    c.coinc.strong_min = model['h078][31:18];
     return c;
   endfunction
 
@@ -556,7 +580,7 @@ module tb_lrp_regs;
       return model[addr];
     end
     case (addr)
-      'h000: return 32'h4C52_0100;
+      'h000: return ID_VALUE;
       'h008:
       return {
         18'b0,
@@ -623,6 +647,7 @@ module tb_lrp_regs;
     dma_busy = 0;
     dma_err_addr = 0;
     drop_inc = 0;
+    coinc_drop_inc = 0;
     evt_desc_done = 0;
     evt_drop = 0;
     evt_axi_err = 0;
@@ -666,7 +691,7 @@ module tb_lrp_regs;
     // setup phase in the first cycle after reset
     do_reset();
     apb(0, 'h000, 0);
-    check(last_rdata == 32'h4C52_0100 && !last_err, "ID read in the first cycle after reset");
+    check(last_rdata == ID_VALUE && !last_err, "ID read in the first cycle after reset");
     do_reset();
     apb(1, 'h074, 32'h155);
     check(!last_err, "write in the first cycle after reset");
@@ -754,6 +779,7 @@ module tb_lrp_regs;
         'h058:   d[15:0] = 16'($urandom_range(0, 20));
         'h0D0:   d[10:0] = 11'($urandom_range(1060, 1080));
         'h0D8:   d[3:0] = 4'($urandom_range(0, 2));
+        'h078:   d[4:2] = 3'($urandom_range(0, 7));
         default: ;
       endcase
     end
@@ -809,7 +835,7 @@ module tb_lrp_regs;
       int i;
       i = $urandom_range(map.size() - 1);
       if (map[i].kind != K_RO || map[i].offset >= 'h080 && map[i].offset <= 'h0B8
-          || map[i].offset == 'h060 || map[i].offset == 'h0D4) begin
+          || map[i].offset == 'h060 || map[i].offset == 'h07C || map[i].offset == 'h0D4) begin
         continue;
       end
       running = $urandom();
@@ -978,13 +1004,14 @@ module tb_lrp_regs;
   endtask
 
   // counters
-  longint cnt_model[16];
+  // the counters at 0x080 in order, DROP_COUNT in 15 and CNT_COINC_DROP in 16
+  longint cnt_model[17];
 
   task automatic test_counters();
     logic [31:0] d;
     int clear_at;
     reg_write('h0BC, 1);
-    for (int i = 0; i < 16; i++) cnt_model[i] = 0;
+    foreach (cnt_model[i]) cnt_model[i] = 0;
     // increments while software clears
     clear_at = 300;
     for (int n = 0; n < 600; n++) begin
@@ -1023,7 +1050,8 @@ module tb_lrp_regs;
       ref_missing_inc = $urandom();
       ref_double_inc = $urandom();
       drop_inc = $urandom();
-      if (clear_now) for (int i = 0; i < 16; i++) cnt_model[i] = 0;
+      coinc_drop_inc = COINC_DROP_INC_W'($urandom_range(CANDIDATES));
+      if (clear_now) foreach (cnt_model[i]) cnt_model[i] = 0;
       cnt_model[0] += cnt_in.accepted;
       cnt_model[1] += cnt_in.tag_err;
       cnt_model[2] += cnt_in.chan_err;
@@ -1039,10 +1067,12 @@ module tb_lrp_regs;
       cnt_model[13] += cnt_in.zoom_guard;
       cnt_model[14] += cnt_in.zoom_out;
       cnt_model[15] += drop_inc;
+      cnt_model[16] += coinc_drop_inc;
       @(negedge clk);
     end
     clear_events();
     drop_inc = 0;
+    coinc_drop_inc = 0;
     // the last saturated increments land one cycle later
     begin
       int sat_total;
@@ -1058,6 +1088,9 @@ module tb_lrp_regs;
     end
     reg_read('h060, d);
     check(d == cnt_model[15], $sformatf("DROP_COUNT %0d, expected %0d", d, cnt_model[15]));
+    reg_read('h07C, d);
+    check(d == cnt_model[16] && d > 600, $sformatf(
+          "CNT_COINC_DROP %0d, expected %0d", d, cnt_model[16]));
     // saturation at the top
     force u_dut.u_count.g_counter[0].value_r = 32'hFFFF_FFFD;
     @(negedge clk);
@@ -1069,6 +1102,18 @@ module tb_lrp_regs;
     @(negedge clk);
     reg_read('h080, d);
     check(d == 32'hFFFF_FFFF, "counter saturates");
+    // CNT_COINC_DROP saturates with an increment of eight
+    force u_dut.u_count.g_counter[16].value_r = 32'hFFFF_FFF9;
+    @(negedge clk);
+    release u_dut.u_count.g_counter[16].value_r;
+    coinc_drop_inc = COINC_DROP_INC_W'(CANDIDATES);
+    @(negedge clk);
+    coinc_drop_inc = 0;
+    @(negedge clk);
+    reg_read('h07C, d);
+    check(d == 32'hFFFF_FFFF, $sformatf("CNT_COINC_DROP saturates: %h", d));
+    reg_write('h07C, 0);
+    check(last_err, "CNT_COINC_DROP is read-only");
     reg_write('h0BC, 0);
     reg_read('h080, d);
     check(d == 32'hFFFF_FFFF, "CNT_CLEAR bit 0 = 0 clears nothing");
@@ -1076,6 +1121,8 @@ module tb_lrp_regs;
     @(negedge clk);
     reg_read('h080, d);
     check(d == 0, "counter cleared");
+    reg_read('h07C, d);
+    check(d == 0, "CNT_COINC_DROP cleared");
   endtask
 
   // point contexts and shadow latching
@@ -1516,6 +1563,7 @@ module tb_lrp_regs;
     init_done = 1;
     for (cycle = 0; cycle < 6000; cycle++) begin
       @(negedge clk);
+      synced = $urandom_range(3) != 0;
       // dma answer to the request of the cycle before
       flush_done = request_before && $urandom_range(1);
       flush_refused = request_before && !flush_done;
@@ -1801,6 +1849,124 @@ module tb_lrp_regs;
     reg_write('h014, 32'h03FF_0000);
   endtask
 
+  // COINC_CFG as the register map lays it out
+  function automatic logic [31:0] coinc_word(input bit enable, input bit action, input int need,
+                                             input bit space, input bit prev, input bit diag,
+                                             input int window, input int strong_min);
+    return {14'(strong_min), 10'(window), diag, prev, space, 3'(need), action, enable};
+  endfunction
+
+  // COINC_CFG: NEED checks, read-back and the latch at the point start
+  task automatic test_coinc_cfg();
+    logic [31:0] d;
+    logic [31:0] kept;
+    logic [31:0] next;
+    bit refused;
+    int c;
+    cfg_t cfg_before;
+    idle_inputs();
+    init_done = 1;
+    kept = coinc_word(1, 1, 3, 1, 1, 0, 37, 900);
+    reg_write('h078, kept);
+    check(!last_err, "COINC_CFG written");
+    reg_read('h078, d);
+    check(d == kept, $sformatf("COINC_CFG reads back %h, expected %h", d, kept));
+    check(cfg.coinc.enable && cfg.coinc.action == COINC_DROP && cfg.coinc.need == 3 && cfg.coinc.space
+          && cfg.coinc.prev && !cfg.coinc.diag && cfg.coinc.window == 37 && cfg.coinc.strong_min == 900,
+          "COINC_CFG fields");
+    for (int need = 0; need < 8; need++) begin
+      next = coinc_word(0, 0, need, 0, 0, 1, 5, 1);
+      reg_write('h078, next);
+      refused = last_err;
+      check(refused == (need == 0 || need > 5), $sformatf("COINC_CFG with NEED %0d", need));
+      reg_read('h078, d);
+      check(d == (refused ? kept : next), $sformatf("COINC_CFG after NEED %0d: %h", need, d));
+      check(cfg == model_cfg(), $sformatf("configuration after NEED %0d", need));
+      if (!refused) begin
+        reg_write('h078, kept);
+      end
+    end
+    // a write whose access cycle is the start cycle belongs to the next point
+    cfg_before = cfg;
+    next = coinc_word(0, 1, 5, 0, 1, 1, 1023, 16383);
+    psel = 1;
+    pwrite = 1;
+    paddr = 'h078;
+    pwdata = next;
+    @(negedge clk);
+    penable = 1;
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    c = ctx_next;
+    @(negedge clk);
+    point_start = 0;
+    psel = 0;
+    penable = 0;
+    model['h078] = next;
+    points_started++;
+    check(ctx[c].cfg.coinc == cfg_before.coinc, "COINC_CFG write in the start cycle belongs to the next point");
+    reg_read('h078, d);
+    check(d == next && cfg == model_cfg(), "COINC_CFG write in the start cycle reads back at once");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    // a write in the cycle before the start belongs to the starting point
+    next = coinc_word(1, 0, 1, 1, 0, 0, 0, 0);
+    reg_write('h078, next);
+    start_point(0, c);
+    check(ctx[c].cfg.coinc.enable && ctx[c].cfg.coinc.action == COINC_FLAG && ctx[c].cfg.coinc.need == 1
+          && ctx[c].cfg.coinc.space && ctx[c].cfg.coinc.window == 0, "COINC_CFG latched by the next point");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    reg_write('h078, COINC_CFG_RESET_VALUE);
+    check(cfg.coinc == COINC_CFG_RESET, "COINC_CFG back at its reset value");
+  endtask
+
+  // The first-point mark: SYNCED low in the cycle of the starting marker, which is the sync marker.
+  task automatic mark_point(input bit synced_at_marker, input bit expect_first, input string what);
+    int c;
+    synced = synced_at_marker;
+    @(negedge clk);
+    synced = 1;
+    c = int'(ctx_next);
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    @(negedge clk);
+    point_start = 0;
+    points_started++;
+    check(ctx[c].run_first == expect_first, $sformatf("%s: run_first %b", what, ctx[c].run_first));
+    repeat ($urandom_range(3)) @(negedge clk);
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+  endtask
+
+  task automatic test_first_point();
+    idle_inputs();
+    init_done = 1;
+    mark_point(0, 1, "first point after arming");
+    mark_point(1, 0, "second point of the run");
+    mark_point(1, 0, "third point of the run");
+    // disarmed and rearmed: SYNCED low until the next sync marker
+    synced = 0;
+    repeat (5) @(negedge clk);
+    mark_point(0, 1, "first point after rearming");
+    mark_point(1, 0, "second point after rearming");
+    // the first point after a reset
+    do_reset();
+    init_done = 1;
+    mark_point(0, 1, "first point after a reset");
+    mark_point(1, 0, "second point after a reset");
+    idle_inputs();
+    init_done = 1;
+  endtask
+
   initial begin
     checks = 0;
     errors = 0;
@@ -1823,7 +1989,11 @@ module tb_lrp_regs;
     test_factory_withdraw();
     test_table_and_pulses();
     test_zoom();
+    test_coinc_cfg();
+    test_first_point();
     test_flush();
+    check(starts_first > 20 && starts_later > 20, $sformatf(
+          "point starts with the first-point mark %0d, without %0d", starts_first, starts_later));
     if (errors == 0 && checks > 0) begin
       $display("tb_lrp_regs: %0d checks", checks);
       $display("TEST PASSED");
