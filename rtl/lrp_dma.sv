@@ -27,7 +27,7 @@ module lrp_dma
     output logic                         o_ctx_release,
     output logic      [       CTX_W-1:0] o_release_ctx,
     input  logic                         i_rec_valid,
-    input  echo_rec_t                    i_rec,
+    input  coinc_rec_t                   i_rec,
     output logic                         o_rec_pop,
     input  sweep_t                       i_sweep,
     input  bin_t      [    RX_BANKS-1:0] i_sweep_data,
@@ -357,7 +357,7 @@ module lrp_dma
   );
 
   // items of points not claimed, or after a halt, go through the buffer marked for discard
-  assign item_discard = halted_r || ctx_state_r[i_rec.ctx] != CTX_LIVE;
+  assign item_discard = halted_r || ctx_state_r[i_rec.rec.ctx] != CTX_LIVE;
 
   lrp_dma_rec u_rec (
       .i_clk           (i_clk),
@@ -366,7 +366,7 @@ module lrp_dma
       .i_item_valid    (i_rec_valid),
       .i_item          (i_rec),
       .i_item_discard  (item_discard),
-      .i_item_base     (ctx_buf_r[i_rec.ctx]),
+      .i_item_base     (ctx_buf_r[i_rec.rec.ctx]),
       .i_discard_all   (halt_set),
       .o_head_valid    (rec_head_valid),
       .o_head_discard  (rec_head_discard),
@@ -444,14 +444,14 @@ module lrp_dma
     end
 
     // record items: channel 63 closes the point
-    if (i_rec_valid && i_rec.last && i_rec.chan == LAST_CHAN) begin
-      unique case (ctx_state_r[i_rec.ctx])
+    if (i_rec_valid && i_rec.rec.last && i_rec.rec.chan == LAST_CHAN) begin
+      unique case (ctx_state_r[i_rec.rec.ctx])
         CTX_LIVE: begin
-          ctx_state_nxt[i_rec.ctx] = CTX_WAIT;
+          ctx_state_nxt[i_rec.rec.ctx] = CTX_WAIT;
         end
         CTX_DROP, CTX_ABORT: begin
-          ctx_state_nxt[i_rec.ctx] = CTX_FREE;
-          rel_pend_nxt[i_rec.ctx]  = 1'b1;
+          ctx_state_nxt[i_rec.rec.ctx] = CTX_FREE;
+          rel_pend_nxt[i_rec.rec.ctx]  = 1'b1;
         end
         CTX_FREE, CTX_WAIT, CTX_WBACK: begin
         end
@@ -557,7 +557,7 @@ module lrp_dma
 `ifndef SYNTHESIS
   a_item_owner :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      i_rec_valid |-> ctx_state_r[i_rec.ctx] inside {CTX_LIVE, CTX_DROP, CTX_ABORT});
+      i_rec_valid |-> ctx_state_r[i_rec.rec.ctx] inside {CTX_LIVE, CTX_DROP, CTX_ABORT});
 
   a_flush_answer :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(o_flush_done && o_flush_refused));

@@ -5,7 +5,7 @@ module lrp_dma_rec
     input  logic                       i_rst_n,
     input  ctx_t      [  CONTEXTS-1:0] i_ctx,
     input  logic                       i_item_valid,
-    input  echo_rec_t                  i_item,
+    input  coinc_rec_t                 i_item,
     input  logic                       i_item_discard,
     input  logic      [AXI_ADDR_W-1:0] i_item_base,
     input  logic                       i_discard_all,
@@ -19,12 +19,15 @@ module lrp_dma_rec
     input  logic                       i_head_free
 );
 
-  localparam int unsigned SLOTS_N = 4;
-  localparam int unsigned SLOT_IDX_W = 2;
+  // one slot per record credit of the merge
+  localparam int unsigned SLOTS_N = COINC_SLOTS;
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS_N);
   localparam logic [CH_W-1:0] LAST_CHAN = CH_W'(RX_CHANNELS - 1);
 
   typedef struct packed {
     logic signed [RANGE_W-1:0] range16;
+    logic pass;
+    logic [SUPPORT_W-1:0] support;
     logic [TIME_W-1:0] time16;
     logic [SIG_W-1:0] sig;
     logic [WIDTH_W-1:0] width;
@@ -47,7 +50,7 @@ module lrp_dma_rec
 
   // item stage, with the buffer base and the context fields of its cycle
   logic                       item_valid_r;
-  echo_rec_t                  item_r;
+  coinc_rec_t                 item_r;
   logic                       item_discard_r;
   logic      [AXI_ADDR_W-1:0] item_base_r;
   logic      [   POINT_W-1:0] item_point_r;
@@ -66,8 +69,8 @@ module lrp_dma_rec
     item_r         <= i_item;
     item_discard_r <= i_item_discard || i_discard_all;
     item_base_r    <= i_item_base;
-    item_point_r   <= i_ctx[i_item.ctx].point;
-    item_temp_r    <= i_ctx[i_item.ctx].temp;
+    item_point_r   <= i_ctx[i_item.rec.ctx].point;
+    item_temp_r    <= i_ctx[i_item.rec.ctx].temp;
   end
 
   // slot state
@@ -88,18 +91,25 @@ module lrp_dma_rec
   logic      [          15:0]                 fill_flags;
   logic                                       fill_discard;
   logic      [           2:0]                 fill_count;
-  logic      [          15:0]                 item_flags;
+  rec_flags_t                                 item_flags;
   rec_echo_t                                  item_echo;
 
   assign fill_flags = head_r[fill_slot_r].flags;
   assign fill_discard = head_r[fill_slot_r].discard;
   assign fill_count = started_r ? head_r[fill_slot_r].count : 3'd0;
-  assign item_flags = {2'b00, item_r.flags[13:0]};
 
-  assign item_echo.range16 = item_r.range16;
-  assign item_echo.time16 = item_r.time16;
-  assign item_echo.sig = item_r.sig;
-  assign item_echo.width = item_r.width;
+  always_comb begin
+    item_flags      = item_r.rec.flags;
+    item_flags.rsvd = 1'b0;
+  end
+
+  // support and pass go into TIME only while the point's filter is on
+  assign item_echo.range16 = item_r.rec.range16;
+  assign item_echo.pass = item_r.coinc_on && item_r.pass;
+  assign item_echo.support = item_r.coinc_on ? item_r.support : '0;
+  assign item_echo.time16 = item_r.rec.time16;
+  assign item_echo.sig = item_r.rec.sig;
+  assign item_echo.width = item_r.rec.width;
 
   always_comb begin
     full_nxt      = full_r;
@@ -121,21 +131,21 @@ module lrp_dma_rec
         head_nxt[fill_slot_r].discard = fill_discard | item_discard_r;
       end
 
-      if (item_r.has_echo && fill_count < 3'(MAX_ECHOES)) begin
+      if (item_r.rec.has_echo && fill_count < 3'(MAX_ECHOES)) begin
         echo_nxt[fill_slot_r][fill_count[1:0]] = item_echo;
         head_nxt[fill_slot_r].count = fill_count + 3'd1;
       end
 
-      if (item_r.last) begin
-        head_nxt[fill_slot_r].point_end = item_r.chan == LAST_CHAN;
-        head_nxt[fill_slot_r].ctx = item_r.ctx;
-        head_nxt[fill_slot_r].addr = item_base_r + {19'h00000, item_r.chan, 6'b000000};
+      if (item_r.rec.last) begin
+        head_nxt[fill_slot_r].point_end = item_r.rec.chan == LAST_CHAN;
+        head_nxt[fill_slot_r].ctx = item_r.rec.ctx;
+        head_nxt[fill_slot_r].addr = item_base_r + {19'h00000, item_r.rec.chan, 6'b000000};
         head_nxt[fill_slot_r].point = item_point_r;
         head_nxt[fill_slot_r].temp = item_temp_r;
-        head_nxt[fill_slot_r].chan = item_r.chan;
-        head_nxt[fill_slot_r].bg = item_r.bsum[BSUM_W-1-:16];
-        head_nxt[fill_slot_r].ref_missing = item_r.ref_missing;
-        head_nxt[fill_slot_r].ref_double = item_r.ref_double;
+        head_nxt[fill_slot_r].chan = item_r.rec.chan;
+        head_nxt[fill_slot_r].bg = item_r.rec.bsum[BSUM_W-1-:16];
+        head_nxt[fill_slot_r].ref_missing = item_r.rec.ref_missing;
+        head_nxt[fill_slot_r].ref_double = item_r.rec.ref_double;
         full_nxt[fill_slot_r] = 1'b1;
         started_nxt = 1'b0;
         fill_slot_nxt = fill_slot_r + 1'b1;
@@ -179,6 +189,7 @@ module lrp_dma_rec
   rec_head_t                      out_head;
   logic      [RECORD_BYTES*8-1:0] out_record;
   rec_echo_t [    MAX_ECHOES-1:0] out_echo;
+  logic      [    MAX_ECHOES-1:0][31:0] out_time;
 
   assign out_head         = head_r[head_slot_r];
   assign o_head_valid     = full_r[head_slot_r];
@@ -211,6 +222,16 @@ module lrp_dma_rec
     end
   end
 
+  // TIME words
+  always_comb begin
+    out_time = '0;
+    for (int idx = 0; idx < MAX_ECHOES; idx++) begin
+      out_time[idx][TIME_W-1:0] = out_echo[idx].time16;
+      out_time[idx][TIME_SUPPORT_LSB+:SUPPORT_W] = out_echo[idx].support;
+      out_time[idx][TIME_PASS_BIT] = out_echo[idx].pass;
+    end
+  end
+
   // record layout, byte 0 in bits 7:0
   always_comb begin
     out_record = '0;
@@ -225,7 +246,7 @@ module lrp_dma_rec
     out_record[127:112] = out_fine;
     for (int idx = 0; idx < MAX_ECHOES; idx++) begin
       out_record[128+96*idx+:32] = out_echo[idx].range16;
-      out_record[160+96*idx+:32] = {11'h000, out_echo[idx].time16};
+      out_record[160+96*idx+:32] = out_time[idx];
       out_record[192+96*idx+:16] = out_echo[idx].sig;
       out_record[208+96*idx+:16] = out_echo[idx].width;
     end

@@ -487,7 +487,7 @@ module lrp_top
       .o_ctx_release   (ctx_release),
       .o_release_ctx   (release_ctx),
       .i_rec_valid     (rec_valid),
-      .i_rec           (rec),
+      .i_rec           ('{rec: rec, coinc_on: 1'b0, support: '0, pass: 1'b0}),
       .o_rec_pop       (rec_pop),
       .i_sweep         (sweep),
       .i_sweep_data    (sweep_data),

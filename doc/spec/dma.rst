@@ -175,12 +175,14 @@ read rather than the words keeps the R channel free, and the hold lasts at most 
 Records
 -------
 
-Items (``echo_rec_t``) arrive from lrp_cal one per cycle at most, in point order and within a
-point in channel order 0 to 63, and are never stalled. A channel is one item per echo, or one
-item without echo, and its last item has ``last`` set. Upstream holds four record credits.
+Items (``coinc_rec_t``) arrive from lrp_coinc one per cycle at most, in point order and within
+a point in channel order 0 to 63, and are never stalled. A channel is one item per kept echo, or
+one item without echo, and its last item has ``rec.last`` set. The merge holds four record
+credits, and a channel takes one from its first item at the merge until its record leaves this
+buffer, so the channels in lrp_coinc and the records here never exceed four together.
 ``o_rec_pop`` returns one credit per channel record after the record has left the record
 buffer (its last data beat was loaded into the W channel register, or it was discarded). The
-record buffer holds four records. Items are registered on entry and join their record one cycle
+record buffer holds ``COINC_SLOTS`` (4) records. Items are registered on entry and join their record one cycle
 after they arrive, so a record can be written at the earliest from the second cycle after its
 last item.
 
@@ -188,8 +190,12 @@ A record is assembled from the items of one channel:
 
 * ECHO_COUNT is the number of items with ``has_echo`` set, at most 4. Echo ``i`` is taken from
   the ``i``-th such item.
-* FLAGS is the OR of the ``flags`` of every item of the channel, with bits 15:14 written as 0. In a
-  zoom point bit 13 (ZOOM_SHORT) is also set when ``zoom_short`` of the context is set.
+* FLAGS is the OR of the ``flags`` of every item of the channel, bits 14:0 with COINC_DROP in
+  bit 14, and bit 15 written as 0. In a zoom point bit 13 (ZOOM_SHORT) is also set when
+  ``zoom_short`` of the context is set.
+* TIME of an echo is ``{pass, support, 7'b0, time16}`` when the item has ``coinc_on`` set and
+  ``{11'b0, time16}`` otherwise, so the filter's marks reach memory only while the point's
+  COINC_CFG.ENABLE is set.
 * CHANNEL, BG, REF_MISSING and REF_DOUBLE are taken from the channel's last item.
   BG is ``bsum[21:6]``.
 * POINT and TEMP are ``i_ctx[ctx].point`` and ``i_ctx[ctx].temp`` of the item's context,
@@ -224,7 +230,7 @@ A record is assembled from the items of one channel:
    * - 16 + 12 i .. 19 + 12 i
      - echo i RANGE (``range16``, signed)
    * - 20 + 12 i .. 23 + 12 i
-     - echo i TIME (``time16``, zero-extended)
+     - echo i TIME (``time16`` in 20:0, support in 30:28 and pass in 31)
    * - 24 + 12 i .. 25 + 12 i
      - echo i SIGNAL
    * - 26 + 12 i .. 27 + 12 i

@@ -24,7 +24,7 @@ module tb_lrp_dma;
   logic claim_req = 1'b0;
   logic [CTX_W-1:0] claim_ctx = '0;
   logic rec_valid = 1'b0;
-  echo_rec_t rec = '0;
+  coinc_rec_t rec = '0;
 
   // dut outputs
   logic [15:0] desc_tail;
@@ -678,26 +678,40 @@ module tb_lrp_dma;
   endfunction
 
   // record model
-  typedef struct {echo_rec_t items[$];} chan_items_t;
+  typedef struct {coinc_rec_t items[$];} chan_items_t;
+
+  // items of the flag and TIME cases
+  int items_pass_on;
+  int items_support_on;
+  int items_mark_off;
+  int items_coinc_drop;
+  int items_flag15;
 
   function automatic void build_record(input chan_items_t ci, input logic [31:0] point,
                                        input logic [11:0] temp, input bit zoom, input int n_fine,
                                        input bit short, output logic [7:0] rec_b[64]);
     logic [15:0] flags;
     int count;
-    echo_rec_t last_item;
+    coinc_rec_t last_item;
     flags = '0;
     count = 0;
     foreach (rec_b[b]) rec_b[b] = 8'h00;
     foreach (ci.items[k]) begin
-      flags |= ci.items[k].flags & 16'h3fff;
-      if (ci.items[k].has_echo && count < 4) begin
+      // bits 0 to 14 of the items, bit 15 always 0
+      flags |= ci.items[k].rec.flags & 16'h7fff;
+      if (ci.items[k].rec.has_echo && count < 4) begin
         int base;
+        logic [31:0] time_word;
         base = 16 + 12 * count;
-        for (int b = 0; b < 4; b++) rec_b[base+b] = ci.items[k].range16[8*b+:8];
-        for (int b = 0; b < 4; b++) rec_b[base+4+b] = 8'({12'h0, ci.items[k].time16} >> (8 * b));
-        for (int b = 0; b < 2; b++) rec_b[base+8+b] = ci.items[k].sig[8*b+:8];
-        for (int b = 0; b < 2; b++) rec_b[base+10+b] = ci.items[k].width[8*b+:8];
+        // TIME: time16 in [20:0], and with the filter on the support in [30:28] and pass in [31]
+        time_word = 32'(ci.items[k].rec.time16);
+        if (ci.items[k].coinc_on) begin
+          time_word = time_word | (32'(ci.items[k].support) << 28) | (32'(ci.items[k].pass) << 31);
+        end
+        for (int b = 0; b < 4; b++) rec_b[base+b] = ci.items[k].rec.range16[8*b+:8];
+        for (int b = 0; b < 4; b++) rec_b[base+4+b] = time_word[8*b+:8];
+        for (int b = 0; b < 2; b++) rec_b[base+8+b] = ci.items[k].rec.sig[8*b+:8];
+        for (int b = 0; b < 2; b++) rec_b[base+10+b] = ci.items[k].rec.width[8*b+:8];
         count++;
       end
     end
@@ -705,14 +719,14 @@ module tb_lrp_dma;
     for (int b = 0; b < 4; b++) rec_b[b] = point[8*b+:8];
     rec_b[4]  = flags[7:0];
     rec_b[5]  = flags[15:8];
-    rec_b[6]  = 8'(last_item.chan);
+    rec_b[6]  = 8'(last_item.rec.chan);
     rec_b[7]  = 8'(count);
     rec_b[8]  = temp[7:0];
     rec_b[9]  = 8'(temp[11:8]);
-    rec_b[10] = last_item.bsum[13:6];
-    rec_b[11] = last_item.bsum[21:14];
-    rec_b[12] = last_item.ref_missing;
-    rec_b[13] = last_item.ref_double;
+    rec_b[10] = last_item.rec.bsum[13:6];
+    rec_b[11] = last_item.rec.bsum[21:14];
+    rec_b[12] = last_item.rec.ref_missing;
+    rec_b[13] = last_item.rec.ref_double;
     // FINE_SHOTS and ZOOM_SHORT of a zoom point
     if (zoom) begin
       rec_b[5]  = rec_b[5] | (short ? 8'h20 : 8'h00);
@@ -721,7 +735,9 @@ module tb_lrp_dma;
     end
   endfunction
 
-  function automatic chan_items_t gen_chan(input int c, input int ch);
+  // One channel of record items as the filter sends them: up to four echoes or one item without echo.
+  // Support and pass are random also with the filter off, where they must not reach TIME.
+  function automatic chan_items_t gen_chan(input int c, input int ch, input bit coinc_on);
     chan_items_t ci;
     int echoes;
     logic [BSUM_W-1:0] bsum;
@@ -732,39 +748,44 @@ module tb_lrp_dma;
     missing = 8'($urandom);
     dbl = 8'($urandom);
     for (int k = 0; k < echoes; k++) begin
-      echo_rec_t item;
+      coinc_rec_t item;
       item = '0;
-      item.ctx = CTX_W'(c);
-      item.chan = CH_W'(ch);
-      item.has_echo = 1'b1;
-      item.flags = rec_flags_t'(16'($urandom) & 16'h1fff);
-      item.bsum = bsum;
-      item.ref_missing = missing;
-      item.ref_double = dbl;
-      item.time16 = TIME_W'($urandom);
-      item.sig = 16'($urandom);
-      item.width = 16'($urandom);
-      item.range16 = $urandom;
+      item.rec.ctx = CTX_W'(c);
+      item.rec.chan = CH_W'(ch);
+      item.rec.has_echo = 1'b1;
+      item.rec.flags = rec_flags_t'(16'($urandom) & 16'hdfff);
+      item.rec.bsum = bsum;
+      item.rec.ref_missing = missing;
+      item.rec.ref_double = dbl;
+      item.rec.time16 = TIME_W'($urandom);
+      item.rec.sig = 16'($urandom);
+      item.rec.width = 16'($urandom);
+      item.rec.range16 = $urandom;
+      item.coinc_on = coinc_on;
+      item.support = SUPPORT_W'($urandom_range(COINC_NEIGHBOURS));
+      item.pass = 1'($urandom);
+      if (coinc_on && item.pass) items_pass_on++;
+      if (coinc_on && item.support != 0) items_support_on++;
+      if (!coinc_on && (item.pass || item.support != 0)) items_mark_off++;
+      if (item.rec.flags.coinc_drop) items_coinc_drop++;
+      if (item.rec.flags.rsvd) items_flag15++;
       ci.items.push_back(item);
-      // an item without echo (a dropped echo) between echoes
-      if ($urandom % 6 == 0) begin
-        item.has_echo = 1'b0;
-        item.flags = rec_flags_t'(16'h0040);
-        ci.items.push_back(item);
-      end
     end
     if (ci.items.size() == 0) begin
-      echo_rec_t item;
+      coinc_rec_t item;
       item = '0;
-      item.ctx = CTX_W'(c);
-      item.chan = CH_W'(ch);
-      item.flags = rec_flags_t'(16'($urandom) & 16'h1fff);
-      item.bsum = bsum;
-      item.ref_missing = missing;
-      item.ref_double = dbl;
+      item.rec.ctx = CTX_W'(c);
+      item.rec.chan = CH_W'(ch);
+      item.rec.flags = rec_flags_t'(16'($urandom) & 16'hdfff);
+      item.rec.bsum = bsum;
+      item.rec.ref_missing = missing;
+      item.rec.ref_double = dbl;
+      item.coinc_on = coinc_on;
+      if (item.rec.flags.coinc_drop) items_coinc_drop++;
+      if (item.rec.flags.rsvd) items_flag15++;
       ci.items.push_back(item);
     end
-    ci.items[ci.items.size()-1].last = 1'b1;
+    ci.items[ci.items.size()-1].rec.last = 1'b1;
     return ci;
   endfunction
 
@@ -778,10 +799,10 @@ module tb_lrp_dma;
         rec_valid <= 1'b1;
         rec <= chans[ch].items[k];
         // a dropped or aborted point releases its context after this item
-        if (arm_release && ch == 63 && chans[ch].items[k].last) begin
+        if (arm_release && ch == 63 && chans[ch].items[k].rec.last) begin
           release_ok[c] = 1'b1;
         end
-        if (ch == 63 && chans[ch].items[k].last) begin
+        if (ch == 63 && chans[ch].items[k].rec.last) begin
           last_item_cycle[c] = cycle + 1;
         end
         if ($urandom % 3 == 0) begin
@@ -817,6 +838,7 @@ module tb_lrp_dma;
     wb_exp_t exp;
     logic [11:0] temp;
     int wait_cycles;
+    bit coinc_on;
     wait_cycles = 0;
     while (free_ctx() < 0) begin
       @(posedge i_clk);
@@ -878,8 +900,10 @@ module tb_lrp_dma;
       end
       hists[point_number] = h;
     end
+    // COINC_CFG.ENABLE of the point, the same in all its records
+    coinc_on = 1'($urandom);
     for (int ch = 0; ch < 64; ch++) begin
-      pend_chans[c][ch] = gen_chan(c, ch);
+      pend_chans[c][ch] = gen_chan(c, ch, coinc_on);
       if (!expect_drop) begin
         logic [7:0] rec_b[64];
         build_record(pend_chans[c][ch], 32'(point_number) | 32'h5a00_0000, temp, zoom, n_fine,
@@ -1856,6 +1880,11 @@ module tb_lrp_dma;
     $display("mask blocks %0d, split %0d, mask words checked %0d", mask_bursts, mask_splits,
              mask_reads);
     check(mask_splits >= 2 && mask_reads >= 7 * RX_CHANNELS, "mask blocks written and checked");
+    $display("record items: pass with the filter on %0d, support %0d, marks with the filter off %0d",
+             items_pass_on, items_support_on, items_mark_off);
+    $display("record items: COINC_DROP %0d, flag bit 15 %0d", items_coinc_drop, items_flag15);
+    check(items_pass_on > 100 && items_support_on > 100 && items_mark_off > 100 && items_coinc_drop > 100
+          && items_flag15 > 100, "flag and TIME cases of the record items");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
