@@ -32,6 +32,11 @@ rtl/lrp_cal_range.sv
 rtl/lrp_cal_track.sv
 rtl/lrp_cal_factory.sv
 rtl/lrp_cal.sv
+rtl/lrp_coinc_buf.sv
+rtl/lrp_coinc_store.sv
+rtl/lrp_coinc_support.sv
+rtl/lrp_coinc_cut.sv
+rtl/lrp_coinc.sv
 rtl/lrp_dma_rec.sv
 rtl/lrp_dma_ring.sv
 rtl/lrp_dma_axi.sv

@@ -12,7 +12,7 @@ module lrp_cal
     input  logic                        i_meas_valid,
     input  echo_meas_t                  i_meas,
     output logic                        o_rec_valid,
-    output echo_rec_t                   o_rec,
+    output cand_rec_t                   o_rec,
     input  logic                        i_tbl_load_start,
     input  logic                        i_tbl_wr_valid,
     input  tbl_wr_t                     i_tbl_wr,
@@ -221,6 +221,25 @@ module lrp_cal
       .o_uncal     (uncal)
   );
 
+  // the factory sums take the candidates that the centroid kept
+  echo_rec_t fac_rec;
+
+  always_comb begin
+    fac_rec             = '0;
+    fac_rec.ctx         = o_rec.ctx;
+    fac_rec.chan        = o_rec.chan;
+    fac_rec.last        = o_rec.last;
+    fac_rec.has_echo    = o_rec.has_echo && !o_rec.dropped;
+    fac_rec.flags       = o_rec.flags;
+    fac_rec.bsum        = o_rec.bsum;
+    fac_rec.ref_missing = o_rec.ref_missing;
+    fac_rec.ref_double  = o_rec.ref_double;
+    fac_rec.time16      = o_rec.time16;
+    fac_rec.sig         = o_rec.sig;
+    fac_rec.width       = o_rec.width;
+    fac_rec.range16     = o_rec.range16;
+  end
+
   // factory runs, taken from the contexts' factory bits
   lrp_cal_factory u_factory (
       .i_clk          (i_clk),
@@ -234,7 +253,7 @@ module lrp_cal
       .i_ref          (i_ref),
       .i_lost         (lost),
       .i_rec_valid    (o_rec_valid),
-      .i_rec          (o_rec),
+      .i_rec          (fac_rec),
       .i_uncal        (uncal),
       .i_snap_idle    (snap_idle),
       .o_hold         (hold),

@@ -31,7 +31,7 @@ module lrp_cal_range
     input  logic        [  WALK_W-1:0]             i_walk_odd,
     // record items
     output logic                                   o_rec_valid,
-    output echo_rec_t                              o_rec,
+    output cand_rec_t                              o_rec,
     // gain * (time16 - t_use) - walk in 1/16 LSB, for factory runs
     output logic signed [        31:0]             o_uncal
 );
@@ -74,6 +74,7 @@ module lrp_cal_range
     logic [CH_W-1:0]    chan;
     logic               last;
     logic               has_echo;
+    logic               dropped;
     rec_flags_t         flags;
     logic [BSUM_W-1:0]  bsum;
     logic [7:0]         ref_missing;
@@ -180,7 +181,8 @@ module lrp_cal_range
     item_d.ctx                = ctx_d;
     item_d.chan               = tag_d.meas.chan;
     item_d.last               = tag_d.meas.last;
-    item_d.has_echo           = tag_d.meas.has_echo && !tag_d.meas.dropped;
+    item_d.has_echo           = tag_d.meas.has_echo;
+    item_d.dropped            = tag_d.meas.has_echo && tag_d.meas.dropped;
     item_d.flags              = '0;
     item_d.flags.ref_lost     = i_lost[ctx_d];
     item_d.flags.ref_fault    = i_fault[ctx_d];
@@ -188,7 +190,6 @@ module lrp_cal_range
     item_d.flags.drift        = i_drift[ctx_d];
     item_d.flags.saturated    = tag_d.meas.flags.saturated;
     item_d.flags.no_block     = tag_d.meas.flags.no_block;
-    item_d.flags.echo_dropped = tag_d.meas.has_echo && tag_d.meas.dropped;
     item_d.flags.tag_err      = tag_d.pt_flags.tag_err;
     item_d.flags.marker_err   = tag_d.pt_flags.marker_err;
     item_d.flags.event_err    = tag_d.pt_flags.event_err;
@@ -398,11 +399,19 @@ module lrp_cal_range
   assign range_rounded = x8_r >>> INTERP_EXTRA;
   assign uncal_rounded = uncal8_r >>> INTERP_EXTRA;
 
+  // Ranks run in time order. A channel carries at most ECHOES candidates, which are all reported
+  // with the filter off, so the order of the ranks does not change a record.
+  logic [CAND_RANK_W-1:0] rank_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rec_valid <= 1'b0;
+      rank_r      <= '0;
     end else begin
       o_rec_valid <= valid_r[TAIL];
+      if (valid_r[TAIL]) begin
+        rank_r <= item_r[TAIL].last ? '0 : rank_r + 1'b1;
+      end
     end
   end
 
@@ -411,6 +420,8 @@ module lrp_cal_range
     o_rec.chan        <= item_r[TAIL].chan;
     o_rec.last        <= item_r[TAIL].last;
     o_rec.has_echo    <= item_r[TAIL].has_echo;
+    o_rec.dropped     <= item_r[TAIL].dropped;
+    o_rec.rank        <= rank_r;
     o_rec.flags       <= item_r[TAIL].flags;
     o_rec.bsum        <= item_r[TAIL].bsum;
     o_rec.ref_missing <= item_r[TAIL].ref_missing;
@@ -418,7 +429,7 @@ module lrp_cal_range
     o_rec.time16      <= item_r[TAIL].time16;
     o_rec.sig         <= item_r[TAIL].sig;
     o_rec.width       <= item_r[TAIL].width;
-    o_rec.range16     <= item_r[TAIL].has_echo ? range_rounded : '0;
+    o_rec.range16     <= item_r[TAIL].has_echo && !item_r[TAIL].dropped ? range_rounded : '0;
     o_uncal           <= uncal_rounded;
   end
 

@@ -178,8 +178,11 @@ module lrp_top
   echo_cand_t                                  merged;
   logic                                        meas_valid;
   echo_meas_t                                  meas;
+  logic                                        cal_valid;
+  cand_rec_t                                   cal_item;
   logic                                        rec_valid;
-  echo_rec_t                                   rec;
+  coinc_rec_t                                  rec;
+  logic       [COINC_DROP_INC_W-1:0]           coinc_drop_inc;
   logic                                        rec_pop;
   logic                                        ref_valid;
   ref_res_t                                    ref_res;
@@ -437,8 +440,8 @@ module lrp_top
       .i_ref           (ref_res),
       .i_meas_valid    (meas_valid),
       .i_meas          (meas),
-      .o_rec_valid     (rec_valid),
-      .o_rec           (rec),
+      .o_rec_valid     (cal_valid),
+      .o_rec           (cal_item),
       .i_tbl_load_start(tbl_load_start),
       .i_tbl_wr_valid  (tbl_wr_valid),
       .i_tbl_wr        (tbl_wr),
@@ -457,6 +460,18 @@ module lrp_top
       .o_cal_err       (evt_cal_err),
       .o_cal_fail      (cal_fail),
       .o_drift         (evt_drift)
+  );
+
+  // coincidence filter and echo cut
+  lrp_coinc u_coinc (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n[RST_COINC]),
+      .i_ctx     (ctx),
+      .i_valid   (cal_valid),
+      .i_item    (cal_item),
+      .o_valid   (rec_valid),
+      .o_item    (rec),
+      .o_drop_inc(coinc_drop_inc)
   );
 
   // memory interface
@@ -487,7 +502,7 @@ module lrp_top
       .o_ctx_release   (ctx_release),
       .o_release_ctx   (release_ctx),
       .i_rec_valid     (rec_valid),
-      .i_rec           ('{rec: rec, coinc_on: 1'b0, support: '0, pass: 1'b0}),
+      .i_rec           (rec),
       .o_rec_pop       (rec_pop),
       .i_sweep         (sweep),
       .i_sweep_data    (sweep_data),
@@ -626,7 +641,7 @@ module lrp_top
       .i_dma_busy       (dma_busy),
       .i_dma_err_addr   (dma_err_addr),
       .i_drop_inc       (drop_inc),
-      .i_coinc_drop_inc ('0),
+      .i_coinc_drop_inc (coinc_drop_inc),
       .i_evt_desc_done  (evt_desc_done),
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
@@ -661,5 +676,37 @@ module lrp_top
       .i_stuck_map      (stuck_map),
       .i_evt_health     (evt_health)
   );
+
+`ifndef SYNTHESIS
+  // The merge's record credits are the only bound on the channels between calibration and the
+  // DMA, so they must not exceed the slots of the filter and of the DMA record buffer.
+  localparam int unsigned HELD_W = $clog2(COINC_SLOTS + 2);
+
+  logic [HELD_W-1:0] held_cal_r;
+  logic [HELD_W-1:0] held_dma_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n[RST_COINC]) begin
+      held_cal_r <= '0;
+      held_dma_r <= '0;
+    end else begin
+      held_cal_r <= held_cal_r + HELD_W'(cal_valid && cal_item.last) - HELD_W'(rec_pop);
+      held_dma_r <= held_dma_r + HELD_W'(rec_valid && rec.rec.last) - HELD_W'(rec_pop);
+    end
+  end
+
+  initial begin
+    a_record_credits :
+    assert (u_merge.REC_CREDITS == COINC_SLOTS);
+  end
+
+  a_filter_within_credits :
+  assert property (@(posedge i_clk) disable iff (rst_n[RST_COINC] !== 1'b1)
+      held_cal_r <= HELD_W'(COINC_SLOTS));
+
+  a_dma_record_buffer_no_overflow :
+  assert property (@(posedge i_clk) disable iff (rst_n[RST_COINC] !== 1'b1)
+      held_dma_r <= HELD_W'(COINC_SLOTS) && held_dma_r <= held_cal_r);
+`endif
 
 endmodule
