@@ -41,7 +41,8 @@ package lrp_pkg;
   localparam int unsigned RST_LANE = 9;
   localparam int unsigned RST_PER_LANE = 3;
   localparam int unsigned RST_ZOOM = RST_LANE + RST_PER_LANE * PROC_LANES;
-  localparam int unsigned RST_LEAVES = RST_ZOOM + 1;
+  localparam int unsigned RST_COINC = RST_ZOOM + 1;
+  localparam int unsigned RST_LEAVES = RST_COINC + 1;
   localparam int unsigned PORT_EVENTS = 0;
   localparam int unsigned PORT_AXI = 1;
   localparam int unsigned PORT_APB = 2;
@@ -564,7 +565,7 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP0 = 12'h0f0;
   localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP1 = 12'h0f4;
 
-  localparam logic [31:0] LRP_ID = 32'h4c52_0100;
+  localparam logic [31:0] LRP_ID = 32'h4c52_0102;
 
   // interrupt bits
   localparam int unsigned IRQ_DESC_DONE = 0;
