@@ -61,6 +61,9 @@ module lrp_merge
 
   // forwarding decision
   logic       [   LANE_ID_W-1:0] lane_r;
+  logic       [  PROC_LANES-1:0] lane_onehot_r;
+  logic       [  PROC_LANES-1:0] lane_go;
+  logic                          credit_ok;
   logic                          mid_r;
   logic       [REC_CREDIT_W-1:0] rec_credit_r;
   logic       [    CONTEXTS-1:0] ref_done_r;
@@ -69,24 +72,31 @@ module lrp_merge
   logic                          chan_done;
   logic                          chan_start;
 
+  // Each lane's readiness is formed before the lane choice, so the pop of a FIFO
+  // does not wait for the 8-to-1 choice of the head item.
+  always_comb begin
+    for (int lane = 0; lane < PROC_LANES; lane++) begin
+      lane_go[lane] = !fifo_empty[lane] && ref_done_r[fifo_head[lane].ctx];
+    end
+  end
+
   assign head       = fifo_head[lane_r];
-  assign forward    = !fifo_empty[lane_r] && ref_done_r[head.ctx] && (mid_r || rec_credit_r != '0);
+  assign credit_ok  = mid_r || rec_credit_r != '0;
+  assign forward    = |(lane_onehot_r & lane_go) && credit_ok;
   assign chan_done  = forward && head.last;
   assign chan_start = forward && !mid_r;
-
-  always_comb begin
-    fifo_pop = '0;
-    fifo_pop[lane_r] = forward;
-  end
+  assign fifo_pop   = credit_ok ? lane_onehot_r & lane_go : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_r <= '0;
-      mid_r  <= 1'b0;
+      lane_r        <= '0;
+      lane_onehot_r <= PROC_LANES'(1);
+      mid_r         <= 1'b0;
     end else if (forward) begin
       mid_r <= !head.last;
       if (head.last) begin
-        lane_r <= lane_r + 1'b1;
+        lane_r        <= lane_r + 1'b1;
+        lane_onehot_r <= {lane_onehot_r[PROC_LANES-2:0], lane_onehot_r[PROC_LANES-1]};
       end
     end
   end
@@ -242,5 +252,7 @@ module lrp_merge
   a_forward_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(forward));
 `endif
+
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) lane_onehot_r == PROC_LANES'(1) << lane_r);
 
 endmodule

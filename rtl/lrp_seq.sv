@@ -57,13 +57,19 @@ module lrp_seq
   logic factory_point;
   logic factory_last;
   logic factory_last_point;
-  logic [CAL_SHOTS_W-1:0] factory_left;
+  logic [CAL_SHOTS_W-1:0] factory_left_next;
+  logic factory_first_last;
+  logic factory_run_last;
 
   // a run begins only at a start with no table load in progress, so no load can swap in or land after the group
   assign factory_first = factory_req_r && !factory_run_r && !i_tbl_busy;
   assign factory_point = factory_first || factory_run_r;
-  assign factory_left = factory_first ? i_cal_shots : factory_left_r;
-  assign factory_last = factory_left <= CAL_SHOTS_W'(i_cfg.shots);
+  // both outcomes are formed ahead, so the table-busy input only picks one
+  assign factory_first_last = i_cal_shots <= CAL_SHOTS_W'(i_cfg.shots);
+  assign factory_run_last = factory_left_r <= CAL_SHOTS_W'(i_cfg.shots);
+  assign factory_last = factory_first ? factory_first_last : factory_run_last;
+  assign factory_left_next = factory_first ? i_cal_shots - CAL_SHOTS_W'(i_cfg.shots)
+                                           : factory_left_r - CAL_SHOTS_W'(i_cfg.shots);
   assign factory_last_point = factory_point && factory_last;
   assign o_factory_start = i_point_start && factory_first;
   // The cycle after the start is covered too, because a run of one point leaves no run flag and
@@ -81,7 +87,7 @@ module lrp_seq
       if (i_point_start && factory_point) begin
         factory_req_r  <= 1'b0;
         factory_run_r  <= !factory_last;
-        factory_left_r <= factory_left - CAL_SHOTS_W'(i_cfg.shots);
+        factory_left_r <= factory_left_next;
       end else if (i_factory_req) begin
         factory_req_r <= 1'b1;
       end else if (i_factory_cancel) begin
