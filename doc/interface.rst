@@ -895,8 +895,10 @@ Timing
 Channel c is decided once the last candidate of channel c + 1 has been calibrated, and channel 63 as soon as its own
 candidates are. A record is therefore held until the next channel's candidates arrive, up to a slot of the sweep
 (about 1,030 cycles) for channels 8 s + 7. The last record of a point is handed to the DMA at most 64 cycles after the
-last candidate of channel 63 has been calibrated, so the record latency grows by at most 64 cycles over a point
-without the filter. Records keep their channel order and there is one per channel and point, as in every point.
+last candidate of channel 63 has been calibrated. A held channel keeps one of the four record credits of the merge, so
+the channels of the last slot reach calibration later than without the filter, and the records of a point are
+complete up to a few hundred cycles later than in release 1.1, in every point. Records keep their channel order and
+there is one per channel and point.
 
 DMA and the descriptor ring
 ---------------------------
