@@ -481,5 +481,7 @@ carries their fixes.
        NEED outside 1 to 5 is refused.
      - ``coinc_strong``; ``regs_unit``
 
-The record latency grows by the filter's pipeline only, at most 64 cycles after the last candidate of channel 63,
-because channel 63 waits for no later channel. This eased no requirement.
+The plan expected the record latency to grow by the filter's pipeline only, because channel 63 waits for no later
+channel. A channel held until its successor arrives also keeps a record credit of the merge, so the last slot reaches
+calibration later, and ``make test TEST=latency`` measured about 150 cycles more than release 1.1, well within
+25 us. This eased no requirement.
