@@ -643,3 +643,114 @@ bind lrp_peak lrp_cover_zoom_segment #(
     .run_start(i_bin.z.run_start),
     .unused   (i_bin.z.unused)
 );
+
+module lrp_cover_coinc_support #(
+    parameter int LISTS  = 5,
+    parameter int CANDS  = 8,
+    parameter int DIFF_W = 23
+) (
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic                                    compare_step,
+    input logic [LISTS-1:0]                        compare_lists,
+    input logic [LISTS-1:0][CANDS-1:0][DIFF_W-1:0] diff,
+    input logic [LISTS-1:0][CANDS-1:0]             diff_valid,
+    input logic [ DIFF_W-1:0]                      window,
+    input logic                                    support_step,
+    input logic                                    space_hit,
+    input logic                                    prev_hit,
+    input logic                                    diag_hit,
+    input logic                                    edge_absent,
+    input logic                                    prev_absent
+);
+
+  logic at_window;
+
+  always_comb begin
+    at_window = 1'b0;
+    for (int list = 0; list < LISTS; list++) begin
+      for (int entry = 0; entry < CANDS; entry++) begin
+        at_window |= compare_lists[list] && diff_valid[list][entry] &&
+            (diff[list][entry] == window || diff[list][entry] == DIFF_W'(-$signed(window)));
+      end
+    end
+  end
+
+  // range difference exactly at 16 WINDOW
+  c_coinc_diff_at_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) compare_step && at_window);
+
+  // support from each neighbour kind
+  c_coinc_space_support :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) support_step && space_hit);
+
+  c_coinc_prev_support :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) support_step && prev_hit);
+
+  c_coinc_diag_support :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) support_step && diag_hit);
+
+  // absent neighbours counted as support
+  c_coinc_edge_absent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) support_step && edge_absent);
+
+  c_coinc_no_previous_point :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) support_step && prev_absent);
+
+endmodule
+
+module lrp_cover_coinc_cut (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic flag_channel,
+    input logic drop_channel,
+    input logic all_removed,
+    input logic lower_rank_kept
+);
+
+  // each action
+  c_coinc_flag :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) flag_channel);
+
+  c_coinc_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) drop_channel);
+
+  // a channel with every candidate removed
+  c_coinc_all_removed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) all_removed);
+
+  // the cut keeps a candidate after a better-ranked one was removed
+  c_coinc_lower_rank_kept :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lower_rank_kept);
+
+endmodule
+
+bind lrp_coinc_support lrp_cover_coinc_support #(
+    .LISTS (LISTS),
+    .CANDS (lrp_pkg::CANDIDATES),
+    .DIFF_W(DIFF_W)
+) u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .compare_step (c_valid_r && c_step_r.cand && c_chan_r.enable),
+    .compare_lists(c_chan_r.compare),
+    .diff         (c_diff_r),
+    .diff_valid   (c_near_valid_r),
+    .window       (window_signed),
+    .support_step (p_valid_r && p_step_r.cand && p_chan_r.enable),
+    .space_hit    ((p_chan_r.compare[L_LEFT] && p_hit_r[L_LEFT]) || (p_chan_r.compare[L_RIGHT] && p_hit_r[L_RIGHT])),
+    .prev_hit     (p_chan_r.compare[L_PREV] && p_hit_r[L_PREV]),
+    .diag_hit     ((p_chan_r.compare[L_PREV_LEFT] && p_hit_r[L_PREV_LEFT]) ||
+                   (p_chan_r.compare[L_PREV_RIGHT] && p_hit_r[L_PREV_RIGHT])),
+    .edge_absent  (p_chan_r.free[L_LEFT] || p_chan_r.free[L_RIGHT]),
+    .prev_absent  (p_chan_r.free[L_PREV] || p_chan_r.free[L_PREV_LEFT] || p_chan_r.free[L_PREV_RIGHT])
+);
+
+bind lrp_coinc_cut lrp_cover_coinc_cut u_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .flag_channel   (i_valid && i_first && i_enable && !i_remove),
+    .drop_channel   (i_valid && i_first && i_remove),
+    .all_removed    (i_valid && i_last && !i_empty && work.coinc_drop && work.keep == '0),
+    .lower_rank_kept(i_valid && !i_first && !i_empty && !i_dropped && !removed && reached && work_r.coinc_drop)
+);

@@ -142,6 +142,15 @@
           @(posedge vif.clk);
           if (vif.wvalid && vif.wready && vif.wlast) records++;
         end
+        // The filter hands records over one by one as their next channels arrive, so the bus is held
+        // for a while first to let records wait in the DMA, and the hold below then falls between two
+        // of them.
+        axi.hold_until = vif.cycle + 300;
+        while (vif.cycle < axi.hold_until && vif.cycle < max_cycles) @(posedge vif.clk);
+        while (records < 7 + attempt && vif.cycle < max_cycles) begin
+          @(posedge vif.clk);
+          if (vif.wvalid && vif.wready && vif.wlast) records++;
+        end
         axi.hold_until = 64'h7fff_ffff_ffff_ffff;
         repeat (4) @(posedge vif.clk);
         ready = axi.bq.size() > 0 && !axi.p_b && vif.wvalid;
