@@ -49,6 +49,7 @@ TESTS = [
     (r"lrp_ingress", "ingress_unit"),
     (r"lrp_(peak|bg|pileup)", "lanes_peak"),
     (r"lrp_merge\.sv", "lanes_merge"),
+    (r"lrp_coinc", "coinc_unit"),
     (r"lrp_dma", "dma_unit"),
     (r"lrp_health\.sv", "health_unit"),
     (r"lrp_div\.sv", "lrp_div"),
