@@ -17,6 +17,8 @@ test_list=$2
 out_dir=$3
 id=$4
 cd "$(dirname "$0")/../.." || exit 2
+# the build folder may be given relative to the repository or as an absolute path
+out_dir=$(realpath -m "$out_dir")
 
 row=$(awk -F '\t' -v id="$id" '!/^#/ && $1 == id' "$table")
 [[ -n $row ]] || { echo "no row $id in $table" >&2; exit 2; }
@@ -42,8 +44,8 @@ sources=$(grep -E '^rtl/lrp_[A-Za-z0-9_]+\.sv$' "$files")
 gold=""
 gate=""
 for source in $sources; do
-  gold+=" $PWD/$gold_dir/$source"
-  gate+=" $PWD/$gate_dir/$source"
+  gold+=" $gold_dir/$source"
+  gate+=" $gate_dir/$source"
 done
 
 if [[ -f $env ]]; then
