@@ -477,13 +477,24 @@ module tb_lrp_coinc;
   int drop_total;
   int drop_expected_total;
   int items_out;
+  int stall;
 
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       prev_drop_inc = 0;
       run_length = 0;
+      stall = 0;
     end else begin
+      // a filter that stops with items owed would hold the stimulus forever waiting for a credit
+      stall = out_valid || expect_q.size() == 0 ? 0 : stall + 1;
+      if (stall > DRAIN_TIMEOUT) begin
+        errors++;
+        $error("no output for %0d cycles with %0d items expected", DRAIN_TIMEOUT, expect_q.size());
+        $display("TEST FAILED");
+        $finish;
+      end
+
       // input timing
       if (in_valid) begin
         run_length++;
