@@ -727,7 +727,12 @@ module tb_lrp_coinc;
       surface_base[s]  = 0;
       surface_slope[s] = 0;
     end
-    for (int i = 0; i < RESETS; i++) reset_points.push_back($urandom_range(10, POINTS - 10));
+    // distinct points, so every drawn reset happens
+    while (reset_points.size() < RESETS) begin
+      int point = $urandom_range(10, POINTS - 10);
+      int seen[$] = reset_points.find_first with (item == point);
+      if (seen.size() == 0) reset_points.push_back(point);
+    end
     idle_inputs();
     repeat (3) @(negedge clk);
     apply_reset(3);
