@@ -214,22 +214,25 @@ classify() {
   esac
 }
 
-# proofs of the surviving rows marked equivalent, all at once
+# Proofs of the surviving rows marked equivalent, one after another. Each proof
+# runs its partitions JOBS at a time, so proofs side by side would run several
+# times JOBS processes.
 proofs=()
 for id in "${ids[@]}"; do
+  rm -f "$out_dir/prove.$id.status"
   [[ ${row_survivor[$id]} == equivalent:* && ${prepared[$id]} == ok ]] || continue
   [[ $(verdict_of "$out_dir/$id" "${row_test[$id]}") == PASS ]] || continue
-  rm -f "$out_dir/prove.$id.status"
-  (
-    bash dv/mutants/prove.sh "$table" "$test_list" "$out_dir" "$id" > "$out_dir/prove.$id.log" 2>&1
-    echo $? > "$out_dir/prove.$id.status"
-  ) &
   proofs+=("$id")
 done
 if ((${#proofs[@]} > 0)); then
-  echo "proving rows ${proofs[*]} equivalent"
-  wait
+  echo "proving rows ${proofs[*]} equivalent, $jobs jobs each"
 fi
+for id in "${proofs[@]}"; do
+  proof_start=$SECONDS
+  EQY_JOBS=$jobs bash dv/mutants/prove.sh "$table" "$test_list" "$out_dir" "$id" > "$out_dir/prove.$id.log" 2>&1
+  echo $? > "$out_dir/prove.$id.status"
+  echo "row $id proof ended in $((SECONDS - proof_start)) s"
+done
 
 results=$out_dir/results.tsv
 printf 'id\tfile:line\tclass\ttest\tresult\tdetail\n' > "$results"
