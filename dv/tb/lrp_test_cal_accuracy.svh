@@ -1,7 +1,8 @@
     // calibration accuracy over temperature
 
     // The plant's SPAD has a 4 ns dead time, so a surface gives at most about one count per shot and a signal of
-    // 200 needs SHOTS of 256. Shots follow each other without the 400 kHz spacing to keep the run short.
+    // 200 needs SHOTS of 256. Shots follow each other without the 400 kHz spacing, and every lane is busy whenever
+    // events wait, to keep the run short.
     localparam int CAL_ACCURACY_SHOTS = 256;
     localparam int CAL_ACCURACY_FACTORY_POINTS = 16;
     localparam int CAL_ACCURACY_TEMPS = 50;
@@ -109,6 +110,7 @@
       cal_accuracy_set_temp(0);
       bring_up(frame(CAL_ACCURACY_SHOTS, 4), gate_reg(24, 1023));
       stream.shot_period = 0;
+      stream.idle_pct = 0;
       write(REG_TEMP_CFG, CAL_ACCURACY_T_SHIFT << 16);
 
       // The image carries the plant's known gains, which factory mode keeps, and zero offsets, so every offset in
