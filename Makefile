@@ -134,17 +134,32 @@ awk -v dir=$(BUILD)/test -v seed=$(SEED) ' \
     exit (unexpected > 0) }' $(BUILD)/test/selected.$(SEED).txt
 endef
 
+# The tests of LONG_TESTS start first, in that order, so that no long test is
+# left to run alone at the end. The summary keeps the order of TEST_LIST.
+LONG_TESTS ?= zoom_cal zoom_first_photon win_store_stress cal_temp_sweep zoom_long_range cal_accuracy \
+  zoom_range_ends zoom_latency flush_after_halt
+
+define order_tests
+awk -v first='$(LONG_TESTS)' ' \
+  { line[NR] = $$0; name[NR] = $$1; at[$$1] = NR } \
+  END { \
+    n = split(first, names, " "); \
+    for (i = 1; i <= n; i++) if (names[i] in at && !(names[i] in done)) { print line[at[names[i]]]; done[names[i]] = 1 } \
+    for (i = 1; i <= NR; i++) if (!(name[i] in done)) print line[i] }'
+endef
+
 test: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@mkdir -p $(BUILD)/test
 	@$(select_tests) > $(BUILD)/test/selected.$(SEED).txt
 	@while read -r name rest; do rm -f $(BUILD)/test/$$name.$(SEED).result; done < $(BUILD)/test/selected.$(SEED).txt
+	@$(order_tests) < $(BUILD)/test/selected.$(SEED).txt > $(BUILD)/test/order.$(SEED).txt
 	@count=$$(wc -l < $(BUILD)/test/selected.$(SEED).txt); \
 	parallel=$$(( count < $(JOBS) ? count : $(JOBS) )); \
 	threads=$$(( $(JOBS) / parallel )); \
 	echo "running $$count test(s) at seed $(SEED), $$parallel at a time"; \
 	xargs -P $$parallel -L 1 $(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $$threads \
-	  < $(BUILD)/test/selected.$(SEED).txt || true
+	  < $(BUILD)/test/order.$(SEED).txt || true
 	@$(summarize_tests)
 
 clean:
@@ -229,7 +244,8 @@ COV_MIN ?= 90
 # zoom_long_range and zoom_first_photon reach the same zoom logic and factory
 # the same calibration logic
 COV_SKIP ?= cal_accuracy cal_temp_sweep zoom_cal
-COV_TIMEOUT ?= $(TEST_TIMEOUT)
+# tests run up to several times slower under coverage than in the simulator
+COV_TIMEOUT ?= 1200
 
 .PHONY: coverage
 
@@ -241,7 +257,7 @@ coverage: $(TEST_LIST) $(COV_FILES) $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN)
 	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' \
 	  | awk -v skip='$(COV_SKIP)' 'BEGIN { n = split(skip, names, " "); for (i = 1; i <= n; i++) left[names[i]] = 1 } \
 	    ($$1 in left) { print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } { print }' \
-	  > $(COV_DIR)/selected.txt
+	  | $(order_tests) > $(COV_DIR)/selected.txt
 	@status=0; \
 	VERILATOR=$(VERILATOR) bash dv/coverage/run.sh $(COV_DIR)/selected.txt $(COV_DIR) $(SEED) $(COV_TIMEOUT) \
 	  $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND) || status=$$?; \

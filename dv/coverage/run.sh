@@ -29,7 +29,10 @@ done
 
 # build
 # Registers start at zero unless a test asks for random values (the *_rinit
-# variants), which needs unique initial values in the model.
+# variants), which needs unique initial values in the model. Generated
+# functions are split at 3,000 statements: the compiler's time grows faster
+# than the size of a function, and a few functions of 1 to 2 MB otherwise hold
+# the build for most of its time. The split code runs about a tenth slower.
 obj_dir=$out_dir/obj
 build_log=$out_dir/build.log
 rm -f "$out_dir/merged.dat"
@@ -39,7 +42,7 @@ build_start=$SECONDS
 if ! "$verilator" --binary --timing --assert --coverage-line --coverage-user \
   --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   --top-module "$top" -f "$file_list" "${sources[@]}" \
-  -Mdir "$obj_dir" -j "$jobs" -MAKEFLAGS "OPT_FAST=-O2" > "$build_log" 2>&1; then
+  --output-split-cfuncs 3000 -Mdir "$obj_dir" -j "$jobs" -MAKEFLAGS "OPT_FAST=-O2" > "$build_log" 2>&1; then
   grep -E '^%Error' "$build_log" | head -n 20 >&2
   echo "build failed, log in $build_log" >&2
   exit 1
@@ -48,7 +51,8 @@ binary=$obj_dir/V$top
 [[ -x $binary ]] || { echo "no binary $binary after the build" >&2; exit 1; }
 echo "built in $((SECONDS - build_start)) s"
 
-# one test: its verdict goes to NAME.result, its coverage to NAME.dat
+# One test: its verdict goes to NAME.result, its coverage to NAME.dat. The
+# files that the accuracy tests write for their post-checks go beside them.
 run_one() {
   local name=$1
   local log=$out_dir/run/$name.log
@@ -61,7 +65,7 @@ run_one() {
     extra=(+verilator+rand+reset+2)
   fi
   timeout --kill-after=10 "$timeout_s" "$binary" "+test=$name" "+verilator+seed+$seed" "+seed=$seed" \
-    "${extra[@]}" "+verilator+coverage+file+$data" < /dev/null > "$log" 2>&1
+    "${extra[@]}" "+verilator+coverage+file+$data" "+out_dir=$out_dir/run" < /dev/null > "$log" 2>&1
   local status=$?
   local verdict=PASS
   local failure
