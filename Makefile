@@ -56,6 +56,7 @@ help:
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
+	@echo "  ci           lint, test, elab, coverage, formal and mutants, with formal beside the others"
 	@echo "  gls          GLS_TEST=$(GLS_TEST) of tb_top on the netlist of make synth, from x"
 	@echo "  gls-reset    control outputs known after reset, on the netlist of make synth"
 	@echo "  equiv-synth  netlist of make synth proved equal to $(SYN_FILES)"
@@ -293,6 +294,46 @@ formal: $(FORMAL_SBY)
 	done; \
 	[[ $$status -eq 0 ]] || echo "formal proof failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; \
 	exit $$status
+
+# CI
+# The test command of the README in one target, with the proof beside the other
+# targets. The proof keeps one or two cores busy for most of its run, so a
+# target that starts while it runs gets CI_FORMAL_JOBS fewer jobs, unless that
+# would leave it none. Coverage, the largest target, runs last and so mostly
+# after the proof has ended. lint and elab run side by side. Every target runs,
+# and the run fails if any of them fails.
+CI_FORMAL_JOBS ?= 2
+
+.PHONY: ci
+
+ci:
+	@mkdir -p $(BUILD)
+	@start=$$SECONDS; failed=""; \
+	rm -f $(BUILD)/ci_formal.status; \
+	( begin=$$SECONDS; status=0; $(MAKE) formal > $(BUILD)/ci_formal.log 2>&1 || status=$$?; \
+	  echo "$$status $$((SECONDS - begin))" > $(BUILD)/ci_formal.status ) & \
+	formal_pid=$$!; \
+	share() { \
+	  if kill -0 $$formal_pid 2> /dev/null && (( $(JOBS) > $(CI_FORMAL_JOBS) )); then \
+	    echo $$(( $(JOBS) - $(CI_FORMAL_JOBS) )); else echo $(JOBS); fi; }; \
+	stage() { \
+	  local name=$$1 jobs begin=$$SECONDS; shift; jobs=$$(share); \
+	  echo "ci: $$name with $$jobs jobs, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+	  if $(MAKE) JOBS=$$jobs "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s"; \
+	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s"; failed+=" $$name"; fi; }; \
+	echo "ci: formal started beside the other targets"; \
+	stage "lint and elab" -j$$(share) --output-sync=target lint elab; \
+	stage test test; \
+	stage mutants mutants; \
+	stage coverage coverage; \
+	wait $$formal_pid || true; \
+	cat $(BUILD)/ci_formal.log; \
+	status=1; seconds=0; \
+	if [[ -s $(BUILD)/ci_formal.status ]]; then read -r status seconds < $(BUILD)/ci_formal.status; fi; \
+	if (( status == 0 )); then echo "ci: formal passed in $$seconds s"; \
+	else echo "ci: formal FAILED after $$seconds s"; failed+=" formal"; fi; \
+	echo "ci: $$((SECONDS - start)) s in all, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+	if [[ -n $$failed ]]; then echo "ci: failed:$$failed" >&2; exit 1; fi
 
 # gate-level checks
 # These read the netlist and stages of make synth for the whole design, so it
