@@ -238,13 +238,10 @@ COV_BIND ?= dv/coverage/lrp_cover.sv
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
-# cal_accuracy and cal_temp_sweep run 306 and 456 points of 256 shots and take
-# over ten minutes under coverage; factory, temp_corners and track_drift reach
-# the same calibration logic. zoom_cal runs a factory calibration and 50 zoom
-# ranging points and took within 10 s of the time limit under coverage;
-# zoom_long_range and zoom_first_photon reach the same zoom logic and factory
-# the same calibration logic
-COV_SKIP ?= cal_accuracy cal_temp_sweep zoom_cal
+# cal_accuracy and cal_temp_sweep are left out. They run 306 and 406 points of
+# 256 shots, which take long under coverage. factory, temp_corners and
+# track_drift reach the same calibration logic.
+COV_SKIP ?= cal_accuracy cal_temp_sweep
 # tests run up to several times slower under coverage than in the simulator
 COV_TIMEOUT ?= 1200
 
