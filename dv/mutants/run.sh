@@ -20,7 +20,10 @@ shift 6
 wanted=" $* "
 max_waivers=2
 
+out_dir=$(realpath -m "$out_dir")
 cd "$(dirname "$0")/../.." || exit 2
+# prove.sh names the copies from the repository root
+out_dir=$(realpath -m --relative-to=. "$out_dir")
 if [[ -z ${SIM_TEST:-} ]]; then
   echo "SIM_TEST is not set: the test hook comes from tools/tools.mk" >&2
   exit 2
