@@ -31,7 +31,11 @@ if [[ ! -s $dump ]]; then
   exit 1
 fi
 run_check "$here/../numpy/check_accuracy.py" "$dump"
-run_check "$here/../numpy/check_coates.py"
+# The arithmetic check reads no dump and gives the same result every time, so
+# accuracy runs it and the tests that share this script do not.
+if [[ $name == accuracy ]]; then
+  run_check "$here/../numpy/check_coates.py"
+fi
 
 if ((failed)); then
   echo "TEST FAILED"

@@ -45,8 +45,12 @@ for input in "${inputs[@]}"; do
   fi
 done
 run_check "$here/../numpy/check_accuracy.py" --zoom "$dump"
-run_check "$here/../numpy/check_coates.py"
-run_check "$here/../numpy/check_zoom_rules.py"
+# The rule check reads no dump and gives the same result every time, so
+# zoom_long_range runs it and zoom_first_photon does not. The post-check of
+# accuracy runs the arithmetic check.
+if [[ $name == zoom_long_range ]]; then
+  run_check "$here/../numpy/check_zoom_rules.py"
+fi
 if [[ -n $with_lanes ]]; then
   run_check "$here/../numpy/check_coates_bins.py" --zoom "$dump" "$lanes"
 fi
