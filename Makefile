@@ -56,6 +56,7 @@ help:
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
+	@echo "  ci           lint, test, elab, coverage, formal and mutants, with formal beside the others"
 	@echo "  gls          GLS_TEST=$(GLS_TEST) of tb_top on the netlist of make synth, from x"
 	@echo "  gls-reset    control outputs known after reset, on the netlist of make synth"
 	@echo "  equiv-synth  netlist of make synth proved equal to $(SYN_FILES)"
@@ -134,17 +135,32 @@ awk -v dir=$(BUILD)/test -v seed=$(SEED) ' \
     exit (unexpected > 0) }' $(BUILD)/test/selected.$(SEED).txt
 endef
 
+# The tests of LONG_TESTS start first, in that order, so that no long test is
+# left to run alone at the end. The summary keeps the order of TEST_LIST.
+LONG_TESTS ?= zoom_cal zoom_first_photon win_store_stress cal_temp_sweep zoom_long_range cal_accuracy \
+  zoom_range_ends zoom_latency flush_after_halt
+
+define order_tests
+awk -v first='$(LONG_TESTS)' ' \
+  { line[NR] = $$0; name[NR] = $$1; at[$$1] = NR } \
+  END { \
+    n = split(first, names, " "); \
+    for (i = 1; i <= n; i++) if (names[i] in at && !(names[i] in done)) { print line[at[names[i]]]; done[names[i]] = 1 } \
+    for (i = 1; i <= NR; i++) if (!(name[i] in done)) print line[i] }'
+endef
+
 test: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@mkdir -p $(BUILD)/test
 	@$(select_tests) > $(BUILD)/test/selected.$(SEED).txt
 	@while read -r name rest; do rm -f $(BUILD)/test/$$name.$(SEED).result; done < $(BUILD)/test/selected.$(SEED).txt
+	@$(order_tests) < $(BUILD)/test/selected.$(SEED).txt > $(BUILD)/test/order.$(SEED).txt
 	@count=$$(wc -l < $(BUILD)/test/selected.$(SEED).txt); \
 	parallel=$$(( count < $(JOBS) ? count : $(JOBS) )); \
 	threads=$$(( $(JOBS) / parallel )); \
 	echo "running $$count test(s) at seed $(SEED), $$parallel at a time"; \
 	xargs -P $$parallel -L 1 $(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $$threads \
-	  < $(BUILD)/test/selected.$(SEED).txt || true
+	  < $(BUILD)/test/order.$(SEED).txt || true
 	@$(summarize_tests)
 
 clean:
@@ -222,14 +238,12 @@ COV_BIND ?= dv/coverage/lrp_cover.sv
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
-# cal_accuracy and cal_temp_sweep run 306 and 456 points of 256 shots and take
-# over ten minutes under coverage; factory, temp_corners and track_drift reach
-# the same calibration logic. zoom_cal runs a factory calibration and 50 zoom
-# ranging points and took within 10 s of the time limit under coverage;
-# zoom_long_range and zoom_first_photon reach the same zoom logic and factory
-# the same calibration logic
-COV_SKIP ?= cal_accuracy cal_temp_sweep zoom_cal
-COV_TIMEOUT ?= $(TEST_TIMEOUT)
+# cal_accuracy and cal_temp_sweep are left out. They run 306 and 406 points of
+# 256 shots, which take long under coverage. factory, temp_corners and
+# track_drift reach the same calibration logic.
+COV_SKIP ?= cal_accuracy cal_temp_sweep
+# tests run up to several times slower under coverage than in the simulator
+COV_TIMEOUT ?= 1200
 
 .PHONY: coverage
 
@@ -241,7 +255,7 @@ coverage: $(TEST_LIST) $(COV_FILES) $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN)
 	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' \
 	  | awk -v skip='$(COV_SKIP)' 'BEGIN { n = split(skip, names, " "); for (i = 1; i <= n; i++) left[names[i]] = 1 } \
 	    ($$1 in left) { print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } { print }' \
-	  > $(COV_DIR)/selected.txt
+	  | $(order_tests) > $(COV_DIR)/selected.txt
 	@status=0; \
 	VERILATOR=$(VERILATOR) bash dv/coverage/run.sh $(COV_DIR)/selected.txt $(COV_DIR) $(SEED) $(COV_TIMEOUT) \
 	  $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND) || status=$$?; \
@@ -277,6 +291,46 @@ formal: $(FORMAL_SBY)
 	done; \
 	[[ $$status -eq 0 ]] || echo "formal proof failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; \
 	exit $$status
+
+# CI
+# The test command of the README in one target, with the proof beside the other
+# targets. The proof keeps one or two cores busy for most of its run, so a
+# target that starts while it runs gets CI_FORMAL_JOBS fewer jobs, unless that
+# would leave it none. Coverage, the largest target, runs last and so mostly
+# after the proof has ended. lint and elab run side by side. Every target runs,
+# and the run fails if any of them fails.
+CI_FORMAL_JOBS ?= 2
+
+.PHONY: ci
+
+ci:
+	@mkdir -p $(BUILD)
+	@start=$$SECONDS; failed=""; \
+	rm -f $(BUILD)/ci_formal.status; \
+	( begin=$$SECONDS; status=0; $(MAKE) formal > $(BUILD)/ci_formal.log 2>&1 || status=$$?; \
+	  echo "$$status $$((SECONDS - begin))" > $(BUILD)/ci_formal.status ) & \
+	formal_pid=$$!; \
+	share() { \
+	  if kill -0 $$formal_pid 2> /dev/null && (( $(JOBS) > $(CI_FORMAL_JOBS) )); then \
+	    echo $$(( $(JOBS) - $(CI_FORMAL_JOBS) )); else echo $(JOBS); fi; }; \
+	stage() { \
+	  local name=$$1 jobs begin=$$SECONDS; shift; jobs=$$(share); \
+	  echo "ci: $$name with $$jobs jobs, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+	  if $(MAKE) JOBS=$$jobs "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s"; \
+	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s"; failed+=" $$name"; fi; }; \
+	echo "ci: formal started beside the other targets"; \
+	stage "lint and elab" -j$$(share) --output-sync=target lint elab; \
+	stage test test; \
+	stage mutants mutants; \
+	stage coverage coverage; \
+	wait $$formal_pid || true; \
+	cat $(BUILD)/ci_formal.log; \
+	status=1; seconds=0; \
+	if [[ -s $(BUILD)/ci_formal.status ]]; then read -r status seconds < $(BUILD)/ci_formal.status; fi; \
+	if (( status == 0 )); then echo "ci: formal passed in $$seconds s"; \
+	else echo "ci: formal FAILED after $$seconds s"; failed+=" formal"; fi; \
+	echo "ci: $$((SECONDS - start)) s in all, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+	if [[ -n $$failed ]]; then echo "ci: failed:$$failed" >&2; exit 1; fi
 
 # gate-level checks
 # These read the netlist and stages of make synth for the whole design, so it
