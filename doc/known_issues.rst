@@ -15,43 +15,8 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - Later work of the requirements
-     - Digital coincidence filtering across neighbouring channels and points, pseudo-random shot coding, per-channel
-       angle tables with a Cartesian transform, and ECC with scrubbing on histogram and table SRAM are not built.
-       The spare bits of the histogram macros are tied off for ECC.
-   * - Whole-design setup timing
-     - ``make synth`` meets 1.876 ns by the synthesis tool's own layout estimate (6 ps to spare), but the netlist
-       timing with ideal clocks and fan-out wire loads gives a worst slack of -88.6 ps (total -444.9 ps over 11 of
-       the 200 worst endpoints), on the divider of the factory run, a range product and the coefficient snapshot
-       in ``lrp_cal``, the logarithm of ``lrp_pileup`` and the block sum of ``lrp_bg``. Every unit synthesized
-       alone meets the clock on both figures. Three attempts were made: keeping the large units whole in the run
-       (from -263 ps), then duplicating high-fanout operand registers and splitting adds (from -138.6 ps), then
-       splitting the numerator rounding add of ``lrp_interp`` (from -98.9 ps). The figure moves by tens of
-       picoseconds from run to run, because the tool trades spare time for area against its estimate.
-       Registers now keep the polarity of the RTL (for the equivalence check), which was not so in that run. With
-       it, the same target on the current design gives 588,727 cells and 167,361 registers, 91 ps to spare by the
-       estimate, and a worst slack of -59.6 ps (total -513.1 ps over 25 endpoints) on the adds of ``lrp_interp``,
-       the threshold split of ``lrp_peak_post`` and the snapshot of ``lrp_cal``. The kept polarity costs about
-       30,000 cells. Whether the proof needs it is not settled, because a proof of a netlist built without it was
-       stopped unfinished after 27 minutes.
-       On the final design, after the timing fixes of the point counter, the range product, the nominal
-       snapshot and the centroid add, the same target gives 583,988 cells and 167,709 registers, 20 ps to spare by
-       the estimate, and a worst slack of -92.5 ps (total -624.9 ps over 18 of the 200 worst endpoints), worst on
-       an add of ``lrp_interp`` (``r19_r`` to ``s1x2_20_r``). That unit meets the clock alone and after routing
-       alone (``make pnr``, +266.5 ps). The whole-design figure swung between -35.7 ps and -169.7 ps over the
-       runs of the last changes, so this miss stands after more than two attempts.
-       With the reset registered at the port and once per unit, the same target gives 589,907 cells and 167,818
-       registers, 12 ps to spare by the estimate, and a worst slack of -121.0 ps (total -1,167.0 ps over 38 of the
-       200 worst endpoints), worst on the same add of ``lrp_interp``. The design before that change gives exactly
-       its earlier figures (583,988 cells, -92.5 ps) in the same run conditions, so the 5,919 extra cells and the
-       worse slack come from the tool's different choices in the kept lanes, whose resets are no longer the
-       design's reset input; ``lrp_peak`` swings by up to 3,100 cells per lane in either direction.
-       With zoom points, the same target gives 651,478 cells and 180,122 registers (``lrp_zoom`` alone has about
-       57,000 cells), 27 ps to spare by the estimate, and a worst slack of -299.2 ps (total -2,990.3 ps over 97 of
-       the 200 worst endpoints), worst on the input of the factory run's divider in ``lrp_cal`` (``chan_r`` through
-       the 66-to-1 choice of a channel's sum into the first divider stage), which zoom did not change, then the add
-       of ``lrp_interp`` and the threshold split of ``lrp_peak_post``. Each of these units meets the clock alone and
-       after routing alone (``make pnr``).
-
+     - Pseudo-random shot coding, per-channel angle tables with a Cartesian transform, and ECC with scrubbing on
+       histogram and table SRAM are not built. The spare bits of the histogram macros are tied off for ECC.
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
        macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
@@ -103,7 +68,10 @@ Design
 * The stage budget of the plan (one 16x16 multiply or one 32-bit add per stage) does not hold in this synthesis
   flow: an 8x16 multiply fed from registers already misses 1.876 ns by its netlist timing. Every multiply is
   therefore split into slices of about eight bits, combined in the next stage.
-* The design is large (558,975 cells after synthesis). The window stores of the eight lanes hold 41,216 bits in
+* The whole-design netlist meets the clock with +56.8 ps and the layout estimate with 13 ps to spare
+  (``make synth``). The figure has moved by tens of picoseconds from run to run, so a later change anywhere can
+  bring a path back over the clock.
+* The design is large (735,034 cells after synthesis, ``make synth``). The window stores of the eight lanes hold 41,216 bits in
   flops, because each field array stays within the 4,096 bits that may be built from flops.
 * A bank of a lane's window store is written again only after the merge has given back the channel credit of
   the channel before. A testbench checker bound into every lane (``dv/tb/lrp_win_owner_mon.sv``) asserts in every
@@ -246,13 +214,15 @@ Verification
   ``stuck_all_channels`` write it away from that window.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
-* The mutation table (``make mutants``) has 30 standing rows: 27 are killed, 3 are proved equivalent with eqy
+* The mutation table (``make mutants``) has 30 standing rows: 26 are killed, 4 are proved equivalent with eqy
   and none is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
-  requires of the writer. The zoom work moved the lines of nine rows, among them the two waived rows 15 and 53.
-  With them, thirty-five earlier rows have left the table because their lines changed, and are listed at its
-  end. The nine rows drawn with seed 7 replace them and lie only on lines of ``rtl/`` that the zoom work added
-  or changed. Rows 57, 58 and 59 also trip assertions of the design, but their unit tests fail on them with
-  those assertions turned off as well.
+  requires of the writer. The module splits of ``lrp_ingress``, ``lrp_regs`` and ``lrp_interp``, the timing changes
+  and the coincidence filter moved or removed the lines of ten rows (33, 43, 49, 51, 52, 55, 59, 60, 61 and 63).
+  With them, forty-five earlier rows have left the table because their lines changed, and they are listed at its
+  end. The ten rows drawn with seed 8 replace them and lie only on lines of ``rtl/`` changed since commit 650cded,
+  three of them in the coincidence filter. Rows 57, 58, 66 and 72 also trip assertions of the design, and their
+  unit tests' own checks report errors on them as well. Row 72 stops the filter's output, and the unit test of
+  ``lrp_coinc`` catches it by failing when no item comes out for 2,000 cycles while items are expected.
 * Every test of ``dv/tests.txt`` was run at seeds 1 to 10 (``make test SEED=n``) on the merged design, and
   ``bank_storm`` at seed 3 and ``cal_temp_sweep`` at seed 11 as the requirements give them. Only ``track_drift``
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point
@@ -264,7 +234,7 @@ Verification
   DUMP sweeps; a pick beside a processing sweep without DUMP is reached only by ``zoom_cal``.
 * slang refuses the bind of the cover point ``c_win_write_at_credit_bound`` into the testbench checker (a bind
   beneath another bind); ``make lint`` does not read ``dv/coverage/lrp_cover.sv``, and only Verilator builds it.
-  No test reaches a close that sends an armed frame to SYNC after a disarm (``lrp_ingress.sv`` lines 210 and 211),
+  No test reaches a close that sends an armed frame to SYNC after a disarm (``lrp_ingress_frame.sv`` lines 130 and 131),
   a GATE_LO above 1,023, or the negative saturation of dt in a zoom point.
 
 Long-range zoom points
@@ -302,10 +272,32 @@ Long-range zoom points
 * ZOOM_CFG refuses every write whose COARSE_SHOTS is above SHOTS / 2, also while ENABLE is 0, so with SHOTS = 8 the
   reset value of COARSE_SHOTS cannot be written back. FRAME_CFG is checked against COARSE_SHOTS only while ENABLE
   is 1.
-* ID still reads 0x4C520100, so firmware cannot tell from it that ZOOM_CFG exists.
 * A zoom DUMP point holds the dump credit until its mask block is taken, and the block waits for the previous
   point's blocks to leave the dump path, which delays its dump sweep slightly.
 * Two ``make test`` runs with the same BUILD folder and SEED overwrite each other's list of selected tests.
+
+Coincidence filter
+~~~~~~~~~~~~~~~~~~
+
+* A channel waits in ``lrp_coinc`` until the next channel has arrived and keeps one of the merge's four record
+  credits meanwhile, so the channels of a slot reach calibration later than in release 1.1. The records of a point
+  complete about 150 cycles later in every point, filter on or off (``make test TEST=latency``: 16.28 us against
+  15.96 us). The filter itself hands the last record to the DMA within 28 cycles of channel 63's last candidate in
+  ``coinc_unit``. More credits would need more item slots in the filter and the DMA.
+* The reference model runs the filter on a whole point at its close. CNT_COINC_DROP is therefore compared exactly
+  only when the block is idle. While points are in flight ``coinc_backpressure`` only bounds it, at least the counts
+  of the points written back and at most those of the points closed.
+* The model takes the first-point mark from the sync marker. A run whose ARM is cleared and set again within a
+  point, and a closing marker that moves ingress to SYNC, are modelled this way but no test runs them.
+* ``coinc_noise``, ``coinc_echo_cut`` and ``coinc_strong`` classify candidates by the plant's surface times. A
+  surface's echo is its strongest candidate within 3 ns, because the first photon arrives about 1 ns early. An
+  ambient candidate within 3 ns of a surface counts as neither.
+* ``coinc_burst`` bounds the latency that the filter adds against points of the same design with ENABLE = 0, not
+  against release 1.1.
+* ``coinc_accuracy`` compares 524 reported echoes at seed 1, so a single echo outside 1/4 LSB would fail it. It
+  needs the candidate monitor (``dv/tb/lrp_coinc_mon.sv``) and cannot run at gate level.
+* No top-level test runs a factory calibration with ENABLE = 1. The factory run takes its echo from the candidates
+  before the filter (review row C6), which ``cal_cal`` checks at unit level and ``factory`` with the filter off.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

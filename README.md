@@ -4,15 +4,17 @@ Lahnstein-LRP is the digital half of an automotive lidar receiver. It takes TDC 
 channels and two internal reference channels on four event lanes, histograms them per point, finds up to four
 echoes per channel, calibrates them over temperature and writes 64-byte records to memory over AXI4. It runs on
 one 533 MHz clock on ASAP7 with the platform's SRAM macros. Long-range points reach 600 m by coarse-then-fine
-zoom histogramming in the same 1,024 bins per channel. The specification is `doc/interface.rst`.
+zoom histogramming in the same 1,024 bins per channel. A coincidence filter gives every echo its support from the
+neighbouring channels and the previous point, and can flag or remove echoes without support. The specification is
+`doc/interface.rst`.
 
-This is release 1.1 (see Change history). Every feature of the requirements up to long-range zoom points is built
-and tested at the top level. The later work of the requirements after zoom (coincidence filtering, shot coding,
-angle tables, ECC) is not started. The known-issues list gives the targets the release misses, among them the
-whole-design netlist timing and a whole-design layout, and the sign-off steps that were not run.
+This is release 1.2 (see Change history). Every feature of the requirements up to coincidence filtering is built and
+tested at the top level. The later work of the requirements after it (shot coding, angle tables, ECC) is not
+started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
+sign-off steps that were not run.
 
 ```
- 4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- dma -- AXI4
+ 4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- coinc -- dma -- AXI4
  shot markers ---+-- lrp_ingress ------+     (lrp_hist)       pileup, bg, peak                         ^
  temperature ----+    bank FIFOs       +-- 2 reference banks -- lrp_ref -------------- reference time --+
                                                                         lrp_regs, lrp_health -- APB4, irq
@@ -35,8 +37,11 @@ whole-design netlist timing and a whole-design layout, and the sign-off steps th
 The test command, which CI runs on a clean clone:
 
 ```
-make lint test elab coverage formal mutants
+make ci
 ```
+
+`make ci` runs the targets `lint`, `elab`, `test`, `mutants` and `coverage` one after another with the proof of
+`make formal` beside them, and fails if any of them fails. Each target also runs alone.
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -49,7 +54,7 @@ Python 3 with NumPy.
 
 ## Features
 
-All twelve units are built and wired into `lrp_top`, and top-level tests run every one of them.
+All thirteen units are built and wired into `lrp_top`, and top-level tests run every one of them.
 
 - Four 32-bit event lanes with a registered ready that counts the entries in flight, a shot-marker stream, tag,
   channel and TDC-flag checks, range gates with the FIRST_PHOTON fold, and a counter for every event not
@@ -73,6 +78,11 @@ All twelve units are built and wired into `lrp_top`, and top-level tests run eve
   select up to eight pages of 256 ns per channel, fine accumulation on the selected pages with fold bins per run,
   processing in 11-bit time bins with runs as separate ranges, the fine-shot count in the records and the page
   masks in DUMP mode.
+- Coincidence filtering (`lrp_coinc`, COINC_CFG, CNT_COINC_DROP): every candidate over the threshold, up to eight
+  per channel, is measured and calibrated with its strength rank. The filter counts the support of each candidate
+  from the channels beside it and the same and neighbouring channels of the previous point (a store of 64 rows),
+  passes it on support or signal, flags or removes it, and then cuts to ECHOES in rank order. The support and the
+  decision are written into the TIME word of each echo.
 - A registered reset: the port reset is registered once and again per unit, and the handshake outputs are gated by
   registers.
 - A C register header, `sw/lrp_regs.h`.
@@ -80,15 +90,19 @@ All twelve units are built and wired into `lrp_top`, and top-level tests run eve
 ## Measured results
 
 Each figure names the make target that measured it, at seed 1 unless another seed is named. The targets are the
-requirements' figures. The tests of release 1.0 passed at seeds 2 to 10 on that release (`make test SEED=n`), and
-the tests of zoom points and of the reset at seeds 1 to 3 on this design.
+requirements' figures. The tests of release 1.0 passed at seeds 2 to 10 on that release (`make test SEED=n`), the
+tests of zoom points and of the reset at seeds 1 to 3 on release 1.1, and the tests of the coincidence filter at
+seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at seed 1.
 
 | item | figure | target | measured by |
 |---|---|---|---|
 | throughput, four events per cycle over all channels | ready on 99.998% of cycles, no event lost | 99.5% | `make test TEST=throughput` |
 | the same in zoom points | ready on 99.996% of cycles, every event accumulated or counted | 99.5% | `make test TEST=zoom_throughput` |
-| record latency at 32 shots and four echoes | 15.96 us from the last shot's marker | 25 us | `make test TEST=latency` |
-| record latency of zoom points at 32 shots and four echoes | 20.06 us from the last shot's fire | 25 us | `make test TEST=zoom_latency` |
+| record latency at 32 shots and four echoes | 16.28 us from the last shot's marker | 25 us | `make test TEST=latency` |
+| record latency of zoom points at 32 shots and four echoes | 20.39 us from the last shot's fire | 25 us | `make test TEST=zoom_latency` |
+| record latency with the coincidence filter on, 32 shots and four echoes | 16.26 us from the last marker, 20.37 us from the last fire in zoom points | 25 us | `make test TEST=coinc_latency` |
+| false echoes under bright sun with DROP and NEED = 2 | 2,654 of 2,698 echoes on no surface removed (98.4%), none of 372 echoes on surfaces of three channels or more | 90% removed, none on such surfaces | `make test TEST=coinc_noise` |
+| echo time with the filter in DROP mode at WINDOW = 3 against the double-precision model, decisions from the design's integer ranges | 524 of 524 reported echoes within 1/4 LSB | 99.9% | `make test TEST=coinc_accuracy` |
 | echo time against the double-precision model | 100% of 1,210 MULTI_EVENT and 1,680 COATES echoes within 1/4 LSB | 99.9% | `make test TEST=accuracy` |
 | echo time of zoom points to 590 m against the double-precision model | 100% of 506 MULTI_EVENT, 461 COATES and 141 FIRST_PHOTON without correction within 1/4 LSB, no model echo unmatched | 99.9% | `make test TEST=zoom_long_range` |
 | Coates arithmetic of the specification (integer model) against the double-precision value | worst 0.131 of the bound (0.5% or half a count) | 0.5% or half a count | `make test TEST=accuracy` |
@@ -98,12 +112,12 @@ the tests of zoom points and of the reset at seeds 1 to 3 on this design.
 | calibration bias of zoom points to 590 m, tracking on at its reset values | worst channel mean 14.6 ps over 50 temperatures (12,800 echoes of at least 200 counts) | 30 ps | `make test TEST=zoom_cal` |
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 9.2 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11 on release 1.0, not run again) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.2% of lines, 97.4% of branches, 32 of 33 cover points (every receive channel stuck at once is not reached, listed) | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 651,478 cells, 180,122 registers; met by the layout estimate (+27 ps), netlist slack -299.2 ps | no negative slack | `make synth` |
+| whole design at the slow corner, 1.876 ns | 735,034 cells, 205,368 registers; netlist slack +56.8 ps, none of the 200 worst endpoints failing; met by the layout estimate (+13 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (269 s on three threads) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 175 s on two threads | passes | `make gls` |
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
-| planted faults | 25 killed, 3 equivalent, 2 waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 26 killed, 4 equivalent, none waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of fourteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 14 of 14 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC), worst hold slack +13.3 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 14 of 14 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
@@ -139,6 +153,7 @@ area includes the macros. Every row was run on the design with zoom points.
 |---|---|
 | 1.0 | every feature of the requirements built and tested at the top level, with the figures above |
 | 1.1 | long-range zoom points to 600 m (`lrp_zoom`, ZOOM_CFG, CNT_ZOOM_GUARD, CNT_ZOOM_OUT, FINE_SHOTS and ZOOM_SHORT in the records, the mask block in DUMP mode); updates pushed into the bank FIFOs one cycle later in every point; the reset registered at the port and once per unit, so the logic sees it two cycles late, and the handshake outputs gated by registers instead of by `i_rst_n`; `o_bready` high from cycle 0; a ring flush that waits for held histogram data and writes in flight after a halt |
+| 1.2 | coincidence filtering (`lrp_coinc`, COINC_CFG, CNT_COINC_DROP, COINC_DROP and the support and pass bits of TIME in the records); every candidate over the threshold, up to eight, measured and calibrated with its rank, and the ECHOES cut made after the filter; ID 0x4C520102; records of a point complete about 150 cycles later in every point, because a channel held by the filter keeps a record credit; the whole-design netlist meets the clock after timing fixes in `lrp_cal`, `lrp_interp`, `lrp_peak`, `lrp_pileup`, `lrp_bg`, `lrp_merge` and `lrp_seq`; `lrp_ingress`, `lrp_regs` and `lrp_interp` split into modules of their own; a snapshot of the coefficients takes 159 cycles from the point start instead of 158, and a factory run ends 4 cycles later |
 
 ## Known issues
 
