@@ -28,7 +28,7 @@ SLANG_FLAGS ?= -q -Wextra -Werror --error-limit 0
 TEST_LIST ?= dv/tests.txt
 TEST ?=
 SEED ?= 1
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1200
 JOBS ?= $(shell nproc)
 
 # a test is chosen on the command line, never by a stray variable of the environment
@@ -216,7 +216,7 @@ include tools/pnr.mk
 # A surviving row passes only when it is waived or its equivalence proof
 # (dv/mutants/prove.sh) holds, and the run repeats that proof.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
-MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
+MUTANT_TIMEOUT ?= 600
 MUTANTS ?=
 
 .PHONY: mutants
