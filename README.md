@@ -113,13 +113,13 @@ seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at se
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 9.2 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11 on release 1.0, not run again) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.2% of lines, 97.4% of branches, 32 of 33 cover points (every receive channel stuck at once is not reached, listed) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 735,034 cells, 205,368 registers; netlist slack +56.8 ps, none of the 200 worst endpoints failing; met by the layout estimate (+13 ps) | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof (269 s on three threads) | equivalent | `make equiv-synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof (1,830 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 175 s on two threads | passes | `make gls` |
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | planted faults | 26 killed, 4 equivalent, none waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of fourteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 14 of 14 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC), worst hold slack +13.3 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
-| routed netlists against their RTL | 14 of 14 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
+| layout of fifteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 15 of 15 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
+| routed netlists against their RTL | 15 of 15 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
 The known-issues list says what these figures do not cover.
@@ -128,24 +128,26 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros. Every row was run on the design with zoom points.
+area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref`, `lrp_health` and `lrp_zoom`, whose RTL release 1.2
+did not change, were run on release 1.1, and every other row on release 1.2.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lrp_pileup` | 9,036 | 0 | 1,370.4 | 42.6 | 426.2 | 49.3 | 1,169.2 | 20.5 | 0 | 9,724 of 9,724 | proved |
-| `lrp_bg` | 2,681 | 0 | 387.9 | 44.5 | 671.1 | 23.9 | 1,289.1 | 19.6 | 0 | 3,054 of 3,054 | proved |
-| `lrp_peak` | 31,660 | 0 | 5,040.4 | 43.6 | 325.3 | 55.1 | 813.7 | 20.0 | 0 | 33,234 of 33,234 | proved, x as don't-care |
+| `lrp_pileup` | 9,095 | 0 | 1,378.6 | 42.7 | 561.8 | 46.4 | 1,237.6 | 18.3 | 0 | 9,794 of 9,794 | proved |
+| `lrp_bg` | 2,746 | 0 | 393.1 | 44.2 | 629.7 | 25.1 | 1,270.1 | 21.8 | 0 | 3,119 of 3,119 | proved |
+| `lrp_peak` | 35,401 | 0 | 5,168.8 | 43.5 | 615.7 | 52.8 | 879.2 | 21.3 | 0 | 36,929 of 36,929 | proved, x as don't-care |
 | `lrp_hist_bank` | 14,652 | 8 | 28,996.0 | 40.7 | 197.5 | 47.7 | 905.5 | 24.1 | 0 | 15,119 of 15,119 | proved, x as don't-care |
-| `lrp_cal` | 68,085 | 10 | 19,607.1 | 41.7 | 313.0 | 34.5 | 954.9 | 13.3 | 0 | 70,816 of 70,816 | proved, x as don't-care |
-| `lrp_dma` | 30,312 | 8 | 7,108.5 | 44.5 | 316.2 | 50.3 | 936.8 | 28.9 | 0 | 31,538 of 31,538 | proved, unique case as don't-care |
-| `lrp_ingress` | 10,998 | 0 | 1,346.9 | 47.5 | 565.7 | 34.5 | 1,024.0 | 17.2 | 0 | 11,537 of 11,537 | proved |
-| `lrp_regs` | 11,629 | 0 | 1,471.0 | 47.3 | 682.5 | 35.0 | 932.8 | 20.9 | 0 | 12,084 of 12,084 | proved, x as don't-care |
-| `lrp_merge` | 21,770 | 0 | 2,765.4 | 49.7 | 826.4 | 31.4 | 1,277.1 | 16.2 | 0 | 24,794 of 24,794 | proved, x as don't-care |
-| `lrp_interp` | 50,399 | 0 | 7,793.5 | 42.9 | 217.7 | 42.8 | 1,097.0 | 15.3 | 0 | 54,470 of 54,470 | proved |
+| `lrp_cal` | 70,557 | 10 | 20,032.0 | 41.7 | 486.4 | 41.5 | 1,029.3 | 11.5 | 0 | 73,399 of 73,399 | proved, x as don't-care |
+| `lrp_dma` | 29,439 | 8 | 7,103.5 | 44.2 | 373.2 | 56.0 | 965.6 | 13.6 | 0 | 30,671 of 30,671 | proved, unique case as don't-care |
+| `lrp_ingress` | 10,922 | 0 | 1,345.9 | 47.4 | 544.8 | 37.5 | 1,012.6 | 19.3 | 0 | 11,461 of 11,461 | proved |
+| `lrp_regs` | 12,722 | 0 | 1,603.7 | 47.4 | 611.3 | 41.1 | 971.8 | 19.4 | 0 | 13,184 of 13,184 | proved, x as don't-care |
+| `lrp_merge` | 38,487 | 0 | 5,119.4 | 47.3 | 773.7 | 40.0 | 1,251.0 | 14.3 | 0 | 41,543 of 41,543 | proved, x as don't-care |
+| `lrp_interp` | 50,130 | 0 | 7,873.5 | 42.8 | 659.3 | 41.9 | 1,285.4 | 14.6 | 0 | 54,248 of 54,248 | proved |
 | `lrp_ref` | 11,823 | 0 | 1,786.8 | 43.2 | 735.2 | 45.8 | 1,141.4 | 19.7 | 0 | 12,719 of 12,719 | proved |
 | `lrp_health` | 13,350 | 0 | 1,777.0 | 43.4 | 805.7 | 41.6 | 986.8 | 18.4 | 0 | 13,938 of 13,938 | proved |
-| `lrp_reset` | 116 | 0 | 15.9 | 52.4 | 1,326.5 | 42.7 | 1,417.1 | 36.1 | 0 | 118 of 118 | proved |
+| `lrp_reset` | 119 | 0 | 16.3 | 53.2 | 1,326.7 | 42.6 | 1,416.5 | 36.0 | 0 | 121 of 121 | proved |
 | `lrp_zoom` | 57,038 | 0 | 7,765.1 | 42.2 | 417.0 | 59.3 | 783.8 | 26.8 | 0 | 61,744 of 61,744 | proved |
+| `lrp_coinc` | 72,081 | 0 | 10,458.4 | 42.7 | 556.5 | 55.1 | 1,187.3 | 22.8 | 0 | 73,228 of 73,228 | proved |
 
 ## Change history
 
