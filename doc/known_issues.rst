@@ -228,10 +228,11 @@ Verification
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point
   measurement of the reference offset spreads by about 20/16 LSB over seeds, against a margin of 24. With the
   margin at 32 it passes at seeds 1 to 10. The design's records matched the model at every seed. CI runs seed 1.
-* ``zoom_cal`` is left out of ``make coverage`` (``COV_SKIP``), because under coverage it ran for 591 s and 597 s
-  against the limit of 600 s per test (``COV_TIMEOUT``). A merge of the other 62 tests of the same run gave the same
-  line, branch and cover point figures. ``c_pick_beside_sweep`` is then reached by ``zoom_short`` alone, beside
-  DUMP sweeps; a pick beside a processing sweep without DUMP is reached only by ``zoom_cal``.
+* ``zoom_cal`` runs under ``make coverage`` again, with a time limit of 1,200 s per test (``COV_TIMEOUT``). One
+  coverage run with it, on the design before the coincidence filter, was merged once with and once without its
+  results. Both merges missed exactly the same lines and branches and hit every cover point, so no line, branch or
+  cover point is reached by ``zoom_cal`` alone. ``cal_accuracy`` and ``cal_temp_sweep`` stay out of the run
+  (``COV_SKIP``).
 * slang refuses the bind of the cover point ``c_win_write_at_credit_bound`` into the testbench checker (a bind
   beneath another bind); ``make lint`` does not read ``dv/coverage/lrp_cover.sv``, and only Verilator builds it.
   No test reaches a close that sends an armed frame to SYNC after a disarm (``lrp_ingress_frame.sv`` lines 130 and 131),
