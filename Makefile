@@ -137,8 +137,9 @@ endef
 
 # The tests of LONG_TESTS start first, in that order, so that no long test is
 # left to run alone at the end. The summary keeps the order of TEST_LIST.
-LONG_TESTS ?= zoom_cal zoom_first_photon win_store_stress cal_temp_sweep zoom_long_range cal_accuracy \
-  zoom_range_ends zoom_latency flush_after_halt
+LONG_TESTS ?= zoom_cal accuracy zoom_first_photon win_store_stress cal_temp_sweep accuracy_multi \
+  zoom_long_range cal_accuracy coates_bins stuck_all_channels factory_withdraw zoom_range_ends zoom_latency \
+  flush_after_halt factory cal_err_start
 
 define order_tests
 awk -v first='$(LONG_TESTS)' ' \
@@ -243,7 +244,7 @@ COV_MIN ?= 90
 # track_drift reach the same calibration logic.
 COV_SKIP ?= cal_accuracy cal_temp_sweep
 # tests run up to several times slower under coverage than in the simulator
-COV_TIMEOUT ?= 1200
+COV_TIMEOUT ?= 1800
 
 .PHONY: coverage
 
@@ -293,42 +294,49 @@ formal: $(FORMAL_SBY)
 	exit $$status
 
 # CI
-# The test command of the README in one target, with the proof beside the other
-# targets. The proof keeps one or two cores busy for most of its run, so a
-# target that starts while it runs gets CI_FORMAL_JOBS fewer jobs, unless that
-# would leave it none. Coverage, the largest target, runs last and so mostly
-# after the proof has ended. lint and elab run side by side. Every target runs,
-# and the run fails if any of them fails.
+# The test command of the README in one target. The proof keeps one or two
+# cores busy for most of its run, so it runs beside the other targets, and a
+# target that starts while it runs gets CI_FORMAL_JOBS fewer jobs. On a machine
+# of no more than CI_FORMAL_JOBS cores it runs after them instead. Coverage, the
+# largest target, runs last and so mostly after the proof has ended. lint and
+# elab run side by side. Every target runs, and the run fails if any of them
+# fails.
 CI_FORMAL_JOBS ?= 2
 
 .PHONY: ci
 
 ci:
 	@mkdir -p $(BUILD)
-	@start=$$SECONDS; failed=""; \
+	@start=$$SECONDS; failed=""; formal_pid=""; \
 	rm -f $(BUILD)/ci_formal.status; \
-	( begin=$$SECONDS; status=0; $(MAKE) formal > $(BUILD)/ci_formal.log 2>&1 || status=$$?; \
-	  echo "$$status $$((SECONDS - begin))" > $(BUILD)/ci_formal.status ) & \
-	formal_pid=$$!; \
+	if (( $(JOBS) > $(CI_FORMAL_JOBS) )); then \
+	  ( begin=$$SECONDS; status=0; $(MAKE) formal > $(BUILD)/ci_formal.log 2>&1 || status=$$?; \
+	    echo "$$status $$((SECONDS - begin))" > $(BUILD)/ci_formal.status ) & \
+	  formal_pid=$$!; \
+	  echo "ci: formal started beside the other targets"; \
+	fi; \
 	share() { \
-	  if kill -0 $$formal_pid 2> /dev/null && (( $(JOBS) > $(CI_FORMAL_JOBS) )); then \
+	  if [[ -n $$formal_pid ]] && kill -0 $$formal_pid 2> /dev/null; then \
 	    echo $$(( $(JOBS) - $(CI_FORMAL_JOBS) )); else echo $(JOBS); fi; }; \
 	stage() { \
 	  local name=$$1 jobs begin=$$SECONDS; shift; jobs=$$(share); \
 	  echo "ci: $$name with $$jobs jobs, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
 	  if $(MAKE) JOBS=$$jobs "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s"; \
 	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s"; failed+=" $$name"; fi; }; \
-	echo "ci: formal started beside the other targets"; \
 	stage "lint and elab" -j$$(share) --output-sync=target lint elab; \
 	stage test test; \
 	stage mutants mutants; \
 	stage coverage coverage; \
-	wait $$formal_pid || true; \
-	cat $(BUILD)/ci_formal.log; \
-	status=1; seconds=0; \
-	if [[ -s $(BUILD)/ci_formal.status ]]; then read -r status seconds < $(BUILD)/ci_formal.status; fi; \
-	if (( status == 0 )); then echo "ci: formal passed in $$seconds s"; \
-	else echo "ci: formal FAILED after $$seconds s"; failed+=" formal"; fi; \
+	if [[ -n $$formal_pid ]]; then \
+	  wait $$formal_pid || true; \
+	  cat $(BUILD)/ci_formal.log; \
+	  status=1; seconds=0; \
+	  if [[ -s $(BUILD)/ci_formal.status ]]; then read -r status seconds < $(BUILD)/ci_formal.status; fi; \
+	  if (( status == 0 )); then echo "ci: formal passed in $$seconds s"; \
+	  else echo "ci: formal FAILED after $$seconds s"; failed+=" formal"; fi; \
+	else \
+	  stage formal formal; \
+	fi; \
 	echo "ci: $$((SECONDS - start)) s in all, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
 	if [[ -n $$failed ]]; then echo "ci: failed:$$failed" >&2; exit 1; fi
 
