@@ -303,8 +303,8 @@ Coincidence filter
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth``, ``make gls`` (first_call, 175 s) and ``make gls-reset`` were run on the netlist of the
-  design with zoom points and pass. No zoom test runs on the netlist.
+* ``make equiv-synth``, ``make gls`` (first_call) and ``make gls-reset`` were run on the netlist of release 1.2 and
+  pass. No zoom test and no test of the coincidence filter runs on the netlist.
 
 * The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of
   the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context

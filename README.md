@@ -41,7 +41,22 @@ make ci
 ```
 
 `make ci` runs the targets `lint`, `elab`, `test`, `mutants` and `coverage` one after another with the proof of
-`make formal` beside them, and fails if any of them fails. Each target also runs alone.
+`make formal` beside them, and fails if any of them fails. Each target also runs alone. On a machine of two cores
+the proof runs after the other targets.
+
+One run of `.ci/run` on a clean clone, on 8 cores shared with layout and gate-level runs (load average 10 to 38),
+took these times per stage. The test stage failed there on three calibration tests that ran past the time limit
+of that run, 600 s, under the load. Alone at a lower load they passed in 284 to 346 s, and the limit is now 1,200 s.
+An idle machine was not measured, so the half hour aimed at is not shown.
+
+| stage | jobs | wall time |
+|---|---|---|
+| lint and elab, side by side | 6 | 61 s |
+| test | 6 | 1,090 s |
+| mutants | 6 | 625 s |
+| coverage | 8 | COVERAGE_TIME |
+| formal, beside the others | 2 | 1,682 s |
+| whole run | | TOTAL_TIME |
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -114,7 +129,7 @@ seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at se
 | line and branch coverage of `rtl/`, top-level tests | 99.2% of lines, 97.4% of branches, 32 of 33 cover points (every receive channel stuck at once is not reached, listed) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 735,034 cells, 205,368 registers; netlist slack +56.8 ps, none of the 200 worst endpoints failing; met by the layout estimate (+13 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (1,830 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes in 175 s on two threads | passes | `make gls` |
+| first_call on the synthesized netlist, from unknown values | passes in 1,398 s on three threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | planted faults | 26 killed, 4 equivalent, none waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
