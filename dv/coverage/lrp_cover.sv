@@ -213,20 +213,6 @@ module lrp_cover_merge #(
 
 endmodule
 
-module lrp_cover_peak_post (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic       emit_first,
-    input logic [2:0] echoes,
-    input logic [2:0] kept
-);
-
-  c_four_of_four_echoes :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      emit_first && echoes == 3'd4 && kept == 3'd4);
-
-endmodule
-
 module lrp_cover_health_stuck #(
     parameter int CHANNELS  = 64,
     parameter int THR_BITS  = 4,
@@ -546,14 +532,6 @@ bind lrp_merge lrp_cover_merge #(
     .echo_bin  (o_cand.pos)
 );
 
-bind lrp_peak_post lrp_cover_peak_post u_cover (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .emit_first(state_r == POST_EMIT && emit_r == '0),
-    .echoes    (echoes_r),
-    .kept      (3'(keep_r))
-);
-
 bind lrp_health lrp_cover_health_stuck #(
     .CHANNELS ($bits(o_stuck_map)),
     .THR_BITS ($bits(i_stuck_thr)),
@@ -705,8 +683,13 @@ module lrp_cover_coinc_cut (
     input logic flag_channel,
     input logic drop_channel,
     input logic all_removed,
-    input logic lower_rank_kept
+    input logic lower_rank_kept,
+    input logic four_of_four
 );
+
+  // a channel that fills all four echo slots with ECHOES = 4
+  c_four_of_four_echoes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) four_of_four);
 
   // each action
   c_coinc_flag :
@@ -752,5 +735,6 @@ bind lrp_coinc_cut lrp_cover_coinc_cut u_cover (
     .flag_channel   (i_valid && i_first && i_enable && !i_remove),
     .drop_channel   (i_valid && i_first && i_remove),
     .all_removed    (i_valid && i_last && !i_empty && work.coinc_drop && work.keep == '0),
-    .lower_rank_kept(i_valid && !i_first && !i_empty && !i_dropped && !removed && reached && work_r.coinc_drop)
+    .lower_rank_kept(i_valid && !i_first && !i_empty && !i_dropped && !removed && reached && work_r.coinc_drop),
+    .four_of_four   (i_valid && i_last && i_echoes == 3'd4 && $countones(work.keep) == 4)
 );
