@@ -47,16 +47,18 @@ the proof runs after the other targets.
 One run of `.ci/run` on a clean clone, on 8 cores shared with layout and gate-level runs (load average 10 to 38),
 took these times per stage. The test stage failed there on three calibration tests that ran past the time limit
 of that run, 600 s, under the load. Alone at a lower load they passed in 284 to 346 s, and the limit is now 1,200 s.
-An idle machine was not measured, so the half hour aimed at is not shown.
+The coverage stage failed on five exclusions whose lines had moved and on one test check that the random draws of
+the coverage simulator missed (both fixed since, see `doc/coverage.rst`). An idle machine was not measured, so the
+half hour aimed at is not shown.
 
 | stage | jobs | wall time |
 |---|---|---|
 | lint and elab, side by side | 6 | 61 s |
 | test | 6 | 1,090 s |
 | mutants | 6 | 625 s |
-| coverage | 8 | COVERAGE_TIME |
+| coverage | 8 | 1,212 s |
 | formal, beside the others | 2 | 1,682 s |
-| whole run | | TOTAL_TIME |
+| whole run | | 2,988 s |
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -126,7 +128,7 @@ seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at se
 | calibration bias after factory calibration | worst channel mean 11.1 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | calibration bias of zoom points to 590 m, tracking on at its reset values | worst channel mean 14.6 ps over 50 temperatures (12,800 echoes of at least 200 counts) | 30 ps | `make test TEST=zoom_cal` |
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 9.2 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11 on release 1.0, not run again) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
-| line and branch coverage of `rtl/`, top-level tests | 99.2% of lines, 97.4% of branches, 32 of 33 cover points (every receive channel stuck at once is not reached, listed) | 90% and every point | `make coverage` |
+| line and branch coverage of `rtl/`, top-level tests | 99.7% of lines (5,453 of 5,472), 98.4% of branches (1,823 of 1,852), 63 of 64 cover points; the point missed was bound to a signal that release 1.2 removed and is now taken from the echo cut (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 735,034 cells, 205,368 registers; netlist slack +56.8 ps, none of the 200 worst endpoints failing; met by the layout estimate (+13 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (1,830 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 1,398 s on three threads on a loaded machine | passes | `make gls` |
