@@ -17,6 +17,11 @@ the same point, and the same and the neighbouring channels in the previous point
 range. It can flag echoes without support or remove them, so firmware can range at a lower threshold without more
 false echoes.
 
+Shot coding fires the laser of each shot at a pseudo-random delay within its period, which the front end asks of the
+block on the shot code port. Timestamps still count from the block's own fire, so another lidar firing at the same
+rate is spread over the span of the code instead of forming a peak. The local threshold keeps such a spread floor
+from passing as echoes.
+
 Times are given in TDC LSB (62.5 ps) or in 1/16 LSB (3.906 ps). A bin is 32 LSB, or 512 in 1/16 LSB. All multi-byte
 values in memory are little endian.
 
@@ -90,9 +95,12 @@ clear), and INIT_DONE reads 1 from cycle 2,048.
    ``o_bready``, ``o_rready``                  low       ``o_bready`` high from cycle 0, ``o_rready`` high only while
                                                          read data is awaited
    ``o_irq``                                   low       low until an enabled interrupt bit is set
+   ``o_code_req_ready``                        low       low during the initial clear, high from cycle 2,049
+   ``o_code_rsp_valid``                        low       high only for the answer of a request transferred after the
+                                                         reset
    ==========================================  ========  ==============================================================
 
-The eight handshake outputs of the table other than ``o_irq`` are each the output of the unit behind the port,
+The ten handshake outputs of the table other than ``o_irq`` are each the output of the unit behind the port,
 gated by a register that is low exactly in the cycles in which that unit is in reset. No output depends on
 ``i_rst_n`` without a register between them. No port accepts a transfer while the block is in reset, and the event
 and marker ports accept none until the initial clear has ended. In cycles a and a + 1 every output still follows the
@@ -133,6 +141,19 @@ Ports
    ``o_irq``                                out  1       level interrupt, high in the cycle after INT_STATUS &
                                                          INT_ENABLE is nonzero (Interrupts)
    =======================================  ===  ======  =============================================================
+
+.. table:: Shot code port
+
+   ======================  ===  =====  ================================================================
+   Name                    Dir  Width  Description
+   ======================  ===  =====  ================================================================
+   ``i_code_req_valid``    in   1      request valid
+   ``i_code_req_tag``      in   8      shot tag T of the request
+   ``o_code_req_ready``    out  1      request ready, registered
+   ``o_code_rsp_valid``    out  1      answer valid, CODE_LATENCY cycles after the request
+   ``o_code_rsp_tag``      out  8      tag of the answered request
+   ``o_code_rsp_delay``    out  7      delay d(T) in time bins of 2 ns, 0 to 127
+   ======================  ===  =====  ================================================================
 
 The AXI4 master carries no AxLOCK, AxQOS, AxREGION, user or WID signals.
 
@@ -578,6 +599,35 @@ threshold is
 * ``q = floor(sqrt(1024 B))``,
 * ``T = B + floor(K q / 16)``, with K the Q4.4 field DET_CFG.K.
 
+Local threshold
+~~~~~~~~~~~~~~~
+
+With DET_CFG.LOCAL = 1 every entry of the candidate list at the end of the channel gets its own threshold. Let j be the
+block of the entry's bin in the channel's buffer (bin ``64 j`` to ``64 j + 63`` of the sweep, which is its time bin in
+a point without zoom). Block k is a neighbour of the entry when
+
+* k = j - 1 or k = j + 1, and 0 <= k <= 15;
+* block k is included, by the rule for B above;
+* in a zoom point, blocks j and k lie in the same run, so the first bin of block max(j, k) is not the first bin of a
+  segment that does not continue its predecessor.
+
+L is the largest block sum of the entry's neighbours, and with no neighbour L is not defined. The entry's level is
+``M = max(B, L)``, or B without L, and its local threshold is
+
+* ``q_e = floor(sqrt(1024 M))``,
+* ``T_e = M + floor(K q_e / 16)``.
+
+T_e is never below T, so an entry that passes its local threshold also passes T. Each entry that passes T but not
+T_e increments CNT_LOCAL_REJECT by one. The entry's own block is not used, because its own echo raises it. With
+LOCAL = 0, T_e = T for every entry, nothing is counted and the candidates are exactly those of a point without the
+local threshold.
+
+A raised floor of 128 bins or more, such as another lidar spread by shot coding at SPAN 7, fills at least one whole
+block beside any bin of it, so every entry inside or at the edge of the floor is tested against a level that holds
+the floor. The cost is that an echo whose neighbouring block holds a much stronger echo is tested against that
+block's sum. A weak echo within one block (128 ns, about 19 m) of a strong one can therefore be rejected where B
+alone would have passed it, and it is then counted in CNT_LOCAL_REJECT. The rule above decides exactly which.
+
 Filter and candidates
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -604,9 +654,10 @@ entry keeps a window of bins p-3 to p+3 with, per bin, a valid bit and its h, r 
 Echo selection
 ~~~~~~~~~~~~~~
 
-At the end of the channel an entry passes when ``64 f >= T TAPSUM``. Passing entries are never within PULSE_WIDTH of
-each other, because of the capture rule, so no merge is left to do. Every passing entry is a candidate of the
-channel, up to eight. Candidate ranks run from 0 for the largest f up, on a tie the earlier bin first. Every
+At the end of the channel an entry passes when ``64 f >= T_e TAPSUM``, where T_e is T, or with DET_CFG.LOCAL = 1 the
+entry's local threshold (Local threshold). Passing entries are never within PULSE_WIDTH of each other, because of the
+capture rule, so no merge is left to do. Every passing entry is a candidate of the channel, up to eight. Candidate
+ranks run from 0 for the largest f up among the passing entries, on a tie the earlier bin first. Every
 candidate is measured and calibrated, in ascending bin order, and the cut to ECHOES is made after the coincidence
 filter (Echo cut). With the filter off the cut keeps the ECHOES best-ranked candidates, so the records are those of
 a selection of the n = min(passing, ECHOES) entries with the largest f.
@@ -900,6 +951,54 @@ the channels of the last slot reach calibration later than without the filter, a
 complete up to a few hundred cycles later than in release 1.1, in every point. Records keep their channel order and
 there is one per channel and point.
 
+Shot coding
+-----------
+
+The delay of a shot is a function of CODE_CFG and the shot's 8-bit tag T alone, and the block keeps no state for it.
+Reset, tag resynchronisation and lost markers therefore never put the block and the front end out of step.
+
+The code is built on the permutation π of 0 to 255 with ``π(0) = 0`` and ``π(T) = s_(T-1)`` for T = 1 to 255, where
+``s_0 = 1`` and ``s_(i+1) = (2 s_i) mod 256`` when bit 7 of s_i is 0 and ``((2 s_i) mod 256) xor 0x1D`` when it is 1.
+This is the state sequence of the 8-bit Galois LFSR of the polynomial x^8 + x^4 + x^3 + x^2 + 1, which runs through
+all 255 nonzero values. The delay of tag T is
+
+* ``d(T) = floor(π(π(T) xor SEED) / 2^(8 - SPAN))`` with CODE_CFG.ENABLE = 1,
+* ``d(T) = 0`` with CODE_CFG.ENABLE = 0,
+
+in time bins of 2 ns, 0 to 2^SPAN - 1. Over 256 consecutive tags each delay value occurs exactly 2^(8 - SPAN) times.
+Two lidars whose SEEDs differ get equal 8-bit values ``π(π(T) xor SEED)`` for at most three of any 256 consecutive
+tags, at any offset between their tags.
+
+Code port
+~~~~~~~~~
+
+A request transfers in a cycle with ``i_code_req_valid`` and ``o_code_req_ready`` high, one per cycle at most.
+``o_code_req_ready`` is low in reset and during the initial clear and high from cycle 2,049 until the next reset, so
+the port has no other backpressure. A request transferred in cycle t is answered in cycle t + CODE_LATENCY, with
+CODE_LATENCY = 4, by ``o_code_rsp_valid`` high for one cycle with the request's tag and delay. Answers keep the
+order of their requests. The port has no response ready, and the front end must take every answer in its cycle.
+Requests in flight at a reset are not answered.
+
+CODE_CFG is not shadowed and never read by the data path. The answer to a request transferred in cycle t uses
+CODE_CFG as it stands in cycle t, so a write whose access cycle is w acts on the requests transferred from cycle
+w + 1 on and on every answer given after cycle w + CODE_LATENCY.
+
+Front end
+~~~~~~~~~
+
+The front end, which is outside the block, is expected to
+
+* ask the delay of every shot on the code port before the shot's slot in its period, with the shot's tag;
+* fire the laser of the shot d(T) x 2 ns after the slot, and start the shot's timestamps at that fire, so the
+  shot's frame is still 1,024 time bins (2,048 in a zoom point) long and counts from the fire;
+* fire a shot whose answer has not arrived in time with delay 0, which is measured correctly like any other shot;
+* keep the shot period longer than the frame plus the span, 2.048 us + 2^SPAN x 2 ns (4.096 us + 2^SPAN x 2 ns in
+  zoom points).
+
+Event words, markers, gates, the FIRST_PHOTON fold, zoom phases and every record are the same with and without
+coding. The last shot of a point fires up to 2^SPAN x 2 ns later in its period, which moves the point's last marker
+and its records by the same amount.
+
 DMA and the descriptor ring
 ---------------------------
 
@@ -1107,64 +1206,67 @@ at the next point start (Points and contexts). A locked register is read-write w
 
 .. table:: Register map
 
-   ============  ==============  ======  ============================================================================
-   Offset        Name            Access  Fields [bits] (reset value)
-   ============  ==============  ======  ============================================================================
-   0x000         ID              RO      0x4C520102
-   0x004         CTRL            RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
-                                         action, both read 0
-   0x008         STATUS          RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],
-                                         FACTORY_BUSY [5], DMA_BUSY [6], number of contexts in use [11:8], free
-                                         buffers [13:12] (one bit per buffer)
-   0x010         FRAME_CFG       shadow  SHOTS [8:0] (32), MODE [12] (0, 0 MULTI_EVENT, 1 FIRST_PHOTON), PILEUP [13]
-                                         (0, 0 NONE, 1 COATES), DUMP [14] (0), ECHOES [18:16] (4)
-   0x014         FRAME_GATE      shadow  GATE_LO [10:0] (0), GATE_HI [26:16] (1023), time bins
-   0x018         DET_TAPS0       shadow  TAP_k in [8k+7:8k] for k = 0 to 3 (TAP_3 = 1, the others 0)
-   0x01C         DET_TAPS1       shadow  TAP_(4+k) in [8k+7:8k] for k = 0 to 3 (0)
-   0x020         DET_CFG         shadow  K [7:0] (0x50, Q4.4), PULSE_WIDTH [11:8] (2), WINDOW [13:12] (2)
-   0x024         REF_WIN         shadow  REF_LO [9:0] (0), REF_HI [25:16] (1023)
-   0x028         REF_CFG         shadow  REF_MIN [9:0] (4)
-   0x02C         PILEUP_CFG      shadow  NS_FLOOR [8:0] (1)
-   0x030         CAL_CTRL        RW      FACTORY [0] (0), not shadowed. TRACK [1] (0), TRACK_SHIFT [7:4] (4) and
-                                         WALK_SHIFT [10:8] (3), shadowed
-   0x034         CAL_TARGET      RW      TARGET_T [15:0] (0), unsigned, TDC LSB
-   0x038         CAL_SHOTS       RW      shots of a factory run [19:0] (4096)
-   0x03C         TRACK_CFG       shadow  TRACK_MARGIN [15:0] (0x0100), 1/16 LSB
-   0x040         TEMP_CFG        shadow  T_BASE [11:0] (0), T_SHIFT [19:16] (8)
-   0x044         TEMP_STATUS     RO      ``i_temp_code`` of the previous cycle [11:0] (0 in cycle 0), temperature code
-                                         of the last started point [27:16] (0)
-   0x048         CAL_STATUS      RO      FACTORY_BUSY [0], SHADOW_READY [1], FACTORY_ERR [2] (0)
-   0x04C         ZOOM_CFG        RW      ENABLE [0] (0), not shadowed. COARSE_SHOTS [15:8] (8) and MIN_COUNT [25:16]
-                                         (4), shadowed
-   0x050         DMA_BASE        locked  BASE [31:4] (0), ring base address
-   0x054         DMA_SIZE        locked  SIZE [15:0] (0), descriptors in the ring, 0 turns the ring off
-   0x058         DESC_HEAD       RW      HEAD [15:0] (0)
-   0x05C         DESC_TAIL       RO      TAIL [15:0] (0)
-   0x060         DROP_COUNT      RO      dropped points, 32 bits saturating (0)
-   0x064         DMA_STATUS      RO      HALTED [0], BUSY [1], FLUSH_REFUSED [2] (0)
-   0x068         DMA_ERR_ADDR    RO      start address of the failing burst (0)
-   0x070         INT_STATUS      W1C     interrupt bits [9:0] (0)
-   0x074         INT_ENABLE      RW      enable bits [9:0] (0)
-   0x078         COINC_CFG       shadow  ENABLE [0] (0), ACTION [1] (0, 0 FLAG, 1 DROP), NEED [4:2] (2), SPACE [5]
-                                         (1), PREV [6] (0), DIAG [7] (0), WINDOW [17:8] (16, TDC LSB), STRONG
-                                         [31:18] (0, signal counts, 0 turns it off)
-   0x07C         CNT_COINC_DROP  RO      candidates removed by the coincidence filter, 32 bits saturating (0)
-   0x080..0x0B8  counters        RO      32 bits saturating (0), listed below
-   0x0BC         CNT_CLEAR       WO      a write with bit 0 = 1 clears every counter and DROP_COUNT, reads 0
-   0x0C0         HEALTH_CFG      RW      RATE_HI [15:0] (0xFFFF), RATE_LO [31:16] (0)
-   0x0C4         HEALTH_SAT      RW      SAT_THR [15:0] (0xFFFF)
-   0x0C8         HEALTH_STATUS   W1C     RATE_HIGH [0], RATE_LOW [1], SATURATION [2], REF_LOSS [3], OVERRUN [4],
-                                         STUCK [5] (0)
-   0x0CC         HEALTH_CHAN     RO      RATE_CHAN [6:0] (0), channel of the latest rate trip. STUCK_CHAN [14:8] (0),
-                                         channel of the latest stuck check that left a channel in the map
-   0x0D0         TBL_ADDR        RW      WORD [10:0] (0), SHADOW [16] (0, the active copy)
-   0x0D4         TBL_DATA        RO      table word at TBL_ADDR
-   0x0D8         HEALTH_STUCK    RW      STUCK_POINTS [3:0] (4), STUCK_MIN [25:16] (8), stuck-channel check
-   0x0E0..0x0E8  CAL_FAIL0..2    RO      channels not written by the last factory run, bits [31:0], [63:32] and
-                                         [65:64] (0)
-   0x0F0         STUCK_MAP0      RO      stuck receive channels 31 to 0, one bit each (0)
-   0x0F4         STUCK_MAP1      RO      stuck receive channels 63 to 32, one bit each (0)
-   ============  ==============  ======  ============================================================================
+   ============  ================  ======  ============================================================================
+   Offset        Name              Access  Fields [bits] (reset value)
+   ============  ================  ======  ============================================================================
+   0x000         ID                RO      0x4C520103
+   0x004         CTRL              RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
+                                           action, both read 0
+   0x008         STATUS            RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],
+                                           FACTORY_BUSY [5], DMA_BUSY [6], number of contexts in use [11:8], free
+                                           buffers [13:12] (one bit per buffer)
+   0x010         FRAME_CFG         shadow  SHOTS [8:0] (32), MODE [12] (0, 0 MULTI_EVENT, 1 FIRST_PHOTON), PILEUP [13]
+                                           (0, 0 NONE, 1 COATES), DUMP [14] (0), ECHOES [18:16] (4)
+   0x014         FRAME_GATE        shadow  GATE_LO [10:0] (0), GATE_HI [26:16] (1023), time bins
+   0x018         DET_TAPS0         shadow  TAP_k in [8k+7:8k] for k = 0 to 3 (TAP_3 = 1, the others 0)
+   0x01C         DET_TAPS1         shadow  TAP_(4+k) in [8k+7:8k] for k = 0 to 3 (0)
+   0x020         DET_CFG           shadow  K [7:0] (0x50, Q4.4), PULSE_WIDTH [11:8] (2), WINDOW [13:12] (2), LOCAL
+                                           [16] (0, local threshold)
+   0x024         REF_WIN           shadow  REF_LO [9:0] (0), REF_HI [25:16] (1023)
+   0x028         REF_CFG           shadow  REF_MIN [9:0] (4)
+   0x02C         PILEUP_CFG        shadow  NS_FLOOR [8:0] (1)
+   0x030         CAL_CTRL          RW      FACTORY [0] (0), not shadowed. TRACK [1] (0), TRACK_SHIFT [7:4] (4) and
+                                           WALK_SHIFT [10:8] (3), shadowed
+   0x034         CAL_TARGET        RW      TARGET_T [15:0] (0), unsigned, TDC LSB
+   0x038         CAL_SHOTS         RW      shots of a factory run [19:0] (4096)
+   0x03C         TRACK_CFG         shadow  TRACK_MARGIN [15:0] (0x0100), 1/16 LSB
+   0x040         TEMP_CFG          shadow  T_BASE [11:0] (0), T_SHIFT [19:16] (8)
+   0x044         TEMP_STATUS       RO      ``i_temp_code`` of the previous cycle [11:0] (0 in cycle 0), temperature code
+                                           of the last started point [27:16] (0)
+   0x048         CAL_STATUS        RO      FACTORY_BUSY [0], SHADOW_READY [1], FACTORY_ERR [2] (0)
+   0x04C         ZOOM_CFG          RW      ENABLE [0] (0), not shadowed. COARSE_SHOTS [15:8] (8) and MIN_COUNT [25:16]
+                                           (4), shadowed
+   0x050         DMA_BASE          locked  BASE [31:4] (0), ring base address
+   0x054         DMA_SIZE          locked  SIZE [15:0] (0), descriptors in the ring, 0 turns the ring off
+   0x058         DESC_HEAD         RW      HEAD [15:0] (0)
+   0x05C         DESC_TAIL         RO      TAIL [15:0] (0)
+   0x060         DROP_COUNT        RO      dropped points, 32 bits saturating (0)
+   0x064         DMA_STATUS        RO      HALTED [0], BUSY [1], FLUSH_REFUSED [2] (0)
+   0x068         DMA_ERR_ADDR      RO      start address of the failing burst (0)
+   0x070         INT_STATUS        W1C     interrupt bits [9:0] (0)
+   0x074         INT_ENABLE        RW      enable bits [9:0] (0)
+   0x078         COINC_CFG         shadow  ENABLE [0] (0), ACTION [1] (0, 0 FLAG, 1 DROP), NEED [4:2] (2), SPACE [5]
+                                           (1), PREV [6] (0), DIAG [7] (0), WINDOW [17:8] (16, TDC LSB), STRONG
+                                           [31:18] (0, signal counts, 0 turns it off)
+   0x07C         CNT_COINC_DROP    RO      candidates removed by the coincidence filter, 32 bits saturating (0)
+   0x080..0x0B8  counters          RO      32 bits saturating (0), listed below
+   0x0BC         CNT_CLEAR         WO      a write with bit 0 = 1 clears every counter and DROP_COUNT, reads 0
+   0x0C0         HEALTH_CFG        RW      RATE_HI [15:0] (0xFFFF), RATE_LO [31:16] (0)
+   0x0C4         HEALTH_SAT        RW      SAT_THR [15:0] (0xFFFF)
+   0x0C8         HEALTH_STATUS     W1C     RATE_HIGH [0], RATE_LOW [1], SATURATION [2], REF_LOSS [3], OVERRUN [4],
+                                           STUCK [5] (0)
+   0x0CC         HEALTH_CHAN       RO      RATE_CHAN [6:0] (0), channel of the latest rate trip. STUCK_CHAN [14:8] (0),
+                                           channel of the latest stuck check that left a channel in the map
+   0x0D0         TBL_ADDR          RW      WORD [10:0] (0), SHADOW [16] (0, the active copy)
+   0x0D4         TBL_DATA          RO      table word at TBL_ADDR
+   0x0D8         HEALTH_STUCK      RW      STUCK_POINTS [3:0] (4), STUCK_MIN [25:16] (8), stuck-channel check
+   0x0E0..0x0E8  CAL_FAIL0..2      RO      channels not written by the last factory run, bits [31:0], [63:32] and
+                                           [65:64] (0)
+   0x0F0         STUCK_MAP0        RO      stuck receive channels 31 to 0, one bit each (0)
+   0x0F4         STUCK_MAP1        RO      stuck receive channels 63 to 32, one bit each (0)
+   0x0F8         CODE_CFG          RW      ENABLE [0] (0), SPAN [10:8] (7), SEED [23:16] (0), not shadowed
+   0x0FC         CNT_LOCAL_REJECT  RO      entries rejected by the local threshold, 32 bits saturating (0)
+   ============  ================  ======  ============================================================================
 
 A write is refused with PSLVERR in these cases, besides a write to a read-only register:
 
@@ -1188,6 +1290,7 @@ DESC_HEAD      HEAD >= DMA_SIZE
 TBL_ADDR       WORD >= 1072
 HEALTH_STUCK   STUCK_POINTS = 0
 COINC_CFG      NEED outside 1 to 5
+CODE_CFG       SPAN = 0
 =============  ================================================================================================
 
 With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless ARM = 0, ingress is
@@ -1233,8 +1336,10 @@ MIN_COUNT.
 
 Counters are updated a fixed number of cycles after their events. An event transferred in cycle t, and a point
 closed by a marker in cycle t, are counted from cycle t+4. A write of bit 0 = 1 to CNT_CLEAR takes effect at the end
-of the cycle after its access cycle. Every counter, CNT_COINC_DROP and DROP_COUNT then holds only the increment it
-takes in that cycle, so an increment that meets the clear is kept. CNT_COINC_DROP counts the removed candidates of
+of the cycle after its access cycle. Every counter, CNT_COINC_DROP, CNT_LOCAL_REJECT and DROP_COUNT then holds only
+the increment it takes in that cycle, so an increment that meets the clear is kept. CNT_LOCAL_REJECT counts the
+rejected entries of a channel before the channel's first candidate leaves its lane, so the count of a point is
+complete before the write-back of its descriptor is issued. CNT_COINC_DROP counts the removed candidates of
 a channel before the channel's record is handed to the DMA, so the count of a point is complete before the
 write-back of its descriptor is issued.
 
@@ -1462,6 +1567,12 @@ COINC_CFG            a write and a point start           a write whose access cy
 point store          the previous point's lists and the  each channel's decision reads the previous point's lists
                      current point's lists               before they are replaced, so a point is always judged
                                                          against the whole previous point
+CODE_CFG             a write and a code request          the request of the access cycle uses the old value, a
+                                                         request of the next cycle the new one
+code answer          an answer and a reset               a request in flight at the reset is not answered, and a
+                                                         request after it is answered as usual
+DET_CFG.LOCAL        a write and a point start           a write whose access cycle is the point start cycle belongs
+                                                         to the next point, like every shadowed field
 FRAME_CFG, ZOOM_CFG  writes of SHOTS and COARSE_SHOTS    each write is checked against the other register as it
                                                          reads in the access cycle, so the pair that a point latches
                                                          is always legal

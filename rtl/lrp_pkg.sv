@@ -42,11 +42,13 @@ package lrp_pkg;
   localparam int unsigned RST_PER_LANE = 3;
   localparam int unsigned RST_ZOOM = RST_LANE + RST_PER_LANE * PROC_LANES;
   localparam int unsigned RST_COINC = RST_ZOOM + 1;
-  localparam int unsigned RST_LEAVES = RST_COINC + 1;
+  localparam int unsigned RST_CODE = RST_COINC + 1;
+  localparam int unsigned RST_LEAVES = RST_CODE + 1;
   localparam int unsigned PORT_EVENTS = 0;
   localparam int unsigned PORT_AXI = 1;
   localparam int unsigned PORT_APB = 2;
-  localparam int unsigned PORT_GROUPS = 3;
+  localparam int unsigned PORT_CODE = 3;
+  localparam int unsigned PORT_GROUPS = 4;
 
   // long-range zoom
   localparam int unsigned TBIN_W = 11;
@@ -182,6 +184,37 @@ package lrp_pkg;
     enable: 1'b0
   };
 
+  // shot coding
+  localparam int unsigned CODE_SPAN_W = 3;
+  localparam int unsigned CODE_SEED_W = 8;
+  localparam int unsigned CODE_DELAY_W = 7;
+  localparam int unsigned CODE_LATENCY = 4;
+  localparam logic [CODE_SPAN_W-1:0] CODE_SPAN_MIN = CODE_SPAN_W'(1);
+
+  // CODE_CFG as written, ENABLE in bit 0
+  typedef struct packed {
+    logic [CODE_SEED_W-1:0] seed;
+    logic [CODE_SPAN_W-1:0] span;
+    logic enable;
+  } code_cfg_t;
+
+  localparam code_cfg_t CODE_CFG_RESET = '{seed: '0, span: CODE_SPAN_W'(7), enable: 1'b0};
+
+  // local threshold: a root request of post-processing to its lane's root, and its answer
+  localparam int unsigned LOCAL_REJECT_INC_W = $clog2(CANDIDATES + 1);
+
+  typedef struct packed {
+    logic valid;
+    logic [CAND_IDX_W-1:0] tag;
+    logic [BSUM_W-1:0] level;
+  } root_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CAND_IDX_W-1:0] tag;
+    logic [THR_W-1:0] thr;
+  } root_res_t;
+
   // event word {flags, tag, channel, timestamp}
   typedef struct packed {
     logic [1:0] flags;
@@ -282,6 +315,9 @@ package lrp_pkg;
     logic [BSUM_W-1:0] bsum;
     logic [THR_W-1:0] thr;
     logic no_block;
+    logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_sum;
+    logic [BG_BLOCKS-1:0] blk_incl;
+    logic [BG_BLOCKS-1:0] blk_run;
   } bg_res_t;
 
   // channel flags gathered on the lanes
@@ -446,6 +482,7 @@ package lrp_pkg;
     logic [K_W-1:0] k;
     logic [PW_W-1:0] pulse_width;
     logic [1:0] window;
+    logic local_thr;
     logic [SHOTS_W-1:0] ns_floor;
     logic [BIN_W-1:0] ref_lo;
     logic [BIN_W-1:0] ref_hi;
