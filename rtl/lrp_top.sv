@@ -167,6 +167,9 @@ module lrp_top
   // processing lanes
   lane_bin_t  [  PROC_LANES-1:0]               lane_bin;
   bg_res_t    [  PROC_LANES-1:0]               lane_bg;
+  root_req_t  [  PROC_LANES-1:0]               lane_root_req;
+  root_res_t  [  PROC_LANES-1:0]               lane_root_res;
+  logic       [  PROC_LANES-1:0][LOCAL_REJECT_INC_W-1:0] lane_reject_inc;
   logic       [  PROC_LANES-1:0]               cand_valid;
   echo_item_t [  PROC_LANES-1:0]               cand;
   logic       [  PROC_LANES-1:0]               win_read;
@@ -361,8 +364,10 @@ module lrp_top
         .i_clk  (i_clk),
         .i_rst_n(rst_n[RST_LANE + RST_PER_LANE * lane + 1]),
         .i_ctx  (ctx),
-        .i_bin  (lane_bin[lane]),
-        .o_bg   (lane_bg[lane])
+        .i_bin     (lane_bin[lane]),
+        .o_bg      (lane_bg[lane]),
+        .i_root_req(lane_root_req[lane]),
+        .o_root_res(lane_root_res[lane])
     );
 
     lrp_peak #(
@@ -373,6 +378,9 @@ module lrp_top
         .i_ctx         (ctx),
         .i_bin         (lane_bin[lane]),
         .i_bg          (lane_bg[lane]),
+        .o_root_req    (lane_root_req[lane]),
+        .i_root_res    (lane_root_res[lane]),
+        .o_reject_inc  (lane_reject_inc[lane]),
         .i_coarse_sat  (lane_coarse_sat[lane]),
         .o_cand_valid  (cand_valid[lane]),
         .o_cand        (cand[lane]),
