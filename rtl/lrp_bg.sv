@@ -8,8 +8,16 @@ module lrp_bg
     /* verilator lint_off UNUSEDSIGNAL */
     input  lane_bin_t                i_bin,
     /* verilator lint_on UNUSEDSIGNAL */
-    output bg_res_t                  o_bg
+    output bg_res_t                  o_bg,
+    // lint waiver: the root requests of post-processing are served once the local threshold is in
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  root_req_t                i_root_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output root_res_t                o_root_res
 );
+
+  assign o_root_res = '0;
+
 
   localparam int unsigned BLOCK_W = $clog2(BG_BLOCKS);
   localparam int unsigned OFFSET_W = $clog2(BG_BLOCK_BINS);
@@ -242,6 +250,9 @@ module lrp_bg
     o_bg.bsum     <= bg_r;
     o_bg.thr      <= THR_W'(bg_r) + THR_W'(kq_r >> KQ_SHIFT);
     o_bg.no_block <= no_block_r;
+    o_bg.blk_sum  <= '0;
+    o_bg.blk_incl <= '0;
+    o_bg.blk_run  <= '0;
   end
 
 `ifndef SYNTHESIS

@@ -9,12 +9,21 @@ module lrp_peak
     input  lane_bin_t                 i_bin,
     input  logic                      i_coarse_sat,
     input  bg_res_t                   i_bg,
+    output root_req_t                 o_root_req,
+    // lint waiver: the answers are taken once the local threshold is in
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  root_res_t                 i_root_res,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [LOCAL_REJECT_INC_W-1:0] o_reject_inc,
     output logic                      o_cand_valid,
     output echo_item_t                o_cand,
     input  logic                      i_win_read,
     input  win_ptr_t                  i_win_read_ptr,
     output echo_win_t                 o_win_data
 );
+
+  assign o_root_req   = '0;
+  assign o_reject_inc = '0;
 
   // bin stages, newest first: the filter centre sits at STAGE_FILTER, the capture at STAGE_CAPTURE
   localparam int unsigned STAGES = 16;
