@@ -485,3 +485,64 @@ The plan expected the record latency to grow by the filter's pipeline only, beca
 channel. A channel held until its successor arrives also keeps a record credit of the merge, so the last slot reaches
 calibration later, and ``make test TEST=latency`` measured about 150 cycles more than release 1.1, well within
 25 us. This eased no requirement.
+
+Review of shot coding
+---------------------
+
+A reviewer with only the requirements and the whole plan worked cases through the section on shot coding and
+reported four findings (S1 to S4). The plan was rewritten for them. Rows S5 and S6 were found while the
+specification was written, and the specification carries their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - S1
+     - high
+     - A spread interferer still passed the threshold. At night, SPAN 7 and a detection probability of 1, SHOTS =
+       256 gave a flat stretch of two counts per bin over 128 bins while B came from a dark block. The last bin of
+       the stretch was a local maximum far above the threshold, and at SHOTS = 32 fluctuations inside the stretch
+       passed as well. The stretch lies at the same bins in every interfered channel, so coincidence filtering
+       supported it.
+     - DET_CFG.LOCAL tests each candidate against the threshold of the larger of B and its neighbouring block sums.
+       A stretch of 128 bins always fills one of them. Rejections are counted in CNT_LOCAL_REJECT, and the masking
+       of a weak echo near a strong one is stated.
+     - ``code_interferer``; ``code_local_mask``; ``lanes_peak``
+   * - S2
+     - high
+     - Timestamps counted from the frame start and the delay was subtracted at ingress, so each channel was open
+       before the pulse left. In FIRST_PHOTON mode under sunlight about a third of the shots were blocked by a
+       detection before the fire, and a dark count on a reference channel there gave a false missing pulse.
+     - Timestamps keep counting from the block's own fire, and the front end delays the fire and its frame by
+       d(T). Ingress, the gates, the fold and the stuck check are unchanged.
+     - ``code_first_photon``
+   * - S3
+     - medium
+     - With d(T) = π(T xor SEED) an interferer coded with SEED xor 0x80 and tags 128 ahead matched every delay.
+     - d(T) uses π(π(T) xor SEED), so two different seeds give equal codes for at most three of 256 tags at any
+       tag offset.
+     - ``code_unit``; ``code_port``; ``code_interferer_coded``
+   * - S4
+     - medium
+     - Subtracting up to 127 bins cut zoom points to 576 m, and a gate written before zoom was enabled let time
+       bins past 2,047 wrap into early bins.
+     - Nothing is subtracted (S2), so zoom points keep their 2,048 time bins.
+     - ``code_zoom``
+   * - S5
+     - medium
+     - In a zoom point the buffer block beside a candidate can belong to another run, a part of the range far away
+       whose floor says nothing about the candidate's surroundings.
+     - Only neighbour blocks of the same run count for L, so each run is judged as if it were the whole channel,
+       as the filter and the maximum search already do.
+     - ``lanes_peak``
+   * - S6
+     - low
+     - A CODE_CFG write while requests were in flight could answer one request with the SEED of one value and the
+       SPAN of another.
+     - A request is answered with CODE_CFG as it stood in the cycle of its transfer.
+     - ``code_unit``; ``code_port``
