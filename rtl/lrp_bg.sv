@@ -9,15 +9,9 @@ module lrp_bg
     input  lane_bin_t                i_bin,
     /* verilator lint_on UNUSEDSIGNAL */
     output bg_res_t                  o_bg,
-    // lint waiver: the root requests of post-processing are served once the local threshold is in
-    /* verilator lint_off UNUSEDSIGNAL */
     input  root_req_t                i_root_req,
-    /* verilator lint_on UNUSEDSIGNAL */
     output root_res_t                o_root_res
 );
-
-  assign o_root_res = '0;
-
 
   localparam int unsigned BLOCK_W = $clog2(BG_BLOCKS);
   localparam int unsigned OFFSET_W = $clog2(BG_BLOCK_BINS);
@@ -26,6 +20,7 @@ module lrp_bg
   localparam int unsigned ROOT_W = RADICAND_W / 2;
   localparam int unsigned KQ_W = K_W + ROOT_W;
   localparam int unsigned KQ_SHIFT = 4;
+  localparam int unsigned ROOT_TAG_W = 1 + CAND_IDX_W;
 
   // input register
   typedef struct packed {
@@ -35,6 +30,7 @@ module lrp_bg
     logic [TBLOCK_W-1:0] tblock;
     logic block_start;
     logic block_end;
+    logic run_start;
     logic [C_W-1:0] c;
     logic skip;
   } in_t;
@@ -76,6 +72,7 @@ module lrp_bg
     in_r.tblock      <= i_bin.z.tbin[TBIN_W-1:OFFSET_W];
     in_r.block_start <= i_bin.pos.bin[OFFSET_W-1:0] == '0;
     in_r.block_end   <= i_bin.pos.bin[OFFSET_W-1:0] == '1;
+    in_r.run_start   <= i_bin.z.run_start;
     in_r.c           <= i_bin.c;
     in_r.skip        <= in_skip;
   end
@@ -108,8 +105,18 @@ module lrp_bg
     end
   end
 
+  // run mark of the block, from its first bin
+  logic block_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r && in_r.block_start) begin
+      block_run_r <= in_r.run_start;
+    end
+  end
+
   logic               done_valid_r;
   logic               done_include_r;
+  logic               done_run_r;
   logic [BLOCK_W-1:0] done_block_r;
   logic [  CTX_W-1:0] done_ctx_r;
   logic [ SLOT_W-1:0] done_slot_r;
@@ -124,6 +131,7 @@ module lrp_bg
 
   always_ff @(posedge i_clk) begin
     done_include_r <= in_gate && !skip_base && !in_r.skip;
+    done_run_r     <= block_run_r;
     done_block_r   <= in_r.block;
     done_ctx_r     <= in_r.ctx;
     done_slot_r    <= in_r.slot;
@@ -151,6 +159,51 @@ module lrp_bg
     end else if (done_valid_r) begin
       have_r <= have_next;
       min_r  <= min_next;
+    end
+  end
+
+  // block sums, marks and inclusion of the channel, copied to the held set at its end so that
+  // the blocks of the next channel never overwrite what post-processing reads
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_sum_r;
+  logic [BG_BLOCKS-1:0]             blk_incl_r;
+  logic [BG_BLOCKS-1:0]             blk_run_r;
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_sum_next;
+  logic [BG_BLOCKS-1:0]             blk_incl_next;
+  logic [BG_BLOCKS-1:0]             blk_run_next;
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] held_sum_r;
+  logic [BG_BLOCKS-1:0]             held_incl_r;
+  logic [BG_BLOCKS-1:0]             held_run_r;
+
+  always_comb begin
+    blk_sum_next = blk_sum_r;
+    blk_incl_next = blk_incl_r;
+    blk_run_next = blk_run_r;
+    blk_sum_next[done_block_r] = sum_r;
+    blk_incl_next[done_block_r] = done_include_r;
+    blk_run_next[done_block_r] = done_run_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid_r) begin
+      blk_sum_r  <= blk_sum_next;
+      blk_incl_r <= blk_incl_next;
+      blk_run_r  <= blk_run_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_incl_r <= '0;
+      held_run_r  <= '0;
+    end else if (done_valid_r && done_block_r == '1) begin
+      held_incl_r <= blk_incl_next;
+      held_run_r  <= blk_run_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid_r && done_block_r == '1) begin
+      held_sum_r <= blk_sum_next;
     end
   end
 
@@ -183,24 +236,36 @@ module lrp_bg
     end
   end
 
-  // q = floor(sqrt(1024 B))
-  logic              root_valid;
-  logic [ROOT_W-1:0] root;
+  // levels of the root requests, read back by tag as their roots come out
+  logic [CANDIDATES-1:0][BSUM_W-1:0] level_r;
 
-  // lint waiver: the held background stands in for a tag
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [       0:0] root_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always_ff @(posedge i_clk) begin
+    if (i_root_req.valid) begin
+      level_r[i_root_req.tag] <= i_root_req.level;
+    end
+  end
+
+  // q = floor(sqrt(1024 B)), or of 1024 M for a request, tagged with its request bit on top
+  logic                  sqrt_valid;
+  logic [RADICAND_W-1:0] sqrt_x;
+  logic [ROOT_TAG_W-1:0] sqrt_tag;
+  logic                  root_valid;
+  logic [    ROOT_W-1:0] root;
+  logic [ROOT_TAG_W-1:0] root_tag;
+
+  assign sqrt_valid = bg_valid_r || i_root_req.valid;
+  assign sqrt_x     = bg_valid_r ? {bg_r, 10'b0} : {i_root_req.level, 10'b0};
+  assign sqrt_tag   = bg_valid_r ? '0 : {1'b1, i_root_req.tag};
 
   lrp_sqrt #(
       .IN_W (RADICAND_W),
-      .TAG_W(1)
+      .TAG_W(ROOT_TAG_W)
   ) u_sqrt (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(bg_valid_r),
-      .i_x    ({bg_r, 10'b0}),
-      .i_tag  (1'b0),
+      .i_valid(sqrt_valid),
+      .i_x    (sqrt_x),
+      .i_tag  (sqrt_tag),
       .o_valid(root_valid),
       .o_root (root),
       .o_tag  (root_tag)
@@ -210,11 +275,15 @@ module lrp_bg
   localparam int unsigned HALF_W = ROOT_W / 2;
   localparam int unsigned PART_W = K_W + HALF_W;
 
-  logic              part_valid_r;
-  logic [PART_W-1:0] part_lo_r;
-  logic [PART_W-1:0] part_hi_r;
-  logic              kq_valid_r;
-  logic [  KQ_W-1:0] kq_r;
+  logic                  part_valid_r;
+  logic [    PART_W-1:0] part_lo_r;
+  logic [    PART_W-1:0] part_hi_r;
+  logic [ROOT_TAG_W-1:0] part_tag_r;
+  logic [    BSUM_W-1:0] part_level_r;
+  logic                  kq_valid_r;
+  logic [      KQ_W-1:0] kq_r;
+  logic [ROOT_TAG_W-1:0] kq_tag_r;
+  logic [    BSUM_W-1:0] kq_level_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,18 +298,26 @@ module lrp_bg
   always_ff @(posedge i_clk) begin
     part_lo_r <= PART_W'(k_r) * PART_W'(root[HALF_W-1:0]);
     part_hi_r <= PART_W'(k_hi_r) * PART_W'(root[ROOT_W-1:HALF_W]);
+    part_tag_r <= root_tag;
+    part_level_r <= level_r[root_tag[CAND_IDX_W-1:0]];
   end
 
   always_ff @(posedge i_clk) begin
-    kq_r <= KQ_W'(part_lo_r) + (KQ_W'(part_hi_r) << HALF_W);
+    kq_r       <= KQ_W'(part_lo_r) + (KQ_W'(part_hi_r) << HALF_W);
+    kq_tag_r   <= part_tag_r;
+    kq_level_r <= part_level_r;
   end
 
-  // threshold
+  // threshold of the channel
+  logic kq_request;
+
+  assign kq_request = kq_tag_r[ROOT_TAG_W-1];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_bg.valid <= 1'b0;
     end else begin
-      o_bg.valid <= kq_valid_r;
+      o_bg.valid <= kq_valid_r && !kq_request;
     end
   end
 
@@ -250,22 +327,62 @@ module lrp_bg
     o_bg.bsum     <= bg_r;
     o_bg.thr      <= THR_W'(bg_r) + THR_W'(kq_r >> KQ_SHIFT);
     o_bg.no_block <= no_block_r;
-    o_bg.blk_sum  <= '0;
-    o_bg.blk_incl <= '0;
-    o_bg.blk_run  <= '0;
+  end
+
+  // the held set stands until the next channel end, long after post-processing has read it
+  assign o_bg.blk_sum  = held_sum_r;
+  assign o_bg.blk_incl = held_incl_r;
+  assign o_bg.blk_run  = held_run_r;
+
+  // threshold of a request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_root_res.valid <= 1'b0;
+    end else begin
+      o_root_res.valid <= kq_valid_r && kq_request;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_root_res.tag <= kq_tag_r[CAND_IDX_W-1:0];
+    o_root_res.thr <= THR_W'(kq_level_r) + THR_W'(kq_r >> KQ_SHIFT);
   end
 
 `ifndef SYNTHESIS
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_bin.pos.valid));
 
-  // the held background must last until its root is out
+  // the held background and K must last until the root of the channel and of every request is out
   a_one_channel_in_root :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) bg_valid_r |=> !bg_valid_r [* ROOT_W + 2]);
 
+  a_request_before_channel_end :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_root_req.valid |-> !bg_valid_r [* ROOT_W + 3]);
+
+  a_request_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_root_req.valid));
+
+  // a level is read back before the next request of its tag replaces it
+  for (genvar t = 0; t < CANDIDATES; t++) begin : g_tag
+    a_request_tag_free :
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+        i_root_req.valid && i_root_req.tag == CAND_IDX_W'(t)
+            |=> !(i_root_req.valid && i_root_req.tag == CAND_IDX_W'(t)) [* ROOT_W + 2]);
+  end
+
+  a_request_answered :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_root_req.valid |-> ##(ROOT_W + 3) o_root_res.valid);
+
   a_threshold_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      kq_valid_r |-> (THR_W + 1)'(bg_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
+      kq_valid_r && !kq_request |-> (THR_W + 1)'(bg_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
+
+  a_request_threshold_fits :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      kq_valid_r && kq_request
+          |-> (THR_W + 1)'(kq_level_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
 `endif
 
 endmodule

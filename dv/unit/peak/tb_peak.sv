@@ -21,6 +21,8 @@ module tb_peak;
   lane_bin_t                 lane_bin;
   logic                      lane_coarse_sat;
   bg_res_t                   lane_bg;
+  root_req_t                 lane_root_req;
+  root_res_t                 lane_root_res;
   logic                      cand_valid;
   echo_item_t                cand_item;
   echo_win_t                 cand_win;
@@ -37,12 +39,16 @@ module tb_peak;
       .o_coarse_sat(lane_coarse_sat)
   );
 
+  assign lane_root_req = '0;
+
   lrp_bg u_bg (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ctx  (ctx),
-      .i_bin  (lane_bin),
-      .o_bg   (lane_bg)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ctx     (ctx),
+      .i_bin     (lane_bin),
+      .o_bg      (lane_bg),
+      .i_root_req(lane_root_req),
+      .o_root_res(lane_root_res)
   );
 
   lrp_peak #(
@@ -962,8 +968,9 @@ module tb_peak;
     end
 
     // background, where a zoom point takes the blocks whose bins are all valid
-    have = 0;
-    bmin = 0;
+    eb.bg = '0;
+    have  = 0;
+    bmin  = 0;
     for (int j = 0; j < BG_BLOCKS; j++) begin
       bit incl;
       if (cf.zoom) begin
@@ -977,6 +984,9 @@ module tb_peak;
         bsum += o.c[b];
         if (o.floor_hit[b]) incl = 0;
       end
+      eb.bg.blk_sum[j]  = BSUM_W'(bsum);
+      eb.bg.blk_incl[j] = incl;
+      eb.bg.blk_run[j]  = ch.rstart[64*j];
       if (incl && (!have || bsum < bmin)) begin
         bmin = bsum;
         have = 1;
@@ -985,7 +995,6 @@ module tb_peak;
     q = 0;
     while ((q + 1) * (q + 1) <= bmin * 1024) q++;
     thr = bmin + ((longint'(cf.k) * q) >> 4);
-    eb.bg = '0;
     eb.bg.valid = 1'b1;
     eb.bg.ctx = CTX_W'(ch.ctx);
     eb.bg.slot = SLOT_W'(ch.slot);
