@@ -3,27 +3,21 @@ module lrp_peak
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  ctx_t       [CONTEXTS-1:0] i_ctx,
-    input  lane_bin_t                 i_bin,
-    input  logic                      i_coarse_sat,
-    input  bg_res_t                   i_bg,
-    output root_req_t                 o_root_req,
-    // lint waiver: the answers are taken once the local threshold is in
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  root_res_t                 i_root_res,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic [LOCAL_REJECT_INC_W-1:0] o_reject_inc,
-    output logic                      o_cand_valid,
-    output echo_item_t                o_cand,
-    input  logic                      i_win_read,
-    input  win_ptr_t                  i_win_read_ptr,
-    output echo_win_t                 o_win_data
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  ctx_t       [          CONTEXTS-1:0] i_ctx,
+    input  lane_bin_t                           i_bin,
+    input  logic                                i_coarse_sat,
+    input  bg_res_t                             i_bg,
+    output root_req_t                           o_root_req,
+    input  root_res_t                           i_root_res,
+    output logic       [LOCAL_REJECT_INC_W-1:0] o_reject_inc,
+    output logic                                o_cand_valid,
+    output echo_item_t                          o_cand,
+    input  logic                                i_win_read,
+    input  win_ptr_t                            i_win_read_ptr,
+    output echo_win_t                           o_win_data
 );
-
-  assign o_root_req   = '0;
-  assign o_reject_inc = '0;
 
   // bin stages, newest first: the filter centre sits at STAGE_FILTER, the capture at STAGE_CAPTURE
   localparam int unsigned STAGES = 16;
@@ -37,6 +31,7 @@ module lrp_peak
   localparam int unsigned HALF_W = C_W / 2;
   localparam int unsigned PART_W = TAP_W + HALF_W;
   localparam int unsigned TAPSUM_W = TAP_W + $clog2(TAPS);
+  localparam int unsigned BLOCK_W = $clog2(BG_BLOCKS);
   localparam logic [TBIN_W-1:0] LAST_BIN = TBIN_W'(BINS - 1);
 
   // without zoom a gate above the last bin acts as the last bin
@@ -50,6 +45,7 @@ module lrp_peak
     logic ok;
     logic [CTX_W-1:0] ctx;
     logic [TBIN_W-1:0] bin;
+    logic [BLOCK_W-1:0] block;
     logic [CNT_W-1:0] h;
     logic [RSUM_W-1:0] r;
     logic [C_W-1:0] c;
@@ -57,9 +53,10 @@ module lrp_peak
   } stage_t;
 
   typedef struct packed {
-    logic [FILT_W-1:0] f;
-    logic [TBIN_W-1:0] bin;
-    logic [PTR_W-1:0]  ptr;
+    logic [FILT_W-1:0]  f;
+    logic [TBIN_W-1:0]  bin;
+    logic [BLOCK_W-1:0] block;
+    logic [PTR_W-1:0]   ptr;
   } held_t;
 
   // step control: a step on every bin, and flush steps after the last bin of a channel
@@ -175,16 +172,17 @@ module lrp_peak
   end
 
   always_comb begin
-    in_stage     = '0;
-    in_stage.par = in_par;
-    in_stage.run = in_run;
-    in_stage.ok  = !i_bin.floor_hit && !i_bin.z.unused && !in_fold;
-    in_stage.ctx = i_bin.pos.ctx;
-    in_stage.bin = i_bin.z.tbin;
-    in_stage.h   = i_bin.h;
-    in_stage.r   = i_bin.r;
-    in_stage.c   = i_bin.c;
-    in_stage.cf  = i_bin.cf;
+    in_stage       = '0;
+    in_stage.par   = in_par;
+    in_stage.run   = in_run;
+    in_stage.ok    = !i_bin.floor_hit && !i_bin.z.unused && !in_fold;
+    in_stage.ctx   = i_bin.pos.ctx;
+    in_stage.bin   = i_bin.z.tbin;
+    in_stage.block = i_bin.pos.bin[BIN_W-1-:BLOCK_W];
+    in_stage.h     = i_bin.h;
+    in_stage.r     = i_bin.r;
+    in_stage.c     = i_bin.c;
+    in_stage.cf    = i_bin.cf;
   end
 
   always_ff @(posedge i_clk) begin
@@ -203,23 +201,25 @@ module lrp_peak
     if (step) begin
       stage_r[0].par <= in_stage.par;
       stage_r[0].run <= in_stage.run;
-      stage_r[0].ok  <= in_stage.ok;
+      stage_r[0].ok <= in_stage.ok;
       stage_r[0].ctx <= in_stage.ctx;
       stage_r[0].bin <= in_stage.bin;
-      stage_r[0].h   <= in_stage.h;
-      stage_r[0].r   <= in_stage.r;
-      stage_r[0].c   <= in_stage.c;
-      stage_r[0].cf  <= in_stage.cf;
+      stage_r[0].block <= in_stage.block;
+      stage_r[0].h <= in_stage.h;
+      stage_r[0].r <= in_stage.r;
+      stage_r[0].c <= in_stage.c;
+      stage_r[0].cf <= in_stage.cf;
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s].par <= stage_r[s-1].par;
         stage_r[s].run <= stage_r[s-1].run;
-        stage_r[s].ok  <= ok[s-1];
+        stage_r[s].ok <= ok[s-1];
         stage_r[s].ctx <= stage_r[s-1].ctx;
         stage_r[s].bin <= stage_r[s-1].bin;
-        stage_r[s].h   <= stage_r[s-1].h;
-        stage_r[s].r   <= stage_r[s-1].r;
-        stage_r[s].c   <= stage_r[s-1].c;
-        stage_r[s].cf  <= stage_r[s-1].cf;
+        stage_r[s].block <= stage_r[s-1].block;
+        stage_r[s].h <= stage_r[s-1].h;
+        stage_r[s].r <= stage_r[s-1].r;
+        stage_r[s].c <= stage_r[s-1].c;
+        stage_r[s].cf <= stage_r[s-1].cf;
       end
     end
   end
@@ -486,6 +486,7 @@ module lrp_peak
   always_comb begin
     fresh.f         = f_capture_r;
     fresh.bin       = cap_bin;
+    fresh.block     = stage_r[STAGE_CAPTURE].block;
     fresh.ptr       = ptr_r;
     list_next       = list_r;
     list_valid_next = list_valid_r;
@@ -540,11 +541,12 @@ module lrp_peak
   end
 
   // channel end hands the list to post-processing
-  logic                              end_valid;
-  logic [CANDIDATES-1:0]             end_list_valid;
-  logic [CANDIDATES-1:0][FILT_W-1:0] end_list_f;
-  logic [CANDIDATES-1:0][TBIN_W-1:0] end_list_bin;
-  logic [CANDIDATES-1:0][ PTR_W-1:0] end_list_ptr;
+  logic                               end_valid;
+  logic [CANDIDATES-1:0]              end_list_valid;
+  logic [CANDIDATES-1:0][ FILT_W-1:0] end_list_f;
+  logic [CANDIDATES-1:0][ TBIN_W-1:0] end_list_bin;
+  logic [CANDIDATES-1:0][BLOCK_W-1:0] end_list_block;
+  logic [CANDIDATES-1:0][  PTR_W-1:0] end_list_ptr;
 
   assign end_valid = step && clear_now;
 
@@ -553,6 +555,7 @@ module lrp_peak
       end_list_valid[i] = list_valid_next[i];
       end_list_f[i]     = list_next[i].f;
       end_list_bin[i]   = list_next[i].bin;
+      end_list_block[i] = list_next[i].block;
       end_list_ptr[i]   = list_next[i].ptr;
     end
   end
@@ -578,9 +581,13 @@ module lrp_peak
       .i_end_list_valid(end_list_valid),
       .i_end_list_f    (end_list_f),
       .i_end_list_bin  (end_list_bin),
+      .i_end_list_block(end_list_block),
       .i_end_list_ptr  (end_list_ptr),
       .i_end_tapsum    (info_tapsum_r),
       .i_bg            (i_bg),
+      .o_root_req      (o_root_req),
+      .i_root_res      (i_root_res),
+      .o_reject_inc    (o_reject_inc),
       .o_cand_valid    (o_cand_valid),
       .o_cand          (o_cand),
       .i_win_read      (i_win_read),

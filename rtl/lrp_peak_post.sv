@@ -23,10 +23,15 @@ module lrp_peak_post
     input  logic       [        CANDIDATES-1:0]                         i_end_list_valid,
     input  logic       [        CANDIDATES-1:0][            FILT_W-1:0] i_end_list_f,
     input  logic       [        CANDIDATES-1:0][            TBIN_W-1:0] i_end_list_bin,
+    input  logic       [        CANDIDATES-1:0][ $clog2(BG_BLOCKS)-1:0] i_end_list_block,
     input  logic       [        CANDIDATES-1:0][$clog2(CANDIDATES)-1:0] i_end_list_ptr,
     input  logic       [TAP_W+$clog2(TAPS)-1:0]                         i_end_tapsum,
     // background of the channel
     input  bg_res_t                                                     i_bg,
+    // local thresholds from the root of the lane
+    output root_req_t                                                   o_root_req,
+    input  root_res_t                                                   i_root_res,
+    output logic       [LOCAL_REJECT_INC_W-1:0]                         o_reject_inc,
     output logic                                                        o_cand_valid,
     output echo_item_t                                                  o_cand,
     // window read by the merge
@@ -41,16 +46,23 @@ module lrp_peak_post
   localparam int unsigned LIMIT_W = FILT_W + 7;
   localparam int unsigned COUNT_W = $clog2(CANDIDATES + 1);
   localparam int unsigned LANE_ID_W = $clog2(PROC_LANES);
+  localparam int unsigned BLOCK_W = $clog2(BG_BLOCKS);
+  localparam int unsigned FEED_STAGES = 4;
   localparam logic [LANE_ID_W-1:0] LANE_ID = LANE_ID_W'(LANE);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     POST_IDLE,
     POST_PAIR,
     POST_LOW,
     POST_THR,
     POST_PASS,
     POST_RANK,
-    POST_EMIT
+    POST_EMIT,
+    POST_SIDE,
+    POST_LARGER,
+    POST_LEVEL,
+    POST_ASK,
+    POST_WAIT
   } post_state_e;
 
   // window store, one bank per channel parity, one array per field to keep each store small
@@ -82,23 +94,25 @@ module lrp_peak_post
   end
 
   // post-processing buffer
-  post_state_e                              state_r;
-  logic                                     full_r;
-  logic                                     bank_r;
-  logic        [     CTX_W-1:0]             ctx_r;
-  logic        [    SLOT_W-1:0]             slot_r;
-  ch_flags_t                                flags_r;
-  logic        [CANDIDATES-1:0]             valid_r;
-  logic        [CANDIDATES-1:0][FILT_W-1:0] f_r;
-  logic        [CANDIDATES-1:0][TBIN_W-1:0] bin_r;
-  logic        [CANDIDATES-1:0][ PTR_W-1:0] ptr_r;
-  logic                                     bg_have_r;
-  logic        [     CTX_W-1:0]             bg_ctx_r;
-  logic        [    SLOT_W-1:0]             bg_slot_r;
-  logic        [    BSUM_W-1:0]             bg_bsum_r;
-  logic        [     THR_W-1:0]             bg_thr_r;
-  logic                                     bg_no_block_r;
-  logic                                     done;
+  post_state_e                               state_r;
+  logic                                      full_r;
+  logic                                      bank_r;
+  logic        [     CTX_W-1:0]              ctx_r;
+  logic        [    SLOT_W-1:0]              slot_r;
+  ch_flags_t                                 flags_r;
+  logic        [CANDIDATES-1:0]              valid_r;
+  logic        [CANDIDATES-1:0][ FILT_W-1:0] f_r;
+  logic        [CANDIDATES-1:0][ TBIN_W-1:0] bin_r;
+  logic        [CANDIDATES-1:0][BLOCK_W-1:0] block_r;
+  logic                                      local_r;
+  logic        [CANDIDATES-1:0][  PTR_W-1:0] ptr_r;
+  logic                                      bg_have_r;
+  logic        [     CTX_W-1:0]              bg_ctx_r;
+  logic        [    SLOT_W-1:0]              bg_slot_r;
+  logic        [    BSUM_W-1:0]              bg_bsum_r;
+  logic        [     THR_W-1:0]              bg_thr_r;
+  logic                                      bg_no_block_r;
+  logic                                      done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -119,7 +133,16 @@ module lrp_peak_post
       valid_r <= i_end_list_valid;
       f_r     <= i_end_list_f;
       bin_r   <= i_end_list_bin;
+      block_r <= i_end_list_block;
       ptr_r   <= i_end_list_ptr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      local_r <= 1'b0;
+    end else if (i_end_valid) begin
+      local_r <= i_ctx[i_end_ctx].cfg.local_thr;
     end
   end
 
@@ -168,6 +191,10 @@ module lrp_peak_post
   logic [    CANDIDATES-1:0][CAND_IDX_W-1:0] order_r;
   logic [    CAND_IDX_W-1:0]                 emit_r;
   logic                                      emit_last;
+  logic [    CAND_IDX_W-1:0]                 ask_r;
+  logic [   FEED_STAGES-1:0]                 feed_valid_r;
+  logic [   FEED_STAGES-1:0][CAND_IDX_W-1:0] feed_tag_r;
+  logic                                      feed_last;
 
   always_comb begin
     pass_count = '0;
@@ -188,6 +215,8 @@ module lrp_peak_post
     end
   end
 
+  assign feed_last = feed_valid_r[FEED_STAGES-1]
+      && feed_tag_r[FEED_STAGES-1] == CAND_IDX_W'(CANDIDATES - 1);
   assign emit_last = keep_r == '0 || COUNT_W'(emit_r) == keep_r - 1'b1;
   assign done = state_r == POST_EMIT && emit_last;
 
@@ -198,20 +227,33 @@ module lrp_peak_post
       case (state_r)
         POST_IDLE: begin
           if (full_r && bg_have_r) begin
-            state_r <= POST_PAIR;
+            state_r <= local_r ? POST_SIDE : POST_PAIR;
           end
         end
-        POST_PAIR: state_r <= POST_LOW;
-        POST_LOW:  state_r <= POST_THR;
-        POST_THR:  state_r <= POST_PASS;
-        POST_PASS: state_r <= POST_RANK;
-        POST_RANK: state_r <= POST_EMIT;
+        POST_PAIR:   state_r <= POST_LOW;
+        POST_LOW:    state_r <= POST_THR;
+        POST_THR:    state_r <= POST_PASS;
+        POST_PASS:   state_r <= POST_RANK;
+        POST_RANK:   state_r <= POST_EMIT;
         POST_EMIT: begin
           if (emit_last) begin
             state_r <= POST_IDLE;
           end
         end
-        default:   state_r <= POST_IDLE;
+        POST_SIDE:   state_r <= POST_LARGER;
+        POST_LARGER: state_r <= POST_LEVEL;
+        POST_LEVEL:  state_r <= POST_ASK;
+        POST_ASK: begin
+          if (ask_r == CAND_IDX_W'(CANDIDATES - 1)) begin
+            state_r <= POST_WAIT;
+          end
+        end
+        POST_WAIT: begin
+          if (feed_last) begin
+            state_r <= POST_PASS;
+          end
+        end
+        default:     state_r <= POST_IDLE;
       endcase
     end
   end
@@ -223,8 +265,9 @@ module lrp_peak_post
   end
 
   // threshold times tap sum from slices of T, every cycle, as T and the tap sum hold still from
-  // the cycle before POST_PAIR until the buffer is released
-  assign thr_slices = (SLICES * SLICE_W)'(bg_thr_r);
+  // the cycle before POST_PAIR or POST_SIDE until the buffer is released; an answered root
+  // request takes the input in its own cycle only
+  assign thr_slices = (SLICES * SLICE_W)'(i_root_res.valid ? i_root_res.thr : bg_thr_r);
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLICES; s++) begin
@@ -238,13 +281,149 @@ module lrp_peak_post
     limit_r <= LIMIT_W'(low_r) + (LIMIT_W'(top_r) << (4 * SLICE_W));
   end
 
-  // the list is held in rank order and the passing entries lead it, so the rank of an entry is its
-  // place in the list
+  // neighbour blocks of each entry, within the channel and the run
+  logic [CANDIDATES-1:0]             left_have_r;
+  logic [CANDIDATES-1:0][BSUM_W-1:0] left_sum_r;
+  logic [CANDIDATES-1:0]             right_have_r;
+  logic [CANDIDATES-1:0][BSUM_W-1:0] right_sum_r;
+  logic [CANDIDATES-1:0]             side_have_r;
+  logic [CANDIDATES-1:0][BSUM_W-1:0] side_sum_r;
+  logic [CANDIDATES-1:0][BSUM_W-1:0] level_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_SIDE) begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        left_have_r[i] <= block_r[i] != '0 && i_bg.blk_incl[block_r[i]-1'b1]
+            && !i_bg.blk_run[block_r[i]];
+        left_sum_r[i] <= i_bg.blk_sum[block_r[i]-1'b1];
+        right_have_r[i] <= block_r[i] != '1 && i_bg.blk_incl[block_r[i]+1'b1]
+            && !i_bg.blk_run[block_r[i]+1'b1];
+        right_sum_r[i] <= i_bg.blk_sum[block_r[i]+1'b1];
+      end
+    end
+  end
+
+  // larger neighbour, then the level against B
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_LARGER) begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        side_have_r[i] <= left_have_r[i] || right_have_r[i];
+        if (right_have_r[i] && (!left_have_r[i] || right_sum_r[i] > left_sum_r[i])) begin
+          side_sum_r[i] <= right_sum_r[i];
+        end else begin
+          side_sum_r[i] <= left_sum_r[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_LEVEL) begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        level_r[i] <= side_have_r[i] && side_sum_r[i] > bg_bsum_r ? side_sum_r[i] : bg_bsum_r;
+      end
+    end
+  end
+
+  // one root request per entry and cycle, tagged with its place in the list
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_ASK) begin
+      ask_r <= ask_r + 1'b1;
+    end else begin
+      ask_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_root_req.valid <= 1'b0;
+    end else begin
+      o_root_req.valid <= state_r == POST_ASK;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_root_req.tag   <= ask_r;
+    o_root_req.level <= level_r[ask_r];
+  end
+
+  // the answers follow T through the product slices, and their tags alongside
+  logic [   LIMIT_W-1:0]              limit_b_r;
+  logic [CANDIDATES-1:0][LIMIT_W-1:0] limit_l_r;
+  logic [CANDIDATES-1:0]              limit_have_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      feed_valid_r <= '0;
+    end else begin
+      feed_valid_r <= {feed_valid_r[FEED_STAGES-2:0], i_root_res.valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    feed_tag_r <= {feed_tag_r[FEED_STAGES-2:0], i_root_res.tag};
+  end
+
+  // the limit of T is taken in the first POST_ASK cycle, four cycles after POST_IDLE fed T in
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_ASK && ask_r == '0) begin
+      limit_b_r <= limit_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_have_r <= '0;
+    end else if (state_r == POST_IDLE) begin
+      limit_have_r <= '0;
+    end else if (feed_valid_r[FEED_STAGES-1]) begin
+      limit_have_r[feed_tag_r[FEED_STAGES-1]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (feed_valid_r[FEED_STAGES-1]) begin
+      limit_l_r[feed_tag_r[FEED_STAGES-1]] <= limit_r;
+    end
+  end
+
+  // entries that pass T, and rejects of the local threshold
+  logic [        CANDIDATES-1:0]                  pass_b_r;
+  logic [        CANDIDATES-1:0][CAND_RANK_W-1:0] rank;
+  logic [        CANDIDATES-1:0][CAND_RANK_W-1:0] rank_r;
+  logic [LOCAL_REJECT_INC_W-1:0]                  reject_count;
+
+  always_comb begin
+    for (int i = 0; i < CANDIDATES; i++) begin
+      rank[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        rank[i] = rank[i] + CAND_RANK_W'(pass_r[j]);
+      end
+    end
+    reject_count = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      reject_count = reject_count + LOCAL_REJECT_INC_W'(pass_b_r[i] && !pass_r[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_reject_inc <= '0;
+    end else if (state_r == POST_RANK && local_r) begin
+      o_reject_inc <= reject_count;
+    end else begin
+      o_reject_inc <= '0;
+    end
+  end
+
+  // the list is held in rank order, so the rank of a passing entry is the count of passing entries
+  // before it, which is its place in the list while every entry is tested against T
   always_ff @(posedge i_clk) begin
     case (state_r)
       POST_PASS: begin
         for (int i = 0; i < CANDIDATES; i++) begin
-          pass_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= limit_r;
+          pass_b_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= limit_b_r;
+          pass_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= (local_r ? limit_l_r[i] : limit_r);
           before_r[i][i] <= 1'b0;
           for (int j = i + 1; j < CANDIDATES; j++) begin
             before_r[i][j] <= bin_r[i] < bin_r[j];
@@ -255,6 +434,7 @@ module lrp_peak_post
       POST_RANK: begin
         keep_r  <= pass_count;
         order_r <= order;
+        rank_r  <= rank;
         emit_r  <= '0;
       end
       POST_EMIT: begin
@@ -285,7 +465,7 @@ module lrp_peak_post
     item.flags.no_block = bg_no_block_r;
     item.bsum = bg_bsum_r;
     if (keep_r != '0) begin
-      item.rank = pick;
+      item.rank = rank_r[pick];
       item.pos = bin_r[pick];
       item.win.bank = bank_r;
       item.win.slot = ptr_r[pick];
@@ -354,7 +534,44 @@ module lrp_peak_post
 
   a_pass_is_prefix :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      state_r == POST_RANK |-> ((pass_r + 1'b1) & pass_r) == '0);
+      state_r == POST_RANK && !local_r |-> ((pass_r + 1'b1) & pass_r) == '0);
+
+  // local threshold: requests and answers only in their own states, every answer in before the
+  // pass, and T_e never below T
+  a_neighbours_of_channel :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == POST_SIDE |-> i_bg.ctx == ctx_r && i_bg.slot == slot_r);
+
+  a_request_in_ask :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_root_req.valid |-> $past(
+      state_r == POST_ASK && local_r
+  ));
+
+  a_answer_while_waiting :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_root_res.valid |-> state_r == POST_WAIT);
+
+  a_answers_before_pass :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == POST_PASS && local_r |-> &limit_have_r);
+
+  for (genvar i = 0; i < CANDIDATES; i++) begin : g_local
+    a_local_limit_above :
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+        state_r == POST_PASS && local_r |-> limit_l_r[i] >= limit_b_r);
+  end
+
+  a_local_passes_global :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == POST_RANK && local_r |-> (pass_r & ~pass_b_r) == '0);
+
+  a_level_not_below_b :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == POST_ASK |-> level_r[ask_r] >= bg_bsum_r);
+
+  a_reject_in_emit :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_reject_inc != '0 |-> state_r == POST_EMIT && local_r && !o_cand_valid);
 
   // every output place is held by exactly one passing entry
   logic [CANDIDATES-1:0] place_hit;

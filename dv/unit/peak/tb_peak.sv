@@ -14,19 +14,20 @@ module tb_peak;
 
   always #1 i_clk = ~i_clk;
 
-  ctx_t       [CONTEXTS-1:0] ctx;
-  sweep_t                    sweep;
-  bin_t                      sweep_bin;
-  zinfo_t                    sweep_zinfo;
-  lane_bin_t                 lane_bin;
-  logic                      lane_coarse_sat;
-  bg_res_t                   lane_bg;
-  root_req_t                 lane_root_req;
-  root_res_t                 lane_root_res;
-  logic                      cand_valid;
-  echo_item_t                cand_item;
-  echo_win_t                 cand_win;
-  echo_cand_t                cand;
+  ctx_t       [          CONTEXTS-1:0] ctx;
+  sweep_t                              sweep;
+  bin_t                                sweep_bin;
+  zinfo_t                              sweep_zinfo;
+  lane_bin_t                           lane_bin;
+  logic                                lane_coarse_sat;
+  bg_res_t                             lane_bg;
+  root_req_t                           lane_root_req;
+  root_res_t                           lane_root_res;
+  logic       [LOCAL_REJECT_INC_W-1:0] lane_reject_inc;
+  logic                                cand_valid;
+  echo_item_t                          cand_item;
+  echo_win_t                           cand_win;
+  echo_cand_t                          cand;
 
   lrp_pileup u_pileup (
       .i_clk       (i_clk),
@@ -38,8 +39,6 @@ module tb_peak;
       .o_bin       (lane_bin),
       .o_coarse_sat(lane_coarse_sat)
   );
-
-  assign lane_root_req = '0;
 
   lrp_bg u_bg (
       .i_clk     (i_clk),
@@ -60,6 +59,9 @@ module tb_peak;
       .i_bin         (lane_bin),
       .i_coarse_sat  (lane_coarse_sat),
       .i_bg          (lane_bg),
+      .o_root_req    (lane_root_req),
+      .i_root_res    (lane_root_res),
+      .o_reject_inc  (lane_reject_inc),
       .o_cand_valid  (cand_valid),
       .o_cand        (cand_item),
       .i_win_read    (cand_valid && cand_item.has_echo),
