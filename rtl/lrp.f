@@ -51,6 +51,7 @@ rtl/lrp_dma_dump.sv
 rtl/lrp_dma.sv
 rtl/lrp_health.sv
 rtl/lrp_regs_count.sv
+rtl/lrp_code.sv
 rtl/lrp_regs_ctx.sv
 rtl/lrp_seq.sv
 rtl/lrp_regs_cfg.sv
