@@ -601,8 +601,10 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CAL_FAIL2 = 12'h0e8;
   localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP0 = 12'h0f0;
   localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP1 = 12'h0f4;
+  localparam logic [APB_ADDR_W-1:0] REG_CODE_CFG = 12'h0f8;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_LOCAL_REJECT = 12'h0fc;
 
-  localparam logic [31:0] LRP_ID = 32'h4c52_0102;
+  localparam logic [31:0] LRP_ID = 32'h4c52_0103;
 
   // interrupt bits
   localparam int unsigned IRQ_DESC_DONE = 0;

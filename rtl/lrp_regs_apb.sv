@@ -1,75 +1,76 @@
 module lrp_regs_apb
   import lrp_pkg::*;
 #(
-    parameter int unsigned COUNTERS    = 17,
+    parameter int unsigned COUNTERS    = 18,
     parameter int unsigned CAL_SHOTS_W = 20
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // apb
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic [ APB_ADDR_W-1:0]       i_paddr,
-    input  logic [           31:0]       i_pwdata,
-    output logic [           31:0]       o_prdata,
-    output logic                         o_pready,
-    output logic                         o_pslverr,
-    output logic                         o_write,
+    input  logic                              i_psel,
+    input  logic                              i_penable,
+    input  logic                              i_pwrite,
+    input  logic      [ APB_ADDR_W-1:0]       i_paddr,
+    input  logic      [           31:0]       i_pwdata,
+    output logic      [           31:0]       o_prdata,
+    output logic                              o_pready,
+    output logic                              o_pslverr,
+    output logic                              o_write,
     // shadowed configuration
-    input  logic                         i_cfg_hit,
-    input  logic [           31:0]       i_cfg_rdata,
-    input  logic                         i_cfg_illegal,
+    input  logic                              i_cfg_hit,
+    input  logic      [           31:0]       i_cfg_rdata,
+    input  logic                              i_cfg_illegal,
     // status
-    input  logic                         i_running,
-    input  logic                         i_synced,
-    input  logic                         i_init_done,
-    input  logic                         i_dma_halted,
-    input  logic                         i_dma_busy,
-    input  logic                         i_shadow_ready,
-    input  logic                         i_factory_busy,
-    input  logic [        CTX_W:0]       i_ctx_in_use,
-    input  logic [    BUFFERS-1:0]       i_buf_free,
-    input  logic [     TEMP_W-1:0]       i_temp_code,
-    input  logic [     TEMP_W-1:0]       i_last_temp,
-    input  logic [           15:0]       i_desc_tail,
-    input  logic [ AXI_ADDR_W-1:0]       i_dma_err_addr,
-    input  logic [   COUNTERS-1:0][31:0] i_counter,
-    input  logic [      IRQ_W-1:0]       i_int_status,
-    input  logic [      IRQ_W-1:0]       i_int_enable,
-    input  logic [   HEALTH_W-1:0]       i_health_status,
-    input  logic [       CH_W-1:0]       i_health_chan,
-    input  logic [       CH_W-1:0]       i_stuck_chan,
-    input  logic [RX_CHANNELS-1:0]       i_stuck_map,
-    input  logic [   CHANNELS-1:0]       i_cal_fail,
+    input  logic                              i_running,
+    input  logic                              i_synced,
+    input  logic                              i_init_done,
+    input  logic                              i_dma_halted,
+    input  logic                              i_dma_busy,
+    input  logic                              i_shadow_ready,
+    input  logic                              i_factory_busy,
+    input  logic      [        CTX_W:0]       i_ctx_in_use,
+    input  logic      [    BUFFERS-1:0]       i_buf_free,
+    input  logic      [     TEMP_W-1:0]       i_temp_code,
+    input  logic      [     TEMP_W-1:0]       i_last_temp,
+    input  logic      [           15:0]       i_desc_tail,
+    input  logic      [ AXI_ADDR_W-1:0]       i_dma_err_addr,
+    input  logic      [   COUNTERS-1:0][31:0] i_counter,
+    input  logic      [      IRQ_W-1:0]       i_int_status,
+    input  logic      [      IRQ_W-1:0]       i_int_enable,
+    input  logic      [   HEALTH_W-1:0]       i_health_status,
+    input  logic      [       CH_W-1:0]       i_health_chan,
+    input  logic      [       CH_W-1:0]       i_stuck_chan,
+    input  logic      [RX_CHANNELS-1:0]       i_stuck_map,
+    input  logic      [   CHANNELS-1:0]       i_cal_fail,
     // control registers
-    output logic                         o_arm,
-    output logic [           15:0]       o_target_t,
-    output logic [CAL_SHOTS_W-1:0]       o_cal_shots,
-    output logic [ AXI_ADDR_W-1:0]       o_ring_base,
-    output logic [           15:0]       o_ring_size,
-    output logic [           15:0]       o_desc_head,
-    output logic [           15:0]       o_rate_hi,
-    output logic [           15:0]       o_rate_lo,
-    output logic [           15:0]       o_sat_thr,
-    output logic [    STUCK_W-1:0]       o_stuck_thr,
-    output logic [      CNT_W-1:0]       o_stuck_min,
-    output logic                         o_counter_clear,
+    output logic                              o_arm,
+    output logic      [           15:0]       o_target_t,
+    output logic      [CAL_SHOTS_W-1:0]       o_cal_shots,
+    output logic      [ AXI_ADDR_W-1:0]       o_ring_base,
+    output logic      [           15:0]       o_ring_size,
+    output logic      [           15:0]       o_desc_head,
+    output logic      [           15:0]       o_rate_hi,
+    output logic      [           15:0]       o_rate_lo,
+    output logic      [           15:0]       o_sat_thr,
+    output logic      [    STUCK_W-1:0]       o_stuck_thr,
+    output logic      [      CNT_W-1:0]       o_stuck_min,
+    output logic                              o_counter_clear,
+    output code_cfg_t                         o_code_cfg,
     // table reads
-    output logic                         o_tbl_rd_req,
-    output logic [ TBL_ADDR_W-1:0]       o_tbl_rd_addr,
-    output logic                         o_tbl_rd_shadow,
-    input  logic                         i_tbl_rd_valid,
-    input  logic [           31:0]       i_tbl_rd_data,
+    output logic                              o_tbl_rd_req,
+    output logic      [ TBL_ADDR_W-1:0]       o_tbl_rd_addr,
+    output logic                              o_tbl_rd_shadow,
+    input  logic                              i_tbl_rd_valid,
+    input  logic      [           31:0]       i_tbl_rd_data,
     // flush and clear pulses
-    output logic                         o_flush_req,
-    input  logic                         i_flush_done,
-    input  logic                         i_flush_refused,
-    output logic                         o_err_clear,
-    output logic [   HEALTH_W-1:0]       o_health_clear,
+    output logic                              o_flush_req,
+    input  logic                              i_flush_done,
+    input  logic                              i_flush_refused,
+    output logic                              o_err_clear,
+    output logic      [   HEALTH_W-1:0]       o_health_clear,
     // factory run status
-    input  logic                         i_factory_start,
-    input  logic                         i_evt_cal_err
+    input  logic                              i_factory_start,
+    input  logic                              i_evt_cal_err
 );
 
   localparam logic [CAL_SHOTS_W-1:0] CAL_SHOTS_MIN = CAL_SHOTS_W'(8);
@@ -79,6 +80,7 @@ module lrp_regs_apb
   // counter indices, in register order
   localparam int unsigned CNT_DROP = 15;
   localparam int unsigned CNT_COINC_DROP = 16;
+  localparam int unsigned CNT_LOCAL_REJECT = 17;
   localparam int unsigned CNT_INDEX_W = 4;
 
   // register state
@@ -95,6 +97,7 @@ module lrp_regs_apb
   logic [CNT_W-1:0] stuck_min_r;
   logic [TBL_ADDR_W-1:0] tbl_addr_r;
   logic tbl_shadow_r;
+  code_cfg_t code_cfg_r;
   logic [TEMP_W-1:0] temp_r;
   logic factory_err_r;
   logic flush_refused_r;
@@ -250,6 +253,16 @@ module lrp_regs_apb
       REG_TBL_DATA: begin
         read_only = 1'b1;
       end
+      REG_CNT_LOCAL_REJECT: begin
+        read_data = i_counter[CNT_LOCAL_REJECT];
+        read_only = 1'b1;
+      end
+      REG_CODE_CFG: begin
+        read_data[0] = code_cfg_r.enable;
+        read_data[10:8] = code_cfg_r.span;
+        read_data[23:16] = code_cfg_r.seed;
+        illegal = i_pwdata[10:8] == '0;
+      end
       REG_CAL_FAIL0: begin
         read_data = i_cal_fail[31:0];
         read_only = 1'b1;
@@ -335,6 +348,7 @@ module lrp_regs_apb
       stuck_min_r <= STUCK_MIN_RESET;
       tbl_addr_r <= '0;
       tbl_shadow_r <= 1'b0;
+      code_cfg_r <= CODE_CFG_RESET;
     end else if (write) begin
       case (i_paddr)
         REG_CTRL: begin
@@ -369,6 +383,11 @@ module lrp_regs_apb
         REG_TBL_ADDR: begin
           tbl_addr_r   <= i_pwdata[TBL_ADDR_W-1:0];
           tbl_shadow_r <= i_pwdata[16];
+        end
+        REG_CODE_CFG: begin
+          code_cfg_r.enable <= i_pwdata[0];
+          code_cfg_r.span   <= i_pwdata[10:8];
+          code_cfg_r.seed   <= i_pwdata[23:16];
         end
         default: begin
         end
@@ -452,6 +471,7 @@ module lrp_regs_apb
   assign o_sat_thr = sat_thr_r;
   assign o_stuck_thr = stuck_points_r;
   assign o_stuck_min = stuck_min_r;
+  assign o_code_cfg = code_cfg_r;
 
 `ifndef SYNTHESIS
   a_pready_low_in_reset :
@@ -462,6 +482,9 @@ module lrp_regs_apb
 
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_pslverr |-> o_pready);
+
+  a_code_span_legal :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) code_cfg_r.span != '0);
 
   a_table_request_once :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_tbl_rd_req |=> !o_tbl_rd_req);

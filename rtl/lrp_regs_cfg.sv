@@ -39,6 +39,7 @@ module lrp_regs_cfg
       k: 8'h50,
       pulse_width: PW_W'(2),
       window: 2'd2,
+      local_thr: 1'b0,
       ns_floor: SHOTS_W'(1),
       ref_lo: '0,
       ref_hi: '1,
@@ -94,6 +95,7 @@ module lrp_regs_cfg
         o_rdata[7:0] = cfg_r.k;
         o_rdata[11:8] = cfg_r.pulse_width;
         o_rdata[13:12] = cfg_r.window;
+        o_rdata[16] = cfg_r.local_thr;
         o_illegal = i_wdata[11:8] == '0 || i_wdata[13:12] == '0;
       end
       REG_REF_WIN: begin
@@ -131,7 +133,7 @@ module lrp_regs_cfg
             || (i_wdata[0] != cfg_r.zoom && zoom_locked);
       end
       REG_COINC_CFG: begin
-        o_rdata = cfg_r.coinc;
+        o_rdata   = cfg_r.coinc;
         o_illegal = coinc_wdata.need == '0 || coinc_wdata.need > NEED_MAX;
       end
       default: begin
@@ -167,6 +169,7 @@ module lrp_regs_cfg
           cfg_r.k <= i_wdata[7:0];
           cfg_r.pulse_width <= i_wdata[11:8];
           cfg_r.window <= i_wdata[13:12];
+          cfg_r.local_thr <= i_wdata[16];
         end
         REG_REF_WIN: begin
           cfg_r.ref_lo <= i_wdata[9:0];

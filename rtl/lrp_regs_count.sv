@@ -3,20 +3,22 @@ module lrp_regs_count
 #(
     parameter int unsigned COUNTERS = 17
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_clear,
-    input  cnt_inc_t                            i_cnt,
-    input  logic     [   BANKS-1:0][HITS_W-1:0] i_sat_events,
-    input  logic                                i_point_close,
-    input  logic                                i_ref_missing_inc,
-    input  logic                                i_ref_double_inc,
-    input  logic                                i_drop_inc,
-    input  logic     [COINC_DROP_INC_W-1:0]     i_coinc_drop_inc,
-    output logic     [COUNTERS-1:0][      31:0] o_value
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_clear,
+    input  cnt_inc_t                                                i_cnt,
+    input  logic     [           BANKS-1:0][            HITS_W-1:0] i_sat_events,
+    input  logic                                                    i_point_close,
+    input  logic                                                    i_ref_missing_inc,
+    input  logic                                                    i_ref_double_inc,
+    input  logic                                                    i_drop_inc,
+    input  logic     [COINC_DROP_INC_W-1:0]                         i_coinc_drop_inc,
+    input  logic     [      PROC_LANES-1:0][LOCAL_REJECT_INC_W-1:0] i_local_reject_inc,
+    output logic     [        COUNTERS-1:0][                  31:0] o_value
 );
 
   localparam int unsigned SAT_SUM_W = 6;
+  localparam int unsigned REJECT_SUM_W = $clog2(PROC_LANES * CANDIDATES + 1);
 
   typedef enum int unsigned {
     CNT_ACCEPTED,
@@ -36,6 +38,7 @@ module lrp_regs_count
     CNT_ZOOM_OUT,
     CNT_DROP,
     CNT_COINC_DROP,
+    CNT_LOCAL_REJECT,
     COUNTER_KINDS
   } counter_e;
 
@@ -63,8 +66,27 @@ module lrp_regs_count
     end
   end
 
+  // rejected entries of all lanes, one cycle late
+  logic [REJECT_SUM_W-1:0] reject_sum;
+  logic [REJECT_SUM_W-1:0] reject_sum_r;
+
+  always_comb begin
+    reject_sum = '0;
+    for (int lane = 0; lane < PROC_LANES; lane++) begin
+      reject_sum = reject_sum + REJECT_SUM_W'(i_local_reject_inc[lane]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reject_sum_r <= '0;
+    end else begin
+      reject_sum_r <= reject_sum;
+    end
+  end
+
   // increments
-  localparam int unsigned INC_W = SAT_SUM_W;
+  localparam int unsigned INC_W = SAT_SUM_W > REJECT_SUM_W ? SAT_SUM_W : REJECT_SUM_W;
 
   logic [COUNTERS-1:0][INC_W-1:0] increment;
 
@@ -76,7 +98,7 @@ module lrp_regs_count
     increment[CNT_TDC_ERR] = INC_W'(i_cnt.tdc_err);
     increment[CNT_GATED] = INC_W'(i_cnt.gated);
     increment[CNT_DISARMED] = INC_W'(i_cnt.disarmed);
-    increment[CNT_SATURATED] = sat_sum_r;
+    increment[CNT_SATURATED] = INC_W'(sat_sum_r);
     increment[CNT_MARKER_ERR] = INC_W'(i_cnt.marker_err);
     increment[CNT_MARKER_DISARMED] = INC_W'(i_cnt.marker_disarmed);
     increment[CNT_OVERRUN] = INC_W'(i_cnt.overrun);
@@ -87,6 +109,7 @@ module lrp_regs_count
     increment[CNT_ZOOM_OUT] = INC_W'(i_cnt.zoom_out);
     increment[CNT_DROP] = INC_W'(i_drop_inc);
     increment[CNT_COINC_DROP] = INC_W'(i_coinc_drop_inc);
+    increment[CNT_LOCAL_REJECT] = reject_sum_r;
   end
 
   // increments and clear, registered together so that a clear still keeps the increment of its cycle
@@ -140,6 +163,12 @@ module lrp_regs_count
       && i_cnt.tdc_err <= 3'd4 && i_cnt.gated <= 3'd4 && i_cnt.disarmed <= 3'd4
       && i_cnt.zoom_guard <= 3'd4 && i_cnt.zoom_out <= 3'd4
       && i_coinc_drop_inc <= COINC_DROP_INC_W'(CANDIDATES));
+
+  for (genvar lane = 0; lane < PROC_LANES; lane++) begin : g_reject_in_range
+    a_reject_in_range :
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+        i_local_reject_inc[lane] <= LOCAL_REJECT_INC_W'(CANDIDATES));
+  end
 
   a_counters_monotonic :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
