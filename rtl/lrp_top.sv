@@ -1,68 +1,75 @@
 module lrp_top
   import lrp_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // event lanes
-    input  logic [  EV_LANES-1:0]       i_tdc_valid,
-    input  logic [  EV_LANES-1:0][31:0] i_tdc_data,
-    output logic [  EV_LANES-1:0]       o_tdc_ready,
+    input  logic [    EV_LANES-1:0]       i_tdc_valid,
+    input  logic [    EV_LANES-1:0][31:0] i_tdc_data,
+    output logic [    EV_LANES-1:0]       o_tdc_ready,
     // shot markers
-    input  logic                        i_mrk_valid,
-    input  logic [     TAG_W-1:0]       i_mrk_tag,
-    output logic                        o_mrk_ready,
+    input  logic                          i_mrk_valid,
+    input  logic [       TAG_W-1:0]       i_mrk_tag,
+    output logic                          o_mrk_ready,
     // temperature sensor
-    input  logic [    TEMP_W-1:0]       i_temp_code,
+    input  logic [      TEMP_W-1:0]       i_temp_code,
     // apb
-    input  logic                        i_psel,
-    input  logic                        i_penable,
-    input  logic                        i_pwrite,
-    input  logic [APB_ADDR_W-1:0]       i_paddr,
-    input  logic [          31:0]       i_pwdata,
-    input  logic [           3:0]       i_pstrb,
-    input  logic [           2:0]       i_pprot,
-    output logic [          31:0]       o_prdata,
-    output logic                        o_pready,
-    output logic                        o_pslverr,
-    output logic                        o_irq,
+    input  logic                          i_psel,
+    input  logic                          i_penable,
+    input  logic                          i_pwrite,
+    input  logic [  APB_ADDR_W-1:0]       i_paddr,
+    input  logic [            31:0]       i_pwdata,
+    input  logic [             3:0]       i_pstrb,
+    input  logic [             2:0]       i_pprot,
+    output logic [            31:0]       o_prdata,
+    output logic                          o_pready,
+    output logic                          o_pslverr,
+    output logic                          o_irq,
+    // shot code
+    input  logic                          i_code_req_valid,
+    input  logic [       TAG_W-1:0]       i_code_req_tag,
+    output logic                          o_code_req_ready,
+    output logic                          o_code_rsp_valid,
+    output logic [       TAG_W-1:0]       o_code_rsp_tag,
+    output logic [CODE_DELAY_W-1:0]       o_code_rsp_delay,
     // axi write address
-    output logic                        o_awvalid,
-    input  logic                        i_awready,
-    output logic [  AXI_ID_W-1:0]       o_awid,
-    output logic [AXI_ADDR_W-1:0]       o_awaddr,
-    output logic [           7:0]       o_awlen,
-    output logic [           2:0]       o_awsize,
-    output logic [           1:0]       o_awburst,
-    output logic [           3:0]       o_awcache,
-    output logic [           2:0]       o_awprot,
+    output logic                          o_awvalid,
+    input  logic                          i_awready,
+    output logic [    AXI_ID_W-1:0]       o_awid,
+    output logic [  AXI_ADDR_W-1:0]       o_awaddr,
+    output logic [             7:0]       o_awlen,
+    output logic [             2:0]       o_awsize,
+    output logic [             1:0]       o_awburst,
+    output logic [             3:0]       o_awcache,
+    output logic [             2:0]       o_awprot,
     // axi write data
-    output logic                        o_wvalid,
-    input  logic                        i_wready,
-    output logic [AXI_DATA_W-1:0]       o_wdata,
-    output logic [AXI_STRB_W-1:0]       o_wstrb,
-    output logic                        o_wlast,
+    output logic                          o_wvalid,
+    input  logic                          i_wready,
+    output logic [  AXI_DATA_W-1:0]       o_wdata,
+    output logic [  AXI_STRB_W-1:0]       o_wstrb,
+    output logic                          o_wlast,
     // axi write response
-    input  logic                        i_bvalid,
-    output logic                        o_bready,
-    input  logic [  AXI_ID_W-1:0]       i_bid,
-    input  logic [           1:0]       i_bresp,
+    input  logic                          i_bvalid,
+    output logic                          o_bready,
+    input  logic [    AXI_ID_W-1:0]       i_bid,
+    input  logic [             1:0]       i_bresp,
     // axi read address
-    output logic                        o_arvalid,
-    input  logic                        i_arready,
-    output logic [  AXI_ID_W-1:0]       o_arid,
-    output logic [AXI_ADDR_W-1:0]       o_araddr,
-    output logic [           7:0]       o_arlen,
-    output logic [           2:0]       o_arsize,
-    output logic [           1:0]       o_arburst,
-    output logic [           3:0]       o_arcache,
-    output logic [           2:0]       o_arprot,
+    output logic                          o_arvalid,
+    input  logic                          i_arready,
+    output logic [    AXI_ID_W-1:0]       o_arid,
+    output logic [  AXI_ADDR_W-1:0]       o_araddr,
+    output logic [             7:0]       o_arlen,
+    output logic [             2:0]       o_arsize,
+    output logic [             1:0]       o_arburst,
+    output logic [             3:0]       o_arcache,
+    output logic [             2:0]       o_arprot,
     // axi read data
-    input  logic                        i_rvalid,
-    output logic                        o_rready,
-    input  logic [  AXI_ID_W-1:0]       i_rid,
-    input  logic [AXI_DATA_W-1:0]       i_rdata,
-    input  logic [           1:0]       i_rresp,
-    input  logic                        i_rlast
+    input  logic                          i_rvalid,
+    output logic                          o_rready,
+    input  logic [    AXI_ID_W-1:0]       i_rid,
+    input  logic [  AXI_DATA_W-1:0]       i_rdata,
+    input  logic [             1:0]       i_rresp,
+    input  logic                          i_rlast
 );
 
   // reset tree
@@ -87,6 +94,8 @@ module lrp_top
   logic                arvalid;
   logic                rready;
   logic                pready;
+  logic                code_req_ready;
+  logic                code_rsp_valid;
 
   assign o_tdc_ready = tdc_ready & {EV_LANES{port_en[PORT_EVENTS]}};
   assign o_mrk_ready = mrk_ready & port_en[PORT_EVENTS];
@@ -96,159 +105,162 @@ module lrp_top
   assign o_arvalid   = arvalid & port_en[PORT_AXI];
   assign o_rready    = rready & port_en[PORT_AXI];
   assign o_pready    = pready & port_en[PORT_APB];
+  assign o_code_req_ready = code_req_ready & port_en[PORT_CODE];
+  assign o_code_rsp_valid = code_rsp_valid & port_en[PORT_CODE];
 
   // configuration and contexts
-  logic                                        arm;
-  cfg_t                                        cfg;
-  ctx_t       [    CONTEXTS-1:0]               ctx;
-  logic                                        ctx_free;
-  logic       [       CTX_W-1:0]               ctx_next;
+  logic                                                      arm;
+  cfg_t                                                      cfg;
+  code_cfg_t                                                 code_cfg;
+  ctx_t       [        CONTEXTS-1:0]                         ctx;
+  logic                                                      ctx_free;
+  logic       [           CTX_W-1:0]                         ctx_next;
 
   // point sequencing
-  logic                                        point_start;
-  logic       [       CTX_W-1:0]               point_ctx;
-  logic                                        point_buf;
-  logic                                        point_close;
-  logic       [       CTX_W-1:0]               close_ctx;
-  pt_flags_t                                   close_flags;
-  logic                                        synced;
-  logic                                        running;
-  cnt_inc_t                                    cnt_inc;
+  logic                                                      point_start;
+  logic       [           CTX_W-1:0]                         point_ctx;
+  logic                                                      point_buf;
+  logic                                                      point_close;
+  logic       [           CTX_W-1:0]                         close_ctx;
+  pt_flags_t                                                 close_flags;
+  logic                                                      synced;
+  logic                                                      running;
+  cnt_inc_t                                                  cnt_inc;
 
   // ingress to histogram
-  logic       [       BANKS-1:0][EV_LANES-1:0] upd_valid;
-  upd_t       [       BANKS-1:0][EV_LANES-1:0] upd;
-  logic       [       BANKS-1:0][ LEVEL_W-1:0] fifo_level;
-  logic                                        init_done;
-  logic       [     BUFFERS-1:0]               buf_free;
-  logic                                        fence_done;
-  logic                                        fence_buf;
-  logic       [       BANKS-1:0][  HITS_W-1:0] sat_events;
+  logic       [           BANKS-1:0][          EV_LANES-1:0] upd_valid;
+  upd_t       [           BANKS-1:0][          EV_LANES-1:0] upd;
+  logic       [           BANKS-1:0][           LEVEL_W-1:0] fifo_level;
+  logic                                                      init_done;
+  logic       [         BUFFERS-1:0]                         buf_free;
+  logic                                                      fence_done;
+  logic                                                      fence_buf;
+  logic       [           BANKS-1:0][            HITS_W-1:0] sat_events;
 
   // accepted events for the monitors
-  logic       [    EV_LANES-1:0]               acc_valid;
-  logic       [    EV_LANES-1:0][    CH_W-1:0] acc_chan;
-  logic       [    EV_LANES-1:0]               ref_evt_valid;
-  logic       [    EV_LANES-1:0]               ref_evt_chan;
-  logic       [    EV_LANES-1:0][    TS_W-1:0] ref_evt_ts;
-  logic                                        shot_close;
-  logic       [       CTX_W-1:0]               shot_ctx;
+  logic       [        EV_LANES-1:0]                         acc_valid;
+  logic       [        EV_LANES-1:0][              CH_W-1:0] acc_chan;
+  logic       [        EV_LANES-1:0]                         ref_evt_valid;
+  logic       [        EV_LANES-1:0]                         ref_evt_chan;
+  logic       [        EV_LANES-1:0][              TS_W-1:0] ref_evt_ts;
+  logic                                                      shot_close;
+  logic       [           CTX_W-1:0]                         shot_ctx;
 
   // zoom points
-  logic                                        coarse_valid;
-  logic       [       CTX_W-1:0]               coarse_ctx;
-  logic                                        coarse_buf;
-  logic                                        pick_done;
-  pick_pos_t                                   pick_pos;
-  bin_t       [    RX_BANKS-1:0]               pick_data;
-  logic       [    EV_LANES-1:0]               mask_buf;
-  logic       [    EV_LANES-1:0][         5:0] mask_chan;
-  logic       [    EV_LANES-1:0][   PAGES-1:0] ing_mask;
-  logic       [     SHOTS_W-1:0]               close_n_fine;
-  logic                                        close_short;
-  zinfo_t     [  PROC_LANES-1:0]               sweep_info;
-  logic       [  PROC_LANES-1:0]               lane_coarse_sat;
-  logic                                        dma_mask_buf;
-  logic       [             2:0]               dma_mask_beat;
-  logic       [  AXI_DATA_W-1:0]               dma_masks;
+  logic                                                      coarse_valid;
+  logic       [           CTX_W-1:0]                         coarse_ctx;
+  logic                                                      coarse_buf;
+  logic                                                      pick_done;
+  pick_pos_t                                                 pick_pos;
+  bin_t       [        RX_BANKS-1:0]                         pick_data;
+  logic       [        EV_LANES-1:0]                         mask_buf;
+  logic       [        EV_LANES-1:0][                   5:0] mask_chan;
+  logic       [        EV_LANES-1:0][             PAGES-1:0] ing_mask;
+  logic       [         SHOTS_W-1:0]                         close_n_fine;
+  logic                                                      close_short;
+  zinfo_t     [      PROC_LANES-1:0]                         sweep_info;
+  logic       [      PROC_LANES-1:0]                         lane_coarse_sat;
+  logic                                                      dma_mask_buf;
+  logic       [                 2:0]                         dma_mask_beat;
+  logic       [      AXI_DATA_W-1:0]                         dma_masks;
 
   // sweep
-  logic                                        sweep_start;
-  logic                                        sweep_buf;
-  logic       [       CTX_W-1:0]               sweep_ctx;
-  logic                                        sweep_busy;
-  logic                                        chan_credit;
-  logic                                        slot_issue;
-  logic                                        dump_ok;
-  sweep_t                                      sweep;
-  bin_t       [    RX_BANKS-1:0]               sweep_data;
-  bin_t       [REF_CHANNELS-1:0]               ref_data;
+  logic                                                      sweep_start;
+  logic                                                      sweep_buf;
+  logic       [           CTX_W-1:0]                         sweep_ctx;
+  logic                                                      sweep_busy;
+  logic                                                      chan_credit;
+  logic                                                      slot_issue;
+  logic                                                      dump_ok;
+  sweep_t                                                    sweep;
+  bin_t       [        RX_BANKS-1:0]                         sweep_data;
+  bin_t       [    REF_CHANNELS-1:0]                         ref_data;
 
   // processing lanes
-  lane_bin_t  [  PROC_LANES-1:0]               lane_bin;
-  bg_res_t    [  PROC_LANES-1:0]               lane_bg;
-  root_req_t  [  PROC_LANES-1:0]               lane_root_req;
-  root_res_t  [  PROC_LANES-1:0]               lane_root_res;
-  logic       [  PROC_LANES-1:0][LOCAL_REJECT_INC_W-1:0] lane_reject_inc;
-  logic       [  PROC_LANES-1:0]               cand_valid;
-  echo_item_t [  PROC_LANES-1:0]               cand;
-  logic       [  PROC_LANES-1:0]               win_read;
-  win_ptr_t   [  PROC_LANES-1:0]               win_read_ptr;
-  echo_win_t  [  PROC_LANES-1:0]               win_data;
+  lane_bin_t  [      PROC_LANES-1:0]                         lane_bin;
+  bg_res_t    [      PROC_LANES-1:0]                         lane_bg;
+  root_req_t  [      PROC_LANES-1:0]                         lane_root_req;
+  root_res_t  [      PROC_LANES-1:0]                         lane_root_res;
+  logic       [      PROC_LANES-1:0][LOCAL_REJECT_INC_W-1:0] lane_reject_inc;
+  logic       [      PROC_LANES-1:0]                         cand_valid;
+  echo_item_t [      PROC_LANES-1:0]                         cand;
+  logic       [      PROC_LANES-1:0]                         win_read;
+  win_ptr_t   [      PROC_LANES-1:0]                         win_read_ptr;
+  echo_win_t  [      PROC_LANES-1:0]                         win_data;
 
   // shared back end
-  logic                                        merged_valid;
-  echo_cand_t                                  merged;
-  logic                                        meas_valid;
-  echo_meas_t                                  meas;
-  logic                                        cal_valid;
-  cand_rec_t                                   cal_item;
-  logic                                        rec_valid;
-  coinc_rec_t                                  rec;
-  logic       [COINC_DROP_INC_W-1:0]           coinc_drop_inc;
-  logic                                        rec_pop;
-  logic                                        ref_valid;
-  ref_res_t                                    ref_res;
-  logic                                        ref_missing_inc;
-  logic                                        ref_double_inc;
+  logic                                                      merged_valid;
+  echo_cand_t                                                merged;
+  logic                                                      meas_valid;
+  echo_meas_t                                                meas;
+  logic                                                      cal_valid;
+  cand_rec_t                                                 cal_item;
+  logic                                                      rec_valid;
+  coinc_rec_t                                                rec;
+  logic       [COINC_DROP_INC_W-1:0]                         coinc_drop_inc;
+  logic                                                      rec_pop;
+  logic                                                      ref_valid;
+  ref_res_t                                                  ref_res;
+  logic                                                      ref_missing_inc;
+  logic                                                      ref_double_inc;
 
   // dma control
-  logic       [  AXI_ADDR_W-1:0]               ring_base;
-  logic       [            15:0]               ring_size;
-  logic       [            15:0]               desc_head;
-  logic       [            15:0]               desc_tail;
-  logic                                        flush_req;
-  logic                                        flush_done;
-  logic                                        flush_refused;
-  logic                                        err_clear;
-  logic                                        dma_halted;
-  logic                                        dma_busy;
-  logic       [  AXI_ADDR_W-1:0]               dma_err_addr;
-  logic                                        drop_inc;
-  logic                                        evt_desc_done;
-  logic                                        evt_drop;
-  logic                                        evt_axi_err;
-  logic                                        claim_req;
-  logic       [       CTX_W-1:0]               claim_ctx;
-  logic                                        claim_ack;
-  logic                                        claim_drop;
-  logic                                        ctx_release;
-  logic       [       CTX_W-1:0]               release_ctx;
+  logic       [      AXI_ADDR_W-1:0]                         ring_base;
+  logic       [                15:0]                         ring_size;
+  logic       [                15:0]                         desc_head;
+  logic       [                15:0]                         desc_tail;
+  logic                                                      flush_req;
+  logic                                                      flush_done;
+  logic                                                      flush_refused;
+  logic                                                      err_clear;
+  logic                                                      dma_halted;
+  logic                                                      dma_busy;
+  logic       [      AXI_ADDR_W-1:0]                         dma_err_addr;
+  logic                                                      drop_inc;
+  logic                                                      evt_desc_done;
+  logic                                                      evt_drop;
+  logic                                                      evt_axi_err;
+  logic                                                      claim_req;
+  logic       [           CTX_W-1:0]                         claim_ctx;
+  logic                                                      claim_ack;
+  logic                                                      claim_drop;
+  logic                                                      ctx_release;
+  logic       [           CTX_W-1:0]                         release_ctx;
 
   // calibration table and control
-  logic                                        tbl_load_start;
-  logic                                        tbl_wr_valid;
-  tbl_wr_t                                     tbl_wr;
-  logic                                        tbl_load_done;
-  logic                                        tbl_rd_req;
-  logic       [  TBL_ADDR_W-1:0]               tbl_rd_addr;
-  logic                                        tbl_rd_shadow;
-  logic                                        tbl_rd_valid;
-  logic       [            31:0]               tbl_rd_data;
-  logic                                        factory_start;
-  logic       [            15:0]               target_t;
-  logic                                        shadow_ready;
-  logic                                        factory_busy;
-  logic                                        evt_cal_done;
-  logic                                        evt_cal_err;
-  logic       [    CHANNELS-1:0]               cal_fail;
-  logic                                        evt_drift;
-  logic                                        factory_active;
-  logic                                        tbl_hold;
-  logic                                        tbl_busy;
+  logic                                                      tbl_load_start;
+  logic                                                      tbl_wr_valid;
+  tbl_wr_t                                                   tbl_wr;
+  logic                                                      tbl_load_done;
+  logic                                                      tbl_rd_req;
+  logic       [      TBL_ADDR_W-1:0]                         tbl_rd_addr;
+  logic                                                      tbl_rd_shadow;
+  logic                                                      tbl_rd_valid;
+  logic       [                31:0]                         tbl_rd_data;
+  logic                                                      factory_start;
+  logic       [                15:0]                         target_t;
+  logic                                                      shadow_ready;
+  logic                                                      factory_busy;
+  logic                                                      evt_cal_done;
+  logic                                                      evt_cal_err;
+  logic       [        CHANNELS-1:0]                         cal_fail;
+  logic                                                      evt_drift;
+  logic                                                      factory_active;
+  logic                                                      tbl_hold;
+  logic                                                      tbl_busy;
 
   // health
-  logic       [            15:0]               rate_hi;
-  logic       [            15:0]               rate_lo;
-  logic       [            15:0]               sat_thr;
-  logic       [     STUCK_W-1:0]               stuck_thr;
-  logic       [       CNT_W-1:0]               stuck_min;
-  logic       [    HEALTH_W-1:0]               health_status;
-  logic       [    HEALTH_W-1:0]               health_clear;
-  logic       [        CH_W-1:0]               health_chan;
-  logic       [        CH_W-1:0]               stuck_chan;
-  logic       [ RX_CHANNELS-1:0]               stuck_map;
-  logic                                        evt_health;
+  logic       [                15:0]                         rate_hi;
+  logic       [                15:0]                         rate_lo;
+  logic       [                15:0]                         sat_thr;
+  logic       [         STUCK_W-1:0]                         stuck_thr;
+  logic       [           CNT_W-1:0]                         stuck_min;
+  logic       [        HEALTH_W-1:0]                         health_status;
+  logic       [        HEALTH_W-1:0]                         health_clear;
+  logic       [            CH_W-1:0]                         health_chan;
+  logic       [            CH_W-1:0]                         stuck_chan;
+  logic       [     RX_CHANNELS-1:0]                         stuck_map;
+  logic                                                      evt_health;
 
   // ingress
   lrp_ingress u_ingress (
@@ -361,9 +373,9 @@ module lrp_top
     );
 
     lrp_bg u_bg (
-        .i_clk  (i_clk),
-        .i_rst_n(rst_n[RST_LANE + RST_PER_LANE * lane + 1]),
-        .i_ctx  (ctx),
+        .i_clk     (i_clk),
+        .i_rst_n   (rst_n[RST_LANE+RST_PER_LANE*lane+1]),
+        .i_ctx     (ctx),
         .i_bin     (lane_bin[lane]),
         .o_bg      (lane_bg[lane]),
         .i_root_req(lane_root_req[lane]),
@@ -592,97 +604,113 @@ module lrp_top
 
   // registers, sequencer and interrupt
   lrp_regs u_regs (
-      .i_clk            (i_clk),
-      .i_rst_n          (rst_n[RST_REGS]),
-      .i_psel           (i_psel),
-      .i_penable        (i_penable),
-      .i_pwrite         (i_pwrite),
-      .i_paddr          (i_paddr),
-      .i_pwdata         (i_pwdata),
-      .i_pstrb          (i_pstrb),
-      .i_pprot          (i_pprot),
-      .o_prdata         (o_prdata),
-      .o_pready         (pready),
-      .o_pslverr        (o_pslverr),
-      .o_irq            (o_irq),
-      .i_temp_code      (i_temp_code),
-      .o_arm            (arm),
-      .o_cfg            (cfg),
-      .o_ctx            (ctx),
-      .o_ctx_free       (ctx_free),
-      .o_ctx_next       (ctx_next),
-      .i_point_start    (point_start),
-      .i_point_ctx      (point_ctx),
-      .i_point_buf      (point_buf),
-      .i_point_close    (point_close),
-      .i_close_ctx      (close_ctx),
-      .i_close_flags    (close_flags),
-      .i_close_n_fine   (close_n_fine),
-      .i_close_short    (close_short),
-      .i_synced         (synced),
-      .i_running        (running),
-      .i_cnt            (cnt_inc),
-      .i_init_done      (init_done),
-      .i_fence_done     (fence_done),
-      .i_fence_buf      (fence_buf),
-      .i_sat_events     (sat_events),
-      .i_sweep_busy     (sweep_busy),
-      .i_buf_free       (buf_free),
-      .o_sweep_start    (sweep_start),
-      .o_sweep_buf      (sweep_buf),
-      .o_sweep_ctx      (sweep_ctx),
-      .o_claim_req      (claim_req),
-      .o_claim_ctx      (claim_ctx),
-      .i_claim_ack      (claim_ack),
-      .i_claim_drop     (claim_drop),
-      .i_ctx_release    (ctx_release),
-      .i_release_ctx    (release_ctx),
-      .o_ring_base      (ring_base),
-      .o_ring_size      (ring_size),
-      .o_desc_head      (desc_head),
-      .i_desc_tail      (desc_tail),
-      .o_flush_req      (flush_req),
-      .i_flush_done     (flush_done),
-      .i_flush_refused  (flush_refused),
-      .o_err_clear      (err_clear),
-      .i_dma_halted     (dma_halted),
-      .i_dma_busy       (dma_busy),
-      .i_dma_err_addr   (dma_err_addr),
-      .i_drop_inc       (drop_inc),
-      .i_coinc_drop_inc (coinc_drop_inc),
-      .i_evt_desc_done  (evt_desc_done),
-      .i_evt_drop       (evt_drop),
-      .i_evt_axi_err    (evt_axi_err),
-      .o_factory_start  (factory_start),
-      .i_tbl_busy       (tbl_busy),
-      .o_factory_reads  (factory_active),
-      .o_target_t       (target_t),
-      .i_shadow_ready   (shadow_ready),
-      .i_factory_busy   (factory_busy),
-      .i_evt_cal_done   (evt_cal_done),
-      .i_evt_cal_err    (evt_cal_err),
-      .i_cal_fail       (cal_fail),
-      .i_evt_drift      (evt_drift),
-      .o_tbl_rd_req     (tbl_rd_req),
-      .o_tbl_rd_addr    (tbl_rd_addr),
-      .o_tbl_rd_shadow  (tbl_rd_shadow),
-      .i_tbl_rd_valid   (tbl_rd_valid),
-      .i_tbl_rd_data    (tbl_rd_data),
-      .i_ref_valid      (ref_valid),
-      .i_ref_have       (ref_res.have),
-      .i_ref_missing_inc(ref_missing_inc),
-      .i_ref_double_inc (ref_double_inc),
-      .o_rate_hi        (rate_hi),
-      .o_rate_lo        (rate_lo),
-      .o_sat_thr        (sat_thr),
-      .o_stuck_thr      (stuck_thr),
-      .o_stuck_min      (stuck_min),
-      .i_health_status  (health_status),
-      .o_health_clear   (health_clear),
-      .i_health_chan    (health_chan),
-      .i_stuck_chan     (stuck_chan),
-      .i_stuck_map      (stuck_map),
-      .i_evt_health     (evt_health)
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n[RST_REGS]),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (i_pprot),
+      .o_prdata          (o_prdata),
+      .o_pready          (pready),
+      .o_pslverr         (o_pslverr),
+      .o_irq             (o_irq),
+      .i_temp_code       (i_temp_code),
+      .o_arm             (arm),
+      .o_code_cfg        (code_cfg),
+      .o_cfg             (cfg),
+      .o_ctx             (ctx),
+      .o_ctx_free        (ctx_free),
+      .o_ctx_next        (ctx_next),
+      .i_point_start     (point_start),
+      .i_point_ctx       (point_ctx),
+      .i_point_buf       (point_buf),
+      .i_point_close     (point_close),
+      .i_close_ctx       (close_ctx),
+      .i_close_flags     (close_flags),
+      .i_close_n_fine    (close_n_fine),
+      .i_close_short     (close_short),
+      .i_synced          (synced),
+      .i_running         (running),
+      .i_cnt             (cnt_inc),
+      .i_init_done       (init_done),
+      .i_fence_done      (fence_done),
+      .i_fence_buf       (fence_buf),
+      .i_sat_events      (sat_events),
+      .i_sweep_busy      (sweep_busy),
+      .i_buf_free        (buf_free),
+      .o_sweep_start     (sweep_start),
+      .o_sweep_buf       (sweep_buf),
+      .o_sweep_ctx       (sweep_ctx),
+      .o_claim_req       (claim_req),
+      .o_claim_ctx       (claim_ctx),
+      .i_claim_ack       (claim_ack),
+      .i_claim_drop      (claim_drop),
+      .i_ctx_release     (ctx_release),
+      .i_release_ctx     (release_ctx),
+      .o_ring_base       (ring_base),
+      .o_ring_size       (ring_size),
+      .o_desc_head       (desc_head),
+      .i_desc_tail       (desc_tail),
+      .o_flush_req       (flush_req),
+      .i_flush_done      (flush_done),
+      .i_flush_refused   (flush_refused),
+      .o_err_clear       (err_clear),
+      .i_dma_halted      (dma_halted),
+      .i_dma_busy        (dma_busy),
+      .i_dma_err_addr    (dma_err_addr),
+      .i_drop_inc        (drop_inc),
+      .i_coinc_drop_inc  (coinc_drop_inc),
+      .i_local_reject_inc(lane_reject_inc),
+      .i_evt_desc_done   (evt_desc_done),
+      .i_evt_drop        (evt_drop),
+      .i_evt_axi_err     (evt_axi_err),
+      .o_factory_start   (factory_start),
+      .i_tbl_busy        (tbl_busy),
+      .o_factory_reads   (factory_active),
+      .o_target_t        (target_t),
+      .i_shadow_ready    (shadow_ready),
+      .i_factory_busy    (factory_busy),
+      .i_evt_cal_done    (evt_cal_done),
+      .i_evt_cal_err     (evt_cal_err),
+      .i_cal_fail        (cal_fail),
+      .i_evt_drift       (evt_drift),
+      .o_tbl_rd_req      (tbl_rd_req),
+      .o_tbl_rd_addr     (tbl_rd_addr),
+      .o_tbl_rd_shadow   (tbl_rd_shadow),
+      .i_tbl_rd_valid    (tbl_rd_valid),
+      .i_tbl_rd_data     (tbl_rd_data),
+      .i_ref_valid       (ref_valid),
+      .i_ref_have        (ref_res.have),
+      .i_ref_missing_inc (ref_missing_inc),
+      .i_ref_double_inc  (ref_double_inc),
+      .o_rate_hi         (rate_hi),
+      .o_rate_lo         (rate_lo),
+      .o_sat_thr         (sat_thr),
+      .o_stuck_thr       (stuck_thr),
+      .o_stuck_min       (stuck_min),
+      .i_health_status   (health_status),
+      .o_health_clear    (health_clear),
+      .i_health_chan     (health_chan),
+      .i_stuck_chan      (stuck_chan),
+      .i_stuck_map       (stuck_map),
+      .i_evt_health      (evt_health)
+  );
+
+  // shot code port
+  lrp_code u_code (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n[RST_CODE]),
+      .i_init_done(init_done),
+      .i_cfg      (code_cfg),
+      .i_req_valid(i_code_req_valid),
+      .i_req_tag  (i_code_req_tag),
+      .o_req_ready(code_req_ready),
+      .o_rsp_valid(code_rsp_valid),
+      .o_rsp_tag  (o_code_rsp_tag),
+      .o_rsp_delay(o_code_rsp_delay)
   );
 
 `ifndef SYNTHESIS
@@ -704,8 +732,7 @@ module lrp_top
   end
 
   initial begin
-    a_record_credits :
-    assert (u_merge.REC_CREDITS == COINC_SLOTS);
+    a_record_credits : assert (u_merge.REC_CREDITS == COINC_SLOTS);
   end
 
   a_filter_within_credits :

@@ -16,115 +16,127 @@ module lrp_reset_x_case #(
   localparam int MAX_REPORTS = 20;
 
   // idle inputs
-  logic                        rst_n = 1'b0;
-  logic [  EV_LANES-1:0]       tdc_valid = '0;
-  logic [  EV_LANES-1:0][31:0] tdc_data = '0;
-  logic                        mrk_valid = 1'b0;
-  logic [     TAG_W-1:0]       mrk_tag = '0;
-  logic [    TEMP_W-1:0]       temp_code = TEMP_W'(2048);
-  logic                        psel = 1'b0;
-  logic                        penable = 1'b0;
-  logic                        pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0]       paddr = '0;
-  logic [          31:0]       pwdata = '0;
-  logic [           3:0]       pstrb = '0;
-  logic [           2:0]       pprot = '0;
-  logic                        awready = 1'b0;
-  logic                        wready = 1'b0;
-  logic                        bvalid = 1'b0;
-  logic [  AXI_ID_W-1:0]       bid = '0;
-  logic [           1:0]       bresp = '0;
-  logic                        arready = 1'b0;
-  logic                        rvalid = 1'b0;
-  logic [  AXI_ID_W-1:0]       rid = '0;
-  logic [AXI_DATA_W-1:0]       rdata = '0;
-  logic [           1:0]       rresp = '0;
-  logic                        rlast = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic [    EV_LANES-1:0]       tdc_valid = '0;
+  logic [    EV_LANES-1:0][31:0] tdc_data = '0;
+  logic                          mrk_valid = 1'b0;
+  logic [       TAG_W-1:0]       mrk_tag = '0;
+  logic [      TEMP_W-1:0]       temp_code = TEMP_W'(2048);
+  logic                          psel = 1'b0;
+  logic                          penable = 1'b0;
+  logic                          pwrite = 1'b0;
+  logic [  APB_ADDR_W-1:0]       paddr = '0;
+  logic [            31:0]       pwdata = '0;
+  logic [             3:0]       pstrb = '0;
+  logic [             2:0]       pprot = '0;
+  logic                          awready = 1'b0;
+  logic                          wready = 1'b0;
+  logic                          bvalid = 1'b0;
+  logic [    AXI_ID_W-1:0]       bid = '0;
+  logic [             1:0]       bresp = '0;
+  logic                          arready = 1'b0;
+  logic                          rvalid = 1'b0;
+  logic [    AXI_ID_W-1:0]       rid = '0;
+  logic [  AXI_DATA_W-1:0]       rdata = '0;
+  logic [             1:0]       rresp = '0;
+  logic                          rlast = 1'b0;
+  logic                          code_req_valid = 1'b0;
+  logic [       TAG_W-1:0]       code_req_tag = '0;
 
   // outputs
-  logic [  EV_LANES-1:0]       tdc_ready;
-  logic                        mrk_ready;
-  logic [          31:0]       prdata;
-  logic                        pready;
-  logic                        pslverr;
-  logic                        irq;
-  logic                        awvalid;
-  logic [  AXI_ID_W-1:0]       awid;
-  logic [AXI_ADDR_W-1:0]       awaddr;
-  logic [           7:0]       awlen;
-  logic [           2:0]       awsize;
-  logic [           1:0]       awburst;
-  logic [           3:0]       awcache;
-  logic [           2:0]       awprot;
-  logic                        wvalid;
-  logic [AXI_DATA_W-1:0]       wdata;
-  logic [AXI_STRB_W-1:0]       wstrb;
-  logic                        wlast;
-  logic                        bready;
-  logic                        arvalid;
-  logic [  AXI_ID_W-1:0]       arid;
-  logic [AXI_ADDR_W-1:0]       araddr;
-  logic [           7:0]       arlen;
-  logic [           2:0]       arsize;
-  logic [           1:0]       arburst;
-  logic [           3:0]       arcache;
-  logic [           2:0]       arprot;
-  logic                        rready;
+  logic [    EV_LANES-1:0]       tdc_ready;
+  logic                          mrk_ready;
+  logic [            31:0]       prdata;
+  logic                          pready;
+  logic                          pslverr;
+  logic                          irq;
+  logic                          awvalid;
+  logic [    AXI_ID_W-1:0]       awid;
+  logic [  AXI_ADDR_W-1:0]       awaddr;
+  logic [             7:0]       awlen;
+  logic [             2:0]       awsize;
+  logic [             1:0]       awburst;
+  logic [             3:0]       awcache;
+  logic [             2:0]       awprot;
+  logic                          wvalid;
+  logic [  AXI_DATA_W-1:0]       wdata;
+  logic [  AXI_STRB_W-1:0]       wstrb;
+  logic                          wlast;
+  logic                          bready;
+  logic                          arvalid;
+  logic [    AXI_ID_W-1:0]       arid;
+  logic [  AXI_ADDR_W-1:0]       araddr;
+  logic [             7:0]       arlen;
+  logic [             2:0]       arsize;
+  logic [             1:0]       arburst;
+  logic [             3:0]       arcache;
+  logic [             2:0]       arprot;
+  logic                          rready;
+  logic                          code_req_ready;
+  logic                          code_rsp_valid;
+  logic [       TAG_W-1:0]       code_rsp_tag;
+  logic [CODE_DELAY_W-1:0]       code_rsp_delay;
 
   lrp_top dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_tdc_valid(tdc_valid),
-      .i_tdc_data (tdc_data),
-      .o_tdc_ready(tdc_ready),
-      .i_mrk_valid(mrk_valid),
-      .i_mrk_tag  (mrk_tag),
-      .o_mrk_ready(mrk_ready),
-      .i_temp_code(temp_code),
-      .i_psel     (psel),
-      .i_penable  (penable),
-      .i_pwrite   (pwrite),
-      .i_paddr    (paddr),
-      .i_pwdata   (pwdata),
-      .i_pstrb    (pstrb),
-      .i_pprot    (pprot),
-      .o_prdata   (prdata),
-      .o_pready   (pready),
-      .o_pslverr  (pslverr),
-      .o_irq      (irq),
-      .o_awvalid  (awvalid),
-      .i_awready  (awready),
-      .o_awid     (awid),
-      .o_awaddr   (awaddr),
-      .o_awlen    (awlen),
-      .o_awsize   (awsize),
-      .o_awburst  (awburst),
-      .o_awcache  (awcache),
-      .o_awprot   (awprot),
-      .o_wvalid   (wvalid),
-      .i_wready   (wready),
-      .o_wdata    (wdata),
-      .o_wstrb    (wstrb),
-      .o_wlast    (wlast),
-      .i_bvalid   (bvalid),
-      .o_bready   (bready),
-      .i_bid      (bid),
-      .i_bresp    (bresp),
-      .o_arvalid  (arvalid),
-      .i_arready  (arready),
-      .o_arid     (arid),
-      .o_araddr   (araddr),
-      .o_arlen    (arlen),
-      .o_arsize   (arsize),
-      .o_arburst  (arburst),
-      .o_arcache  (arcache),
-      .o_arprot   (arprot),
-      .i_rvalid   (rvalid),
-      .o_rready   (rready),
-      .i_rid      (rid),
-      .i_rdata    (rdata),
-      .i_rresp    (rresp),
-      .i_rlast    (rlast)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_tdc_valid     (tdc_valid),
+      .i_tdc_data      (tdc_data),
+      .o_tdc_ready     (tdc_ready),
+      .i_mrk_valid     (mrk_valid),
+      .i_mrk_tag       (mrk_tag),
+      .o_mrk_ready     (mrk_ready),
+      .i_temp_code     (temp_code),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (pprot),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .o_irq           (irq),
+      .i_code_req_valid(code_req_valid),
+      .i_code_req_tag  (code_req_tag),
+      .o_code_req_ready(code_req_ready),
+      .o_code_rsp_valid(code_rsp_valid),
+      .o_code_rsp_tag  (code_rsp_tag),
+      .o_code_rsp_delay(code_rsp_delay),
+      .o_awvalid       (awvalid),
+      .i_awready       (awready),
+      .o_awid          (awid),
+      .o_awaddr        (awaddr),
+      .o_awlen         (awlen),
+      .o_awsize        (awsize),
+      .o_awburst       (awburst),
+      .o_awcache       (awcache),
+      .o_awprot        (awprot),
+      .o_wvalid        (wvalid),
+      .i_wready        (wready),
+      .o_wdata         (wdata),
+      .o_wstrb         (wstrb),
+      .o_wlast         (wlast),
+      .i_bvalid        (bvalid),
+      .o_bready        (bready),
+      .i_bid           (bid),
+      .i_bresp         (bresp),
+      .o_arvalid       (arvalid),
+      .i_arready       (arready),
+      .o_arid          (arid),
+      .o_araddr        (araddr),
+      .o_arlen         (arlen),
+      .o_arsize        (arsize),
+      .o_arburst       (arburst),
+      .o_arcache       (arcache),
+      .o_arprot        (arprot),
+      .i_rvalid        (rvalid),
+      .o_rready        (rready),
+      .i_rid           (rid),
+      .i_rdata         (rdata),
+      .i_rresp         (rresp),
+      .i_rlast         (rlast)
   );
 
   // control outputs by name
@@ -180,7 +192,7 @@ module lrp_reset_x_case #(
     int reset_cycles;
     int check_cycles;
     int out_of_reset;
-    done = 1'b0;
+    done   = 1'b0;
     errors = 0;
     checks = 0;
     if (SINGLE_CYCLE) reset_cycles = 1;
@@ -191,8 +203,9 @@ module lrp_reset_x_case #(
       first_unknown[i]  = -1;
       unknown_cycles[i] = 0;
     end
-    $display("%s: pin low for %0d cycles, block in reset in cycles %0d to %0d, outputs checked for %0d cycles after",
-             NAME, reset_cycles, RESET_LATENCY, out_of_reset - 1, check_cycles);
+    $display(
+        "%s: pin low for %0d cycles, block in reset in cycles %0d to %0d, outputs checked for %0d cycles after",
+        NAME, reset_cycles, RESET_LATENCY, out_of_reset - 1, check_cycles);
 
     for (int cycle = 1; cycle < out_of_reset + check_cycles; cycle++) begin
       @(negedge clk);
@@ -205,7 +218,8 @@ module lrp_reset_x_case #(
           if (i == PSLVERR_INDEX && cycle == RESET_LATENCY) continue;
           checks++;
           if (i == PSLVERR_INDEX ? $isunknown(control_value(i)) : control_value(i) !== '0)
-            report($sformatf("%s is %b in reset, cycle %0d", CONTROL_NAMES[i], control_value(i), cycle));
+            report($sformatf(
+                   "%s is %b in reset, cycle %0d", CONTROL_NAMES[i], control_value(i), cycle));
         end
       end
 
@@ -217,8 +231,14 @@ module lrp_reset_x_case #(
           if ($isunknown(control_value(i))) begin
             if (first_unknown[i] < 0) first_unknown[i] = cycle - out_of_reset;
             unknown_cycles[i]++;
-            report($sformatf("%s is %b in cycle %0d after reset", CONTROL_NAMES[i], control_value(i),
-                             cycle - out_of_reset));
+            report($sformatf(
+                   "%s is %b in cycle %0d after reset",
+                   CONTROL_NAMES[i],
+                   control_value(
+                       i
+                   ),
+                   cycle - out_of_reset
+                   ));
           end
         end
       end

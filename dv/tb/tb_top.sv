@@ -40,6 +40,14 @@ module tb_top;
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 
+  // shot code port, idle
+  logic                    code_req_valid = 1'b0;
+  logic [       TAG_W-1:0] code_req_tag = '0;
+  logic                    code_req_ready;
+  logic                    code_rsp_valid;
+  logic [       TAG_W-1:0] code_rsp_tag;
+  logic [CODE_DELAY_W-1:0] code_rsp_delay;
+
   // The gate-level build defines LRP_GATE_LEVEL. Hierarchical references,
   // binds and monitors of signals inside dut go under `ifndef LRP_GATE_LEVEL,
   // because the netlist keeps few internal names.
@@ -64,6 +72,12 @@ module tb_top;
     .o_pready(vif.pready),
     .o_pslverr(vif.pslverr),
     .o_irq(vif.irq),
+    .i_code_req_valid(code_req_valid),
+    .i_code_req_tag(code_req_tag),
+    .o_code_req_ready(code_req_ready),
+    .o_code_rsp_valid(code_rsp_valid),
+    .o_code_rsp_tag(code_rsp_tag),
+    .o_code_rsp_delay(code_rsp_delay),
     .o_awvalid(vif.awvalid),
     .i_awready(vif.awready),
     .o_awid(vif.awid),
