@@ -377,7 +377,8 @@ module lrp_bg
 
   a_threshold_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      kq_valid_r && !kq_request |-> (THR_W + 1)'(bg_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
+      kq_valid_r && !kq_request
+          |-> (THR_W + 1)'(bg_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
 
   a_request_threshold_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
