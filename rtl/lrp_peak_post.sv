@@ -175,26 +175,27 @@ module lrp_peak_post
   localparam int unsigned LOW_W = PAIR_W + 2 * SLICE_W;
 
   // one tap sum copy for each pair of product slices, kept apart from its twins for a low fanout
-  (* keep *)logic [         PAIRS-1:0][  TAPSUM_W-1:0] tapsum_r;
-  logic [SLICES*SLICE_W-1:0]                 thr_slices;
-  logic [        SLICES-1:0][    PART_W-1:0] part_r;
-  logic [         PAIRS-1:0][    PAIR_W-1:0] pair_r;
-  logic [         LOW_W-1:0]                 low_r;
-  logic [        PAIR_W-1:0]                 top_r;
-  logic [       LIMIT_W-1:0]                 limit_r;
+  (* keep *)logic      [         PAIRS-1:0][  TAPSUM_W-1:0] tapsum_r;
+  logic      [SLICES*SLICE_W-1:0]                 thr_slices;
+  logic      [        SLICES-1:0][    PART_W-1:0] part_r;
+  logic      [         PAIRS-1:0][    PAIR_W-1:0] pair_r;
+  logic      [         LOW_W-1:0]                 low_r;
+  logic      [        PAIR_W-1:0]                 top_r;
+  logic      [       LIMIT_W-1:0]                 limit_r;
 
-  logic [    CANDIDATES-1:0]                 pass_r;
-  logic [    CANDIDATES-1:0][CANDIDATES-1:0] before_r;
-  logic [       COUNT_W-1:0]                 pass_count;
-  logic [       COUNT_W-1:0]                 keep_r;
-  logic [    CANDIDATES-1:0][CAND_IDX_W-1:0] order;
-  logic [    CANDIDATES-1:0][CAND_IDX_W-1:0] order_r;
-  logic [    CAND_IDX_W-1:0]                 emit_r;
-  logic                                      emit_last;
-  logic [    CAND_IDX_W-1:0]                 ask_r;
-  logic [   FEED_STAGES-1:0]                 feed_valid_r;
-  logic [   FEED_STAGES-1:0][CAND_IDX_W-1:0] feed_tag_r;
-  logic                                      feed_last;
+  logic      [    CANDIDATES-1:0]                 pass_r;
+  logic      [    CANDIDATES-1:0][CANDIDATES-1:0] before_r;
+  logic      [       COUNT_W-1:0]                 pass_count;
+  logic      [       COUNT_W-1:0]                 keep_r;
+  logic      [    CANDIDATES-1:0][CAND_IDX_W-1:0] order;
+  logic      [    CANDIDATES-1:0][CAND_IDX_W-1:0] order_r;
+  logic      [    CAND_IDX_W-1:0]                 emit_r;
+  logic                                           emit_last;
+  logic      [    CAND_IDX_W-1:0]                 ask_r;
+  logic      [   FEED_STAGES-1:0]                 feed_valid_r;
+  logic      [   FEED_STAGES-1:0][CAND_IDX_W-1:0] feed_tag_r;
+  logic                                           feed_last;
+  root_res_t                                      answer_r;
 
   always_comb begin
     pass_count = '0;
@@ -264,10 +265,24 @@ module lrp_peak_post
     end
   end
 
+  // answers are registered at the port, because the valid bit selects the input of every slice
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_r.valid <= 1'b0;
+    end else begin
+      answer_r.valid <= i_root_res.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    answer_r.tag <= i_root_res.tag;
+    answer_r.thr <= i_root_res.thr;
+  end
+
   // threshold times tap sum from slices of T, every cycle, as T and the tap sum hold still from
-  // the cycle before POST_PAIR or POST_SIDE until the buffer is released; an answered root
-  // request takes the input in its own cycle only
-  assign thr_slices = (SLICES * SLICE_W)'(i_root_res.valid ? i_root_res.thr : bg_thr_r);
+  // the cycle before POST_PAIR or POST_SIDE until the buffer is released; an answer takes the
+  // input in its own cycle only
+  assign thr_slices = (SLICES * SLICE_W)'(answer_r.valid ? answer_r.thr : bg_thr_r);
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLICES; s++) begin
@@ -356,12 +371,12 @@ module lrp_peak_post
     if (!i_rst_n) begin
       feed_valid_r <= '0;
     end else begin
-      feed_valid_r <= {feed_valid_r[FEED_STAGES-2:0], i_root_res.valid};
+      feed_valid_r <= {feed_valid_r[FEED_STAGES-2:0], answer_r.valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    feed_tag_r <= {feed_tag_r[FEED_STAGES-2:0], i_root_res.tag};
+    feed_tag_r <= {feed_tag_r[FEED_STAGES-2:0], answer_r.tag};
   end
 
   // the limit of T is taken in the first POST_ASK cycle, four cycles after POST_IDLE fed T in
