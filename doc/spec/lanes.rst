@@ -173,6 +173,36 @@ One ``o_bg`` result is produced per channel. ``o_bg.valid`` is high for one cycl
 1023 of the channel was on ``i_bin``, and carries ``ctx`` and ``slot`` of the channel, ``bsum = B``,
 ``thr = T`` and ``no_block``.
 
+For the local threshold lrp_bg also keeps, for every block ``j``, its sum, whether it is included, and its run
+mark, which is ``run_start`` of the block's first bin (never set without zoom). They are collected as the blocks
+complete and copied to a held set at the channel end, so the blocks of the next channel do not disturb them.
+``o_bg.blk_sum``, ``o_bg.blk_incl`` and ``o_bg.blk_run`` show the held set from 3 cycles after the bin 1023 of
+the channel was on ``i_bin`` until the same point of the next channel. They are not qualified by
+``o_bg.valid``.
+
+Root requests
+~~~~~~~~~~~~~
+
+Post-processing asks lrp_bg for the threshold of a level ``M`` through ``i_root_req`` and receives it on
+``o_root_res``. A request enters the root and K product pipeline of ``T`` in a cycle of its own and is answered
+19 cycles later with the same tag and ``thr = M + ((K * q) >> 4)``, ``q = floor(sqrt(1024 M))``, where ``K`` is
+that of the channel of the last ``o_bg`` result. ``o_bg`` keeps its timing and values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - fields
+   * - ``i_root_req`` (``root_req_t``)
+     - ``valid``, ``tag`` (place of the entry in the list), ``level`` (``M``, 22 bits)
+   * - ``o_root_res`` (``root_res_t``)
+     - ``valid``, ``tag``, ``thr`` (23 bits)
+
+A request must not come in the cycle in which the channel's own root starts (3 cycles after bin 1023) or in the
+18 cycles before it, so ``K`` holds until the answer. Two requests with one tag must be at least 19 cycles apart,
+because the level is kept by tag until the answer. Post-processing meets both, since it asks only after the
+channel's ``o_bg`` result and finishes long before the next channel ends.
+
 lrp_peak
 --------
 
@@ -233,18 +263,35 @@ channel is open and a channel end is still pending. A channel is open from its b
 that, its bins are the remaining steps, and bubbles between them do not count.
 
 At the channel end the list moves to a post-processing buffer, and the next channel starts with an empty list.
-Post-processing waits for the channel's ``o_bg`` result and then works as follows.
+Each entry carries the buffer block of its bin (bin bits [9:6] of the sweep). Post-processing waits for the
+channel's ``o_bg`` result and then works as follows.
 
-1. An entry passes when ``64 f >= T * TAPSUM`` (exact, 34 bits).
+1. An entry passes when ``64 f >= T_e * TAPSUM`` (exact, 34 bits), where ``T_e = T`` with DET_CFG.LOCAL = 0.
 2. Merging pairs still within ``PULSE_WIDTH`` is part of the rule set, but it never applies, because the
    capture already keeps held entries further apart.
 3. Every passing entry is a candidate, so a channel has ``n`` candidates with ``n`` from 0 to 8. The rank of
    a candidate is its place among them in order of ``f``, 0 for the largest, the earlier bin first on a tie.
 4. The candidates are emitted in ascending bin order.
 
-The held list is kept in rank order, so the passing entries lead it and the rank of an entry is its place in
-the list. ECHOES is not used by the lane. The cut to ECHOES is made after calibration by lrp_coinc
-(doc/spec/coinc.rst).
+The held list is kept in rank order, so the rank of a passing entry is the number of passing entries before it
+in the list. With LOCAL = 0 the passing entries lead the list and the rank is the place in the list. ECHOES is not
+used by the lane. The cut to ECHOES is made after calibration by lrp_coinc (doc/spec/coinc.rst).
+
+Local threshold
+~~~~~~~~~~~~~~~
+
+With LOCAL = 1 (taken from the context of the channel) every entry ``i`` of block ``j`` gets its own level.
+Block ``k = j - 1`` or ``j + 1`` is a neighbour when it lies in 0 to 15, ``o_bg.blk_incl[k]`` is set and
+``o_bg.blk_run[max(j, k)]`` is clear. ``L`` is the larger neighbour sum, and the level is ``M = max(B, L)``, or
+``B`` without a neighbour. Post-processing forms the neighbour sums, ``L`` and ``M`` in three registered steps,
+then sends the eight requests ``M`` with tags 0 to 7 to lrp_bg on consecutive cycles, one for every place of
+the list, valid or not. The answers are registered and pass through the product slices of ``T * TAPSUM`` in
+place of ``T``, so every entry gets its own limit ``T_e * TAPSUM``. The limit of ``T`` is kept as well.
+
+Entry ``i`` passes ``T`` when it is valid and ``64 f >= T * TAPSUM``, and passes when it is valid and
+``64 f >= T_e * TAPSUM``. The passing entries need not lead the list. Because ``M >= B``, an entry that passes
+``T_e`` also passes ``T``. ``o_reject_inc`` carries the number of entries that pass ``T`` but not ``T_e`` for one
+cycle, the cycle before the channel's first item, and is 0 in every other cycle and always 0 with LOCAL = 0.
 
 Result items
 ~~~~~~~~~~~~
@@ -285,10 +332,11 @@ window store of the lane, and the item carries its place there.
      - entry of the candidate's window in the window store
 
 The first item of a channel appears on ``o_cand`` 8 cycles after the later of the channel end step and the
-``o_bg`` result. This is 30 cycles after the bin 1023 of the channel was on ``i_bin``, unless the next channel
-begins within 13 cycles and has bubbles among its first bins, which only the dump throttle of the sweep can cause.
-Each such bubble delays the channel end by one cycle. The items of a channel, at most eight, are finished long
-before the next channel ends, because channels on a lane are at least 1,024 cycles apart.
+``o_bg`` result, or 41 cycles after it with LOCAL = 1. With LOCAL = 0 this is 30 cycles after the bin 1023 of the
+channel was on ``i_bin``, unless the next channel begins within 13 cycles and has bubbles among its first bins,
+which only the dump throttle of the sweep can cause. Each such bubble delays the channel end by one cycle. The
+items of a channel, at most eight, are finished long before the next channel ends, because channels on a lane
+are at least 1,024 cycles apart.
 
 A channel with ``TAPSUM = 0`` has ``f = 0`` everywhere, so it has no maxima and yields the single item with
 ``has_echo = 0``. The same holds for a channel whose valid bins all have ``c = 0``.
@@ -367,6 +415,8 @@ and a violation is not handled otherwise.
   segments are empty. The time bins of the used bins rise by one from bin to bin, except at a run start.
 * A channel end does not come while the post-processing buffer of the lane is still busy, and a second
   ``o_bg`` result does not come before the first was used.
+* A root request keeps the distance to the channel's own root and to the previous request of its tag given
+  under Root requests, and is answered after 19 cycles.
 * ``i_slot_issue`` comes only while ``o_chan_credit`` is high, and a lane never pushes into its full FIFO.
 * ``i_rec_pop`` never raises the record credit above 4.
 
