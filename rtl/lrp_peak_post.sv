@@ -308,10 +308,10 @@ module lrp_peak_post
   always_ff @(posedge i_clk) begin
     if (state_r == POST_SIDE) begin
       for (int i = 0; i < CANDIDATES; i++) begin
-        left_have_r[i] <= block_r[i] != '0 && i_bg.blk_incl[block_r[i]-1'b1]
+        left_have_r[i] <= valid_r[i] && block_r[i] != '0 && i_bg.blk_incl[block_r[i]-1'b1]
             && !i_bg.blk_run[block_r[i]];
         left_sum_r[i] <= i_bg.blk_sum[block_r[i]-1'b1];
-        right_have_r[i] <= block_r[i] != '1 && i_bg.blk_incl[block_r[i]+1'b1]
+        right_have_r[i] <= valid_r[i] && block_r[i] != '1 && i_bg.blk_incl[block_r[i]+1'b1]
             && !i_bg.blk_run[block_r[i]+1'b1];
         right_sum_r[i] <= i_bg.blk_sum[block_r[i]+1'b1];
       end
