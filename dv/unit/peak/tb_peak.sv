@@ -14,17 +14,20 @@ module tb_peak;
 
   always #1 i_clk = ~i_clk;
 
-  ctx_t       [CONTEXTS-1:0] ctx;
-  sweep_t                    sweep;
-  bin_t                      sweep_bin;
-  zinfo_t                    sweep_zinfo;
-  lane_bin_t                 lane_bin;
-  logic                      lane_coarse_sat;
-  bg_res_t                   lane_bg;
-  logic                      cand_valid;
-  echo_item_t                cand_item;
-  echo_win_t                 cand_win;
-  echo_cand_t                cand;
+  ctx_t       [          CONTEXTS-1:0] ctx;
+  sweep_t                              sweep;
+  bin_t                                sweep_bin;
+  zinfo_t                              sweep_zinfo;
+  lane_bin_t                           lane_bin;
+  logic                                lane_coarse_sat;
+  bg_res_t                             lane_bg;
+  root_req_t                           lane_root_req;
+  root_res_t                           lane_root_res;
+  logic       [LOCAL_REJECT_INC_W-1:0] lane_reject_inc;
+  logic                                cand_valid;
+  echo_item_t                          cand_item;
+  echo_win_t                           cand_win;
+  echo_cand_t                          cand;
 
   lrp_pileup u_pileup (
       .i_clk       (i_clk),
@@ -38,11 +41,13 @@ module tb_peak;
   );
 
   lrp_bg u_bg (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ctx  (ctx),
-      .i_bin  (lane_bin),
-      .o_bg   (lane_bg)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ctx     (ctx),
+      .i_bin     (lane_bin),
+      .o_bg      (lane_bg),
+      .i_root_req(lane_root_req),
+      .o_root_res(lane_root_res)
   );
 
   lrp_peak #(
@@ -54,6 +59,9 @@ module tb_peak;
       .i_bin         (lane_bin),
       .i_coarse_sat  (lane_coarse_sat),
       .i_bg          (lane_bg),
+      .o_root_req    (lane_root_req),
+      .i_root_res    (lane_root_res),
+      .o_reject_inc  (lane_reject_inc),
       .o_cand_valid  (cand_valid),
       .o_cand        (cand_item),
       .i_win_read    (cand_valid && cand_item.has_echo),
@@ -962,8 +970,9 @@ module tb_peak;
     end
 
     // background, where a zoom point takes the blocks whose bins are all valid
-    have = 0;
-    bmin = 0;
+    eb.bg = '0;
+    have  = 0;
+    bmin  = 0;
     for (int j = 0; j < BG_BLOCKS; j++) begin
       bit incl;
       if (cf.zoom) begin
@@ -977,6 +986,9 @@ module tb_peak;
         bsum += o.c[b];
         if (o.floor_hit[b]) incl = 0;
       end
+      eb.bg.blk_sum[j]  = BSUM_W'(bsum);
+      eb.bg.blk_incl[j] = incl;
+      eb.bg.blk_run[j]  = ch.rstart[64*j];
       if (incl && (!have || bsum < bmin)) begin
         bmin = bsum;
         have = 1;
@@ -985,7 +997,6 @@ module tb_peak;
     q = 0;
     while ((q + 1) * (q + 1) <= bmin * 1024) q++;
     thr = bmin + ((longint'(cf.k) * q) >> 4);
-    eb.bg = '0;
     eb.bg.valid = 1'b1;
     eb.bg.ctx = CTX_W'(ch.ctx);
     eb.bg.slot = SLOT_W'(ch.slot);
