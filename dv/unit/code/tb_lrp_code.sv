@@ -1,0 +1,322 @@
+`timescale 1ns / 1ps
+
+module tb_lrp_code;
+  import lrp_pkg::*;
+
+  `include "lrp_code_model.svh"
+
+  localparam int RANDOM_CYCLES = 30000;
+  localparam int RESETS = 40;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int SWEEP_SEEDS = 7;
+
+  logic clk = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic init_done;
+  code_cfg_t cfg;
+  logic req_valid;
+  logic [TAG_W-1:0] req_tag;
+  logic req_ready;
+  logic rsp_valid;
+  logic [TAG_W-1:0] rsp_tag;
+  logic [CODE_DELAY_W-1:0] rsp_delay;
+
+  lrp_code u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_init_done(init_done),
+      .i_cfg      (cfg),
+      .i_req_valid(req_valid),
+      .i_req_tag  (req_tag),
+      .o_req_ready(req_ready),
+      .o_rsp_valid(rsp_valid),
+      .o_rsp_tag  (rsp_tag),
+      .o_rsp_delay(rsp_delay)
+  );
+
+  typedef struct {
+    longint due;
+    bit [TAG_W-1:0] tag;
+    bit [CODE_DELAY_W-1:0] delay;
+    code_cfg_t cfg;
+    bit counted;
+  } answer_t;
+
+  answer_t pending[$];
+  longint cycle = 0;
+  bit checking = 1'b0;
+  bit ready_expected = 1'b0;
+
+  int checks = 0;
+  int errors = 0;
+  int answers = 0;
+  int transfers = 0;
+  int refused = 0;
+  int killed = 0;
+  int first_ready_answered = 0;
+  int cfg_changes_in_flight = 0;
+  int sweeps = 0;
+  int resets_done = 0;
+  int delay_count[2 ** CODE_DELAY_W];
+
+  bit first_ready_watch = 1'b0;
+  longint first_ready_due = -1;
+  code_cfg_t last_cfg;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors >= 20) $fatal(1, "too many failures, stopping");
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic string cfg_text(code_cfg_t value);
+    return $sformatf("ENABLE %0d SPAN %0d SEED 0x%02x", value.enable, value.span, value.seed);
+  endfunction
+
+  // outputs of the current cycle against the scoreboard
+
+  function automatic void check_outputs();
+    bit expect_answer;
+    answer_t head;
+    if (!checking) return;
+
+    check(req_ready === ready_expected,
+          $sformatf("o_req_ready is %b, expected %b", req_ready, ready_expected));
+
+    expect_answer = pending.size() != 0 && pending[0].due == cycle;
+    if (!expect_answer) begin
+      check(rsp_valid === 1'b0, $sformatf("o_rsp_valid is %b with no answer due", rsp_valid));
+      return;
+    end
+
+    head = pending.pop_front();
+    check(rsp_valid === 1'b1, $sformatf("o_rsp_valid is %b, answer of tag 0x%02x (%s) due", rsp_valid,
+                                        head.tag, cfg_text(head.cfg)));
+    if (rsp_valid !== 1'b1) return;
+    check(rsp_tag === head.tag, $sformatf("o_rsp_tag is 0x%02x, expected 0x%02x", rsp_tag, head.tag));
+    check(rsp_delay === head.delay,
+          $sformatf("tag 0x%02x under %s: o_rsp_delay is %0d, expected %0d", head.tag,
+                    cfg_text(head.cfg), rsp_delay, head.delay));
+    answers++;
+    if (head.counted && !$isunknown(rsp_delay)) delay_count[rsp_delay]++;
+    if (first_ready_watch && head.due == first_ready_due) begin
+      first_ready_answered++;
+      first_ready_watch = 1'b0;
+    end
+  endfunction
+
+  // one cycle: check the outputs, then drive the inputs of the cycle and note a transfer
+
+  task automatic step(bit rst_value, bit init_value, code_cfg_t cfg_value, bit valid_value,
+                      bit [TAG_W-1:0] tag_value, bit counted = 1'b0);
+    bit transfer;
+    bit ready_now;
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    ready_now = req_ready === 1'b1;
+
+    rst_n = rst_value;
+    init_done = init_value;
+    cfg = cfg_value;
+    req_valid = valid_value;
+    req_tag = tag_value;
+
+    transfer = valid_value && ready_now;
+    if (transfer) begin
+      transfers++;
+      if (pending.size() != 0 && cfg_value != last_cfg) cfg_changes_in_flight++;
+      pending.push_back('{due: cycle + CODE_LATENCY, tag: tag_value,
+                          delay: code_delay(cfg_value, tag_value), cfg: cfg_value,
+                          counted: counted});
+    end else if (valid_value) begin
+      refused++;
+    end
+    last_cfg = cfg_value;
+
+    // a reset clears every request transferred in this cycle or the three before
+    if (!rst_value) begin
+      killed += pending.size();
+      pending.delete();
+    end
+
+    ready_expected = rst_value && init_value;
+  endtask
+
+  function automatic code_cfg_t random_cfg();
+    code_cfg_t value;
+    value.enable = ($urandom % 8) != 0;
+    value.span = CODE_SPAN_W'(1 + $urandom % 7);
+    value.seed = TAG_W'($urandom);
+    return value;
+  endfunction
+
+  task automatic idle(int count, code_cfg_t cfg_value);
+    repeat (count) step(1'b1, 1'b1, cfg_value, 1'b0, TAG_W'($urandom));
+  endtask
+
+  // reset of the given length, then the initial clear, optionally with a request
+  // held valid from the first cycle of the clear so it meets the first ready cycle
+
+  task automatic reset_unit(int low_cycles, int clear_cycles, bit request_at_ready,
+                            bit stream_during);
+    code_cfg_t cfg_value = random_cfg();
+    resets_done++;
+    for (int k = 0; k < low_cycles; k++)
+    step(1'b0, bit'($urandom % 2), cfg_value, stream_during || ($urandom % 2 == 0), TAG_W'($urandom));
+    for (int k = 0; k < clear_cycles; k++)
+    step(1'b1, 1'b0, cfg_value, request_at_ready || ($urandom % 2 == 0), TAG_W'($urandom));
+    if (request_at_ready) begin
+      // ready rises in the cycle after the first cycle with init_done high
+      step(1'b1, 1'b1, cfg_value, 1'b1, TAG_W'($urandom));
+      first_ready_watch = 1'b1;
+      first_ready_due = cycle + 1 + CODE_LATENCY;
+      step(1'b1, 1'b1, cfg_value, 1'b1, TAG_W'($urandom));
+      if (!ready_now_was_high()) fail("no transfer in the first cycle with o_req_ready high");
+    end
+  endtask
+
+  function automatic bit ready_now_was_high();
+    return pending.size() != 0 && pending[$].due == cycle + CODE_LATENCY;
+  endfunction
+
+  // every tag at one CODE_CFG, back to back, then the histogram of the delays
+
+  task automatic sweep(code_cfg_t cfg_value);
+    int values;
+    int each;
+    foreach (delay_count[v]) delay_count[v] = 0;
+    for (int tag = 0; tag < 256; tag++) step(1'b1, 1'b1, cfg_value, 1'b1, TAG_W'(tag), 1'b1);
+    idle(CODE_LATENCY + 2, cfg_value);
+    sweeps++;
+
+    values = cfg_value.enable ? 2 ** int'(cfg_value.span) : 1;
+    each = 256 / values;
+    for (int v = 0; v < 2 ** CODE_DELAY_W; v++)
+    check(delay_count[v] == ((v < values) ? each : 0),
+          $sformatf("%s: delay %0d answered %0d times over 256 tags, expected %0d",
+                    cfg_text(cfg_value), v, delay_count[v], (v < values) ? each : 0));
+  endtask
+
+  // the model against the rule, before it judges the unit
+
+  task automatic check_model();
+    bit [255:0] seen = '0;
+    bit [TAG_W-1:0] first[10] = '{8'h00, 8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80, 8'h1d};
+    code_cfg_t value;
+    foreach (first[k]) check(code_pi(TAG_W'(k)) == first[k], $sformatf("model pi(%0d) is 0x%02x", k,
+                                                                        code_pi(TAG_W'(k))));
+    for (int tag = 0; tag < 256; tag++) seen[code_pi(TAG_W'(tag))] = 1'b1;
+    check(&seen, "model pi is not a permutation of 0 to 255");
+    value = code_cfg_of_word(32'h00a5_0701);
+    check(value.enable && value.span == 7 && value.seed == 8'ha5, "model CODE_CFG fields misplaced");
+    value.seed = 8'h0c;
+    check(code_delay(value, 8'h03) == 7'd64, "model delay of tag 3 at SEED 0x0c SPAN 7");
+    value.span = 3'd1;
+    check(code_delay(value, 8'h03) == 7'd1, "model delay of tag 3 at SEED 0x0c SPAN 1");
+    value.enable = 1'b0;
+    check(code_delay(value, 8'h03) == 7'd0, "model delay with ENABLE 0");
+  endtask
+
+  // random traffic: gaps, tags and CODE_CFG between requests or in every cycle
+
+  task automatic random_traffic(int cycles);
+    code_cfg_t cfg_value = random_cfg();
+    int valid_percent = 100;
+    bit cfg_every_cycle = 1'b0;
+    for (int k = 0; k < cycles; k++) begin
+      bit valid_value;
+      if (k % 500 == 0) begin
+        case ($urandom % 4)
+          0: valid_percent = 100;
+          1: valid_percent = 90;
+          2: valid_percent = 50;
+          default: valid_percent = 10;
+        endcase
+        cfg_every_cycle = $urandom % 2;
+      end
+      valid_value = ($urandom % 100) < valid_percent;
+      if (cfg_every_cycle || (!valid_value && $urandom % 4 == 0)) cfg_value = random_cfg();
+      step(1'b1, 1'b1, cfg_value, valid_value, TAG_W'($urandom));
+      if ($urandom % 1000 == 0) begin
+        reset_unit(1 + $urandom % 4, $urandom % 12, $urandom % 2, 1'b1);
+      end
+    end
+  endtask
+
+  int seeds[SWEEP_SEEDS];
+
+  initial begin
+    code_cfg_t value;
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    cfg = CODE_CFG_RESET;
+    req_valid = 1'b0;
+    req_tag = '0;
+    last_cfg = CODE_CFG_RESET;
+
+    check_model();
+
+    // power-up: outputs are judged from the first cycle after a reset cycle
+    repeat (2) @(negedge clk);
+    checking = 1'b1;
+    ready_expected = 1'b0;
+    reset_unit(3, 20, 1'b1, 1'b0);
+    idle(8, CODE_CFG_RESET);
+
+    // every tag under every SPAN at fixed and random seeds, coded and not
+    seeds = '{8'h00, 8'hff, 8'h80, 8'h01, int'($urandom % 256), int'($urandom % 256), int'($urandom % 256)};
+    foreach (seeds[s]) begin
+      for (int span = 1; span <= 7; span++) begin
+        value.enable = 1'b1;
+        value.span = CODE_SPAN_W'(span);
+        value.seed = TAG_W'(seeds[s]);
+        sweep(value);
+        if (s < 2) begin
+          value.enable = 1'b0;
+          sweep(value);
+        end
+      end
+    end
+
+    // resets with requests in flight, one cycle long and longer
+    for (int r = 0; r < RESETS; r++) begin
+      int lead = $urandom % 6;
+      value = random_cfg();
+      for (int k = 0; k < lead; k++) step(1'b1, 1'b1, value, 1'b1, TAG_W'($urandom));
+      reset_unit((r % 4 == 0) ? 1 : 1 + $urandom % 5, $urandom % 16, r % 2 == 0, 1'b1);
+      idle($urandom % 6, value);
+    end
+
+    random_traffic(RANDOM_CYCLES);
+    idle(CODE_LATENCY + 2, CODE_CFG_RESET);
+
+    $display("checks %0d, errors %0d, transfers %0d, answers %0d, held off %0d", checks, errors,
+             transfers, answers, refused);
+    $display("sweeps %0d, resets %0d, requests lost to a reset %0d, first-ready requests answered %0d",
+             sweeps, resets_done, killed, first_ready_answered);
+    $display("transfers under a new CODE_CFG with answers in flight %0d", cfg_changes_in_flight);
+    if (errors == 0 && checks > 0 && answers > 0 && sweeps == SWEEP_SEEDS * 9 && killed > 0
+        && refused > 0 && first_ready_answered > RESETS / 4 && cfg_changes_in_flight > 0
+        && pending.size() == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule
