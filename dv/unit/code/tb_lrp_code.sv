@@ -289,7 +289,7 @@ module tb_lrp_code;
 
     // resets with requests in flight, one cycle long and longer
     for (int r = 0; r < RESETS; r++) begin
-      int lead = $urandom % 6;
+      automatic int lead = $urandom % 6;
       value = random_cfg();
       for (int k = 0; k < lead; k++) step(1'b1, 1'b1, value, 1'b1, TAG_W'($urandom));
       reset_unit((r % 4 == 0) ? 1 : 1 + $urandom % 5, $urandom % 16, r % 2 == 0, 1'b1);
