@@ -3,8 +3,11 @@ package lrp_model_pkg;
   import lrp_tb_common_pkg::*;
 
   // ID as the register map gives it, so a wrong value in the design's package is caught
-  localparam bit [31:0] SPEC_ID = 32'h4c52_0102;
+  localparam bit [31:0] SPEC_ID = 32'h4c52_0103;
   localparam bit [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
+  localparam bit [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
+
+  `include "lrp_code_model.svh"
 
   // point states at the memory side
   typedef enum int {
@@ -32,6 +35,8 @@ package lrp_model_pkg;
     int support;
     bit pass;
     bit removed;
+    // threshold the entry was tested against, T or its local threshold
+    longint thr;
   endclass
 
   class dv_point;
@@ -107,6 +112,10 @@ package lrp_model_pkg;
     bit run_first;
     bit has_prev;
     int coinc_removed;
+
+    // local threshold, latched from DET_CFG.LOCAL at the start, and the entries it rejected
+    bit local_thr;
+    int local_rejects;
 
     // memory side
     pt_state_e state = PT_OPEN;
@@ -201,6 +210,7 @@ package lrp_model_pkg;
     longint unsigned cnt[15];
     longint unsigned drop_count;
     longint unsigned coinc_drops;
+    longint unsigned local_rejects;
     // the point processed last, whose lists the next point reads
     dv_point coinc_last;
 
@@ -364,6 +374,7 @@ package lrp_model_pkg;
       regs[REG_HEALTH_STUCK] = 32'h0008_0004;
       regs[REG_TBL_ADDR] = 0;
       regs[REG_COINC_CFG] = COINC_CFG_RESET_VALUE;
+      regs[REG_CODE_CFG] = CODE_CFG_RESET_VALUE;
       int_must = 0;
       int_may = 0;
       health_must = 0;
@@ -388,6 +399,7 @@ package lrp_model_pkg;
       foreach (cnt[i]) cnt[i] = 0;
       drop_count = 0;
       coinc_drops = 0;
+      local_rejects = 0;
       coinc_last = null;
       tail = 0;
       halted = 0;
@@ -432,7 +444,7 @@ package lrp_model_pkg;
         REG_INT_STATUS, REG_INT_ENABLE, REG_CNT_CLEAR, REG_HEALTH_CFG, REG_HEALTH_SAT,
         REG_HEALTH_STATUS, REG_HEALTH_CHAN, REG_TBL_ADDR, REG_TBL_DATA, REG_CAL_FAIL0,
         REG_CAL_FAIL1, REG_CAL_FAIL2, REG_HEALTH_STUCK, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_COINC_CFG,
-        REG_CNT_COINC_DROP:
+        REG_CNT_COINC_DROP, REG_CODE_CFG, REG_CNT_LOCAL_REJECT:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT && a[1:0] == 0);
       endcase
@@ -442,7 +454,8 @@ package lrp_model_pkg;
       case (a)
         REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL, REG_DROP_COUNT,
         REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN, REG_TBL_DATA, REG_CAL_FAIL0,
-        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_CNT_COINC_DROP:
+        REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_CNT_COINC_DROP,
+        REG_CNT_LOCAL_REJECT:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT);
       endcase
@@ -457,7 +470,8 @@ package lrp_model_pkg;
         REG_REF_WIN: return 32'h03ff_03ff;
         REG_ZOOM_CFG: return 32'h03ff_ff01;
         REG_DET_TAPS0, REG_DET_TAPS1, REG_HEALTH_CFG, REG_COINC_CFG: return 32'hffff_ffff;
-        REG_DET_CFG: return 32'h0000_3fff;
+        REG_DET_CFG: return 32'h0001_3fff;
+        REG_CODE_CFG: return 32'h00ff_0701;
         REG_REF_CFG: return 32'h0000_03ff;
         REG_PILEUP_CFG: return 32'h0000_01ff;
         REG_CAL_CTRL: return 32'h0000_07f2;
@@ -508,6 +522,7 @@ package lrp_model_pkg;
         REG_TBL_ADDR: return d[10:0] < TABLE_WORDS;
         REG_HEALTH_STUCK: return d[3:0] != 0;
         REG_COINC_CFG: return d[4:2] >= 1 && d[4:2] <= 5;
+        REG_CODE_CFG: return d[10:8] != 0;
         default: return 1;
       endcase
     endfunction
@@ -543,6 +558,7 @@ package lrp_model_pkg;
           foreach (cnt[i]) cnt[i] = 0;
           drop_count = 0;
           coinc_drops = 0;
+          local_rejects = 0;
         end
         REG_DESC_HEAD: begin
           regs[a] = d & rw_mask(a);
@@ -581,6 +597,7 @@ package lrp_model_pkg;
       case (a)
         REG_ID: v = SPEC_ID;
         REG_CNT_COINC_DROP: v = sat32(coinc_drops);
+        REG_CNT_LOCAL_REJECT: v = sat32(local_rejects);
         REG_STATUS: known = 0;
         REG_TEMP_STATUS: v = {4'b0, 12'(last_start_temp), 4'b0, 12'(temp_hist[1])};
         REG_CAL_STATUS: begin
@@ -612,6 +629,11 @@ package lrp_model_pkg;
         default: v = regs.exists(a) ? regs[a] : 0;
       endcase
       return 0;
+    endfunction
+
+    // delay the code port gives a tag under CODE_CFG as the register reads now
+    function bit [CODE_DELAY_W-1:0] code_delay_now(bit [TAG_W-1:0] tag);
+      return code_delay(code_cfg_of_word(regs[REG_CODE_CFG]), tag);
     endfunction
 
     function bit [31:0] sat32(longint unsigned x);
@@ -676,6 +698,7 @@ package lrp_model_pkg;
       next_num++;
       cur.run_first = first;
       cur.cfg = decode_cfg();
+      cur.local_thr = regs[REG_DET_CFG][16];
       cur.zoom = cur.cfg.zoom;
       cur.temp = temp_now;
       last_start_temp = temp_now;
@@ -1813,6 +1836,24 @@ package lrp_model_pkg;
       end
     endfunction
 
+    // threshold of an entry from the largest included neighbour block of its own run, never below B
+    function longint local_threshold(dv_point p, dv_cfg_t c, int bin, longint bsum, longint block_sum[16],
+                                     bit block_incl[16]);
+      int j = bin / 64;
+      longint level = bsum;
+      for (int k = j - 1; k <= j + 1; k += 2) begin
+        int upper = (k > j) ? k : j;
+        if (k < 0 || k > 15 || !block_incl[k]) continue;
+        if (p.zoom && fold_of[64*upper]) begin
+          note("local_neighbour_other_run");
+          continue;
+        end
+        if (block_sum[k] > level) level = block_sum[k];
+      end
+      if (level > bsum) note("local_level_raised");
+      return level + ((c.k * isqrt(level * 1024)) >> 4);
+    endfunction
+
     function void channel(dv_point p, int ch);
       dv_cfg_t c = p.cfg;
       longint f[1024];
@@ -1824,6 +1865,8 @@ package lrp_model_pkg;
       dv_echo list[$];
       dv_echo kept[$];
       bit sat = 0;
+      longint block_sum[16];
+      bit block_incl[16];
 
       working_counts(p, ch);
 
@@ -1832,10 +1875,14 @@ package lrp_model_pkg;
       for (int j = 0; j < 16; j++) begin
         longint s = 0;
         bit fl = 0;
+        block_sum[j] = 0;
+        block_incl[j] = 0;
         if (!p.zoom && (64 * j < c.gate_lo || 64 * j + 63 > c.gate_hi)) continue;
         for (int b = 64 * j; b < 64 * j + 64; b++) fl |= p.zoom ? !vbin[b] : floor_bin[b];
         if (fl) continue;
         for (int b = 64 * j; b < 64 * j + 64; b++) s += cval(p, ch, b);
+        block_sum[j] = s;
+        block_incl[j] = 1;
         if (no_block || s < bsum) bsum = s;
         no_block = 0;
       end
@@ -1890,7 +1937,17 @@ package lrp_model_pkg;
       end
 
       // threshold and rank, the strongest first and the earlier bin first among equals
-      for (int i = list.size() - 1; i >= 0; i--) if (64 * list[i].f < thr * tapsum) list.delete(i);
+      foreach (list[i])
+      list[i].thr = p.local_thr ? local_threshold(p, c, list[i].bin, bsum, block_sum, block_incl) : thr;
+      for (int i = list.size() - 1; i >= 0; i--)
+      if (64 * list[i].f < list[i].thr * tapsum) begin
+        if (64 * list[i].f >= thr * tapsum) begin
+          p.local_rejects++;
+          local_rejects++;
+          note(list[i].bin % 64 == 0 || list[i].bin % 64 == 63 ? "local_reject_block_edge" : "local_reject");
+        end
+        list.delete(i);
+      end
       for (int i = 0; i < list.size(); i++)
       for (int j = i + 1; j < list.size(); j++)
       if (list[j].f > list[i].f || (list[j].f == list[i].f && list[j].pos < list[i].pos)) begin

@@ -134,7 +134,7 @@ module tb_lrp_code;
     if (transfer) begin
       transfers++;
       if (pending.size() != 0 && cfg_value != last_cfg) cfg_changes_in_flight++;
-      pending.push_back('{due: cycle + CODE_LATENCY, tag: tag_value,
+      pending.push_back('{due: cycle + longint'(CODE_LATENCY), tag: tag_value,
                           delay: code_delay(cfg_value, tag_value), cfg: cfg_value,
                           counted: counted});
     end else if (valid_value) begin
@@ -178,14 +178,14 @@ module tb_lrp_code;
       // ready rises in the cycle after the first cycle with init_done high
       step(1'b1, 1'b1, cfg_value, 1'b1, TAG_W'($urandom));
       first_ready_watch = 1'b1;
-      first_ready_due = cycle + 1 + CODE_LATENCY;
+      first_ready_due = cycle + 1 + longint'(CODE_LATENCY);
       step(1'b1, 1'b1, cfg_value, 1'b1, TAG_W'($urandom));
       if (!ready_now_was_high()) fail("no transfer in the first cycle with o_req_ready high");
     end
   endtask
 
   function automatic bit ready_now_was_high();
-    return pending.size() != 0 && pending[$].due == cycle + CODE_LATENCY;
+    return pending.size() != 0 && pending[$].due == cycle + longint'(CODE_LATENCY);
   endfunction
 
   // every tag at one CODE_CFG, back to back, then the histogram of the delays
@@ -241,13 +241,13 @@ module tb_lrp_code;
           2: valid_percent = 50;
           default: valid_percent = 10;
         endcase
-        cfg_every_cycle = $urandom % 2;
+        cfg_every_cycle = ($urandom % 2) != 0;
       end
       valid_value = ($urandom % 100) < valid_percent;
       if (cfg_every_cycle || (!valid_value && $urandom % 4 == 0)) cfg_value = random_cfg();
       step(1'b1, 1'b1, cfg_value, valid_value, TAG_W'($urandom));
       if ($urandom % 1000 == 0) begin
-        reset_unit(1 + $urandom % 4, $urandom % 12, $urandom % 2, 1'b1);
+        reset_unit(1 + $urandom % 4, $urandom % 12, ($urandom % 2) != 0, 1'b1);
       end
     end
   endtask
@@ -273,7 +273,7 @@ module tb_lrp_code;
     idle(8, CODE_CFG_RESET);
 
     // every tag under every SPAN at fixed and random seeds, coded and not
-    seeds = '{8'h00, 8'hff, 8'h80, 8'h01, int'($urandom % 256), int'($urandom % 256), int'($urandom % 256)};
+    seeds = '{0, 255, 128, 1, int'($urandom % 256), int'($urandom % 256), int'($urandom % 256)};
     foreach (seeds[s]) begin
       for (int span = 1; span <= 7; span++) begin
         value.enable = 1'b1;
