@@ -40,11 +40,13 @@ class Config:
     pulse_width: int
     window: int
     ns_floor: int
+    local: int = 0
 
     def check(self):
         limits = {
             "shots": (8, 256), "mode": (0, 1), "pileup": (0, 1), "gate_lo": (0, 2047), "gate_hi": (0, 2047),
             "echoes": (0, 7), "k": (0, 255), "pulse_width": (1, 15), "window": (1, 3), "ns_floor": (0, 256),
+            "local": (0, 1),
         }
         for name, (lo, hi) in limits.items():
             value = getattr(self, name)
@@ -151,6 +153,13 @@ def _parse_cfg(tokens, where):
             raise DumpError(f"{where}: '{key}' needs {width} values")
         values[key] = tuple(chunk) if key == "taps" else chunk[0]
         i += 1 + width
+    # LOCAL follows as an optional last key, so files written before it are still read
+    if i < len(tokens) and tokens[i] == "local":
+        chunk = _ints(tokens[i + 1:i + 2], where)
+        if len(chunk) != 1:
+            raise DumpError(f"{where}: 'local' needs 1 value")
+        values["local"] = chunk[0]
+        i += 2
     if i != len(tokens):
         raise DumpError(f"{where}: trailing tokens after the configuration")
     cfg = Config(**values)
@@ -294,7 +303,8 @@ def write_point(handle, number, cfg, counts, residuals, records, zoom=None):
     handle.write(f"point {number}\n")
     handle.write(f"cfg shots {cfg.shots} mode {cfg.mode} pileup {cfg.pileup} gate_lo {cfg.gate_lo} "
                  f"gate_hi {cfg.gate_hi} echoes {cfg.echoes} taps {' '.join(str(t) for t in cfg.taps)} "
-                 f"k {cfg.k} pulse_width {cfg.pulse_width} window {cfg.window} ns_floor {cfg.ns_floor}\n")
+                 f"k {cfg.k} pulse_width {cfg.pulse_width} window {cfg.window} ns_floor {cfg.ns_floor}"
+                 f"{' local 1' if cfg.local else ''}\n")
     if zoom is not None:
         handle.write(f"zoom coarse_shots {zoom.coarse_shots} min_count {zoom.min_count} fine_shots {zoom.fine_shots} "
                      f"coarse_sat {zoom.coarse_sat:016x}\n")

@@ -151,6 +151,17 @@ def background(c, valid, cfg):
     return bsum, no_block, bsum + ((cfg.k * root) >> 4)
 
 
+def local_threshold(c, valid, run_first, bsum, k, b):
+    """T_e of the entry at buffer bin b from B and the included neighbour blocks of its run."""
+    j = b // BLOCK
+    level = bsum
+    for n in (j - 1, j + 1):
+        lo = BLOCK * n
+        if 0 <= n < BINS // BLOCK and valid[lo:lo + BLOCK].all() and not run_first[BLOCK * max(j, n)]:
+            level = max(level, int(c[lo:lo + BLOCK].sum()))
+    return level + ((k * math.isqrt(1024 * level)) >> 4)
+
+
 def seen(b, offset, valid, run):
     """Bin b + offset is a valid bin of the run of b."""
     n = b + offset
@@ -205,7 +216,7 @@ def capture(maxima, f, pulse_width, tbin, depth=8):
 
 def select(held, passes, echoes):
     """Buffer bins of the kept entries in ascending order."""
-    keep = [e for e in held if passes(e[1])]
+    keep = [e for e in held if passes(e)]
     keep.sort(key=lambda e: (-e[1], e[0]))
     n = min(len(keep), min(echoes, 4))
     return [b for _, _, b in sorted(keep[:n])]
@@ -220,7 +231,11 @@ def detect(h, cfg, shots, layout, zoom):
     tapsum = sum(cfg.taps)
     f = filter_output(c, valid, cfg.taps, layout[1])
     held = capture(local_maxima(f, valid, layout[1]), f, cfg.pulse_width, layout[0])
-    peaks = select(held, lambda value: 64 * int(value) >= thr * tapsum, cfg.echoes)
+    if getattr(cfg, "local", 0) == 1:
+        limits = {b: local_threshold(c, valid, layout[2], bsum, cfg.k, b) for _, _, b in held}
+    else:
+        limits = {b: thr for _, _, b in held}
+    peaks = select(held, lambda e: 64 * int(e[1]) >= limits[e[2]] * tapsum, cfg.echoes)
     flags = {
         "saturated": bool((np.asarray(h) == 1023).any()),
         "no_block": no_block,

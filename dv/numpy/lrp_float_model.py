@@ -44,6 +44,7 @@ class Channel:
     dropped: int
     flags: dict
     ambiguous: list
+    local_rejects: int = 0
 
 
 @dataclass
@@ -169,6 +170,21 @@ def _measure(b, h, r, c, near, layout, bg, cfg, tolerance_of, time_max):
     return Echo(p, time16, s0, width, sig_tolerance)
 
 
+def local_levels(c, valid, layout, bg):
+    """Level of an entry in every block: B raised to the largest included neighbour block of the same run."""
+    blocks = BINS // BLOCK
+    sums = [c[lo:lo + BLOCK].sum() / BLOCK for lo in range(0, BINS, BLOCK)]
+    included = [bool(valid[lo:lo + BLOCK].all()) for lo in range(0, BINS, BLOCK)]
+    levels = []
+    for j in range(blocks):
+        level = bg
+        for k in (j - 1, j + 1):
+            if 0 <= k < blocks and included[k] and not layout.run_first[BLOCK * max(j, k)]:
+                level = max(level, sums[k])
+        levels.append(level)
+    return levels
+
+
 def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False, every_candidate=False):
     """Process one receive channel from its raw counts h and residual sums r.
 
@@ -204,6 +220,12 @@ def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False, every_candi
     no_block = not sums
     bg = 0.0 if no_block else min(sums) / BLOCK
     threshold = bg + (cfg.k / 16) * np.sqrt(bg)
+    local = getattr(cfg, "local", 0) == 1
+    levels = local_levels(c, valid, layout, bg) if local else [bg] * (BINS // BLOCK)
+
+    def threshold_at(b):
+        level = levels[b // BLOCK]
+        return level + (cfg.k / 16) * np.sqrt(level)
 
     # matched filter within each run
     near = {offset: neighbour(layout, valid, offset) for offset in range(-3, 5)}
@@ -236,8 +258,9 @@ def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False, every_candi
                 held.remove(weakest)
                 held.append((p, f[b], b))
 
-    # selection
-    passing = [e for e in held if e[1] >= threshold * tapsum]
+    # selection, with the entry's own threshold when LOCAL is set
+    passing = [e for e in held if e[1] >= threshold_at(e[2]) * tapsum]
+    local_rejects = sum(1 for e in held if threshold * tapsum <= e[1] < threshold_at(e[2]) * tapsum)
     passing.sort(key=lambda e: (-e[1], e[0]))
     rank = {b: i for i, (_, _, b) in enumerate(passing)}
     cut = len(passing) if every_candidate else min(len(passing), min(cfg.echoes, 4))
@@ -286,6 +309,16 @@ def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False, every_candi
     for a, b in zip(tops, tops[1:]):
         if df[a] + df[b] > 0 and f[b] - f[a] <= df[a] + df[b]:
             ambiguous.append(f"bins {t[a]} and {t[b]} tie in capture or rank")
+    # a level taken from a neighbour block carries the error of that block's own sum
+    if local:
+        for b in peak_set:
+            level = levels[b // BLOCK]
+            if level == bg:
+                continue
+            dlevel = float(fixed_point_error(level, shots)) if coates_on else 0.0
+            dlocal = (dlevel + (cfg.k / 16) * np.sqrt(dlevel) + (cfg.k / 16 + 1) / 1024) * tapsum
+            if abs(f[b] - threshold_at(b) * tapsum) <= df[b] + dlocal:
+                ambiguous.append(f"bin {t[b]} at its local threshold")
 
     flags = {
         "saturated": bool((h == 1023).any()) or bool(coarse_sat),
@@ -295,4 +328,4 @@ def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False, every_candi
         "echo_dropped": dropped > 0,
         "zoom_short": zoom and fine_shots == 0,
     }
-    return Channel(c, valid, bg, tolerance_of(bg), threshold, echoes, dropped, flags, ambiguous)
+    return Channel(c, valid, bg, tolerance_of(bg), threshold, echoes, dropped, flags, ambiguous, local_rejects)

@@ -237,6 +237,7 @@ def main():
     parser.add_argument("--scene", choices=["mixed", "sun", "zoom", "zoom_sun"], default="mixed")
     parser.add_argument("--lanes")
     parser.add_argument("--fault", choices=("none", "time", "count") + ZOOM_FAULTS, default="none")
+    parser.add_argument("--local", action="store_true", help="set DET_CFG.LOCAL in every point")
     args = parser.parse_args()
     zoomed = args.scene.startswith("zoom")
     sun = args.scene.endswith("sun")
@@ -252,6 +253,7 @@ def main():
         handle.write(lrp_dump.MAGIC + "\n")
         for number in range(args.points):
             cfg = random_config(rng, number, sun, zoomed)
+            cfg.local = int(args.local)
             bright = cfg.mode == 1 and (sun or rng.random() < 0.5)
             zoom, guard = random_zoom(rng, number, cfg) if zoomed else (None, 0)
             counts, sums, records = {}, {}, {}
