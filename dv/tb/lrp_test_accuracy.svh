@@ -106,7 +106,8 @@
       $fwrite(fd, "cfg shots %0d mode %0d pileup %0d gate_lo %0d gate_hi %0d echoes %0d taps", c.shots, c.mode,
               c.pileup, c.gate_lo, c.gate_hi, c.echoes);
       foreach (c.taps[k]) $fwrite(fd, " %0d", c.taps[k]);
-      $fwrite(fd, " k %0d pulse_width %0d window %0d ns_floor %0d\n", c.k, c.pulse_width, c.window, c.ns_floor);
+      $fwrite(fd, " k %0d pulse_width %0d window %0d ns_floor %0d local %0d\n", c.k, c.pulse_width, c.window,
+              c.ns_floor, p.local_thr);
       for (int ch = 0; ch < 66; ch++) begin
         $fwrite(fd, "hist %0d", ch);
         for (int b = 0; b < 1024; b++) $fwrite(fd, " %08h", mem.read32(p.buf_addr + 4096 + 4096 * ch + 4 * b));

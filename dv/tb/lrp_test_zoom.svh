@@ -400,7 +400,8 @@
       $fwrite(fd, "cfg shots %0d mode %0d pileup %0d gate_lo %0d gate_hi %0d echoes %0d taps", c.shots, c.mode,
               c.pileup, c.gate_lo, c.gate_hi, c.echoes);
       foreach (c.taps[k]) $fwrite(fd, " %0d", c.taps[k]);
-      $fwrite(fd, " k %0d pulse_width %0d window %0d ns_floor %0d\n", c.k, c.pulse_width, c.window, c.ns_floor);
+      $fwrite(fd, " k %0d pulse_width %0d window %0d ns_floor %0d local %0d\n", c.k, c.pulse_width, c.window,
+              c.ns_floor, p.local_thr);
       $fwrite(fd, "zoom coarse_shots %0d min_count %0d fine_shots %0d coarse_sat %016h\n", z.coarse, z.min_count,
               zoom_fine_shots(z), sat);
       $fwrite(fd, "mask");
