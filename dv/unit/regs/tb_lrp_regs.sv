@@ -2,9 +2,10 @@ module tb_lrp_regs;
   import lrp_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 200_000;
-  // ID and COINC_CFG reset value, from the register map of the specification
-  localparam logic [31:0] ID_VALUE = 32'h4C52_0102;
+  // ID and the reset values of COINC_CFG and CODE_CFG, from the register map of the specification
+  localparam logic [31:0] ID_VALUE = 32'h4C52_0103;
   localparam logic [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
+  localparam logic [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -22,6 +23,7 @@ module tb_lrp_regs;
   logic irq;
   logic [TEMP_W-1:0] temp_code;
   logic arm;
+  code_cfg_t code_cfg;
   cfg_t cfg;
   ctx_t [CONTEXTS-1:0] ctx;
   logic ctx_free;
@@ -65,6 +67,7 @@ module tb_lrp_regs;
   logic [AXI_ADDR_W-1:0] dma_err_addr;
   logic drop_inc;
   logic [COINC_DROP_INC_W-1:0] coinc_drop_inc;
+  logic [PROC_LANES-1:0][LOCAL_REJECT_INC_W-1:0] local_reject_inc;
   logic evt_desc_done;
   logic evt_drop;
   logic evt_axi_err;
@@ -114,6 +117,7 @@ module tb_lrp_regs;
       .o_irq            (irq),
       .i_temp_code      (temp_code),
       .o_arm            (arm),
+      .o_code_cfg       (code_cfg),
       .o_cfg            (cfg),
       .o_ctx            (ctx),
       .o_ctx_free       (ctx_free),
@@ -157,6 +161,7 @@ module tb_lrp_regs;
       .i_dma_err_addr   (dma_err_addr),
       .i_drop_inc       (drop_inc),
       .i_coinc_drop_inc (coinc_drop_inc),
+      .i_local_reject_inc(local_reject_inc),
       .i_evt_desc_done  (evt_desc_done),
       .i_evt_drop       (evt_drop),
       .i_evt_axi_err    (evt_axi_err),
@@ -242,7 +247,7 @@ module tb_lrp_regs;
     add('h014, "FRAME_GATE", K_RW, 32'h03FF_0000, 32'h07FF_07FF);
     add('h018, "DET_TAPS0", K_RW, 32'h0100_0000, 32'hFFFF_FFFF);
     add('h01C, "DET_TAPS1", K_RW, 0, 32'hFFFF_FFFF);
-    add('h020, "DET_CFG", K_RW, 32'h0000_2250, 32'h0000_3FFF);
+    add('h020, "DET_CFG", K_RW, 32'h0000_2250, 32'h0001_3FFF);
     add('h024, "REF_WIN", K_RW, 32'h03FF_0000, 32'h03FF_03FF);
     add('h028, "REF_CFG", K_RW, 4, 32'h3FF);
     add('h02C, "PILEUP_CFG", K_RW, 1, 32'h1FF);
@@ -279,6 +284,8 @@ module tb_lrp_regs;
     add('h0E8, "CAL_FAIL2", K_RO, 0, 0);
     add('h0F0, "STUCK_MAP0", K_RO, 0, 0);
     add('h0F4, "STUCK_MAP1", K_RO, 0, 0);
+    add('h0F8, "CODE_CFG", K_RW, CODE_CFG_RESET_VALUE, 32'h00FF_0701);
+    add('h0FC, "CNT_LOCAL_REJECT", K_RO, 0, 0);
   endfunction
 
   function automatic int find(int offset);
@@ -468,6 +475,7 @@ module tb_lrp_regs;
       'h0D0: return d[10:0] < 1072;
       'h0D8: return d[3:0] != 0;
       'h078: return d[4:2] >= 1 && d[4:2] <= 5;
+      'h0F8: return d[10:8] != 0;
       default: return 1;
     endcase
   endfunction
@@ -492,6 +500,7 @@ module tb_lrp_regs;
     c.k = model['h020][7:0];
     c.pulse_width = model['h020][11:8];
     c.window = model['h020][13:12];
+    c.local_thr = model['h020][16];
     c.ref_lo = model['h024][9:0];
     c.ref_hi = model['h024][25:16];
     c.ref_min = model['h028][9:0];
@@ -510,6 +519,14 @@ module tb_lrp_regs;
     c.coinc.diag = model['h078][7];
     c.coinc.window = model['h078][17:8];
     c.coinc.strong_min = model['h078][31:18];
+    return c;
+  endfunction
+
+  function automatic code_cfg_t model_code_cfg();
+    code_cfg_t c;
+    c.enable = model['h0F8][0];
+    c.span = model['h0F8][10:8];
+    c.seed = model['h0F8][23:16];
     return c;
   endfunction
 
@@ -648,6 +665,7 @@ module tb_lrp_regs;
     dma_err_addr = 0;
     drop_inc = 0;
     coinc_drop_inc = 0;
+    local_reject_inc = '0;
     evt_desc_done = 0;
     evt_drop = 0;
     evt_axi_err = 0;
@@ -780,6 +798,7 @@ module tb_lrp_regs;
         'h0D0:   d[10:0] = 11'($urandom_range(1060, 1080));
         'h0D8:   d[3:0] = 4'($urandom_range(0, 2));
         'h078:   d[4:2] = 3'($urandom_range(0, 7));
+        'h0F8:   d[10:8] = 3'($urandom_range(0, 1));
         default: ;
       endcase
     end
@@ -806,6 +825,7 @@ module tb_lrp_regs;
       check(d == read_expected, $sformatf(
             "read back %s: %h, expected %h", map[i].name, d, read_expected));
       check(cfg == model_cfg(), $sformatf("configuration after %s", map[i].name));
+      check(code_cfg == model_code_cfg(), $sformatf("CODE_CFG output after %s", map[i].name));
     end
     check(
         target_t == model['h034][15:0] && ring_base == model['h050] && ring_size == model['h054][15:0]
@@ -835,7 +855,8 @@ module tb_lrp_regs;
       int i;
       i = $urandom_range(map.size() - 1);
       if (map[i].kind != K_RO || map[i].offset >= 'h080 && map[i].offset <= 'h0B8
-          || map[i].offset == 'h060 || map[i].offset == 'h07C || map[i].offset == 'h0D4) begin
+          || map[i].offset == 'h060 || map[i].offset == 'h07C || map[i].offset == 'h0FC
+          || map[i].offset == 'h0D4) begin
         continue;
       end
       running = $urandom();
@@ -1004,8 +1025,8 @@ module tb_lrp_regs;
   endtask
 
   // counters
-  // the counters at 0x080 in order, DROP_COUNT in 15 and CNT_COINC_DROP in 16
-  longint cnt_model[17];
+  // the counters at 0x080 in order, DROP_COUNT in 15, CNT_COINC_DROP in 16 and CNT_LOCAL_REJECT in 17
+  longint cnt_model[18];
 
   task automatic test_counters();
     logic [31:0] d;
@@ -1017,6 +1038,7 @@ module tb_lrp_regs;
     for (int n = 0; n < 600; n++) begin
       bit clear_now;
       int sat_total;
+      int reject_total;
       clear_now = 0;
       if (n == clear_at - 1) begin
         psel   = 1;
@@ -1035,6 +1057,9 @@ module tb_lrp_regs;
       // saturated events are counted one cycle late
       sat_total = 0;
       for (int b = 0; b < BANKS; b++) sat_total += sat_events[b];
+      // so are the rejected entries of the lanes, summed in a stage of their own
+      reject_total = 0;
+      for (int lane = 0; lane < PROC_LANES; lane++) reject_total += local_reject_inc[lane];
       cnt_in.accepted = 3'($urandom_range(4));
       cnt_in.tag_err = 3'($urandom_range(4));
       cnt_in.chan_err = 3'($urandom_range(4));
@@ -1051,6 +1076,15 @@ module tb_lrp_regs;
       ref_double_inc = $urandom();
       drop_inc = $urandom();
       coinc_drop_inc = COINC_DROP_INC_W'($urandom_range(CANDIDATES));
+      // mostly idle lanes, and now and then all eight with a full list
+      if ($urandom_range(9) == 0) begin
+        for (int lane = 0; lane < PROC_LANES; lane++) local_reject_inc[lane] = LOCAL_REJECT_INC_W'(CANDIDATES);
+      end else begin
+        for (int lane = 0; lane < PROC_LANES; lane++) begin
+          local_reject_inc[lane] = $urandom_range(2) == 0
+              ? LOCAL_REJECT_INC_W'($urandom_range(CANDIDATES)) : '0;
+        end
+      end
       if (clear_now) foreach (cnt_model[i]) cnt_model[i] = 0;
       cnt_model[0] += cnt_in.accepted;
       cnt_model[1] += cnt_in.tag_err;
@@ -1068,18 +1102,24 @@ module tb_lrp_regs;
       cnt_model[14] += cnt_in.zoom_out;
       cnt_model[15] += drop_inc;
       cnt_model[16] += coinc_drop_inc;
+      cnt_model[17] += reject_total;
       @(negedge clk);
     end
     clear_events();
     drop_inc = 0;
     coinc_drop_inc = 0;
-    // the last saturated increments land one cycle later
+    // the last saturated and rejected increments land one cycle later
     begin
       int sat_total;
+      int reject_total;
       sat_total = 0;
       for (int b = 0; b < BANKS; b++) sat_total += sat_events[b];
       cnt_model[6] += sat_total;
       sat_events = '0;
+      reject_total = 0;
+      for (int lane = 0; lane < PROC_LANES; lane++) reject_total += local_reject_inc[lane];
+      cnt_model[17] += reject_total;
+      local_reject_inc = '0;
     end
     @(negedge clk);
     for (int i = 0; i < 15; i++) begin
@@ -1091,6 +1131,9 @@ module tb_lrp_regs;
     reg_read('h07C, d);
     check(d == cnt_model[16] && d > 600, $sformatf(
           "CNT_COINC_DROP %0d, expected %0d", d, cnt_model[16]));
+    reg_read('h0FC, d);
+    check(d == cnt_model[17] && d > 600, $sformatf(
+          "CNT_LOCAL_REJECT %0d, expected %0d", d, cnt_model[17]));
     // saturation at the top
     force u_dut.u_count.g_counter[0].value_r = 32'hFFFF_FFFD;
     @(negedge clk);
@@ -1114,6 +1157,18 @@ module tb_lrp_regs;
     check(d == 32'hFFFF_FFFF, $sformatf("CNT_COINC_DROP saturates: %h", d));
     reg_write('h07C, 0);
     check(last_err, "CNT_COINC_DROP is read-only");
+    // CNT_LOCAL_REJECT saturates with the largest sum of the lanes
+    force u_dut.u_count.g_counter[17].value_r = 32'hFFFF_FFC1;
+    @(negedge clk);
+    release u_dut.u_count.g_counter[17].value_r;
+    for (int lane = 0; lane < PROC_LANES; lane++) local_reject_inc[lane] = LOCAL_REJECT_INC_W'(CANDIDATES);
+    @(negedge clk);
+    local_reject_inc = '0;
+    repeat (2) @(negedge clk);
+    reg_read('h0FC, d);
+    check(d == 32'hFFFF_FFFF, $sformatf("CNT_LOCAL_REJECT saturates: %h", d));
+    reg_write('h0FC, 0);
+    check(last_err, "CNT_LOCAL_REJECT is read-only");
     reg_write('h0BC, 0);
     reg_read('h080, d);
     check(d == 32'hFFFF_FFFF, "CNT_CLEAR bit 0 = 0 clears nothing");
@@ -1123,6 +1178,8 @@ module tb_lrp_regs;
     check(d == 0, "counter cleared");
     reg_read('h07C, d);
     check(d == 0, "CNT_COINC_DROP cleared");
+    reg_read('h0FC, d);
+    check(d == 0, "CNT_LOCAL_REJECT cleared");
   endtask
 
   // point contexts and shadow latching
@@ -1926,6 +1983,100 @@ module tb_lrp_regs;
     check(cfg.coinc == COINC_CFG_RESET, "COINC_CFG back at its reset value");
   endtask
 
+  // CODE_CFG is not shadowed: the unit sees a write from the cycle after its access cycle
+  task automatic test_code_cfg();
+    logic [31:0] d;
+    logic [31:0] kept;
+    logic [31:0] next;
+    code_cfg_t previous;
+    bit refused;
+    int c;
+    idle_inputs();
+    init_done = 1;
+    check(code_cfg == CODE_CFG_RESET, "CODE_CFG output at its reset value");
+    kept = 32'hFFA5_F3FF;
+    reg_write('h0F8, kept);
+    reg_read('h0F8, d);
+    check(d == 32'h00A5_0301, $sformatf("CODE_CFG reads back %h", d));
+    check(code_cfg.enable && code_cfg.span == 3 && code_cfg.seed == 8'hA5, "CODE_CFG fields");
+    kept = d;
+    for (int span = 0; span < 8; span++) begin
+      next = {8'h00, 8'($urandom()), 5'b0, 3'(span), 7'b0, 1'($urandom())};
+      reg_write('h0F8, next);
+      refused = last_err;
+      check(refused == (span == 0), $sformatf("CODE_CFG with SPAN %0d", span));
+      reg_read('h0F8, d);
+      check(d == (refused ? kept : next), $sformatf("CODE_CFG after SPAN %0d: %h", span, d));
+      check(code_cfg == model_code_cfg(), $sformatf("CODE_CFG output after SPAN %0d", span));
+      if (!refused) kept = next;
+    end
+
+    // the output changes at the end of the access cycle
+    for (int n = 0; n < 20; n++) begin
+      previous = code_cfg;
+      next = {8'h00, 8'($urandom()), 5'b0, 3'($urandom_range(1, 7)), 7'b0, 1'($urandom())};
+      psel = 1;
+      pwrite = 1;
+      paddr = 'h0F8;
+      pwdata = next;
+      @(negedge clk);
+      penable = 1;
+      check(pready && code_cfg == previous, "CODE_CFG output unchanged in the access cycle");
+      @(negedge clk);
+      psel = 0;
+      penable = 0;
+      pwrite = 0;
+      model['h0F8] = next;
+      check(code_cfg == model_code_cfg(), "CODE_CFG output changed in the cycle after the access");
+    end
+
+    // a point start neither latches nor blocks it
+    start_point(0, c);
+    next = 32'h003C_0501;
+    reg_write('h0F8, next);
+    check(code_cfg == model_code_cfg() && cfg == model_cfg(), "CODE_CFG written with a point open");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+
+    // DET_CFG.LOCAL is shadowed: a write in the start cycle belongs to the next point
+    reg_write('h020, model['h020] | 32'h0001_0000);
+    check(cfg.local_thr, "DET_CFG.LOCAL set");
+    start_point(0, c);
+    check(ctx[c].cfg.local_thr, "DET_CFG.LOCAL latched by the point");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    next = model['h020] & ~32'h0001_0000;
+    psel = 1;
+    pwrite = 1;
+    paddr = 'h020;
+    pwdata = next;
+    @(negedge clk);
+    penable = 1;
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    c = ctx_next;
+    @(negedge clk);
+    point_start = 0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    model['h020] = next;
+    points_started++;
+    check(ctx[c].cfg.local_thr, "DET_CFG.LOCAL write in the start cycle belongs to the next point");
+    check(!cfg.local_thr && cfg == model_cfg(), "DET_CFG.LOCAL write in the start cycle reads back at once");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    reg_write('h0F8, CODE_CFG_RESET_VALUE);
+    check(code_cfg == CODE_CFG_RESET, "CODE_CFG back at its reset value");
+  endtask
+
   // The first-point mark: SYNCED low in the cycle of the starting marker, which is the sync marker.
   task automatic mark_point(input bit synced_at_marker, input bit expect_first, input string what);
     int c;
@@ -1990,6 +2141,7 @@ module tb_lrp_regs;
     test_table_and_pulses();
     test_zoom();
     test_coinc_cfg();
+    test_code_cfg();
     test_first_point();
     test_flush();
     check(starts_first > 20 && starts_later > 20, $sformatf(
