@@ -60,8 +60,10 @@
 #define LRP_CAL_FAIL2               0x0E8u
 #define LRP_STUCK_MAP0              0x0F0u
 #define LRP_STUCK_MAP1              0x0F4u
+#define LRP_CODE_CFG                0x0F8u
+#define LRP_CNT_LOCAL_REJECT        0x0FCu
 
-#define LRP_ID_VALUE                0x4C520102u
+#define LRP_ID_VALUE                0x4C520103u
 
 /* CTRL */
 #define LRP_CTRL_ARM_SHIFT          0u
@@ -124,6 +126,8 @@
 #define LRP_DET_CFG_PULSE_WIDTH_MASK   0x00000F00u
 #define LRP_DET_CFG_WINDOW_SHIFT       12u
 #define LRP_DET_CFG_WINDOW_MASK        0x00003000u
+#define LRP_DET_CFG_LOCAL_SHIFT        16u
+#define LRP_DET_CFG_LOCAL_MASK         0x00010000u
 
 /* REF_WIN, REF_CFG, PILEUP_CFG (shadowed) */
 #define LRP_REF_WIN_LO_SHIFT        0u
@@ -203,6 +207,16 @@
 #define LRP_COINC_CFG_STRONG_MASK        0xFFFC0000u
 #define LRP_COINC_NEED_MIN               1u
 #define LRP_COINC_NEED_MAX               5u
+
+/* CODE_CFG (not shadowed) */
+#define LRP_CODE_CFG_ENABLE_SHIFT        0u
+#define LRP_CODE_CFG_ENABLE_MASK         0x00000001u
+#define LRP_CODE_CFG_SPAN_SHIFT          8u
+#define LRP_CODE_CFG_SPAN_MASK           0x00000700u
+#define LRP_CODE_CFG_SEED_SHIFT          16u
+#define LRP_CODE_CFG_SEED_MASK           0x00FF0000u
+#define LRP_CODE_SPAN_MIN                1u
+#define LRP_CODE_SPAN_MAX                7u
 
 /* point record */
 #define LRP_REC_BYTES                    64u
