@@ -14,6 +14,7 @@ module lrp_reset_x_case #(
   localparam int DEFAULT_RESET_CYCLES = 20;
   localparam int DEFAULT_CHECK_CYCLES = 3000;
   localparam int MAX_REPORTS = 20;
+  localparam int CODE_READY_CYCLE = CLEAR_CYCLES + 1;
 
   // idle inputs
   logic                          rst_n = 1'b0;
@@ -140,7 +141,7 @@ module lrp_reset_x_case #(
   );
 
   // control outputs by name
-  localparam int CONTROLS = 10;
+  localparam int CONTROLS = 12;
   localparam int PSLVERR_INDEX = 3;
   localparam string CONTROL_NAMES[CONTROLS] = '{
       "o_tdc_ready",
@@ -152,7 +153,9 @@ module lrp_reset_x_case #(
       "o_wvalid",
       "o_bready",
       "o_arvalid",
-      "o_rready"
+      "o_rready",
+      "o_code_req_ready",
+      "o_code_rsp_valid"
   };
 
   function automatic logic [EV_LANES-1:0] control_value(int index);
@@ -166,7 +169,9 @@ module lrp_reset_x_case #(
       6: return EV_LANES'(wvalid);
       7: return EV_LANES'(bready);
       8: return EV_LANES'(arvalid);
-      default: return EV_LANES'(rready);
+      9: return EV_LANES'(rready);
+      10: return EV_LANES'(code_req_ready);
+      default: return EV_LANES'(code_rsp_valid);
     endcase
   endfunction
 
@@ -241,6 +246,24 @@ module lrp_reset_x_case #(
                    ));
           end
         end
+      end
+
+      // the code port takes requests from cycle 2,049 on, and answers none without one
+      if (cycle >= out_of_reset) begin
+        checks++;
+        if (code_req_ready !== (cycle - out_of_reset >= CODE_READY_CYCLE))
+          report($sformatf(
+                 "o_code_req_ready is %b in cycle %0d after reset",
+                 code_req_ready,
+                 cycle - out_of_reset
+                 ));
+        checks++;
+        if (code_rsp_valid !== 1'b0)
+          report($sformatf(
+                 "o_code_rsp_valid is %b in cycle %0d after reset",
+                 code_rsp_valid,
+                 cycle - out_of_reset
+                 ));
       end
 
       rst_n = (cycle >= reset_cycles);
