@@ -1,6 +1,108 @@
 package lrp_bfm_pkg;
   import lrp_pkg::*;
   import lrp_tb_common_pkg::*;
+  import lrp_plant_pkg::*;
+
+  // shot code port
+
+  class code_ask;
+    bit [7:0] tag;
+    // a held request waits for the slot of its shot, so its answer comes late
+    bit hold;
+    bit sent;
+    bit answered;
+    longint sent_cycle;
+    bit [31:0] cfg;
+    int expected;
+    int delay;
+  endclass
+
+  class code_driver;
+    virtual lrp_tb_if vif;
+    code_ask todo[$];
+    code_ask flight[$];
+    // percentage of cycles in which no request is presented
+    int unsigned gap_pct = 0;
+    bit pres_valid;
+    longint unsigned sent = 0;
+    longint unsigned answered = 0;
+    longint unsigned lost = 0;
+    longint first_sent_cycle = -1;
+    longint last_sent_cycle = -1;
+
+    function new(virtual lrp_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function code_ask ask(bit [7:0] tag, bit hold = 0);
+      code_ask a = new();
+      a.tag = tag;
+      a.hold = hold;
+      todo.push_back(a);
+      return a;
+    endfunction
+
+    function bit idle();
+      return todo.size() == 0 && flight.size() == 0;
+    endfunction
+
+    // o_code_req_ready is a register, so its value at the falling edge is the one the rising edge samples
+    function void drive(bit live);
+      pres_valid = live && todo.size() > 0 && !todo[0].hold && vif.code_req_ready === 1'b1 &&
+          (gap_pct == 0 || $urandom_range(99, 0) >= gap_pct);
+      vif.code_req_valid <= pres_valid;
+      vif.code_req_tag <= pres_valid ? todo[0].tag : 8'h0;
+    endfunction
+
+    // cfg is CODE_CFG as it stands in this cycle, before the writes of this cycle
+    function void sample(bit [31:0] cfg);
+      if (!vif.rst_n) begin
+        lost += flight.size();
+        flight.delete();
+        pres_valid = 0;
+        return;
+      end
+      if (vif.code_rsp_valid === 1'b1) begin
+        if (flight.size() == 0) begin
+          fail($sformatf("code answer for tag %0d in cycle %0d without a request", vif.code_rsp_tag, vif.cycle));
+        end else begin
+          code_ask a = flight.pop_front();
+          check(vif.code_rsp_tag == a.tag && vif.cycle == a.sent_cycle + CODE_LATENCY,
+                $sformatf("code answer in cycle %0d for tag %0d, expected tag %0d requested in cycle %0d",
+                          vif.cycle, vif.code_rsp_tag, a.tag, a.sent_cycle));
+          check(vif.code_rsp_delay == a.expected,
+                $sformatf("code answer for tag %0d with CODE_CFG %08h: delay %0d, expected %0d", a.tag, a.cfg,
+                          vif.code_rsp_delay, a.expected));
+          a.answered = 1;
+          a.delay = vif.code_rsp_delay;
+          answered++;
+        end
+      end
+      if (flight.size() > 0 && flight[0].sent_cycle + CODE_LATENCY < vif.cycle) begin
+        fail($sformatf("no code answer for tag %0d requested in cycle %0d", flight[0].tag, flight[0].sent_cycle));
+        void'(flight.pop_front());
+      end
+      if (pres_valid && vif.code_req_ready) begin
+        code_ask a = todo.pop_front();
+        a.sent = 1;
+        a.sent_cycle = vif.cycle;
+        a.cfg = cfg;
+        a.expected = code_delay(cfg[0], cfg[10:8], cfg[23:16], a.tag);
+        flight.push_back(a);
+        sent++;
+        if (first_sent_cycle < 0) first_sent_cycle = vif.cycle;
+        last_sent_cycle = vif.cycle;
+      end
+      pres_valid = 0;
+    endfunction
+  endclass
+
+  // a shot whose words are drawn from the plant at its slot, with the delay answered for it
+  class coded_shot extends tb_shot;
+    code_ask ask;
+    bit fired = 0;
+    int delay = 0;
+  endclass
 
   // events and markers
 
@@ -34,6 +136,11 @@ package lrp_bfm_pkg;
     longint unsigned sent_markers;
     longint last_marker_cycle;
 
+    // coded shots
+    lrp_plant plant;
+    longint unsigned coded_fired;
+    longint unsigned late_fired;
+
     function new(virtual lrp_tb_if vif);
       this.vif = vif;
       clear();
@@ -51,6 +158,26 @@ package lrp_bfm_pkg;
       ready_cycles = 0;
       sent_events = 0;
       sent_markers = 0;
+      coded_fired = 0;
+      late_fired = 0;
+    endfunction
+
+    // draw the words of a coded shot at its slot, with delay 0 when its answer is not in
+    function void fire(tb_shot s);
+      coded_shot c;
+      if (!$cast(c, s) || c.fired) return;
+      c.fired = 1;
+      coded_fired++;
+      if (c.ask.answered) begin
+        c.delay = c.ask.delay;
+      end else begin
+        c.delay = 0;
+        c.ask.hold = 0;
+        late_fired++;
+      end
+      plant.gen_shot(c.tag, c.words, c.delay);
+      // the marker closes the shot no earlier than its delayed fire
+      c.marker_at = vif.cycle + longint'($ceil(CODE_BIN_NS * c.delay / CLK_NS));
     endfunction
 
     function bit idle();
@@ -131,20 +258,22 @@ package lrp_bfm_pkg;
         if (gap_left > 0) begin
           gap_left--;
           if (gap_left == 0) shot_start = vif.cycle + 1;
-        end
-        else if (idx0 < s.words.size()) begin
-          if ($urandom_range(99, 0) >= idle_pct) fill(s, idx0, 0, 4);
-        end else if (s.send_marker) begin
-          if (vif.cycle >= s.marker_at) begin
-            pres_mrk = 1;
-            if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
-                $urandom_range(99, 0) < share_pct)
-              fill(shots[1], idx1, 1, 4);
-          end
         end else begin
-          void'(shots.pop_front());
-          idx0 = 0;
-          gap_loaded = 0;
+          fire(s);
+          if (idx0 < s.words.size()) begin
+            if ($urandom_range(99, 0) >= idle_pct) fill(s, idx0, 0, 4);
+          end else if (s.send_marker) begin
+            if (vif.cycle >= s.marker_at) begin
+              pres_mrk = 1;
+              if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
+                  $urandom_range(99, 0) < share_pct)
+                fill(shots[1], idx1, 1, 4);
+            end
+          end else begin
+            void'(shots.pop_front());
+            idx0 = 0;
+            gap_loaded = 0;
+          end
         end
       end
       vif.tdc_valid <= pres_lanes;

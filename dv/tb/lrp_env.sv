@@ -392,6 +392,11 @@ package lrp_env_pkg;
     axi_slave axi;
     firmware fw;
     scoreboard sb;
+    code_driver code;
+    // the front end asks the code port for the delay of every planted shot and fires it with the answer
+    bit coded = 0;
+    // percentage of coded shots whose request waits for the shot's slot
+    int unsigned late_pct = 0;
     longint max_cycles = 400000;
     bit stop_loop = 0;
     bit [7:0] tag = 8'h10;
@@ -414,6 +419,17 @@ package lrp_env_pkg;
       axi = new(vif, mem);
       fw = new(apb, mem);
       sb = new(model, mem);
+      stream.plant = plant;
+    endfunction
+
+    // The code driver is built only by the tests that use the port, because building an object draws on
+    // the random state of the threads forked later, and every other test must draw as before.
+    function void code_port_on();
+      if (code == null) code = new(vif);
+    endfunction
+
+    function bit [31:0] code_cfg();
+      return model.regs.exists(REG_CODE_CFG) ? model.regs[REG_CODE_CFG] : 32'h0000_0700;
     endfunction
 
     // cycle loop
@@ -434,12 +450,15 @@ package lrp_env_pkg;
         if (rst_count > 0) rst_count--;
         live = (vif.rst_n === 1'b1);
         stream.drive(live);
+        if (code != null) code.drive(live);
         apb.drive(live);
         axi.drive(live);
         temp.drive();
 
         @(posedge vif.clk);
         model.now = vif.cycle;
+        // a request of this cycle sees CODE_CFG before the writes of this cycle
+        if (code != null) code.sample(code_cfg());
         if (!vif.rst_n) model.reset();
         if (vif.rst_n) begin
           if (was_in_reset) out_of_reset_cycle = vif.cycle;
@@ -631,9 +650,26 @@ package lrp_env_pkg;
     function void plant_shots(int n, int gap = 0);
       for (int i = 0; i < n; i++) begin
         bit [31:0] w[$];
+        if (coded) begin
+          new_coded_shot(gap);
+          continue;
+        end
         plant.gen_shot(tag, w);
         new_shot(w, gap);
       end
+    endfunction
+
+    // a shot drawn at its slot, its delay asked of the code port now
+    function void new_coded_shot(int gap = 0);
+      coded_shot s;
+      bit hold = late_pct > 0 && $urandom_range(99, 0) < late_pct;
+      code_port_on();
+      s = new();
+      s.tag = tag;
+      s.gap_before = gap;
+      s.ask = code.ask(tag, hold);
+      tag++;
+      stream.shots.push_back(s);
     endfunction
 
     function void sync_shot();

@@ -5,6 +5,21 @@ package lrp_plant_pkg;
   localparam real WINDOW_NS = 2047.9;
   localparam real LONG_WINDOW_NS = 4095.9;
   localparam real PI = 3.14159265358979;
+  localparam real CODE_BIN_NS = 2.0;
+
+  // state s_(T-1) of the Galois LFSR of x^8 + x^4 + x^3 + x^2 + 1, with pi(0) = 0
+  function automatic bit [7:0] code_perm(bit [7:0] tag);
+    bit [7:0] s = 8'h01;
+    if (tag == 0) return 8'h00;
+    for (int i = 1; i < tag; i++) s = s[7] ? ((s << 1) ^ 8'h1d) : (s << 1);
+    return s;
+  endfunction
+
+  // delay d(T) of a shot in time bins
+  function automatic int code_delay(bit enable, int span, bit [7:0] seed, bit [7:0] tag);
+    if (!enable) return 0;
+    return int'(code_perm(code_perm(tag) ^ seed)) >> (8 - span);
+  endfunction
 
   class lrp_plant;
     // scene, per channel: surfaces as round-trip time and mean detections per shot
@@ -48,6 +63,20 @@ package lrp_plant_pkg;
     int ref_double_every = 0;
 
     int unsigned shots = 0;
+
+    // another lidar firing at our shot rate, seen by receive channels int_lo to int_hi
+    bit int_on = 0;
+    int int_lo = 0;
+    int int_hi = -1;
+    // arrival within our shot period, counted from the slot of our undelayed fire
+    real int_phase_ns = 1200.0;
+    // detections per shot and channel, 0 to 1
+    real int_prob = 1.0;
+    bit int_coded = 0;
+    int int_span = 7;
+    bit [7:0] int_seed = 0;
+    bit [7:0] int_tag_offset = 0;
+    int unsigned int_measured = 0;
 
     // TDC faults: a dead channel sends nothing, a stuck one repeats one timestamp
     bit dead[66];
@@ -274,9 +303,30 @@ package lrp_plant_pkg;
       t.sort();
     endfunction
 
-    // one shot: event words of every channel, in timestamp order
-    function void gen_shot(bit [7:0] tag, ref bit [31:0] words[$]);
+    // interferer pulse of one shot in our timestamp frame, our fire delayed by delay bins
+    function real int_arrival_ns(bit [7:0] tag, int delay);
+      real a = int_phase_ns - CODE_BIN_NS * delay + jitter_sigma_ns * gauss();
+      if (int_coded) a += CODE_BIN_NS * code_delay(1, int_span, int_seed, tag + int_tag_offset);
+      return a;
+    endfunction
+
+    // Detections outside the frame are dropped here, before the dead time, because the detector is
+    // not armed outside its frame.
+    function void add_interferer(int ch, real pulse_ns, ref real t[$]);
+      real a;
+      if (ch < int_lo || ch > int_hi || ch >= 64) return;
+      if (uniform() >= int_prob) return;
+      a = pulse_ns + pulse_sigma_ns * gauss();
+      if (a < 0.0 || a >= window_ns()) return;
+      t.push_back(a);
+      t.sort();
+      int_measured++;
+    endfunction
+
+    // one shot: event words of every channel, in timestamp order, our fire delayed by delay time bins
+    function void gen_shot(bit [7:0] tag, ref bit [31:0] words[$], input int delay = 0);
       real fire_ns = jitter_sigma_ns * gauss();
+      real int_ns = int_on ? int_arrival_ns(tag, delay) : 0.0;
       real t[$];
       bit [31:0] ev[$];
       real last;
@@ -287,6 +337,7 @@ package lrp_plant_pkg;
       words.delete();
       for (int ch = 0; ch < 66; ch++) begin
         channel_arrivals(ch, fire_ns, t);
+        if (int_on) add_interferer(ch, int_ns, t);
         last = -1.0e9;
         foreach (t[i]) begin
           if (t[i] < last + dead_time_ns) continue;

@@ -34,6 +34,14 @@ interface lrp_tb_if (
   logic mrk_ready;
   logic [TEMP_W-1:0] temp_code;
 
+  // shot code port
+  logic code_req_valid;
+  logic [TAG_W-1:0] code_req_tag;
+  logic code_req_ready;
+  logic code_rsp_valid;
+  logic [TAG_W-1:0] code_rsp_tag;
+  logic [CODE_DELAY_W-1:0] code_rsp_delay;
+
   // apb
   logic psel;
   logic penable;

@@ -35,6 +35,8 @@ module tb_top;
     vif.rdata = '0;
     vif.rresp = '0;
     vif.rlast = 1'b0;
+    vif.code_req_valid = 1'b0;
+    vif.code_req_tag = '0;
   end
 
   initial vif.cycle = 0;
