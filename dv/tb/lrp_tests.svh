@@ -1666,6 +1666,7 @@
     `include "lrp_test_model_zoom.svh"
     `include "lrp_test_flush_halt.svh"
     `include "lrp_test_coinc.svh"
+    `include "lrp_test_code.svh"
 
     // dispatch
 
@@ -1750,6 +1751,10 @@
         "coinc_latency": t_coinc_latency();
         "coinc_reset": t_coinc_reset();
         "coinc_zoom": t_coinc_zoom();
+        "code_port": t_code_port();
+        "code_reset": t_code_reset();
+        "code_interferer": t_code_interferer();
+        "code_interferer_coded": t_code_interferer_coded();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();

@@ -1,0 +1,321 @@
+    // shot code port
+
+    localparam real CODE_ECHO_TOL_NS = 3.0;
+    localparam int CODE_COUNTS_MIN = 200;
+    localparam int CODE_BLOCK_BINS = 64;
+
+    string code_lights[] = '{"dark", "sunlight"};
+    real code_ambient[] = '{0.0, 0.008};
+    int code_shots[] = '{32, 256};
+
+    function bit [31:0] code_value(bit enable, int span, bit [7:0] seed);
+      return 32'(enable) | (32'(span) << 8) | (32'(seed) << 16);
+    endfunction
+
+    task code_write(bit [31:0] v);
+      apb_done_t d;
+      apb.transfer(1, REG_CODE_CFG, v, d);
+      check(!d.err && code_cfg() == v, $sformatf("CODE_CFG %08h refused", v));
+    endtask
+
+    function void code_ask_all(bit [7:0] first);
+      for (int i = 0; i < 256; i++) void'(code.ask(first + 8'(i)));
+    endfunction
+
+    task code_wait_idle(int limit = 20000);
+      longint t0 = vif.cycle;
+      while (!code.idle() && vif.cycle - t0 < limit) cycles(1);
+      check(code.idle(), $sformatf("code port: %0d requests never transferred, %0d never answered", code.todo.size(),
+                                   code.flight.size()));
+    endtask
+
+    task t_code_port();
+      int spans[] = '{7, 1, 4, 2, 7, 6, 3, 5};
+      int writes_inside = 0;
+      longint unsigned asked = 0;
+      max_cycles = 200000;
+      code_port_on();
+      reset();
+      cycles(4);
+      wait_init();
+      expect_reg(REG_CODE_CFG, 32'h0000_0700, '1, "after reset");
+
+      // every tag with ENABLE clear, then several seeds and spans, back to back and with gaps
+      code_ask_all(8'($urandom));
+      asked += 256;
+      code_wait_idle();
+      foreach (spans[i]) begin
+        bit [7:0] seed = (i == 0) ? 8'h00 : 8'($urandom);
+        code_write(code_value(1, spans[i], seed));
+        code.gap_pct = (i % 2) ? 40 : 0;
+        code_ask_all(8'($urandom));
+        asked += 256;
+        code_wait_idle();
+      end
+      code.gap_pct = 0;
+
+      // a SPAN of 0 is refused and the value stays
+      begin
+        bit [31:0] keep = code_cfg();
+        apb_done_t d;
+        apb.transfer(1, REG_CODE_CFG, code_value(1, 0, 8'h5a), d);
+        check(d.err, "CODE_CFG write with SPAN 0 accepted");
+        expect_reg(REG_CODE_CFG, keep, '1, "after a refused write");
+        code_ask_all(8'($urandom));
+        asked += 256;
+        code_wait_idle();
+      end
+
+      // writes while requests transfer in every cycle, so each write meets a request in its access cycle and the next
+      for (int i = 0; i < 6; i++) begin
+        apb_done_t d;
+        bit [31:0] v = code_value(i % 3 != 2, $urandom_range(7, 1), 8'($urandom));
+        code_ask_all(8'($urandom));
+        asked += 256;
+        cycles($urandom_range(120, 20));
+        apb.transfer(1, REG_CODE_CFG, v, d);
+        check(!d.err, $sformatf("CODE_CFG %08h refused", v));
+        if (code.first_sent_cycle >= 0 && code.last_sent_cycle > d.cycle && code.todo.size() > 0) writes_inside++;
+        code_wait_idle();
+      end
+
+      $display("code_port: %0d requests, %0d answered, %0d CODE_CFG writes met back-to-back requests", code.sent,
+               code.answered, writes_inside);
+      check(code.sent == asked && code.answered == asked,
+            $sformatf("code_port: %0d asked, %0d transferred, %0d answered", asked, code.sent, code.answered));
+      check(writes_inside == 6, $sformatf("code_port: only %0d of 6 writes met the request stream", writes_inside));
+    endtask
+
+    // reset with code requests in flight and events on the lanes
+
+    task t_code_reset();
+      code_ask first;
+      longint ready_cycle;
+      longint unsigned lost0;
+      max_cycles = 500000;
+      code_port_on();
+      reset();
+      scene_surfaces(1, 3, 3.0, 15.0);
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      code_write(code_value(1, 7, 8'h3c));
+      coded = 1;
+      post_points(4);
+      arm();
+      sync_shot();
+      plant_shots(64, 100);
+      wait_markers(1 + 32 + 9);
+
+      // requests in every cycle until and through the reset
+      for (int i = 0; i < 8; i++) code_ask_all(8'($urandom));
+      cycles($urandom_range(60, 8));
+      lost0 = code.lost;
+      reset_begin(7);
+      stream.clear();
+      reset_end();
+      check(code.lost > lost0, "code_reset: no request was in flight at the reset");
+      check(code.todo.size() > 0, "code_reset: no request left to send after the reset");
+      first = code.todo[0];
+      ready_cycle = out_of_reset_cycle + CLEAR_CYCLES + 1;
+
+      // the first request after the initial clear sees a CODE_CFG written during it
+      code_write(code_value(1, 6, 8'ha7));
+      wait_init();
+      while (vif.cycle < ready_cycle + CODE_LATENCY + 2) cycles(1);
+      check(first.sent && first.sent_cycle == ready_cycle,
+            $sformatf("code_reset: first request after the reset transferred in cycle %0d, ready expected in cycle %0d",
+                      first.sent ? first.sent_cycle - out_of_reset_cycle : -1, ready_cycle - out_of_reset_cycle));
+      check(first.answered, "code_reset: first request after the reset not answered");
+      code_wait_idle(5000);
+      $display("code_reset: %0d requests lost to the reset, first request after it in cycle %0d, tag %0d delay %0d",
+               code.lost, first.sent_cycle - out_of_reset_cycle, first.tag, first.delay);
+
+      // the block runs coded points again, some shots fired before their answer
+      scene_surfaces(1, 3, 3.0, 15.0);
+      fw.setup_ring(16);
+      load_table(fw.make_table(plant, 0, 8));
+      write(REG_FRAME_CFG, frame(16, 4));
+      write(REG_FRAME_GATE, gate_reg(24, 1023));
+      write(REG_REF_WIN, gate_reg(0, 400));
+      late_pct = 15;
+      post_points(4);
+      run_points(2, 16, 100);
+      quiesce();
+      check_counters();
+      $display("code_reset: %0d coded shots after the reset, %0d fired late with delay 0", stream.coded_fired,
+               stream.late_fired);
+      check(stream.late_fired > 0, "code_reset: no shot was fired late");
+      check(sb.points_checked >= 2, $sformatf("%0d points delivered after reset", sb.points_checked));
+    endtask
+
+    // interference
+
+    typedef struct {
+      string light;
+      int shots;
+      bit coded;
+      bit int_coded;
+      bit [7:0] int_seed;
+      bit [7:0] int_offset;
+      int first;
+      int count;
+    } code_run_t;
+
+    code_run_t code_runs[$];
+
+    // receive channels 20 to 43 see the interferer, every channel a near surface and most a far one, both at least
+    // two blocks from any stretch the interferer can fill
+    function void code_interferer_scene(real ambient);
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        plant.add_surface(ch, 10.0 + 80.0 * plant.uniform(), 0.3 + 2.7 * plant.uniform());
+        if (plant.uniform() < 0.7) plant.add_surface(ch, 268.0 + 25.0 * plant.uniform(), 0.5 + 2.5 * plant.uniform());
+        plant.ambient_per_ns[ch] = ambient;
+      end
+      plant.int_on = 1;
+      plant.int_lo = 20;
+      plant.int_hi = 43;
+      plant.int_phase_ns = 1200.0;
+      plant.int_prob = 1.0;
+    endfunction
+
+    task code_interferer_run(string light, int shots, bit coded, int npoints, bit [7:0] seed);
+      code_run_t r;
+      write(REG_FRAME_CFG, frame(shots, 4));
+      write(REG_DET_CFG, 32'h0000_2250 | (32'(coded) << 16));
+      code_write(code_value(coded, 7, seed));
+      r.light = light;
+      r.shots = shots;
+      r.coded = coded;
+      r.int_coded = plant.int_coded;
+      r.int_seed = plant.int_seed;
+      r.int_offset = plant.int_tag_offset;
+      r.first = model.points.size();
+      run_points(npoints, shots);
+      r.count = model.points.size() - r.first;
+      code_runs.push_back(r);
+    endtask
+
+    // histogram counts of a surface, over its bin and three on either side
+    function int code_surface_counts(dv_point p, int ch, real t_ns);
+      int b = int'($floor(t_ns / 2.0));
+      int n = 0;
+      for (int k = b - 3; k <= b + 3; k++) if (k >= 0 && k < 1024) n += p.h[ch][k];
+      return n;
+    endfunction
+
+    function bit code_reported_at(dv_point p, int ch, real t_ns);
+      foreach (p.reported[ch][k]) begin
+        real d = real'(p.reported[ch][k].time16) * TDC_LSB_NS / 16.0 - t_ns;
+        if (d < 0.0) d = -d;
+        if (d <= CODE_ECHO_TOL_NS) return 1;
+      end
+      return 0;
+    endfunction
+
+    // judge every run against the limits and print its figures
+    function void code_interferer_judge(string name);
+      foreach (code_runs[i]) begin
+        code_run_t r = code_runs[i];
+        int lit = 0;
+        int at_phase = 0;
+        int false_ch = 0;
+        int false_echoes = 0;
+        int strong = 0;
+        int found = 0;
+        real lo_ns = plant.int_phase_ns - (r.coded ? CODE_BIN_NS * 127.0 : 0.0) - CODE_ECHO_TOL_NS;
+        real hi_ns = plant.int_phase_ns + (r.int_coded ? CODE_BIN_NS * 127.0 : 0.0) + CODE_ECHO_TOL_NS;
+        check(r.count > 0, $sformatf("%s: no point in run %0d", name, i));
+        for (int n = r.first; n < r.first + r.count; n++) begin
+          dv_point p = model.points[n];
+          check(p.state == PT_DONE, $sformatf("%s: point %0d not checked", name, p.num));
+          for (int ch = 0; ch < 64; ch++) begin
+            bit lit_ch = ch >= plant.int_lo && ch <= plant.int_hi;
+            if (lit_ch) begin
+              bit wrong = 0;
+              lit++;
+              if (code_reported_at(p, ch, plant.measured_ns(ch, plant.int_phase_ns))) at_phase++;
+              foreach (p.reported[ch][k]) begin
+                real t = real'(p.reported[ch][k].time16) * TDC_LSB_NS / 16.0;
+                if (plant.surface_at(ch, t, CODE_ECHO_TOL_NS) >= 0) continue;
+                wrong = 1;
+                false_echoes++;
+              end
+              false_ch += wrong;
+            end
+            for (int s = 0; s < plant.n_surf[ch]; s++) begin
+              real t = plant.measured_ns(ch, plant.surf_ns[ch][s]);
+              real margin = CODE_BIN_NS * 2 * CODE_BLOCK_BINS;
+              if (lit_ch && t > plant.measured_ns(ch, lo_ns) - margin && t < plant.measured_ns(ch, hi_ns) + margin)
+                continue;
+              if (code_surface_counts(p, ch, t) < CODE_COUNTS_MIN) continue;
+              strong++;
+              if (code_reported_at(p, ch, t)) found++;
+              else $display("%s: point %0d channel %0d misses the surface at %0.1f ns with %0d counts", name, p.num,
+                            ch, t, code_surface_counts(p, ch, t));
+            end
+          end
+        end
+        $display("%s: %-8s SHOTS %3d %-7s interferer %s points %0d: %0d of %0d lit channels at the phase, %0d with false echoes (%0d echoes), %0d of %0d surfaces of %0d counts found",
+                 name, r.light, r.shots, r.coded ? "coded" : "uncoded",
+                 r.int_coded ? $sformatf("seed %02h offset %0d", r.int_seed, r.int_offset) : "fixed", r.count,
+                 at_phase, lit, false_ch, false_echoes, found, strong, CODE_COUNTS_MIN);
+        if (!r.coded && !r.int_coded)
+          check(10 * at_phase >= 9 * lit, $sformatf("%s: %s SHOTS %0d uncoded, %0d of %0d lit channels report the interferer",
+                                                   name, r.light, r.shots, at_phase, lit));
+        if (r.coded)
+          check(20 * false_ch <= lit, $sformatf("%s: %s SHOTS %0d coded, %0d of %0d lit channels report false echoes",
+                                               name, r.light, r.shots, false_ch, lit));
+        check(found == strong, $sformatf("%s: %s SHOTS %0d %s, %0d of %0d surfaces of %0d counts reported", name,
+                                         r.light, r.shots, r.coded ? "coded" : "uncoded", found, strong,
+                                         CODE_COUNTS_MIN));
+      end
+    endfunction
+
+    task code_interferer_bring_up(int points);
+      max_cycles = 6000000;
+      code_port_on();
+      coded = 1;
+      code_runs.delete();
+      reset();
+      code_interferer_scene(0.0);
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      post_points(points);
+    endtask
+
+    task t_code_interferer();
+      bit [7:0] seed = 8'($urandom);
+      code_interferer_bring_up(24);
+      foreach (code_lights[l]) begin
+        code_interferer_scene(code_ambient[l]);
+        foreach (code_shots[s])
+        for (int coded = 0; coded < 2; coded++)
+        code_interferer_run(code_lights[l], code_shots[s], coded, (code_shots[s] == 32) ? 2 : 1, seed);
+      end
+      quiesce(400000);
+      check_counters();
+      code_interferer_judge("code_interferer");
+      check(sb.points_checked == 12, $sformatf("%0d points delivered, expected 12", sb.points_checked));
+    endtask
+
+    // the interferer codes its own shots with another SEED, once with SEED xor 0x80 and tags 128 ahead
+    task t_code_interferer_coded();
+      bit [7:0] seed = 8'($urandom);
+      bit [7:0] other = seed ^ 8'($urandom_range(255, 1));
+      if (other == (seed ^ 8'h80)) other = seed ^ 8'h01;
+      code_interferer_bring_up(16);
+      foreach (code_lights[l]) begin
+        code_interferer_scene(code_ambient[l]);
+        plant.int_coded = 1;
+        plant.int_span = 7;
+        foreach (code_shots[s])
+        for (int variant = 0; variant < 2; variant++) begin
+          plant.int_seed = variant ? seed ^ 8'h80 : other;
+          plant.int_tag_offset = variant ? 8'd128 : 8'($urandom);
+          code_interferer_run(code_lights[l], code_shots[s], 1, (code_shots[s] == 32) ? 2 : 1, seed);
+        end
+      end
+      quiesce(400000);
+      check_counters();
+      code_interferer_judge("code_interferer_coded");
+      check(sb.points_checked == 12, $sformatf("%0d points delivered, expected 12", sb.points_checked));
+    endtask
