@@ -220,7 +220,7 @@
         int at_phase = 0;
         int false_ch = 0;
         int false_echoes = 0;
-        int strong = 0;
+        int heavy = 0;
         int found = 0;
         real lo_ns = plant.int_phase_ns - (r.coded ? CODE_BIN_NS * 127.0 : 0.0) - CODE_ECHO_TOL_NS;
         real hi_ns = plant.int_phase_ns + (r.int_coded ? CODE_BIN_NS * 127.0 : 0.0) + CODE_ECHO_TOL_NS;
@@ -248,7 +248,7 @@
               if (lit_ch && t > plant.measured_ns(ch, lo_ns) - margin && t < plant.measured_ns(ch, hi_ns) + margin)
                 continue;
               if (code_surface_counts(p, ch, t) < CODE_COUNTS_MIN) continue;
-              strong++;
+              heavy++;
               if (code_reported_at(p, ch, t)) found++;
               else $display("%s: point %0d channel %0d misses the surface at %0.1f ns with %0d counts", name, p.num,
                             ch, t, code_surface_counts(p, ch, t));
@@ -258,15 +258,15 @@
         $display("%s: %-8s SHOTS %3d %-7s interferer %s points %0d: %0d of %0d lit channels at the phase, %0d with false echoes (%0d echoes), %0d of %0d surfaces of %0d counts found",
                  name, r.light, r.shots, r.coded ? "coded" : "uncoded",
                  r.int_coded ? $sformatf("seed %02h offset %0d", r.int_seed, r.int_offset) : "fixed", r.count,
-                 at_phase, lit, false_ch, false_echoes, found, strong, CODE_COUNTS_MIN);
+                 at_phase, lit, false_ch, false_echoes, found, heavy, CODE_COUNTS_MIN);
         if (!r.coded && !r.int_coded)
           check(10 * at_phase >= 9 * lit, $sformatf("%s: %s SHOTS %0d uncoded, %0d of %0d lit channels report the interferer",
                                                    name, r.light, r.shots, at_phase, lit));
         if (r.coded)
           check(20 * false_ch <= lit, $sformatf("%s: %s SHOTS %0d coded, %0d of %0d lit channels report false echoes",
                                                name, r.light, r.shots, false_ch, lit));
-        check(found == strong, $sformatf("%s: %s SHOTS %0d %s, %0d of %0d surfaces of %0d counts reported", name,
-                                         r.light, r.shots, r.coded ? "coded" : "uncoded", found, strong,
+        check(found == heavy, $sformatf("%s: %s SHOTS %0d %s, %0d of %0d surfaces of %0d counts reported", name,
+                                         r.light, r.shots, r.coded ? "coded" : "uncoded", found, heavy,
                                          CODE_COUNTS_MIN));
       end
     endfunction

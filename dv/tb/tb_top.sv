@@ -42,14 +42,6 @@ module tb_top;
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 
-  // shot code port, idle
-  logic                    code_req_valid = 1'b0;
-  logic [       TAG_W-1:0] code_req_tag = '0;
-  logic                    code_req_ready;
-  logic                    code_rsp_valid;
-  logic [       TAG_W-1:0] code_rsp_tag;
-  logic [CODE_DELAY_W-1:0] code_rsp_delay;
-
   // The gate-level build defines LRP_GATE_LEVEL. Hierarchical references,
   // binds and monitors of signals inside dut go under `ifndef LRP_GATE_LEVEL,
   // because the netlist keeps few internal names.
@@ -74,12 +66,12 @@ module tb_top;
     .o_pready(vif.pready),
     .o_pslverr(vif.pslverr),
     .o_irq(vif.irq),
-    .i_code_req_valid(code_req_valid),
-    .i_code_req_tag(code_req_tag),
-    .o_code_req_ready(code_req_ready),
-    .o_code_rsp_valid(code_rsp_valid),
-    .o_code_rsp_tag(code_rsp_tag),
-    .o_code_rsp_delay(code_rsp_delay),
+    .i_code_req_valid(vif.code_req_valid),
+    .i_code_req_tag(vif.code_req_tag),
+    .o_code_req_ready(vif.code_req_ready),
+    .o_code_rsp_valid(vif.code_rsp_valid),
+    .o_code_rsp_tag(vif.code_rsp_tag),
+    .o_code_rsp_delay(vif.code_rsp_delay),
     .o_awvalid(vif.awvalid),
     .i_awready(vif.awready),
     .o_awid(vif.awid),
@@ -215,6 +207,41 @@ module tb_top;
                     (!vif.wvalid || !$isunknown({vif.wdata, vif.wlast, vif.wstrb})) &&
                     (!vif.arvalid || !$isunknown({vif.araddr, vif.arlen}))))
   else fail("axi payload unknown while valid");
+
+  // shot code port
+  code_ready_in_init :
+  assert property (@(posedge clk) (started && vif.rst_n && since_reset <= CLEAR_CYCLES) |-> !vif.code_req_ready)
+  else fail($sformatf("o_code_req_ready high in cycle %0d after reset, in the initial clear", $sampled(since_reset)));
+
+  code_ready_after_init :
+  assert property (@(posedge clk) (started && vif.rst_n && since_reset > CLEAR_CYCLES) |-> vif.code_req_ready)
+  else fail($sformatf("o_code_req_ready low in cycle %0d after reset%s", $sampled(since_reset),
+               $sampled(vif.rst_pending) ? ", in the reset latency" : ""));
+
+  code_quiet_in_reset :
+  assert property (@(posedge clk) (started && !vif.rst_n) |-> (!vif.code_req_ready && !vif.code_rsp_valid))
+  else fail($sformatf("code port output high in reset: ready %0b answer %0b", $sampled(vif.code_req_ready),
+                      $sampled(vif.code_rsp_valid)));
+
+  code_known :
+  assert property (@(posedge clk) vif.rst_n |->
+                   (!$isunknown({vif.code_req_ready, vif.code_rsp_valid}) &&
+                    (!vif.code_rsp_valid || !$isunknown({vif.code_rsp_tag, vif.code_rsp_delay}))))
+  else fail("code port output unknown");
+
+  // an answer exactly CODE_LATENCY cycles after each transfer, none otherwise, while out of reset throughout
+  logic [CODE_LATENCY-1:0] code_sent_history;
+  logic [CODE_LATENCY:0] code_live_history;
+  always @(posedge clk) begin
+    code_sent_history <= {code_sent_history[CODE_LATENCY-2:0], vif.code_req_valid && vif.code_req_ready};
+    code_live_history <= {code_live_history[CODE_LATENCY-1:0], vif.rst_n};
+  end
+
+  code_answer_timing :
+  assert property (@(posedge clk) (started && vif.rst_n && &code_live_history) |->
+                   vif.code_rsp_valid == code_sent_history[CODE_LATENCY-1])
+  else fail($sformatf("o_code_rsp_valid %0b, a request %s transferred %0d cycles before", $sampled(vif.code_rsp_valid),
+                      $sampled(code_sent_history[CODE_LATENCY-1]) ? "was" : "was not", CODE_LATENCY));
 
   // test
   lrp_env env;
