@@ -29,6 +29,7 @@ package lrp_bfm_pkg;
     longint unsigned lost = 0;
     longint first_sent_cycle = -1;
     longint last_sent_cycle = -1;
+    bit sent_at[longint];
 
     function new(virtual lrp_tb_if vif);
       this.vif = vif;
@@ -92,6 +93,7 @@ package lrp_bfm_pkg;
         sent++;
         if (first_sent_cycle < 0) first_sent_cycle = vif.cycle;
         last_sent_cycle = vif.cycle;
+        sent_at[vif.cycle] = 1;
       end
       pres_valid = 0;
     endfunction

@@ -75,8 +75,8 @@
         cycles($urandom_range(120, 20));
         apb.transfer(1, REG_CODE_CFG, v, d);
         check(!d.err, $sformatf("CODE_CFG %08h refused", v));
-        if (code.first_sent_cycle >= 0 && code.last_sent_cycle > d.cycle && code.todo.size() > 0) writes_inside++;
         code_wait_idle();
+        if (code.sent_at.exists(d.cycle) && code.sent_at.exists(d.cycle + 1)) writes_inside++;
       end
 
       $display("code_port: %0d requests, %0d answered, %0d CODE_CFG writes met back-to-back requests", code.sent,
