@@ -156,6 +156,7 @@
       bit int_coded;
       bit [7:0] int_seed;
       bit [7:0] int_offset;
+      lrp_plant scene;
       int first;
       int count;
     } code_run_t;
@@ -189,6 +190,7 @@
       r.int_coded = plant.int_coded;
       r.int_seed = plant.int_seed;
       r.int_offset = plant.int_tag_offset;
+      r.scene = plant.copy_scene();
       r.first = model.points.size();
       run_points(npoints, shots);
       r.count = model.points.size() - r.first;
@@ -203,9 +205,16 @@
       return n;
     endfunction
 
-    function bit code_reported_at(dv_point p, int ch, real t_ns);
-      foreach (p.reported[ch][k]) begin
-        real d = real'(p.reported[ch][k].time16) * TDC_LSB_NS / 16.0 - t_ns;
+    // times of the echoes in the record of a channel as written to memory
+    function void code_echo_times(dv_point p, int ch, ref real times[$]);
+      bit [31:0] a = p.buf_addr + 64 * ch;
+      times.delete();
+      for (int e = 0; e < (mem.read8(a + 7) & 7); e++) times.push_back(real'(mem.read32(a + 20 + 12 * e) & 32'h001f_ffff) * TDC_LSB_NS / 16.0);
+    endfunction
+
+    function bit code_reported_at(real times[$], real t_ns);
+      foreach (times[k]) begin
+        real d = times[k] - t_ns;
         if (d < 0.0) d = -d;
         if (d <= CODE_ECHO_TOL_NS) return 1;
       end
@@ -216,6 +225,7 @@
     function void code_interferer_judge(string name);
       foreach (code_runs[i]) begin
         code_run_t r = code_runs[i];
+        lrp_plant scene = r.scene;
         int lit = 0;
         int at_phase = 0;
         int false_ch = 0;
@@ -230,26 +240,30 @@
           check(p.state == PT_DONE, $sformatf("%s: point %0d not checked", name, p.num));
           for (int ch = 0; ch < 64; ch++) begin
             bit lit_ch = ch >= plant.int_lo && ch <= plant.int_hi;
+            real times[$];
+            code_echo_times(p, ch, times);
             if (lit_ch) begin
               bit wrong = 0;
               lit++;
-              if (code_reported_at(p, ch, plant.measured_ns(ch, plant.int_phase_ns))) at_phase++;
-              foreach (p.reported[ch][k]) begin
-                real t = real'(p.reported[ch][k].time16) * TDC_LSB_NS / 16.0;
-                if (plant.surface_at(ch, t, CODE_ECHO_TOL_NS) >= 0) continue;
+              if (code_reported_at(times, scene.measured_ns(ch, plant.int_phase_ns))) at_phase++;
+              foreach (times[k]) begin
+                if (scene.surface_at(ch, times[k], CODE_ECHO_TOL_NS) >= 0) continue;
+                if (r.coded)
+                  $display("%s: point %0d channel %0d false echo at %0.1f ns (bin %0d)", name, p.num, ch, times[k],
+                           int'($floor(times[k] / 2.0)));
                 wrong = 1;
                 false_echoes++;
               end
               false_ch += wrong;
             end
-            for (int s = 0; s < plant.n_surf[ch]; s++) begin
-              real t = plant.measured_ns(ch, plant.surf_ns[ch][s]);
+            for (int s = 0; s < scene.n_surf[ch]; s++) begin
+              real t = scene.measured_ns(ch, scene.surf_ns[ch][s]);
               real margin = CODE_BIN_NS * 2 * CODE_BLOCK_BINS;
-              if (lit_ch && t > plant.measured_ns(ch, lo_ns) - margin && t < plant.measured_ns(ch, hi_ns) + margin)
+              if (lit_ch && t > scene.measured_ns(ch, lo_ns) - margin && t < scene.measured_ns(ch, hi_ns) + margin)
                 continue;
               if (code_surface_counts(p, ch, t) < CODE_COUNTS_MIN) continue;
               heavy++;
-              if (code_reported_at(p, ch, t)) found++;
+              if (code_reported_at(times, t)) found++;
               else $display("%s: point %0d channel %0d misses the surface at %0.1f ns with %0d counts", name, p.num,
                             ch, t, code_surface_counts(p, ch, t));
             end
