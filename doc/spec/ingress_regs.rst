@@ -394,7 +394,7 @@ value ends with PSLVERR high and has no effect.
    * - 0x020
      - DET_CFG
      - shadow
-     - K [7:0] (0x50); PULSE_WIDTH [11:8] (2); WINDOW [13:12] (2)
+     - K [7:0] (0x50); PULSE_WIDTH [11:8] (2); WINDOW [13:12] (2); LOCAL [16] (0), latched as ``cfg.local_thr``
      - PULSE_WIDTH = 0, WINDOW = 0
    * - 0x024
      - REF_WIN
@@ -516,7 +516,7 @@ value ends with PSLVERR high and has no effect.
    * - 0x0BC
      - CNT_CLEAR
      - WO, reads 0
-     - bit 0 = 1 clears every counter, CNT_COINC_DROP and DROP_COUNT
+     - bit 0 = 1 clears every counter, CNT_COINC_DROP, CNT_LOCAL_REJECT and DROP_COUNT
      -
    * - 0x0C0
      - HEALTH_CFG
@@ -563,6 +563,16 @@ value ends with PSLVERR high and has no effect.
      - RO
      - ``i_stuck_map`` bits [31:0] and [63:32]
      -
+   * - 0x0F8
+     - CODE_CFG
+     - RW
+     - ENABLE [0] (0); SPAN [10:8] (7); SEED [23:16] (0), drives ``o_code_cfg`` directly
+     - SPAN = 0
+   * - 0x0FC
+     - CNT_LOCAL_REJECT
+     - RO
+     - saturating count of ``i_local_reject_inc`` (0)
+     -
 
 DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is in
 use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started, in the cycle
@@ -578,8 +588,9 @@ MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING, REF_DOUBLE, ZOOM_GUARD and ZOOM_O
 ``i_cnt`` fields (``zoom_guard`` and ``zoom_out`` for the last two), ``i_point_close`` (POINTS),
 ``i_ref_missing_inc`` and ``i_ref_double_inc``. CNT_COINC_DROP adds ``i_coinc_drop_inc`` (0 to 8), which
 lrp_coinc raises in the cycle before the first record item of a channel. SATURATED counts the sum of
-``i_sat_events`` over the ten banks, delayed by one cycle. Increments are registered before they are added, so an
-increment present in cycle t is in the counter from cycle t+2 (SATURATED, with its own delay, from t+3). A counter
+``i_sat_events`` over the ten banks, delayed by one cycle. CNT_LOCAL_REJECT counts the sum of
+``i_local_reject_inc`` over the eight lanes (0 to 64), which is also formed in a stage of its own. Increments are registered before they are added, so an
+increment present in cycle t is in the counter from cycle t+2 (SATURATED and CNT_LOCAL_REJECT, with their own delay, from t+3). A counter
 that would pass 0xFFFFFFFF stays there.
 
 APB timing
@@ -625,6 +636,10 @@ Shadowed registers read back the last written value at once and drive ``o_cfg``.
 ``o_cfg`` in the cycle in which ``i_point_start`` is high, so a write whose access cycle is that cycle belongs to
 the next point, and a write one cycle earlier belongs to the starting point. COINC_CFG is one register, so all its
 fields change at the same point start.
+
+CODE_CFG is not part of the point configuration. Its register in lrp_regs_apb drives ``o_code_cfg`` from the end
+of the access cycle of a write, and lrp_code samples it with each request, so a request in the access cycle gets
+the old value and a request in the next cycle the new one.
 
 Interrupts
 ----------
@@ -673,7 +688,7 @@ access cycle has no event for that bit. ``o_irq`` is a register, high in the cyc
 Counter clear
 -------------
 
-A write of bit 0 = 1 to CNT_CLEAR sets every counter, CNT_COINC_DROP and DROP_COUNT to its increment of the access cycle (zero when
+A write of bit 0 = 1 to CNT_CLEAR sets every counter, CNT_COINC_DROP, CNT_LOCAL_REJECT and DROP_COUNT to its increment of the access cycle (zero when
 there is none) at the end of the cycle after the access cycle. Increments of earlier cycles are lost, and those of
 later cycles are added as usual.
 
