@@ -73,5 +73,17 @@ below 2^SPAN and 0 with ENABLE clear, for the SPAN and ENABLE of the transfer cy
 Synthesis
 ---------
 
-Alone at the slow corner the unit has 80 registers and 798 cells (91 um2) and meets the 1,876 ps clock with about
-980 ps to spare. The worst path runs from stage 1 through the second table to stage 2.
+The unit alone was synthesized at the slow corner under the constraints of ``syn/lrp.sdc`` (``make synth
+SYN_TOP=lrp_code``). The worst path runs from stage 1 through the second table to stage 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Cells
+     - Area
+     - Worst setup slack at 1,876 ps
+   * - 80
+     - 798
+     - 90.8 um2
+     - 976 ps
