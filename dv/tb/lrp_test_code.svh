@@ -221,6 +221,28 @@
       return 0;
     endfunction
 
+    // a false echo with its bins, the block sums around it and the nearest surface
+    function void code_false_detail(string name, dv_point p, lrp_plant scene, int ch, real t_ns);
+      int b = int'($floor(t_ns / 2.0));
+      int j = b / CODE_BLOCK_BINS;
+      string counts = "";
+      string blocks = "";
+      real near = 1.0e9;
+      for (int k = b - 3; k <= b + 3; k++) if (k >= 0 && k < 1024) counts = {counts, $sformatf(" %0d", p.h[ch][k])};
+      for (int k = j - 1; k <= j + 1; k++) begin
+        int sum = 0;
+        if (k < 0 || k > 15) continue;
+        for (int x = 0; x < CODE_BLOCK_BINS; x++) sum += p.h[ch][CODE_BLOCK_BINS * k + x];
+        blocks = {blocks, $sformatf(" %0d:%0d", k, sum)};
+      end
+      for (int s = 0; s < scene.n_surf[ch]; s++) begin
+        real d = scene.measured_ns(ch, scene.surf_ns[ch][s]) - t_ns;
+        if ((d < 0.0 ? -d : d) < (near < 0.0 ? -near : near)) near = d;
+      end
+      $display("%s: point %0d channel %0d false echo at %0.1f ns (bin %0d), counts%s, blocks%s, nearest surface %0.1f ns off",
+               name, p.num, ch, t_ns, b, counts, blocks, near);
+    endfunction
+
     // judge every run against the limits and print its figures
     function void code_interferer_judge(string name);
       foreach (code_runs[i]) begin
@@ -248,9 +270,7 @@
               if (code_reported_at(times, scene.measured_ns(ch, plant.int_phase_ns))) at_phase++;
               foreach (times[k]) begin
                 if (scene.surface_at(ch, times[k], CODE_ECHO_TOL_NS) >= 0) continue;
-                if (r.coded)
-                  $display("%s: point %0d channel %0d false echo at %0.1f ns (bin %0d)", name, p.num, ch, times[k],
-                           int'($floor(times[k] / 2.0)));
+                if (r.coded) code_false_detail(name, p, scene, ch, times[k]);
                 wrong = 1;
                 false_echoes++;
               end
