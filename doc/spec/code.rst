@@ -70,6 +70,15 @@ The unit checks that ``i_req_valid`` is known, that the tag and CODE_CFG of a tr
 answered exactly CODE_LATENCY cycles later with its tag and every answer has its transfer, and that the delay is
 below 2^SPAN and 0 with ENABLE clear, for the SPAN and ENABLE of the transfer cycle.
 
+Formal proof
+------------
+
+``dv/formal/code/code.sby`` proves by k-induction over 10 cycles that, for every tag, CODE_CFG and reset sequence,
+``o_req_ready`` follows ``i_init_done`` one cycle late, each transfer is answered exactly CODE_LATENCY cycles later
+and no answer comes without one, and the answer carries the tag and d(T) for CODE_CFG of the transfer cycle. The
+harness steps π out of the LFSR itself rather than reading the generated table. Run it with ``make formal
+FORMAL_SBY=dv/formal/code/code.sby``.
+
 Synthesis
 ---------
 
