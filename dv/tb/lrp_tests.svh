@@ -1651,6 +1651,7 @@
                match_swapped ? "is the second table without the results" : "is mixed");
     endtask
 
+    `include "lrp_test_code_targets.svh"
     `include "lrp_test_cal_accuracy.svh"
     `include "lrp_test_cal_temp_sweep.svh"
     `include "lrp_test_accuracy.svh"
@@ -1676,6 +1677,7 @@
         name = name.substr(0, name.len() - 7);
       $display("test %s", full_name);
       case (name)
+        "coinc_factory": t_coinc_factory();
         "reg_access": t_reg_access();
         "first_call": t_first_call();
         "throughput": t_throughput();
