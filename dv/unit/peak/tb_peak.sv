@@ -115,6 +115,13 @@ module tb_peak;
   int     cov_run_starts = 0;
   int     cov_gate_clamp = 0;
   int     cov_adjacent_max = 0;
+  int     local_channels = 0;
+  int     local_rejects = 0;
+  int     cov_local_raised_pass = 0;
+  int     cov_local_end_block = 0;
+  int     cov_local_gate_block = 0;
+  int     cov_local_other_run = 0;
+  int     cov_local_no_level = 0;
   longint first_item_t = 0;
 
   always @(posedge i_clk) cycle <= cycle + 1;
@@ -207,6 +214,7 @@ module tb_peak;
     c.pulse_width = PW_W'(urange(1, 15) > 8 ? urange(1, 4) : urange(1, 15));
     c.window = 2'(urange(1, 3));
     c.ns_floor = SHOTS_W'(urange(0, 3) == 0 ? urange(0, 256) : urange(0, 8));
+    c.local_thr = urange(0, 3) == 0;
     return c;
   endfunction
 
@@ -476,6 +484,114 @@ module tb_peak;
     map_events(ch, th);
   endfunction
 
+  localparam int LOCAL_KIND = ZOOM_KIND + 6;
+
+  // flat level of every bin, in counts
+  function automatic void fill_level(ref int h[BINS], input int lo, input int hi, input int level);
+    for (int b = lo; b <= hi; b++) h[b] = clamp_count(level + urange(-(level / 4), level / 4));
+  endfunction
+
+  // a weak echo of a block edge, near the edge shared with the block beside it
+  function automatic int edge_bin(input int block, input bit upper);
+    return upper ? 64 * block + 63 - urange(0, 20) : 64 * block + urange(0, 20);
+  endfunction
+
+  function automatic void make_local_channel(ref chan_t ch, input int kind);
+    int base;
+    int j;
+    int x;
+    ch.cfg.local_thr = 1'b1;
+    ch.cfg.mode = MODE_MULTI_EVENT;
+    ch.cfg.pileup = PILEUP_NONE;
+    ch.cfg.gate_lo = '0;
+    ch.cfg.gate_hi = TBIN_W'(BINS - 1);
+    ch.cfg.k = K_W'(urange(16, 96));
+    base = urange(0, 4);
+    for (int b = 0; b < BINS; b++) ch.h[b] = 0;
+    fill_level(ch.h, 0, BINS - 1, base);
+    case (kind - LOCAL_KIND)
+      0: begin
+        // a raised block, weak echoes just outside it on both sides and one inside it
+        j = urange(1, 14);
+        fill_level(ch.h, 64 * j, 64 * j + 63, urange(8, 40));
+        add_pulse(ch.h, edge_bin(j - 1, 1), urange(3, 80), urange(0, 2), 0);
+        add_pulse(ch.h, edge_bin(j + 1, 0), urange(3, 80), urange(0, 2), 0);
+        add_pulse(ch.h, 64 * j + urange(20, 44), urange(20, 120), urange(0, 2), 0);
+        x = j > 7 ? urange(20, 64 * j - 140) : urange(64 * j + 200, 1000);
+        add_pulse(ch.h, x, urange(200, 600), urange(0, 3), 0);
+      end
+      1: begin
+        // raised counts in the gated part of the blocks cut by GATE_LO and GATE_HI, which are not included
+        j = urange(1, 6);
+        ch.cfg.gate_lo = TBIN_W'(64 * j + urange(1, 40));
+        x = urange(j + 4, 14);
+        ch.cfg.gate_hi = TBIN_W'(64 * x + urange(10, 50));
+        fill_level(ch.h, int'(ch.cfg.gate_lo), 64 * j + 63, urange(10, 40));
+        fill_level(ch.h, 64 * x, int'(ch.cfg.gate_hi), urange(10, 40));
+        if (urange(0, 1) == 0) fill_level(ch.h, 64 * (j + 2), 64 * (j + 2) + 63, urange(5, 20));
+        add_pulse(ch.h, edge_bin(j + 1, 0), urange(3, 80), urange(0, 2), 0);
+        add_pulse(ch.h, edge_bin(x - 1, 1), urange(3, 80), urange(0, 2), 0);
+        x = urange(64 * j + 4, int'(ch.cfg.gate_hi) - 4);
+        add_pulse(ch.h, x, urange(3, 300), urange(0, 2), 0);
+      end
+      2: begin
+        // echoes in blocks 0 and 15, whose only neighbours are blocks 1 and 14
+        if (urange(0, 1) == 0) fill_level(ch.h, 64, 127, urange(8, 40));
+        if (urange(0, 1) == 0) fill_level(ch.h, 896, 959, urange(8, 40));
+        add_pulse(ch.h, urange(4, 59), urange(3, 80), urange(0, 2), 0);
+        add_pulse(ch.h, urange(964, 1019), urange(3, 80), urange(0, 2), 0);
+        add_pulse(ch.h, urange(300, 700), urange(200, 600), urange(0, 3), 0);
+      end
+      3: begin
+        // a weak echo within a block of a strong one
+        x = urange(100, 920);
+        add_pulse(ch.h, x, urange(300, 1000), urange(1, 3), urange(0, 1));
+        j = x / 64 + (urange(0, 1) == 0 ? -1 : 1);
+        if (j < 0) j = 1;
+        if (j > 15) j = 14;
+        add_pulse(ch.h, urange(64 * j + 8, 64 * j + 55), urange(3, 80), urange(0, 2), 0);
+        if (urange(0, 1) == 0) add_pulse(ch.h, urange(0, 1023), urange(3, 80), urange(0, 2), 0);
+      end
+      default: begin
+        // zoom: two runs of pages, the lower or the upper one raised, weak echoes at both sides of the
+        // run boundary, which lie in adjacent buffer blocks of different runs
+        int th[TBINS];
+        int first_pages;
+        int gap;
+        int high;
+        int low;
+        ch.cfg.zoom = 1'b1;
+        ch.cfg.gate_hi = TBIN_W'(TBINS - 1);
+        ch.n_fine = urange(50, 250);
+        ch.mask = '0;
+        x = urange(0, 8);
+        first_pages = urange(1, 3);
+        gap = urange(1, 2);
+        for (int i = 0; i < first_pages; i++) ch.mask[x+i] = 1'b1;
+        j = x + first_pages + gap;
+        for (int i = urange(1, 3); i > 0 && j < PAGES; i--) ch.mask[j++] = 1'b1;
+        high = urange(10, 40);
+        low  = urange(0, 3);
+        if (urange(0, 1) == 0) begin
+          int t = high;
+          high = low;
+          low  = t;
+        end
+        for (int t = 0; t < TBINS; t++) th[t] = t / PAGE_BINS < x + first_pages ? high : low;
+        for (int t = 0; t < TBINS; t++) begin
+          th[t] = clamp_count(th[t] + urange(-(th[t] / 4), th[t] / 4));
+        end
+        j = PAGE_BINS * (x + first_pages);
+        add_time_pulse(th, j - urange(3, 30), urange(3, 80), urange(0, 2), 0);
+        j = PAGE_BINS * (x + first_pages + gap);
+        add_time_pulse(th, j + urange(3, 30), urange(3, 80), urange(0, 2), 0);
+        add_time_pulse(th, page_time(ch), urange(100, 400), urange(0, 2), 0);
+        set_layout(ch);
+        map_events(ch, th);
+      end
+    endcase
+  endfunction
+
   function automatic void make_channel(ref chan_t ch, input int kind, input int index);
     int bg;
     int n;
@@ -640,7 +756,9 @@ module tb_peak;
         if (urange(0, 1) == 0) add_pulse(ch.h, n, bg + urange(-20, 20), 1, 0);
       end
       default: begin
-        if (kind >= ZOOM_KIND) begin
+        if (kind >= LOCAL_KIND) begin
+          make_local_channel(ch, kind);
+        end else if (kind >= ZOOM_KIND) begin
           make_zoom_channel(ch, kind);
         end else begin
           n = urange(0, 6);
@@ -936,6 +1054,42 @@ module tb_peak;
     int rank;
   } cand_t;
 
+  int exp_reject_q[$];
+
+  // T_e of the entry at buffer bin p: the level is the largest sum of an included neighbour block of the
+  // same run, or B without one
+  function automatic longint local_thr_of(input chan_t ch, input int p, input longint b,
+                                          input longint blk_sum[BG_BLOCKS],
+                                          input bit blk_incl[BG_BLOCKS]);
+    longint level;
+    longint q;
+    int j;
+    int upper;
+    bit have;
+    j = p / BG_BLOCK_BINS;
+    level = b;
+    have = 0;
+    if (j == 0 || j == BG_BLOCKS - 1) cov_local_end_block++;
+    for (int k = j - 1; k <= j + 1; k += 2) begin
+      if (k < 0 || k >= BG_BLOCKS) continue;
+      if (!blk_incl[k]) begin
+        if (!ch.cfg.zoom) cov_local_gate_block++;
+        continue;
+      end
+      upper = j > k ? j : k;
+      if (ch.cfg.zoom && ch.rstart[BG_BLOCK_BINS*upper]) begin
+        cov_local_other_run++;
+        continue;
+      end
+      have = 1;
+      if (blk_sum[k] > level) level = blk_sum[k];
+    end
+    if (!have) cov_local_no_level++;
+    q = 0;
+    while ((q + 1) * (q + 1) <= level * 1024) q++;
+    return level + ((longint'(ch.cfg.k) * q) >> 4);
+  endfunction
+
   function automatic void model_channel(input chan_t ch, input obs_t o);
     cfg_t cf;
     bit valid[BINS];
@@ -956,6 +1110,9 @@ module tb_peak;
     int lo;
     int hi;
     int last_max;
+    longint blk_sum[BG_BLOCKS];
+    bit blk_incl[BG_BLOCKS];
+    int rejects;
     cf = ch.cfg;
     lo = eff_gate(cf, cf.gate_lo);
     hi = eff_gate(cf, cf.gate_hi);
@@ -987,6 +1144,9 @@ module tb_peak;
       eb.bg.blk_sum[j]  = BSUM_W'(bsum);
       eb.bg.blk_incl[j] = incl;
       eb.bg.blk_run[j]  = ch.rstart[64*j];
+
+      blk_sum[j] = bsum;
+      blk_incl[j] = incl;
       if (incl && (!have || bsum < bmin)) begin
         bmin = bsum;
         have = 1;
@@ -1066,12 +1226,21 @@ module tb_peak;
     end
 
     // channel end: threshold, merge, keep, order
+    rejects = 0;
     for (int i = list.size() - 1; i >= 0; i--) begin
-      if (64 * list[i].f < thr * longint'(tapsum)) begin
+      longint thr_e;
+      thr_e = cf.local_thr ? local_thr_of(ch, list[i].p, bmin, blk_sum, blk_incl) : thr;
+      if (64 * list[i].f < thr_e * longint'(tapsum)) begin
+        if (64 * list[i].f >= thr * longint'(tapsum)) rejects++;
+        else cov_below_thr++;
         list.delete(i);
-        cov_below_thr++;
+      end else if (thr_e > thr) begin
+        cov_local_raised_pass++;
       end
     end
+    if (cf.local_thr) local_channels++;
+    local_rejects += rejects;
+    if (rejects > 0) exp_reject_q.push_back(rejects);
     begin
       bit merged;
       merged = 1;
@@ -1303,8 +1472,24 @@ module tb_peak;
     end
   end
 
+  // one count per channel with rejected entries, in channel order
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_peak.o_reject_inc != '0) begin
+      if (exp_reject_q.size() == 0) begin
+        fail($sformatf("reject count %0d without a channel that rejects", u_peak.o_reject_inc));
+      end else begin
+        int e;
+        e = exp_reject_q.pop_front();
+        if (int'(u_peak.o_reject_inc) != e) begin
+          fail($sformatf("reject count %0d, expected %0d", u_peak.o_reject_inc, e));
+        end
+        checks++;
+      end
+    end
+  end
+
   // sequence
-  localparam int KINDS = ZOOM_KIND + 6;
+  localparam int KINDS = LOCAL_KIND + 5;
   int kinds_count[KINDS];
 
   initial begin
@@ -1371,6 +1556,21 @@ module tb_peak;
           || cov_fold_bins == 0 || cov_gate_clamp == 0 || cov_adjacent_max == 0) begin
         fail("a zoom case was not reached");
       end
+    end
+    $display("local threshold: channels %0d, rejected entries %0d, passes above T %0d",
+             local_channels, local_rejects, cov_local_raised_pass);
+    $display("local threshold: entries in blocks 0 and 15 %0d, gated neighbours %0d",
+             cov_local_end_block, cov_local_gate_block);
+    $display("local threshold: neighbours of another run %0d, entries without a neighbour %0d",
+             cov_local_other_run, cov_local_no_level);
+    if (channels >= 300) begin
+      if (local_rejects == 0 || cov_local_raised_pass == 0 || cov_local_end_block == 0
+          || cov_local_gate_block == 0 || cov_local_other_run == 0 || cov_local_no_level == 0) begin
+        fail("a local threshold case was not reached");
+      end
+    end
+    if (exp_reject_q.size() != 0) begin
+      fail($sformatf("%0d reject counts never seen", exp_reject_q.size()));
     end
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
