@@ -124,6 +124,8 @@ module tb_peak;
   int     cov_local_gate_block = 0;
   int     cov_local_other_run = 0;
   int     cov_local_no_level = 0;
+  // lanes_peak_local adds the local threshold to the random channels and its own kinds
+  bit     local_cases = 0;
   longint first_item_t = 0;
 
   always @(posedge i_clk) cycle <= cycle + 1;
@@ -216,7 +218,7 @@ module tb_peak;
     c.pulse_width = PW_W'(urange(1, 15) > 8 ? urange(1, 4) : urange(1, 15));
     c.window = 2'(urange(1, 3));
     c.ns_floor = SHOTS_W'(urange(0, 3) == 0 ? urange(0, 256) : urange(0, 8));
-    c.local_thr = urange(0, 3) == 0;
+    if (local_cases) c.local_thr = urange(0, 3) == 0;
     return c;
   endfunction
 
@@ -1476,14 +1478,14 @@ module tb_peak;
 
   // one count per channel with rejected entries, in channel order
   always @(posedge i_clk) begin
-    if (i_rst_n && u_peak.o_reject_inc != '0) begin
+    if (i_rst_n && lane_reject_inc != '0) begin
       if (exp_reject_q.size() == 0) begin
-        fail($sformatf("reject count %0d without a channel that rejects", u_peak.o_reject_inc));
+        fail($sformatf("reject count %0d without a channel that rejects", lane_reject_inc));
       end else begin
         int e;
         e = exp_reject_q.pop_front();
-        if (int'(u_peak.o_reject_inc) != e) begin
-          fail($sformatf("reject count %0d, expected %0d", u_peak.o_reject_inc, e));
+        if (int'(lane_reject_inc) != e) begin
+          fail($sformatf("reject count %0d, expected %0d", lane_reject_inc, e));
         end
         checks++;
       end
@@ -1497,11 +1499,15 @@ module tb_peak;
   initial begin
     int channels;
     int index;
+    int kinds;
+    string test_name;
     ctx = '0;
     sweep = '0;
     sweep_bin = '0;
     sweep_zinfo = '0;
     if (!$value$plusargs("channels=%d", channels)) channels = 300;
+    if ($value$plusargs("test=%s", test_name)) local_cases = test_name == "lanes_peak_local";
+    kinds = local_cases ? KINDS : LOCAL_KIND;
     repeat (5) @(negedge i_clk);
     i_rst_n = 1'b1;
     repeat (3) @(negedge i_clk);
@@ -1510,8 +1516,8 @@ module tb_peak;
     for (int i = 0; i < channels; i++) begin
       chan_t ch;
       int kind;
-      kind = i < 2 * KINDS ? i % KINDS : urange(0, KINDS + 2);
-      if (kind >= KINDS) kind = 0;
+      kind = i < 2 * kinds ? i % kinds : urange(0, kinds + 2);
+      if (kind >= kinds) kind = 0;
       kinds_count[kind]++;
       make_channel(ch, kind, index);
       if (ch.cfg.zoom) zoom_channels++;
@@ -1565,7 +1571,7 @@ module tb_peak;
              cov_local_end_block, cov_local_gate_block);
     $display("local threshold: neighbours of another run %0d, entries without a neighbour %0d",
              cov_local_other_run, cov_local_no_level);
-    if (channels >= 300) begin
+    if (local_cases && channels >= 300) begin
       if (local_rejects == 0 || cov_local_raised_pass == 0 || cov_local_end_block == 0
           || cov_local_gate_block == 0 || cov_local_other_run == 0 || cov_local_no_level == 0) begin
         fail("a local threshold case was not reached");
