@@ -77,3 +77,116 @@
       check(d[40-32] == 0, $sformatf("CAL_FAIL1 %08h: channel 40 has no echo after the filter but must be written",
                                      d));
     endtask
+
+    // local threshold beside a strong echo
+
+    localparam int MASK_WEAK_BIN = 4 * 64 + 56;
+    localparam int MASK_STRONG_BIN = 5 * 64 + 16;
+    localparam bit [31:0] DET_CFG_LOCAL = 32'h0001_0000;
+
+    // T_e of the weak echo of one channel and the largest filter output around it, from the point's histogram.
+    // Without ambient light and in MULTI_EVENT mode every count is c = 16 h.
+    function bit mask_rule(dv_point p, int ch, bit local_thr, output longint f_max, output longint thr);
+      longint blk[16];
+      bit incl[16];
+      longint b = -1;
+      longint level;
+      longint q = 0;
+      int tapsum = 0;
+      int j = MASK_WEAK_BIN / 64;
+      bit [7:0] taps[8];
+      for (int k = 0; k < 4; k++) begin
+        taps[k] = model.regs[REG_DET_TAPS0][8*k+:8];
+        taps[k+4] = model.regs[REG_DET_TAPS1][8*k+:8];
+      end
+      foreach (taps[k]) tapsum += taps[k];
+      for (int k = 0; k < 16; k++) begin
+        blk[k] = 0;
+        for (int x = 64 * k; x < 64 * k + 64; x++) blk[k] += 16 * p.h[ch][x];
+        incl[k] = 64 * k >= p.cfg.gate_lo && 64 * k + 63 <= p.cfg.gate_hi;
+        if (incl[k] && (b < 0 || blk[k] < b)) b = blk[k];
+      end
+      if (b < 0) b = 0;
+      level = b;
+      if (local_thr)
+        for (int k = j - 1; k <= j + 1; k += 2) if (k >= 0 && k < 16 && incl[k] && blk[k] > level) level = blk[k];
+      while ((q + 1) * (q + 1) <= 1024 * level) q++;
+      thr = level + ((longint'(p.cfg.k) * q) >> 4);
+      f_max = 0;
+      for (int x = MASK_WEAK_BIN - 3; x <= MASK_WEAK_BIN + 3; x++) begin
+        longint f = 0;
+        for (int k = 0; k < 8; k++) f += longint'(taps[k]) * 16 * p.h[ch][x+k-3];
+        if (f > f_max) f_max = f;
+      end
+      thr = thr * tapsum;
+      return 64 * f_max >= thr;
+    endfunction
+
+    task t_code_local_mask();
+      int reported[2][2];
+      int predicted[2][2];
+      int channels[2][2];
+      bit [31:0] d;
+      bit [31:0] v;
+      bit known;
+      max_cycles = 3000000;
+      reset();
+
+      // odd channels see the weak surface in the block before a much stronger one, even channels alone
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        plant.surf_ns[ch][0] = 2.0 * MASK_WEAK_BIN + 1.0;
+        plant.surf_photons[ch][0] = 0.12;
+        plant.surf_ns[ch][1] = 2.0 * MASK_STRONG_BIN + 1.0;
+        plant.surf_photons[ch][1] = 4.0;
+        plant.n_surf[ch] = (ch % 2 == 1) ? 2 : 1;
+      end
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      post_points(8);
+      for (int local_thr = 0; local_thr < 2; local_thr++) begin
+        write(REG_DET_CFG, 32'h0000_2250 | (local_thr ? DET_CFG_LOCAL : 0));
+        run_points(2, 32);
+      end
+      quiesce(200000);
+      check_counters();
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+
+      foreach (model.points[i]) begin
+        dv_point p = model.points[i];
+        int local_thr = i / 2;
+        for (int ch = 0; ch < 64; ch++) begin
+          longint f_max;
+          longint thr;
+          bit pass = mask_rule(p, ch, local_thr, f_max, thr);
+          bit seen = 0;
+          foreach (p.reported[ch][k]) begin
+            int pos = p.reported[ch][k].pos;
+            if (pos >= MASK_WEAK_BIN - 3 && pos <= MASK_WEAK_BIN + 3) seen = 1;
+          end
+          channels[local_thr][ch%2]++;
+          predicted[local_thr][ch%2] += pass;
+          reported[local_thr][ch%2] += seen;
+          // a channel whose weak echo is not a maximum of its own has nothing to compare
+          if (f_max == 0) continue;
+          check(seen == pass, $sformatf(
+                "point %0d channel %0d LOCAL %0d: weak echo %s, the rule says %s (64 f %0d, T TAPSUM %0d)", i, ch,
+                local_thr, seen ? "reported" : "missing", pass ? "pass" : "reject", 64 * f_max, thr));
+        end
+      end
+      for (int local_thr = 0; local_thr < 2; local_thr++)
+        for (int beside = 0; beside < 2; beside++)
+          $display("code_local_mask: LOCAL %0d, %s: weak echo reported in %0d of %0d channels, the rule passes %0d",
+                   local_thr, beside ? "beside the strong echo" : "alone", reported[local_thr][beside],
+                   channels[local_thr][beside], predicted[local_thr][beside]);
+      check(10 * reported[0][1] >= 9 * channels[0][1], "code_local_mask: LOCAL 0 loses the weak echo beside the strong one");
+      check(10 * reported[1][0] >= 9 * channels[1][0], "code_local_mask: LOCAL 1 loses the weak echo alone");
+      check(10 * reported[1][1] <= channels[1][1], "code_local_mask: LOCAL 1 keeps the weak echo beside the strong one");
+
+      void'(model.apb_read(REG_CNT_LOCAL_REJECT, v, known));
+      check(model.is_defined(REG_CNT_LOCAL_REJECT) && known, "model: CNT_LOCAL_REJECT is not modelled");
+      apb.read(REG_CNT_LOCAL_REJECT, d);
+      check(d == v, $sformatf("CNT_LOCAL_REJECT %0d, expected %0d", d, v));
+      check(v >= channels[1][1] - reported[1][1], $sformatf(
+            "model: CNT_LOCAL_REJECT %0d below the %0d weak echoes masked", v, channels[1][1] - reported[1][1]));
+      $display("code_local_mask: CNT_LOCAL_REJECT %0d", d);
+    endtask

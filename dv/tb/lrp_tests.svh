@@ -1679,6 +1679,7 @@
       $display("test %s", full_name);
       case (name)
         "coinc_factory": t_coinc_factory();
+        "code_local_mask": t_code_local_mask();
         "reg_access": t_reg_access();
         "first_call": t_first_call();
         "throughput": t_throughput();
