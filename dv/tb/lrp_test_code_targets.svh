@@ -190,3 +190,123 @@
             "model: CNT_LOCAL_REJECT %0d below the %0d weak echoes masked", v, channels[1][1] - reported[1][1]));
       $display("code_local_mask: CNT_LOCAL_REJECT %0d", d);
     endtask
+
+    // rate and latency with coding and the local threshold
+
+    task code_local_on(bit [7:0] seed);
+      code_port_on();
+      write(REG_DET_CFG, 32'h0000_2250 | DET_CFG_LOCAL);
+      code_write(code_value(1, 7, seed));
+    endtask
+
+    task t_code_throughput();
+      int n = 5328;
+      real pct;
+      max_cycles = 500000;
+      reset();
+      bring_up(frame(32, 4), gate_reg(0, 1023));
+      code_local_on(8'($urandom));
+      post_points(4);
+      stream.idle_pct = 0;
+      stream.shot_period = 0;
+      stream.sparse_lanes = 0;
+      stream.share_pct = 100;
+      arm();
+      sync_shot();
+      for (int s = 0; s < 3 * 32; s++) begin
+        bit [31:0] w[$];
+        for (int i = 0; i < n; i++) w.push_back(ev_word(0, tag, 7'($urandom_range(65, 0)), 15'($urandom)));
+        // the delay is asked for every shot, so the port runs beside the full event rate
+        void'(code.ask(tag));
+        new_shot(w, 0);
+        if (s == 2 * 32 + 2) begin
+          wait_markers(1 + 2 * 32 + 1);
+          write(REG_CTRL, 0);
+        end
+      end
+      wait_stream_idle();
+      pct = 100.0 * real'(stream.ready_cycles) / real'(stream.busy_cycles);
+      $display("code_throughput: ready on %0d of %0d busy cycles (%0.3f%%), %0d events sent", stream.ready_cycles,
+               stream.busy_cycles, pct, stream.sent_events);
+      check(pct >= 99.5, $sformatf("ready high on %0.3f%% of cycles, below 99.5%%", pct));
+      code_wait_idle();
+      quiesce(120000);
+      check_counters();
+      check(model.cnt[model.CNT_ACCEPTED] == stream.sent_events - model.cnt[model.CNT_DISARMED] -
+            model.cnt[model.CNT_GATED], "events sent but neither accumulated nor counted");
+      check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
+    endtask
+
+    task t_code_latency();
+      max_cycles = 1200000;
+      reset();
+      scene_surfaces(4, 4, 4.0, 12.0, 0.004);
+      bring_up(frame(32, 4), gate_reg(24, 1023));
+      code_local_on(8'($urandom));
+      coded = 1;
+      axi.aw_stall = 10;
+      axi.w_stall = 10;
+      axi.b_stall = 10;
+      axi.ar_stall = 10;
+      axi.r_stall = 10;
+      post_points(6);
+      run_points(4, 32, 0);
+      code_wait_idle();
+      quiesce();
+      check_counters();
+      $display("code_latency: worst %0d cycles (%0.2f us) from the last fire to the last record beat, limit %0d cycles",
+               sb.worst_latency, sb.worst_latency * CLK_NS / 1000.0, LATENCY_LIMIT_CYCLES);
+      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
+      check(sb.worst_latency <= LATENCY_LIMIT_CYCLES, $sformatf("record latency %0d cycles over the 25 us limit",
+                                                                sb.worst_latency));
+    endtask
+
+    // echo times with coding and the local threshold, judged by the post-check
+
+    task t_code_accuracy(string test);
+      accuracy_point_t plan[$];
+      string path;
+      string dir;
+      int fd;
+      int seed;
+      max_cycles = 8000000;
+      for (int i = 0; i < ACCURACY_MULTI_POINTS; i++) plan.push_back(accuracy_config(i, 0));
+      for (int i = 0; i < ACCURACY_COATES_POINTS; i++) plan.push_back(accuracy_config(i, 1));
+      if (!$value$plusargs("out_dir=%s", dir)) dir = "build/test";
+      check($value$plusargs("seed=%d", seed), "no +seed on the command line");
+      path = $sformatf("%s/%s.%0d.dump", dir, test, seed);
+      check($system($sformatf("mkdir -p '%s'", dir)) == 0, $sformatf("cannot create the folder %s", dir));
+
+      reset();
+      bring_up(frame(32, 4, 0, 1), gate_reg(24, 1023));
+      code_local_on(8'($urandom));
+      coded = 1;
+      foreach (plan[i]) begin
+        accuracy_point_t a = plan[i];
+        accuracy_scene(a);
+        accuracy_write_cfg(a);
+        write(REG_DET_CFG, 32'(a.k) | (32'(a.pulse_width) << 8) | (32'(a.window) << 12) | DET_CFG_LOCAL);
+        post_points(1, 1);
+        run_points(1, a.shots);
+      end
+      code_wait_idle();
+      quiesce(400000);
+      check_counters(0);
+      check(sb.points_checked == plan.size() && sb.dumps_checked == plan.size(), $sformatf(
+            "%0d points and %0d dumps checked, expected %0d", sb.points_checked, sb.dumps_checked, plan.size()));
+      if (model.points.size() != plan.size()) begin
+        fail($sformatf("model has %0d points, expected %0d", model.points.size(), plan.size()));
+        return;
+      end
+
+      fd = $fopen(path, "w");
+      check(fd != 0, $sformatf("cannot open the dump file %s", path));
+      if (fd == 0) return;
+      $fwrite(fd, "lrp_dump 1\n");
+      foreach (model.points[i]) begin
+        check(model.points[i].state == PT_DONE, $sformatf("point %0d not written back", i));
+        if (model.points[i].state == PT_DONE) accuracy_put_point(fd, model.points[i]);
+      end
+      $fclose(fd);
+      $display("code_accuracy: %0d points written to %s", plan.size(), path);
+    endtask

@@ -1680,6 +1680,9 @@
       case (name)
         "coinc_factory": t_coinc_factory();
         "code_local_mask": t_code_local_mask();
+        "code_throughput": t_code_throughput();
+        "code_latency": t_code_latency();
+        "code_accuracy": t_code_accuracy(full_name);
         "reg_access": t_reg_access();
         "first_call": t_first_call();
         "throughput": t_throughput();
