@@ -40,6 +40,11 @@ Failing tests and missed targets
        against the item timing of the lanes. At seed 3 the assertions ``a_level_not_below_b`` of lrp_peak_post,
        ``a_x_known`` of lrp_sqrt and ``a_request_threshold_fits`` of lrp_bg also fail. Channels with LOCAL = 0
        keep the timing of ``lanes_peak``.
+   * - ``code_local_mask``, ``code_throughput``, ``code_latency``, ``code_accuracy``, ``code_first_photon``
+     - The reference model does not yet hold CODE_CFG, DET_CFG.LOCAL or CNT_LOCAL_REJECT, so the first write of
+       CODE_CFG is expected to be refused and the tests stop there. In ``code_local_mask`` with the CODE_CFG write
+       left out, the records of the LOCAL = 1 points differ from the model in the channels whose weak echo the
+       block masks, and the rule worked from the histograms agrees with the block.
 
 Sign-off steps not run
 ----------------------

@@ -310,3 +310,68 @@
       $fclose(fd);
       $display("code_accuracy: %0d points written to %s", plan.size(), path);
     endtask
+
+    // first photon with Coates under sunlight, coded shots and the local threshold
+
+    task t_code_first_photon(string test);
+      int shots[COATES_BINS_POINTS] = '{32, 64, 128, 256, 48, 200};
+      real ambient[COATES_BINS_POINTS] = '{0.004, 0.002, 0.006, 0.001, 0.003, 0.0015};
+      int floors[COATES_BINS_POINTS] = '{4, 1, 8, 0, 16, 2};
+      int gate_lo[COATES_BINS_POINTS] = '{0, 24, 0, 24, 64, 0};
+      string dir;
+      int fd;
+      int seed;
+      max_cycles = 4000000;
+      if (!$value$plusargs("out_dir=%s", dir)) dir = "build/test";
+      check($value$plusargs("seed=%d", seed), "no +seed on the command line");
+      check($system($sformatf("mkdir -p '%s'", dir)) == 0, $sformatf("cannot create the folder %s", dir));
+
+      reset();
+      plant.first_photon = 1;
+      bring_up(frame(32, 4, 1, 1) | (1 << 13), gate_reg(0, 1023));
+      code_local_on(8'($urandom));
+      coded = 1;
+      lane_bins_channels = 0;
+      lane_bins_fd = $fopen($sformatf("%s/%s.%0d.lanes", dir, test, seed), "w");
+      check(lane_bins_fd != 0, "cannot open the lane file");
+      for (int i = 0; i < COATES_BINS_POINTS; i++) begin
+        accuracy_point_t a;
+        a.shots = shots[i];
+        a.coates = 1;
+        a.echoes = 4;
+        a.gate_lo = gate_lo[i];
+        a.gate_hi = 1023;
+        a.taps = '{0, 1, 2, 4, 2, 1, 0, 0};
+        a.k = 80;
+        a.pulse_width = 2;
+        a.window = 2;
+        a.ns_floor = floors[i];
+        a.ambient_per_ns = ambient[i];
+        a.photons_min = 0.03;
+        a.photons_max = 1.5;
+        accuracy_scene(a);
+        accuracy_write_cfg(a);
+        write(REG_DET_CFG, 32'(a.k) | (32'(a.pulse_width) << 8) | (32'(a.window) << 12) | DET_CFG_LOCAL);
+        post_points(1, 1);
+        run_points(1, a.shots);
+      end
+      code_wait_idle();
+      quiesce(400000);
+      if (lane_bins_fd != 0) $fclose(lane_bins_fd);
+      lane_bins_fd = 0;
+      check_counters(0);
+      check(model.cnt[model.CNT_REF_MISSING] == 0, $sformatf("%0d reference pulses counted missing",
+                                                              model.cnt[model.CNT_REF_MISSING]));
+      check(sb.points_checked == COATES_BINS_POINTS && sb.dumps_checked == COATES_BINS_POINTS, $sformatf(
+            "%0d points and %0d dumps checked, expected %0d", sb.points_checked, sb.dumps_checked,
+            COATES_BINS_POINTS));
+      check(lane_bins_channels == 64 * COATES_BINS_POINTS, $sformatf("the lane monitor wrote %0d channels, expected %0d",
+                                                                     lane_bins_channels, 64 * COATES_BINS_POINTS));
+
+      fd = $fopen($sformatf("%s/%s.%0d.dump", dir, test, seed), "w");
+      check(fd != 0, "cannot open the dump file");
+      if (fd == 0) return;
+      $fwrite(fd, "lrp_dump 1\n");
+      foreach (model.points[i]) if (model.points[i].state == PT_DONE) accuracy_put_point(fd, model.points[i]);
+      $fclose(fd);
+    endtask

@@ -1683,6 +1683,7 @@
         "code_throughput": t_code_throughput();
         "code_latency": t_code_latency();
         "code_accuracy": t_code_accuracy(full_name);
+        "code_first_photon": t_code_first_photon(full_name);
         "reg_access": t_reg_access();
         "first_call": t_first_call();
         "throughput": t_throughput();
