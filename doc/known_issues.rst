@@ -42,9 +42,9 @@ Failing tests and missed targets
        keep the timing of ``lanes_peak``.
    * - ``code_local_mask``, ``code_throughput``, ``code_latency``, ``code_accuracy``, ``code_first_photon``
      - The reference model does not yet hold CODE_CFG, DET_CFG.LOCAL or CNT_LOCAL_REJECT, so the first write of
-       CODE_CFG is expected to be refused and the tests stop there. In ``code_local_mask`` with the CODE_CFG write
-       left out, the records of the LOCAL = 1 points differ from the model in the channels whose weak echo the
-       block masks, and the rule worked from the histograms agrees with the block.
+       CODE_CFG is expected to be refused and the tests stop there. ``code_local_mask`` writes no CODE_CFG. The
+       records of its LOCAL = 1 points differ from the model in the channels whose weak echo the block masks, and
+       the rule worked from the histograms agrees with the block.
 
 Sign-off steps not run
 ----------------------
