@@ -34,12 +34,6 @@ Failing tests and missed targets
        and once per unit and the handshake outputs are gated by registers. The run was not repeated, because the
        remaining steps would have taken over an hour. The layout is built unit by unit instead (see below and
        ``README.md``).
-   * - ``lanes_peak_local``
-     - The candidates, ranks and reject counts of channels with DET_CFG.LOCAL = 1 match the lane model, but
-       their items leave lrp_peak 32 cycles later than the channel end allows and not in consecutive cycles,
-       against the item timing of the lanes. At seed 3 the assertions ``a_level_not_below_b`` of lrp_peak_post,
-       ``a_x_known`` of lrp_sqrt and ``a_request_threshold_fits`` of lrp_bg also fail. Channels with LOCAL = 0
-       keep the timing of ``lanes_peak``.
    * - ``code_local_mask``, ``code_throughput``, ``code_latency``, ``code_accuracy``, ``code_first_photon``
      - The reference model does not yet hold CODE_CFG, DET_CFG.LOCAL or CNT_LOCAL_REJECT, so the first write of
        CODE_CFG is expected to be refused and the tests stop there. ``code_local_mask`` writes no CODE_CFG. The

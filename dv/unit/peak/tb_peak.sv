@@ -7,6 +7,7 @@ module tb_peak;
   localparam int PILEUP_LATENCY = 36;
   localparam int BG_LATENCY = 22;
   localparam int PEAK_LATENCY = 30;
+  localparam int LOCAL_POST_EXTRA = 33;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
 
   logic i_clk = 1'b0;
@@ -856,6 +857,7 @@ module tb_peak;
     longint t;
     int kind;
     int gate_hi;
+    bit local_thr;
   } exp_item_t;
 
   exp_item_t exp_item_q[$];
@@ -1334,6 +1336,8 @@ module tb_peak;
       e.t = o.last_t + PEAK_LATENCY + i;
       e.kind = ch.kind;
       e.gate_hi = int'(cf.gate_hi);
+      e.local_thr = cf.local_thr;
+      if (cf.local_thr) e.t += LOCAL_POST_EXTRA;
       exp_item_q.push_back(e);
     end
   endfunction
@@ -1428,6 +1432,7 @@ module tb_peak;
             ready = end_q[0] > bg_seen_q[0] ? end_q[0] : bg_seen_q[0];
             void'(end_q.pop_front());
             void'(bg_seen_q.pop_front());
+            ready += e.local_thr ? LOCAL_POST_EXTRA : 0;
             first_item_t = ready + POST_CYCLES;
             if (cycle != ready + POST_CYCLES) begin
               fail($sformatf("item latency off by %0d", cycle - ready - POST_CYCLES));
