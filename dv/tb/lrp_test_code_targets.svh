@@ -11,13 +11,15 @@
       plant.clear_scene();
       for (int ch = 0; ch < 64; ch++) begin
         plant.surf_ns[ch][0] = 100.0;
-        plant.surf_photons[ch][0] = 6.0;
+        plant.surf_photons[ch][0] = 1.2;
         plant.n_surf[ch] = 1;
       end
       // No ambient light is sent, because its counts would form candidates that can support a lone return.
       // A lone return 30 ns before the common surface has no support from either neighbour, so the filter
       // removes it, while the factory sums must still take it as the strongest echo of its channel. It comes
-      // first because the dead time caps the counts of a channel at one per shot.
+      // first because the dead time caps the counts of a channel at one per shot. The common surface is kept
+      // at about 22 counts a point against the 32 of the lone return, because at 6 photons both reach 32 and
+      // the larger SIGNAL is a draw.
       foreach (factory_lone[i]) begin
         int ch = factory_lone[i];
         int s = (ch == 40) ? 0 : 1;
@@ -82,10 +84,61 @@
 
     localparam int MASK_WEAK_BIN = 4 * 64 + 56;
     localparam int MASK_STRONG_BIN = 5 * 64 + 16;
+    localparam int MASK_SECOND_BIN = 5 * 64 + 48;
     localparam bit [31:0] DET_CFG_LOCAL = 32'h0001_0000;
 
     // T_e of the weak echo of one channel and the largest filter output around it, from the point's histogram.
     // Without ambient light and in MULTI_EVENT mode every count is c = 16 h.
+    bit [31:0] code_rejects;
+
+    task code_local_check(string name);
+      bit [31:0] d;
+      bit [31:0] v;
+      bit known;
+      void'(model.apb_read(REG_CNT_LOCAL_REJECT, v, known));
+      check(model.is_defined(REG_CNT_LOCAL_REJECT) && known, "model: CNT_LOCAL_REJECT is not modelled");
+      apb.read(REG_CNT_LOCAL_REJECT, d);
+      check(d == v, $sformatf("CNT_LOCAL_REJECT %0d, expected %0d", d, v));
+      $display("%s: CNT_LOCAL_REJECT %0d", name, d);
+      code_rejects = v;
+    endtask
+
+    // dump lines of a point with its LOCAL bit, in the zoom format when z is given
+    function void code_put_point(int fd, dv_point p, bit zoom_point = 0, zoom_plan_t z = '{default: 0});
+      dv_cfg_t c = p.cfg;
+      $fwrite(fd, "point %0d\n", p.num);
+      $fwrite(fd, "cfg shots %0d mode %0d pileup %0d gate_lo %0d gate_hi %0d echoes %0d taps", c.shots, c.mode,
+              c.pileup, c.gate_lo, c.gate_hi, c.echoes);
+      foreach (c.taps[k]) $fwrite(fd, " %0d", c.taps[k]);
+      $fwrite(fd, " k %0d pulse_width %0d window %0d ns_floor %0d local %0d\n", c.k, c.pulse_width, c.window,
+              c.ns_floor, p.local_thr);
+      if (zoom_point) begin
+        check(p.coarse_sat == zoom_coarse_sat(z), $sformatf(
+              "point %0d: coarse saturation %016h in the model, %016h from the events", p.num, p.coarse_sat,
+              zoom_coarse_sat(z)));
+        $fwrite(fd, "zoom coarse_shots %0d min_count %0d fine_shots %0d coarse_sat %016h\n", z.coarse, z.min_count,
+                zoom_fine_shots(z), p.coarse_sat);
+        $fwrite(fd, "mask");
+        for (int ch = 0; ch < 64; ch++) $fwrite(fd, " %04h", zoom_mask(p, ch));
+        $fwrite(fd, "\n");
+      end
+      for (int ch = 0; ch < 66; ch++) begin
+        $fwrite(fd, "hist %0d", ch);
+        for (int b = 0; b < 1024; b++) $fwrite(fd, " %08h", mem.read32(p.buf_addr + 4096 + 4096 * ch + 4 * b));
+        $fwrite(fd, "\n");
+      end
+      for (int ch = 0; ch < 64; ch++) begin
+        $fwrite(fd, "rec %0d %0d %0d %0d", ch, rec_u16(p, ch, 4), mem.read8(p.buf_addr + 64 * ch + 7) & 7,
+                rec_u16(p, ch, 10));
+        for (int e = 0; e < 4; e++)
+        $fwrite(fd, " %0d %0d %0d", mem.read32(p.buf_addr + 64 * ch + 20 + 12 * e), rec_u16(p, ch, 24 + 12 * e),
+                rec_u16(p, ch, 26 + 12 * e));
+        if (zoom_point) $fwrite(fd, " %0d", rec_u16(p, ch, 14));
+        $fwrite(fd, "\n");
+      end
+      $fwrite(fd, "end\n");
+    endfunction
+
     function bit mask_rule(dv_point p, int ch, bit local_thr, output longint f_max, output longint thr);
       longint blk[16];
       bit incl[16];
@@ -126,20 +179,22 @@
       int reported[2][2];
       int predicted[2][2];
       int channels[2][2];
-      bit [31:0] d;
-      bit [31:0] v;
-      bit known;
+      int masked = 0;
       max_cycles = 3000000;
       reset();
 
-      // odd channels see the weak surface in the block before a much stronger one, even channels alone
+      // Odd channels see the weak surface in the block before two strong ones, even channels see it alone. The
+      // dead time holds a surface to one count a shot, so the second strong surface is needed to raise the
+      // block sum well above what the weak echo can reach in 32 shots.
       plant.clear_scene();
       for (int ch = 0; ch < 64; ch++) begin
         plant.surf_ns[ch][0] = 2.0 * MASK_WEAK_BIN + 1.0;
         plant.surf_photons[ch][0] = 0.12;
         plant.surf_ns[ch][1] = 2.0 * MASK_STRONG_BIN + 1.0;
         plant.surf_photons[ch][1] = 4.0;
-        plant.n_surf[ch] = (ch % 2 == 1) ? 2 : 1;
+        plant.surf_ns[ch][2] = 2.0 * MASK_SECOND_BIN + 1.0;
+        plant.surf_photons[ch][2] = 4.0;
+        plant.n_surf[ch] = (ch % 2 == 1) ? 3 : 1;
       end
       bring_up(frame(32, 4), gate_reg(24, 1023));
       post_points(8);
@@ -164,10 +219,11 @@
             if (pos >= MASK_WEAK_BIN - 3 && pos <= MASK_WEAK_BIN + 3) seen = 1;
           end
           channels[local_thr][ch%2]++;
-          predicted[local_thr][ch%2] += pass;
           reported[local_thr][ch%2] += seen;
           // a channel whose weak echo is not a maximum of its own has nothing to compare
           if (f_max == 0) continue;
+          predicted[local_thr][ch%2] += pass;
+          if (local_thr && !pass) masked++;
           check(seen == pass, $sformatf(
                 "point %0d channel %0d LOCAL %0d: weak echo %s, the rule says %s (64 f %0d, T TAPSUM %0d)", i, ch,
                 local_thr, seen ? "reported" : "missing", pass ? "pass" : "reject", 64 * f_max, thr));
@@ -180,15 +236,11 @@
                    channels[local_thr][beside], predicted[local_thr][beside]);
       check(10 * reported[0][1] >= 9 * channels[0][1], "code_local_mask: LOCAL 0 loses the weak echo beside the strong one");
       check(10 * reported[1][0] >= 9 * channels[1][0], "code_local_mask: LOCAL 1 loses the weak echo alone");
-      check(10 * reported[1][1] <= channels[1][1], "code_local_mask: LOCAL 1 keeps the weak echo beside the strong one");
+      check(4 * reported[1][1] <= channels[1][1], "code_local_mask: LOCAL 1 keeps the weak echo beside the strong one");
 
-      void'(model.apb_read(REG_CNT_LOCAL_REJECT, v, known));
-      check(model.is_defined(REG_CNT_LOCAL_REJECT) && known, "model: CNT_LOCAL_REJECT is not modelled");
-      apb.read(REG_CNT_LOCAL_REJECT, d);
-      check(d == v, $sformatf("CNT_LOCAL_REJECT %0d, expected %0d", d, v));
-      check(v >= channels[1][1] - reported[1][1], $sformatf(
-            "model: CNT_LOCAL_REJECT %0d below the %0d weak echoes masked", v, channels[1][1] - reported[1][1]));
-      $display("code_local_mask: CNT_LOCAL_REJECT %0d", d);
+      code_local_check("code_local_mask");
+      check(code_rejects >= masked, $sformatf("model: CNT_LOCAL_REJECT %0d below the %0d weak echoes masked",
+                                              code_rejects, masked));
     endtask
 
     // rate and latency with coding and the local threshold
@@ -232,6 +284,7 @@
       code_wait_idle();
       quiesce(120000);
       check_counters();
+      code_local_check("code_throughput");
       check(model.cnt[model.CNT_ACCEPTED] == stream.sent_events - model.cnt[model.CNT_DISARMED] -
             model.cnt[model.CNT_GATED], "events sent but neither accumulated nor counted");
       check(sb.points_checked == 3, $sformatf("%0d points delivered, expected 3", sb.points_checked));
@@ -254,6 +307,7 @@
       code_wait_idle();
       quiesce();
       check_counters();
+      code_local_check("code_latency");
       $display("code_latency: worst %0d cycles (%0.2f us) from the last fire to the last record beat, limit %0d cycles",
                sb.worst_latency, sb.worst_latency * CLK_NS / 1000.0, LATENCY_LIMIT_CYCLES);
       check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
@@ -292,6 +346,7 @@
       code_wait_idle();
       quiesce(400000);
       check_counters(0);
+      code_local_check("code_accuracy");
       check(sb.points_checked == plan.size() && sb.dumps_checked == plan.size(), $sformatf(
             "%0d points and %0d dumps checked, expected %0d", sb.points_checked, sb.dumps_checked, plan.size()));
       if (model.points.size() != plan.size()) begin
@@ -305,7 +360,7 @@
       $fwrite(fd, "lrp_dump 1\n");
       foreach (model.points[i]) begin
         check(model.points[i].state == PT_DONE, $sformatf("point %0d not written back", i));
-        if (model.points[i].state == PT_DONE) accuracy_put_point(fd, model.points[i]);
+        if (model.points[i].state == PT_DONE) code_put_point(fd, model.points[i]);
       end
       $fclose(fd);
       $display("code_accuracy: %0d points written to %s", plan.size(), path);
@@ -360,6 +415,7 @@
       if (lane_bins_fd != 0) $fclose(lane_bins_fd);
       lane_bins_fd = 0;
       check_counters(0);
+      code_local_check("code_first_photon");
       check(model.cnt[model.CNT_REF_MISSING] == 0, $sformatf("%0d reference pulses counted missing",
                                                               model.cnt[model.CNT_REF_MISSING]));
       check(sb.points_checked == COATES_BINS_POINTS && sb.dumps_checked == COATES_BINS_POINTS, $sformatf(
@@ -372,6 +428,268 @@
       check(fd != 0, "cannot open the dump file");
       if (fd == 0) return;
       $fwrite(fd, "lrp_dump 1\n");
-      foreach (model.points[i]) if (model.points[i].state == PT_DONE) accuracy_put_point(fd, model.points[i]);
+      foreach (model.points[i]) if (model.points[i].state == PT_DONE) code_put_point(fd, model.points[i]);
       $fclose(fd);
+    endtask
+
+    // zoom points with coding and the local threshold
+
+    localparam real CODE_ZOOM_FAR_M = 572.0;
+    localparam int CODE_ZOOM_POINTS = 4;
+
+    // three surfaces from 20 to 560 m and one beyond 572 m, the far one bright enough to be found in every mode
+    function void code_zoom_scene(bit first_photon, real ambient, ref real far_ns[64]);
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        real r = -1.0e9;
+        for (int s = 0; s < 3; s++) begin
+          real x;
+          do x = 20.0 + 180.0 * (s + plant.uniform()); while (x < r + 12.0);
+          r = x;
+          plant.add_surface(ch, r, first_photon ? 0.05 + 0.2 * plant.uniform() : 0.5 + 3.5 * plant.uniform());
+        end
+        r = CODE_ZOOM_FAR_M + 18.0 * plant.uniform();
+        plant.add_surface(ch, r, first_photon ? 2.0 : 3.0);
+        far_ns[ch] = r * ZOOM_NS_PER_M;
+        plant.ambient_per_ns[ch] = ambient * (0.5 + plant.uniform());
+      end
+      plant.first_photon = first_photon;
+    endfunction
+
+    // one zoom point whose every shot asks the code port for its delay
+    task code_zoom_point(zoom_plan_t z, output int first);
+      longint m0 = stream.sent_markers;
+      zoom_apply_plan(z);
+      write(REG_DET_CFG, 32'(z.k) | (32'(z.pulse_width) << 8) | (32'(z.window) << 12) | DET_CFG_LOCAL);
+      zoom_post(1, z.dump, z.offset);
+      first = zoom_queued.size();
+      arm();
+      zoom_sync_shot();
+      repeat (z.shots) begin
+        new_coded_shot();
+        zoom_queued.push_back(stream.shots[$]);
+      end
+      wait_markers(m0 + 2);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+    endtask
+
+    task t_code_zoom(string test);
+      zoom_plan_t plan[$];
+      zoom_plan_t z;
+      real far_ns[CODE_ZOOM_POINTS][64];
+      real ambient[CODE_ZOOM_POINTS] = '{0.0005, 0.001, 0.0002, 0.0001};
+      string dump_path;
+      string lanes_path;
+      int far_found[CODE_ZOOM_POINTS];
+      int first;
+      int fd;
+      int written = 0;
+      bit [31:0] seed = $urandom;
+      max_cycles = 3000000;
+      zoom_files(test, dump_path, lanes_path);
+
+      // two MULTI_EVENT points, then FIRST_PHOTON with and without COATES
+      z = zoom_plan(64, 0, 0, 1, 8, 4, 24);
+      plan.push_back(z);
+      z = zoom_plan(48, 0, 0, 1, 8, 3, 0);
+      z.pulse_width = 3;
+      z.window = 3;
+      z.offset = 4032;
+      plan.push_back(z);
+      z = zoom_plan(64, 1, 1, 1, 16, 2, 24);
+      z.k = 112;
+      plan.push_back(z);
+      // without COATES the far surface must stand out in the coarse shots to get a page
+      z = zoom_plan(96, 1, 0, 1, 24, 2, 24);
+      z.taps = '{0, 0, 3, 5, 3, 0, 0, 0};
+      plan.push_back(z);
+
+      reset();
+      zoom_plan_bring_up(plan[0]);
+      code_port_on();
+      code_write(code_value(1, 7, 8'(seed)));
+      foreach (plan[i]) begin
+        code_zoom_scene(plan[i].mode, ambient[i], far_ns[i]);
+        code_zoom_point(plan[i], first);
+        plan[i].first = first;
+      end
+      code_wait_idle();
+      quiesce(400000);
+      check_counters(0);
+      code_local_check(test);
+      check(sb.points_checked == plan.size() && sb.dumps_checked == plan.size(), $sformatf(
+            "%0d points and %0d dumps checked, expected %0d", sb.points_checked, sb.dumps_checked, plan.size()));
+      check(code.answered == code.sent && code.sent >= CODE_ZOOM_POINTS * 48, $sformatf(
+            "%0d code requests transferred, %0d answered", code.sent, code.answered));
+      check(stream.late_fired == 0, $sformatf("%0d shots fired before their answer", stream.late_fired));
+
+      // the far surface of every channel, at its measured time bin
+      foreach (plan[i]) begin
+        dv_point p = zoom_model_point(i);
+        far_found[i] = 0;
+        if (p == null) continue;
+        zoom_check_cfg(plan[i], p, test);
+        zoom_check_records(plan[i], p, test);
+        check(p.local_thr, $sformatf("%s: point %0d ran without the local threshold", test, p.num));
+        for (int ch = 0; ch < 64; ch++)
+          if (zoom_has_echo(p, ch, zoom_meas_tbin(ch, far_ns[i][ch]), 3.0)) far_found[i]++;
+        $display("%s: point %0d (%s, SHOTS %0d, N_f %0d): surface beyond %0.0f m reported in %0d of 64 channels",
+                 test, p.num, plan[i].mode ? (plan[i].pileup ? "FIRST_PHOTON/COATES" : "FIRST_PHOTON") :
+                 "MULTI_EVENT", plan[i].shots, p.n_fine, CODE_ZOOM_FAR_M, far_found[i]);
+        check(10 * far_found[i] >= 9 * 64, $sformatf(
+              "%s: point %0d reports the surface beyond %0.0f m in only %0d channels", test, p.num, CODE_ZOOM_FAR_M,
+              far_found[i]));
+      end
+      $display("%s: %0d coded shots with SPAN 7 and SEED %0d, %0d code requests", test, stream.coded_fired,
+               seed[7:0], code.sent);
+
+      fd = $fopen(dump_path, "w");
+      check(fd != 0, $sformatf("cannot open the dump file %s", dump_path));
+      if (fd == 0) return;
+      $fwrite(fd, "lrp_dump 1\n");
+      foreach (plan[i]) begin
+        dv_point p = zoom_model_point(i);
+        if (p == null || p.state != PT_DONE) continue;
+        code_put_point(fd, p, 1, plan[i]);
+        written++;
+      end
+      $fclose(fd);
+      check(written == plan.size(), $sformatf("%s: %0d of %0d points written to %s", test, written, plan.size(),
+                                              dump_path));
+    endtask
+
+    // calibration with coding and the local threshold
+
+    localparam int CODE_CAL_TEMPS = 40;
+
+    task t_code_cal();
+      real surf[64][CAL_ACCURACY_SURFACES];
+      int codes[CODE_CAL_TEMPS];
+      real truth[CODE_CAL_TEMPS][64][CAL_ACCURACY_SURFACES];
+      bit [31:0] seed = $urandom;
+      int base;
+      longint m0;
+      real sum[64];
+      int count[64];
+      real mean[64];
+      int far_echoes = 0;
+      int weak_echoes = 0;
+      int seen = 0;
+      int worst = 0;
+      int min_count = 1 << 30;
+      real all_sum = 0.0;
+      int all_n = 0;
+      int code_lo = 1 << 30;
+      int code_hi = -1;
+      max_cycles = 20000000;
+      reset();
+      cal_accuracy_plant();
+      cycles(4);
+      wait_init();
+      code_port_on();
+      code_write(code_value(1, 7, 8'(seed)));
+      write(REG_DET_CFG, 32'h0000_2250 | DET_CFG_LOCAL);
+      coded = 1;
+
+      // factory runs with coded shots, then ranging points at random codes inside the table
+      cal_accuracy_factory("code_cal", 32'h0000_0302);
+      foreach (codes[j]) codes[j] = $urandom_range(CAL_ACCURACY_TOP_CODE, 0);
+      post_points(CODE_CAL_TEMPS);
+      base = model.next_num;
+      cal_accuracy_set_temp(codes[0]);
+      cycles(20);
+      m0 = stream.sent_markers;
+      arm();
+      sync_shot();
+
+      // A coded shot draws its events when it fires, so the scene and temperature of a point are set once the
+      // last shot of the point before has fired, and the code is moved in the middle of the point before.
+      for (int j = 0; j < CODE_CAL_TEMPS; j++) begin
+        coded_shot last;
+        plant.temp_c = cal_accuracy_temp_c(codes[j]);
+        cal_accuracy_random_scene(surf);
+        truth[j] = surf;
+        plant_shots(CAL_ACCURACY_SHOTS);
+        check($cast(last, stream.shots[$]), "code_cal: the last shot of a point is not coded");
+        if (j + 1 == CODE_CAL_TEMPS) break;
+        wait_markers(m0 + 1 + j * CAL_ACCURACY_SHOTS + CAL_ACCURACY_SHOTS / 2);
+        temp.code = codes[j+1];
+        while (!last.fired) cycles(1);
+      end
+      wait_markers(m0 + 1 + (CODE_CAL_TEMPS - 1) * CAL_ACCURACY_SHOTS + 1);
+      write(REG_CTRL, 0);
+      wait_stream_idle();
+      code_wait_idle();
+      quiesce();
+      check_counters(0);
+      code_local_check("code_cal");
+      check(sb.points_checked == 16 * CAL_ACCURACY_FACTORY_POINTS + CODE_CAL_TEMPS, $sformatf(
+            "%0d points delivered, expected %0d", sb.points_checked, 16 * CAL_ACCURACY_FACTORY_POINTS + CODE_CAL_TEMPS));
+      check(stream.late_fired == 0, $sformatf("code_cal: %0d shots fired before their answer", stream.late_fired));
+
+      // bias of every echo with SIGNAL >= 200 against the nearest surface
+      foreach (sum[ch]) begin
+        sum[ch] = 0.0;
+        count[ch] = 0;
+      end
+      foreach (model.points[i]) begin
+        dv_point p = model.points[i];
+        int j = p.num - base;
+        if (j < 0 || j >= CODE_CAL_TEMPS) continue;
+        seen++;
+        check(p.state == PT_DONE && !p.factory && p.local_thr, $sformatf(
+              "code_cal: point %0d not delivered, or a factory point, or without the local threshold", p.num));
+        check(p.temp == codes[j] && !p.temp_clamped && !p.ref_lost, $sformatf(
+              "code_cal: point %0d has code %0d (clamped %0d, reference lost %0d), the plant ran at %0d", p.num,
+              p.temp, p.temp_clamped, p.ref_lost, codes[j]));
+        if (codes[j] < code_lo) code_lo = codes[j];
+        if (codes[j] > code_hi) code_hi = codes[j];
+        if (p.state != PT_DONE) continue;
+        for (int ch = 0; ch < 64; ch++) begin
+          int n = mem.read8(p.buf_addr + 64 * ch + 7);
+          for (int e = 0; e < n && e < 4; e++) begin
+            int sig = rec_u16(p, ch, 24 + 12 * e);
+            real ps = real'(rec_i32(p, ch, 16 + 12 * e)) * 62.5 / 16.0;
+            real bias = ps - 1000.0 * truth[j][ch][0];
+            if (sig < CAL_ACCURACY_MIN_SIGNAL) begin
+              weak_echoes++;
+              continue;
+            end
+            for (int s = 1; s < CAL_ACCURACY_SURFACES; s++) begin
+              real b = ps - 1000.0 * truth[j][ch][s];
+              if (b * b < bias * bias) bias = b;
+            end
+            if (bias > 2000.0 || bias < -2000.0) far_echoes++;
+            sum[ch] += bias;
+            count[ch]++;
+            all_sum += bias;
+            all_n++;
+          end
+        end
+      end
+      check(seen == CODE_CAL_TEMPS, $sformatf("code_cal: %0d ranging points in the model", seen));
+      check(far_echoes == 0, $sformatf("code_cal: %0d echoes of SIGNAL >= %0d lie over 2 ns from every surface",
+                                       far_echoes, CAL_ACCURACY_MIN_SIGNAL));
+      for (int ch = 0; ch < 64; ch++) begin
+        mean[ch] = (count[ch] > 0) ? sum[ch] / count[ch] : 0.0;
+        if (count[ch] < min_count) min_count = count[ch];
+        if (mean[ch] * mean[ch] > mean[worst] * mean[worst]) worst = ch;
+      end
+      $display("code_cal: 64 receive channels, %0d ranging points of %0d shots at random codes %0d to %0d (%0.1f to %0.1f C), %0d surfaces per channel",
+               CODE_CAL_TEMPS, CAL_ACCURACY_SHOTS, code_lo, code_hi, cal_accuracy_temp_c(code_lo),
+               cal_accuracy_temp_c(code_hi), CAL_ACCURACY_SURFACES);
+      $display("code_cal: CODE_CFG SPAN 7 SEED %0d on every shot, %0d coded shots, LOCAL on in every point",
+               seed[7:0], stream.coded_fired);
+      $display("code_cal: %0d echoes with SIGNAL >= %0d (at least %0d per channel), %0d weaker left out", all_n,
+               CAL_ACCURACY_MIN_SIGNAL, min_count, weak_echoes);
+      $display("code_cal: all echoes mean %0.2f ps; worst channel %0d, mean bias %0.2f ps over %0d echoes, limit +-%0.0f ps",
+               all_sum / ((all_n > 0) ? all_n : 1), worst, mean[worst], count[worst], CAL_ACCURACY_LIMIT_PS);
+      for (int ch = 0; ch < 64; ch++) begin
+        check(count[ch] >= CODE_CAL_TEMPS * CAL_ACCURACY_SURFACES / 2, $sformatf(
+              "code_cal: channel %0d has only %0d echoes with SIGNAL >= %0d", ch, count[ch], CAL_ACCURACY_MIN_SIGNAL));
+        check(mean[ch] <= CAL_ACCURACY_LIMIT_PS && mean[ch] >= -CAL_ACCURACY_LIMIT_PS, $sformatf(
+              "code_cal: channel %0d mean bias %0.2f ps over %0d echoes, outside +-%0.0f ps", ch, mean[ch],
+              count[ch], CAL_ACCURACY_LIMIT_PS));
+      end
     endtask

@@ -1684,6 +1684,8 @@
         "code_latency": t_code_latency();
         "code_accuracy": t_code_accuracy(full_name);
         "code_first_photon": t_code_first_photon(full_name);
+        "code_zoom": t_code_zoom(full_name);
+        "code_cal": t_code_cal();
         "reg_access": t_reg_access();
         "first_call": t_first_call();
         "throughput": t_throughput();
