@@ -1651,7 +1651,6 @@
                match_swapped ? "is the second table without the results" : "is mixed");
     endtask
 
-    `include "lrp_test_code_targets.svh"
     `include "lrp_test_cal_accuracy.svh"
     `include "lrp_test_cal_temp_sweep.svh"
     `include "lrp_test_accuracy.svh"
@@ -1668,6 +1667,7 @@
     `include "lrp_test_flush_halt.svh"
     `include "lrp_test_coinc.svh"
     `include "lrp_test_code.svh"
+    `include "lrp_test_code_targets.svh"
 
     // dispatch
 
