@@ -2,6 +2,7 @@ package lrp_bfm_pkg;
   import lrp_pkg::*;
   import lrp_tb_common_pkg::*;
   import lrp_plant_pkg::*;
+  import lrp_model_pkg::lrp_model;
 
   // shot code port
 
@@ -19,6 +20,7 @@ package lrp_bfm_pkg;
 
   class code_driver;
     virtual lrp_tb_if vif;
+    lrp_model model;
     code_ask todo[$];
     code_ask flight[$];
     // percentage of cycles in which no request is presented
@@ -31,8 +33,9 @@ package lrp_bfm_pkg;
     longint last_sent_cycle = -1;
     bit sent_at[longint];
 
-    function new(virtual lrp_tb_if vif);
+    function new(virtual lrp_tb_if vif, lrp_model model);
       this.vif = vif;
+      this.model = model;
     endfunction
 
     function code_ask ask(bit [7:0] tag, bit hold = 0);
@@ -55,8 +58,8 @@ package lrp_bfm_pkg;
       vif.code_req_tag <= pres_valid ? todo[0].tag : 8'h0;
     endfunction
 
-    // cfg is CODE_CFG as it stands in this cycle, before the writes of this cycle
-    function void sample(bit [31:0] cfg);
+    // called before the model takes the register writes of this cycle, so it holds CODE_CFG as it stands
+    function void sample();
       if (!vif.rst_n) begin
         lost += flight.size();
         flight.delete();
@@ -87,8 +90,8 @@ package lrp_bfm_pkg;
         code_ask a = todo.pop_front();
         a.sent = 1;
         a.sent_cycle = vif.cycle;
-        a.cfg = cfg;
-        a.expected = code_delay(cfg[0], cfg[10:8], cfg[23:16], a.tag);
+        a.cfg = model.regs[REG_CODE_CFG];
+        a.expected = model.code_delay_now(a.tag);
         flight.push_back(a);
         sent++;
         if (first_sent_cycle < 0) first_sent_cycle = vif.cycle;

@@ -425,11 +425,11 @@ package lrp_env_pkg;
     // The code driver is built only by the tests that use the port, because building an object draws on
     // the random state of the threads forked later, and every other test must draw as before.
     function void code_port_on();
-      if (code == null) code = new(vif);
+      if (code == null) code = new(vif, model);
     endfunction
 
     function bit [31:0] code_cfg();
-      return model.regs.exists(REG_CODE_CFG) ? model.regs[REG_CODE_CFG] : 32'h0000_0700;
+      return model.regs[REG_CODE_CFG];
     endfunction
 
     // cycle loop
@@ -458,7 +458,7 @@ package lrp_env_pkg;
         @(posedge vif.clk);
         model.now = vif.cycle;
         // a request of this cycle sees CODE_CFG before the writes of this cycle
-        if (code != null) code.sample(code_cfg());
+        if (code != null) code.sample();
         if (!vif.rst_n) model.reset();
         if (vif.rst_n) begin
           if (was_in_reset) out_of_reset_cycle = vif.cycle;
@@ -515,7 +515,7 @@ package lrp_env_pkg;
           a == REG_INT_STATUS || a == REG_HEALTH_STATUS || a == REG_HEALTH_CHAN ||
           a == REG_TBL_DATA || (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT) ||
           a == REG_CAL_FAIL0 || a == REG_CAL_FAIL1 || a == REG_CAL_FAIL2 || a == REG_CAL_CTRL ||
-          a == REG_STUCK_MAP0 || a == REG_STUCK_MAP1 || a == REG_CNT_COINC_DROP;
+          a == REG_STUCK_MAP0 || a == REG_STUCK_MAP1 || a == REG_CNT_COINC_DROP || a == REG_CNT_LOCAL_REJECT;
     endfunction
 
     function void monitor_apb();
@@ -819,6 +819,9 @@ package lrp_env_pkg;
         check(d == model.sat32(model.coinc_drops), $sformatf("CNT_COINC_DROP %0d, expected %0d", d,
                                                             model.coinc_drops));
       end
+      apb.read(REG_CNT_LOCAL_REJECT, d);
+      check(d == model.sat32(model.local_rejects), $sformatf("CNT_LOCAL_REJECT %0d, expected %0d", d,
+                                                            model.local_rejects));
       apb.read(REG_DESC_TAIL, d);
       check(d == model.tail, $sformatf("DESC_TAIL %0d, expected %0d", d, model.tail));
       apb.read(REG_DMA_STATUS, d);

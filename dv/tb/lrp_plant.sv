@@ -7,20 +7,6 @@ package lrp_plant_pkg;
   localparam real PI = 3.14159265358979;
   localparam real CODE_BIN_NS = 2.0;
 
-  // state s_(T-1) of the Galois LFSR of x^8 + x^4 + x^3 + x^2 + 1, with pi(0) = 0
-  function automatic bit [7:0] code_perm(bit [7:0] tag);
-    bit [7:0] s = 8'h01;
-    if (tag == 0) return 8'h00;
-    for (int i = 1; i < tag; i++) s = s[7] ? ((s << 1) ^ 8'h1d) : (s << 1);
-    return s;
-  endfunction
-
-  // delay d(T) of a shot in time bins
-  function automatic int code_delay(bit enable, int span, bit [7:0] seed, bit [7:0] tag);
-    if (!enable) return 0;
-    return int'(code_perm(code_perm(tag) ^ seed)) >> (8 - span);
-  endfunction
-
   class lrp_plant;
     // scene, per channel: surfaces as round-trip time and mean detections per shot
     int n_surf[66];
@@ -72,8 +58,10 @@ package lrp_plant_pkg;
     real int_phase_ns = 1200.0;
     // detections per shot and channel, 0 to 1
     real int_prob = 1.0;
+    // a coded interferer fires its shot of our tag T after int_delay[T + int_tag_offset] time bins, a table the test
+    // fills from the reference model's code
     bit int_coded = 0;
-    int int_span = 7;
+    int int_delay[256] = '{default: 0};
     bit [7:0] int_seed = 0;
     bit [7:0] int_tag_offset = 0;
     int unsigned int_measured = 0;
@@ -306,7 +294,7 @@ package lrp_plant_pkg;
     // interferer pulse of one shot in our timestamp frame, our fire delayed by delay bins
     function real int_arrival_ns(bit [7:0] tag, int delay);
       real a = int_phase_ns - CODE_BIN_NS * delay + jitter_sigma_ns * gauss();
-      if (int_coded) a += CODE_BIN_NS * code_delay(1, int_span, int_seed, tag + int_tag_offset);
+      if (int_coded) a += CODE_BIN_NS * int_delay[8'(tag + int_tag_offset)];
       return a;
     endfunction
 

@@ -179,6 +179,16 @@
       plant.int_prob = 1.0;
     endfunction
 
+    function void code_interferer_code(bit [7:0] seed, bit [7:0] offset);
+      code_cfg_t cfg = code_cfg_of_word(code_value(1, 7, seed));
+      int delay[256];
+      for (int t = 0; t < 256; t++) delay[t] = int'(code_delay(cfg, 8'(t)));
+      plant.int_coded = 1;
+      plant.int_seed = seed;
+      plant.int_tag_offset = offset;
+      plant.int_delay = delay;
+    endfunction
+
     task code_interferer_run(string light, int shots, bit coded, int npoints, bit [7:0] seed);
       code_run_t r;
       write(REG_FRAME_CFG, frame(shots, 4));
@@ -227,7 +237,7 @@
       int j = b / CODE_BLOCK_BINS;
       string counts = "";
       string blocks = "";
-      real near = 1.0e9;
+      real nearest = 1.0e9;
       for (int k = b - 3; k <= b + 3; k++) if (k >= 0 && k < 1024) counts = {counts, $sformatf(" %0d", p.h[ch][k])};
       for (int k = j - 1; k <= j + 1; k++) begin
         int sum = 0;
@@ -237,10 +247,10 @@
       end
       for (int s = 0; s < scene.n_surf[ch]; s++) begin
         real d = scene.measured_ns(ch, scene.surf_ns[ch][s]) - t_ns;
-        if ((d < 0.0 ? -d : d) < (near < 0.0 ? -near : near)) near = d;
+        if ((d < 0.0 ? -d : d) < (nearest < 0.0 ? -nearest : nearest)) nearest = d;
       end
       $display("%s: point %0d channel %0d false echo at %0.1f ns (bin %0d), counts%s, blocks%s, nearest surface %0.1f ns off",
-               name, p.num, ch, t_ns, b, counts, blocks, near);
+               name, p.num, ch, t_ns, b, counts, blocks, nearest);
     endfunction
 
     // judge every run against the limits and print its figures
@@ -339,12 +349,9 @@
       code_interferer_bring_up(16);
       foreach (code_lights[l]) begin
         code_interferer_scene(code_ambient[l]);
-        plant.int_coded = 1;
-        plant.int_span = 7;
         foreach (code_shots[s])
         for (int variant = 0; variant < 2; variant++) begin
-          plant.int_seed = variant ? seed ^ 8'h80 : other;
-          plant.int_tag_offset = variant ? 8'd128 : 8'($urandom);
+          code_interferer_code(variant ? seed ^ 8'h80 : other, variant ? 8'd128 : 8'($urandom));
           code_interferer_run(code_lights[l], code_shots[s], 1, (code_shots[s] == 32) ? 2 : 1, seed);
         end
       end
