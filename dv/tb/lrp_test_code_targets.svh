@@ -103,42 +103,6 @@
       code_rejects = v;
     endtask
 
-    // dump lines of a point with its LOCAL bit, in the zoom format when z is given
-    function void code_put_point(int fd, dv_point p, bit zoom_point = 0, zoom_plan_t z = '{default: 0});
-      dv_cfg_t c = p.cfg;
-      $fwrite(fd, "point %0d\n", p.num);
-      $fwrite(fd, "cfg shots %0d mode %0d pileup %0d gate_lo %0d gate_hi %0d echoes %0d taps", c.shots, c.mode,
-              c.pileup, c.gate_lo, c.gate_hi, c.echoes);
-      foreach (c.taps[k]) $fwrite(fd, " %0d", c.taps[k]);
-      $fwrite(fd, " k %0d pulse_width %0d window %0d ns_floor %0d local %0d\n", c.k, c.pulse_width, c.window,
-              c.ns_floor, p.local_thr);
-      if (zoom_point) begin
-        check(p.coarse_sat == zoom_coarse_sat(z), $sformatf(
-              "point %0d: coarse saturation %016h in the model, %016h from the events", p.num, p.coarse_sat,
-              zoom_coarse_sat(z)));
-        $fwrite(fd, "zoom coarse_shots %0d min_count %0d fine_shots %0d coarse_sat %016h\n", z.coarse, z.min_count,
-                zoom_fine_shots(z), p.coarse_sat);
-        $fwrite(fd, "mask");
-        for (int ch = 0; ch < 64; ch++) $fwrite(fd, " %04h", zoom_mask(p, ch));
-        $fwrite(fd, "\n");
-      end
-      for (int ch = 0; ch < 66; ch++) begin
-        $fwrite(fd, "hist %0d", ch);
-        for (int b = 0; b < 1024; b++) $fwrite(fd, " %08h", mem.read32(p.buf_addr + 4096 + 4096 * ch + 4 * b));
-        $fwrite(fd, "\n");
-      end
-      for (int ch = 0; ch < 64; ch++) begin
-        $fwrite(fd, "rec %0d %0d %0d %0d", ch, rec_u16(p, ch, 4), mem.read8(p.buf_addr + 64 * ch + 7) & 7,
-                rec_u16(p, ch, 10));
-        for (int e = 0; e < 4; e++)
-        $fwrite(fd, " %0d %0d %0d", mem.read32(p.buf_addr + 64 * ch + 20 + 12 * e), rec_u16(p, ch, 24 + 12 * e),
-                rec_u16(p, ch, 26 + 12 * e));
-        if (zoom_point) $fwrite(fd, " %0d", rec_u16(p, ch, 14));
-        $fwrite(fd, "\n");
-      end
-      $fwrite(fd, "end\n");
-    endfunction
-
     function bit mask_rule(dv_point p, int ch, bit local_thr, output longint f_max, output longint thr);
       longint blk[16];
       bit incl[16];
@@ -360,7 +324,7 @@
       $fwrite(fd, "lrp_dump 1\n");
       foreach (model.points[i]) begin
         check(model.points[i].state == PT_DONE, $sformatf("point %0d not written back", i));
-        if (model.points[i].state == PT_DONE) code_put_point(fd, model.points[i]);
+        if (model.points[i].state == PT_DONE) accuracy_put_point(fd, model.points[i]);
       end
       $fclose(fd);
       $display("code_accuracy: %0d points written to %s", plan.size(), path);
@@ -428,7 +392,7 @@
       check(fd != 0, "cannot open the dump file");
       if (fd == 0) return;
       $fwrite(fd, "lrp_dump 1\n");
-      foreach (model.points[i]) if (model.points[i].state == PT_DONE) code_put_point(fd, model.points[i]);
+      foreach (model.points[i]) if (model.points[i].state == PT_DONE) accuracy_put_point(fd, model.points[i]);
       $fclose(fd);
     endtask
 
@@ -551,7 +515,7 @@
       foreach (plan[i]) begin
         dv_point p = zoom_model_point(i);
         if (p == null || p.state != PT_DONE) continue;
-        code_put_point(fd, p, 1, plan[i]);
+        zoom_put_point(fd, plan[i], p);
         written++;
       end
       $fclose(fd);
