@@ -380,6 +380,8 @@
       lane_bins_fd = 0;
       check_counters(0);
       code_local_check("code_first_photon");
+      $display("code_first_photon: %0d reference pulses counted missing, %0d coded shots, %0d fired late",
+               model.cnt[model.CNT_REF_MISSING], stream.coded_fired, stream.late_fired);
       check(model.cnt[model.CNT_REF_MISSING] == 0, $sformatf("%0d reference pulses counted missing",
                                                               model.cnt[model.CNT_REF_MISSING]));
       check(sb.points_checked == COATES_BINS_POINTS && sb.dumps_checked == COATES_BINS_POINTS, $sformatf(
