@@ -1667,6 +1667,7 @@
     `include "lrp_test_flush_halt.svh"
     `include "lrp_test_coinc.svh"
     `include "lrp_test_code.svh"
+    `include "lrp_test_code_targets.svh"
 
     // dispatch
 
@@ -1677,6 +1678,14 @@
         name = name.substr(0, name.len() - 7);
       $display("test %s", full_name);
       case (name)
+        "coinc_factory": t_coinc_factory();
+        "code_local_mask": t_code_local_mask();
+        "code_throughput": t_code_throughput();
+        "code_latency": t_code_latency();
+        "code_accuracy": t_code_accuracy(full_name);
+        "code_first_photon": t_code_first_photon(full_name);
+        "code_zoom": t_code_zoom(full_name);
+        "code_cal": t_code_cal();
         "reg_access": t_reg_access();
         "first_call": t_first_call();
         "throughput": t_throughput();
