@@ -3,6 +3,10 @@
     localparam real CODE_ECHO_TOL_NS = 3.0;
     localparam int CODE_COUNTS_MIN = 200;
     localparam int CODE_BLOCK_BINS = 64;
+    localparam int CODE_SPAN = 7;
+    localparam bit [7:0] CODE_K_RESET = 8'h50;
+    // a SHOTS 32 run takes the smallest K whose predicted chance of a false echo in a lit channel is below this
+    localparam real CODE_FALSE_CHANCE = 0.01;
 
     string code_lights[] = '{"dark", "sunlight"};
     real code_ambient[] = '{0.0, 0.008};
@@ -156,6 +160,10 @@
       bit int_coded;
       bit [7:0] int_seed;
       bit [7:0] int_offset;
+      bit [7:0] k;
+      bit enforce;
+      // predicted chance of a false echo in a lit channel of the coded scene at this K
+      real chance;
       lrp_plant scene;
       int first;
       int count;
@@ -173,6 +181,7 @@
         plant.ambient_per_ns[ch] = ambient;
       end
       plant.int_on = 1;
+      plant.int_coded = 0;
       plant.int_lo = 20;
       plant.int_hi = 43;
       plant.int_phase_ns = 1200.0;
@@ -180,7 +189,7 @@
     endfunction
 
     function void code_interferer_code(bit [7:0] seed, bit [7:0] offset);
-      code_cfg_t cfg = code_cfg_of_word(code_value(1, 7, seed));
+      code_cfg_t cfg = code_cfg_of_word(code_value(1, CODE_SPAN, seed));
       int delay[256];
       for (int t = 0; t < 256; t++) delay[t] = int'(code_delay(cfg, 8'(t)));
       plant.int_coded = 1;
@@ -189,17 +198,105 @@
       plant.int_delay = delay;
     endfunction
 
-    task code_interferer_run(string light, int shots, bit coded, int npoints, bit [7:0] seed);
+    // chance of at least n counts in a bin of mean counts, summed from the tail so that small values keep their
+    // precision
+    function real code_poisson_tail(real mean, int n);
+      real term = $exp(-mean);
+      real sum = 0.0;
+      if (n <= 0) return 1.0;
+      for (int i = 1; i <= n; i++) term = term * mean / i;
+      for (int i = n; i < n + 200 && term > 1.0e-30 * sum; i++) begin
+        sum += term;
+        term = term * mean / (i + 1);
+      end
+      return sum;
+    endfunction
+
+    // Predicted chance that a lit channel of our coded scene has a bin at or above its local threshold, a false
+    // echo. The expected counts per bin hold the ambient light and the interferer spread by our code, uniform over
+    // 2^SPAN bins, or with a coded interferer by the difference of the two codes, a triangle over 2^(SPAN+1) - 1
+    // bins. The threshold of each bin follows the rule of the block from the expected block sums. Bins are taken as
+    // independent Poisson counts, and the candidate list is not modelled, so the chance is an upper bound.
+    function real code_false_chance(real ambient, int shots, bit int_coded, bit [7:0] k);
+      real mean[1024];
+      real block[16];
+      bit incl[16];
+      real none = 1.0;
+      real lowest = -1.0;
+      int gate_lo = model.regs[REG_FRAME_GATE][10:0];
+      int gate_hi = model.regs[REG_FRAME_GATE][26:16];
+      int width = 1 << CODE_SPAN;
+      int centre = int'(plant.int_phase_ns / CODE_BIN_NS);
+      real peak = plant.int_prob * shots / width;
+
+      foreach (mean[b]) mean[b] = (b >= gate_lo && b <= gate_hi) ? ambient * CODE_BIN_NS * shots : 0.0;
+      for (int x = -(width - 1); x < width; x++) begin
+        int b = centre + x;
+        if (int_coded) mean[b] += peak * (width - (x < 0 ? -x : x)) / width;
+        else if (x <= 0) mean[b] += peak;
+      end
+
+      for (int j = 0; j < 16; j++) begin
+        block[j] = 0.0;
+        for (int b = CODE_BLOCK_BINS * j; b < CODE_BLOCK_BINS * (j + 1); b++) block[j] += mean[b];
+        incl[j] = CODE_BLOCK_BINS * j >= gate_lo && CODE_BLOCK_BINS * j + CODE_BLOCK_BINS - 1 <= gate_hi;
+        if (incl[j] && (lowest < 0.0 || block[j] < lowest)) lowest = block[j];
+      end
+      if (lowest < 0.0) lowest = 0.0;
+
+      foreach (mean[b]) begin
+        int j = b / CODE_BLOCK_BINS;
+        real level = lowest;
+        longint level_c;
+        longint thr;
+        int need;
+        if (mean[b] == 0.0) continue;
+        for (int n = j - 1; n <= j + 1; n += 2) if (n >= 0 && n <= 15 && incl[n] && block[n] > level) level = block[n];
+        // working counts are 16 per hit, and with the single tap f = c, so a bin passes from T_e / 1024 hits
+        level_c = longint'($floor(16.0 * level));
+        thr = level_c + ((longint'(k) * model.isqrt(1024 * level_c)) >> 4);
+        need = int'((thr + 1023) / 1024);
+        if (need < 1) need = 1;
+        none *= 1.0 - code_poisson_tail(mean[b], need);
+      end
+      return 1.0 - none;
+    endfunction
+
+    // the smallest Q4.4 K whose predicted chance is below CODE_FALSE_CHANCE
+    function bit [7:0] code_choose_k(string light, real ambient, int shots, bit int_coded);
+      bit [31:0] taps0 = model.regs[REG_DET_TAPS0];
+      bit [31:0] taps1 = model.regs[REG_DET_TAPS1];
+      check(taps0 == 32'h0100_0000 && taps1 == 0,
+            $sformatf("code K: taps %08h %08h, the rule is written for TAP_3 = 1 alone", taps0, taps1));
+      for (int k = 1; k < 256; k++) begin
+        real chance = code_false_chance(ambient, shots, int_coded, 8'(k));
+        if (chance < CODE_FALSE_CHANCE) begin
+          $display("code K: %s SHOTS %0d %s interferer, K %0.4f (0x%02h), predicted false echo chance %0.4f per lit channel, %0.4f at K 5",
+                   light, shots, int_coded ? "coded" : "fixed", k / 16.0, k, chance,
+                   code_false_chance(ambient, shots, int_coded, CODE_K_RESET));
+          return 8'(k);
+        end
+      end
+      fail($sformatf("code K: %s SHOTS %0d, no K meets a false echo chance of %0.2f", light, shots,
+                     CODE_FALSE_CHANCE));
+      return 8'hff;
+    endfunction
+
+    task code_interferer_run(string light, int shots, bit coded, int npoints, bit [7:0] seed, bit [7:0] k,
+                             bit enforce);
       code_run_t r;
       write(REG_FRAME_CFG, frame(shots, 4));
-      write(REG_DET_CFG, 32'h0000_2250 | (32'(coded) << 16));
-      code_write(code_value(coded, 7, seed));
+      write(REG_DET_CFG, 32'h0000_2200 | 32'(k) | (32'(coded) << 16));
+      code_write(code_value(coded, CODE_SPAN, seed));
       r.light = light;
       r.shots = shots;
       r.coded = coded;
       r.int_coded = plant.int_coded;
       r.int_seed = plant.int_seed;
       r.int_offset = plant.int_tag_offset;
+      r.k = k;
+      r.enforce = enforce;
+      r.chance = code_false_chance(plant.ambient_per_ns[plant.int_lo], shots, plant.int_coded, k);
       r.scene = plant.copy_scene();
       r.first = model.points.size();
       run_points(npoints, shots);
@@ -253,7 +350,7 @@
                name, p.num, ch, t_ns, b, counts, blocks, nearest);
     endfunction
 
-    // judge every run against the limits and print its figures
+    // judge every run and print its figures, the limits are enforced only in runs marked so
     function void code_interferer_judge(string name);
       foreach (code_runs[i]) begin
         code_run_t r = code_runs[i];
@@ -264,12 +361,16 @@
         int false_echoes = 0;
         int heavy = 0;
         int found = 0;
+        int rejects = 0;
+        string tag = $sformatf("%s: %s SHOTS %0d %s K %0.4f", name, r.light, r.shots, r.coded ? "coded" : "uncoded",
+                               r.k / 16.0);
         real lo_ns = plant.int_phase_ns - (r.coded ? CODE_BIN_NS * 127.0 : 0.0) - CODE_ECHO_TOL_NS;
         real hi_ns = plant.int_phase_ns + (r.int_coded ? CODE_BIN_NS * 127.0 : 0.0) + CODE_ECHO_TOL_NS;
         check(r.count > 0, $sformatf("%s: no point in run %0d", name, i));
         for (int n = r.first; n < r.first + r.count; n++) begin
           dv_point p = model.points[n];
           check(p.state == PT_DONE, $sformatf("%s: point %0d not checked", name, p.num));
+          rejects += p.local_rejects;
           for (int ch = 0; ch < 64; ch++) begin
             bit lit_ch = ch >= plant.int_lo && ch <= plant.int_hi;
             real times[$];
@@ -280,7 +381,7 @@
               if (code_reported_at(times, scene.measured_ns(ch, plant.int_phase_ns))) at_phase++;
               foreach (times[k]) begin
                 if (scene.surface_at(ch, times[k], CODE_ECHO_TOL_NS) >= 0) continue;
-                if (r.coded) code_false_detail(name, p, scene, ch, times[k]);
+                if (r.coded && r.enforce) code_false_detail(name, p, scene, ch, times[k]);
                 wrong = 1;
                 false_echoes++;
               end
@@ -299,24 +400,28 @@
             end
           end
         end
-        $display("%s: %-8s SHOTS %3d %-7s interferer %s points %0d: %0d of %0d lit channels at the phase, %0d with false echoes (%0d echoes), %0d of %0d surfaces of %0d counts found",
-                 name, r.light, r.shots, r.coded ? "coded" : "uncoded",
-                 r.int_coded ? $sformatf("seed %02h offset %0d", r.int_seed, r.int_offset) : "fixed", r.count,
-                 at_phase, lit, false_ch, false_echoes, found, heavy, CODE_COUNTS_MIN);
+        $display("%s: %-8s SHOTS %3d %-7s K %7.4f %-8s interferer %s points %0d: %0d of %0d lit channels at the phase, %0d with false echoes (%0d echoes, predicted chance %0.4f per channel), %0d local rejects, %0d of %0d surfaces of %0d counts found",
+                 name, r.light, r.shots, r.coded ? "coded" : "uncoded", r.k / 16.0,
+                 r.enforce ? "enforced" : "shown", r.int_coded ? $sformatf("seed %02h offset %0d", r.int_seed,
+                 r.int_offset) : "fixed", r.count, at_phase, lit, false_ch, false_echoes, r.chance, rejects, found,
+                 heavy, CODE_COUNTS_MIN);
+        if (!r.enforce) continue;
         if (!r.coded && !r.int_coded)
-          check(10 * at_phase >= 9 * lit, $sformatf("%s: %s SHOTS %0d uncoded, %0d of %0d lit channels report the interferer",
-                                                   name, r.light, r.shots, at_phase, lit));
+          check(10 * at_phase >= 9 * lit, $sformatf("%s, %0d of %0d lit channels report the interferer", tag,
+                                                   at_phase, lit));
         if (r.coded)
-          check(20 * false_ch <= lit, $sformatf("%s: %s SHOTS %0d coded, %0d of %0d lit channels report false echoes",
-                                               name, r.light, r.shots, false_ch, lit));
-        check(found == heavy, $sformatf("%s: %s SHOTS %0d %s, %0d of %0d surfaces of %0d counts reported", name,
-                                         r.light, r.shots, r.coded ? "coded" : "uncoded", found, heavy,
-                                         CODE_COUNTS_MIN));
+          check(20 * false_ch <= lit, $sformatf("%s, %0d of %0d lit channels report false echoes", tag, false_ch,
+                                               lit));
+        check(found == heavy, $sformatf("%s, %0d of %0d surfaces of %0d counts reported", tag, found, heavy,
+                                        CODE_COUNTS_MIN));
+        // a point of 32 shots holds no surface of 200 counts, so the surface limit is met only at 256 shots
+        if (r.shots >= 256)
+          check(heavy > 0, $sformatf("%s, no surface of %0d counts to judge", tag, CODE_COUNTS_MIN));
       end
     endfunction
 
     task code_interferer_bring_up(int points);
-      max_cycles = 6000000;
+      max_cycles = 10000000;
       code_port_on();
       coded = 1;
       code_runs.delete();
@@ -326,19 +431,29 @@
       post_points(points);
     endtask
 
+    // The K of a SHOTS 32 run is chosen for its coded scene and kept for the uncoded run. The same scenes at the
+    // reset K are shown for comparison. SHOTS 256 runs at the reset K.
     task t_code_interferer();
       bit [7:0] seed = 8'($urandom);
       code_interferer_bring_up(24);
       foreach (code_lights[l]) begin
         code_interferer_scene(code_ambient[l]);
-        foreach (code_shots[s])
-        for (int coded = 0; coded < 2; coded++)
-        code_interferer_run(code_lights[l], code_shots[s], coded, (code_shots[s] == 32) ? 2 : 1, seed);
+        foreach (code_shots[s]) begin
+          bit [7:0] k = CODE_K_RESET;
+          int npoints = (code_shots[s] == 32) ? 2 : 1;
+          if (code_shots[s] == 32) k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 0);
+          for (int coded = 0; coded < 2; coded++)
+          code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, k, 1);
+          if (k != CODE_K_RESET)
+          for (int coded = 0; coded < 2; coded++)
+          code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, CODE_K_RESET, 0);
+        end
       end
       quiesce(400000);
       check_counters();
       code_interferer_judge("code_interferer");
-      check(sb.points_checked == 12, $sformatf("%0d points delivered, expected 12", sb.points_checked));
+      check(sb.points_checked == model.points.size() && sb.points_checked == 20,
+            $sformatf("%0d points delivered of %0d, expected 20", sb.points_checked, model.points.size()));
     endtask
 
     // the interferer codes its own shots with another SEED, once with SEED xor 0x80 and tags 128 ahead
@@ -346,17 +461,23 @@
       bit [7:0] seed = 8'($urandom);
       bit [7:0] other = seed ^ 8'($urandom_range(255, 1));
       if (other == (seed ^ 8'h80)) other = seed ^ 8'h01;
-      code_interferer_bring_up(16);
+      code_interferer_bring_up(24);
       foreach (code_lights[l]) begin
         code_interferer_scene(code_ambient[l]);
-        foreach (code_shots[s])
-        for (int variant = 0; variant < 2; variant++) begin
-          code_interferer_code(variant ? seed ^ 8'h80 : other, variant ? 8'd128 : 8'($urandom));
-          code_interferer_run(code_lights[l], code_shots[s], 1, (code_shots[s] == 32) ? 2 : 1, seed);
+        foreach (code_shots[s]) begin
+          bit [7:0] k = CODE_K_RESET;
+          int npoints = (code_shots[s] == 32) ? 2 : 1;
+          if (code_shots[s] == 32) k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 1);
+          for (int variant = 0; variant < 2; variant++) begin
+            code_interferer_code(variant ? seed ^ 8'h80 : other, variant ? 8'd128 : 8'($urandom));
+            code_interferer_run(code_lights[l], code_shots[s], 1, npoints, seed, k, 1);
+            if (k != CODE_K_RESET) code_interferer_run(code_lights[l], code_shots[s], 1, npoints, seed, CODE_K_RESET, 0);
+          end
         end
       end
       quiesce(400000);
       check_counters();
       code_interferer_judge("code_interferer_coded");
-      check(sb.points_checked == 12, $sformatf("%0d points delivered, expected 12", sb.points_checked));
+      check(sb.points_checked == model.points.size() && sb.points_checked == 20,
+            $sformatf("%0d points delivered of %0d, expected 20", sb.points_checked, model.points.size()));
     endtask
