@@ -42,11 +42,11 @@ endif
 TOOLS := $(VERILATOR) $(SLANG) bash awk grep xargs timeout nproc tee wc
 include tools/tools.mk
 
-.PHONY: help lint lint-syn lint-sim lint-tb test elab check-tools clean
+.PHONY: help lint lint-syn lint-sim lint-tb lint-gen test elab check-tools clean
 
 help:
 	@echo "targets:"
-	@echo "  lint         verilator -Wall and slang on $(SYN_FILES), $(SIM_FILES) and the testbench $(TB_FILES)"
+	@echo "  lint         verilator -Wall and slang on $(SYN_FILES), $(SIM_FILES) and the testbench $(TB_FILES), and the generated tables"
 	@echo "  test         every test of $(TEST_LIST) at SEED, or TEST=name alone"
 	@echo "  elab         synthesis reads $(SYN_FILES): no latch, loop, undriven or multiply driven net"
 	@echo "  check-tools  every tool the targets call is on PATH"
@@ -55,7 +55,7 @@ help:
 	@echo "  pnr          layout of each unit of PNR_UNITS to GDS, its checks and equivalence, in $(PNR_DIR)/"
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
-	@echo "  formal       every task of the proof $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
+	@echo "  formal       every task of the proofs $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
 	@echo "  ci           lint, test, elab, coverage, formal and mutants, with formal beside the others"
 	@echo "  gls          GLS_TEST=$(GLS_TEST) of tb_top on the netlist of make synth, from x"
 	@echo "  gls-reset    control outputs known after reset, on the netlist of make synth"
@@ -75,7 +75,7 @@ check-tools:
 # lint
 # The synthesis build leaves the macros undefined. The models resolve them as
 # library files, so a module missing from the build is still reported.
-lint: lint-syn lint-sim lint-tb
+lint: lint-syn lint-sim lint-tb lint-gen
 
 lint-syn: $(SYN_FILES) $(MACRO_MODELS) $(LINT_WAIVERS)
 	@echo "lint $(SYN_FILES) (top $(TOP), macros from $(MACRO_MODELS))"
@@ -86,6 +86,15 @@ lint-sim: $(SIM_FILES) $(LINT_WAIVERS)
 	@echo "lint $(SIM_FILES) (top $(TOP))"
 	$(VERILATOR) $(VERILATOR_FLAGS) --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_FILES)
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -f $(SIM_FILES)
+
+# The constant tables of rtl/ must be those their generators write.
+GEN_TABLES ?= rtl/gen/lrp_log_table.py rtl/gen/lrp_code_table.py
+
+lint-gen: $(GEN_TABLES)
+	@for generator in $(GEN_TABLES); do \
+	  echo "check of the table of $$generator"; \
+	  python3 $$generator --check || exit 1; \
+	done
 
 # The testbench is linted with its own waivers, and with the default warnings
 # of slang, whose extra width warnings would flag the model's int arithmetic.
@@ -267,9 +276,10 @@ coverage: $(TEST_LIST) $(COV_FILES) $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN)
 	exit $$status
 
 # formal proof
-# Every task of FORMAL_SBY runs in FORMAL_DIR. The run passes only if sby exits
-# with 0 and each task ends with its PASS line.
-FORMAL_SBY ?= dv/formal/hist/hist.sby
+# Every task of each proof of FORMAL_SBY runs in FORMAL_DIR, one proof after the
+# other. The run passes only if sby exits with 0 for every proof and each task
+# ends with its PASS line.
+FORMAL_SBY ?= dv/formal/hist/hist.sby dv/formal/code/code.sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
 
@@ -278,19 +288,22 @@ FORMAL_TIMEOUT ?= 3600
 formal: $(FORMAL_SBY)
 	@command -v sby > /dev/null && command -v yosys > /dev/null || { echo "formal needs sby and yosys on PATH" >&2; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
-	@name=$$(basename $(FORMAL_SBY) .sby); \
-	tasks=$$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF && $$1 !~ /^#/ { print $$1 }' $(FORMAL_SBY)); \
-	[[ -n "$$tasks" ]] || { echo "no tasks in $(FORMAL_SBY)" >&2; exit 1; }; \
-	status=0; \
-	timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$$name $(FORMAL_SBY) > $(FORMAL_DIR)/$$name.log 2>&1 || status=$$?; \
-	for task in $$tasks; do \
-	  if grep -q "\] DONE (PASS, rc=0)" $(FORMAL_DIR)/$${name}_$$task/logfile.txt 2> /dev/null; then \
-	    echo "$$name $$task: PASS"; \
-	  else \
-	    echo "$$name $$task: FAIL, see $(FORMAL_DIR)/$${name}_$$task/logfile.txt"; status=1; \
-	  fi; \
+	@status=0; \
+	for sby_file in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby_file .sby); \
+	  tasks=$$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF && $$1 !~ /^#/ { print $$1 }' $$sby_file); \
+	  if [[ -z "$$tasks" ]]; then echo "no tasks in $$sby_file" >&2; status=1; continue; fi; \
+	  proof=0; \
+	  timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$$name $$sby_file > $(FORMAL_DIR)/$$name.log 2>&1 || proof=$$?; \
+	  for task in $$tasks; do \
+	    if grep -q "\] DONE (PASS, rc=0)" $(FORMAL_DIR)/$${name}_$$task/logfile.txt 2> /dev/null; then \
+	      echo "$$name $$task: PASS"; \
+	    else \
+	      echo "$$name $$task: FAIL, see $(FORMAL_DIR)/$${name}_$$task/logfile.txt"; proof=1; \
+	    fi; \
+	  done; \
+	  if [[ $$proof -ne 0 ]]; then echo "formal proof $$name failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; status=1; fi; \
 	done; \
-	[[ $$status -eq 0 ]] || echo "formal proof failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; \
 	exit $$status
 
 # CI
