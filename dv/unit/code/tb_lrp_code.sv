@@ -319,4 +319,31 @@ module tb_lrp_code;
     $fatal(1, "watchdog: the test did not finish in %0d cycles", WATCHDOG_CYCLES);
   end
 
+  // the properties of the formal proof, as concurrent assertions
+  function automatic bit [TAG_W-1:0] pi_of(bit [TAG_W-1:0] tag);
+    bit [TAG_W-1:0] state = TAG_W'(1);
+    if (tag == '0) return '0;
+    for (int step_count = 1; step_count < int'(tag); step_count++) begin
+      state = state[TAG_W-1] ? ({state[TAG_W-2:0], 1'b0} ^ TAG_W'(8'h1d)) : {state[TAG_W-2:0], 1'b0};
+    end
+    return state;
+  endfunction
+
+  function automatic bit [CODE_DELAY_W-1:0] delay_of(code_cfg_t value, bit [TAG_W-1:0] tag);
+    if (!value.enable) return '0;
+    return CODE_DELAY_W'(pi_of(pi_of(tag) ^ value.seed) >> (8 - int'(value.span)));
+  endfunction
+
+  p_ready_follows_init :
+  assert property (@(posedge clk) ##1 req_ready == $past(rst_n === 1'b1 && init_done === 1'b1));
+
+  p_answer_of_transfer :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      req_valid && req_ready |-> ##CODE_LATENCY rsp_valid && rsp_tag == $past(req_tag, CODE_LATENCY)
+          && rsp_delay == delay_of($past(cfg, CODE_LATENCY), $past(req_tag, CODE_LATENCY)));
+
+  p_no_answer_without_transfer :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      rsp_valid |-> $past(req_valid && req_ready, CODE_LATENCY));
+
 endmodule
