@@ -5,7 +5,7 @@
     localparam int CODE_BLOCK_BINS = 64;
     localparam int CODE_SPAN = 7;
     localparam bit [7:0] CODE_K_RESET = 8'h50;
-    // a SHOTS 32 run takes the smallest K whose predicted chance of a false echo in a lit channel is below this
+    // a run takes the smallest K whose predicted chance of a false echo in a lit channel is below this
     localparam real CODE_FALSE_CHANCE = 0.01;
 
     string code_lights[] = '{"dark", "sunlight"};
@@ -198,31 +198,71 @@
       plant.int_delay = delay;
     endfunction
 
-    // chance of at least n counts in a bin of mean counts, summed from the tail so that small values keep their
-    // precision
-    function real code_poisson_tail(real mean, int n);
-      real term = $exp(-mean);
-      real sum = 0.0;
-      if (n <= 0) return 1.0;
-      for (int i = 1; i <= n; i++) term = term * mean / i;
-      for (int i = n; i < n + 200 && term > 1.0e-30 * sum; i++) begin
-        sum += term;
-        term = term * mean / (i + 1);
+    // Poisson probabilities of 0 to n - 1 counts
+    function void code_poisson_pmf(real mean, int n, ref real pmf[]);
+      pmf = new[n];
+      pmf[0] = $exp(-mean);
+      for (int i = 1; i < n; i++) pmf[i] = pmf[i-1] * mean / i;
+    endfunction
+
+    function int code_poisson_top(real mean);
+      return int'(mean + 12.0 * $sqrt(mean)) + 40;
+    endfunction
+
+    // hits a bin needs to pass, from its level in hits per block, with 16 per hit in c and f = c at the single tap
+    function int code_need(longint level, bit [7:0] k);
+      longint level_c = 16 * level;
+      longint thr = level_c + ((longint'(k) * model.isqrt(1024 * level_c)) >> 4);
+      int need = int'((thr + 1023) / 1024);
+      return need < 1 ? 1 : need;
+    endfunction
+
+    // Chance that a bin of the given mean passes, its level the larger of B and the hits of its two neighbour
+    // blocks, each a Poisson count of its mean (0 for a block that is missing or not included).
+    function real code_bin_chance(real mean, real left, real right, longint lowest, bit [7:0] k);
+      real pmf_left[];
+      real pmf_right[];
+      real pmf_bin[];
+      real tail[];
+      real cdf_left = 0.0;
+      real cdf_right = 0.0;
+      real below = 0.0;
+      real chance = 0.0;
+      int top = code_poisson_top(left > right ? left : right);
+      int need_top;
+      if (top < lowest) top = int'(lowest);
+      code_poisson_pmf(left, top + 1, pmf_left);
+      code_poisson_pmf(right, top + 1, pmf_right);
+      need_top = code_need(top, k) + 1;
+      code_poisson_pmf(mean, need_top + code_poisson_top(mean), pmf_bin);
+      tail = new[pmf_bin.size() + 1];
+      tail[pmf_bin.size()] = 0.0;
+      for (int n = pmf_bin.size() - 1; n >= 0; n--) tail[n] = tail[n+1] + pmf_bin[n];
+      for (int l = 0; l <= top; l++) begin
+        real at_most;
+        cdf_left += pmf_left[l];
+        cdf_right += pmf_right[l];
+        if (l < lowest) continue;
+        at_most = cdf_left * cdf_right;
+        chance += (at_most - below) * tail[code_need(l, k)];
+        below = at_most;
       end
-      return sum;
+      return chance;
     endfunction
 
     // Predicted chance that a lit channel of our coded scene has a bin at or above its local threshold, a false
-    // echo. The expected counts per bin hold the ambient light and the interferer spread by our code, uniform over
+    // echo. The expected hits per bin hold the ambient light and the interferer spread by our code, uniform over
     // 2^SPAN bins, or with a coded interferer by the difference of the two codes, a triangle over 2^(SPAN+1) - 1
-    // bins. The threshold of each bin follows the rule of the block from the expected block sums. Bins are taken as
-    // independent Poisson counts, and the candidate list is not modelled, so the chance is an upper bound.
+    // bins. B is taken as the expected smallest block. Bins are taken as independent Poisson counts and the
+    // candidate list is not modelled, so the chance is an upper bound.
     function real code_false_chance(real ambient, int shots, bit int_coded, bit [7:0] k);
       real mean[1024];
       real block[16];
       bit incl[16];
+      real cache[string];
       real none = 1.0;
-      real lowest = -1.0;
+      real expected_lowest = 0.0;
+      longint lowest;
       int gate_lo = model.regs[REG_FRAME_GATE][10:0];
       int gate_hi = model.regs[REG_FRAME_GATE][26:16];
       int width = 1 << CODE_SPAN;
@@ -240,46 +280,63 @@
         block[j] = 0.0;
         for (int b = CODE_BLOCK_BINS * j; b < CODE_BLOCK_BINS * (j + 1); b++) block[j] += mean[b];
         incl[j] = CODE_BLOCK_BINS * j >= gate_lo && CODE_BLOCK_BINS * j + CODE_BLOCK_BINS - 1 <= gate_hi;
-        if (incl[j] && (lowest < 0.0 || block[j] < lowest)) lowest = block[j];
       end
-      if (lowest < 0.0) lowest = 0.0;
+
+      // expected smallest block, the sum over v of the chance that every included block holds v or more
+      begin
+        int top = code_poisson_top(ambient * CODE_BIN_NS * shots * CODE_BLOCK_BINS);
+        real cdf[16][];
+        for (int j = 0; j < 16; j++) begin
+          if (!incl[j]) continue;
+          code_poisson_pmf(block[j], top, cdf[j]);
+          for (int i = 1; i < top; i++) cdf[j][i] += cdf[j][i-1];
+        end
+        for (int v = 1; v < top; v++) begin
+          real all = 1.0;
+          for (int j = 0; j < 16; j++) if (incl[j]) all *= 1.0 - cdf[j][v-1];
+          expected_lowest += all;
+        end
+      end
+      lowest = longint'($floor(expected_lowest));
 
       foreach (mean[b]) begin
         int j = b / CODE_BLOCK_BINS;
-        real level = lowest;
-        longint level_c;
-        longint thr;
-        int need;
+        real left = (j > 0 && incl[j-1]) ? block[j-1] : 0.0;
+        real right = (j < 15 && incl[j+1]) ? block[j+1] : 0.0;
+        string key;
         if (mean[b] == 0.0) continue;
-        for (int n = j - 1; n <= j + 1; n += 2) if (n >= 0 && n <= 15 && incl[n] && block[n] > level) level = block[n];
-        // working counts are 16 per hit, and with the single tap f = c, so a bin passes from T_e / 1024 hits
-        level_c = longint'($floor(16.0 * level));
-        thr = level_c + ((longint'(k) * model.isqrt(1024 * level_c)) >> 4);
-        need = int'((thr + 1023) / 1024);
-        if (need < 1) need = 1;
-        none *= 1.0 - code_poisson_tail(mean[b], need);
+        key = $sformatf("%0.9f %0.9f %0.9f", mean[b], left, right);
+        if (!cache.exists(key)) cache[key] = code_bin_chance(mean[b], left, right, lowest, k);
+        none *= 1.0 - cache[key];
       end
       return 1.0 - none;
     endfunction
 
-    // the smallest Q4.4 K whose predicted chance is below CODE_FALSE_CHANCE
+    // The smallest Q4.4 K whose predicted chance is below CODE_FALSE_CHANCE, by bisection, because the chance
+    // never rises with K.
     function bit [7:0] code_choose_k(string light, real ambient, int shots, bit int_coded);
       bit [31:0] taps0 = model.regs[REG_DET_TAPS0];
       bit [31:0] taps1 = model.regs[REG_DET_TAPS1];
+      int lo = 1;
+      int hi = 255;
+      real chance;
       check(taps0 == 32'h0100_0000 && taps1 == 0,
             $sformatf("code K: taps %08h %08h, the rule is written for TAP_3 = 1 alone", taps0, taps1));
-      for (int k = 1; k < 256; k++) begin
-        real chance = code_false_chance(ambient, shots, int_coded, 8'(k));
-        if (chance < CODE_FALSE_CHANCE) begin
-          $display("code K: %s SHOTS %0d %s interferer, K %0.4f (0x%02h), predicted false echo chance %0.4f per lit channel, %0.4f at K 5",
-                   light, shots, int_coded ? "coded" : "fixed", k / 16.0, k, chance,
-                   code_false_chance(ambient, shots, int_coded, CODE_K_RESET));
-          return 8'(k);
-        end
+      if (code_false_chance(ambient, shots, int_coded, 8'(hi)) >= CODE_FALSE_CHANCE) begin
+        fail($sformatf("code K: %s SHOTS %0d, no K meets a false echo chance of %0.2f", light, shots,
+                       CODE_FALSE_CHANCE));
+        return 8'(hi);
       end
-      fail($sformatf("code K: %s SHOTS %0d, no K meets a false echo chance of %0.2f", light, shots,
-                     CODE_FALSE_CHANCE));
-      return 8'hff;
+      while (lo < hi) begin
+        int mid = (lo + hi) / 2;
+        if (code_false_chance(ambient, shots, int_coded, 8'(mid)) < CODE_FALSE_CHANCE) hi = mid;
+        else lo = mid + 1;
+      end
+      chance = code_false_chance(ambient, shots, int_coded, 8'(lo));
+      $display("code K: %s SHOTS %0d %s interferer, K %0.4f (0x%02h), predicted false echo chance %0.4f per lit channel, %0.4f at K 5",
+               light, shots, int_coded ? "coded" : "fixed", lo / 16.0, lo, chance,
+               code_false_chance(ambient, shots, int_coded, CODE_K_RESET));
+      return 8'(lo);
     endfunction
 
     task code_interferer_run(string light, int shots, bit coded, int npoints, bit [7:0] seed, bit [7:0] k,
@@ -431,53 +488,61 @@
       post_points(points);
     endtask
 
-    // The K of a SHOTS 32 run is chosen for its coded scene and kept for the uncoded run. The same scenes at the
-    // reset K are shown for comparison. SHOTS 256 runs at the reset K.
+    // Each scene runs at the K chosen for its shot count and coded scene, the uncoded run at the same K, and
+    // again at the reset K for comparison.
     task t_code_interferer();
       bit [7:0] seed = 8'($urandom);
+      int expected = 0;
       code_interferer_bring_up(24);
       foreach (code_lights[l]) begin
         code_interferer_scene(code_ambient[l]);
         foreach (code_shots[s]) begin
-          bit [7:0] k = CODE_K_RESET;
           int npoints = (code_shots[s] == 32) ? 2 : 1;
-          if (code_shots[s] == 32) k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 0);
-          for (int coded = 0; coded < 2; coded++)
-          code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, k, 1);
+          bit [7:0] k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 0);
+          for (int coded = 0; coded < 2; coded++) begin
+            code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, k, 1);
+            expected += npoints;
+          end
           if (k != CODE_K_RESET)
-          for (int coded = 0; coded < 2; coded++)
-          code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, CODE_K_RESET, 0);
+          for (int coded = 0; coded < 2; coded++) begin
+            code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, CODE_K_RESET, 0);
+            expected += npoints;
+          end
         end
       end
       quiesce(400000);
       check_counters();
       code_interferer_judge("code_interferer");
-      check(sb.points_checked == model.points.size() && sb.points_checked == 20,
-            $sformatf("%0d points delivered of %0d, expected 20", sb.points_checked, model.points.size()));
+      check(sb.points_checked == model.points.size() && sb.points_checked == expected,
+            $sformatf("%0d points delivered of %0d, expected %0d", sb.points_checked, model.points.size(), expected));
     endtask
 
     // the interferer codes its own shots with another SEED, once with SEED xor 0x80 and tags 128 ahead
     task t_code_interferer_coded();
       bit [7:0] seed = 8'($urandom);
       bit [7:0] other = seed ^ 8'($urandom_range(255, 1));
+      int expected = 0;
       if (other == (seed ^ 8'h80)) other = seed ^ 8'h01;
       code_interferer_bring_up(24);
       foreach (code_lights[l]) begin
         code_interferer_scene(code_ambient[l]);
         foreach (code_shots[s]) begin
-          bit [7:0] k = CODE_K_RESET;
           int npoints = (code_shots[s] == 32) ? 2 : 1;
-          if (code_shots[s] == 32) k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 1);
+          bit [7:0] k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 1);
           for (int variant = 0; variant < 2; variant++) begin
             code_interferer_code(variant ? seed ^ 8'h80 : other, variant ? 8'd128 : 8'($urandom));
             code_interferer_run(code_lights[l], code_shots[s], 1, npoints, seed, k, 1);
-            if (k != CODE_K_RESET) code_interferer_run(code_lights[l], code_shots[s], 1, npoints, seed, CODE_K_RESET, 0);
+            expected += npoints;
+            if (k != CODE_K_RESET) begin
+              code_interferer_run(code_lights[l], code_shots[s], 1, npoints, seed, CODE_K_RESET, 0);
+              expected += npoints;
+            end
           end
         end
       end
       quiesce(400000);
       check_counters();
       code_interferer_judge("code_interferer_coded");
-      check(sb.points_checked == model.points.size() && sb.points_checked == 20,
-            $sformatf("%0d points delivered of %0d, expected 20", sb.points_checked, model.points.size()));
+      check(sb.points_checked == model.points.size() && sb.points_checked == expected,
+            $sformatf("%0d points delivered of %0d, expected %0d", sb.points_checked, model.points.size(), expected));
     endtask
