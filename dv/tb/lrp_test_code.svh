@@ -254,7 +254,8 @@
     // echo. The expected hits per bin hold the ambient light and the interferer spread by our code, uniform over
     // 2^SPAN bins, or with a coded interferer by the difference of the two codes, a triangle over 2^(SPAN+1) - 1
     // bins. B is taken as the expected smallest block. Bins are taken as independent Poisson counts and the
-    // candidate list is not modelled, so the chance is an upper bound.
+    // candidate list is not modelled, which overstates the chance (an interferer that fires every shot fills its
+    // stretch more evenly than Poisson counts).
     function real code_false_chance(real ambient, int shots, bit int_coded, bit [7:0] k);
       real mean[1024];
       real block[16];
@@ -428,6 +429,15 @@
           dv_point p = model.points[n];
           check(p.state == PT_DONE, $sformatf("%s: point %0d not checked", name, p.num));
           rejects += p.local_rejects;
+          if (r.coded) begin
+            string blocks = "";
+            for (int j = 6; j <= 12; j++) begin
+              int sum = 0;
+              for (int x = 0; x < CODE_BLOCK_BINS; x++) sum += p.h[plant.int_lo][CODE_BLOCK_BINS * j + x];
+              blocks = {blocks, $sformatf(" %0d:%0d", j, sum)};
+            end
+            $display("%s: point %0d K %0.4f, blocks of channel %0d%s", name, p.num, r.k / 16.0, plant.int_lo, blocks);
+          end
           for (int ch = 0; ch < 64; ch++) begin
             bit lit_ch = ch >= plant.int_lo && ch <= plant.int_hi;
             real times[$];
