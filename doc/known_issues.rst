@@ -23,6 +23,10 @@ Failing tests and missed targets
        past the test time limit of 600 s under the load and on five coverage exclusions whose lines had moved. The
        limit is now 1,200 s, the three tests passed alone in 284 to 346 s, and the exclusions were brought to their
        lines. ``.ci/run`` was not run again after those fixes, and no run on an idle machine was measured.
+   * - ``code_interferer``
+     - Fails at seed 2 and passes at seeds 1 and 3. In the dark at SHOTS 32 with coding and LOCAL, 3 of 48 lit
+       channels report a false echo at K = 9.75, where the limit allows 2. All three are in one point (see Shot
+       coding below).
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
        macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
@@ -308,6 +312,32 @@ Coincidence filter
   needs the candidate monitor (``dv/tb/lrp_coinc_mon.sv``) and cannot run at gate level.
 * No top-level test runs a factory calibration with ENABLE = 1. The factory run takes its echo from the candidates
   before the filter (review row C6), which ``cal_cal`` checks at unit level and ``factory`` with the filter off.
+
+Shot coding
+~~~~~~~~~~~
+
+* The reset K of 5.0 does not keep a spread interferer from passing the local threshold. With SPAN 7 and LOCAL at
+  K = 5.0, ``code_interferer`` found false echoes in 3 to 20 of 48 lit channels at SHOTS 32 (seeds 1 to 3) and
+  ``code_interferer_coded`` in up to 46 of 48. At SHOTS 256 it was up to 4 of 24. Firmware must choose K for the
+  shot count. The tests take the smallest K whose predicted chance of a passing bin per lit channel is below 1%,
+  from Poisson counts of the scene's expected floor with the neighbour blocks drawn as Poisson counts too. This
+  gives the values below, and at them every run met the limits except the one in the table above.
+
+  ======  =========  ==================  =================
+  SHOTS   Light      Interferer fixed    Interferer coded
+  ======  =========  ==================  =================
+  32      dark       9.75                9.5625
+  32      sunlight   7.4375              7.4375
+  256     dark       7.1875              7.0625
+  256     sunlight   5.5625              5.5
+  ======  =========  ==================  =================
+
+* At SHOTS 32 the 32 delays of a point are the same in every channel, so an uneven draw raises one block of the
+  spread and lowers its neighbours in every lit channel at once. In the failing point of ``code_interferer``
+  (seed 2) the blocks around the stretch held 5, 22 and 5 hits. A bin of 3 hits beside neighbours of 5 passes
+  unless K is at least 10.5, above the value chosen from the expected floor. The limit of one false channel in
+  twenty is therefore met per point only with a margin that the per-channel estimate does not give.
+* A point of 32 shots holds no surface of 200 counts, so the surface limit is checked only at SHOTS 256.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
