@@ -24,9 +24,9 @@ Failing tests and missed targets
        limit is now 1,200 s, the three tests passed alone in 284 to 346 s, and the exclusions were brought to their
        lines. ``.ci/run`` was not run again after those fixes, and no run on an idle machine was measured.
    * - ``code_interferer``
-     - Fails at seed 2 and passes at seeds 1 and 3. In the dark at SHOTS 32 with coding and LOCAL, 3 of 48 lit
-       channels report a false echo at K = 9.75, where the limit allows 2. All three are in one point (see Shot
-       coding below).
+     - Fails at seed 2 and passes at seeds 1, 3, 4 and 5. In the dark at SHOTS 32 with coding and LOCAL, 3 of 48
+       lit channels report a false echo at K = 9.75, where the limit allows 2. All three are in one point (see
+       Shot coding below).
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
        macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
@@ -317,7 +317,7 @@ Shot coding
 ~~~~~~~~~~~
 
 * The reset K of 5.0 does not keep a spread interferer from passing the local threshold. With SPAN 7 and LOCAL at
-  K = 5.0, ``code_interferer`` found false echoes in 3 to 20 of 48 lit channels at SHOTS 32 (seeds 1 to 3) and
+  K = 5.0, ``code_interferer`` found false echoes in up to 20 of 48 lit channels at SHOTS 32 (seeds 1 to 5) and
   ``code_interferer_coded`` in up to 46 of 48. At SHOTS 256 it was up to 4 of 24. Firmware must choose K for the
   shot count. The tests take the smallest K whose predicted chance of a passing bin per lit channel is below 1%,
   from Poisson counts of the scene's expected floor with the neighbour blocks drawn as Poisson counts too. This
