@@ -451,6 +451,7 @@
       int first;
       int fd;
       int written = 0;
+      int shots = 0;
       bit [31:0] seed = $urandom;
       max_cycles = 3000000;
       zoom_files(test, dump_path, lanes_path);
@@ -479,6 +480,7 @@
         code_zoom_scene(plan[i].mode, ambient[i], far_ns[i]);
         code_zoom_point(plan[i], first);
         plan[i].first = first;
+        shots += plan[i].shots;
       end
       code_wait_idle();
       quiesce(400000);
@@ -486,8 +488,9 @@
       code_local_check(test);
       check(sb.points_checked == plan.size() && sb.dumps_checked == plan.size(), $sformatf(
             "%0d points and %0d dumps checked, expected %0d", sb.points_checked, sb.dumps_checked, plan.size()));
-      check(code.answered == code.sent && code.sent >= CODE_ZOOM_POINTS * 48, $sformatf(
-            "%0d code requests transferred, %0d answered", code.sent, code.answered));
+      check(code.sent == shots && code.answered == shots && stream.coded_fired == shots, $sformatf(
+            "%0d shots, %0d code requests transferred, %0d answered, %0d coded shots fired", shots, code.sent,
+            code.answered, stream.coded_fired));
       check(stream.late_fired == 0, $sformatf("%0d shots fired before their answer", stream.late_fired));
 
       // the far surface of every channel, at its measured time bin
@@ -593,6 +596,9 @@
       check(sb.points_checked == 16 * CAL_ACCURACY_FACTORY_POINTS + CODE_CAL_TEMPS, $sformatf(
             "%0d points delivered, expected %0d", sb.points_checked, 16 * CAL_ACCURACY_FACTORY_POINTS + CODE_CAL_TEMPS));
       check(stream.late_fired == 0, $sformatf("code_cal: %0d shots fired before their answer", stream.late_fired));
+      check(code.sent == code.answered && code.sent == stream.coded_fired, $sformatf(
+            "code_cal: %0d code requests transferred, %0d answered, %0d coded shots fired", code.sent,
+            code.answered, stream.coded_fired));
 
       // bias of every echo with SIGNAL >= 200 against the nearest surface
       foreach (sum[ch]) begin
