@@ -530,7 +530,7 @@
 
     // calibration with coding and the local threshold
 
-    localparam int CODE_CAL_TEMPS = 40;
+    localparam int CODE_CAL_TEMPS = 50;
 
     task t_code_cal();
       real surf[64][CAL_ACCURACY_SURFACES];
