@@ -510,8 +510,19 @@
               "%s: point %0d reports the surface beyond %0.0f m in only %0d channels", test, p.num, CODE_ZOOM_FAR_M,
               far_found[i]));
       end
-      $display("%s: %0d coded shots with SPAN 7 and SEED %0d, %0d code requests", test, stream.coded_fired,
-               seed[7:0], code.sent);
+      // Every 256 consecutive tags hold each delay of SPAN 7 twice. The four sync shots are not coded and can
+      // take both tags of at most two delays, so 126 distinct delays is the least a correct run gives.
+      begin
+        bit used[int];
+        foreach (zoom_queued[i]) begin
+          coded_shot c;
+          if ($cast(c, zoom_queued[i]) && c.fired) used[c.delay] = 1;
+        end
+        $display("%s: %0d coded shots with SPAN 7 and SEED %0d, %0d code requests, %0d distinct delays", test,
+                 stream.coded_fired, seed[7:0], code.sent, used.num());
+        check(used.num() >= 126, $sformatf("%s: the shots were fired with %0d distinct delays, expected 126 or more",
+                                           test, used.num()));
+      end
 
       fd = $fopen(dump_path, "w");
       check(fd != 0, $sformatf("cannot open the dump file %s", dump_path));
