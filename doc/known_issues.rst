@@ -34,11 +34,6 @@ Failing tests and missed targets
        and once per unit and the handshake outputs are gated by registers. The run was not repeated, because the
        remaining steps would have taken over an hour. The layout is built unit by unit instead (see below and
        ``README.md``).
-   * - ``code_local_mask``, ``code_throughput``, ``code_latency``, ``code_accuracy``, ``code_first_photon``
-     - The reference model does not yet hold CODE_CFG, DET_CFG.LOCAL or CNT_LOCAL_REJECT, so the first write of
-       CODE_CFG is expected to be refused and the tests stop there. ``code_local_mask`` writes no CODE_CFG. The
-       records of its LOCAL = 1 points differ from the model in the channels whose weak echo the block masks, and
-       the rule worked from the histograms agrees with the block.
 
 Sign-off steps not run
 ----------------------
