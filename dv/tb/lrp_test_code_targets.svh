@@ -451,6 +451,7 @@
       int first;
       int fd;
       int written = 0;
+      int shots = 0;
       bit [31:0] seed = $urandom;
       max_cycles = 3000000;
       zoom_files(test, dump_path, lanes_path);
@@ -479,6 +480,7 @@
         code_zoom_scene(plan[i].mode, ambient[i], far_ns[i]);
         code_zoom_point(plan[i], first);
         plan[i].first = first;
+        shots += plan[i].shots;
       end
       code_wait_idle();
       quiesce(400000);
@@ -486,8 +488,9 @@
       code_local_check(test);
       check(sb.points_checked == plan.size() && sb.dumps_checked == plan.size(), $sformatf(
             "%0d points and %0d dumps checked, expected %0d", sb.points_checked, sb.dumps_checked, plan.size()));
-      check(code.answered == code.sent && code.sent >= CODE_ZOOM_POINTS * 48, $sformatf(
-            "%0d code requests transferred, %0d answered", code.sent, code.answered));
+      check(code.sent == shots && code.answered == shots && stream.coded_fired == shots, $sformatf(
+            "%0d shots, %0d code requests transferred, %0d answered, %0d coded shots fired", shots, code.sent,
+            code.answered, stream.coded_fired));
       check(stream.late_fired == 0, $sformatf("%0d shots fired before their answer", stream.late_fired));
 
       // the far surface of every channel, at its measured time bin
@@ -507,8 +510,19 @@
               "%s: point %0d reports the surface beyond %0.0f m in only %0d channels", test, p.num, CODE_ZOOM_FAR_M,
               far_found[i]));
       end
-      $display("%s: %0d coded shots with SPAN 7 and SEED %0d, %0d code requests", test, stream.coded_fired,
-               seed[7:0], code.sent);
+      // Every 256 consecutive tags hold each delay of SPAN 7 twice. The four sync shots are not coded and can
+      // take both tags of at most two delays, so 126 distinct delays is the least a correct run gives.
+      begin
+        bit used[int];
+        foreach (zoom_queued[i]) begin
+          coded_shot c;
+          if ($cast(c, zoom_queued[i]) && c.fired) used[c.delay] = 1;
+        end
+        $display("%s: %0d coded shots with SPAN 7 and SEED %0d, %0d code requests, %0d distinct delays", test,
+                 stream.coded_fired, seed[7:0], code.sent, used.num());
+        check(used.num() >= 126, $sformatf("%s: the shots were fired with %0d distinct delays, expected 126 or more",
+                                           test, used.num()));
+      end
 
       fd = $fopen(dump_path, "w");
       check(fd != 0, $sformatf("cannot open the dump file %s", dump_path));
@@ -527,7 +541,7 @@
 
     // calibration with coding and the local threshold
 
-    localparam int CODE_CAL_TEMPS = 40;
+    localparam int CODE_CAL_TEMPS = 50;
 
     task t_code_cal();
       real surf[64][CAL_ACCURACY_SURFACES];
@@ -593,6 +607,9 @@
       check(sb.points_checked == 16 * CAL_ACCURACY_FACTORY_POINTS + CODE_CAL_TEMPS, $sformatf(
             "%0d points delivered, expected %0d", sb.points_checked, 16 * CAL_ACCURACY_FACTORY_POINTS + CODE_CAL_TEMPS));
       check(stream.late_fired == 0, $sformatf("code_cal: %0d shots fired before their answer", stream.late_fired));
+      check(code.sent == code.answered && code.sent == stream.coded_fired, $sformatf(
+            "code_cal: %0d code requests transferred, %0d answered, %0d coded shots fired", code.sent,
+            code.answered, stream.coded_fired));
 
       // bias of every echo with SIGNAL >= 200 against the nearest surface
       foreach (sum[ch]) begin
