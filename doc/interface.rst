@@ -622,9 +622,11 @@ T_e increments CNT_LOCAL_REJECT by one. The entry's own block is not used, becau
 LOCAL = 0, T_e = T for every entry, nothing is counted and the candidates are exactly those of a point without the
 local threshold.
 
-A raised floor of 128 bins or more, such as another lidar spread by shot coding at SPAN 7, fills at least one whole
-block beside any bin of it, so every entry inside or at the edge of the floor is tested against a level that holds
-the floor. The cost is that an echo whose neighbouring block holds a much stronger echo is tested against that
+A flat floor of 128 bins or more, such as a lidar without coding spread by our coding at SPAN 7, fills at least one
+whole block beside any bin of it, so every entry inside or at the edge of the floor is tested against a level that
+holds the floor. A lidar with its own coding is spread as a triangle over 255 bins, whose tails put less into the
+neighbouring blocks. The level is only as good as the floor estimate of one point, so K must be chosen for the shot
+count, higher at low SHOTS, where the floor of a point is a few counts per block. The cost is that an echo whose neighbouring block holds a much stronger echo is tested against that
 block's sum. A weak echo within one block (128 ns, about 19 m) of a strong one can therefore be rejected where B
 alone would have passed it, and it is then counted in CNT_LOCAL_REJECT. The rule above decides exactly which.
 
