@@ -5,19 +5,20 @@ channels and two internal reference channels on four event lanes, histograms the
 echoes per channel, calibrates them over temperature and writes 64-byte records to memory over AXI4. It runs on
 one 533 MHz clock on ASAP7 with the platform's SRAM macros. Long-range points reach 600 m by coarse-then-fine
 zoom histogramming in the same 1,024 bins per channel. A coincidence filter gives every echo its support from the
-neighbouring channels and the previous point, and can flag or remove echoes without support. The specification is
+neighbouring channels and the previous point, and can flag or remove echoes without support. Shot coding answers the
+front end's request for a pseudo-random fire delay of every shot, which spreads another lidar firing at the same
+rate over up to 256 ns, and a local threshold keeps that spread floor from passing as echoes. The specification is
 `doc/interface.rst`.
 
-This is release 1.2 (see Change history). Every feature of the requirements up to coincidence filtering is built and
-tested at the top level. The later work of the requirements after it (shot coding, angle tables, ECC) is not
-started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
+This is release 1.3 (see Change history). Every feature of the requirements up to shot coding is built and tested
+at the top level. The later work of the requirements after it (angle tables, ECC) is not started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
 sign-off steps that were not run.
 
 ```
  4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- coinc -- dma -- AXI4
  shot markers ---+-- lrp_ingress ------+     (lrp_hist)       pileup, bg, peak                         ^
  temperature ----+    bank FIFOs       +-- 2 reference banks -- lrp_ref -------------- reference time --+
-                                                                        lrp_regs, lrp_health -- APB4, irq
+ code requests -- lrp_code -- code answers                              lrp_regs, lrp_health -- APB4, irq
 ```
 
 ## Layout
@@ -71,7 +72,7 @@ Python 3 with NumPy.
 
 ## Features
 
-All thirteen units are built and wired into `lrp_top`, and top-level tests run every one of them.
+All fourteen units are built and wired into `lrp_top`, and top-level tests run every one of them.
 
 - Four 32-bit event lanes with a registered ready that counts the entries in flight, a shot-marker stream, tag,
   channel and TDC-flag checks, range gates with the FIRST_PHOTON fold, and a counter for every event not
@@ -100,6 +101,11 @@ All thirteen units are built and wired into `lrp_top`, and top-level tests run e
   from the channels beside it and the same and neighbouring channels of the previous point (a store of 64 rows),
   passes it on support or signal, flags or removes it, and then cuts to ECHOES in rank order. The support and the
   decision are written into the TIME word of each echo.
+- Shot coding (`lrp_code`, CODE_CFG): the delay of every shot, d(T) = π(π(T) xor SEED) cut to SPAN bits of
+  2 ns, answered four cycles after the request with one request per cycle, where π is a generated constant table
+  of an 8-bit LFSR. Timestamps still count from the block's own fire, so the data path is unchanged.
+- A local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT): every candidate is tested against the threshold of the
+  larger of B and the sums of its neighbouring blocks, with one more root per candidate through the lane's root.
 - A registered reset: the port reset is registered once and again per unit, and the handshake outputs are gated by
   registers.
 - A C register header, `sw/lrp_regs.h`.
