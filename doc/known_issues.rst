@@ -15,8 +15,8 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - Later work of the requirements
-     - Pseudo-random shot coding, per-channel angle tables with a Cartesian transform, and ECC with scrubbing on
-       histogram and table SRAM are not built. The spare bits of the histogram macros are tied off for ECC.
+     - Per-channel angle tables with a Cartesian transform, and ECC with scrubbing on histogram and table SRAM,
+       are not built. The spare bits of the histogram macros are tied off for ECC.
    * - CI time
      - The requirements aim at half an hour for CI. One ``.ci/run`` on a clean clone on 8 cores shared with
        layout and gate-level runs (load average 10 to 38) took 2,988 s. It failed there on three calibration tests
