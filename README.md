@@ -134,12 +134,25 @@ seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at se
 | calibration bias after factory calibration | worst channel mean 11.1 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | calibration bias of zoom points to 590 m, tracking on at its reset values | worst channel mean 14.6 ps over 50 temperatures (12,800 echoes of at least 200 counts) | 30 ps | `make test TEST=zoom_cal` |
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 9.2 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11 on release 1.0, not run again) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
+| shot code answers against the model's d(T) | every tag at SPAN 1 to 7 and seven seeds, CODE_CFG changed between and during requests, resets with requests in flight; about 175,000 checks and 36,000 answers per seed, none wrong, at seeds 1 to 5 | every answer | `make test TEST=code_unit` |
+| the same at the top level, one request per cycle and with gaps | 4,096 requests answered four cycles later with the model's delay, six CODE_CFG writes in mid-stream | every answer | `make test TEST=code_port` |
+| interferer at detection probability 1 on 24 channels, SHOTS 32 and 256, dark and sunlight, K chosen for the shot count (`doc/known_issues.rst`) | without coding every lit channel reports it; with SPAN 7 and LOCAL at most 1 false channel of 48 (SHOTS 32) and of 24 (SHOTS 256) at seeds 1, 3, 4 and 5, but 3 of 48 at seed 2 (dark, SHOTS 32); every surface of 200 counts or more found (59 to 81 per SHOTS 256 run) | 9 of 10 reported without coding, at most 1 of 20 with it, every surface found | `make test TEST=code_interferer SEED=n` |
+| the same with the interferer coded under another SEED, also SEED xor 0x80 at a tag offset of 128 | at most 1 false channel of 48 and of 24 at seeds 1 to 5, every surface of 200 counts found | as above | `make test TEST=code_interferer_coded SEED=n` |
+| the same scenes at the reset K of 5.0, not enforced | up to 20 of 48 false channels at SHOTS 32 and up to 4 of 24 at SHOTS 256 (coded interferer up to 46 of 48) | none | `make test TEST=code_interferer`, `make test TEST=code_interferer_coded` |
+| echo time with coding and LOCAL on against the double-precision model | 2,664 of 2,664 matched echoes within 1/4 LSB (2 model echoes unmatched, all near ties) | 99.9% | `make test TEST=code_accuracy` |
+| the same in zoom points with a surface from 572 to 590 m | 100% within 1/4 LSB, 267 echoes beyond 570 m; the far surface found in 64 of 64 channels, 61 of 64 in the COATES point | 99.9% | `make test TEST=code_zoom` |
+| Coates-corrected bins with coding and LOCAL under bright sun | worst 0.081 of the bound (fine count 0.020), no missing reference pulse | 0.5% or half a count, none missing | `make test TEST=code_first_photon` |
+| throughput with coding and LOCAL on | ready on 99.998% of cycles, no event lost | 99.5% | `make test TEST=code_throughput` |
+| record latency with coding and LOCAL on, 32 shots and four echoes | 16.32 us from the last shot's marker | 25 us | `make test TEST=code_latency` |
+| calibration bias with coding and LOCAL on, after factory calibration at 16 breakpoints | worst channel mean 10.4 ps over 50 temperatures (12,800 echoes of at least 200 counts, 78,336 coded shots) | 30 ps | `make test TEST=code_cal` |
+| weak echo in the block beside a much stronger one, LOCAL off and on | kept with LOCAL off; with LOCAL on 3 of 64 kept, exactly those the rule predicts, and CNT_LOCAL_REJECT as the model counts | as the rule predicts | `make test TEST=code_local_mask` |
 | line and branch coverage of `rtl/`, top-level tests | 99.7% of lines (5,453 of 5,472), 98.4% of branches (1,823 of 1,852), 63 of 64 cover points; the point missed was bound to a signal that release 1.2 removed and is now taken from the echo cut (`doc/coverage.rst`) | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 735,034 cells, 205,368 registers; netlist slack +56.8 ps, none of the 200 worst endpoints failing; met by the layout estimate (+13 ps) | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof (1,830 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes in 1,398 s on three threads on a loaded machine | passes | `make gls` |
-| control outputs after a reset from unknown values | all ten known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
+| whole design at the slow corner, 1.876 ns | 833,951 cells, 224,493 registers; netlist slack +37.1 ps, none of the 200 worst endpoints failing; met by the layout estimate (+3 ps) | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof (677 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
+| first_call on the synthesized netlist, from unknown values | passes in 853 s on two threads on a loaded machine | passes | `make gls` |
+| control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
+| proof of the shot code unit against d(T), with π stepped from the LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
 | planted faults | 26 killed, 4 equivalent, none waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of fifteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 15 of 15 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 15 of 15 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
