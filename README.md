@@ -154,8 +154,8 @@ seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at se
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with π stepped from the LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
 | planted faults | 26 killed, 4 equivalent, none waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of fifteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 15 of 15 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
-| routed netlists against their RTL | 15 of 15 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
+| layout of sixteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 16 of 16 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
+| routed netlists against their RTL | 16 of 16 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
 The known-issues list says what these figures do not cover.
@@ -164,26 +164,28 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref`, `lrp_health` and `lrp_zoom`, whose RTL release 1.2
-did not change, were run on release 1.1, and every other row on release 1.2.
+area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref`, `lrp_health` and `lrp_zoom` were run on release
+1.1, the rows of `lrp_code`, `lrp_bg`, `lrp_peak`, `lrp_regs` and `lrp_reset` on release 1.3, and every other row,
+whose RTL release 1.3 did not change, on release 1.2.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `lrp_pileup` | 9,095 | 0 | 1,378.6 | 42.7 | 561.8 | 46.4 | 1,237.6 | 18.3 | 0 | 9,794 of 9,794 | proved |
-| `lrp_bg` | 2,746 | 0 | 393.1 | 44.2 | 629.7 | 25.1 | 1,270.1 | 21.8 | 0 | 3,119 of 3,119 | proved |
-| `lrp_peak` | 35,401 | 0 | 5,168.8 | 43.5 | 615.7 | 52.8 | 879.2 | 21.3 | 0 | 36,929 of 36,929 | proved, x as don't-care |
+| `lrp_bg` | 6,712 | 0 | 946.2 | 44.6 | 669.3 | 38.1 | 1,280.9 | 20.0 | 0 | 7,130 of 7,130 | proved |
+| `lrp_peak` | 49,467 | 0 | 6,611.7 | 43.9 | 592.3 | 51.2 | 868.3 | 19.3 | 0 | 51,416 of 51,416 | proved, x as don't-care |
 | `lrp_hist_bank` | 14,652 | 8 | 28,996.0 | 40.7 | 197.5 | 47.7 | 905.5 | 24.1 | 0 | 15,119 of 15,119 | proved, x as don't-care |
 | `lrp_cal` | 70,557 | 10 | 20,032.0 | 41.7 | 486.4 | 41.5 | 1,029.3 | 11.5 | 0 | 73,399 of 73,399 | proved, x as don't-care |
 | `lrp_dma` | 29,439 | 8 | 7,103.5 | 44.2 | 373.2 | 56.0 | 965.6 | 13.6 | 0 | 30,671 of 30,671 | proved, unique case as don't-care |
 | `lrp_ingress` | 10,922 | 0 | 1,345.9 | 47.4 | 544.8 | 37.5 | 1,012.6 | 19.3 | 0 | 11,461 of 11,461 | proved |
-| `lrp_regs` | 12,722 | 0 | 1,603.7 | 47.4 | 611.3 | 41.1 | 971.8 | 19.4 | 0 | 13,184 of 13,184 | proved, x as don't-care |
+| `lrp_regs` | 13,112 | 0 | 1,654.0 | 47.2 | 611.8 | 50.2 | 954.1 | 24.7 | 0 | 13,637 of 13,637 | proved, x as don't-care |
 | `lrp_merge` | 38,487 | 0 | 5,119.4 | 47.3 | 773.7 | 40.0 | 1,251.0 | 14.3 | 0 | 41,543 of 41,543 | proved, x as don't-care |
 | `lrp_interp` | 50,130 | 0 | 7,873.5 | 42.8 | 659.3 | 41.9 | 1,285.4 | 14.6 | 0 | 54,248 of 54,248 | proved |
 | `lrp_ref` | 11,823 | 0 | 1,786.8 | 43.2 | 735.2 | 45.8 | 1,141.4 | 19.7 | 0 | 12,719 of 12,719 | proved |
 | `lrp_health` | 13,350 | 0 | 1,777.0 | 43.4 | 805.7 | 41.6 | 986.8 | 18.4 | 0 | 13,938 of 13,938 | proved |
-| `lrp_reset` | 119 | 0 | 16.3 | 53.2 | 1,326.7 | 42.6 | 1,416.5 | 36.0 | 0 | 121 of 121 | proved |
+| `lrp_reset` | 124 | 0 | 17.1 | 51.6 | 1,334.0 | 24.8 | 1,420.9 | 28.3 | 0 | 126 of 126 | proved |
 | `lrp_zoom` | 57,038 | 0 | 7,765.1 | 42.2 | 417.0 | 59.3 | 783.8 | 26.8 | 0 | 61,744 of 61,744 | proved |
 | `lrp_coinc` | 72,081 | 0 | 10,458.4 | 42.7 | 556.5 | 55.1 | 1,187.3 | 22.8 | 0 | 73,228 of 73,228 | proved |
+| `lrp_code` | 844 | 0 | 93.4 | 43.3 | 1,196.8 | 31.4 | 1,398.2 | 29.8 | 0 | 868 of 868 | proved |
 
 ## Change history
 
