@@ -50,7 +50,8 @@ Sign-off steps not run
      - State
    * - Layout (``make pnr``)
      - Built unit by unit: the three modules of a processing lane, a receive bank with its macros, calibration,
-       DMA, ingress, registers, merge, interpolation, reference time and the health monitor, each alone at its
+       DMA, ingress, registers, merge, interpolation, reference time, the health monitor, the reset registers, the
+       zoom pickers, the coincidence filter and the shot code unit, each alone at its
        default parameters (``lrp_peak`` at ``LANE`` 0). Not laid out: the whole design, the glue of ``lrp_top``,
        ``lrp_hist`` around its banks (the sweep and the two reference banks of one slot), and every path between
        units, whose ports are budgeted at a fifth of the period without being measured.
@@ -342,8 +343,9 @@ Shot coding
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth``, ``make gls`` (first_call) and ``make gls-reset`` were run on the netlist of release 1.2 and
-  pass. No zoom test and no test of the coincidence filter runs on the netlist.
+* ``make equiv-synth``, ``make gls`` (first_call) and ``make gls-reset`` were run on the netlist of release 1.3 and
+  pass. No zoom test, no test of the coincidence filter and no test of shot coding or the local threshold runs on the
+  netlist. ``first_call`` leaves the code port idle, and ``reset_x`` checks only its two handshake outputs.
 
 * The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of
   the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context
