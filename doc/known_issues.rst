@@ -225,15 +225,21 @@ Verification
   ``stuck_all_channels`` write it away from that window.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
-* The mutation table (``make mutants``) has 30 standing rows: 26 are killed, 4 are proved equivalent with eqy
-  and none is waived. Row 32 is proved equivalent only for pushes that respect the FIFO room the specification
-  requires of the writer. The module splits of ``lrp_ingress``, ``lrp_regs`` and ``lrp_interp``, the timing changes
-  and the coincidence filter moved or removed the lines of ten rows (33, 43, 49, 51, 52, 55, 59, 60, 61 and 63).
-  With them, forty-five earlier rows have left the table because their lines changed, and they are listed at its
-  end. The ten rows drawn with seed 8 replace them and lie only on lines of ``rtl/`` changed since commit 650cded,
-  three of them in the coincidence filter. Rows 57, 58, 66 and 72 also trip assertions of the design, and their
-  unit tests' own checks report errors on them as well. Row 72 stops the filter's output, and the unit test of
-  ``lrp_coinc`` catches it by failing when no item comes out for 2,000 cycles while items are expected.
+* The mutation table (``make mutants``) has 36 standing rows, 18 in control logic and 18 in data paths: 31 are
+  killed, 5 are proved equivalent with eqy and none is waived. Row 32 is proved equivalent only for pushes that
+  respect the FIFO room the specification requires of the writer. The code registers moved the lines of rows 67, 70
+  and 71 in ``lrp_regs_apb``, and with them forty-eight earlier rows have left the table because their lines
+  changed. They are listed at its end. The nine rows drawn with seed 9 lie only on lines of ``rtl/`` changed since
+  release 1.2 (commit 61c344a). Six of them are in the echo selection of ``lrp_peak_post`` and run against
+  ``lanes_peak_local``, and three are in the code table of ``lrp_code`` and run against ``code_unit``. Row 80 turns
+  the comparison of the larger neighbour sum with B from ``>`` into ``>=``, which cannot change the level because
+  both arms are equal where the two sums are. Row 78 reads one entry past the end of the candidate flags, and the
+  test catches it because the unknown value of that read reaches the reject count, which then never matches. Rows 57, 58, 66, 72, 76 and
+  77 also trip assertions of the design, and their unit tests' own checks report errors on them as well. Row 72
+  stops the filter's output, and the unit test of ``lrp_coinc`` catches it by failing when no item comes out for
+  2,000 cycles while items are expected. Row 77 stalls the lane, and ``lanes_peak_local`` reports the channels
+  that never finish. A run of the whole table with ``JOBS=3`` takes about 28 minutes, of which the simulations
+  take 5 and the proofs of rows 37 and 80 take 7 and 18.
 * Every test of ``dv/tests.txt`` was run at seeds 1 to 10 (``make test SEED=n``) on the merged design, and
   ``bank_storm`` at seed 3 and ``cal_temp_sweep`` at seed 11 as the requirements give them. Only ``track_drift``
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point
