@@ -234,12 +234,12 @@ Verification
   ``lanes_peak_local``, and three are in the code table of ``lrp_code`` and run against ``code_unit``. Row 80 turns
   the comparison of the larger neighbour sum with B from ``>`` into ``>=``, which cannot change the level because
   both arms are equal where the two sums are. Row 78 reads one entry past the end of the candidate flags, and the
-  test catches it because the unknown value of that read reaches the reject count, which then never matches. Rows 57, 58, 66, 72, 76 and
-  77 also trip assertions of the design, and their unit tests' own checks report errors on them as well. Row 72
-  stops the filter's output, and the unit test of ``lrp_coinc`` catches it by failing when no item comes out for
-  2,000 cycles while items are expected. Row 77 stalls the lane, and ``lanes_peak_local`` reports the channels
-  that never finish. A run of the whole table with ``JOBS=3`` takes about 28 minutes, of which the simulations
-  take 5 and the proofs of rows 37 and 80 take 7 and 18.
+  test catches it because the unknown value of that read reaches the reject count, which then never matches. Rows
+  57, 58, 66, 72, 76 and 77 also trip assertions of the design, and their unit tests' own checks report errors on
+  them as well. Row 72 stops the filter's output, and the unit test of ``lrp_coinc`` catches it by failing when no
+  item comes out for 2,000 cycles while items are expected. Row 77 stalls the lane, and ``lanes_peak_local`` reports
+  the channels that never finish. A run of the whole table with ``JOBS=3`` takes about 28 minutes, of which the
+  simulations take 5 and the proofs of rows 37 and 80 take 7 and 18.
 * Every test of ``dv/tests.txt`` was run at seeds 1 to 10 (``make test SEED=n``) on the merged design, and
   ``bank_storm`` at seed 3 and ``cal_temp_sweep`` at seed 11 as the requirements give them. Only ``track_drift``
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point
