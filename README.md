@@ -153,7 +153,7 @@ seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at se
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with π stepped from the LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
-| planted faults | 26 killed, 4 equivalent, none waived of 30 | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 31 killed, 5 equivalent, none waived of 36 (nine rows drawn over the lines changed since release 1.2, three retired) | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of sixteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 16 of 16 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 16 of 16 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
