@@ -179,6 +179,7 @@ package lrp_bfm_pkg;
         c.delay = 0;
         c.ask.hold = 0;
         late_fired++;
+        vif.code_late_fires++;
       end
       plant.gen_shot(c.tag, c.words, c.delay);
       // the marker closes the shot no earlier than its delayed fire

@@ -41,6 +41,8 @@ interface lrp_tb_if (
   logic code_rsp_valid;
   logic [TAG_W-1:0] code_rsp_tag;
   logic [CODE_DELAY_W-1:0] code_rsp_delay;
+  // shots fired with delay 0 because their answer was not in, read by the coverage build
+  int unsigned code_late_fires = 0;
 
   // apb
   logic psel;
