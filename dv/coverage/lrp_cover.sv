@@ -738,3 +738,205 @@ bind lrp_coinc_cut lrp_cover_coinc_cut u_cover (
     .lower_rank_kept(i_valid && !i_first && !i_empty && !i_dropped && !removed && reached && work_r.coinc_drop),
     .four_of_four   (i_valid && i_last && i_echoes == 3'd4 && $countones(work.keep) == 4)
 );
+
+module lrp_cover_code #(
+    parameter int SPAN_W  = 3,
+    parameter int LATENCY = 4
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              ready,
+    input logic              request,
+    input logic [SPAN_W-1:0] span,
+    input logic              enable,
+    input logic              answer
+);
+
+  logic                           take;
+  logic [LATENCY-1:0][SPAN_W-1:0] span_r;
+  logic [LATENCY-1:0]             enable_r;
+  logic [ SPAN_W-1:0]             answer_span;
+  logic                           answer_enable;
+  logic                           ready_seen_r;
+
+  assign take = request && ready;
+
+  // CODE_CFG of each request in flight, as it stood when the request was taken
+  always_ff @(posedge i_clk) begin
+    span_r   <= {span_r[LATENCY-2:0], span};
+    enable_r <= {enable_r[LATENCY-2:0], enable};
+  end
+
+  assign answer_span   = span_r[LATENCY-1];
+  assign answer_enable = enable_r[LATENCY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ready_seen_r <= 1'b0;
+    else if (ready) ready_seen_r <= 1'b1;
+  end
+
+  // answers by span
+  c_code_span_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer && answer_enable && answer_span == SPAN_W'(1));
+
+  c_code_span_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer && answer_enable && answer_span == SPAN_W'(2));
+
+  c_code_span_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer && answer_enable && answer_span == SPAN_W'(3));
+
+  c_code_span_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer && answer_enable && answer_span == SPAN_W'(4));
+
+  c_code_span_5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer && answer_enable && answer_span == SPAN_W'(5));
+
+  c_code_span_6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer && answer_enable && answer_span == SPAN_W'(6));
+
+  c_code_span_7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer && answer_enable && answer_span == SPAN_W'(7));
+
+  c_code_disabled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) answer && !answer_enable);
+
+  // request stream
+  c_code_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take [* 4]);
+
+  c_code_request_at_first_ready :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ready && !ready_seen_r && request);
+
+endmodule
+
+module lrp_cover_local #(
+    parameter int CANDS   = 8,
+    parameter int BLOCKS  = 16,
+    parameter int BLOCK_W = 4
+) (
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           side_step,
+    input logic [ CANDS-1:0]              valid,
+    input logic [ CANDS-1:0][BLOCK_W-1:0] block,
+    input logic [BLOCKS-1:0]              included,
+    input logic [BLOCKS-1:0]              run_start,
+    input logic                           rank_step,
+    input logic [ CANDS-1:0]              pass,
+    input logic                           reject
+);
+
+  localparam logic [BLOCK_W-1:0] LAST_BLOCK = BLOCK_W'(BLOCKS - 1);
+
+  logic at_first_block;
+  logic at_last_block;
+  logic across_run;
+  logic alone;
+
+  // neighbours of each entry, from the block marks of lrp_bg
+  always_comb begin
+    at_first_block = 1'b0;
+    at_last_block  = 1'b0;
+    across_run     = 1'b0;
+    alone          = 1'b0;
+    for (int entry = 0; entry < CANDS; entry++) begin
+      logic left_in;
+      logic right_in;
+      logic left_apart;
+      logic right_apart;
+      left_in = 1'b0;
+      right_in = 1'b0;
+      left_apart = 1'b0;
+      right_apart = 1'b0;
+      if (block[entry] != '0) begin
+        left_in    = included[block[entry]-1'b1] && !run_start[block[entry]];
+        left_apart = included[block[entry]-1'b1] && run_start[block[entry]];
+      end
+      if (block[entry] != LAST_BLOCK) begin
+        right_in    = included[block[entry]+1'b1] && !run_start[block[entry]+1'b1];
+        right_apart = included[block[entry]+1'b1] && run_start[block[entry]+1'b1];
+      end
+      at_first_block |= valid[entry] && block[entry] == '0;
+      at_last_block |= valid[entry] && block[entry] == LAST_BLOCK;
+      across_run |= valid[entry] && (left_apart || right_apart);
+      alone |= valid[entry] && !left_in && !right_in;
+    end
+  end
+
+  // list entries and their neighbours
+  c_local_entry_block_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && at_first_block);
+
+  c_local_entry_block_15 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && at_last_block);
+
+  // an included block beside the entry that starts or ends another run of a zoom point
+  c_local_neighbour_other_run :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && across_run);
+
+  c_local_no_neighbour :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && alone);
+
+  // outcome against T_e
+  c_local_entry_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rank_step && pass != '0);
+
+  c_local_reject_counted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reject);
+
+endmodule
+
+module lrp_cover_code_front (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input int unsigned late_fires
+);
+
+  // shot fired uncoded because its answer was not in
+  c_code_fired_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) late_fires != $past(late_fires));
+
+endmodule
+
+bind lrp_code lrp_cover_code #(
+    .SPAN_W ($bits(i_cfg.span)),
+    .LATENCY(lrp_pkg::CODE_LATENCY)
+) u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .ready  (o_req_ready),
+    .request(i_req_valid),
+    .span   (i_cfg.span),
+    .enable (i_cfg.enable),
+    .answer (o_rsp_valid)
+);
+
+bind lrp_peak_post lrp_cover_local #(
+    .CANDS  (lrp_pkg::CANDIDATES),
+    .BLOCKS (lrp_pkg::BG_BLOCKS),
+    .BLOCK_W($bits(block_r[0]))
+) u_cover_local (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .side_step(state_r == POST_SIDE && local_r),
+    .valid    (valid_r),
+    .block    (block_r),
+    .included (i_bg.blk_incl),
+    .run_start(i_bg.blk_run),
+    .rank_step(state_r == POST_RANK && local_r),
+    .pass     (pass_r),
+    .reject   (o_reject_inc != '0)
+);
+
+bind tb_top lrp_cover_code_front u_cover_code (
+    .i_clk     (clk),
+    .i_rst_n   (vif.rst_n),
+    .late_fires(vif.code_late_fires)
+);
