@@ -64,61 +64,42 @@ def read_table(path, columns):
     return rows
 
 
-def main():
-    if len(sys.argv) not in (6, 7):
-        fail_input("usage: summary.py MERGED_DAT COVER_SV EXCLUSIONS KNOWN MIN_PERCENT [SOURCE_DIR]")
-    merged, cover_sv, exclusions_path, known_path, minimum = sys.argv[1:6]
-    source_dir = sys.argv[6] if len(sys.argv) == 7 else "rtl"
-    minimum = float(minimum)
-
-    # exclusions: file:first[-last] | text of the first line | reason
+def read_exclusions(path):
+    """file:first[-last] | text of the first line | reason"""
     excluded = defaultdict(set)
-    exclusion_rows = []
+    rows = []
     stale = 0
-    for number, (where, text, reason) in read_table(exclusions_path, 3):
+    for number, (where, text, reason) in read_table(path, 3):
         match = re.fullmatch(r"([\w/.]+):(\d+)(?:-(\d+))?", where)
         if not match:
-            fail_input(f"{exclusions_path}:{number}: expected file:first or file:first-last")
+            fail_input(f"{path}:{number}: expected file:first or file:first-last")
         file, first = match.group(1), int(match.group(2))
         last = int(match.group(3) or first)
         source = Path(file)
         lines = source.read_text().splitlines() if source.is_file() else []
         if first > len(lines) or last < first or not lines[first - 1].strip().startswith(text):
-            print(f"coverage: stale exclusion {exclusions_path}:{number}: {file}:{first} "
+            print(f"coverage: stale exclusion {path}:{number}: {file}:{first} "
                   f"does not begin with '{text}'", file=sys.stderr)
             stale += 1
             continue
         excluded[file].update(range(first, last + 1))
-        exclusion_rows.append((where, reason))
+        rows.append((where, reason))
     if stale:
         fail_input(f"{stale} stale exclusion(s): update the line numbers")
+    return excluded, rows
 
-    # known shortfalls: name | reason, where name is a cover point, lines or branches
-    known = {name: reason for _, (name, reason) in read_table(known_path, 2)}
 
-    # cover points named in the bound file
-    planned = []
-    for raw in Path(cover_sv).read_text().splitlines():
-        label = LABEL.match(raw)
-        if label:
-            planned.append(label.group(1))
-    if not planned:
-        fail_input(f"no cover points found in {cover_sv}")
-
-    points = read_points(merged)
+def design_points(points, excluded, source_dir):
+    """Line and branch hits of the design files, and the user points of every file."""
     prefix = source_dir.rstrip("/") + "/"
     line_hit = defaultdict(dict)
     branch_hit = defaultdict(dict)
-    user_hits = defaultdict(int)
-    user_seen = set()
+    user_hits = defaultdict(lambda: defaultdict(int))
     for fields, count in points:
         file = fields.get("f", "")
         kind = fields.get("o", "")
         if fields.get("t") == "user":
-            if file != cover_sv:
-                continue
-            user_seen.add(kind)
-            user_hits[kind] += count
+            user_hits[file][kind] += count
             continue
         # design files only, not the macro models below rtl/model/
         if not file.startswith(prefix) or "/" in file[len(prefix):]:
@@ -133,7 +114,35 @@ def main():
             key = (start, fields.get("n"), fields.get("t"), kind)
             branch_hit[file][key] = branch_hit[file].get(key, False) or count > 0
     if not line_hit:
-        fail_input(f"no line points of {prefix} in {merged}")
+        fail_input(f"no line points of {prefix} in the coverage file")
+    return line_hit, branch_hit, user_hits
+
+
+def main():
+    if len(sys.argv) not in (6, 7):
+        fail_input("usage: summary.py MERGED_DAT COVER_SV EXCLUSIONS KNOWN MIN_PERCENT [SOURCE_DIR]")
+    merged, cover_sv, exclusions_path, known_path, minimum = sys.argv[1:6]
+    source_dir = sys.argv[6] if len(sys.argv) == 7 else "rtl"
+    minimum = float(minimum)
+
+    excluded, exclusion_rows = read_exclusions(exclusions_path)
+
+    # known shortfalls: name | reason, where name is a cover point, lines or branches
+    known = {name: reason for _, (name, reason) in read_table(known_path, 2)}
+
+    # cover points named in the bound file
+    planned = []
+    for raw in Path(cover_sv).read_text().splitlines():
+        label = LABEL.match(raw)
+        if label:
+            planned.append(label.group(1))
+    if not planned:
+        fail_input(f"no cover points found in {cover_sv}")
+
+    points = read_points(merged)
+    line_hit, branch_hit, user_points = design_points(points, excluded, source_dir)
+    user_hits = user_points[cover_sv]
+    user_seen = set(user_hits)
 
     # per file and total
     print(f"\n{'file':<28} {'lines':>15} {'branches':>15}")
