@@ -4,7 +4,9 @@ Coverage
 Line and branch coverage of the RTL is measured with Verilator 5.052 on the top-level testbench, the same
 testbench and tests that ``make test`` runs in the simulator. The test plan's cover points are written as named
 ``cover property`` statements in ``dv/coverage/lrp_cover.sv``, which binds one small observer module into each
-unit that carries a point. The observers read RTL signals and drive nothing.
+unit that carries a point. The observers read RTL signals and drive nothing. One point is a testbench event:
+the stream driver counts each shot it fires with delay 0 because the shot's code answer was not in, in
+``code_late_fires`` of the testbench interface, and an observer bound into ``tb_top`` watches that count.
 
 Measurement
 -----------
@@ -13,7 +15,7 @@ Measurement
 ``--binary --timing --assert --coverage-line --coverage-user``, toggle coverage off and the generated C++ at
 ``-O2``. It then runs every test of ``dv/tests.txt`` whose top is ``tb_top`` and whose expectation is ``pass``,
 at ``SEED`` (default 1), ``JOBS`` at a time, each into its own coverage file and each within ``COV_TIMEOUT``
-seconds (600 by default). A test that fails under coverage fails the target. The ``*_rinit`` variants run with
+seconds (1,800 by default). A test that fails under coverage fails the target. The ``*_rinit`` variants run with
 every register and RAM started from random values (``+verilator+rand+reset+2``). Note that Verilator draws its own
 random sequence from the seed, so a test runs the same stimulus type as in the simulator but not the same values.
 The coverage files are merged by ``verilator_coverage``, and ``dv/coverage/summary.py`` reports the figures of
@@ -24,10 +26,20 @@ The figures count source points, not instances. A line or branch of a unit that 
 elaborated with several parameter sets (the receive and reference banks, the eight pickers), is hit when any
 instance hits it. A line is hit when any coverage point that spans it is hit, which gives the same line figures as
 the lcov output of ``verilator_coverage``. A branch is one outcome of an ``if``, ``else``, case item or conditional
-operator. ``lrp_top.sv``, ``lrp_cal.sv`` and ``lrp_pkg.sv`` hold no executable point and do not appear.
+operator. ``lrp_cal.sv`` and ``lrp_pkg.sv`` hold no executable point and do not appear.
 
 The target fails when the line or the branch total is below 90 percent (``COV_MIN``) or a cover point is never
 hit, unless ``dv/coverage/known.txt`` lists the shortfall, in which case it is printed with its figure.
+
+The figures of the lines changed since a revision are given by ``dv/coverage/changed.py``, which reads the same
+merged file and exclusions and counts a line or branch when its line was added or changed in ``git diff`` against
+that revision. The lines of release 1.3 are those changed since ``61c344a``, the last commit of release 1.2:
+
+.. code-block:: sh
+
+   python3 dv/coverage/changed.py build/cov/merged.dat dv/coverage/exclusions.txt 61c344a
+
+It writes the changed lines and branches not hit to ``build/cov/changed_missed.txt``.
 
 Results
 -------
@@ -197,21 +209,23 @@ Exclusions
 reason. Every point that starts in a range is left out. A row whose line no longer begins with its text stops the
 run, so a shifted line is never excluded by accident.
 
-=============================== ====================================================================================
-Lines                           Reason
-=============================== ====================================================================================
-``lrp_cal_snap.sv:121-122``     ``default`` item: all four values of the 2-bit ``snap_state_e`` are named states
-``lrp_dma_ring.sv:354-355``     ``default`` item: all four values of the 2-bit ``eng_e`` are named states
-``lrp_hist.sv:256``             ``default`` item: all four values of the 2-bit ``pick_state_e`` are named states
-``lrp_ingress.sv:220-221``      ``default`` item: the frame state is reset and only assigned named states, so
-                                value 3 never occurs
-``lrp_peak_post.sv:222``        ``default`` item: the post state is reset and only assigned named states, so
-                                value 7 never occurs
-``lrp_peak_post.sv:269``        ``default`` item of the datapath case on the same state register
-``lrp_seq.sv:234-235``          ``default`` item: both values of the 1-bit ``seq_e`` are named states
-``lrp_regs_count.sv:123-124``   saturation of the 32-bit event counters, which needs 2^32 counted events (about
-                                8 s of traffic at full rate) and is beyond any simulation
-=============================== ====================================================================================
+================================= ==================================================================================
+Lines                             Reason
+================================= ==================================================================================
+``lrp_cal_snap.sv:128-129``       ``default`` item: all four values of the 2-bit ``snap_state_e`` are named states
+``lrp_dma_ring.sv:354-355``       ``default`` item: all four values of the 2-bit ``eng_e`` are named states
+``lrp_hist.sv:256``               ``default`` item: all four values of the 2-bit ``pick_state_e`` are named states
+``lrp_ingress_frame.sv:140-141``  ``default`` item: the frame state is reset and only assigned named states, so
+                                  value 3 never occurs
+``lrp_peak_post.sv:257``          ``default`` item: the post state is reset and only assigned named states, so
+                                  values 12 to 15 never occur
+``lrp_seq.sv:213-214``            ``default`` item: both values of the 1-bit ``seq_e`` are named states
+``lrp_regs_count.sv:149-150``     saturation of the 32-bit event counters, which needs 2^32 counted events (about
+                                  8 s of traffic at full rate) and is beyond any simulation
+================================= ==================================================================================
+
+The default item of the datapath case in ``lrp_peak_post.sv`` is not excluded, because it is taken in every state
+other than POST_PASS, POST_RANK and POST_EMIT.
 
 Lines and branches not hit
 --------------------------
