@@ -44,30 +44,24 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of the coverage stage of one ``.ci/run`` at seed 1, on 74 top-level tests with
-``zoom_cal``, merged and then summarized with the exclusions of ``dv/coverage/exclusions.txt`` brought to their
-moved lines. In that run the target itself stopped on five exclusions whose lines the changes of release 1.2 had
-moved, and ``coinc_echo_cut`` failed one of its own scene checks under the coverage simulator's random draws (34 of
-256 channels reported the wall with the filter off, against at most a tenth then, now a fifth), so the figures
-include that test up to its failure. ``cal_accuracy`` and ``cal_temp_sweep`` are left out (``COV_SKIP``). They run
-306 and 406 points of 256 shots, which take long under coverage. ``factory``, ``temp_corners`` and ``track_drift``
-run the same calibration logic. The build splits its generated functions (``--output-split-cfuncs``) and took
-215 s on 8 cores. The stage took 1,212 s at a load average of about 30, ``zoom_cal`` being the longest test at
-957 s against the limit of 1,800 s (``COV_TIMEOUT``). The cover point ``c_four_of_four_echoes`` was missed in that
-run because it was still bound to a signal of ``lrp_peak_post`` that release 1.2 removed when the cut to ECHOES
-moved into ``lrp_coinc``. It now watches the echo cut of ``lrp_coinc``, and a coverage run of ``first_call``, ``close_echoes`` and
-``coinc_echo_cut`` alone reached it 448 times, with ``coinc_echo_cut`` passing.
+The figures below are those of one ``make coverage BUILD=build JOBS=3`` at seed 1, on the 78 top-level tests of
+``dv/tests.txt`` expected to pass, without ``cal_accuracy`` and ``cal_temp_sweep`` (``COV_SKIP``). They run 306 and
+406 points of 256 shots, which take long under coverage. ``factory``, ``temp_corners`` and ``track_drift`` run the
+same calibration logic. Every one of the 78 tests passed under coverage. The build took 364 s and the tests 2,842 s,
+three at a time at a load average of about 10 to 22, ``zoom_cal`` being the longest at 1,476 s against the limit of
+1,800 s (``COV_TIMEOUT``).
 
 ============================ ================= =================
 File                         Lines             Branches
 ============================ ================= =================
-``lrp_bg.sv``                83/83 100.0%      32/32 100.0%
+``lrp_bg.sv``                126/127 99.2%     48/49 98.0%
 ``lrp_cal_coef.sv``          6/6 100.0%        2/2 100.0%
 ``lrp_cal_factory.sv``       281/282 99.6%     119/121 98.3%
 ``lrp_cal_range.sv``         145/145 100.0%    24/25 96.0%
 ``lrp_cal_snap.sv``          179/179 100.0%    65/66 98.5%
 ``lrp_cal_table.sv``         47/47 100.0%      29/29 100.0%
-``lrp_cal_track.sv``         161/161 100.0%    37/38 97.4%
+``lrp_cal_track.sv``         161/161 100.0%    38/38 100.0%
+``lrp_code.sv``              295/295 100.0%    271/271 100.0%
 ``lrp_coinc.sv``             34/34 100.0%      19/19 100.0%
 ``lrp_coinc_buf.sv``         77/77 100.0%      34/34 100.0%
 ``lrp_coinc_cut.sv``         108/108 100.0%    50/50 100.0%
@@ -100,23 +94,48 @@ File                         Lines             Branches
 ``lrp_interp_width.sv``      98/98 100.0%      26/26 100.0%
 ``lrp_log.sv``               101/101 100.0%    72/72 100.0%
 ``lrp_merge.sv``             78/78 100.0%      27/27 100.0%
-``lrp_peak.sv``              235/235 100.0%    87/87 100.0%
-``lrp_peak_post.sv``         129/129 100.0%    40/40 100.0%
+``lrp_peak.sv``              240/240 100.0%    87/87 100.0%
+``lrp_peak_post.sv``         206/225 91.6%     74/86 86.0%
 ``lrp_pileup.sv``            185/185 100.0%    40/40 100.0%
 ``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
 ``lrp_ref.sv``               237/237 100.0%    91/94 96.8%
 ``lrp_regs.sv``              29/29 100.0%      9/9 100.0%
-``lrp_regs_apb.sv``          213/213 100.0%    72/72 100.0%
-``lrp_regs_cfg.sv``          107/107 100.0%    35/35 100.0%
-``lrp_regs_count.sv``        42/42 100.0%      8/8 100.0%
+``lrp_regs_apb.sv``          226/226 100.0%    75/75 100.0%
+``lrp_regs_cfg.sv``          109/109 100.0%    35/35 100.0%
+``lrp_regs_count.sv``        52/52 100.0%      10/10 100.0%
 ``lrp_regs_ctx.sv``          44/44 100.0%      16/16 100.0%
+``lrp_reset.sv``             3/3 100.0%        none
+``lrp_reset_sync.sv``        2/2 100.0%        none
 ``lrp_seq.sv``               49/49 100.0%      24/24 100.0%
 ``lrp_sqrt.sv``              12/12 100.0%      4/4 100.0%
-``lrp_top.sv``               10/10 100.0%      2/2 100.0%
+``lrp_top.sv``               9/9 100.0%        2/2 100.0%
 ``lrp_zoom.sv``              47/47 100.0%      19/19 100.0%
 ``lrp_zoom_pick.sv``         150/150 100.0%    61/61 100.0%
-total                        5453/5472 99.7%   1823/1852 98.4%
+total                        5897/5936 99.3%   2150/2191 98.1%
 ============================ ================= =================
+
+The lines and branches of ``lrp_peak_post.sv`` and ``lrp_bg.sv`` that are not hit are the local threshold, which
+only runs with DET_CFG.LOCAL set. Only the ``code_*`` target tests set it, and ``dv/tests.txt`` lists them as
+``known``, so the coverage run leaves them out. The lines changed since release 1.2 (``changed.py`` against
+``61c344a``) give the following figures in the same run.
+
+============================ ================= =================
+File                         Changed lines     Branches
+============================ ================= =================
+``lrp_bg.sv``                45/46 97.8%       16/17 94.1%
+``lrp_code.sv``              295/295 100.0%    271/271 100.0%
+``lrp_peak.sv``              25/25 100.0%      none
+``lrp_peak_post.sv``         84/103 81.6%      38/50 76.0%
+``lrp_regs_apb.sv``          13/13 100.0%      3/3 100.0%
+``lrp_regs_cfg.sv``          3/3 100.0%        none
+``lrp_regs_count.sv``        11/11 100.0%      2/2 100.0%
+``lrp_top.sv``               1/1 100.0%        none
+total                        477/497 96.0%     330/343 96.2%
+============================ ================= =================
+
+The 20 changed lines and 13 changed branches not hit are all on that path: the states POST_SIDE to POST_WAIT, the
+neighbour blocks, the root requests and answers, the limit of T taken in POST_ASK and the reject count. The whole
+of ``lrp_code.sv`` is hit, including each of the 256 items of the permutation table.
 
 Cover points
 ------------
@@ -125,82 +144,101 @@ The observers of a unit are bound into every instance of it, and a point counts 
 The guard points count the markers taken between the coarse marker and the guard marker of a point. The echo points
 compare the 11-bit time bin of the merged result.
 
-================================ ===================== ======== ==========================================================
-Cover point                      Unit                  Hits     Condition
-================================ ===================== ======== ==========================================================
-``c_bank_fifo_28``               ``lrp_hist_bank``     1247     bank FIFO holds 28 entries or more
-``c_merge_4_hits``               ``lrp_hist_bank``     3763     an update with four same-bin hits issues
-``c_saturation_in_group``        ``lrp_hist_bank``     3        a merged group fills the bin part way through
-``c_forward_distance_1``         ``lrp_hist_bank``     25082    old value forwarded from the update one cycle ahead
-``c_forward_distance_2``         ``lrp_hist_bank``     12295    forwarded from two cycles ahead
-``c_forward_distance_3``         ``lrp_hist_bank``     6105     forwarded from three cycles ahead
-``c_forward_distance_4``         ``lrp_hist_bank``     1492     forwarded from four cycles ahead (stage 4 write)
-``c_subarray_wait``              ``lrp_hist_bank``     2884078  the head waits a cycle for a write to its sub-array
-``c_sweep_held_by_credit``       ``lrp_hist_sweep``    326961   sweep held at a slot start for channel credit
-``c_zoom_coarse_marker``         ``lrp_hist``          90       coarse marker of a zoom point
-``c_coarse_fence_all_banks``     ``lrp_hist``          90       coarse fence has left all eight receive banks
-``c_coarse_fences_apart``        ``lrp_hist``          56       the same, the fences leaving in different cycles
-``c_pick_beside_sweep``          ``lrp_hist``          26095    pick read beside a processing sweep of the other buffer
-``c_pick_beside_dump_sweep``     ``lrp_hist``          615      the same, beside a DUMP sweep
-``c_guard_after_one_shot``       ``lrp_ingress``       35       guard marker after exactly one guard shot
-``c_guard_after_several_shots``  ``lrp_ingress``       52       guard marker after three guard shots or more
-``c_zoom_short_close``           ``lrp_ingress``       3        a zoom point closes without a fine shot (ZOOM_SHORT)
-``c_zoom_short_guard_closes``    ``lrp_ingress``       1        the guard marker is the closing marker
-``c_fine_run_fold``              ``lrp_ingress``       8670     FIRST_PHOTON fine event folded into a run's fold bin
-``c_fine_counted_out``           ``lrp_ingress``       822991   fine event counted out (CNT_ZOOM_OUT)
-``c_pick_candidate_skipped``     ``lrp_zoom_pick``     400      candidate skipped because its pages would exceed eight
-``c_pick_eight_pages``           ``lrp_zoom_pick``     458      mask of a channel written with eight pages
-``c_page_below_added``           ``lrp_zoom_pick``     4920     candidate at a page's first coarse bin adds the page below
-``c_page_above_added``           ``lrp_zoom_pick``     4883     candidate at a page's last coarse bin adds the page above
-``c_candidate_at_coarse_bin_0``  ``lrp_zoom_pick``     128      candidate at coarse bin 0 placed without a page below
-``c_candidate_at_coarse_bin_63`` ``lrp_zoom_pick``     114      candidate at coarse bin 63 placed without a page above
-``c_run_start_in_sweep``         ``lrp_peak``          9973     used segment above segment 0 starts a run
-``c_segment_continues``          ``lrp_peak``          13732    used segment above segment 0 continues its predecessor
-``c_context_pool_full``          ``lrp_seq``           1067     all four contexts in use
-``c_ring_empty_drop``            ``lrp_dma_ring``      7        point dropped because the ring is empty
-``c_table_descriptor_done``      ``lrp_dma_ring``      140      TABLE descriptor executed to the end
-``c_ring_flush_accepted``        ``lrp_dma``           10       RING_FLUSH accepted
-``c_ring_flush_refused``         ``lrp_dma``           35       RING_FLUSH refused
-``c_axi_error_halt``             ``lrp_dma``           4        AXI error response halts the DMA
-``c_table_load_held``            ``lrp_dma``           30       a table load starts with snapshots queued
-``c_table_hold_two_snapshots``   ``lrp_dma``           38       a table load held for 170 cycles or more
-``c_table_load_in_factory_run``  ``lrp_dma``           12638    a factory run is requested during a load
-``c_ref_lost_point``             ``lrp_ref``           20       point with both reference channels lost
-``c_one_ref_lost``               ``lrp_ref``           8        point with one reference channel lost
-``c_temp_clamped_low``           ``lrp_cal_snap``      6        temperature below the table, clamped
-``c_temp_clamped_high``          ``lrp_cal_snap``      77       temperature above the table, clamped
-``c_table_swap_at_point_start``  ``lrp_cal_table``     32       shadow table swapped in at a point start
-``c_factory_run_done``           ``lrp_cal_factory``   27       factory run completed without error
-``c_drift_flag``                 ``lrp_cal``           3        reference drift beyond the margin
-``c_echo_at_bin_0``              ``lrp_merge``         2582     echo reported at time bin 0
-``c_echo_at_bin_1023``           ``lrp_merge``         69       echo reported at time bin 1,023
-``c_echo_above_bin_1023``        ``lrp_merge``         13560    echo reported above time bin 1,023
-``c_four_of_four_echoes``        ``lrp_coinc_cut``     missed   ECHOES=4 and four echoes kept by the echo cut
-``c_win_write_at_credit_bound``  ``lrp_win_owner_mon`` 210      window write 54 cycles after its bank's release
-``c_stuck_enter``                ``lrp_health``        39       a channel enters the stuck map
-``c_stuck_leave``                ``lrp_health``        21       a channel leaves the stuck map
-``c_stuck_map_full``             ``lrp_health``        65952    all 64 receive channels in the stuck map
-``c_stuck_thr_moves_map``        ``lrp_health``        4        a new STUCK_POINTS changes the map at once
-``c_stuck_status_set``           ``lrp_health``        15       HEALTH_STATUS.STUCK goes from 0 to 1
-``c_coinc_diff_at_window``       ``lrp_coinc_support`` 301      a range difference exactly at 16 WINDOW
-``c_coinc_space_support``        ``lrp_coinc_support`` 4537     support from a channel beside
-``c_coinc_prev_support``         ``lrp_coinc_support`` 4514     support from the same channel of the previous point
-``c_coinc_diag_support``         ``lrp_coinc_support`` 3206     support from a channel beside in the previous point
-``c_coinc_edge_absent``          ``lrp_coinc_support`` 729      an enabled neighbour beyond channel 0 or 63
-``c_coinc_no_previous_point``    ``lrp_coinc_support`` 5685     an enabled neighbour of a point without previous point
-``c_coinc_flag``                 ``lrp_coinc_cut``     1280     a channel judged in FLAG mode
-``c_coinc_drop``                 ``lrp_coinc_cut``     3599     a channel judged in DROP mode
-``c_coinc_all_removed``          ``lrp_coinc_cut``     645      every candidate of a channel removed
-``c_coinc_lower_rank_kept``      ``lrp_coinc_cut``     329      a candidate kept after a better-ranked one was removed
-================================ ===================== ======== ==========================================================
+================================== ===================== ======== ==========================================================
+Cover point                        Unit                  Hits     Condition
+================================== ===================== ======== ==========================================================
+``c_bank_fifo_28``                 ``lrp_hist_bank``     1247     bank FIFO holds 28 entries or more
+``c_merge_4_hits``                 ``lrp_hist_bank``     3753     an update with four same-bin hits issues
+``c_saturation_in_group``          ``lrp_hist_bank``     3        a merged group fills the bin part way through
+``c_forward_distance_1``           ``lrp_hist_bank``     25036    old value forwarded from the update one cycle ahead
+``c_forward_distance_2``           ``lrp_hist_bank``     12310    forwarded from two cycles ahead
+``c_forward_distance_3``           ``lrp_hist_bank``     6123     forwarded from three cycles ahead
+``c_forward_distance_4``           ``lrp_hist_bank``     1496     forwarded from four cycles ahead (stage 4 write)
+``c_subarray_wait``                ``lrp_hist_bank``     2895078  the head waits a cycle for a write to its sub-array
+``c_sweep_held_by_credit``         ``lrp_hist_sweep``    326952   sweep held at a slot start for channel credit
+``c_zoom_coarse_marker``           ``lrp_hist``          90       coarse marker of a zoom point
+``c_coarse_fence_all_banks``       ``lrp_hist``          90       coarse fence has left all eight receive banks
+``c_coarse_fences_apart``          ``lrp_hist``          55       the same, the fences leaving in different cycles
+``c_pick_beside_sweep``            ``lrp_hist``          26095    pick read beside a processing sweep of the other buffer
+``c_pick_beside_dump_sweep``       ``lrp_hist``          615      the same, beside a DUMP sweep
+``c_guard_after_one_shot``         ``lrp_ingress``       35       guard marker after exactly one guard shot
+``c_guard_after_several_shots``    ``lrp_ingress``       52       guard marker after three guard shots or more
+``c_zoom_short_close``             ``lrp_ingress``       3        a zoom point closes without a fine shot (ZOOM_SHORT)
+``c_zoom_short_guard_closes``      ``lrp_ingress``       1        the guard marker is the closing marker
+``c_fine_run_fold``                ``lrp_ingress``       8670     FIRST_PHOTON fine event folded into a run's fold bin
+``c_fine_counted_out``             ``lrp_ingress``       821949   fine event counted out (CNT_ZOOM_OUT)
+``c_pick_candidate_skipped``       ``lrp_zoom_pick``     401      candidate skipped because its pages would exceed eight
+``c_pick_eight_pages``             ``lrp_zoom_pick``     469      mask of a channel written with eight pages
+``c_page_below_added``             ``lrp_zoom_pick``     4997     candidate at a page's first coarse bin adds the page below
+``c_page_above_added``             ``lrp_zoom_pick``     4907     candidate at a page's last coarse bin adds the page above
+``c_candidate_at_coarse_bin_0``    ``lrp_zoom_pick``     128      candidate at coarse bin 0 placed without a page below
+``c_candidate_at_coarse_bin_63``   ``lrp_zoom_pick``     114      candidate at coarse bin 63 placed without a page above
+``c_run_start_in_sweep``           ``lrp_peak``          9950     used segment above segment 0 starts a run
+``c_segment_continues``            ``lrp_peak``          13869    used segment above segment 0 continues its predecessor
+``c_context_pool_full``            ``lrp_seq``           1067     all four contexts in use
+``c_ring_empty_drop``              ``lrp_dma_ring``      7        point dropped because the ring is empty
+``c_table_descriptor_done``        ``lrp_dma_ring``      144      TABLE descriptor executed to the end
+``c_ring_flush_accepted``          ``lrp_dma``           10       RING_FLUSH accepted
+``c_ring_flush_refused``           ``lrp_dma``           35       RING_FLUSH refused
+``c_axi_error_halt``               ``lrp_dma``           4        AXI error response halts the DMA
+``c_table_load_held``              ``lrp_dma``           30       a table load starts with snapshots queued
+``c_table_hold_two_snapshots``     ``lrp_dma``           38       a table load held for 170 cycles or more
+``c_table_load_in_factory_run``    ``lrp_dma``           12638    a factory run is requested during a load
+``c_ref_lost_point``               ``lrp_ref``           20       point with both reference channels lost
+``c_one_ref_lost``                 ``lrp_ref``           8        point with one reference channel lost
+``c_temp_clamped_low``             ``lrp_cal_snap``      6        temperature below the table, clamped
+``c_temp_clamped_high``            ``lrp_cal_snap``      80       temperature above the table, clamped
+``c_table_swap_at_point_start``    ``lrp_cal_table``     32       shadow table swapped in at a point start
+``c_factory_run_done``             ``lrp_cal_factory``   28       factory run completed without error
+``c_drift_flag``                   ``lrp_cal``           3        reference drift beyond the margin
+``c_echo_at_bin_0``                ``lrp_merge``         2582     echo reported at time bin 0
+``c_echo_at_bin_1023``             ``lrp_merge``         68       echo reported at time bin 1,023
+``c_echo_above_bin_1023``          ``lrp_merge``         13590    echo reported above time bin 1,023
+``c_four_of_four_echoes``          ``lrp_coinc_cut``     31718    ECHOES=4 and four echoes kept by the echo cut
+``c_win_write_at_credit_bound``    ``lrp_win_owner_mon`` 210      window write 54 cycles after its bank's release
+``c_stuck_enter``                  ``lrp_health``        39       a channel enters the stuck map
+``c_stuck_leave``                  ``lrp_health``        21       a channel leaves the stuck map
+``c_stuck_map_full``               ``lrp_health``        65952    all 64 receive channels in the stuck map
+``c_stuck_thr_moves_map``          ``lrp_health``        4        a new STUCK_POINTS changes the map at once
+``c_stuck_status_set``             ``lrp_health``        15       HEALTH_STATUS.STUCK goes from 0 to 1
+``c_coinc_diff_at_window``         ``lrp_coinc_support`` 294      a range difference exactly at 16 WINDOW
+``c_coinc_space_support``          ``lrp_coinc_support`` 5243     support from a channel beside
+``c_coinc_prev_support``           ``lrp_coinc_support`` 4751     support from the same channel of the previous point
+``c_coinc_diag_support``           ``lrp_coinc_support`` 3202     support from a channel beside in the previous point
+``c_coinc_edge_absent``            ``lrp_coinc_support`` 798      an enabled neighbour beyond channel 0 or 63
+``c_coinc_no_previous_point``      ``lrp_coinc_support`` 6204     an enabled neighbour of a point without previous point
+``c_coinc_flag``                   ``lrp_coinc_cut``     1216     a channel judged in FLAG mode
+``c_coinc_drop``                   ``lrp_coinc_cut``     4303     a channel judged in DROP mode
+``c_coinc_all_removed``            ``lrp_coinc_cut``     653      every candidate of a channel removed
+``c_coinc_lower_rank_kept``        ``lrp_coinc_cut``     582      a candidate kept after a better-ranked one was removed
+``c_code_span_1``                  ``lrp_code``          520      an answer with ENABLE set and SPAN 1
+``c_code_span_2``                  ``lrp_code``          532      the same at SPAN 2
+``c_code_span_3``                  ``lrp_code``          496      the same at SPAN 3
+``c_code_span_4``                  ``lrp_code``          256      the same at SPAN 4
+``c_code_span_5``                  ``lrp_code``          805      the same at SPAN 5
+``c_code_span_6``                  ``lrp_code``          2318     the same at SPAN 6
+``c_code_span_7``                  ``lrp_code``          590      the same at SPAN 7
+``c_code_disabled``                ``lrp_code``          719      an answer with ENABLE clear
+``c_code_back_to_back``            ``lrp_code``          5371     a request taken in each of four consecutive cycles
+``c_code_request_at_first_ready``  ``lrp_code``          1        a request in the first cycle of o_req_ready after a reset
+``c_local_entry_block_0``          ``lrp_peak_post``     missed   LOCAL set and a list entry in block 0
+``c_local_entry_block_15``         ``lrp_peak_post``     missed   LOCAL set and a list entry in block 15
+``c_local_neighbour_other_run``    ``lrp_peak_post``     missed   an included block beside an entry lies in another run
+``c_local_no_neighbour``           ``lrp_peak_post``     missed   an entry without a neighbour, tested against B
+``c_local_entry_passes``           ``lrp_peak_post``     missed   LOCAL set and an entry passes its T_e
+``c_local_reject_counted``         ``lrp_peak_post``     missed   CNT_LOCAL_REJECT incremented
+``c_code_fired_late``              ``tb_top``            6        a shot fired with delay 0 because its answer came late
+================================== ===================== ======== ==========================================================
 
-Every cover point is hit. Some are reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``,
-``c_saturation_in_group`` by ``bank_storm``, ``c_context_pool_full`` by ``ctx_pool_full``, ``c_drift_flag`` by
-``track_drift``, ``c_table_hold_two_snapshots`` by ``table_snapshot_race``, ``c_table_load_in_factory_run`` by
-``factory_atomic``, ``c_win_write_at_credit_bound`` by ``win_store_stress`` and ``c_stuck_map_full`` by
-``stuck_all_channels``. The two ZOOM_SHORT points and ``c_pick_beside_dump_sweep`` are reached by ``zoom_short``
-alone, and ``c_pick_beside_sweep`` and ``c_guard_after_several_shots`` by ``zoom_short`` and ``zoom_cal``, whose
-shots follow each other closely enough for the pick to span several shots.
+Every cover point is hit except the six of the local threshold, for the reason given under Results. Some are
+reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``, ``c_saturation_in_group`` by
+``bank_storm``, ``c_context_pool_full`` by ``ctx_pool_full``, ``c_drift_flag`` by ``track_drift``,
+``c_table_hold_two_snapshots`` by ``table_snapshot_race``, ``c_table_load_in_factory_run`` by ``factory_atomic``,
+``c_win_write_at_credit_bound`` by ``win_store_stress`` and ``c_stuck_map_full`` by ``stuck_all_channels``. The two
+ZOOM_SHORT points and ``c_pick_beside_dump_sweep`` are reached by ``zoom_short`` alone, and ``c_pick_beside_sweep``
+and ``c_guard_after_several_shots`` by ``zoom_short`` and ``zoom_cal``, whose shots follow each other closely
+enough for the pick to span several shots. ``code_port`` alone reaches SPAN 1 to 5 and ``c_code_disabled``, and
+``code_reset`` alone reaches ``c_code_request_at_first_ready`` (once) and ``c_code_fired_late``.
 
 Exclusions
 ----------
@@ -230,14 +268,14 @@ other than POST_PASS, POST_RANK and POST_EMIT.
 Lines and branches not hit
 --------------------------
 
-The 18 lines and 29 branches not hit are error and limit cases that no test drives. In the DMA they are an AXI read
+Outside the local threshold, the 19 lines and 28 branches not hit are error and limit cases that no test drives. In the DMA they are an AXI read
 error and the context release paths it leads to (``lrp_dma.sv``), a table load crossing a 4 KB boundary, a claim
 that waits for the read port or behind a ring flush request, and a full write-back queue (``lrp_dma_ring.sv``), a
 free write-data slot of a dump burst whose beat has not arrived (``lrp_dma_axi.sv``), and in ``lrp_dma_dump.sv``
 the credit steps of a group or block that frees in the cycle of a returning credit or a taken bin, the discard of
 the mask block of an aborted zoom DUMP point and a dropped burst that waits for its data. Calibration misses the
 carry into the upper half of a factory reference sum and a factory run that waits for a snapshot before its write
-(``lrp_cal_factory.sv``), shifts above their clamp (``T_SHIFT`` above 8, ``TRACK_SHIFT`` above 12) and the
+(``lrp_cal_factory.sv``), a shift above its clamp (``T_SHIFT`` above 8) and the
 negative saturation of the time difference in a zoom point (``lrp_cal_range.sv``). The others are the saturation
 of the health rate counters, of SIGNAL and of the reference missing and double counts, a FIRST_PHOTON window bin
 whose residual sum reaches 32 times its count (``lrp_interp.sv``), a reference right neighbour outside the window,

@@ -39,6 +39,12 @@ Failing tests and missed targets
        CODE_CFG is expected to be refused and the tests stop there. ``code_local_mask`` writes no CODE_CFG. The
        records of its LOCAL = 1 points differ from the model in the channels whose weak echo the block masks, and
        the rule worked from the histograms agrees with the block.
+   * - Cover points of the local threshold
+     - ``c_local_entry_block_0``, ``c_local_entry_block_15``, ``c_local_neighbour_other_run``,
+       ``c_local_no_neighbour``, ``c_local_entry_passes`` and ``c_local_reject_counted`` are missed by
+       ``make coverage``, and the local threshold path of ``lrp_peak_post.sv`` and ``lrp_bg.sv`` (20 lines and 13
+       branches) is not hit. Only the ``code_*`` target tests set DET_CFG.LOCAL, and the coverage run takes only
+       the tests that ``dv/tests.txt`` expects to pass. ``dv/coverage/known.txt`` lists the six points.
 
 Sign-off steps not run
 ----------------------
