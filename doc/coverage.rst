@@ -137,6 +137,23 @@ The 20 changed lines and 13 changed branches not hit are all on that path: the s
 neighbour blocks, the root requests and answers, the limit of T taken in POST_ASK and the reject count. The whole
 of ``lrp_code.sv`` is hit, including each of the 256 items of the permutation table.
 
+Two of the ``code_*`` tests that set LOCAL, ``code_local_mask`` and ``code_zoom``, were also run at seed 1 with the
+binary of that build, outside the target, and both passed (55 s and 234 s). Their coverage files merged with the
+run's merged file reach all six points of the local threshold and every changed line and branch (497 of 497 lines,
+343 of 343 branches). The totals of ``rtl/`` then become 5,917 of 5,936 lines (99.7%) and 2,163 of 2,191 branches
+(98.7%).
+
+================================== ======== ========================================================
+Cover point                        Hits     Reached by
+================================== ======== ========================================================
+``c_local_entry_block_0``          138      ``code_zoom``
+``c_local_entry_block_15``         5        ``code_zoom``
+``c_local_neighbour_other_run``    201      ``code_zoom``
+``c_local_no_neighbour``           59       ``code_zoom``
+``c_local_entry_passes``           382      ``code_local_mask`` and ``code_zoom``
+``c_local_reject_counted``         221      ``code_local_mask`` and ``code_zoom``
+================================== ======== ========================================================
+
 Cover points
 ------------
 

@@ -44,7 +44,9 @@ Failing tests and missed targets
        ``c_local_no_neighbour``, ``c_local_entry_passes`` and ``c_local_reject_counted`` are missed by
        ``make coverage``, and the local threshold path of ``lrp_peak_post.sv`` and ``lrp_bg.sv`` (20 lines and 13
        branches) is not hit. Only the ``code_*`` target tests set DET_CFG.LOCAL, and the coverage run takes only
-       the tests that ``dv/tests.txt`` expects to pass. ``dv/coverage/known.txt`` lists the six points.
+       the tests that ``dv/tests.txt`` expects to pass. ``dv/coverage/known.txt`` lists the six points. Run under
+       the same coverage build at seed 1, ``code_local_mask`` and ``code_zoom`` passed and reach all six points
+       and every changed line and branch (``doc/coverage.rst``), so listing them as ``pass`` would close the gap.
 
 Sign-off steps not run
 ----------------------
