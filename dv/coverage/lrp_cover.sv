@@ -877,7 +877,7 @@ module lrp_cover_local #(
   c_local_entry_block_15 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && at_last_block);
 
-  // an included block beside the entry that starts or ends another run of a zoom point
+  // an included block beside the entry, but in another run of a zoom point
   c_local_neighbour_other_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && across_run);
 
