@@ -142,6 +142,8 @@ binary of that build, outside the target, and both passed (55 s and 234 s). Thei
 run's merged file reach all six points of the local threshold and every changed line and branch (497 of 497 lines,
 343 of 343 branches). The totals of ``rtl/`` then become 5,917 of 5,936 lines (99.7%) and 2,163 of 2,191 branches
 (98.7%).
+``code_accuracy`` and ``code_first_photon`` passed the same way (682 s and 300 s). They reach every point of the
+local threshold except ``c_local_neighbour_other_run``, which needs a zoom point, and add no line or branch.
 
 ================================== ======== ========================================================
 Cover point                        Hits     Reached by

@@ -46,7 +46,8 @@ Failing tests and missed targets
        branches) is not hit. Only the ``code_*`` target tests set DET_CFG.LOCAL, and the coverage run takes only
        the tests that ``dv/tests.txt`` expects to pass. ``dv/coverage/known.txt`` lists the six points. Run under
        the same coverage build at seed 1, ``code_local_mask`` and ``code_zoom`` passed and reach all six points
-       and every changed line and branch (``doc/coverage.rst``), so listing them as ``pass`` would close the gap.
+       and every changed line and branch (``doc/coverage.rst``). Both also pass in the simulator at seed 1
+       (``make test``), so listing them as ``pass`` would close the gap.
 
 Sign-off steps not run
 ----------------------
