@@ -248,10 +248,11 @@ COV_BIND ?= dv/coverage/lrp_cover.sv
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
-# cal_accuracy, cal_temp_sweep and code_cal are left out. They run 306, 406 and
-# 66 points of 256 shots, which take long under coverage. factory, temp_corners
-# and track_drift reach the same calibration logic, and code_accuracy, code_zoom
-# and code_local_mask the shot coding and the local threshold.
+# cal_accuracy, cal_temp_sweep and code_cal are left out. They run 306 and 406
+# points of 256 shots, and 16 factory runs with 50 such points, which take long
+# under coverage. factory, temp_corners and track_drift reach the same
+# calibration logic, and code_accuracy, code_zoom and code_local_mask the shot
+# coding and the local threshold.
 COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal
 # tests run up to several times slower under coverage than in the simulator
 COV_TIMEOUT ?= 1800
