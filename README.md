@@ -114,8 +114,12 @@ All fourteen units are built and wired into `lrp_top`, and top-level tests run e
 
 Each figure names the make target that measured it, at seed 1 unless another seed is named. The targets are the
 requirements' figures. The tests of release 1.0 passed at seeds 2 to 10 on that release (`make test SEED=n`), the
-tests of zoom points and of the reset at seeds 1 to 3 on release 1.1, and the tests of the coincidence filter at
-seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at seed 1.
+tests of zoom points and of the reset at seeds 1 to 3 on release 1.1, the tests of the coincidence filter at seeds
+1 to 3 on release 1.2, and the tests of shot coding and the local threshold at seeds 1 to 3 on this release, on which
+every test of `dv/tests.txt` passes at seed 1. `code_interferer` fails at seed 2 and is listed in the known issues.
+`code_cal` takes the plant, factory runs and ranging scenes of `cal_accuracy` with coding on every shot and the local
+threshold on in every point, over 50 ranging points where `cal_accuracy` runs more, so it shows that coding and
+LOCAL leave the calibration intact but does not repeat the wider sweep.
 
 | item | figure | target | measured by |
 |---|---|---|---|
@@ -194,6 +198,7 @@ whose RTL release 1.3 did not change, on release 1.2.
 | 1.0 | every feature of the requirements built and tested at the top level, with the figures above |
 | 1.1 | long-range zoom points to 600 m (`lrp_zoom`, ZOOM_CFG, CNT_ZOOM_GUARD, CNT_ZOOM_OUT, FINE_SHOTS and ZOOM_SHORT in the records, the mask block in DUMP mode); updates pushed into the bank FIFOs one cycle later in every point; the reset registered at the port and once per unit, so the logic sees it two cycles late, and the handshake outputs gated by registers instead of by `i_rst_n`; `o_bready` high from cycle 0; a ring flush that waits for held histogram data and writes in flight after a halt |
 | 1.2 | coincidence filtering (`lrp_coinc`, COINC_CFG, CNT_COINC_DROP, COINC_DROP and the support and pass bits of TIME in the records); every candidate over the threshold, up to eight, measured and calibrated with its rank, and the ECHOES cut made after the filter; ID 0x4C520102; records of a point complete about 150 cycles later in every point, because a channel held by the filter keeps a record credit; the whole-design netlist meets the clock after timing fixes in `lrp_cal`, `lrp_interp`, `lrp_peak`, `lrp_pileup`, `lrp_bg`, `lrp_merge` and `lrp_seq`; `lrp_ingress`, `lrp_regs` and `lrp_interp` split into modules of their own; a snapshot of the coefficients takes 159 cycles from the point start instead of 158, and a factory run ends 4 cycles later |
+| 1.3 | shot coding (`lrp_code`, the code port, CODE_CFG) and the local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT); `lrp_bg` keeps the block sums of each channel and serves one root per candidate, `lrp_peak` carries each candidate's block, and `lrp_peak_post` ranks the candidates among those that pass; ID 0x4C520103; a channel with LOCAL set leaves its lane 33 cycles later; a fourth group of port enables for the code port; the proof of the code unit in `make formal` and the check of the generated tables in `make lint` |
 
 ## Known issues
 
