@@ -512,7 +512,7 @@ specification was written, and the specification carries their fixes.
      - DET_CFG.LOCAL tests each candidate against the threshold of the larger of B and its neighbouring block sums.
        A stretch of 128 bins always fills one of them. Rejections are counted in CNT_LOCAL_REJECT, and the masking
        of a weak echo near a strong one is stated.
-     - ``code_interferer``; ``code_local_mask``; ``lanes_peak``
+     - ``code_interferer``; ``code_interferer_coded``; ``code_local_mask``; ``lanes_peak_local``
    * - S2
      - high
      - Timestamps counted from the frame start and the delay was subtracted at ingress, so each channel was open
@@ -539,7 +539,7 @@ specification was written, and the specification carries their fixes.
        whose floor says nothing about the candidate's surroundings.
      - Only neighbour blocks of the same run count for L, so each run is judged as if it were the whole channel,
        as the filter and the maximum search already do.
-     - ``lanes_peak``
+     - ``lanes_peak_local``; ``code_zoom``
    * - S6
      - low
      - A CODE_CFG write while requests were in flight could answer one request with the SEED of one value and the
