@@ -345,6 +345,12 @@ Shot coding
   unless K is at least 10.5, above the value chosen from the expected floor. The limit of one false channel in
   twenty is therefore met per point only with a margin that the per-channel estimate does not give.
 * A point of 32 shots holds no surface of 200 counts, so the surface limit is checked only at SHOTS 256.
+* A channel with DET_CFG.LOCAL set leaves its lane 33 cycles later than without it, because its eight roots pass
+  the lane's one root after the channel's own. The records of a point with LOCAL complete correspondingly later
+  (``make test TEST=code_latency``: 16.32 us against 16.28 us of ``latency``).
+* The front end's late answer (a shot fired with delay 0) is a testbench event. ``code_reset`` makes it happen, and
+  the records of such shots are checked like any other, but no test measures how often a real front end would
+  miss its answer.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
