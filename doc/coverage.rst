@@ -44,17 +44,19 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of one ``make coverage BUILD=build JOBS=3`` at seed 1, on the 78 top-level tests of
-``dv/tests.txt`` expected to pass, without ``cal_accuracy`` and ``cal_temp_sweep`` (``COV_SKIP``). They run 306 and
-406 points of 256 shots, which take long under coverage. ``factory``, ``temp_corners`` and ``track_drift`` run the
-same calibration logic. Every one of the 78 tests passed under coverage. The build took 364 s and the tests 2,842 s,
-three at a time at a load average of about 10 to 22, ``zoom_cal`` being the longest at 1,476 s against the limit of
-1,800 s (``COV_TIMEOUT``).
+The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone at seed 1, on the 85
+top-level tests of ``dv/tests.txt`` expected to pass, without ``cal_accuracy``, ``cal_temp_sweep`` and ``code_cal``
+(``COV_SKIP``). They run 306 and 406 points of 256 shots, and 16 factory runs with 50 such points, which take long
+under coverage. ``factory``, ``temp_corners`` and ``track_drift`` run the same calibration logic, and
+``code_accuracy``, ``code_zoom`` and ``code_local_mask`` the shot coding and the local threshold. Every one of the
+85 tests passed under coverage. The stage took 2,151 s with eight jobs, ``zoom_cal`` being the longest test at
+1,074 s against the limit of 1,800 s (``COV_TIMEOUT``) and ``code_interferer_coded``, which started late, the last
+to end after 975 s.
 
 ============================ ================= =================
 File                         Lines             Branches
 ============================ ================= =================
-``lrp_bg.sv``                126/127 99.2%     48/49 98.0%
+``lrp_bg.sv``                127/127 100.0%    49/49 100.0%
 ``lrp_cal_coef.sv``          6/6 100.0%        2/2 100.0%
 ``lrp_cal_factory.sv``       281/282 99.6%     119/121 98.3%
 ``lrp_cal_range.sv``         145/145 100.0%    24/25 96.0%
@@ -95,7 +97,7 @@ File                         Lines             Branches
 ``lrp_log.sv``               101/101 100.0%    72/72 100.0%
 ``lrp_merge.sv``             78/78 100.0%      27/27 100.0%
 ``lrp_peak.sv``              240/240 100.0%    87/87 100.0%
-``lrp_peak_post.sv``         206/225 91.6%     74/86 86.0%
+``lrp_peak_post.sv``         225/225 100.0%    86/86 100.0%
 ``lrp_pileup.sv``            185/185 100.0%    40/40 100.0%
 ``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
 ``lrp_ref.sv``               237/237 100.0%    91/94 96.8%
@@ -111,39 +113,18 @@ File                         Lines             Branches
 ``lrp_top.sv``               9/9 100.0%        2/2 100.0%
 ``lrp_zoom.sv``              47/47 100.0%      19/19 100.0%
 ``lrp_zoom_pick.sv``         150/150 100.0%    61/61 100.0%
-total                        5897/5936 99.3%   2150/2191 98.1%
+total                        5917/5936 99.7%   2163/2191 98.7%
 ============================ ================= =================
 
-The lines and branches of ``lrp_peak_post.sv`` and ``lrp_bg.sv`` that are not hit are the local threshold, which
-only runs with DET_CFG.LOCAL set. Only the ``code_*`` target tests set it, and ``dv/tests.txt`` lists them as
-``known``, so the coverage run leaves them out. The lines changed since release 1.2 (``changed.py`` against
-``61c344a``) give the following figures in the same run.
+The lines changed since release 1.2 (``changed.py`` against ``61c344a``) are all hit in the same run: 497 of 497
+lines and 343 of 343 branches, in ``lrp_bg.sv``, ``lrp_code.sv`` (each of the 256 items of the permutation table
+included), ``lrp_peak.sv``, ``lrp_peak_post.sv``, ``lrp_regs_apb.sv``, ``lrp_regs_cfg.sv``, ``lrp_regs_count.sv`` and
+``lrp_top.sv``.
 
-============================ ================= =================
-File                         Changed lines     Branches
-============================ ================= =================
-``lrp_bg.sv``                45/46 97.8%       16/17 94.1%
-``lrp_code.sv``              295/295 100.0%    271/271 100.0%
-``lrp_peak.sv``              25/25 100.0%      none
-``lrp_peak_post.sv``         84/103 81.6%      38/50 76.0%
-``lrp_regs_apb.sv``          13/13 100.0%      3/3 100.0%
-``lrp_regs_cfg.sv``          3/3 100.0%        none
-``lrp_regs_count.sv``        11/11 100.0%      2/2 100.0%
-``lrp_top.sv``               1/1 100.0%        none
-total                        477/497 96.0%     330/343 96.2%
-============================ ================= =================
-
-The 20 changed lines and 13 changed branches not hit are all on that path: the states POST_SIDE to POST_WAIT, the
-neighbour blocks, the root requests and answers, the limit of T taken in POST_ASK and the reject count. The whole
-of ``lrp_code.sv`` is hit, including each of the 256 items of the permutation table.
-
-Two of the ``code_*`` tests that set LOCAL, ``code_local_mask`` and ``code_zoom``, were also run at seed 1 with the
-binary of that build, outside the target, and both passed (55 s and 234 s). Their coverage files merged with the
-run's merged file reach all six points of the local threshold and every changed line and branch (497 of 497 lines,
-343 of 343 branches). The totals of ``rtl/`` then become 5,917 of 5,936 lines (99.7%) and 2,163 of 2,191 branches
-(98.7%).
-``code_accuracy`` and ``code_first_photon`` passed the same way (682 s and 300 s). They reach every point of the
-local threshold except ``c_local_neighbour_other_run``, which needs a zoom point, and add no line or branch.
+Before ``code_local_mask`` and ``code_zoom`` were listed as passing, a coverage run without them missed the six
+points of the local threshold and 20 changed lines and 13 changed branches on its path. Those two tests, run with
+the binary of that build, reached all of them. The table of cover points below gives the hits of that earlier run
+and its extra runs, and the stage above hit every one of the 81 points.
 
 ================================== ======== ========================================================
 Cover point                        Hits     Reached by

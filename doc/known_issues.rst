@@ -18,11 +18,12 @@ Failing tests and missed targets
      - Per-channel angle tables with a Cartesian transform, and ECC with scrubbing on histogram and table SRAM,
        are not built. The spare bits of the histogram macros are tied off for ECC.
    * - CI time
-     - The requirements aim at half an hour for CI. One ``.ci/run`` on a clean clone on 8 cores shared with
-       layout and gate-level runs (load average 10 to 38) took 2,988 s. It failed there on three calibration tests
-       past the test time limit of 600 s under the load and on five coverage exclusions whose lines had moved. The
-       limit is now 1,200 s, the three tests passed alone in 284 to 346 s, and the exclusions were brought to their
-       lines. ``.ci/run`` was not run again after those fixes, and no run on an idle machine was measured.
+     - The requirements aim at half an hour for CI. The last ``.ci/run`` on a clean clone on 8 cores, with no other
+       work on the machine after its first minutes, passed in 4,238 s (test 988 s, mutants 1,074 s, coverage
+       2,151 s, the proofs 1,091 s beside them). The mutation stage repeats the equivalence proof of row 80, 761 s
+       on one core, and the coverage stage waited 975 s for ``code_interferer_coded``, which started late in it.
+       That test and ``code_interferer`` now start first, which was not measured again. No attempt was made in this
+       release to shorten the proofs or the tests, so the figure stands as the best measured.
    * - ``code_interferer``
      - Fails at seed 2 and passes at seeds 1, 3, 4 and 5. In the dark at SHOTS 32 with coding and LOCAL, 3 of 48
        lit channels report a false echo at K = 9.75, where the limit allows 2. All three are in one point (see

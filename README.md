@@ -45,21 +45,20 @@ make ci
 `make formal` beside them, and fails if any of them fails. Each target also runs alone. On a machine of two cores
 the proof runs after the other targets.
 
-One run of `.ci/run` on a clean clone, on 8 cores shared with layout and gate-level runs (load average 10 to 38),
-took these times per stage. The test stage failed there on three calibration tests that ran past the time limit
-of that run, 600 s, under the load. Alone at a lower load they passed in 284 to 346 s, and the limit is now 1,200 s.
-The coverage stage failed on five exclusions whose lines had moved and on one test check that the random draws of
-the coverage simulator missed (both fixed since, see `doc/coverage.rst`). An idle machine was not measured, so the
-half hour aimed at is not shown.
+The last run of `.ci/run` on a clean clone, on 8 cores with no other work on the machine after its first minutes
+(load average 1 to 27, most of it the run's own), passed in 4,238 s, over twice the half hour aimed at. The mutation
+stage repeats the proof of row 80, 761 s on one core, and the coverage stage waited 975 s for
+`code_interferer_coded`, which had started late. That test and `code_interferer` now start first, which was not
+measured again. The figures below were read from that run's log.
 
 | stage | jobs | wall time |
 |---|---|---|
-| lint and elab, side by side | 6 | 61 s |
-| test | 6 | 1,090 s |
-| mutants | 6 | 625 s |
-| coverage | 8 | 1,212 s |
-| formal, beside the others | 2 | 1,682 s |
-| whole run | | 2,988 s |
+| lint and elab, side by side | 6 | 25 s |
+| test | 6 | 988 s |
+| mutants | 6 | 1,074 s |
+| coverage | 8 | 2,151 s |
+| formal, beside the others | 2 | 1,091 s |
+| whole run | | 4,238 s |
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -150,7 +149,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | record latency with coding and LOCAL on, 32 shots and four echoes | 16.32 us from the last shot's marker | 25 us | `make test TEST=code_latency` |
 | calibration bias with coding and LOCAL on, after factory calibration at 16 breakpoints | worst channel mean 10.4 ps over 50 temperatures (12,800 echoes of at least 200 counts, 78,336 coded shots) | 30 ps | `make test TEST=code_cal` |
 | weak echo in the block beside a much stronger one, LOCAL off and on | kept with LOCAL off; with LOCAL on 3 of 64 kept, exactly those the rule predicts, and CNT_LOCAL_REJECT as the model counts | as the rule predicts | `make test TEST=code_local_mask` |
-| line and branch coverage of `rtl/`, top-level tests | 99.7% of lines (5,453 of 5,472), 98.4% of branches (1,823 of 1,852), 63 of 64 cover points; the point missed was bound to a signal that release 1.2 removed and is now taken from the echo cut (`doc/coverage.rst`) | 90% and every point | `make coverage` |
+| line and branch coverage of `rtl/`, top-level tests | 99.7% of lines (5,917 of 5,936), 98.7% of branches (2,163 of 2,191), 81 of 81 cover points, 85 tests under coverage (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 833,951 cells, 224,493 registers; netlist slack +37.1 ps, none of the 200 worst endpoints failing; met by the layout estimate (+3 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (677 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 853 s on two threads on a loaded machine | passes | `make gls` |
