@@ -604,31 +604,69 @@ Local threshold
 
 With DET_CFG.LOCAL = 1 every entry of the candidate list at the end of the channel gets its own threshold. Let j be the
 block of the entry's bin in the channel's buffer (bin ``64 j`` to ``64 j + 63`` of the sweep, which is its time bin in
-a point without zoom). Block k is a neighbour of the entry when
+a point without zoom).
 
-* k = j - 1 or k = j + 1, and 0 <= k <= 15;
-* block k is included, by the rule for B above;
-* in a zoom point, blocks j and k lie in the same run, so the first bin of block max(j, k) is not the first bin of a
-  segment that does not continue its predecessor.
+Every block k has a count v_k of its valid bins (Processing) and the sum V_k of c over those bins. A block with
+``v_k >= 16`` gives a local sum, its sum scaled to 64 bins by a constant reciprocal table:
 
-L is the largest block sum of the entry's neighbours, and with no neighbour L is not defined. The entry's level is
-``M = max(B, L)``, or B without L, and its local threshold is
+* ``R(v) = floor(524288 / v)`` for v = 16 to 64, an unsigned 16-bit table (R(16) = 32768, R(64) = 8192),
+* ``U_k = floor((V_k R(v_k) + 4096) / 8192)``.
+
+``U_k = V_k`` when all 64 bins are valid, and U_k never exceeds 64 times the largest c of the block, so it fits the
+22 bits of a block sum. A block with fewer than 16 valid bins gives no local sum. B keeps its own rule over included
+blocks (Background and threshold).
+
+Block k is a member of the entry's level when
+
+* k = j - 1, j or j + 1, and 0 <= k <= 15;
+* block k gives a local sum;
+* in a zoom point, for k /= j, blocks j and k lie in the same run, so the first bin of block max(j, k) is not the
+  first bin of a segment that does not continue its predecessor.
+
+L is the largest U_k of the members, and with no member L is not defined. The entry's level is ``M = max(B, L)``, or
+B without L, and its local threshold is
 
 * ``q_e = floor(sqrt(1024 M))``,
 * ``T_e = M + floor(K q_e / 16)``.
 
 T_e is never below T, so an entry that passes its local threshold also passes T. Each entry that passes T but not
-T_e increments CNT_LOCAL_REJECT by one. The entry's own block is not used, because its own echo raises it. With
-LOCAL = 0, T_e = T for every entry, nothing is counted and the candidates are exactly those of a point without the
-local threshold.
+T_e increments CNT_LOCAL_REJECT by one. With LOCAL = 0, T_e = T for every entry, nothing is counted and the
+candidates are exactly those of a point without the local threshold.
 
 A flat floor of 128 bins or more, such as a lidar without coding spread by our coding at SPAN 7, fills at least one
-whole block beside any bin of it, so every entry inside or at the edge of the floor is tested against a level that
-holds the floor. A lidar with its own coding is spread as a triangle over 255 bins, whose tails put less into the
-neighbouring blocks. The level is only as good as the floor estimate of one point, so K must be chosen for the shot
-count, higher at low SHOTS, where the floor of a point is a few counts per block. The cost is that an echo whose neighbouring block holds a much stronger echo is tested against that
-block's sum. A weak echo within one block (128 ns, about 19 m) of a strong one can therefore be rejected where B
-alone would have passed it, and it is then counted in CNT_LOCAL_REJECT. The rule above decides exactly which.
+of the blocks j - 1, j and j + 1 of any bin inside it, whatever its alignment to the blocks and to the gate, so
+every entry inside or at the edge of the floor is tested against a level that holds the floor. A block that the
+gate or a fold bin cuts still counts, scaled to 64 bins. A lidar with its own coding is spread as a triangle over
+2^(SPAN+1) - 1 bins (Shot coding), whose tails put less into the blocks around its centre. The level is only as good
+as the floor estimate of one point, so K must be chosen for the shot count, higher at low SHOTS, where the floor of
+a point is a few counts per block.
+
+Smallest echo. The level includes the entry's own block, so an echo raises its own level. Take a floor of μ counts
+per bin in blocks j - 1 to j + 1 and in the block of B, and an echo of n counts within block j. With LOCAL the echo
+passes when
+
+* ``TAPSUM B + 1024 G n >= TAPSUM T_e(B + 16 n)``,
+
+where ``B = 1024 μ``, ``G n = sum over k of TAP_k e(p + k - 3)`` is the filter output of the echo's own counts
+e(x) at its peak p, and ``T_e(M)`` is the formula above. With κ = K / 16 and ``g = G / TAPSUM`` (the share of the
+echo's counts that the filter sees at its peak, 1/2 for an echo in one bin under taps 1, 2, 1), this is close to
+``n >= n_L`` with
+
+* ``n_L = (κ² / 64 + sqrt(κ⁴ / 4096 + 4 a² κ² μ)) / (2 a²)``, ``a = g - 1/64``,
+
+against ``n >= n_B = κ sqrt(μ) / g`` for T alone. An echo of n_B <= n < n_L counts is rejected and counted in
+CNT_LOCAL_REJECT. At μ = 0.1, K = 5 and taps 1, 2, 1 an echo in one bin needs 4.2 counts with LOCAL against 3.2
+without.
+
+Masking. A stronger echo of n_s counts in block j - 1, j or j + 1 raises the entry's level by about 16 n_s, so a
+weaker echo within one block (128 ns, about 19 m) of it can be rejected where B alone would have passed it, and it
+is then counted in CNT_LOCAL_REJECT. The rule above decides exactly which.
+
+List places. The candidate list is filled by filter output before any level is known (Filter and candidates), so
+the local maxima of a floor take places in the list like any other maxima. An echo elsewhere in the channel whose
+filter output is below that of eight held maxima loses its place, and it is not reported even when it would pass
+its own threshold. LOCAL removes false echoes on a floor. It does not win back the sensitivity for echoes as weak as
+the floor's own maxima, while an echo whose filter output exceeds them keeps its place and is tested as usual.
 
 Filter and candidates
 ~~~~~~~~~~~~~~~~~~~~~
@@ -959,17 +997,48 @@ Shot coding
 The delay of a shot is a function of CODE_CFG and the shot's 8-bit tag T alone, and the block keeps no state for it.
 Reset, tag resynchronisation and lost markers therefore never put the block and the front end out of step.
 
-The code is built on the permutation π of 0 to 255 with ``π(0) = 0`` and ``π(T) = s_(T-1)`` for T = 1 to 255, where
-``s_0 = 1`` and ``s_(i+1) = (2 s_i) mod 256`` when bit 7 of s_i is 0 and ``((2 s_i) mod 256) xor 0x1D`` when it is 1.
-This is the state sequence of the 8-bit Galois LFSR of the polynomial x^8 + x^4 + x^3 + x^2 + 1, which runs through
-all 255 nonzero values. The delay of tag T is
+The code is built on permutations π_k of 0 to 2^k - 1, for k = 1 to 8, all defined by one rule. ``π_k(0) = 0`` and
+``π_k(i) = s_(i-1)`` for i = 1 to 2^k - 1, where ``s_0 = 1`` and ``s_(i+1) = (2 s_i) mod 2^k`` when bit k - 1 of
+s_i is 0 and ``((2 s_i) mod 2^k) xor F_k`` when it is 1. This is the state sequence of the k-bit Galois LFSR of a
+primitive polynomial, which runs through all 2^k - 1 nonzero values.
 
-* ``d(T) = floor(π(π(T) xor SEED) / 2^(8 - SPAN))`` with CODE_CFG.ENABLE = 1,
+.. table:: LFSR polynomials of the code
+
+   ===  ===========================  =====
+   k    Polynomial                   F_k
+   ===  ===========================  =====
+   1    x + 1                        0x01
+   2    x^2 + x + 1                  0x03
+   3    x^3 + x + 1                  0x03
+   4    x^4 + x + 1                  0x03
+   5    x^5 + x^2 + 1                0x05
+   6    x^6 + x + 1                  0x03
+   7    x^7 + x + 1                  0x03
+   8    x^8 + x^4 + x^3 + x^2 + 1    0x1D
+   ===  ===========================  =====
+
+π_1 and π_2 are the identity. With n = SPAN, the tag splits into its low n bits ``x = T mod 2^n`` and its epoch
+``e = floor(T / 2^n)``. The delay of tag T is
+
+* ``w = π_8(π_8(e) xor SEED)``,
+* ``a = w mod 2^n`` and ``b = floor(w / 2^(8 - n))``, the low and the high n bits of w,
+* ``d(T) = π_n(π_n(x) xor a) xor b`` with CODE_CFG.ENABLE = 1,
 * ``d(T) = 0`` with CODE_CFG.ENABLE = 0,
 
-in time bins of 2 ns, 0 to 2^SPAN - 1. Over 256 consecutive tags each delay value occurs exactly 2^(8 - SPAN) times.
-Two lidars whose SEEDs differ get equal 8-bit values ``π(π(T) xor SEED)`` for at most three of any 256 consecutive
-tags, at any offset between their tags.
+in time bins of 2 ns, 0 to 2^SPAN - 1. The code has these properties, which the unit test checks over every tag, SPAN
+and SEED:
+
+* within one epoch the 2^SPAN tags take every delay exactly once;
+* any 2^SPAN consecutive tags (counted modulo 256) therefore take each delay at most twice, and once when they lie
+  in one epoch, so a point of at most 2^SPAN shots uses each delay at most twice;
+* any 256 consecutive tags take each delay exactly 2^(8 - SPAN) times, twice at SPAN 7;
+* at SPAN 4 to 7, a and b together hold all of w, and the 256 SEEDs give 256 different orders of the delays in every
+  epoch, so another lidar shares an epoch's order with ours only under our SEED;
+* at SPAN 1 to 3 there are fewer orders than SEEDs (2, 4 and 64 per epoch), and orders repeat within 256 tags.
+
+Against a lidar coded with another SEED the code promises no evenness. Its pulses move against our fire by the
+difference of two delays, each spread evenly over 2^SPAN values, so over a point they form a triangle of
+2^(SPAN+1) - 1 bins centred on its phase, with the random bunching of two unrelated codes.
 
 Code port
 ~~~~~~~~~
@@ -1211,7 +1280,7 @@ at the next point start (Points and contexts). A locked register is read-write w
    ============  ================  ======  ============================================================================
    Offset        Name              Access  Fields [bits] (reset value)
    ============  ================  ======  ============================================================================
-   0x000         ID                RO      0x4C520103
+   0x000         ID                RO      0x4C520131
    0x004         CTRL              RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
                                            action, both read 0
    0x008         STATUS            RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],

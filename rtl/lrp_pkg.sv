@@ -203,6 +203,13 @@ package lrp_pkg;
   // local threshold: a root request of post-processing to its lane's root, and its answer
   localparam int unsigned LOCAL_REJECT_INC_W = $clog2(CANDIDATES + 1);
 
+  // local sums: a block with at least LOCAL_MIN_BINS valid bins is scaled to 64 bins by
+  // R(v) = floor(2^(LOCAL_SHIFT + 6) / v), U = (V R(v) + 2^(LOCAL_SHIFT - 1)) >> LOCAL_SHIFT
+  localparam int unsigned LOCAL_MIN_BINS = 16;
+  localparam int unsigned LOCAL_RECIP_W = 16;
+  localparam int unsigned LOCAL_SHIFT = 13;
+  localparam int unsigned VCOUNT_W = $clog2(BG_BLOCK_BINS + 1);
+
   typedef struct packed {
     logic valid;
     logic [CAND_IDX_W-1:0] tag;
@@ -315,8 +322,8 @@ package lrp_pkg;
     logic [BSUM_W-1:0] bsum;
     logic [THR_W-1:0] thr;
     logic no_block;
-    logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_sum;
-    logic [BG_BLOCKS-1:0] blk_incl;
+    logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_local;
+    logic [BG_BLOCKS-1:0] blk_local_ok;
     logic [BG_BLOCKS-1:0] blk_run;
   } bg_res_t;
 
@@ -604,7 +611,7 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CODE_CFG = 12'h0f8;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LOCAL_REJECT = 12'h0fc;
 
-  localparam logic [31:0] LRP_ID = 32'h4c52_0103;
+  localparam logic [31:0] LRP_ID = 32'h4c52_0131;
 
   // interrupt bits
   localparam int unsigned IRQ_DESC_DONE = 0;

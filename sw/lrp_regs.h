@@ -63,7 +63,7 @@
 #define LRP_CODE_CFG                0x0F8u
 #define LRP_CNT_LOCAL_REJECT        0x0FCu
 
-#define LRP_ID_VALUE                0x4C520103u
+#define LRP_ID_VALUE                0x4C520131u
 
 /* CTRL */
 #define LRP_CTRL_ARM_SHIFT          0u
