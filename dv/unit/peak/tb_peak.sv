@@ -122,11 +122,20 @@ module tb_peak;
   int     local_rejects = 0;
   int     cov_local_raised_pass = 0;
   int     cov_local_end_block = 0;
-  int     cov_local_gate_block = 0;
+  int     cov_local_few_bins = 0;
+  int     cov_local_cut_member = 0;
+  int     cov_local_own_level = 0;
+  int     cov_local_cut_level = 0;
+  int     cov_local_fold_level = 0;
   int     cov_local_other_run = 0;
   int     cov_local_no_level = 0;
   // lanes_peak_local adds the local threshold to the random channels and its own kinds
   bit     local_cases = 0;
+  bit     must_seen = 0;
+  int     directed_rejects = 0;
+  int     directed_passes = 0;
+  int     must_sent = 0;
+  int     need_sent = 0;
   longint first_item_t = 0;
 
   always @(posedge i_clk) cycle <= cycle + 1;
@@ -161,6 +170,12 @@ module tb_peak;
     bit               used[BINS];
     bit               rstart[BINS];
     int               rid[BINS];
+    // directed local cases: time bins where no echo may be reported, an echo that must be,
+    // and the rejected entries the channel must count at least
+    int               quiet_lo;
+    int               quiet_hi;
+    int               must_t;
+    int               reject_need;
   } chan_t;
 
   chan_t chan_q[$];
@@ -501,6 +516,30 @@ module tb_peak;
     return upper ? 64 * block + 63 - urange(0, 20) : 64 * block + urange(0, 20);
   endfunction
 
+  // taps centred on tap 3, so a single-bin echo peaks at its own bin
+  function automatic void centred_taps(ref cfg_t c);
+    for (int k = 0; k < TAPS; k++) c.taps[k] = '0;
+    case (urange(
+        0, 2
+    ))
+      0: c.taps[3] = 8'd1;
+      1: begin
+        c.taps[2] = 8'd1;
+        c.taps[3] = 8'd2;
+        c.taps[4] = 8'd1;
+      end
+      default: begin
+        c.taps[0] = 8'd1;
+        c.taps[1] = 8'd4;
+        c.taps[2] = 8'd10;
+        c.taps[3] = 8'd16;
+        c.taps[4] = 8'd10;
+        c.taps[5] = 8'd4;
+        c.taps[6] = 8'd1;
+      end
+    endcase
+  endfunction
+
   function automatic void make_local_channel(ref chan_t ch, input int kind);
     int base;
     int j;
@@ -526,7 +565,8 @@ module tb_peak;
         add_pulse(ch.h, x, urange(200, 600), urange(0, 3), 0);
       end
       1: begin
-        // raised counts in the gated part of the blocks cut by GATE_LO and GATE_HI, which are not included
+        // raised counts in the gated part of the blocks cut by GATE_LO and GATE_HI, which are scaled
+        // to 64 bins when 16 or more of their bins lie in the gate
         j = urange(1, 6);
         ch.cfg.gate_lo = TBIN_W'(64 * j + urange(1, 40));
         x = urange(j + 4, 14);
@@ -557,7 +597,7 @@ module tb_peak;
         add_pulse(ch.h, urange(64 * j + 8, 64 * j + 55), urange(3, 80), urange(0, 2), 0);
         if (urange(0, 1) == 0) add_pulse(ch.h, urange(0, 1023), urange(3, 80), urange(0, 2), 0);
       end
-      default: begin
+      4: begin
         // zoom: two runs of pages, the lower or the upper one raised, weak echoes at both sides of the
         // run boundary, which lie in adjacent buffer blocks of different runs
         int th[TBINS];
@@ -594,6 +634,66 @@ module tb_peak;
         set_layout(ch);
         map_events(ch, th);
       end
+      5: begin
+        // a flat stretch of 128 bins or more from GATE_LO = 24, which cuts block 0 to 40 valid bins,
+        // and nothing else below it
+        int hi;
+        int level;
+        centred_taps(ch.cfg);
+        ch.cfg.gate_lo = TBIN_W'(24);
+        hi = 24 + urange(128, 300) - 1;
+        level = urange(20, 40);
+        for (int b = 0; b < BINS; b++) ch.h[b] = 0;
+        for (int b = 24; b <= hi; b++) ch.h[b] = level + urange(-1, 1);
+        add_pulse(ch.h, urange(hi + 100, 1000), urange(200, 600), urange(0, 2), 0);
+        ch.quiet_lo = 24;
+        ch.quiet_hi = hi + WIN_HALF + 1;
+        ch.reject_need = 1;
+      end
+      6: begin
+        // a gate of fewer than 16 bins in each of two blocks, whose entries have no member and are
+        // tested against B
+        j = urange(1, 13);
+        ch.cfg.gate_lo = TBIN_W'(64 * j + urange(49, 60));
+        ch.cfg.gate_hi = TBIN_W'(64 * j + 64 + urange(2, 14));
+        add_pulse(ch.h, urange(int'(ch.cfg.gate_lo), int'(ch.cfg.gate_hi)), urange(3, 300), urange(0, 1),
+                  0);
+      end
+      default: begin
+        // zoom in first photon mode: a flat floor on the first block of the second run, which loses its
+        // fold bin, and a weak echo in the block after it that only this cut block rejects
+        // events on the page below the run are folded, so the fold bin holds many counts
+        int th[TBINS];
+        int first_pages;
+        int page;
+        int level;
+        int low_echo;
+        centred_taps(ch.cfg);
+        ch.cfg.zoom = 1'b1;
+        ch.cfg.mode = MODE_FIRST_PHOTON;
+        ch.cfg.gate_hi = TBIN_W'(TBINS - 1);
+        ch.n_fine = urange(100, 250);
+        ch.mask = '0;
+        x = urange(0, 8);
+        first_pages = urange(1, 2);
+        for (int i = 0; i < first_pages; i++) ch.mask[x+i] = 1'b1;
+        page = x + first_pages + urange(1, 2);
+        ch.mask[page] = 1'b1;
+        ch.mask[page+1] = 1'b1;
+        for (int t = 0; t < TBINS; t++) th[t] = 0;
+        level = urange(8, 20);
+        for (int t = PAGE_BINS * page + 1; t < PAGE_BINS * page + BG_BLOCK_BINS; t++) th[t] = level;
+        th[PAGE_BINS*(page-1)+urange(0, PAGE_BINS-1)] = urange(50, 200);
+        low_echo = PAGE_BINS * page + BG_BLOCK_BINS + urange(4, 20);
+        th[low_echo] = level;
+        ch.must_t = PAGE_BINS * x + urange(70, 120);
+        th[ch.must_t] = urange(300, 600);
+        set_layout(ch);
+        map_events(ch, th);
+        ch.quiet_lo = low_echo - 1;
+        ch.quiet_hi = low_echo + 1;
+        ch.reject_need = 1;
+      end
     endcase
   endfunction
 
@@ -601,6 +701,10 @@ module tb_peak;
     int bg;
     int n;
     ch.kind = kind;
+    ch.quiet_lo = -1;
+    ch.quiet_hi = -2;
+    ch.must_t = -1;
+    ch.reject_need = 0;
     ch.ctx = index % CONTEXTS;
     ch.slot = index % SLOTS;
     ch.cfg = random_cfg(kind);
@@ -858,6 +962,9 @@ module tb_peak;
     int kind;
     int gate_hi;
     bit local_thr;
+    int quiet_lo;
+    int quiet_hi;
+    int must_t;
   } exp_item_t;
 
   exp_item_t exp_item_q[$];
@@ -1060,40 +1167,102 @@ module tb_peak;
     int rank;
   } cand_t;
 
-  int exp_reject_q[$];
+  typedef struct {
+    int count;
+    int need;
+  } exp_reject_t;
 
-  // T_e of the entry at buffer bin p: the level is the largest sum of an included neighbour block of the
-  // same run, or B without one
-  function automatic longint local_thr_of(input chan_t ch, input int p, input longint b,
-                                          input longint blk_sum[BG_BLOCKS],
-                                          input bit blk_incl[BG_BLOCKS]);
-    longint level;
+  exp_reject_t exp_reject_q[$];
+
+  // local sums of a channel: valid bins and sum of c of every block, its scaled sum and whether it gives one
+  typedef struct {
+    int valid_bins[BG_BLOCKS];
+    longint sum[BG_BLOCKS];
+    longint scaled[BG_BLOCKS];
+    bit ok[BG_BLOCKS];
+  } local_sums_t;
+
+  function automatic longint recip(input int v);
+    return longint'(524288 / v);
+  endfunction
+
+  function automatic local_sums_t local_sums(input bit valid[BINS], input int c[BINS]);
+    local_sums_t s;
+    for (int k = 0; k < BG_BLOCKS; k++) begin
+      s.valid_bins[k] = 0;
+      s.sum[k] = 0;
+      for (int b = BG_BLOCK_BINS * k; b < BG_BLOCK_BINS * (k + 1); b++) begin
+        if (!valid[b]) continue;
+        s.valid_bins[k]++;
+        s.sum[k] += c[b];
+      end
+      s.ok[k] = s.valid_bins[k] >= LOCAL_MIN_BINS;
+      s.scaled[k] = s.ok[k] ? (s.sum[k] * recip(s.valid_bins[k]) + 4096) >> 13 : 0;
+    end
+    return s;
+  endfunction
+
+  function automatic longint thr_of_level(input cfg_t cf, input longint level);
     longint q;
+    q = 0;
+    while ((q + 1) * (q + 1) <= level * 1024) q++;
+    return level + ((longint'(cf.k) * q) >> 4);
+  endfunction
+
+  // T_e of the entry at buffer bin p: the level is the largest local sum of blocks j - 1 to j + 1 of
+  // the entry's run, never below B
+  // the coverage counts are left alone when the testbench only asks for a prediction
+  function automatic longint local_thr_of(input chan_t ch, input int p, input longint b,
+                                          input local_sums_t ls, input bit note = 1);
+    longint level;
+    longint best;
     int j;
     int upper;
+    int from;
+    int few;
+    int cut;
+    int other;
     bit have;
     j = p / BG_BLOCK_BINS;
-    level = b;
+    best = 0;
+    from = -1;
     have = 0;
-    if (j == 0 || j == BG_BLOCKS - 1) cov_local_end_block++;
-    for (int k = j - 1; k <= j + 1; k += 2) begin
+    few = 0;
+    cut = 0;
+    other = 0;
+    for (int k = j - 1; k <= j + 1; k++) begin
       if (k < 0 || k >= BG_BLOCKS) continue;
-      if (!blk_incl[k]) begin
-        if (!ch.cfg.zoom) cov_local_gate_block++;
+      if (!ls.ok[k]) begin
+        if (ls.valid_bins[k] > 0) few++;
         continue;
       end
       upper = j > k ? j : k;
-      if (ch.cfg.zoom && ch.rstart[BG_BLOCK_BINS*upper]) begin
-        cov_local_other_run++;
+      if (k != j && ch.cfg.zoom && ch.rstart[BG_BLOCK_BINS*upper]) begin
+        other++;
         continue;
       end
+      if (ls.valid_bins[k] < BG_BLOCK_BINS) cut++;
+      if (!have || ls.scaled[k] > best) begin
+        best = ls.scaled[k];
+        from = k;
+      end
       have = 1;
-      if (blk_sum[k] > level) level = blk_sum[k];
     end
-    if (!have) cov_local_no_level++;
-    q = 0;
-    while ((q + 1) * (q + 1) <= level * 1024) q++;
-    return level + ((longint'(ch.cfg.k) * q) >> 4);
+    level = have && best > b ? best : b;
+
+    if (note) begin
+      if (j == 0 || j == BG_BLOCKS - 1) cov_local_end_block++;
+      cov_local_few_bins += few;
+      cov_local_cut_member += cut;
+      cov_local_other_run += other;
+      if (!have) cov_local_no_level++;
+      if (have && best > b && from == j) cov_local_own_level++;
+      if (have && best > b && ls.valid_bins[from] < BG_BLOCK_BINS) begin
+        cov_local_cut_level++;
+        if (ch.cfg.zoom) cov_local_fold_level++;
+      end
+    end
+    return thr_of_level(ch.cfg, level);
   endfunction
 
   function automatic void model_channel(input chan_t ch, input obs_t o);
@@ -1103,7 +1272,6 @@ module tb_peak;
     longint bsum;
     longint bmin;
     bit have;
-    longint q;
     longint thr;
     int tapsum;
     cand_t list[$];
@@ -1116,8 +1284,7 @@ module tb_peak;
     int lo;
     int hi;
     int last_max;
-    longint blk_sum[BG_BLOCKS];
-    bit blk_incl[BG_BLOCKS];
+    local_sums_t ls;
     int rejects;
     cf = ch.cfg;
     lo = eff_gate(cf, cf.gate_lo);
@@ -1147,20 +1314,20 @@ module tb_peak;
         bsum += o.c[b];
         if (o.floor_hit[b]) incl = 0;
       end
-      eb.bg.blk_sum[j]  = BSUM_W'(bsum);
-      eb.bg.blk_incl[j] = incl;
-      eb.bg.blk_run[j]  = ch.rstart[64*j];
-
-      blk_sum[j] = bsum;
-      blk_incl[j] = incl;
+      eb.bg.blk_run[j] = ch.rstart[64*j];
       if (incl && (!have || bsum < bmin)) begin
         bmin = bsum;
         have = 1;
       end
     end
-    q = 0;
-    while ((q + 1) * (q + 1) <= bmin * 1024) q++;
-    thr = bmin + ((longint'(cf.k) * q) >> 4);
+    thr = thr_of_level(cf, bmin);
+
+    // local sums, held by lrp_bg for the channel
+    ls = local_sums(valid, o.c);
+    for (int k = 0; k < BG_BLOCKS; k++) begin
+      eb.bg.blk_local_ok[k] = ls.ok[k];
+      eb.bg.blk_local[k] = BSUM_W'(ls.scaled[k]);
+    end
     eb.bg.valid = 1'b1;
     eb.bg.ctx = CTX_W'(ch.ctx);
     eb.bg.slot = SLOT_W'(ch.slot);
@@ -1235,7 +1402,7 @@ module tb_peak;
     rejects = 0;
     for (int i = list.size() - 1; i >= 0; i--) begin
       longint thr_e;
-      thr_e = cf.local_thr ? local_thr_of(ch, list[i].p, bmin, blk_sum, blk_incl) : thr;
+      thr_e = cf.local_thr ? local_thr_of(ch, list[i].p, bmin, ls) : thr;
       if (64 * list[i].f < thr_e * longint'(tapsum)) begin
         if (64 * list[i].f >= thr * longint'(tapsum)) rejects++;
         else cov_below_thr++;
@@ -1246,7 +1413,12 @@ module tb_peak;
     end
     if (cf.local_thr) local_channels++;
     local_rejects += rejects;
-    if (rejects > 0) exp_reject_q.push_back(rejects);
+    if (rejects > 0) exp_reject_q.push_back('{rejects, ch.reject_need});
+    if (rejects < ch.reject_need) begin
+      errors++;
+      $error("model: chan %0d kind %0d rejects %0d entries, the case needs %0d", 8 * ch.slot + LANE,
+             ch.kind, rejects, ch.reject_need);
+    end
     begin
       bit merged;
       merged = 1;
@@ -1337,6 +1509,9 @@ module tb_peak;
       e.kind = ch.kind;
       e.gate_hi = int'(cf.gate_hi);
       e.local_thr = cf.local_thr;
+      e.quiet_lo = ch.quiet_lo;
+      e.quiet_hi = ch.quiet_hi;
+      e.must_t = ch.must_t;
       if (cf.local_thr) e.t += LOCAL_POST_EXTRA;
       exp_item_q.push_back(e);
     end
@@ -1367,11 +1542,23 @@ module tb_peak;
   always @(posedge i_clk) begin
     if (i_rst_n && lane_bg.valid) begin
       exp_bg_t e;
+      bg_res_t got;
       if (exp_bg_q.size() == 0) begin
         fail("background result without a channel");
       end else begin
         e = exp_bg_q.pop_front();
-        if (lane_bg != e.bg) begin
+        // a block without a local sum has no defined value
+        got = lane_bg;
+        for (int k = 0; k < BG_BLOCKS; k++) if (!e.bg.blk_local_ok[k]) got.blk_local[k] = '0;
+        for (int k = 0; k < BG_BLOCKS; k++) begin
+          if (got.blk_local_ok[k] != e.bg.blk_local_ok[k] || got.blk_local[k] != e.bg.blk_local[k]
+              || got.blk_run[k] != e.bg.blk_run[k]) begin
+            $display("  block %0d: local %0d ok %0b run %0b, expected %0d %0b %0b", k, got.blk_local[k],
+                     got.blk_local_ok[k], got.blk_run[k], e.bg.blk_local[k], e.bg.blk_local_ok[k],
+                     e.bg.blk_run[k]);
+          end
+        end
+        if (got != e.bg) begin
           fail($sformatf(
                "background: got B %0d T %0d nb %0d ctx %0d slot %0d, expected B %0d T %0d nb %0d ctx %0d slot %0d",
                lane_bg.bsum,
@@ -1473,6 +1660,20 @@ module tb_peak;
           directed_empty++;
           checks++;
         end
+        // directed local cases
+        if (e.item.idx == 0) must_seen = 0;
+        if (cand.has_echo && int'(cand.pos) >= e.quiet_lo && int'(cand.pos) <= e.quiet_hi) begin
+          fail($sformatf("chan %0d kind %0d: echo at %0d, where the local level rejects every entry (%0d to %0d)",
+                         e.item.chan, e.kind, cand.pos, e.quiet_lo, e.quiet_hi));
+        end
+        if (cand.has_echo && int'(cand.pos) == e.must_t) must_seen = 1;
+        if (cand.last && e.must_t >= 0) begin
+          if (!must_seen)
+            fail($sformatf("chan %0d kind %0d: no echo at %0d, which passes its local threshold",
+                           e.item.chan, e.kind, e.must_t));
+          else directed_passes++;
+          checks++;
+        end
         if (e.kind == 15 && cand.has_echo) cov_gate_clamp++;
         if (cand.has_echo) echoes_seen++;
         if (cand.last) channels_done++;
@@ -1487,18 +1688,167 @@ module tb_peak;
       if (exp_reject_q.size() == 0) begin
         fail($sformatf("reject count %0d without a channel that rejects", lane_reject_inc));
       end else begin
-        int e;
+        exp_reject_t e;
         e = exp_reject_q.pop_front();
-        if (int'(lane_reject_inc) != e) begin
-          fail($sformatf("reject count %0d, expected %0d", lane_reject_inc, e));
+        if (int'(lane_reject_inc) != e.count) begin
+          fail($sformatf("reject count %0d, expected %0d", lane_reject_inc, e.count));
+        end
+        if (e.need > 0) begin
+          if (int'(lane_reject_inc) >= e.need) directed_rejects++;
+          else fail($sformatf("reject count %0d, the directed case needs %0d", lane_reject_inc, e.need));
         end
         checks++;
       end
     end
   end
 
+  // smallest echo on a flat floor
+
+  localparam int SMALL_KIND = LOCAL_KIND + 8;
+  localparam int SMALL_CASES = 6;
+  int small_cases = 0;
+
+  // whether the entry of a single-bin echo at p passes T and its local threshold, by the lane model,
+  // for a channel without zoom in MULTI_EVENT mode with the whole range in the gate
+  function automatic void small_verdict(input chan_t ch, input int p, output bit pass_t,
+                                        output bit pass_e);
+    bit valid[BINS];
+    int c[BINS];
+    longint f;
+    longint bmin;
+    longint sum;
+    longint thr;
+    local_sums_t ls;
+    int tapsum;
+    for (int b = 0; b < BINS; b++) begin
+      valid[b] = 1'b1;
+      c[b] = 16 * ch.h[b];
+    end
+    for (int j = 0; j < BG_BLOCKS; j++) begin
+      sum = 0;
+      for (int b = BG_BLOCK_BINS * j; b < BG_BLOCK_BINS * (j + 1); b++) sum += c[b];
+      if (j == 0 || sum < bmin) bmin = sum;
+    end
+    ls = local_sums(valid, c);
+    tapsum = 0;
+    f = 0;
+    for (int k = 0; k < TAPS; k++) begin
+      tapsum += int'(ch.cfg.taps[k]);
+      if (p + k - 3 >= 0 && p + k - 3 < BINS) f += longint'(ch.cfg.taps[k]) * c[p+k-3];
+    end
+    thr = thr_of_level(ch.cfg, bmin);
+    pass_t = 64 * f >= thr * tapsum;
+    thr = local_thr_of(ch, p, bmin, ls, 0);
+    pass_e = 64 * f >= thr * tapsum;
+  endfunction
+
+  function automatic void small_channel(ref chan_t ch, input int floor_counts, input int p,
+                                        input int n);
+    for (int b = 0; b < BINS; b++) ch.h[b] = floor_counts;
+    ch.h[p] = floor_counts + n;
+    for (int b = 0; b < BINS; b++) begin
+      ch.r[b] = ch.h[b] == 0 ? 0 : urange(0, 31 * ch.h[b] > 32767 ? 32767 : 31 * ch.h[b]);
+    end
+  endfunction
+
+  // For a random floor, K and centred taps, the smallest echo n in one bin that passes its local
+  // threshold is searched with the lane model. Echoes of n - 1, n and n + 1 counts are then sent,
+  // and the one below n must pass T and be counted as rejected.
+  task automatic send_small_echoes(inout int index);
+    for (int i = 0; i < SMALL_CASES; i++) begin
+      chan_t ch;
+      int floor_counts;
+      int p;
+      int need;
+      int tries;
+      bit pass_t;
+      bit pass_e;
+      bit below_t;
+      real kappa;
+      real g;
+      real a;
+      real n_l;
+      real n_b;
+      int tapsum;
+      tries = 0;
+      do begin
+        ch.kind = SMALL_KIND;
+        ch.quiet_lo = -1;
+        ch.quiet_hi = -2;
+        ch.must_t = -1;
+        ch.reject_need = 0;
+        ch.cfg = random_cfg(0);
+        ch.cfg.local_thr = 1'b1;
+        ch.cfg.mode = MODE_MULTI_EVENT;
+        ch.cfg.pileup = PILEUP_NONE;
+        ch.cfg.zoom = 1'b0;
+        ch.cfg.gate_lo = '0;
+        ch.cfg.gate_hi = TBIN_W'(BINS - 1);
+        ch.cfg.k = K_W'(urange(16, 96));
+        centred_taps(ch.cfg);
+        ch.short_point = 1'b0;
+        ch.n_fine = 0;
+        ch.mask = '0;
+        ch.coarse_sat = 1'b0;
+        ch.coarse_stuck = 1'b0;
+        set_layout(ch);
+        floor_counts = urange(0, 3);
+        p = BG_BLOCK_BINS * urange(1, BG_BLOCKS - 2) + urange(8, 55);
+        need = 0;
+        for (int n = 1; n <= 400 && need == 0; n++) begin
+          small_channel(ch, floor_counts, p, n);
+          small_verdict(ch, p, pass_t, pass_e);
+          if (pass_e) need = n;
+        end
+        below_t = 0;
+        if (need >= 2) begin
+          small_channel(ch, floor_counts, p, need - 1);
+          small_verdict(ch, p, pass_t, pass_e);
+          below_t = pass_t && !pass_e;
+        end
+        tries++;
+      end while (!below_t && tries < 100);
+      if (!below_t) begin
+        fail("smallest echo: no floor, K and taps found whose echo one count below passes T");
+        continue;
+      end
+
+      // closed form of the specification
+      tapsum = 0;
+      for (int k = 0; k < TAPS; k++) tapsum += int'(ch.cfg.taps[k]);
+      kappa = real'(ch.cfg.k) / 16.0;
+      g = real'(ch.cfg.taps[3]) / real'(tapsum);
+      a = g - 1.0 / 64.0;
+      n_l = (kappa * kappa / 64.0 + $sqrt(kappa ** 4 / 4096.0 + 4.0 * a * a * kappa * kappa *
+                                              real'(floor_counts))) / (2.0 * a * a);
+      n_b = kappa * $sqrt(real'(floor_counts)) / g;
+      $display("smallest echo: floor %0d, K %0d/16, centre tap %0d of %0d: n %0d, closed form n_L %0.2f, n_B %0.2f",
+               floor_counts, ch.cfg.k, ch.cfg.taps[3], tapsum, need, n_l, n_b);
+      if (real'(need) - n_l > 1.0 || n_l - real'(need) > 1.0) begin
+        fail($sformatf("smallest echo %0d counts, the closed form gives %0.2f", need, n_l));
+      end
+      small_cases++;
+
+      for (int d = -1; d <= 1; d++) begin
+        ch.ctx  = index % CONTEXTS;
+        ch.slot = index % SLOTS;
+        small_channel(ch, floor_counts, p, need + d);
+        ch.quiet_lo = d < 0 ? p - 1 : -1;
+        ch.quiet_hi = d < 0 ? p + 1 : -2;
+        ch.must_t = d < 0 ? -1 : p;
+        ch.reject_need = d < 0;
+        index++;
+        bubble_pct = 0;
+        chan_q.push_back(ch);
+        drive_channel(ch);
+        if (ch.must_t >= 0) must_sent++;
+        if (ch.reject_need > 0) need_sent++;
+      end
+    end
+  endtask
+
   // sequence
-  localparam int KINDS = LOCAL_KIND + 5;
+  localparam int KINDS = LOCAL_KIND + 8;
   int kinds_count[KINDS];
 
   initial begin
@@ -1528,11 +1878,14 @@ module tb_peak;
       if (ch.cfg.zoom) zoom_channels++;
       index++;
       bubble_pct = urange(0, 3) == 0 ? urange(1, 60) : 0;
+      if (ch.must_t >= 0) must_sent++;
+      if (ch.reject_need > 0) need_sent++;
       chan_q.push_back(ch);
       drive_channel(ch);
       // back to back, or a gap that lets the flush run alone
       if (urange(0, 2) == 0) repeat (urange(1, 40)) @(negedge i_clk);
     end
+    if (local_cases) send_small_echoes(index);
     repeat (200) @(negedge i_clk);
 
     if (exp_item_q.size() != 0 || exp_bg_q.size() != 0 || sent_q.size() != 0) begin
@@ -1543,8 +1896,8 @@ module tb_peak;
            sent_q.size()
            ));
     end
-    if (channels_done != channels)
-      fail($sformatf("%0d of %0d channels finished", channels_done, channels));
+    if (channels_done != channels + 3 * small_cases)
+      fail($sformatf("%0d of %0d channels finished", channels_done, channels + 3 * small_cases));
     $display("channels %0d, echoes %0d, Coates bins %0d, kinds %p", channels_done, echoes_seen,
              coates_bins, kinds_count);
     $display("capture: near drops %0d, near replacements %0d, weakest replaced %0d, full drops %0d",
@@ -1572,16 +1925,26 @@ module tb_peak;
     end
     $display("local threshold: channels %0d, rejected entries %0d, passes above T %0d",
              local_channels, local_rejects, cov_local_raised_pass);
-    $display("local threshold: entries in blocks 0 and 15 %0d, gated neighbours %0d",
-             cov_local_end_block, cov_local_gate_block);
-    $display("local threshold: neighbours of another run %0d, entries without a neighbour %0d",
+    $display("local threshold: entries in blocks 0 and 15 %0d, blocks under %0d valid bins %0d",
+             cov_local_end_block, LOCAL_MIN_BINS, cov_local_few_bins);
+    $display("local threshold: blocks of another run %0d, entries without a member %0d",
              cov_local_other_run, cov_local_no_level);
+    $display("local threshold: cut members %0d, levels from the own block %0d, from a cut block %0d (zoom %0d)",
+             cov_local_cut_member, cov_local_own_level, cov_local_cut_level, cov_local_fold_level);
     if (local_cases && channels >= 300) begin
       if (local_rejects == 0 || cov_local_raised_pass == 0 || cov_local_end_block == 0
-          || cov_local_gate_block == 0 || cov_local_other_run == 0 || cov_local_no_level == 0) begin
+          || cov_local_few_bins == 0 || cov_local_other_run == 0 || cov_local_no_level == 0
+          || cov_local_cut_member == 0 || cov_local_own_level == 0 || cov_local_cut_level == 0
+          || cov_local_fold_level == 0) begin
         fail("a local threshold case was not reached");
       end
     end
+    $display("directed local cases: %0d of %0d echoes that must pass seen, %0d of %0d channels with the rejects they need, %0d smallest echoes",
+             directed_passes, must_sent, directed_rejects, need_sent, small_cases);
+    if (directed_passes != must_sent || directed_rejects != need_sent)
+      fail("a directed local case did not give its result");
+    if (local_cases && small_cases != SMALL_CASES)
+      fail($sformatf("%0d of %0d smallest echo cases sent", small_cases, SMALL_CASES));
     if (exp_reject_q.size() != 0) begin
       fail($sformatf("%0d reject counts never seen", exp_reject_q.size()));
     end
