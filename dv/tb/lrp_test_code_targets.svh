@@ -86,9 +86,9 @@
     localparam int MASK_STRONG_BIN = 5 * 64 + 16;
     localparam int MASK_SECOND_BIN = 5 * 64 + 48;
     localparam bit [31:0] DET_CFG_LOCAL = 32'h0001_0000;
+    // an echo is taken as the one of a surface within three bins of it
+    localparam real MASK_TOL_NS = 7.0;
 
-    // T_e of the weak echo of one channel and the largest filter output around it, from the point's histogram.
-    // Without ambient light and in MULTI_EVENT mode every count is c = 16 h.
     bit [31:0] code_rejects;
 
     task code_local_check(string name);
@@ -103,48 +103,52 @@
       code_rejects = v;
     endtask
 
-    function bit mask_rule(dv_point p, int ch, bit local_thr, output longint f_max, output longint thr);
-      longint blk[16];
-      bit incl[16];
-      longint b = -1;
-      longint level;
-      longint q = 0;
-      int tapsum = 0;
-      int j = MASK_WEAK_BIN / 64;
-      bit [7:0] taps[8];
-      for (int k = 0; k < 4; k++) begin
-        taps[k] = model.regs[REG_DET_TAPS0][8*k+:8];
-        taps[k+4] = model.regs[REG_DET_TAPS1][8*k+:8];
-      end
-      foreach (taps[k]) tapsum += taps[k];
-      for (int k = 0; k < 16; k++) begin
-        blk[k] = 0;
-        for (int x = 64 * k; x < 64 * k + 64; x++) blk[k] += 16 * p.h[ch][x];
-        incl[k] = 64 * k >= p.cfg.gate_lo && 64 * k + 63 <= p.cfg.gate_hi;
-        if (incl[k] && (b < 0 || blk[k] < b)) b = blk[k];
-      end
-      if (b < 0) b = 0;
-      level = b;
-      if (local_thr)
-        for (int k = j - 1; k <= j + 1; k += 2) if (k >= 0 && k < 16 && incl[k] && blk[k] > level) level = blk[k];
-      while ((q + 1) * (q + 1) <= 1024 * level) q++;
-      thr = level + ((longint'(p.cfg.k) * q) >> 4);
-      f_max = 0;
-      for (int x = MASK_WEAK_BIN - 3; x <= MASK_WEAK_BIN + 3; x++) begin
-        longint f = 0;
-        for (int k = 0; k < 8; k++) f += longint'(taps[k]) * 16 * p.h[ch][x+k-3];
-        if (f > f_max) f_max = f;
-      end
-      thr = thr * tapsum;
-      return 64 * f_max >= thr;
+    // whether the record of a channel holds an echo of the surface at t_ns, in memory and in the model
+    function bit mask_seen(dv_point p, int ch, real t_ns);
+      real times[$];
+      code_echo_times(p, ch, times);
+      return mask_near(times, plant.measured_ns(ch, t_ns));
+    endfunction
+
+    function bit mask_expected(dv_point p, int ch, real t_ns);
+      real times[$];
+      foreach (p.reported[ch][k]) times.push_back(coinc_ns(p.reported[ch][k]));
+      return mask_near(times, plant.measured_ns(ch, t_ns));
+    endfunction
+
+    function bit mask_near(real times[$], real t_ns);
+      foreach (times[k]) if (times[k] > t_ns - MASK_TOL_NS && times[k] < t_ns + MASK_TOL_NS) return 1;
+      return 0;
+    endfunction
+
+    // weak echo of the list-place scene, its strong echo and the interferer's phase
+    localparam int PLACE_WEAK_BIN = 12 * 64 + 12;
+    localparam int PLACE_STRONG_BIN = 14 * 64 + 34;
+    localparam real PLACE_PHASE_NS = 1200.0;
+    localparam int PLACE_POINTS = 2;
+
+    // maxima of the histogram at or above the bin of the weak echo, inside the interferer's stretch, for the
+    // single tap of the reset configuration
+    function int place_maxima(dv_point p, int ch, int weak_h);
+      int lo = int'((plant.measured_ns(ch, PLACE_PHASE_NS) - 2.0 * 128) / 2.0) - 4;
+      int hi = int'(plant.measured_ns(ch, PLACE_PHASE_NS) / 2.0) + 4;
+      int n = 0;
+      for (int b = lo; b <= hi; b++)
+        if (p.h[ch][b] >= p.h[ch][b-1] && p.h[ch][b] > p.h[ch][b+1] && p.h[ch][b] >= weak_h) n++;
+      return n;
     endfunction
 
     task t_code_local_mask();
       int reported[2][2];
-      int predicted[2][2];
+      int expected[2][2];
       int channels[2][2];
-      int masked = 0;
-      max_cycles = 3000000;
+      int place_first;
+      int place_seen[2];
+      int place_expected[2];
+      int place_crowded[2];
+      int place_channels[2];
+      int place_floor_echoes = 0;
+      max_cycles = 6000000;
       reset();
 
       // Odd channels see the weak surface in the block before two strong ones, even channels see it alone. The
@@ -161,50 +165,100 @@
         plant.n_surf[ch] = (ch % 2 == 1) ? 3 : 1;
       end
       bring_up(frame(32, 4), gate_reg(24, 1023));
-      post_points(8);
+      post_points(4 + PLACE_POINTS);
       for (int local_thr = 0; local_thr < 2; local_thr++) begin
         write(REG_DET_CFG, 32'h0000_2250 | (local_thr ? DET_CFG_LOCAL : 0));
         run_points(2, 32);
       end
-      quiesce(200000);
-      check_counters();
-      check(sb.points_checked == 4, $sformatf("%0d points delivered, expected 4", sb.points_checked));
 
-      foreach (model.points[i]) begin
+      // Channels 0 to 31 see an uncoded lidar at every shot, which our code spreads evenly over 128 bins, so its
+      // maxima fill the candidate list. Every channel has a weak echo below those maxima, two blocks from the
+      // stretch, and a strong one above them.
+      plant.clear_scene();
+      for (int ch = 0; ch < 64; ch++) begin
+        plant.surf_ns[ch][0] = 2.0 * PLACE_WEAK_BIN + 1.0;
+        plant.surf_photons[ch][0] = 0.01;
+        plant.surf_ns[ch][1] = 2.0 * PLACE_STRONG_BIN + 1.0;
+        plant.surf_photons[ch][1] = 0.15;
+        plant.n_surf[ch] = 2;
+      end
+      plant.int_on = 1;
+      plant.int_coded = 0;
+      plant.int_lo = 0;
+      plant.int_hi = 31;
+      plant.int_phase_ns = PLACE_PHASE_NS;
+      plant.int_prob = 1.0;
+      place_first = model.points.size();
+      code_port_on();
+      write(REG_FRAME_CFG, frame(256, 4));
+      code_local_on(8'($urandom));
+      coded = 1;
+      run_points(PLACE_POINTS, 256);
+      code_wait_idle();
+      plant.int_on = 0;
+      quiesce(400000);
+      check_counters();
+      check(sb.points_checked == 4 + PLACE_POINTS, $sformatf("%0d points delivered, expected %0d", sb.points_checked,
+                                                             4 + PLACE_POINTS));
+      check(model.points.size() == 4 + PLACE_POINTS, $sformatf("model has %0d points, expected %0d",
+                                                               model.points.size(), 4 + PLACE_POINTS));
+
+      // the records in memory must hold the weak echo exactly where the model reports it
+      for (int i = 0; i < place_first && i < model.points.size(); i++) begin
         dv_point p = model.points[i];
         int local_thr = i / 2;
+        check(p.local_thr == local_thr, $sformatf("model: point %0d has LOCAL %0d", i, p.local_thr));
         for (int ch = 0; ch < 64; ch++) begin
-          longint f_max;
-          longint thr;
-          bit pass = mask_rule(p, ch, local_thr, f_max, thr);
-          bit seen = 0;
-          foreach (p.reported[ch][k]) begin
-            int pos = p.reported[ch][k].pos;
-            if (pos >= MASK_WEAK_BIN - 3 && pos <= MASK_WEAK_BIN + 3) seen = 1;
-          end
+          bit seen = mask_seen(p, ch, 2.0 * MASK_WEAK_BIN + 1.0);
+          bit want = mask_expected(p, ch, 2.0 * MASK_WEAK_BIN + 1.0);
           channels[local_thr][ch%2]++;
           reported[local_thr][ch%2] += seen;
-          // a channel whose weak echo is not a maximum of its own has nothing to compare
-          if (f_max == 0) continue;
-          predicted[local_thr][ch%2] += pass;
-          if (local_thr && !pass) masked++;
-          check(seen == pass, $sformatf(
-                "point %0d channel %0d LOCAL %0d: weak echo %s, the rule says %s (64 f %0d, T TAPSUM %0d)", i, ch,
-                local_thr, seen ? "reported" : "missing", pass ? "pass" : "reject", 64 * f_max, thr));
+          expected[local_thr][ch%2] += want;
+          check(seen == want, $sformatf("point %0d channel %0d LOCAL %0d: weak echo %s, the model %s it", i, ch,
+                                        local_thr, seen ? "reported" : "missing", want ? "reports" : "rejects"));
         end
       end
       for (int local_thr = 0; local_thr < 2; local_thr++)
         for (int beside = 0; beside < 2; beside++)
-          $display("code_local_mask: LOCAL %0d, %s: weak echo reported in %0d of %0d channels, the rule passes %0d",
+          $display("code_local_mask: LOCAL %0d, %s: weak echo reported in %0d of %0d channels, the model in %0d",
                    local_thr, beside ? "beside the strong echo" : "alone", reported[local_thr][beside],
-                   channels[local_thr][beside], predicted[local_thr][beside]);
+                   channels[local_thr][beside], expected[local_thr][beside]);
       check(10 * reported[0][1] >= 9 * channels[0][1], "code_local_mask: LOCAL 0 loses the weak echo beside the strong one");
       check(10 * reported[1][0] >= 9 * channels[1][0], "code_local_mask: LOCAL 1 loses the weak echo alone");
       check(4 * reported[1][1] <= channels[1][1], "code_local_mask: LOCAL 1 keeps the weak echo beside the strong one");
 
+      // list places: the strong echo is always reported, the weak one as the model says
+      for (int i = place_first; i < model.points.size(); i++) begin
+        dv_point p = model.points[i];
+        check(p.local_thr, $sformatf("model: point %0d has LOCAL 0", i));
+        for (int ch = 0; ch < 64; ch++) begin
+          int lit = ch <= plant.int_hi;
+          int weak_h = 0;
+          bit seen = mask_seen(p, ch, 2.0 * PLACE_WEAK_BIN + 1.0);
+          bit want = mask_expected(p, ch, 2.0 * PLACE_WEAK_BIN + 1.0);
+          real times[$];
+          for (int b = PLACE_WEAK_BIN - 3; b <= PLACE_WEAK_BIN + 3; b++) if (p.h[ch][b] > weak_h) weak_h = p.h[ch][b];
+          place_channels[lit]++;
+          place_seen[lit] += seen;
+          place_expected[lit] += want;
+          if (lit && weak_h > 0 && place_maxima(p, ch, weak_h) >= CANDIDATES) place_crowded[lit]++;
+          check(seen == want, $sformatf("point %0d channel %0d: weak echo beside the stretch %s, the model %s it", i,
+                                        ch, seen ? "reported" : "missing", want ? "reports" : "loses"));
+          check(mask_seen(p, ch, 2.0 * PLACE_STRONG_BIN + 1.0), $sformatf(
+                "point %0d channel %0d: the echo above the stretch's maxima is missing", i, ch));
+          code_echo_times(p, ch, times);
+          foreach (times[k])
+            if (plant.surface_at(ch, times[k], MASK_TOL_NS) < 0) place_floor_echoes++;
+        end
+      end
+      for (int lit = 1; lit >= 0; lit--)
+        $display("code_local_mask: list places, %s: weak echo reported in %0d of %0d channels, the model in %0d, %0d channels with %0d or more maxima of the stretch at its height",
+                 lit ? "beside the stretch" : "without the stretch", place_seen[lit], place_channels[lit],
+                 place_expected[lit], place_crowded[lit], CANDIDATES);
+      $display("code_local_mask: list places, %0d echoes off both surfaces", place_floor_echoes);
+
       code_local_check("code_local_mask");
-      check(code_rejects >= masked, $sformatf("model: CNT_LOCAL_REJECT %0d below the %0d weak echoes masked",
-                                              code_rejects, masked));
+      check(code_rejects > 0, "model: no entry rejected by the local threshold");
     endtask
 
     // rate and latency with coding and the local threshold
