@@ -546,3 +546,63 @@ specification was written, and the specification carries their fixes.
        SPAN of another.
      - A request is answered with CODE_CFG as it stood in the cycle of its transfer.
      - ``code_unit``; ``code_port``
+
+Review of the shot coding revision
+----------------------------------
+
+Release 1.3 missed its interference limit in one dark point at SHOTS 32 (3 of 48 lit channels). Reading that point
+against the plan showed two faults of the plan (S7, S8), and the code and the local level were revised. A reviewer
+with only the requirements and the whole revised plan then worked cases through it and reported S9 to S11. The plan
+was fixed, and the specification carries each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - S7
+     - high
+     - d(T) as the upper SPAN bits of π(π(T) xor SEED) drew the 32 delays of a point from 128 values with about
+       four repeated pairs. One dark point held 5, 22 and 5 interferer hits in three blocks, and a bin of three
+       hits in every lit channel.
+     - The tag is split at SPAN into x and the epoch e, and d(T) = π_n(π_n(x) xor a) xor b with a and b taken
+       from π_8(π_8(e) xor SEED). Each epoch of 2^SPAN tags takes every delay once, so a point of at most 2^SPAN
+       shots takes each delay at most twice.
+     - ``code_unit`` (every tag, SPAN and seed, with the property checked exhaustively); the interference tests
+       at seeds 1 to 5
+   * - S8
+     - high
+     - The local level left the candidate's own block out. A stretch of 128 bins straddling three blocks showed
+       half-filled neighbours while its own block was full.
+     - The level is the largest local sum among blocks j - 1, j and j + 1.
+     - The interference tests; ``lanes_peak_local`` at the smallest passing echo
+   * - S9
+     - high
+     - LOCAL gives each entry its own threshold, but lrp_peak still keeps the eight largest filter outputs. At
+       SHOTS 256, SPAN 7, detection probability 1 and taps 1, 2, 1 about 13 maxima on the stretch fill the list,
+       all fail their level, and a weak echo elsewhere that would pass its own threshold is lost.
+     - None in the design. The capture is unchanged, and the specification states the limitation: LOCAL removes
+       the floor's false echoes but does not win back sensitivity for echoes as weak as its maxima.
+     - ``code_local_mask`` (a weak echo below the maxima may be lost, one above them is always reported); known
+       issues
+   * - S10
+     - high
+     - GATE_LO = 24, the standard call, leaves block 0 out of B. A stretch in bins 24 to 70 then showed a level of
+       7 of its bins, and its maxima passed for K below 3.8 in every lit channel. The same held at GATE_HI and
+       after a fold bin in zoom points.
+     - A block with at least 16 valid bins gives a local sum scaled to 64 bins by a constant reciprocal table. B
+       keeps its rule.
+     - ``lanes_peak_local`` (stretch from GATE_LO = 24, zoom run after a fold bin); the interference tests with
+       the stretch at the gate edge
+   * - S11
+     - medium
+     - The epoch's word held only SPAN bits of a bijection of SEED, so at SPAN 7 one other seed per epoch shared
+       the order (SEED 5 against 138), and that lidar at a tag offset of 0 or 128 put 32 hits in one bin. The
+       floor of a coded interferer is a random triangle of 255 bins, not an even spread.
+     - a and b are the low and high SPAN bits of the whole 8-bit word, so at SPAN 4 and above distinct seeds give
+       distinct orders in every epoch. The K rule of the tests models the coded floor as a triangle.
+     - ``code_unit`` (distinct orders, every epoch and seed); ``code_interferer_coded`` parts
