@@ -1,5 +1,5 @@
 # run from the repository root, the files are named from there
-# the shot code unit against the spec's delay, π stepped from the LFSR in the harness
+# the shot code unit against the spec's delay, each π_k stepped from its LFSR in the harness
 # prove: k-induction over 10 cycles, every assertion, no bound
 # cover: every cover point from reset within 8 cycles
 [tasks]
@@ -19,8 +19,8 @@ cover: smtbmc yices
 [script]
 read_slang -DFORMAL -DSYNTHESIS --top lrp_code_fv lrp_pkg.sv lrp_code.sv lrp_code_fv.sv
 prep -top lrp_code_fv
-# The front end turns the case table of π into a ROM, whose words are free state in the induction step.
-# Mapping it to logic keeps them constant.
+# The front end turns the case tables of π into ROMs, whose words are free state in the induction step.
+# Mapping them to logic keeps the words constant.
 memory_map -rom-only
 opt
 

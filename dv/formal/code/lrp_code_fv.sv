@@ -27,24 +27,43 @@ module lrp_code_fv
       .o_rsp_delay(rsp_delay)
   );
 
-  // π stepped out of the LFSR itself, not read from the generated table
-  function automatic logic [TAG_W-1:0] lfsr_perm(input logic [TAG_W-1:0] index);
+  // π_k stepped out of the LFSR itself, not read from the generated tables
+  function automatic logic [TAG_W-1:0] feedback(input int bits);
+    case (bits)
+      1: return TAG_W'('h01);
+      5: return TAG_W'('h05);
+      8: return TAG_W'('h1d);
+      default: return TAG_W'('h03);
+    endcase
+  endfunction
+
+  function automatic logic [TAG_W-1:0] lfsr_perm(input int bits, input logic [TAG_W-1:0] index);
     logic [TAG_W-1:0] state;
     logic [TAG_W-1:0] value;
     state = TAG_W'(1);
     value = '0;
-    for (int step = 1; step < 2 ** TAG_W; step++) begin
+    for (int step = 1; step < 2 ** bits; step++) begin
       if (index == TAG_W'(step)) value = state;
-      state = {state[TAG_W-2:0], 1'b0} ^ (state[TAG_W-1] ? TAG_W'('h1d) : '0);
+      state = ((state << 1) & TAG_W'(2 ** bits - 1)) ^ (state[bits-1] ? feedback(bits) : '0);
     end
     return value;
   endfunction
 
   function automatic logic [CODE_DELAY_W-1:0] delay_of(input logic [TAG_W-1:0] tag,
                                                        input code_cfg_t cfg);
+    logic [TAG_W-1:0] low_mask;
+    logic [TAG_W-1:0] word;
     logic [TAG_W-1:0] code;
-    code = lfsr_perm(lfsr_perm(tag) ^ cfg.seed);
-    return cfg.enable ? CODE_DELAY_W'(code >> (TAG_W - int'(cfg.span))) : '0;
+    low_mask = (TAG_W'(1) << cfg.span) - TAG_W'(1);
+    word = lfsr_perm(TAG_W, lfsr_perm(TAG_W, tag >> cfg.span) ^ cfg.seed);
+    code = '0;
+    for (int span = 1; span < TAG_W; span++) begin
+      if (int'(cfg.span) == span) begin
+        code = lfsr_perm(span, lfsr_perm(span, tag & low_mask) ^ (word & low_mask)) ^
+            (word >> (TAG_W - span));
+      end
+    end
+    return cfg.enable ? CODE_DELAY_W'(code) : '0;
   endfunction
 
   // the block starts in reset
