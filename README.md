@@ -100,9 +100,10 @@ All fourteen units are built and wired into `lrp_top`, and top-level tests run e
   from the channels beside it and the same and neighbouring channels of the previous point (a store of 64 rows),
   passes it on support or signal, flags or removes it, and then cuts to ECHOES in rank order. The support and the
   decision are written into the TIME word of each echo.
-- Shot coding (`lrp_code`, CODE_CFG): the delay of every shot, d(T) = π(π(T) xor SEED) cut to SPAN bits of
-  2 ns, answered four cycles after the request with one request per cycle, where π is a generated constant table
-  of an 8-bit LFSR. Timestamps still count from the block's own fire, so the data path is unchanged.
+- Shot coding (`lrp_code`, CODE_CFG): the delay of every shot in bins of 2 ns, a permutation of 0 to 2^SPAN - 1
+  within each epoch of 2^SPAN tags chosen by the epoch and SEED, answered four cycles after the request with one
+  request per cycle. The permutations π_1 to π_8 are generated constant tables of LFSRs. Timestamps still count
+  from the block's own fire, so the data path is unchanged.
 - A local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT): every candidate is tested against the threshold of the
   larger of B and the sums of its neighbouring blocks, with one more root per candidate through the lane's root.
 - A registered reset: the port reset is registered once and again per unit, and the handshake outputs are gated by
@@ -155,7 +156,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | first_call on the synthesized netlist, from unknown values | passes in 853 s on two threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
-| proof of the shot code unit against d(T), with π stepped from the LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
+| proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
 | planted faults | 31 killed, 5 equivalent, none waived of 36 (nine rows drawn over the lines changed since release 1.2, three retired) | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of sixteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 16 of 16 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 16 of 16 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
