@@ -52,9 +52,9 @@ when the stage before it holds a request, and only the valid bits and the answer
      - the answer: tag, and delay = π_n(π_n(x) xor a) xor b when ENABLE is 1, else 0
 
 Here n is SPAN, x and e are the low n bits and the epoch of the tag, and a and b are the low and the high n bits of
-w. No path reads more than one table, as stage 1 reads π_8 and π_n side by side. Stage 1 shifts the tag right by SPAN before its π_8 read, and stage 3 takes b by a
-shift of 8 - SPAN. The π_n reads use only the low n bits of their index, so x and a are not masked. SPAN 0, which
-CODE_CFG refuses, gives delay 0.
+w. No path reads more than one table, as stage 1 reads π_8 and π_n side by side. Stage 1 shifts the tag right by
+SPAN before its π_8 read, and stage 3 takes b by a shift of 8 - SPAN. The π_n reads use only the low n bits of their
+index, so x and a are not masked. SPAN 0, which CODE_CFG refuses, gives delay 0.
 
 The answer registers hold the last answer between requests and read 0 after reset, so ``o_rsp_tag`` and
 ``o_rsp_delay`` are never unknown. A reset clears the valid bits, and a request in flight is not answered.
