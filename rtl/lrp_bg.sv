@@ -15,19 +15,48 @@ module lrp_bg
 
   localparam int unsigned BLOCK_W = $clog2(BG_BLOCKS);
   localparam int unsigned OFFSET_W = $clog2(BG_BLOCK_BINS);
-  localparam int unsigned TBLOCK_W = TBIN_W - OFFSET_W;
   localparam int unsigned RADICAND_W = 32;
   localparam int unsigned ROOT_W = RADICAND_W / 2;
   localparam int unsigned KQ_W = K_W + ROOT_W;
   localparam int unsigned KQ_SHIFT = 4;
   localparam int unsigned ROOT_TAG_W = 1 + CAND_IDX_W;
+  localparam int unsigned RECIPS = 1 << VCOUNT_W;
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned VSLICES = (BSUM_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned RSLICES = LOCAL_RECIP_W / SLICE_W;
+  localparam int unsigned VPART_W = BSUM_W + SLICE_W;
+  localparam int unsigned PROD_W = BSUM_W + LOCAL_RECIP_W;
+  localparam logic [TBIN_W-1:0] LAST_BIN = TBIN_W'(BINS - 1);
+  localparam logic [PROD_W-1:0] LOCAL_ROUND = PROD_W'(1) << (LOCAL_SHIFT - 1);
+
+  typedef logic [RECIPS-1:0][LOCAL_RECIP_W-1:0] recip_table_t;
+
+  // R(v) = 2^19 / v for v of 16 to 64 valid bins, zero where a block gives no local sum
+  function automatic recip_table_t recip_table();
+    recip_table_t recips;
+    for (int unsigned v = 0; v < RECIPS; v++) begin
+      if (v < LOCAL_MIN_BINS || v > BG_BLOCK_BINS) begin
+        recips[v] = '0;
+      end else begin
+        recips[v] = LOCAL_RECIP_W'((1 << (LOCAL_SHIFT + OFFSET_W)) / v);
+      end
+    end
+    return recips;
+  endfunction
+
+  localparam recip_table_t RECIP = recip_table();
+
+  // without zoom a gate above the last bin acts as the last bin
+  function automatic logic [TBIN_W-1:0] gate_of(input logic zoom, input logic [TBIN_W-1:0] gate);
+    return zoom || gate < LAST_BIN ? gate : LAST_BIN;
+  endfunction
 
   // input register
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
     logic [SLOT_W-1:0] slot;
     logic [BLOCK_W-1:0] block;
-    logic [TBLOCK_W-1:0] tblock;
+    logic [TBIN_W-1:0] tbin;
     logic block_start;
     logic block_end;
     logic run_start;
@@ -36,14 +65,16 @@ module lrp_bg
   } in_t;
 
   // gate of the channel in time bins, taken with its first bin
-  // without zoom a gate above bin 1023 needs no clamp here, because no block starts above bin 960
+  logic              in_zoom;
   logic [TBIN_W-1:0] gate_lo_r;
   logic [TBIN_W-1:0] gate_hi_r;
 
+  assign in_zoom = i_ctx[i_bin.pos.ctx].cfg.zoom;
+
   always_ff @(posedge i_clk) begin
     if (i_bin.pos.valid && i_bin.pos.first) begin
-      gate_lo_r <= i_ctx[i_bin.pos.ctx].cfg.gate_lo;
-      gate_hi_r <= i_ctx[i_bin.pos.ctx].cfg.gate_hi;
+      gate_lo_r <= gate_of(in_zoom, i_ctx[i_bin.pos.ctx].cfg.gate_lo);
+      gate_hi_r <= gate_of(in_zoom, i_ctx[i_bin.pos.ctx].cfg.gate_hi);
     end
   end
 
@@ -69,7 +100,7 @@ module lrp_bg
     in_r.ctx         <= i_bin.pos.ctx;
     in_r.slot        <= i_bin.pos.slot;
     in_r.block       <= i_bin.pos.bin[BIN_W-1:OFFSET_W];
-    in_r.tblock      <= i_bin.z.tbin[TBIN_W-1:OFFSET_W];
+    in_r.tbin        <= i_bin.z.tbin;
     in_r.block_start <= i_bin.pos.bin[OFFSET_W-1:0] == '0;
     in_r.block_end   <= i_bin.pos.bin[OFFSET_W-1:0] == '1;
     in_r.run_start   <= i_bin.z.run_start;
@@ -82,8 +113,8 @@ module lrp_bg
   logic [TBIN_W-1:0] block_hi;
   logic              in_gate;
 
-  assign block_lo = {in_r.tblock, OFFSET_W'(0)};
-  assign block_hi = {in_r.tblock, {OFFSET_W{1'b1}}};
+  assign block_lo = {in_r.tbin[TBIN_W-1:OFFSET_W], OFFSET_W'(0)};
+  assign block_hi = {in_r.tbin[TBIN_W-1:OFFSET_W], {OFFSET_W{1'b1}}};
   assign in_gate  = block_lo >= gate_lo_r && block_hi <= gate_hi_r;
 
   // block sums
@@ -162,48 +193,183 @@ module lrp_bg
     end
   end
 
-  // block sums, marks and inclusion of the channel, copied to the held set at its end so that
-  // the blocks of the next channel never overwrite what post-processing reads
-  logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_sum_r;
-  logic [BG_BLOCKS-1:0]             blk_incl_r;
-  logic [BG_BLOCKS-1:0]             blk_run_r;
-  logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_sum_next;
-  logic [BG_BLOCKS-1:0]             blk_incl_next;
-  logic [BG_BLOCKS-1:0]             blk_run_next;
-  logic [BG_BLOCKS-1:0][BSUM_W-1:0] held_sum_r;
-  logic [BG_BLOCKS-1:0]             held_incl_r;
-  logic [BG_BLOCKS-1:0]             held_run_r;
+  // valid bins, on the gate of each time bin
+  logic               mark_valid_r;
+  logic               mark_ok_r;
+  logic               mark_start_r;
+  logic               mark_end_r;
+  logic [BLOCK_W-1:0] mark_block_r;
+  logic [    C_W-1:0] mark_c_r;
 
-  always_comb begin
-    blk_sum_next = blk_sum_r;
-    blk_incl_next = blk_incl_r;
-    blk_run_next = blk_run_r;
-    blk_sum_next[done_block_r] = sum_r;
-    blk_incl_next[done_block_r] = done_include_r;
-    blk_run_next[done_block_r] = done_run_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r <= 1'b0;
+    end else begin
+      mark_valid_r <= in_valid_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_valid_r) begin
-      blk_sum_r  <= blk_sum_next;
-      blk_incl_r <= blk_incl_next;
-      blk_run_r  <= blk_run_next;
+    mark_ok_r    <= !in_r.skip && in_r.tbin >= gate_lo_r && in_r.tbin <= gate_hi_r;
+    mark_start_r <= in_r.block_start;
+    mark_end_r   <= in_r.block_end;
+    mark_block_r <= in_r.block;
+    mark_c_r     <= in_r.c;
+  end
+
+  // count and sum of the valid bins of each block
+  logic [VCOUNT_W-1:0] count_base;
+  logic [  BSUM_W-1:0] vsum_base;
+  logic [VCOUNT_W-1:0] count_r;
+  logic [  BSUM_W-1:0] vsum_r;
+  logic                count_done_r;
+  logic [ BLOCK_W-1:0] count_block_r;
+
+  assign count_base = mark_start_r ? '0 : count_r;
+  assign vsum_base  = mark_start_r ? '0 : vsum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      vsum_r  <= '0;
+    end else if (mark_valid_r) begin
+      count_r <= count_base + VCOUNT_W'(mark_ok_r);
+      vsum_r  <= vsum_base + (mark_ok_r ? BSUM_W'(mark_c_r) : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_incl_r <= '0;
-      held_run_r  <= '0;
-    end else if (done_valid_r && done_block_r == '1) begin
-      held_incl_r <= blk_incl_next;
-      held_run_r  <= blk_run_next;
+      count_done_r <= 1'b0;
+    end else begin
+      count_done_r <= mark_valid_r && mark_end_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_valid_r && done_block_r == '1) begin
-      held_sum_r <= blk_sum_next;
+    count_block_r <= mark_block_r;
+  end
+
+  // local sum U = (V R(v) + 2^12) >> 13, from byte products of V and R summed over V first
+  logic                                                   recip_done_r;
+  logic                                                   recip_ok_r;
+  logic [        BLOCK_W-1:0]                             recip_block_r;
+  logic [  LOCAL_RECIP_W-1:0]                             recip_r;
+  logic [         BSUM_W-1:0]                             recip_vsum_r;
+  logic [VSLICES*SLICE_W-1:0]                             vsum_slices;
+  logic                                                   prod_done_r;
+  logic                                                   prod_ok_r;
+  logic [        BLOCK_W-1:0]                             prod_block_r;
+  logic [        VSLICES-1:0][RSLICES-1:0][2*SLICE_W-1:0] prod_r;
+  logic                                                   part_done_r;
+  logic                                                   part_ok_r;
+  logic [        BLOCK_W-1:0]                             part_block_r;
+  logic [        RSLICES-1:0][VPART_W-1:0]                part_sum;
+  logic [        RSLICES-1:0][VPART_W-1:0]                part_r;
+  logic [         PROD_W-1:0]                             local_round;
+  logic [         BSUM_W-1:0]                             local_sum;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recip_done_r <= 1'b0;
+      prod_done_r  <= 1'b0;
+      part_done_r  <= 1'b0;
+    end else begin
+      recip_done_r <= count_done_r;
+      prod_done_r  <= recip_done_r;
+      part_done_r  <= prod_done_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    recip_ok_r    <= count_r >= VCOUNT_W'(LOCAL_MIN_BINS);
+    recip_block_r <= count_block_r;
+    recip_r       <= RECIP[count_r];
+    recip_vsum_r  <= vsum_r;
+  end
+
+  assign vsum_slices = (VSLICES * SLICE_W)'(recip_vsum_r);
+
+  always_ff @(posedge i_clk) begin
+    prod_ok_r    <= recip_ok_r;
+    prod_block_r <= recip_block_r;
+    for (int v = 0; v < VSLICES; v++) begin
+      for (int r = 0; r < RSLICES; r++) begin
+        prod_r[v][r] <= (2 * SLICE_W)'(vsum_slices[v*SLICE_W+:SLICE_W])
+            * (2 * SLICE_W)'(recip_r[r*SLICE_W+:SLICE_W]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RSLICES; r++) begin
+      part_sum[r] = '0;
+      for (int v = 0; v < VSLICES; v++) begin
+        part_sum[r] = part_sum[r] + (VPART_W'(prod_r[v][r]) << (v * SLICE_W));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_ok_r    <= prod_ok_r;
+    part_block_r <= prod_block_r;
+    part_r       <= part_sum;
+  end
+
+  always_comb begin
+    local_round = LOCAL_ROUND;
+    for (int r = 0; r < RSLICES; r++) begin
+      local_round = local_round + (PROD_W'(part_r[r]) << (r * SLICE_W));
+    end
+  end
+
+  assign local_sum = BSUM_W'(local_round >> LOCAL_SHIFT);
+
+  // local sums, ok bits and run marks of the channel, copied to the held set as its last block
+  // completes, so that the blocks of the next channel never overwrite what post-processing reads
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_local_r;
+  logic [BG_BLOCKS-1:0]             blk_ok_r;
+  logic [BG_BLOCKS-1:0]             blk_run_r;
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_local_next;
+  logic [BG_BLOCKS-1:0]             blk_ok_next;
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] held_local_r;
+  logic [BG_BLOCKS-1:0]             held_ok_r;
+  logic [BG_BLOCKS-1:0]             held_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid_r) begin
+      blk_run_r[done_block_r] <= done_run_r;
+    end
+  end
+
+  always_comb begin
+    blk_local_next = blk_local_r;
+    blk_ok_next = blk_ok_r;
+    blk_local_next[part_block_r] = local_sum;
+    blk_ok_next[part_block_r] = part_ok_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (part_done_r) begin
+      blk_local_r <= blk_local_next;
+      blk_ok_r    <= blk_ok_next;
+    end
+  end
+
+  // the run mark of the last block was collected four cycles before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_ok_r  <= '0;
+      held_run_r <= '0;
+    end else if (part_done_r && part_block_r == '1) begin
+      held_ok_r  <= blk_ok_next;
+      held_run_r <= blk_run_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (part_done_r && part_block_r == '1) begin
+      held_local_r <= blk_local_next;
     end
   end
 
@@ -330,9 +496,9 @@ module lrp_bg
   end
 
   // the held set stands until the next channel end, long after post-processing has read it
-  assign o_bg.blk_sum  = held_sum_r;
-  assign o_bg.blk_incl = held_incl_r;
-  assign o_bg.blk_run  = held_run_r;
+  assign o_bg.blk_local    = held_local_r;
+  assign o_bg.blk_local_ok = held_ok_r;
+  assign o_bg.blk_run      = held_run_r;
 
   // threshold of a request
   always_ff @(posedge i_clk) begin
@@ -379,6 +545,38 @@ module lrp_bg
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       kq_valid_r && !kq_request
           |-> (THR_W + 1)'(bg_r) + (kq_r >> KQ_SHIFT) < (THR_W + 1)'(1 << THR_W));
+
+  // an included block has all its bins valid, so its count is full and its sum is the block sum
+  a_included_block_full :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      done_valid_r && done_include_r |=> count_r == VCOUNT_W'(BG_BLOCK_BINS) && vsum_r == $past(
+      sum_r
+  ));
+
+  a_local_follows_block :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      done_valid_r |=> count_done_r && count_block_r == $past(
+      done_block_r
+  ));
+
+  a_count_in_block :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      count_done_r |-> count_r <= VCOUNT_W'(BG_BLOCK_BINS));
+
+  a_local_fits :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      part_done_r |-> (local_round >> LOCAL_SHIFT) < (PROD_W'(1) << BSUM_W));
+
+  a_full_block_unscaled :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      count_done_r && count_r == VCOUNT_W'(BG_BLOCK_BINS) |-> ##3 local_sum == $past(
+      vsum_r, 3
+  ));
+
+  // the held set is complete long before the result of the channel leaves
+  a_held_before_result :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      bg_valid_r |-> ##3 part_done_r && part_block_r == '1);
 
   a_request_threshold_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -163,8 +163,8 @@ included block sum. When no block is included, ``B = 0`` and ``no_block = 1``.
 
 In a zoom point a block lies inside one segment, so its time bins are consecutive. The gate test is made on the
 time bins of the block, and a block is also left out when it belongs to an unused segment or, in FIRST_PHOTON mode,
-holds the fold bin of a run. A block is thus included exactly when all its 64 bins are valid. Without zoom the gate
-test needs no clamp of a gate above 1023, because no block starts above bin 960.
+holds the fold bin of a run. A block is thus included exactly when all its 64 bins are valid. The gates are taken
+as in lrp_peak, so without zoom a gate above 1023 acts as 1023.
 
 The threshold is ``T = B + ((K * q) >> 4)`` with ``q = floor(sqrt(B * 1024))`` from lrp_sqrt and ``K`` the
 Q4.4 field of DET_CFG. No intermediate value can overflow.
@@ -173,12 +173,37 @@ One ``o_bg`` result is produced per channel. ``o_bg.valid`` is high for one cycl
 1023 of the channel was on ``i_bin``, and carries ``ctx`` and ``slot`` of the channel, ``bsum = B``,
 ``thr = T`` and ``no_block``.
 
-For the local threshold lrp_bg also keeps, for every block ``j``, its sum, whether it is included, and its run
-mark, which is ``run_start`` of the block's first bin (never set without zoom). They are collected as the blocks
-complete and copied to a held set at the channel end, so the blocks of the next channel do not disturb them.
-``o_bg.blk_sum``, ``o_bg.blk_incl`` and ``o_bg.blk_run`` show the held set from 3 cycles after the bin 1023 of
-the channel was on ``i_bin`` until the same point of the next channel. They are not qualified by
-``o_bg.valid``.
+Local sums
+~~~~~~~~~~
+
+For the local threshold lrp_bg counts the valid bins of every block (see Bin validity) and sums their ``c``,
+which gives ``v`` and ``V`` of the block. A block with ``v >= 16`` has the local sum
+
+``U = (V * R(v) + 4096) >> 13``, with ``R(v) = floor(524288 / v)``,
+
+which is its sum scaled to 64 bins. ``R`` is a constant table of 16-bit entries for ``v`` from 16 to 64, built
+at elaboration. ``U = V`` for a block whose 64 bins are all valid, which every included block is, and ``U``
+always fits 22 bits. The count and the sum run in stages of their own beside the block sum. After the last bin of
+a block, ``U`` takes four more stages: the table, the byte products of ``V`` and ``R``, their sum over the bytes
+of ``V``, and the add with rounding.
+
+The local sums, their ok bits and the run marks are collected as the blocks complete and copied to a held set
+when the local sum of block 15 is formed, so the blocks of the next channel do not disturb them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``o_bg.blk_local[k]``
+     - ``U`` of block ``k``, 0 when ``v < 16``
+   * - ``o_bg.blk_local_ok[k]``
+     - ``v >= 16``, block ``k`` has a local sum
+   * - ``o_bg.blk_run[k]``
+     - ``run_start`` of the first bin of block ``k``, never set without zoom
+
+The held set is valid from 7 cycles after the bin 1023 of the channel was on ``i_bin`` until the same point of
+the next channel, well before the channel's ``o_bg`` result. It is not qualified by ``o_bg.valid``.
 
 Root requests
 ~~~~~~~~~~~~~
