@@ -58,9 +58,6 @@ module lrp_peak_post
     POST_PASS,
     POST_RANK,
     POST_EMIT,
-    POST_SIDE,
-    POST_LARGER,
-    POST_LEVEL,
     POST_ASK,
     POST_WAIT
   } post_state_e;
@@ -228,22 +225,19 @@ module lrp_peak_post
       case (state_r)
         POST_IDLE: begin
           if (full_r && bg_have_r) begin
-            state_r <= local_r ? POST_SIDE : POST_PAIR;
+            state_r <= local_r ? POST_ASK : POST_PAIR;
           end
         end
-        POST_PAIR:   state_r <= POST_LOW;
-        POST_LOW:    state_r <= POST_THR;
-        POST_THR:    state_r <= POST_PASS;
-        POST_PASS:   state_r <= POST_RANK;
-        POST_RANK:   state_r <= POST_EMIT;
+        POST_PAIR: state_r <= POST_LOW;
+        POST_LOW:  state_r <= POST_THR;
+        POST_THR:  state_r <= POST_PASS;
+        POST_PASS: state_r <= POST_RANK;
+        POST_RANK: state_r <= POST_EMIT;
         POST_EMIT: begin
           if (emit_last) begin
             state_r <= POST_IDLE;
           end
         end
-        POST_SIDE:   state_r <= POST_LARGER;
-        POST_LARGER: state_r <= POST_LEVEL;
-        POST_LEVEL:  state_r <= POST_ASK;
         POST_ASK: begin
           if (ask_r == CAND_IDX_W'(CANDIDATES - 1)) begin
             state_r <= POST_WAIT;
@@ -254,7 +248,7 @@ module lrp_peak_post
             state_r <= POST_PASS;
           end
         end
-        default:     state_r <= POST_IDLE;
+        default:   state_r <= POST_IDLE;
       endcase
     end
   end
@@ -280,7 +274,7 @@ module lrp_peak_post
   end
 
   // threshold times tap sum from slices of T, every cycle, as T and the tap sum hold still from
-  // the cycle before POST_PAIR or POST_SIDE until the buffer is released; an answer takes the
+  // the cycle before POST_PAIR or POST_ASK until the buffer is released; an answer takes the
   // input in its own cycle only
   assign thr_slices = (SLICES * SLICE_W)'(answer_r.valid ? answer_r.thr : bg_thr_r);
 
@@ -296,51 +290,18 @@ module lrp_peak_post
     limit_r <= LIMIT_W'(low_r) + (LIMIT_W'(top_r) << (4 * SLICE_W));
   end
 
-  // neighbour blocks of each entry, within the channel and the run
-  logic [CANDIDATES-1:0]             left_have_r;
-  logic [CANDIDATES-1:0][BSUM_W-1:0] left_sum_r;
-  logic [CANDIDATES-1:0]             right_have_r;
-  logic [CANDIDATES-1:0][BSUM_W-1:0] right_sum_r;
-  logic [CANDIDATES-1:0]             side_have_r;
-  logic [CANDIDATES-1:0][BSUM_W-1:0] side_sum_r;
-  logic [CANDIDATES-1:0][BSUM_W-1:0] level_r;
+  // level of each entry in the order of the requests: its block, the local sums of the block and
+  // of its neighbours in the same run, the largest of them, and that against B
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] left_local;
+  logic [BG_BLOCKS-1:0][BSUM_W-1:0] right_local;
+  logic [BG_BLOCKS-1:0]             left_ok;
+  logic [BG_BLOCKS-1:0]             right_ok;
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == POST_SIDE) begin
-      for (int i = 0; i < CANDIDATES; i++) begin
-        left_have_r[i] <= valid_r[i] && block_r[i] != '0 && i_bg.blk_incl[block_r[i]-1'b1]
-            && !i_bg.blk_run[block_r[i]];
-        left_sum_r[i] <= i_bg.blk_sum[block_r[i]-1'b1];
-        right_have_r[i] <= valid_r[i] && block_r[i] != '1 && i_bg.blk_incl[block_r[i]+1'b1]
-            && !i_bg.blk_run[block_r[i]+1'b1];
-        right_sum_r[i] <= i_bg.blk_sum[block_r[i]+1'b1];
-      end
-    end
-  end
+  assign left_local  = {i_bg.blk_local[BG_BLOCKS-2:0], BSUM_W'(0)};
+  assign right_local = {BSUM_W'(0), i_bg.blk_local[BG_BLOCKS-1:1]};
+  assign left_ok     = {i_bg.blk_local_ok[BG_BLOCKS-2:0], 1'b0} & ~i_bg.blk_run;
+  assign right_ok    = {1'b0, i_bg.blk_local_ok[BG_BLOCKS-1:1] & ~i_bg.blk_run[BG_BLOCKS-1:1]};
 
-  // larger neighbour, then the level against B
-  always_ff @(posedge i_clk) begin
-    if (state_r == POST_LARGER) begin
-      for (int i = 0; i < CANDIDATES; i++) begin
-        side_have_r[i] <= left_have_r[i] || right_have_r[i];
-        if (right_have_r[i] && (!left_have_r[i] || right_sum_r[i] > left_sum_r[i])) begin
-          side_sum_r[i] <= right_sum_r[i];
-        end else begin
-          side_sum_r[i] <= left_sum_r[i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == POST_LEVEL) begin
-      for (int i = 0; i < CANDIDATES; i++) begin
-        level_r[i] <= side_have_r[i] && side_sum_r[i] > bg_bsum_r ? side_sum_r[i] : bg_bsum_r;
-      end
-    end
-  end
-
-  // one root request per entry and cycle, tagged with its place in the list
   always_ff @(posedge i_clk) begin
     if (state_r == POST_ASK) begin
       ask_r <= ask_r + 1'b1;
@@ -349,17 +310,91 @@ module lrp_peak_post
     end
   end
 
+  logic                  entry_req_r;
+  logic [CAND_IDX_W-1:0] entry_tag_r;
+  logic                  entry_valid_r;
+  logic [   BLOCK_W-1:0] entry_block_r;
+  logic                  select_req_r;
+  logic [CAND_IDX_W-1:0] select_tag_r;
+  logic                  select_own_have_r;
+  logic                  select_left_have_r;
+  logic                  select_right_have_r;
+  logic [    BSUM_W-1:0] select_own_r;
+  logic [    BSUM_W-1:0] select_left_r;
+  logic [    BSUM_W-1:0] select_right_r;
+  logic                  max_req_r;
+  logic [CAND_IDX_W-1:0] max_tag_r;
+  logic                  max_have_r;
+  logic [    BSUM_W-1:0] max_local_r;
+  logic                  own_over_left;
+  logic                  own_over_right;
+  logic                  right_over_left;
+  logic                  take_own;
+  logic                  take_right;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_root_req.valid <= 1'b0;
+      entry_req_r  <= 1'b0;
+      select_req_r <= 1'b0;
+      max_req_r    <= 1'b0;
     end else begin
-      o_root_req.valid <= state_r == POST_ASK;
+      entry_req_r  <= state_r == POST_ASK;
+      select_req_r <= entry_req_r;
+      max_req_r    <= select_req_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_root_req.tag   <= ask_r;
-    o_root_req.level <= level_r[ask_r];
+    entry_tag_r   <= ask_r;
+    entry_valid_r <= valid_r[ask_r];
+    entry_block_r <= block_r[ask_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    select_tag_r        <= entry_tag_r;
+    select_own_have_r   <= entry_valid_r && i_bg.blk_local_ok[entry_block_r];
+    select_left_have_r  <= entry_valid_r && left_ok[entry_block_r];
+    select_right_have_r <= entry_valid_r && right_ok[entry_block_r];
+    select_own_r        <= i_bg.blk_local[entry_block_r];
+    select_left_r       <= left_local[entry_block_r];
+    select_right_r      <= right_local[entry_block_r];
+  end
+
+  // the three compares run side by side, and ties give the same level whichever is taken
+  always_comb begin
+    own_over_left = select_own_r > select_left_r;
+    own_over_right = select_own_r > select_right_r;
+    right_over_left = select_right_r > select_left_r;
+    take_own = select_own_have_r && (!select_left_have_r || own_over_left)
+        && (!select_right_have_r || own_over_right);
+    take_right = select_right_have_r && (!select_left_have_r || right_over_left)
+        && (!select_own_have_r || !own_over_right);
+  end
+
+  always_ff @(posedge i_clk) begin
+    max_tag_r  <= select_tag_r;
+    max_have_r <= select_own_have_r || select_left_have_r || select_right_have_r;
+    if (take_own) begin
+      max_local_r <= select_own_r;
+    end else if (take_right) begin
+      max_local_r <= select_right_r;
+    end else begin
+      max_local_r <= select_left_r;
+    end
+  end
+
+  // one root request per entry and cycle, tagged with its place in the list
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_root_req.valid <= 1'b0;
+    end else begin
+      o_root_req.valid <= max_req_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_root_req.tag   <= max_tag_r;
+    o_root_req.level <= max_have_r && max_local_r > bg_bsum_r ? max_local_r : bg_bsum_r;
   end
 
   // the answers follow T through the product slices, and their tags alongside
@@ -379,9 +414,10 @@ module lrp_peak_post
     feed_tag_r <= {feed_tag_r[FEED_STAGES-2:0], answer_r.tag};
   end
 
-  // the limit of T is taken in the first POST_ASK cycle, four cycles after POST_IDLE fed T in
+  // the limit of T is taken in the last POST_ASK cycle, eight cycles after POST_IDLE fed T in and
+  // long before the first answer takes the slices
   always_ff @(posedge i_clk) begin
-    if (state_r == POST_ASK && ask_r == '0) begin
+    if (state_r == POST_ASK && ask_r == CAND_IDX_W'(CANDIDATES - 1)) begin
       limit_b_r <= limit_r;
     end
   end
@@ -553,14 +589,53 @@ module lrp_peak_post
 
   // local threshold: requests and answers only in their own states, every answer in before the
   // pass, and T_e never below T
-  a_neighbours_of_channel :
+  a_local_set_of_channel :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      state_r == POST_SIDE |-> i_bg.ctx == ctx_r && i_bg.slot == slot_r);
+      state_r == POST_ASK |-> i_bg.ctx == ctx_r && i_bg.slot == slot_r);
+
+  a_local_set_steady :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) entry_req_r |-> $stable(
+      {i_bg.blk_local, i_bg.blk_local_ok, i_bg.blk_run}
+  ));
 
   a_request_in_ask :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_root_req.valid |-> $past(
-      state_r == POST_ASK && local_r
+      state_r == POST_ASK && local_r, 4
   ));
+
+  a_requests_in_order :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == POST_ASK && ask_r == '0 |-> ##4 o_root_req.valid && o_root_req.tag == '0);
+
+  a_requests_consecutive :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_root_req.valid && o_root_req.tag != '1
+          |=> o_root_req.valid && o_root_req.tag == $past(
+      o_root_req.tag
+  ) + 1'b1);
+
+  // the level of every entry formed at once from the held set, for the requests to match
+  logic [CANDIDATES-1:0][BSUM_W-1:0] entry_level;
+
+  always_comb begin
+    for (int i = 0; i < CANDIDATES; i++) begin
+      entry_level[i] = bg_bsum_r;
+      for (int d = -1; d <= 1; d++) begin
+        int k;
+        logic [BLOCK_W-1:0] upper;
+        k = int'(block_r[i]) + d;
+        upper = d < 0 ? block_r[i] : BLOCK_W'(k);
+        if (valid_r[i] && k >= 0 && k < BG_BLOCKS && i_bg.blk_local_ok[k]
+            && (d == 0 || !i_bg.blk_run[upper]) && i_bg.blk_local[k] > entry_level[i]) begin
+          entry_level[i] = i_bg.blk_local[k];
+        end
+      end
+    end
+  end
+
+  a_level_of_entry :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_root_req.valid |-> o_root_req.level == entry_level[o_root_req.tag]);
 
   a_answer_while_waiting :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
@@ -582,7 +657,7 @@ module lrp_peak_post
 
   a_level_not_below_b :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      state_r == POST_ASK |-> level_r[ask_r] >= bg_bsum_r);
+      o_root_req.valid |-> o_root_req.level >= bg_bsum_r);
 
   a_reject_in_emit :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

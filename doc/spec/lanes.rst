@@ -305,13 +305,24 @@ used by the lane. The cut to ECHOES is made after calibration by lrp_coinc (doc/
 Local threshold
 ~~~~~~~~~~~~~~~
 
-With LOCAL = 1 (taken from the context of the channel) every entry ``i`` of block ``j`` gets its own level.
-Block ``k = j - 1`` or ``j + 1`` is a neighbour when it lies in 0 to 15, ``o_bg.blk_incl[k]`` is set and
-``o_bg.blk_run[max(j, k)]`` is clear. ``L`` is the larger neighbour sum, and the level is ``M = max(B, L)``, or
-``B`` without a neighbour. Post-processing forms the neighbour sums, ``L`` and ``M`` in three registered steps,
-then sends the eight requests ``M`` with tags 0 to 7 to lrp_bg on consecutive cycles, one for every place of
-the list, valid or not. The answers are registered and pass through the product slices of ``T * TAPSUM`` in
-place of ``T``, so every entry gets its own limit ``T_e * TAPSUM``. The limit of ``T`` is kept as well.
+With LOCAL = 1 (taken from the context of the channel) every entry ``i`` gets its own level from the held set of
+lrp_bg. With ``j`` the block of the entry, block ``k`` is a member when ``k`` is ``j - 1``, ``j`` or ``j + 1`` and
+lies in 0 to 15, ``o_bg.blk_local_ok[k]`` is set and, for ``k`` other than ``j``, ``o_bg.blk_run[max(j, k)]`` is
+clear. ``L`` is the largest ``o_bg.blk_local[k]`` of the members, and the level is ``M = max(B, L)``, or ``B``
+without a member.
+
+The levels are formed one entry per cycle in the order of the requests, from one set of selects. A counter steps
+through the places 0 to 7 of the list, and each place passes four registered steps:
+
+1. the block ``j`` and the valid bit of the entry,
+2. the local sums and member bits of blocks ``j - 1``, ``j`` and ``j + 1``, from three 16-to-1 selects on ``j``,
+3. the largest member sum ``L``, from three compares side by side,
+4. ``M``, which is the request register.
+
+The eight requests ``M`` with tags 0 to 7 thus go to lrp_bg on consecutive cycles, one for every place of the
+list, valid or not. A place without a valid entry asks for ``B``. The answers are registered and pass through
+the product slices of ``T * TAPSUM`` in place of ``T``, so every entry gets its own limit ``T_e * TAPSUM``. The
+limit of ``T`` is kept as well.
 
 Entry ``i`` passes ``T`` when it is valid and ``64 f >= T * TAPSUM``, and passes when it is valid and
 ``64 f >= T_e * TAPSUM``. The passing entries need not lead the list. Because ``M >= B``, an entry that passes
@@ -442,6 +453,8 @@ and a violation is not handled otherwise.
   ``o_bg`` result does not come before the first was used.
 * A root request keeps the distance to the channel's own root and to the previous request of its tag given
   under Root requests, and is answered after 19 cycles.
+* The held set of lrp_bg holds still while post-processing selects from it, and every block included in ``B``
+  has all its bins valid.
 * ``i_slot_issue`` comes only while ``o_chan_credit`` is high, and a lane never pushes into its full FIFO.
 * ``i_rec_pop`` never raises the record credit above 4.
 
