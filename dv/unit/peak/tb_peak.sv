@@ -1547,9 +1547,7 @@ module tb_peak;
         fail("background result without a channel");
       end else begin
         e = exp_bg_q.pop_front();
-        // a block without a local sum has no defined value
         got = lane_bg;
-        for (int k = 0; k < BG_BLOCKS; k++) if (!e.bg.blk_local_ok[k]) got.blk_local[k] = '0;
         for (int k = 0; k < BG_BLOCKS; k++) begin
           if (got.blk_local_ok[k] != e.bg.blk_local_ok[k] || got.blk_local[k] != e.bg.blk_local[k]
               || got.blk_run[k] != e.bg.blk_run[k]) begin
