@@ -747,6 +747,7 @@ module lrp_cover_code #(
     input logic              i_rst_n,
     input logic              ready,
     input logic              request,
+    input logic [       7:0] tag,
     input logic [SPAN_W-1:0] span,
     input logic              enable,
     input logic              answer
@@ -774,6 +775,26 @@ module lrp_cover_code #(
     if (!i_rst_n) ready_seen_r <= 1'b0;
     else if (ready) ready_seen_r <= 1'b1;
   end
+
+  // consecutive tags of one setting that cross into the next epoch, as the shots of a point do
+  logic              last_take_r;
+  logic [       7:0] last_tag_r;
+  logic [SPAN_W-1:0] last_span_r;
+  logic              last_enable_r;
+  logic              epoch_step;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_take_r <= 1'b0;
+    else if (take) last_take_r <= 1'b1;
+    if (take) begin
+      last_tag_r    <= tag;
+      last_span_r   <= span;
+      last_enable_r <= enable;
+    end
+  end
+
+  assign epoch_step = take && last_take_r && enable && last_enable_r && span == last_span_r
+      && tag == last_tag_r + 8'd1 && (tag & ((8'd1 << span) - 8'd1)) == '0;
 
   // answers by span
   c_code_span_1 :
@@ -807,6 +828,27 @@ module lrp_cover_code #(
   c_code_disabled :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) answer && !answer_enable);
 
+  c_code_epoch_step_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_step && span == SPAN_W'(1));
+
+  c_code_epoch_step_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_step && span == SPAN_W'(2));
+
+  c_code_epoch_step_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_step && span == SPAN_W'(3));
+
+  c_code_epoch_step_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_step && span == SPAN_W'(4));
+
+  c_code_epoch_step_5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_step && span == SPAN_W'(5));
+
+  c_code_epoch_step_6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_step && span == SPAN_W'(6));
+
+  c_code_epoch_step_7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_step && span == SPAN_W'(7));
+
   // request stream
   c_code_back_to_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) take [* 4]);
@@ -819,15 +861,33 @@ endmodule
 module lrp_cover_local #(
     parameter int CANDS   = 8,
     parameter int BLOCKS  = 16,
-    parameter int BLOCK_W = 4
+    parameter int BLOCK_W = 4,
+    parameter int SUM_W   = 22,
+    parameter int TBIN_W  = 11
 ) (
     input logic                           i_clk,
     input logic                           i_rst_n,
-    input logic                           side_step,
+    input logic                           ask_step,
     input logic [ CANDS-1:0]              valid,
     input logic [ CANDS-1:0][BLOCK_W-1:0] block,
-    input logic [BLOCKS-1:0]              included,
+    input logic [BLOCKS-1:0]              local_ok,
     input logic [BLOCKS-1:0]              run_start,
+    input logic                           entry_block_step,
+    input logic [ BLOCK_W-1:0]            entry_block,
+    input logic                           select_step,
+    input logic                           own_have,
+    input logic                           left_have,
+    input logic                           right_have,
+    input logic                           take_own,
+    input logic                           take_right,
+    input logic [   SUM_W-1:0]            own_sum,
+    input logic [   SUM_W-1:0]            left_sum,
+    input logic [   SUM_W-1:0]            right_sum,
+    input logic [   SUM_W-1:0]            bsum,
+    input logic                           zoom,
+    input logic                           first_photon,
+    input logic [  TBIN_W-1:0]            gate_lo,
+    input logic [  TBIN_W-1:0]            gate_hi,
     input logic                           rank_step,
     input logic [ CANDS-1:0]              pass,
     input logic                           reject
@@ -838,51 +898,91 @@ module lrp_cover_local #(
   logic at_first_block;
   logic at_last_block;
   logic across_run;
-  logic alone;
 
-  // neighbours of each entry, from the block marks of lrp_bg
+  // list entries and the run marks beside them
   always_comb begin
     at_first_block = 1'b0;
     at_last_block  = 1'b0;
     across_run     = 1'b0;
-    alone          = 1'b0;
     for (int entry = 0; entry < CANDS; entry++) begin
-      logic left_in;
-      logic right_in;
-      logic left_apart;
-      logic right_apart;
-      left_in = 1'b0;
-      right_in = 1'b0;
-      left_apart = 1'b0;
-      right_apart = 1'b0;
-      if (block[entry] != '0) begin
-        left_in    = included[block[entry]-1'b1] && !run_start[block[entry]];
-        left_apart = included[block[entry]-1'b1] && run_start[block[entry]];
-      end
-      if (block[entry] != LAST_BLOCK) begin
-        right_in    = included[block[entry]+1'b1] && !run_start[block[entry]+1'b1];
-        right_apart = included[block[entry]+1'b1] && run_start[block[entry]+1'b1];
-      end
       at_first_block |= valid[entry] && block[entry] == '0;
       at_last_block |= valid[entry] && block[entry] == LAST_BLOCK;
-      across_run |= valid[entry] && (left_apart || right_apart);
-      alone |= valid[entry] && !left_in && !right_in;
+      if (block[entry] != '0) begin
+        across_run |= valid[entry] && local_ok[block[entry]-1'b1] && run_start[block[entry]];
+      end
+      if (block[entry] != LAST_BLOCK) begin
+        across_run |= valid[entry] && local_ok[block[entry]+1'b1] && run_start[block[entry]+1'b1];
+      end
     end
   end
 
-  // list entries and their neighbours
+  // the member that sets the level, one step after its block was selected
+  logic [BLOCK_W-1:0] select_block_r;
+  logic               left_wins;
+  logic               own_wins;
+  logic               right_wins;
+  logic [BLOCK_W-1:0] winner_block;
+  logic [  SUM_W-1:0] winner_sum;
+  logic               winner_cut;
+  logic [ TBIN_W-1:0] block_lo;
+  logic [ TBIN_W-1:0] block_hi;
+
+  always_ff @(posedge i_clk) begin
+    if (entry_block_step) select_block_r <= entry_block;
+  end
+
+  assign own_wins   = take_own;
+  assign right_wins = !take_own && take_right;
+  assign left_wins  = !take_own && !take_right && left_have;
+
+  always_comb begin
+    winner_block = select_block_r;
+    winner_sum   = own_sum;
+    if (right_wins) begin
+      winner_block = select_block_r + 1'b1;
+      winner_sum   = right_sum;
+    end else if (left_wins) begin
+      winner_block = select_block_r - 1'b1;
+      winner_sum   = left_sum;
+    end
+    block_lo = TBIN_W'({winner_block, 6'b0});
+    block_hi = TBIN_W'({winner_block, 6'b111111});
+    // a gate or the fold bin of a run leaves the block short of 64 valid bins
+    winner_cut = zoom ? first_photon && run_start[winner_block]
+        : block_lo < gate_lo || block_hi > gate_hi;
+  end
+
   c_local_entry_block_0 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && at_first_block);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ask_step && at_first_block);
 
   c_local_entry_block_15 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && at_last_block);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ask_step && at_last_block);
 
-  // an included block beside the entry, but in another run of a zoom point
+  // a block with a local sum beside the entry, but in another run of a zoom point
   c_local_neighbour_other_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && across_run);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ask_step && across_run);
 
-  c_local_no_neighbour :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) side_step && alone);
+  // which of the three blocks sets a level above B
+  c_local_level_left :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_step && left_wins && left_sum > bsum);
+
+  c_local_level_own :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_step && own_wins && own_sum > bsum);
+
+  c_local_level_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_step && right_wins && right_sum > bsum);
+
+  c_local_level_cut_block :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_step && (own_wins || right_wins || left_wins) && winner_sum > bsum && winner_cut);
+
+  c_local_level_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_step && (own_have || left_have || right_have)
+          && !((own_wins || right_wins || left_wins) && winner_sum > bsum));
 
   // outcome against T_e
   c_local_entry_passes :
@@ -913,6 +1013,7 @@ bind lrp_code lrp_cover_code #(
     .i_rst_n(i_rst_n),
     .ready  (o_req_ready),
     .request(i_req_valid),
+    .tag    (i_req_tag),
     .span   (i_cfg.span),
     .enable (i_cfg.enable),
     .answer (o_rsp_valid)
@@ -921,18 +1022,36 @@ bind lrp_code lrp_cover_code #(
 bind lrp_peak_post lrp_cover_local #(
     .CANDS  (lrp_pkg::CANDIDATES),
     .BLOCKS (lrp_pkg::BG_BLOCKS),
-    .BLOCK_W($bits(block_r[0]))
+    .BLOCK_W($bits(block_r[0])),
+    .SUM_W  (lrp_pkg::BSUM_W),
+    .TBIN_W (lrp_pkg::TBIN_W)
 ) u_cover_local (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .side_step(state_r == POST_SIDE && local_r),
-    .valid    (valid_r),
-    .block    (block_r),
-    .included (i_bg.blk_incl),
-    .run_start(i_bg.blk_run),
-    .rank_step(state_r == POST_RANK && local_r),
-    .pass     (pass_r),
-    .reject   (o_reject_inc != '0)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .ask_step        (state_r == POST_ASK && local_r),
+    .valid           (valid_r),
+    .block           (block_r),
+    .local_ok        (i_bg.blk_local_ok),
+    .run_start       (i_bg.blk_run),
+    .entry_block_step(entry_req_r),
+    .entry_block     (entry_block_r),
+    .select_step     (select_req_r && local_r),
+    .own_have        (select_own_have_r),
+    .left_have       (select_left_have_r),
+    .right_have      (select_right_have_r),
+    .take_own        (take_own),
+    .take_right      (take_right),
+    .own_sum         (select_own_r),
+    .left_sum        (select_left_r),
+    .right_sum       (select_right_r),
+    .bsum            (bg_bsum_r),
+    .zoom            (i_ctx[ctx_r].cfg.zoom),
+    .first_photon    (i_ctx[ctx_r].cfg.mode == lrp_pkg::MODE_FIRST_PHOTON),
+    .gate_lo         (i_ctx[ctx_r].cfg.gate_lo),
+    .gate_hi         (i_ctx[ctx_r].cfg.gate_hi),
+    .rank_step       (state_r == POST_RANK && local_r),
+    .pass            (pass_r),
+    .reject          (o_reject_inc != '0)
 );
 
 bind tb_top lrp_cover_code_front u_cover_code (
