@@ -3,7 +3,7 @@ package lrp_model_pkg;
   import lrp_tb_common_pkg::*;
 
   // ID as the register map gives it, so a wrong value in the design's package is caught
-  localparam bit [31:0] SPEC_ID = 32'h4c52_0103;
+  localparam bit [31:0] SPEC_ID = 32'h4c52_0131;
   localparam bit [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
   localparam bit [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
 
@@ -1836,19 +1836,29 @@ package lrp_model_pkg;
       end
     endfunction
 
-    // threshold of an entry from the largest included neighbour block of its own run, never below B
-    function longint local_threshold(dv_point p, dv_cfg_t c, int bin, longint bsum, longint block_sum[16],
-                                     bit block_incl[16]);
+    // local sum of a block, its valid bins scaled to 64, or -1 below 16 valid bins
+    function longint local_sum(longint block_sum, int valid_count);
+      longint recip;
+      if (valid_count < 16) return -1;
+      recip = 524288 / valid_count;
+      return (block_sum * recip + 4096) >> 13;
+    endfunction
+
+    // threshold of an entry from the largest local sum of its own block and its neighbours in its run, never below B
+    function longint local_threshold(dv_point p, dv_cfg_t c, int bin, longint bsum, longint block_local[16]);
       int j = bin / 64;
       longint level = bsum;
-      for (int k = j - 1; k <= j + 1; k += 2) begin
+      for (int k = j - 1; k <= j + 1; k++) begin
         int upper = (k > j) ? k : j;
-        if (k < 0 || k > 15 || !block_incl[k]) continue;
-        if (p.zoom && fold_of[64*upper]) begin
+        if (k < 0 || k > 15 || block_local[k] < 0) continue;
+        if (p.zoom && k != j && fold_of[64*upper]) begin
           note("local_neighbour_other_run");
           continue;
         end
-        if (block_sum[k] > level) level = block_sum[k];
+        if (block_local[k] > level) begin
+          level = block_local[k];
+          note(k == j ? "local_level_own_block" : "local_level_neighbour");
+        end
       end
       if (level > bsum) note("local_level_raised");
       return level + ((c.k * isqrt(level * 1024)) >> 4);
@@ -1865,24 +1875,32 @@ package lrp_model_pkg;
       dv_echo list[$];
       dv_echo kept[$];
       bit sat = 0;
-      longint block_sum[16];
-      bit block_incl[16];
+      longint block_local[16];
 
       working_counts(p, ch);
+
+      // local sums over the valid bins of every block
+      for (int j = 0; j < 16; j++) begin
+        longint s = 0;
+        int n = 0;
+        for (int b = 64 * j; b < 64 * j + 64; b++)
+        if (vbin[b]) begin
+          s += cval(p, ch, b);
+          n++;
+        end
+        block_local[j] = local_sum(s, n);
+        if (p.local_thr && n >= 16 && n < 64) note("local_block_scaled");
+      end
 
       // background, in a zoom point from the blocks whose bins are all valid
       bsum = 0;
       for (int j = 0; j < 16; j++) begin
         longint s = 0;
         bit fl = 0;
-        block_sum[j] = 0;
-        block_incl[j] = 0;
         if (!p.zoom && (64 * j < c.gate_lo || 64 * j + 63 > c.gate_hi)) continue;
         for (int b = 64 * j; b < 64 * j + 64; b++) fl |= p.zoom ? !vbin[b] : floor_bin[b];
         if (fl) continue;
         for (int b = 64 * j; b < 64 * j + 64; b++) s += cval(p, ch, b);
-        block_sum[j] = s;
-        block_incl[j] = 1;
         if (no_block || s < bsum) bsum = s;
         no_block = 0;
       end
@@ -1938,7 +1956,7 @@ package lrp_model_pkg;
 
       // threshold and rank, the strongest first and the earlier bin first among equals
       foreach (list[i])
-      list[i].thr = p.local_thr ? local_threshold(p, c, list[i].bin, bsum, block_sum, block_incl) : thr;
+      list[i].thr = p.local_thr ? local_threshold(p, c, list[i].bin, bsum, block_local) : thr;
       for (int i = list.size() - 1; i >= 0; i--)
       if (64 * list[i].f < list[i].thr * tapsum) begin
         if (64 * list[i].f >= thr * tapsum) begin

@@ -1239,6 +1239,49 @@
       check(p.rec[ch][7] == 1 && p.rec[ch][4] == 8'h00 && p.rec[0][7] == 0 && p.rec[0][4] == 8'h00,
             "model: record header");
       model_selftest_zoom();
+      model_selftest_local();
+    endtask
+
+    // local sums and levels of the model on cases worked from the rule
+
+    function longint root_of(longint x);
+      longint q = 0;
+      while ((q + 1) * (q + 1) <= x) q++;
+      return q;
+    endfunction
+
+    task model_selftest_local();
+      dv_point p = new(0);
+      dv_cfg_t c;
+      longint block_local[16];
+      longint expected;
+      for (longint v = 0; v <= 64 * 65535; v += 4093)
+      check(model.local_sum(v, 64) == v, $sformatf("model: local sum of %0d over 64 bins", v));
+      for (int n = 0; n < 16; n++) check(model.local_sum(1000, n) < 0, $sformatf("model: local sum over %0d bins", n));
+      // R(40) = 13107, so 1000 over 40 bins gives 1600
+      check(model.local_sum(1000, 40) == 1600, "model: local sum of 1000 over 40 bins");
+      for (int n = 16; n <= 64; n++)
+      check(model.local_sum(longint'(n) * 65535, n) <= 64 * 65535, $sformatf("model: local sum over %0d full bins", n));
+
+      p.zoom = 0;
+      c.k = 80;
+      foreach (block_local[k]) block_local[k] = -1;
+      block_local[0] = 50;
+      block_local[3] = 500;
+      block_local[4] = 300;
+      block_local[9] = 900;
+      block_local[15] = 700;
+      expected = 500 + ((80 * root_of(1024 * 500)) >> 4);
+      check(model.local_threshold(p, c, 4 * 64 + 10, 100, block_local) == expected, "model: level from the block before");
+      check(model.local_threshold(p, c, 2 * 64 + 63, 100, block_local) == expected, "model: level from the block after");
+      expected = 900 + ((80 * root_of(1024 * 900)) >> 4);
+      check(model.local_threshold(p, c, 9 * 64, 100, block_local) == expected, "model: level from the own block");
+      expected = 100 + ((80 * root_of(1024 * 100)) >> 4);
+      check(model.local_threshold(p, c, 6 * 64 + 5, 100, block_local) == expected, "model: level without a member");
+      check(model.local_threshold(p, c, 0, 100, block_local) == expected, "model: member below B");
+      check(model.local_threshold(p, c, 11 * 64, 100, block_local) == expected, "model: level from a block two away");
+      expected = 700 + ((80 * root_of(1024 * 700)) >> 4);
+      check(model.local_threshold(p, c, 14 * 64 + 1, 100, block_local) == expected, "model: level from the last block");
     endtask
 
     // second review cases

@@ -3,7 +3,7 @@ module tb_lrp_regs;
 
   localparam int WATCHDOG_CYCLES = 200_000;
   // ID and the reset values of COINC_CFG and CODE_CFG, from the register map of the specification
-  localparam logic [31:0] ID_VALUE = 32'h4C52_0103;
+  localparam logic [31:0] ID_VALUE = 32'h4C52_0131;
   localparam logic [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
   localparam logic [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
 
