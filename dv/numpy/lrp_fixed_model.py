@@ -11,6 +11,8 @@ import numpy as np
 
 BINS = 1024
 BLOCK = 64
+LOCAL_MIN_BINS = 16
+LOCAL_RECIP_ONE = 524288
 C_MAX = 65535
 CF_MAX = (1 << 20) - 1
 TIME_MAX = (1 << 20) - 1
@@ -151,14 +153,29 @@ def background(c, valid, cfg):
     return bsum, no_block, bsum + ((cfg.k * root) >> 4)
 
 
-def local_threshold(c, valid, run_first, bsum, k, b):
-    """T_e of the entry at buffer bin b from B and the included neighbour blocks of its run."""
+def local_sums(c, valid):
+    """U_k of every block, None where fewer than 16 bins are valid."""
+    sums = []
+    for lo in range(0, BINS, BLOCK):
+        count = int(valid[lo:lo + BLOCK].sum())
+        if count < LOCAL_MIN_BINS:
+            sums.append(None)
+            continue
+        total = int(c[lo:lo + BLOCK][valid[lo:lo + BLOCK]].sum())
+        sums.append((total * (LOCAL_RECIP_ONE // count) + 4096) >> 13)
+    return sums
+
+
+def local_threshold(sums, run_first, bsum, k, b):
+    """T_e of the entry at buffer bin b from B and the local sums of its own and neighbouring blocks in its run."""
     j = b // BLOCK
     level = bsum
-    for n in (j - 1, j + 1):
-        lo = BLOCK * n
-        if 0 <= n < BINS // BLOCK and valid[lo:lo + BLOCK].all() and not run_first[BLOCK * max(j, n)]:
-            level = max(level, int(c[lo:lo + BLOCK].sum()))
+    for n in (j - 1, j, j + 1):
+        if not 0 <= n < BINS // BLOCK or sums[n] is None:
+            continue
+        if n != j and run_first[BLOCK * max(j, n)]:
+            continue
+        level = max(level, sums[n])
     return level + ((k * math.isqrt(1024 * level)) >> 4)
 
 
@@ -232,7 +249,8 @@ def detect(h, cfg, shots, layout, zoom):
     f = filter_output(c, valid, cfg.taps, layout[1])
     held = capture(local_maxima(f, valid, layout[1]), f, cfg.pulse_width, layout[0])
     if getattr(cfg, "local", 0) == 1:
-        limits = {b: local_threshold(c, valid, layout[2], bsum, cfg.k, b) for _, _, b in held}
+        sums = local_sums(c, valid)
+        limits = {b: local_threshold(sums, layout[2], bsum, cfg.k, b) for _, _, b in held}
     else:
         limits = {b: thr for _, _, b in held}
     peaks = select(held, lambda e: 64 * int(e[1]) >= limits[e[2]] * tapsum, cfg.echoes)

@@ -12,6 +12,7 @@ import numpy as np
 
 BINS = 1024
 BLOCK = 64
+LOCAL_MIN_BINS = 16
 SEGMENT = 128
 PAGES = 16
 BIN16 = 512
@@ -171,16 +172,26 @@ def _measure(b, h, r, c, near, layout, bg, cfg, tolerance_of, time_max):
 
 
 def local_levels(c, valid, layout, bg):
-    """Level of an entry in every block: B raised to the largest included neighbour block of the same run."""
+    """Level of an entry in every block: B raised to the largest local sum of its own and neighbouring blocks in
+    its run, each the sum of a block's valid bins scaled to 64 bins, per bin."""
     blocks = BINS // BLOCK
-    sums = [c[lo:lo + BLOCK].sum() / BLOCK for lo in range(0, BINS, BLOCK)]
-    included = [bool(valid[lo:lo + BLOCK].all()) for lo in range(0, BINS, BLOCK)]
+    means = []
+    for lo in range(0, BINS, BLOCK):
+        count = int(valid[lo:lo + BLOCK].sum())
+        if count < LOCAL_MIN_BINS:
+            means.append(None)
+        else:
+            local_sum = c[lo:lo + BLOCK][valid[lo:lo + BLOCK]].sum() * BLOCK / count
+            means.append(local_sum / BLOCK)
     levels = []
     for j in range(blocks):
         level = bg
-        for k in (j - 1, j + 1):
-            if 0 <= k < blocks and included[k] and not layout.run_first[BLOCK * max(j, k)]:
-                level = max(level, sums[k])
+        for k in (j - 1, j, j + 1):
+            if not 0 <= k < blocks or means[k] is None:
+                continue
+            if k != j and layout.run_first[BLOCK * max(j, k)]:
+                continue
+            level = max(level, means[k])
         levels.append(level)
     return levels
 
@@ -309,13 +320,14 @@ def channel(h, r, cfg, mask=None, fine_shots=None, coarse_sat=False, every_candi
     for a, b in zip(tops, tops[1:]):
         if df[a] + df[b] > 0 and f[b] - f[a] <= df[a] + df[b]:
             ambiguous.append(f"bins {t[a]} and {t[b]} tie in capture or rank")
-    # a level taken from a neighbour block carries the error of that block's own sum
+    # a level taken from a local sum carries the error of that block's own sum and of its scaling to 64 bins
     if local:
         for b in peak_set:
             level = levels[b // BLOCK]
             if level == bg:
                 continue
             dlevel = float(fixed_point_error(level, shots)) if coates_on else 0.0
+            dlevel += level / 8192 + 1 / 2048
             dlocal = (dlevel + (cfg.k / 16) * np.sqrt(dlevel) + (cfg.k / 16 + 1) / 1024) * tapsum
             if abs(f[b] - threshold_at(b) * tapsum) <= df[b] + dlocal:
                 ambiguous.append(f"bin {t[b]} at its local threshold")
