@@ -105,6 +105,8 @@
 
     function bit mask_rule(dv_point p, int ch, bit local_thr, output longint f_max, output longint thr);
       longint blk[16];
+      longint scaled[16];
+      int count[16];
       bit incl[16];
       longint b = -1;
       longint level;
@@ -119,14 +121,20 @@
       foreach (taps[k]) tapsum += taps[k];
       for (int k = 0; k < 16; k++) begin
         blk[k] = 0;
-        for (int x = 64 * k; x < 64 * k + 64; x++) blk[k] += 16 * p.h[ch][x];
-        incl[k] = 64 * k >= p.cfg.gate_lo && 64 * k + 63 <= p.cfg.gate_hi;
+        count[k] = 0;
+        for (int x = 64 * k; x < 64 * k + 64; x++)
+        if (x >= p.cfg.gate_lo && x <= p.cfg.gate_hi) begin
+          blk[k] += 16 * p.h[ch][x];
+          count[k]++;
+        end
+        scaled[k] = (count[k] >= 16) ? (blk[k] * (524288 / count[k]) + 4096) / 8192 : -1;
+        incl[k] = count[k] == 64;
         if (incl[k] && (b < 0 || blk[k] < b)) b = blk[k];
       end
       if (b < 0) b = 0;
       level = b;
       if (local_thr)
-        for (int k = j - 1; k <= j + 1; k += 2) if (k >= 0 && k < 16 && incl[k] && blk[k] > level) level = blk[k];
+        for (int k = j - 1; k <= j + 1; k++) if (k >= 0 && k < 16 && scaled[k] > level) level = scaled[k];
       while ((q + 1) * (q + 1) <= 1024 * level) q++;
       thr = level + ((longint'(p.cfg.k) * q) >> 4);
       f_max = 0;
