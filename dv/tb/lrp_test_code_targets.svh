@@ -138,6 +138,51 @@
       return n;
     endfunction
 
+    // the rule of the specification for the weak echo, from the histogram
+    function bit mask_rule(dv_point p, int ch, bit local_thr, output longint f_max, output longint thr);
+      longint blk[16];
+      longint scaled[16];
+      int count[16];
+      bit incl[16];
+      longint b = -1;
+      longint level;
+      longint q = 0;
+      int tapsum = 0;
+      int j = MASK_WEAK_BIN / 64;
+      bit [7:0] taps[8];
+      for (int k = 0; k < 4; k++) begin
+        taps[k] = model.regs[REG_DET_TAPS0][8*k+:8];
+        taps[k+4] = model.regs[REG_DET_TAPS1][8*k+:8];
+      end
+      foreach (taps[k]) tapsum += taps[k];
+      for (int k = 0; k < 16; k++) begin
+        blk[k] = 0;
+        count[k] = 0;
+        for (int x = 64 * k; x < 64 * k + 64; x++)
+        if (x >= p.cfg.gate_lo && x <= p.cfg.gate_hi) begin
+          blk[k] += 16 * p.h[ch][x];
+          count[k]++;
+        end
+        scaled[k] = (count[k] >= 16) ? (blk[k] * (524288 / count[k]) + 4096) / 8192 : -1;
+        incl[k] = count[k] == 64;
+        if (incl[k] && (b < 0 || blk[k] < b)) b = blk[k];
+      end
+      if (b < 0) b = 0;
+      level = b;
+      if (local_thr)
+        for (int k = j - 1; k <= j + 1; k++) if (k >= 0 && k < 16 && scaled[k] > level) level = scaled[k];
+      while ((q + 1) * (q + 1) <= 1024 * level) q++;
+      thr = level + ((longint'(p.cfg.k) * q) >> 4);
+      f_max = 0;
+      for (int x = MASK_WEAK_BIN - 3; x <= MASK_WEAK_BIN + 3; x++) begin
+        longint f = 0;
+        for (int k = 0; k < 8; k++) f += longint'(taps[k]) * 16 * p.h[ch][x+k-3];
+        if (f > f_max) f_max = f;
+      end
+      thr = thr * tapsum;
+      return 64 * f_max >= thr;
+    endfunction
+
     task t_code_local_mask();
       int reported[2][2];
       int expected[2][2];
@@ -214,8 +259,18 @@
           channels[local_thr][ch%2]++;
           reported[local_thr][ch%2] += seen;
           expected[local_thr][ch%2] += want;
+          longint f_max;
+          longint thr;
+          bit pass = mask_rule(p, ch, local_thr, f_max, thr);
+          bit held = 0;
+          foreach (p.reported[ch][k]) if (p.reported[ch][k].pos >= MASK_WEAK_BIN - 3 && p.reported[ch][k].pos <= MASK_WEAK_BIN + 3) held = 1;
           check(seen == want, $sformatf("point %0d channel %0d LOCAL %0d: weak echo %s, the model %s it", i, ch,
                                         local_thr, seen ? "reported" : "missing", want ? "reports" : "rejects"));
+          // a channel whose weak echo is not a maximum of its own has nothing to compare
+          if (f_max != 0)
+            check(held == pass, $sformatf(
+                  "model: point %0d channel %0d LOCAL %0d: weak echo %s, the rule says %s (64 f %0d, T TAPSUM %0d)", i,
+                  ch, local_thr, held ? "reported" : "missing", pass ? "pass" : "reject", 64 * f_max, thr));
         end
       end
       for (int local_thr = 0; local_thr < 2; local_thr++)
