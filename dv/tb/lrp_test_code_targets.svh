@@ -256,13 +256,13 @@
         for (int ch = 0; ch < 64; ch++) begin
           bit seen = mask_seen(p, ch, 2.0 * MASK_WEAK_BIN + 1.0);
           bit want = mask_expected(p, ch, 2.0 * MASK_WEAK_BIN + 1.0);
-          channels[local_thr][ch%2]++;
-          reported[local_thr][ch%2] += seen;
-          expected[local_thr][ch%2] += want;
           longint f_max;
           longint thr;
           bit pass = mask_rule(p, ch, local_thr, f_max, thr);
           bit held = 0;
+          channels[local_thr][ch%2]++;
+          reported[local_thr][ch%2] += seen;
+          expected[local_thr][ch%2] += want;
           foreach (p.reported[ch][k]) if (p.reported[ch][k].pos >= MASK_WEAK_BIN - 3 && p.reported[ch][k].pos <= MASK_WEAK_BIN + 3) held = 1;
           check(seen == want, $sformatf("point %0d channel %0d LOCAL %0d: weak echo %s, the model %s it", i, ch,
                                         local_thr, seen ? "reported" : "missing", want ? "reports" : "rejects"));
