@@ -254,9 +254,10 @@ module lrp_bg
   logic                                                   recip_done_r;
   logic                                                   recip_ok_r;
   logic [        BLOCK_W-1:0]                             recip_block_r;
-  logic [  LOCAL_RECIP_W-1:0]                             recip_r;
-  logic [         BSUM_W-1:0]                             recip_vsum_r;
-  logic [VSLICES*SLICE_W-1:0]                             vsum_slices;
+  // one copy of R for each slice of V, and of V for each slice of R, kept apart for a low fanout
+  (* keep *)logic [        VSLICES-1:0][LOCAL_RECIP_W-1:0]               recip_r;
+  (* keep *)logic [        RSLICES-1:0][       BSUM_W-1:0]               recip_vsum_r;
+  logic [        RSLICES-1:0][VSLICES*SLICE_W-1:0]                       vsum_slices;
   logic                                                   prod_done_r;
   logic                                                   prod_ok_r;
   logic [        BLOCK_W-1:0]                             prod_block_r;
@@ -268,35 +269,45 @@ module lrp_bg
   logic [        RSLICES-1:0][VPART_W-1:0]                part_r;
   logic [         PROD_W-1:0]                             local_round;
   logic [         BSUM_W-1:0]                             local_sum;
+  logic                                                   sum_done_r;
+  logic                                                   sum_ok_r;
+  logic [        BLOCK_W-1:0]                             sum_block_r;
+  logic [         BSUM_W-1:0]                             sum_local_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       recip_done_r <= 1'b0;
       prod_done_r  <= 1'b0;
       part_done_r  <= 1'b0;
+      sum_done_r   <= 1'b0;
     end else begin
       recip_done_r <= count_done_r;
       prod_done_r  <= recip_done_r;
       part_done_r  <= prod_done_r;
+      sum_done_r   <= part_done_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     recip_ok_r    <= count_r >= VCOUNT_W'(LOCAL_MIN_BINS);
     recip_block_r <= count_block_r;
-    recip_r       <= RECIP[count_r];
-    recip_vsum_r  <= vsum_r;
+    recip_r       <= {VSLICES{RECIP[count_r]}};
+    recip_vsum_r  <= {RSLICES{vsum_r}};
   end
 
-  assign vsum_slices = (VSLICES * SLICE_W)'(recip_vsum_r);
+  always_comb begin
+    for (int r = 0; r < RSLICES; r++) begin
+      vsum_slices[r] = (VSLICES * SLICE_W)'(recip_vsum_r[r]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     prod_ok_r    <= recip_ok_r;
     prod_block_r <= recip_block_r;
     for (int v = 0; v < VSLICES; v++) begin
       for (int r = 0; r < RSLICES; r++) begin
-        prod_r[v][r] <= (2 * SLICE_W)'(vsum_slices[v*SLICE_W+:SLICE_W])
-            * (2 * SLICE_W)'(recip_r[r*SLICE_W+:SLICE_W]);
+        prod_r[v][r] <= (2 * SLICE_W)'(vsum_slices[r][v*SLICE_W+:SLICE_W])
+            * (2 * SLICE_W)'(recip_r[v][r*SLICE_W+:SLICE_W]);
       end
     end
   end
@@ -325,6 +336,13 @@ module lrp_bg
 
   assign local_sum = BSUM_W'(local_round >> LOCAL_SHIFT);
 
+  // registered before the write into the set, whose select fans every bit out to 16 blocks
+  always_ff @(posedge i_clk) begin
+    sum_ok_r    <= part_ok_r;
+    sum_block_r <= part_block_r;
+    sum_local_r <= local_sum;
+  end
+
   // local sums, ok bits and run marks of the channel, copied to the held set as its last block
   // completes, so that the blocks of the next channel never overwrite what post-processing reads
   logic [BG_BLOCKS-1:0][BSUM_W-1:0] blk_local_r;
@@ -345,30 +363,30 @@ module lrp_bg
   always_comb begin
     blk_local_next = blk_local_r;
     blk_ok_next = blk_ok_r;
-    blk_local_next[part_block_r] = local_sum;
-    blk_ok_next[part_block_r] = part_ok_r;
+    blk_local_next[sum_block_r] = sum_local_r;
+    blk_ok_next[sum_block_r] = sum_ok_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (part_done_r) begin
+    if (sum_done_r) begin
       blk_local_r <= blk_local_next;
       blk_ok_r    <= blk_ok_next;
     end
   end
 
-  // the run mark of the last block was collected four cycles before
+  // the run mark of the last block was collected five cycles before
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_ok_r  <= '0;
       held_run_r <= '0;
-    end else if (part_done_r && part_block_r == '1) begin
+    end else if (sum_done_r && sum_block_r == '1) begin
       held_ok_r  <= blk_ok_next;
       held_run_r <= blk_run_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (part_done_r && part_block_r == '1) begin
+    if (sum_done_r && sum_block_r == '1) begin
       held_local_r <= blk_local_next;
     end
   end
@@ -576,7 +594,7 @@ module lrp_bg
   // the held set is complete long before the result of the channel leaves
   a_held_before_result :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      bg_valid_r |-> ##3 part_done_r && part_block_r == '1);
+      bg_valid_r |-> ##4 sum_done_r && sum_block_r == '1);
 
   a_request_threshold_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -135,11 +135,17 @@ module lrp_peak_post
     end
   end
 
+  // a copy of LOCAL picks between the two compares of the pass, so that it drives only their
+  // results and no wide compare waits for it
+  (* keep *)logic local_pass_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      local_r <= 1'b0;
+      local_r      <= 1'b0;
+      local_pass_r <= 1'b0;
     end else if (i_end_valid) begin
-      local_r <= i_ctx[i_end_ctx].cfg.local_thr;
+      local_r      <= i_ctx[i_end_ctx].cfg.local_thr;
+      local_pass_r <= i_ctx[i_end_ctx].cfg.local_thr;
     end
   end
 
@@ -474,7 +480,8 @@ module lrp_peak_post
       POST_PASS: begin
         for (int i = 0; i < CANDIDATES; i++) begin
           pass_b_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= limit_b_r;
-          pass_r[i] <= valid_r[i] && LIMIT_W'({f_r[i], 6'b0}) >= (local_r ? limit_l_r[i] : limit_r);
+          pass_r[i] <= valid_r[i] && (local_pass_r ? LIMIT_W'({f_r[i], 6'b0}) >= limit_l_r[i]
+              : LIMIT_W'({f_r[i], 6'b0}) >= limit_r);
           before_r[i][i] <= 1'b0;
           for (int j = i + 1; j < CANDIDATES; j++) begin
             before_r[i][j] <= bin_r[i] < bin_r[j];

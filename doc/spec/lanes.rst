@@ -184,8 +184,9 @@ which gives ``v`` and ``V`` of the block. A block with ``v >= 16`` has the local
 which is its sum scaled to 64 bins. ``R`` is a constant table of 16-bit entries for ``v`` from 16 to 64, built
 at elaboration. ``U = V`` for a block whose 64 bins are all valid, which every included block is, and ``U``
 always fits 22 bits. The count and the sum run in stages of their own beside the block sum. After the last bin of
-a block, ``U`` takes four more stages: the table, the byte products of ``V`` and ``R``, their sum over the bytes
-of ``V``, and the add with rounding.
+a block, ``U`` takes five more stages: the table, the byte products of ``V`` and ``R``, their sum over the bytes
+of ``V``, the add with rounding, and a register ahead of the write into the set. ``R`` and ``V`` are held in one
+copy per byte slice of the other operand, to keep the fanout into the products low.
 
 The local sums, their ok bits and the run marks are collected as the blocks complete and copied to a held set
 when the local sum of block 15 is formed, so the blocks of the next channel do not disturb them.
@@ -202,7 +203,7 @@ when the local sum of block 15 is formed, so the blocks of the next channel do n
    * - ``o_bg.blk_run[k]``
      - ``run_start`` of the first bin of block ``k``, never set without zoom
 
-The held set is valid from 7 cycles after the bin 1023 of the channel was on ``i_bin`` until the same point of
+The held set is valid from 8 cycles after the bin 1023 of the channel was on ``i_bin`` until the same point of
 the next channel, well before the channel's ``o_bg`` result. It is not qualified by ``o_bg.valid``.
 
 Root requests
