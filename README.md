@@ -10,7 +10,7 @@ front end's request for a pseudo-random fire delay of every shot, which spreads 
 rate over up to 256 ns, and a local threshold keeps that spread floor from passing as echoes. The specification is
 `doc/interface.rst`.
 
-This is release 1.3 (see Change history). Every feature of the requirements up to shot coding is built and tested
+This is release 1.3.1 (see Change history). Every feature of the requirements up to shot coding is built and tested
 at the top level. The later work of the requirements after it (angle tables, ECC) is not started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
 sign-off steps that were not run.
 
@@ -105,7 +105,9 @@ All fourteen units are built and wired into `lrp_top`, and top-level tests run e
   request per cycle. The permutations π_1 to π_8 are generated constant tables of LFSRs. Timestamps still count
   from the block's own fire, so the data path is unchanged.
 - A local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT): every candidate is tested against the threshold of the
-  larger of B and the sums of its neighbouring blocks, with one more root per candidate through the lane's root.
+  larger of B and the local sums of its own block and the blocks beside it, with one more root per candidate
+  through the lane's root. A block cut by the gate or a fold bin counts when it has at least 16 valid bins, its
+  sum scaled to 64 bins by a constant reciprocal table.
 - A registered reset: the port reset is registered once and again per unit, and the handshake outputs are gated by
   registers.
 - A C register header, `sw/lrp_regs.h`.
