@@ -56,7 +56,7 @@ help:
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proofs $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
-	@echo "  ci           lint, test, elab, coverage, formal and mutants, with formal beside the others"
+	@echo "  ci           lint, elab, then test, mutants, coverage and formal in one pool of JOBS jobs"
 	@echo "  gls          GLS_TEST=$(GLS_TEST) of tb_top on the netlist of make synth, from x"
 	@echo "  gls-reset    control outputs known after reset, on the netlist of make synth"
 	@echo "  equiv-synth  netlist of make synth proved equal to $(SYN_FILES)"
@@ -144,34 +144,64 @@ awk -v dir=$(BUILD)/test -v seed=$(SEED) ' \
     exit (unexpected > 0) }' $(BUILD)/test/selected.$(SEED).txt
 endef
 
-# The tests of LONG_TESTS start first, in that order, so that no long test is
-# left to run alone at the end. The summary keeps the order of TEST_LIST.
+# job pool
+# Each stage lists its jobs, a line each: the test that orders the job, or - for
+# a proof task and a mutant row with a proof to repeat, and the verdict file that
+# make builds. One make runs the lists JOBS at a time, so no stage waits for the
+# tail of another. Jobs under - start first, then those of LONG_TESTS in its
+# order (coverage run, simulation, mutant rows), then the rest in list order.
+# Every job writes a verdict and exits 0, and a missing verdict fails its report.
 LONG_TESTS ?= zoom_cal code_cal code_interferer_coded code_interferer accuracy code_accuracy zoom_first_photon win_store_stress cal_temp_sweep accuracy_multi \
   zoom_long_range cal_accuracy coates_bins stuck_all_channels factory_withdraw zoom_range_ends zoom_latency \
   flush_after_halt factory cal_err_start
 
-define order_tests
+# $(call order_jobs,LISTS)
+define order_jobs
 awk -v first='$(LONG_TESTS)' ' \
-  { line[NR] = $$0; name[NR] = $$1; at[$$1] = NR } \
-  END { \
-    n = split(first, names, " "); \
-    for (i = 1; i <= n; i++) if (names[i] in at && !(names[i] in done)) { print line[at[names[i]]]; done[names[i]] = 1 } \
-    for (i = 1; i <= NR; i++) if (!(name[i] in done)) print line[i] }'
+  BEGIN { count = split(first, names, " "); for (i = count; i >= 1; i--) rank[names[i]] = i } \
+  { print ($$1 == "-" ? 0 : ($$1 in rank) ? rank[$$1] : count + 1), NR, $$2 }' $(1) \
+  | sort -n -k 1,1 -k 2,2 | cut -d ' ' -f 3
 endef
 
-test: $(TEST_LIST)
+# $(call run_pool,LISTS,MAKE_ARGUMENTS)
+define run_pool
+jobs=$$($(call order_jobs,$(1))) || true; \
+if [[ -z $$jobs ]]; then echo "pool: no jobs in $(1)" >&2; \
+else $(MAKE) -k $(2) $$jobs || echo "pool: make stopped with status $$?, so some verdicts may be missing" >&2; fi
+endef
+
+FORCE:
+
+.PHONY: FORCE test-jobs test-report
+
+test-jobs: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@mkdir -p $(BUILD)/test
-	@$(select_tests) > $(BUILD)/test/selected.$(SEED).txt
-	@while read -r name rest; do rm -f $(BUILD)/test/$$name.$(SEED).result; done < $(BUILD)/test/selected.$(SEED).txt
-	@$(order_tests) < $(BUILD)/test/selected.$(SEED).txt > $(BUILD)/test/order.$(SEED).txt
+	@rm -f $(BUILD)/test/selected.$(SEED).txt $(BUILD)/test/jobs.$(SEED).txt
+	@$(select_tests) > $(BUILD)/test/selected.$(SEED).txt.tmp
+	@mv $(BUILD)/test/selected.$(SEED).txt.tmp $(BUILD)/test/selected.$(SEED).txt
+	@while read -r name rest; do \
+	  rm -f $(BUILD)/test/$$name.$(SEED).result; \
+	  echo "$$name $(BUILD)/test/$$name.$(SEED).result"; \
+	done < $(BUILD)/test/selected.$(SEED).txt > $(BUILD)/test/jobs.$(SEED).txt
+
+# one test, with SIM_THREADS threads
+SIM_THREADS ?= 1
+
+$(BUILD)/test/%.$(SEED).result: FORCE
+	@$(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $(SIM_THREADS) \
+	  $$(awk -v name='$*' '$$1 == name' $(BUILD)/test/selected.$(SEED).txt)
+
+test-report:
+	@$(summarize_tests)
+
+# a test run alone gets every thread
+test: test-jobs
 	@count=$$(wc -l < $(BUILD)/test/selected.$(SEED).txt); \
 	parallel=$$(( count < $(JOBS) ? count : $(JOBS) )); \
-	threads=$$(( $(JOBS) / parallel )); \
 	echo "running $$count test(s) at seed $(SEED), $$parallel at a time"; \
-	xargs -P $$parallel -L 1 $(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $$threads \
-	  < $(BUILD)/test/order.$(SEED).txt || true
-	@$(summarize_tests)
+	$(call run_pool,$(BUILD)/test/jobs.$(SEED).txt,-j$$parallel SIM_THREADS=$$(( $(JOBS) / parallel )))
+	@$(MAKE) test-report
 
 clean:
 	rm -rf $(BUILD)
@@ -226,15 +256,26 @@ include tools/pnr.mk
 # A surviving row passes only when it is waived or its equivalence proof
 # (dv/mutants/prove.sh) holds, and the run repeats that proof.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_DIR ?= $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 600
 MUTANTS ?=
 
-.PHONY: mutants
+.PHONY: mutants mutants-jobs mutants-report
 
-mutants: $(MUTANT_TABLE) $(TEST_LIST)
+mutants-jobs: $(MUTANT_TABLE) $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
-	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh $(MUTANT_TABLE) $(TEST_LIST) $(BUILD)/mutants \
-	  $(SEED) $(MUTANT_TIMEOUT) $(JOBS) $(MUTANTS)
+	@bash dv/mutants/run.sh prepare $(MUTANT_TABLE) $(TEST_LIST) $(MUTANT_DIR) $(SEED) $(MUTANT_TIMEOUT) $(MUTANTS)
+
+# one copy, and the proof of its row where the row claims equivalence and survives
+$(MUTANT_DIR)/%.$(SEED).result: FORCE
+	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh job $(MUTANT_TABLE) $(TEST_LIST) $(@D)
+
+mutants-report:
+	@bash dv/mutants/run.sh report $(MUTANT_TABLE) $(MUTANT_DIR) $(SEED)
+
+mutants: mutants-jobs
+	@$(call run_pool,$(MUTANT_DIR)/jobs.txt,-j$(JOBS))
+	@$(MAKE) mutants-report
 
 # coverage
 # The top-level testbench is built once with line, branch and user coverage and
@@ -257,102 +298,130 @@ COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal
 # tests run up to several times slower under coverage than in the simulator
 COV_TIMEOUT ?= 1800
 
-.PHONY: coverage
+.PHONY: coverage coverage-jobs coverage-build coverage-report
 
-coverage: $(TEST_LIST) $(COV_FILES) $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN)
+coverage-jobs: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
-	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null && command -v python3 > /dev/null \
-	  || { echo "coverage needs $(VERILATOR), verilator_coverage and python3 on PATH" >&2; exit 1; }
-	@mkdir -p $(COV_DIR)
+	@mkdir -p $(COV_DIR)/run
+	@rm -f $(COV_DIR)/selected.txt $(COV_DIR)/jobs.txt $(COV_DIR)/run/*.result $(COV_DIR)/run/*.dat
 	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' \
 	  | awk -v skip='$(COV_SKIP)' 'BEGIN { n = split(skip, names, " "); for (i = 1; i <= n; i++) left[names[i]] = 1 } \
 	    ($$1 in left) { print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } { print }' \
-	  | $(order_tests) > $(COV_DIR)/selected.txt
+	  > $(COV_DIR)/selected.txt.tmp
+	@mv $(COV_DIR)/selected.txt.tmp $(COV_DIR)/selected.txt
+	@awk '{ print $$1, "$(COV_DIR)/run/" $$1 ".result" }' $(COV_DIR)/selected.txt > $(COV_DIR)/jobs.txt
+
+coverage-build: $(COV_FILES) $(COV_BIND)
+	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null && command -v python3 > /dev/null \
+	  || { echo "coverage needs $(VERILATOR), verilator_coverage and python3 on PATH" >&2; exit 1; }
+	@VERILATOR=$(VERILATOR) bash dv/coverage/run.sh build $(COV_DIR) $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND)
+
+$(COV_DIR)/run/%.result: FORCE
+	@bash dv/coverage/run.sh test $(COV_DIR) $* $(SEED) $(COV_TIMEOUT) $(COV_TOP)
+
+coverage-report: $(COV_EXCLUDE) $(COV_KNOWN)
 	@status=0; \
-	VERILATOR=$(VERILATOR) bash dv/coverage/run.sh $(COV_DIR)/selected.txt $(COV_DIR) $(SEED) $(COV_TIMEOUT) \
-	  $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND) || status=$$?; \
+	bash dv/coverage/run.sh merge $(COV_DIR) || status=$$?; \
 	if [[ -s $(COV_DIR)/merged.dat ]]; then \
 	  python3 dv/coverage/summary.py $(COV_DIR)/merged.dat $(COV_BIND) $(COV_EXCLUDE) $(COV_KNOWN) $(COV_MIN) \
 	    | tee $(COV_DIR)/summary.txt || status=1; \
 	fi; \
 	exit $$status
 
+coverage: coverage-jobs coverage-build
+	@$(call run_pool,$(COV_DIR)/jobs.txt,-j$(JOBS))
+	@$(MAKE) coverage-report
+
 # formal proof
-# Every task of each proof of FORMAL_SBY runs in FORMAL_DIR, one proof after the
-# other. The run passes only if sby exits with 0 for every proof and each task
-# ends with its PASS line.
+# Each task of each proof of FORMAL_SBY is one job, run by sby in FORMAL_DIR. A
+# task passes only if sby exits with 0 and the task ends with its PASS line.
+# Note that the prove task of hist races two solvers, so that job holds two cores.
 FORMAL_SBY ?= dv/formal/hist/hist.sby dv/formal/code/code.sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
 
-.PHONY: formal
+.PHONY: formal formal-jobs formal-report
 
-formal: $(FORMAL_SBY)
+# tasks listed as NAME.TASK, NAME being the file name of the proof
+formal-jobs: $(FORMAL_SBY)
 	@command -v sby > /dev/null && command -v yosys > /dev/null || { echo "formal needs sby and yosys on PATH" >&2; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; \
-	for sby_file in $(FORMAL_SBY); do \
+	@rm -f $(FORMAL_DIR)/jobs.txt $(FORMAL_DIR)/*.status
+	@for sby_file in $(FORMAL_SBY); do \
 	  name=$$(basename $$sby_file .sby); \
 	  tasks=$$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF && $$1 !~ /^#/ { print $$1 }' $$sby_file); \
-	  if [[ -z "$$tasks" ]]; then echo "no tasks in $$sby_file" >&2; status=1; continue; fi; \
-	  proof=0; \
-	  timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$$name $$sby_file > $(FORMAL_DIR)/$$name.log 2>&1 || proof=$$?; \
-	  for task in $$tasks; do \
-	    if grep -q "\] DONE (PASS, rc=0)" $(FORMAL_DIR)/$${name}_$$task/logfile.txt 2> /dev/null; then \
-	      echo "$$name $$task: PASS"; \
-	    else \
-	      echo "$$name $$task: FAIL, see $(FORMAL_DIR)/$${name}_$$task/logfile.txt"; proof=1; \
-	    fi; \
-	  done; \
-	  if [[ $$proof -ne 0 ]]; then echo "formal proof $$name failed (sby log $(FORMAL_DIR)/$$name.log)" >&2; status=1; fi; \
-	done; \
+	  if [[ -z "$$tasks" ]]; then echo "no tasks in $$sby_file" >&2; exit 1; fi; \
+	  for task in $$tasks; do echo "- $(FORMAL_DIR)/$$name.$$task.status"; done; \
+	done > $(FORMAL_DIR)/jobs.txt.tmp
+	@mv $(FORMAL_DIR)/jobs.txt.tmp $(FORMAL_DIR)/jobs.txt
+
+$(FORMAL_DIR)/%.status: FORCE
+	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); status=0; begin=$$SECONDS; \
+	timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$$name $(filter %/$(basename $*).sby,$(FORMAL_SBY)) $$task \
+	  > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
+	echo $$status > $@; \
+	echo "formal: $$name $$task ended with status $$status in $$((SECONDS - begin)) s"
+
+formal-report:
+	@[[ -s $(FORMAL_DIR)/jobs.txt ]] || { echo "no proof tasks listed in $(FORMAL_DIR)/jobs.txt" >&2; exit 1; }
+	@status=0; \
+	while read -r test file; do \
+	  task=$$(basename $$file .status); \
+	  logfile=$(FORMAL_DIR)/$${task/./_}/logfile.txt; \
+	  if [[ $$(cat $$file 2> /dev/null) == 0 ]] && grep -q "\] DONE (PASS, rc=0)" $$logfile 2> /dev/null; then \
+	    echo "$${task/./ }: PASS"; \
+	  else \
+	    echo "$${task/./ }: FAIL, see $$logfile and $(FORMAL_DIR)/$$task.log"; status=1; \
+	  fi; \
+	done < $(FORMAL_DIR)/jobs.txt; \
 	exit $$status
 
-# CI
-# The test command of the README in one target. The proof keeps one or two
-# cores busy for most of its run, so it runs beside the other targets, and a
-# target that starts while it runs gets CI_FORMAL_JOBS fewer jobs. On a machine
-# of no more than CI_FORMAL_JOBS cores it runs after them instead. Coverage, the
-# largest target, runs last and so mostly after the proof has ended. lint and
-# elab run side by side. Every target runs, and the run fails if any of them
-# fails.
-CI_FORMAL_JOBS ?= 2
+formal: formal-jobs
+	@$(call run_pool,$(FORMAL_DIR)/jobs.txt,-j$(JOBS))
+	@$(MAKE) formal-report
 
+# CI
+# The test command of the README in one target. Lint, elab, the coverage build
+# and the job lists come first, side by side. One pool then runs the tests, the
+# mutant rows, the coverage runs and the proof tasks, and the reports of the four
+# stages follow. Every step runs, and the run fails if any of them fails. Each
+# stage also gives the time its last verdict was written, counted from the start
+# of the pool.
 .PHONY: ci
 
 ci:
 	@mkdir -p $(BUILD)
-	@start=$$SECONDS; failed=""; formal_pid=""; \
-	rm -f $(BUILD)/ci_formal.status; \
-	if (( $(JOBS) > $(CI_FORMAL_JOBS) )); then \
-	  ( begin=$$SECONDS; status=0; $(MAKE) formal > $(BUILD)/ci_formal.log 2>&1 || status=$$?; \
-	    echo "$$status $$((SECONDS - begin))" > $(BUILD)/ci_formal.status ) & \
-	  formal_pid=$$!; \
-	  echo "ci: formal started beside the other targets"; \
-	fi; \
-	share() { \
-	  if [[ -n $$formal_pid ]] && kill -0 $$formal_pid 2> /dev/null; then \
-	    echo $$(( $(JOBS) - $(CI_FORMAL_JOBS) )); else echo $(JOBS); fi; }; \
-	stage() { \
-	  local name=$$1 jobs begin=$$SECONDS; shift; jobs=$$(share); \
-	  echo "ci: $$name with $$jobs jobs, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
-	  if $(MAKE) JOBS=$$jobs "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s"; \
+	@start=$$SECONDS; failed=""; \
+	load() { echo "load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; }; \
+	step() { \
+	  local name=$$1 begin=$$SECONDS; shift; \
+	  echo "ci: $$name, $$(load)"; \
+	  if "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s"; \
 	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s"; failed+=" $$name"; fi; }; \
-	stage "lint and elab" -j$$(share) --output-sync=target lint elab; \
-	stage test test; \
-	stage mutants mutants; \
-	stage coverage coverage; \
-	if [[ -n $$formal_pid ]]; then \
-	  wait $$formal_pid || true; \
-	  cat $(BUILD)/ci_formal.log; \
-	  status=1; seconds=0; \
-	  if [[ -s $(BUILD)/ci_formal.status ]]; then read -r status seconds < $(BUILD)/ci_formal.status; fi; \
-	  if (( status == 0 )); then echo "ci: formal passed in $$seconds s"; \
-	  else echo "ci: formal FAILED after $$seconds s"; failed+=" formal"; fi; \
-	else \
-	  stage formal formal; \
-	fi; \
-	echo "ci: $$((SECONDS - start)) s in all, load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; \
+	ended() { \
+	  local name=$$1 list=$$2 newest; shift 2; \
+	  newest=$$({ cut -d ' ' -f 2 $$list; printf '%s\n' "$$@"; } 2> /dev/null \
+	    | xargs -r stat -c %Y 2> /dev/null | sort -n | tail -n 1) || true; \
+	  if [[ -n $$newest ]]; then echo "ci: $$name jobs ended $$((newest - pool_start)) s into the pool"; fi; }; \
+	step "lint, elab, coverage build and job lists" $(MAKE) -k -j$(JOBS) --output-sync=target \
+	  lint elab coverage-build test-jobs mutants-jobs coverage-jobs formal-jobs; \
+	lists=""; \
+	for list in $(FORMAL_DIR)/jobs.txt $(COV_DIR)/jobs.txt $(BUILD)/test/jobs.$(SEED).txt $(MUTANT_DIR)/jobs.txt; do \
+	  if [[ -s $$list ]]; then lists+=" $$list"; fi; \
+	done; \
+	pool_start=$$(date +%s); \
+	echo "ci: pool of $$(cat $$lists /dev/null | wc -l) jobs, $(JOBS) at a time, $$(load)"; \
+	$(call run_pool,$$lists,-j$(JOBS)); \
+	echo "ci: pool ended after $$(( $$(date +%s) - pool_start )) s, $$(load)"; \
+	ended test $(BUILD)/test/jobs.$(SEED).txt; \
+	ended mutants $(MUTANT_DIR)/jobs.txt $(MUTANT_DIR)/*/prove.status; \
+	ended coverage $(COV_DIR)/jobs.txt; \
+	ended formal $(FORMAL_DIR)/jobs.txt; \
+	step test $(MAKE) test-report; \
+	step mutants $(MAKE) mutants-report; \
+	step coverage $(MAKE) coverage-report; \
+	step formal $(MAKE) formal-report; \
+	echo "ci: $$((SECONDS - start)) s in all, $$(load)"; \
 	if [[ -n $$failed ]]; then echo "ci: failed:$$failed" >&2; exit 1; fi
 
 # gate-level checks

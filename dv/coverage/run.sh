@@ -1,31 +1,24 @@
 #!/usr/bin/env bash
-# Build the top-level testbench once with coverage, run the selected tests in
-# parallel, each into its own coverage file, and merge them.
-# usage: run.sh SELECTED OUT_DIR SEED TIMEOUT_S JOBS TOP FILE_LIST [SOURCE ...]
-# SELECTED holds one test a line: name, top, file list, expectation.
+# Build the top-level testbench once with coverage, run each selected test into
+# its own coverage file, and merge them. The tests are jobs of the make pool.
+# The merge reads OUT_DIR/selected.txt, one test a line: name, top, file list,
+# expectation.
 set -uo pipefail
 
-if (($# < 7)); then
-  echo "usage: $0 SELECTED OUT_DIR SEED TIMEOUT_S JOBS TOP FILE_LIST [SOURCE ...]" >&2
+usage() {
+  echo "usage: $0 build OUT_DIR JOBS TOP FILE_LIST [SOURCE ...]" >&2
+  echo "       $0 test OUT_DIR NAME SEED TIMEOUT_S TOP" >&2
+  echo "       $0 merge OUT_DIR" >&2
   exit 2
-fi
-selected=$1
+}
+(($# >= 2)) || usage
+mode=$1
 out_dir=$2
-seed=$3
-timeout_s=$4
-jobs=$5
-top=$6
-file_list=$7
-shift 7
-sources=("$@")
+shift 2
 
 cd "$(dirname "$0")/../.." || exit 2
 verilator=${VERILATOR:-verilator}
 verilator_coverage=${VERILATOR_COVERAGE:-verilator_coverage}
-for input in "$selected" "$file_list" "${sources[@]}"; do
-  [[ -f $input ]] || { echo "missing input: $input" >&2; exit 2; }
-done
-[[ -s $selected ]] || { echo "no tests selected in $selected" >&2; exit 1; }
 
 # build
 # Registers start at zero unless a test asks for random values (the *_rinit
@@ -33,34 +26,50 @@ done
 # functions are split at 3,000 statements: the compiler's time grows faster
 # than the size of a function, and a few functions of 1 to 2 MB otherwise hold
 # the build for most of its time. The split code runs about a tenth slower.
-obj_dir=$out_dir/obj
-build_log=$out_dir/build.log
-rm -f "$out_dir/merged.dat"
-mkdir -p "$out_dir/run"
-echo "building $top from $file_list ${sources[*]} with line, branch and user coverage"
-build_start=$SECONDS
-if ! "$verilator" --binary --timing --assert --coverage-line --coverage-user \
-  --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-  --top-module "$top" -f "$file_list" "${sources[@]}" \
-  --output-split-cfuncs 3000 -Mdir "$obj_dir" -j "$jobs" -MAKEFLAGS "OPT_FAST=-O2" > "$build_log" 2>&1; then
-  grep -E '^%Error' "$build_log" | head -n 20 >&2
-  echo "build failed, log in $build_log" >&2
-  exit 1
-fi
-binary=$obj_dir/V$top
-[[ -x $binary ]] || { echo "no binary $binary after the build" >&2; exit 1; }
-echo "built in $((SECONDS - build_start)) s"
+build() {
+  (($# >= 3)) || usage
+  local jobs=$1 top=$2 file_list=$3
+  shift 3
+  local sources=("$@")
+  local input
+  for input in "$file_list" "${sources[@]}"; do
+    [[ -f $input ]] || { echo "missing input: $input" >&2; exit 2; }
+  done
+  local obj_dir=$out_dir/obj
+  local build_log=$out_dir/build.log
+  rm -f "$out_dir/merged.dat" "$obj_dir/V$top"
+  mkdir -p "$out_dir/run"
+  echo "building $top from $file_list ${sources[*]} with line, branch and user coverage"
+  local start=$SECONDS
+  if ! "$verilator" --binary --timing --assert --coverage-line --coverage-user \
+    --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+    --top-module "$top" -f "$file_list" "${sources[@]}" \
+    --output-split-cfuncs 3000 -Mdir "$obj_dir" -j "$jobs" -MAKEFLAGS "OPT_FAST=-O2" > "$build_log" 2>&1; then
+    grep -E '^%Error' "$build_log" | head -n 20 >&2
+    echo "build failed, log in $build_log" >&2
+    exit 1
+  fi
+  [[ -x $obj_dir/V$top ]] || { echo "no binary $obj_dir/V$top after the build" >&2; exit 1; }
+  echo "built in $((SECONDS - start)) s"
+}
 
 # One test: its verdict goes to NAME.result, its coverage to NAME.dat. The
 # files that the accuracy tests write for their post-checks go beside them.
-run_one() {
-  local name=$1
+run_test() {
+  (($# == 4)) || usage
+  local name=$1 seed=$2 timeout_s=$3 top=$4
+  local binary=$out_dir/obj/V$top
   local log=$out_dir/run/$name.log
   local data=$out_dir/run/$name.dat
   local result=$out_dir/run/$name.result
   local extra=()
-  local start=$SECONDS
+  mkdir -p "$out_dir/run"
   rm -f "$log" "$data" "$result"
+  if [[ ! -x $binary ]]; then
+    echo "FAIL no coverage build $binary" > "$result"
+    printf 'FAIL  %s under coverage: no build\n' "$name"
+    return
+  fi
   if [[ $name == *_rinit ]]; then
     extra=(+verilator+rand+reset+2)
   fi
@@ -82,41 +91,42 @@ run_one() {
     verdict="FAIL no coverage file written"
   fi
   echo "$verdict" > "$result"
-  printf '%-5s %s (%s s)\n' "${verdict%% *}" "$name" "$((SECONDS - start))"
+  printf '%-5s %s under coverage (%s s)\n' "${verdict%% *}" "$name" "$SECONDS"
 }
-export -f run_one
-export out_dir seed timeout_s binary
 
-count=$(wc -l < "$selected")
-echo "running $count test(s) at seed $seed, $jobs at a time"
-run_start=$SECONDS
-awk '{ print $1 }' "$selected" | xargs -P "$jobs" -I {} bash -c 'run_one "$1"' _ {}
-echo "ran in $((SECONDS - run_start)) s"
-
-# verdicts
-failed=0
-data_files=()
-while read -r name rest; do
-  verdict=$(cat "$out_dir/run/$name.result" 2> /dev/null || echo "FAIL no verdict written")
-  if [[ $verdict != PASS ]]; then
-    echo "test $name failed under coverage: ${verdict#FAIL }" >&2
-    failed=$((failed + 1))
+# verdicts, and a merge of what was written, so that a failed test still shows its coverage
+merge() {
+  (($# == 0)) || usage
+  local selected=$out_dir/selected.txt
+  [[ -s $selected ]] || { echo "no tests selected in $selected" >&2; exit 1; }
+  rm -f "$out_dir/merged.dat"
+  local failed=0 data_files=() name rest verdict
+  while read -r name rest; do
+    verdict=$(cat "$out_dir/run/$name.result" 2> /dev/null || echo "FAIL no verdict written")
+    if [[ $verdict != PASS ]]; then
+      echo "test $name failed under coverage: ${verdict#FAIL }" >&2
+      failed=$((failed + 1))
+    fi
+    [[ -s $out_dir/run/$name.dat ]] && data_files+=("$out_dir/run/$name.dat")
+  done < "$selected"
+  if ((${#data_files[@]} == 0)); then
+    echo "no coverage file was written" >&2
+    exit 1
   fi
-  [[ -s $out_dir/run/$name.dat ]] && data_files+=("$out_dir/run/$name.dat")
-done < "$selected"
+  if ! "$verilator_coverage" --write "$out_dir/merged.dat" "${data_files[@]}" > "$out_dir/merge.log" 2>&1; then
+    cat "$out_dir/merge.log" >&2
+    exit 1
+  fi
+  echo "merged ${#data_files[@]} coverage file(s) into $out_dir/merged.dat"
+  if ((failed > 0)); then
+    echo "$failed test(s) failed under coverage" >&2
+    exit 3
+  fi
+}
 
-# merge what was written, so that a failed test still shows its coverage
-if ((${#data_files[@]} == 0)); then
-  echo "no coverage file was written" >&2
-  exit 1
-fi
-if ! "$verilator_coverage" --write "$out_dir/merged.dat" "${data_files[@]}" > "$out_dir/merge.log" 2>&1; then
-  cat "$out_dir/merge.log" >&2
-  exit 1
-fi
-echo "merged ${#data_files[@]} coverage file(s) into $out_dir/merged.dat"
-if ((failed > 0)); then
-  echo "$failed test(s) failed under coverage" >&2
-  exit 3
-fi
-exit 0
+case $mode in
+  build) build "$@" ;;
+  test) run_test "$@" ;;
+  merge) merge "$@" ;;
+  *) usage ;;
+esac
