@@ -151,9 +151,16 @@ endef
 # tail of another. Jobs under - start first, then those of LONG_TESTS in its
 # order (coverage run, simulation, mutant rows), then the rest in list order.
 # Every job writes a verdict and exits 0, and a missing verdict fails its report.
-LONG_TESTS ?= zoom_cal code_cal code_interferer_coded code_interferer accuracy code_accuracy zoom_first_photon win_store_stress cal_temp_sweep accuracy_multi \
-  zoom_long_range cal_accuracy coates_bins stuck_all_channels factory_withdraw zoom_range_ends zoom_latency \
-  flush_after_halt factory cal_err_start
+# LONG_TESTS holds the tests of 60 s or more in the simulator, longest first,
+# after the interference tests, which run longest under coverage.
+LONG_TESTS ?= code_interferer_coded_sun_256 code_interferer_coded_dark_256 code_interferer_sun_256 code_interferer_dark_256 \
+  code_interferer_coded_sun_32 code_interferer_coded_dark_32 code_interferer_sun_32 code_interferer_dark_32 \
+  code_interferer_coded code_interferer \
+  cal_accuracy cal_temp_sweep code_accuracy code_cal accuracy_multi zoom_long_range win_store_stress accuracy \
+  zoom_first_photon zoom_close_surfaces zoom_cal ctx_pool_full health factory_ref_rows coinc_factory code_first_photon \
+  zoom_enable_rule factory_ref_lost code_zoom latency zoom_short coinc_edges coates_bins axi_error bad_desc zoom_reset \
+  coinc_latency axi_stall zoom_throughput coinc_backpressure reset_midtraffic coinc_accuracy table_snapshot_race \
+  empty_ring coinc_burst coinc_cfg_change event_errors code_local_mask temp_corners
 
 # $(call order_jobs,LISTS)
 define order_jobs
