@@ -41,15 +41,17 @@ The test command, which CI runs on a clean clone:
 make ci
 ```
 
-`make ci` runs the targets `lint`, `elab`, `test`, `mutants` and `coverage` one after another with the proof of
-`make formal` beside them, and fails if any of them fails. Each target also runs alone. On a machine of two cores
-the proof runs after the other targets.
+`make ci` runs `lint`, `elab` and the coverage build side by side, and then one pool of `JOBS` processes for the
+simulations of `test`, `mutants` and `coverage`, the equivalence proofs of surviving mutant rows and the tasks of
+`make formal`. The jobs start longest first, in the order of `LONG_TESTS` in the Makefile, so no stage waits for
+the tail of another. The verdicts of every stage are checked after the pool, a failed stage or a missing verdict
+fails the run, and each target still runs alone as a pool of its own jobs.
 
-The last run of `.ci/run` on a clean clone, on 8 cores with no other work on the machine after its first minutes
-(load average 1 to 27, most of it the run's own), passed in 4,238 s, over twice the half hour aimed at. The mutation
-stage repeats the proof of row 80, 761 s on one core, and the coverage stage waited 975 s for
-`code_interferer_coded`, which had started late. That test and `code_interferer` now start first, which was not
-measured again. The figures below were read from that run's log.
+The last run of `.ci/run` on a clean clone, made while the stages still ran one after another, passed in 4,238 s
+on 8 cores with no other work on the machine after its first minutes (load average 1 to 27, most of it the run's
+own). Its mutation stage repeated the proof of row 80, 761 s on one core, and its coverage stage waited 975 s for
+`code_interferer_coded`, which had started late. The figures below were read from that run's log. The log of a
+pooled run gives, for each stage, the time its last job ended after the start of the pool.
 
 | stage | jobs | wall time |
 |---|---|---|
