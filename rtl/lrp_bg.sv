@@ -253,26 +253,26 @@ module lrp_bg
   // local sum U = (V R(v) + 2^12) >> 13, from byte products of V and R summed over V first
   logic                                                   recip_done_r;
   logic                                                   recip_ok_r;
-  logic [        BLOCK_W-1:0]                             recip_block_r;
+  logic [BLOCK_W-1:0]                                     recip_block_r;
   // one copy of R for each slice of V, and of V for each slice of R, kept apart for a low fanout
-  (* keep *)logic [        VSLICES-1:0][LOCAL_RECIP_W-1:0]               recip_r;
-  (* keep *)logic [        RSLICES-1:0][       BSUM_W-1:0]               recip_vsum_r;
-  logic [        RSLICES-1:0][VSLICES*SLICE_W-1:0]                       vsum_slices;
+  (* keep *)logic [VSLICES-1:0][  LOCAL_RECIP_W-1:0]                recip_r;
+  (* keep *)logic [RSLICES-1:0][         BSUM_W-1:0]                recip_vsum_r;
+  logic [RSLICES-1:0][VSLICES*SLICE_W-1:0]                vsum_slices;
   logic                                                   prod_done_r;
   logic                                                   prod_ok_r;
-  logic [        BLOCK_W-1:0]                             prod_block_r;
-  logic [        VSLICES-1:0][RSLICES-1:0][2*SLICE_W-1:0] prod_r;
+  logic [BLOCK_W-1:0]                                     prod_block_r;
+  logic [VSLICES-1:0][        RSLICES-1:0][2*SLICE_W-1:0] prod_r;
   logic                                                   part_done_r;
   logic                                                   part_ok_r;
-  logic [        BLOCK_W-1:0]                             part_block_r;
-  logic [        RSLICES-1:0][VPART_W-1:0]                part_sum;
-  logic [        RSLICES-1:0][VPART_W-1:0]                part_r;
-  logic [         PROD_W-1:0]                             local_round;
-  logic [         BSUM_W-1:0]                             local_sum;
+  logic [BLOCK_W-1:0]                                     part_block_r;
+  logic [RSLICES-1:0][        VPART_W-1:0]                part_sum;
+  logic [RSLICES-1:0][        VPART_W-1:0]                part_r;
+  logic [ PROD_W-1:0]                                     local_round;
+  logic [ BSUM_W-1:0]                                     local_sum;
   logic                                                   sum_done_r;
   logic                                                   sum_ok_r;
-  logic [        BLOCK_W-1:0]                             sum_block_r;
-  logic [         BSUM_W-1:0]                             sum_local_r;
+  logic [BLOCK_W-1:0]                                     sum_block_r;
+  logic [ BSUM_W-1:0]                                     sum_local_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -577,9 +577,26 @@ module lrp_bg
       done_block_r
   ));
 
+  // the valid-bin count never passes the bins of a block, even between blocks
   a_count_in_block :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      count_done_r |-> count_r <= VCOUNT_W'(BG_BLOCK_BINS));
+      count_r <= VCOUNT_W'(BG_BLOCK_BINS));
+
+  // the local-sum stages run in step with the block sums, one block end each
+  a_mark_follows_input :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) mark_valid_r == $past(
+      in_valid_r
+  ));
+
+  a_count_done_follows_block :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_done_r == $past(
+      done_valid_r
+  ));
+
+  a_local_done_follows_count :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) sum_done_r == $past(
+      count_done_r, 4
+  ));
 
   a_local_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
