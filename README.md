@@ -155,8 +155,8 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | calibration bias with coding and LOCAL on, after factory calibration at 16 breakpoints | worst channel mean 10.4 ps over 50 temperatures (12,800 echoes of at least 200 counts, 78,336 coded shots) | 30 ps | `make test TEST=code_cal` |
 | weak echo in the block beside a much stronger one, LOCAL off and on | kept with LOCAL off; with LOCAL on 3 of 64 kept, exactly those the rule predicts, and CNT_LOCAL_REJECT as the model counts | as the rule predicts | `make test TEST=code_local_mask` |
 | line and branch coverage of `rtl/`, top-level tests | 99.7% of lines (5,917 of 5,936), 98.7% of branches (2,163 of 2,191), 81 of 81 cover points, 85 tests under coverage (`doc/coverage.rst`) | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 833,951 cells, 224,493 registers; netlist slack +37.1 ps, none of the 200 worst endpoints failing; met by the layout estimate (+3 ps) | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof (677 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
+| whole design at the slow corner, 1.876 ns | 819,566 cells, 221,934 registers (release 1.3: 833,951 and 224,493); netlist slack +37.9 ps, none of the 200 worst endpoints failing; met by the layout estimate (+2 ps) | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof (964 s on two threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 853 s on two threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
@@ -173,19 +173,19 @@ The known-issues list says what these figures do not cover.
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
 area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref`, `lrp_health` and `lrp_zoom` were run on release
-1.1, the rows of `lrp_code`, `lrp_bg`, `lrp_peak`, `lrp_regs` and `lrp_reset` on release 1.3, and every other row,
-whose RTL release 1.3 did not change, on release 1.2.
+1.1, the row of `lrp_reset` on release 1.3, the rows of `lrp_code`, `lrp_bg`, `lrp_peak` and `lrp_regs` on release
+1.3.1, and every other row, whose RTL neither release changed, on release 1.2.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `lrp_pileup` | 9,095 | 0 | 1,378.6 | 42.7 | 561.8 | 46.4 | 1,237.6 | 18.3 | 0 | 9,794 of 9,794 | proved |
-| `lrp_bg` | 6,712 | 0 | 946.2 | 44.6 | 669.3 | 38.1 | 1,280.9 | 20.0 | 0 | 7,130 of 7,130 | proved |
-| `lrp_peak` | 49,467 | 0 | 6,611.7 | 43.9 | 592.3 | 51.2 | 868.3 | 19.3 | 0 | 51,416 of 51,416 | proved, x as don't-care |
+| `lrp_bg` | 8,494 | 0 | 1,199.3 | 43.6 | 620.6 | 45.9 | 1,234.5 | 20.0 | 0 | 9,160 of 9,160 | proved |
+| `lrp_peak` | 39,879 | 0 | 5,701.6 | 43.8 | 611.5 | 54.9 | 875.3 | 24.4 | 0 | 41,827 of 41,827 | proved, x as don't-care |
 | `lrp_hist_bank` | 14,652 | 8 | 28,996.0 | 40.7 | 197.5 | 47.7 | 905.5 | 24.1 | 0 | 15,119 of 15,119 | proved, x as don't-care |
 | `lrp_cal` | 70,557 | 10 | 20,032.0 | 41.7 | 486.4 | 41.5 | 1,029.3 | 11.5 | 0 | 73,399 of 73,399 | proved, x as don't-care |
 | `lrp_dma` | 29,439 | 8 | 7,103.5 | 44.2 | 373.2 | 56.0 | 965.6 | 13.6 | 0 | 30,671 of 30,671 | proved, unique case as don't-care |
 | `lrp_ingress` | 10,922 | 0 | 1,345.9 | 47.4 | 544.8 | 37.5 | 1,012.6 | 19.3 | 0 | 11,461 of 11,461 | proved |
-| `lrp_regs` | 13,112 | 0 | 1,654.0 | 47.2 | 611.8 | 50.2 | 954.1 | 24.7 | 0 | 13,637 of 13,637 | proved, x as don't-care |
+| `lrp_regs` | 12,987 | 0 | 1,640.4 | 47.2 | 639.0 | 46.0 | 988.1 | 23.6 | 0 | 13,512 of 13,512 | proved, x as don't-care |
 | `lrp_merge` | 38,487 | 0 | 5,119.4 | 47.3 | 773.7 | 40.0 | 1,251.0 | 14.3 | 0 | 41,543 of 41,543 | proved, x as don't-care |
 | `lrp_interp` | 50,130 | 0 | 7,873.5 | 42.8 | 659.3 | 41.9 | 1,285.4 | 14.6 | 0 | 54,248 of 54,248 | proved |
 | `lrp_ref` | 11,823 | 0 | 1,786.8 | 43.2 | 735.2 | 45.8 | 1,141.4 | 19.7 | 0 | 12,719 of 12,719 | proved |
@@ -193,7 +193,7 @@ whose RTL release 1.3 did not change, on release 1.2.
 | `lrp_reset` | 124 | 0 | 17.1 | 51.6 | 1,334.0 | 24.8 | 1,420.9 | 28.3 | 0 | 126 of 126 | proved |
 | `lrp_zoom` | 57,038 | 0 | 7,765.1 | 42.2 | 417.0 | 59.3 | 783.8 | 26.8 | 0 | 61,744 of 61,744 | proved |
 | `lrp_coinc` | 72,081 | 0 | 10,458.4 | 42.7 | 556.5 | 55.1 | 1,187.3 | 22.8 | 0 | 73,228 of 73,228 | proved |
-| `lrp_code` | 844 | 0 | 93.4 | 43.3 | 1,196.8 | 31.4 | 1,398.2 | 29.8 | 0 | 868 of 868 | proved |
+| `lrp_code` | 1,741 | 0 | 185.9 | 41.8 | 1,042.0 | 32.2 | 1,404.2 | 27.6 | 0 | 1,768 of 1,768 | proved |
 
 ## Change history
 
