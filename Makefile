@@ -146,7 +146,8 @@ endef
 
 # The tests of LONG_TESTS start first, in that order, so that no long test is
 # left to run alone at the end. The summary keeps the order of TEST_LIST.
-LONG_TESTS ?= zoom_cal code_cal code_interferer_coded code_interferer accuracy code_accuracy zoom_first_photon win_store_stress cal_temp_sweep accuracy_multi \
+LONG_TESTS ?= code_interferer_coded_dark_256 code_interferer_coded_sun_256 code_interferer_dark_256 code_interferer_sun_256 code_interferer_coded_dark_32 code_interferer_coded_sun_32 code_interferer_dark_32 code_interferer_sun_32 \
+  zoom_cal code_cal accuracy code_accuracy zoom_first_photon win_store_stress cal_temp_sweep accuracy_multi \
   zoom_long_range cal_accuracy coates_bins stuck_all_channels factory_withdraw zoom_range_ends zoom_latency \
   flush_after_halt factory cal_err_start
 

@@ -1,6 +1,7 @@
     // shot code port
 
     localparam real CODE_ECHO_TOL_NS = 3.0;
+    // counts a surface needs to be judged, per 256 shots
     localparam int CODE_COUNTS_MIN = 200;
     localparam int CODE_BLOCK_BINS = 64;
     localparam int CODE_SPAN = 7;
@@ -153,6 +154,12 @@
 
     // interference
 
+    localparam real CODE_PHASE_MID_NS = 1200.0;
+    // Our fire is delayed by up to 127 bins, so at this phase the stretch of a fixed interferer starts exactly at
+    // GATE_LO = 24 and the triangle of a coded one spans bins 24 to 278.
+    localparam real CODE_PHASE_EDGE_NS = 302.0;
+    localparam int CODE_GATE_LO = 24;
+
     typedef struct {
       string light;
       int shots;
@@ -160,6 +167,7 @@
       bit int_coded;
       bit [7:0] int_seed;
       bit [7:0] int_offset;
+      real phase_ns;
       bit [7:0] k;
       bit enforce;
       // predicted chance of a false echo in a lit channel of the coded scene at this K
@@ -171,12 +179,30 @@
 
     code_run_t code_runs[$];
 
-    // receive channels 20 to 43 see the interferer, every channel a near surface and most a far one, both at least
+    // floor of a lit channel, K-independent parts of the prediction
+    typedef struct {
+      real p[];
+    } code_dist_t;
+
+    int code_fl_shots_at[1024];
+    real code_fl_mean[1024];
+    int code_fl_valid[16];
+    code_dist_t code_fl_block[16];
+    code_dist_t code_fl_bin[1024];
+    code_dist_t code_fl_rest[1024];
+    longint code_fl_lowest;
+
+    function int code_counts_min(int shots);
+      return CODE_COUNTS_MIN * shots / 256;
+    endfunction
+
+    // receive channels 20 to 43 see the interferer, every channel a near surface and most a far one, all at least
     // two blocks from any stretch the interferer can fill
-    function void code_interferer_scene(real ambient);
+    function void code_interferer_scene(real ambient, real phase_ns);
       plant.clear_scene();
       for (int ch = 0; ch < 64; ch++) begin
-        plant.add_surface(ch, 10.0 + 80.0 * plant.uniform(), 0.3 + 2.7 * plant.uniform());
+        if (phase_ns < CODE_PHASE_MID_NS) plant.add_surface(ch, 130.0 + 70.0 * plant.uniform(), 0.8 + 2.2 * plant.uniform());
+        else plant.add_surface(ch, 10.0 + 80.0 * plant.uniform(), 0.3 + 2.7 * plant.uniform());
         if (plant.uniform() < 0.7) plant.add_surface(ch, 268.0 + 25.0 * plant.uniform(), 0.5 + 2.5 * plant.uniform());
         plant.ambient_per_ns[ch] = ambient;
       end
@@ -184,7 +210,7 @@
       plant.int_coded = 0;
       plant.int_lo = 20;
       plant.int_hi = 43;
-      plant.int_phase_ns = 1200.0;
+      plant.int_phase_ns = phase_ns;
       plant.int_prob = 1.0;
     endfunction
 
@@ -209,140 +235,226 @@
       return int'(mean + 12.0 * $sqrt(mean)) + 40;
     endfunction
 
-    // hits a bin needs to pass, from its level in hits per block, with 16 per hit in c and f = c at the single tap
-    function int code_need(longint level, bit [7:0] k);
-      longint level_c = 16 * level;
-      longint thr = level_c + ((longint'(k) * model.isqrt(1024 * level_c)) >> 4);
-      int need = int'((thr + 1023) / 1024);
-      return need < 1 ? 1 : need;
-    endfunction
-
-    // Chance that a bin of the given mean passes, its level the larger of B and the hits of its two neighbour
-    // blocks, each a Poisson count of its mean (0 for a block that is missing or not included).
-    function real code_bin_chance(real mean, real left, real right, longint lowest, bit [7:0] k);
-      real pmf_left[];
-      real pmf_right[];
-      real pmf_bin[];
-      real tail[];
-      real cdf_left = 0.0;
-      real cdf_right = 0.0;
-      real below = 0.0;
-      real chance = 0.0;
-      int top = code_poisson_top(left > right ? left : right);
-      int need_top;
-      if (top < lowest) top = int'(lowest);
-      code_poisson_pmf(left, top + 1, pmf_left);
-      code_poisson_pmf(right, top + 1, pmf_right);
-      need_top = code_need(top, k) + 1;
-      code_poisson_pmf(mean, need_top + code_poisson_top(mean), pmf_bin);
-      tail = new[pmf_bin.size() + 1];
-      tail[pmf_bin.size()] = 0.0;
-      for (int n = pmf_bin.size() - 1; n >= 0; n--) tail[n] = tail[n+1] + pmf_bin[n];
-      for (int l = 0; l <= top; l++) begin
-        real at_most;
-        cdf_left += pmf_left[l];
-        cdf_right += pmf_right[l];
-        if (l < lowest) continue;
-        at_most = cdf_left * cdf_right;
-        chance += (at_most - below) * tail[code_need(l, k)];
-        below = at_most;
+    // distribution of the hits of a bin or block: n shots, each detected with chance p, plus a Poisson count
+    function void code_hits_pmf(int n, real p, real mean, ref real pmf[]);
+      real binom[];
+      real pois[];
+      binom = new[n + 1];
+      foreach (binom[i]) binom[i] = 0.0;
+      if (p >= 1.0) binom[n] = 1.0;
+      else if (p <= 0.0) binom[0] = 1.0;
+      else begin
+        binom[0] = $pow(1.0 - p, n);
+        for (int i = 1; i <= n; i++) binom[i] = binom[i-1] * (n - i + 1) / i * p / (1.0 - p);
       end
-      return chance;
+      if (mean <= 0.0) begin
+        pmf = binom;
+        return;
+      end
+      code_poisson_pmf(mean, code_poisson_top(mean), pois);
+      pmf = new[binom.size() + pois.size() - 1];
+      foreach (pmf[i]) pmf[i] = 0.0;
+      foreach (binom[i]) if (binom[i] > 0.0) foreach (pois[m]) pmf[i+m] += binom[i] * pois[m];
     endfunction
 
-    // Predicted chance that a lit channel of our coded scene has a bin at or above its local threshold, a false
-    // echo. The expected hits per bin hold the ambient light and the interferer spread by our code, uniform over
-    // 2^SPAN bins, or with a coded interferer by the difference of the two codes, a triangle over 2^(SPAN+1) - 1
-    // bins. B is taken as the expected smallest block. Bins are taken as independent Poisson counts and the
-    // candidate list is not modelled, which overstates the chance (an interferer that fires every shot fills its
-    // stretch more evenly than Poisson counts).
-    function real code_false_chance(real ambient, int shots, bit int_coded, bit [7:0] k);
-      real mean[1024];
-      real block[16];
-      bit incl[16];
-      real cache[string];
-      real none = 1.0;
-      real expected_lowest = 0.0;
-      longint lowest;
+    function void code_cdf(ref real pmf[]);
+      for (int i = 1; i < pmf.size(); i++) pmf[i] += pmf[i-1];
+    endfunction
+
+    // threshold of a level in c per block, 1/1024 count per bin
+    function longint code_te(longint level, bit [7:0] k);
+      return level + ((longint'(k) * model.isqrt(1024 * level)) >> 4);
+    endfunction
+
+    // local sum of a block of v valid bins holding the given hits, 16 per hit in c
+    function longint code_local_sum(longint hits, int v);
+      longint r = 524288 / v;
+      return (16 * hits * r + 4096) >> 13;
+    endfunction
+
+    // most hits block k can hold with its local sum still at a threshold of at most x
+    function longint code_block_most(int v, longint x, longint top, bit [7:0] k);
+      longint lo = -1;
+      longint hi = top;
+      while (lo < hi) begin
+        longint mid = (lo + hi + 1) / 2;
+        if (code_te(code_local_sum(mid, v), k) <= x) lo = mid;
+        else hi = mid - 1;
+      end
+      return lo;
+    endfunction
+
+    // chance that block j holds at most n hits
+    function real code_block_cdf(int j, longint n);
+      if (n < 0) return 0.0;
+      if (n >= code_fl_block[j].p.size()) return 1.0;
+      return code_fl_block[j].p[n];
+    endfunction
+
+    // chance that the block of bin b holds at most n hits beside the bin
+    function real code_rest_cdf(int b, longint n);
+      if (n < 0) return 0.0;
+      if (n >= code_fl_rest[b].p.size()) return 1.0;
+      return code_fl_rest[b].p[n];
+    endfunction
+
+    // The floor of a lit channel of our coded scene. A fixed interferer puts one hit per detected shot into bin
+    // base - d of the shot's delay d, from the code model over the point's own tags. A coded one spreads its
+    // shots over the triangle of 255 bins around base, taken as Poisson counts like the ambient light.
+    function void code_floor_build(real ambient, int shots, bit int_coded, bit [7:0] seed, bit [7:0] first_tag,
+                                   int base);
       int gate_lo = model.regs[REG_FRAME_GATE][10:0];
       int gate_hi = model.regs[REG_FRAME_GATE][26:16];
       int width = 1 << CODE_SPAN;
-      int centre = int'(plant.int_phase_ns / CODE_BIN_NS);
-      real peak = plant.int_prob * shots / width;
+      real p = plant.int_prob;
+      code_cfg_t cfg = code_cfg_of_word(code_value(1, CODE_SPAN, seed));
+      int block_shots[16];
+      real block_mean[16];
+      int seen[string];
+      real spread[];
+      real expected_lowest = 0.0;
+      int top = 0;
+      if (gate_hi > 1023) gate_hi = 1023;
 
-      foreach (mean[b]) mean[b] = (b >= gate_lo && b <= gate_hi) ? ambient * CODE_BIN_NS * shots : 0.0;
-      for (int x = -(width - 1); x < width; x++) begin
-        int b = centre + x;
-        if (int_coded) mean[b] += peak * (width - (x < 0 ? -x : x)) / width;
-        else if (x <= 0) mean[b] += peak;
+      foreach (code_fl_mean[b]) begin
+        bit in_gate = b >= gate_lo && b <= gate_hi;
+        code_fl_shots_at[b] = 0;
+        code_fl_mean[b] = in_gate ? ambient * CODE_BIN_NS * shots : 0.0;
+        if (int_coded && in_gate && b - base > -width && b - base < width) begin
+          int x = (b > base) ? b - base : base - b;
+          code_fl_mean[b] += p * shots * (width - x) / (width * width);
+        end
       end
+      if (!int_coded)
+        for (int s = 0; s < shots; s++) begin
+          int b = base - int'(code_delay(cfg, first_tag + 8'(s)));
+          if (b >= gate_lo && b <= gate_hi) code_fl_shots_at[b]++;
+        end
 
+      // blocks
       for (int j = 0; j < 16; j++) begin
-        block[j] = 0.0;
-        for (int b = CODE_BLOCK_BINS * j; b < CODE_BLOCK_BINS * (j + 1); b++) block[j] += mean[b];
-        incl[j] = CODE_BLOCK_BINS * j >= gate_lo && CODE_BLOCK_BINS * j + CODE_BLOCK_BINS - 1 <= gate_hi;
+        code_fl_valid[j] = 0;
+        block_shots[j] = 0;
+        block_mean[j] = 0.0;
+        for (int b = CODE_BLOCK_BINS * j; b < CODE_BLOCK_BINS * (j + 1); b++) begin
+          code_fl_valid[j] += (b >= gate_lo && b <= gate_hi);
+          block_shots[j] += code_fl_shots_at[b];
+          block_mean[j] += code_fl_mean[b];
+        end
+        code_hits_pmf(block_shots[j], p, block_mean[j], spread);
+        code_cdf(spread);
+        code_fl_block[j].p = spread;
+        if (code_fl_block[j].p.size() > top) top = code_fl_block[j].p.size();
       end
 
-      // expected smallest block, the sum over v of the chance that every included block holds v or more
-      begin
-        int top = code_poisson_top(ambient * CODE_BIN_NS * shots * CODE_BLOCK_BINS);
-        real cdf[16][];
-        for (int j = 0; j < 16; j++) begin
-          if (!incl[j]) continue;
-          code_poisson_pmf(block[j], top, cdf[j]);
-          for (int i = 1; i < top; i++) cdf[j][i] += cdf[j][i-1];
-        end
-        for (int v = 1; v < top; v++) begin
-          real all = 1.0;
-          for (int j = 0; j < 16; j++) if (incl[j]) all *= 1.0 - cdf[j][v-1];
-          expected_lowest += all;
-        end
+      // B as the expected smallest included block, the sum over v of the chance that every one holds v or more
+      for (int v = 1; v < top; v++) begin
+        real all = 1.0;
+        for (int j = 0; j < 16; j++)
+        if (CODE_BLOCK_BINS * j >= gate_lo && CODE_BLOCK_BINS * j + CODE_BLOCK_BINS - 1 <= gate_hi)
+          all *= 1.0 - code_block_cdf(j, v - 1);
+        expected_lowest += all;
       end
-      lowest = longint'($floor(expected_lowest));
+      code_fl_lowest = longint'($floor(expected_lowest));
 
-      foreach (mean[b]) begin
+      // each bin and the rest of its block, shared between bins of one block with the same floor
+      foreach (code_fl_mean[b]) begin
         int j = b / CODE_BLOCK_BINS;
-        real left = (j > 0 && incl[j-1]) ? block[j-1] : 0.0;
-        real right = (j < 15 && incl[j+1]) ? block[j+1] : 0.0;
         string key;
-        if (mean[b] == 0.0) continue;
-        key = $sformatf("%0.9f %0.9f %0.9f", mean[b], left, right);
-        if (!cache.exists(key)) cache[key] = code_bin_chance(mean[b], left, right, lowest, k);
-        none *= 1.0 - cache[key];
+        code_fl_bin[b].p.delete();
+        code_fl_rest[b].p.delete();
+        if (code_fl_shots_at[b] == 0 && code_fl_mean[b] == 0.0) continue;
+        key = $sformatf("%0d %0d %0.9f", j, code_fl_shots_at[b], code_fl_mean[b]);
+        if (seen.exists(key)) begin
+          int a = seen[key];
+          code_fl_bin[b].p = code_fl_bin[a].p;
+          code_fl_rest[b].p = code_fl_rest[a].p;
+          continue;
+        end
+        seen[key] = b;
+        code_hits_pmf(code_fl_shots_at[b], p, code_fl_mean[b], spread);
+        code_fl_bin[b].p = spread;
+        code_hits_pmf(block_shots[j] - code_fl_shots_at[b], p, block_mean[j] - code_fl_mean[b], spread);
+        code_cdf(spread);
+        code_fl_rest[b].p = spread;
+      end
+    endfunction
+
+    // Chance that the floor built last gives a false echo. A bin of h hits passes when B and the local sums of
+    // blocks j - 1, j and j + 1 (its own block holding h) are all at a threshold of at most 1024 h. Bins are taken
+    // as independent and the candidate list is not modelled, which overstates the chance.
+    function real code_floor_chance(bit [7:0] k);
+      real none = 1.0;
+      int hits_top = 0;
+      longint most[16][];
+      bit b_passes[];
+      foreach (code_fl_bin[b]) if (code_fl_bin[b].p.size() > hits_top) hits_top = code_fl_bin[b].p.size();
+      b_passes = new[hits_top];
+      foreach (b_passes[h]) b_passes[h] = code_te(16 * code_fl_lowest, k) <= 1024 * h;
+      for (int j = 0; j < 16; j++) begin
+        most[j] = new[hits_top];
+        if (code_fl_valid[j] < 16) continue;
+        foreach (most[j][h])
+          most[j][h] = code_block_most(code_fl_valid[j], 1024 * h, code_fl_block[j].p.size() + hits_top, k);
+      end
+      foreach (code_fl_bin[b]) begin
+        int j = b / CODE_BLOCK_BINS;
+        real chance = 0.0;
+        for (int h = 1; h < code_fl_bin[b].p.size(); h++) begin
+          real pass = code_fl_bin[b].p[h];
+          if (pass == 0.0 || !b_passes[h]) continue;
+          if (j > 0 && code_fl_valid[j-1] >= 16) pass *= code_block_cdf(j - 1, most[j-1][h]);
+          if (j < 15 && code_fl_valid[j+1] >= 16) pass *= code_block_cdf(j + 1, most[j+1][h]);
+          if (code_fl_valid[j] >= 16) pass *= code_rest_cdf(b, most[j][h] - h);
+          chance += pass;
+        end
+        none *= 1.0 - chance;
       end
       return 1.0 - none;
     endfunction
 
+    // bin of the interferer's undelayed pulse, the same in every lit channel
+    function int code_base_bin();
+      int base = int'($floor(plant.measured_ns(plant.int_lo, plant.int_phase_ns) / CODE_BIN_NS));
+      for (int ch = plant.int_lo; ch <= plant.int_hi; ch++)
+        check(int'($floor(plant.measured_ns(ch, plant.int_phase_ns) / CODE_BIN_NS)) == base,
+              $sformatf("code K: channel %0d sees the interferer outside bin %0d", ch, base));
+      return base;
+    endfunction
+
     // The smallest Q4.4 K whose predicted chance is below CODE_FALSE_CHANCE, by bisection, because the chance
-    // never rises with K.
-    function bit [7:0] code_choose_k(string light, real ambient, int shots, bit int_coded);
+    // never rises with K. first_tag is the first tag of the point that will run at this K.
+    function bit [7:0] code_choose_k(string light, real ambient, int shots, bit int_coded, bit [7:0] seed,
+                                     bit [7:0] first_tag, output real chance);
       bit [31:0] taps0 = model.regs[REG_DET_TAPS0];
       bit [31:0] taps1 = model.regs[REG_DET_TAPS1];
       int lo = 1;
       int hi = 255;
-      real chance;
       check(taps0 == 32'h0100_0000 && taps1 == 0,
             $sformatf("code K: taps %08h %08h, the rule is written for TAP_3 = 1 alone", taps0, taps1));
-      if (code_false_chance(ambient, shots, int_coded, 8'(hi)) >= CODE_FALSE_CHANCE) begin
+      code_floor_build(ambient, shots, int_coded, seed, first_tag, code_base_bin());
+      chance = code_floor_chance(8'(hi));
+      if (chance >= CODE_FALSE_CHANCE) begin
         fail($sformatf("code K: %s SHOTS %0d, no K meets a false echo chance of %0.2f", light, shots,
                        CODE_FALSE_CHANCE));
         return 8'(hi);
       end
       while (lo < hi) begin
         int mid = (lo + hi) / 2;
-        if (code_false_chance(ambient, shots, int_coded, 8'(mid)) < CODE_FALSE_CHANCE) hi = mid;
+        if (code_floor_chance(8'(mid)) < CODE_FALSE_CHANCE) hi = mid;
         else lo = mid + 1;
       end
-      chance = code_false_chance(ambient, shots, int_coded, 8'(lo));
-      $display("code K: %s SHOTS %0d %s interferer, K %0.4f (0x%02h), predicted false echo chance %0.4f per lit channel, %0.4f at K 5",
-               light, shots, int_coded ? "coded" : "fixed", lo / 16.0, lo, chance,
-               code_false_chance(ambient, shots, int_coded, CODE_K_RESET));
+      chance = code_floor_chance(8'(lo));
+      $display("code K: %s SHOTS %0d %s interferer at %0.1f ns, tags from %0d, B %0d hits: K %0.4f (0x%02h), predicted false echo chance %0.4f per lit channel, %0.4f at K 5",
+               light, shots, int_coded ? "coded" : "fixed", plant.int_phase_ns, first_tag, code_fl_lowest,
+               lo / 16.0, lo, chance, code_floor_chance(CODE_K_RESET));
       return 8'(lo);
     endfunction
 
     task code_interferer_run(string light, int shots, bit coded, int npoints, bit [7:0] seed, bit [7:0] k,
-                             bit enforce);
+                             bit enforce, real chance);
       code_run_t r;
+      bit [7:0] first_tag = tag;
       write(REG_FRAME_CFG, frame(shots, 4));
       write(REG_DET_CFG, 32'h0000_2200 | 32'(k) | (32'(coded) << 16));
       code_write(code_value(coded, CODE_SPAN, seed));
@@ -352,12 +464,16 @@
       r.int_coded = plant.int_coded;
       r.int_seed = plant.int_seed;
       r.int_offset = plant.int_tag_offset;
+      r.phase_ns = plant.int_phase_ns;
       r.k = k;
       r.enforce = enforce;
-      r.chance = code_false_chance(plant.ambient_per_ns[plant.int_lo], shots, plant.int_coded, k);
+      r.chance = chance;
       r.scene = plant.copy_scene();
       r.first = model.points.size();
       run_points(npoints, shots);
+      // one sync shot, then the points, so the K chosen from first_tag + 1 is that of the first point
+      check(tag == first_tag + 8'(1 + npoints * shots),
+            $sformatf("code interferer: tags %0d to %0d used, expected %0d", first_tag, tag, npoints * shots + 1));
       r.count = model.points.size() - r.first;
       code_runs.push_back(r);
     endtask
@@ -420,10 +536,11 @@
         int heavy = 0;
         int found = 0;
         int rejects = 0;
-        string tag = $sformatf("%s: %s SHOTS %0d %s K %0.4f", name, r.light, r.shots, r.coded ? "coded" : "uncoded",
-                               r.k / 16.0);
-        real lo_ns = plant.int_phase_ns - (r.coded ? CODE_BIN_NS * 127.0 : 0.0) - CODE_ECHO_TOL_NS;
-        real hi_ns = plant.int_phase_ns + (r.int_coded ? CODE_BIN_NS * 127.0 : 0.0) + CODE_ECHO_TOL_NS;
+        int counts_min = code_counts_min(r.shots);
+        string tag = $sformatf("%s: %s SHOTS %0d %s K %0.4f at %0.1f ns", name, r.light, r.shots,
+                               r.coded ? "coded" : "uncoded", r.k / 16.0, r.phase_ns);
+        real lo_ns = r.phase_ns - (r.coded ? CODE_BIN_NS * 127.0 : 0.0) - CODE_ECHO_TOL_NS;
+        real hi_ns = r.phase_ns + (r.int_coded ? CODE_BIN_NS * 127.0 : 0.0) + CODE_ECHO_TOL_NS;
         check(r.count > 0, $sformatf("%s: no point in run %0d", name, i));
         for (int n = r.first; n < r.first + r.count; n++) begin
           dv_point p = model.points[n];
@@ -431,7 +548,8 @@
           rejects += p.local_rejects;
           if (r.coded) begin
             string blocks = "";
-            for (int j = 6; j <= 12; j++) begin
+            int j0 = int'(r.phase_ns / CODE_BIN_NS) / CODE_BLOCK_BINS - 3;
+            for (int j = (j0 < 0 ? 0 : j0); j <= j0 + 6 && j < 16; j++) begin
               int sum = 0;
               for (int x = 0; x < CODE_BLOCK_BINS; x++) sum += p.h[plant.int_lo][CODE_BLOCK_BINS * j + x];
               blocks = {blocks, $sformatf(" %0d:%0d", j, sum)};
@@ -445,7 +563,7 @@
             if (lit_ch) begin
               bit wrong = 0;
               lit++;
-              if (code_reported_at(times, scene.measured_ns(ch, plant.int_phase_ns))) at_phase++;
+              if (code_reported_at(times, scene.measured_ns(ch, r.phase_ns))) at_phase++;
               foreach (times[k]) begin
                 if (scene.surface_at(ch, times[k], CODE_ECHO_TOL_NS) >= 0) continue;
                 if (r.coded && r.enforce) code_false_detail(name, p, scene, ch, times[k]);
@@ -459,7 +577,7 @@
               real margin = CODE_BIN_NS * 2 * CODE_BLOCK_BINS;
               if (lit_ch && t > scene.measured_ns(ch, lo_ns) - margin && t < scene.measured_ns(ch, hi_ns) + margin)
                 continue;
-              if (code_surface_counts(p, ch, t) < CODE_COUNTS_MIN) continue;
+              if (code_surface_counts(p, ch, t) < counts_min) continue;
               heavy++;
               if (code_reported_at(times, t)) found++;
               else $display("%s: point %0d channel %0d misses the surface at %0.1f ns with %0d counts", name, p.num,
@@ -467,11 +585,11 @@
             end
           end
         end
-        $display("%s: %-8s SHOTS %3d %-7s K %7.4f %-8s interferer %s points %0d: %0d of %0d lit channels at the phase, %0d with false echoes (%0d echoes, predicted chance %0.4f per channel), %0d local rejects, %0d of %0d surfaces of %0d counts found",
+        $display("%s: %-8s SHOTS %3d %-7s K %7.4f %-8s interferer %s at %6.1f ns, points %0d: %0d of %0d lit channels at the phase, %0d with false echoes (%0d echoes, predicted chance %0.4f per channel), %0d local rejects, %0d of %0d surfaces of %0d counts found",
                  name, r.light, r.shots, r.coded ? "coded" : "uncoded", r.k / 16.0,
                  r.enforce ? "enforced" : "shown", r.int_coded ? $sformatf("seed %02h offset %0d", r.int_seed,
-                 r.int_offset) : "fixed", r.count, at_phase, lit, false_ch, false_echoes, r.chance, rejects, found,
-                 heavy, CODE_COUNTS_MIN);
+                 r.int_offset) : "fixed", r.phase_ns, r.count, at_phase, lit, false_ch, false_echoes, r.chance,
+                 rejects, found, heavy, counts_min);
         if (!r.enforce) continue;
         if (!r.coded && !r.int_coded)
           check(10 * at_phase >= 9 * lit, $sformatf("%s, %0d of %0d lit channels report the interferer", tag,
@@ -479,11 +597,9 @@
         if (r.coded)
           check(20 * false_ch <= lit, $sformatf("%s, %0d of %0d lit channels report false echoes", tag, false_ch,
                                                lit));
+        check(heavy > 0, $sformatf("%s, no surface of %0d counts to judge", tag, counts_min));
         check(found == heavy, $sformatf("%s, %0d of %0d surfaces of %0d counts reported", tag, found, heavy,
-                                        CODE_COUNTS_MIN));
-        // a point of 32 shots holds no surface of 200 counts, so the surface limit is met only at 256 shots
-        if (r.shots >= 256)
-          check(heavy > 0, $sformatf("%s, no surface of %0d counts to judge", tag, CODE_COUNTS_MIN));
+                                        counts_min));
       end
     endfunction
 
@@ -493,66 +609,57 @@
       coded = 1;
       code_runs.delete();
       reset();
-      code_interferer_scene(0.0);
-      bring_up(frame(32, 4), gate_reg(24, 1023));
+      code_interferer_scene(0.0, CODE_PHASE_MID_NS);
+      bring_up(frame(32, 4), gate_reg(CODE_GATE_LO, 1023));
       post_points(points);
     endtask
 
-    // Each scene runs at the K chosen for its shot count and coded scene, the uncoded run at the same K, and
-    // again at the reset K for comparison.
-    task t_code_interferer();
-      bit [7:0] seed = 8'($urandom);
-      int expected = 0;
-      code_interferer_bring_up(24);
-      foreach (code_lights[l]) begin
-        code_interferer_scene(code_ambient[l]);
-        foreach (code_shots[s]) begin
-          int npoints = (code_shots[s] == 32) ? 2 : 1;
-          bit [7:0] k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 0);
-          for (int coded = 0; coded < 2; coded++) begin
-            code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, k, 1);
-            expected += npoints;
-          end
-          if (k != CODE_K_RESET)
-          for (int coded = 0; coded < 2; coded++) begin
-            code_interferer_run(code_lights[l], code_shots[s], coded, npoints, seed, CODE_K_RESET, 0);
-            expected += npoints;
-          end
-        end
-      end
-      quiesce(400000);
-      check_counters();
-      code_interferer_judge("code_interferer");
-      check(sb.points_checked == model.points.size() && sb.points_checked == expected,
-            $sformatf("%0d points delivered of %0d, expected %0d", sb.points_checked, model.points.size(), expected));
-    endtask
-
-    // the interferer codes its own shots with another SEED, once with SEED xor 0x80 and tags 128 ahead
-    task t_code_interferer_coded();
+    // One part of the interference tests, one light and shot count, with the interferer at mid range and at the
+    // gate edge. A fixed interferer is met by a coded point at the K chosen from that point's tags and an uncoded
+    // point at the same K. A coded one codes its shots under another SEED, once with SEED xor 0x80 and tags 128
+    // ahead, and the K is chosen from its triangle. Every run is shown again at the reset K, not enforced.
+    task t_code_interferer_part(string name, bit int_coded, int light, int shots);
       bit [7:0] seed = 8'($urandom);
       bit [7:0] other = seed ^ 8'($urandom_range(255, 1));
+      real phases[] = '{CODE_PHASE_MID_NS, CODE_PHASE_EDGE_NS};
+      int npoints = (shots == 32) ? 2 : 1;
       int expected = 0;
+      longint start = vif.cycle;
       if (other == (seed ^ 8'h80)) other = seed ^ 8'h01;
       code_interferer_bring_up(24);
-      foreach (code_lights[l]) begin
-        code_interferer_scene(code_ambient[l]);
-        foreach (code_shots[s]) begin
-          int npoints = (code_shots[s] == 32) ? 2 : 1;
-          bit [7:0] k = code_choose_k(code_lights[l], code_ambient[l], code_shots[s], 1);
+      foreach (phases[f]) begin
+        code_interferer_scene(code_ambient[light], phases[f]);
+        if (!int_coded)
+          for (int n = 0; n < npoints; n++) begin
+            real chance;
+            bit [7:0] k = code_choose_k(code_lights[light], code_ambient[light], shots, 0, seed, tag + 8'd1, chance);
+            code_interferer_run(code_lights[light], shots, 1, 1, seed, k, 1, chance);
+            code_interferer_run(code_lights[light], shots, 0, 1, seed, k, 1, chance);
+            expected += 2;
+            if (k != CODE_K_RESET) begin
+              code_interferer_run(code_lights[light], shots, 1, 1, seed, CODE_K_RESET, 0, -1.0);
+              code_interferer_run(code_lights[light], shots, 0, 1, seed, CODE_K_RESET, 0, -1.0);
+              expected += 2;
+            end
+          end
+        else
           for (int variant = 0; variant < 2; variant++) begin
+            real chance;
+            bit [7:0] k;
             code_interferer_code(variant ? seed ^ 8'h80 : other, variant ? 8'd128 : 8'($urandom));
-            code_interferer_run(code_lights[l], code_shots[s], 1, npoints, seed, k, 1);
+            k = code_choose_k(code_lights[light], code_ambient[light], shots, 1, seed, tag + 8'd1, chance);
+            code_interferer_run(code_lights[light], shots, 1, npoints, seed, k, 1, chance);
             expected += npoints;
             if (k != CODE_K_RESET) begin
-              code_interferer_run(code_lights[l], code_shots[s], 1, npoints, seed, CODE_K_RESET, 0);
+              code_interferer_run(code_lights[light], shots, 1, npoints, seed, CODE_K_RESET, 0, -1.0);
               expected += npoints;
             end
           end
-        end
       end
       quiesce(400000);
       check_counters();
-      code_interferer_judge("code_interferer_coded");
+      code_interferer_judge(name);
       check(sb.points_checked == model.points.size() && sb.points_checked == expected,
             $sformatf("%0d points delivered of %0d, expected %0d", sb.points_checked, model.points.size(), expected));
+      $display("%s: %0d cycles simulated", name, vif.cycle - start);
     endtask

@@ -1762,8 +1762,14 @@
         "coinc_zoom": t_coinc_zoom();
         "code_port": t_code_port();
         "code_reset": t_code_reset();
-        "code_interferer": t_code_interferer();
-        "code_interferer_coded": t_code_interferer_coded();
+        "code_interferer_dark_32": t_code_interferer_part(name, 0, 0, 32);
+        "code_interferer_dark_256": t_code_interferer_part(name, 0, 0, 256);
+        "code_interferer_sun_32": t_code_interferer_part(name, 0, 1, 32);
+        "code_interferer_sun_256": t_code_interferer_part(name, 0, 1, 256);
+        "code_interferer_coded_dark_32": t_code_interferer_part(name, 1, 0, 32);
+        "code_interferer_coded_dark_256": t_code_interferer_part(name, 1, 0, 256);
+        "code_interferer_coded_sun_32": t_code_interferer_part(name, 1, 1, 32);
+        "code_interferer_coded_sun_256": t_code_interferer_part(name, 1, 1, 256);
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
