@@ -159,6 +159,8 @@
     // GATE_LO = 24 and the triangle of a coded one spans bins 24 to 278.
     localparam real CODE_PHASE_EDGE_NS = 302.0;
     localparam int CODE_GATE_LO = 24;
+    // the K rule spreads each hit of a fixed interferer over the bins around its delay by the pulse width
+    localparam bit CODE_K_PULSE_SPREAD = 0;
 
     typedef struct {
       string light;
@@ -179,18 +181,10 @@
 
     code_run_t code_runs[$];
 
-    // floor of a lit channel, K-independent parts of the prediction
     typedef struct {
+      int base;
       real p[];
     } code_dist_t;
-
-    int code_fl_shots_at[1024];
-    real code_fl_mean[1024];
-    int code_fl_valid[16];
-    code_dist_t code_fl_block[16];
-    code_dist_t code_fl_bin[1024];
-    code_dist_t code_fl_rest[1024];
-    longint code_fl_lowest;
 
     function int code_counts_min(int shots);
       return CODE_COUNTS_MIN * shots / 256;
@@ -235,31 +229,57 @@
       return int'(mean + 12.0 * $sqrt(mean)) + 40;
     endfunction
 
-    // distribution of the hits of a bin or block: n shots, each detected with chance p, plus a Poisson count
-    function void code_hits_pmf(int n, real p, real mean, ref real pmf[]);
-      real binom[];
-      real pois[];
-      binom = new[n + 1];
-      foreach (binom[i]) binom[i] = 0.0;
-      if (p >= 1.0) binom[n] = 1.0;
-      else if (p <= 0.0) binom[0] = 1.0;
-      else begin
-        binom[0] = $pow(1.0 - p, n);
-        for (int i = 1; i <= n; i++) binom[i] = binom[i-1] * (n - i + 1) / i * p / (1.0 - p);
+    // standard normal distribution, erf after Abramowitz and Stegun 7.1.26
+    function real code_phi(real x);
+      real z = (x < 0.0 ? -x : x) / $sqrt(2.0);
+      real t = 1.0 / (1.0 + 0.3275911 * z);
+      real erf = 1.0 - t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+                 t * 1.061405429)))) * $exp(-z * z);
+      return x < 0.0 ? 0.5 * (1.0 - erf) : 0.5 * (1.0 + erf);
+    endfunction
+
+    // Hits of independent shots, each with its own chance. Shots that are certain to hit are counted in base, so
+    // the array stays short where the interferer fills whole bins.
+    function void code_shots_pmf(real chances[$], output code_dist_t d);
+      d.base = 0;
+      d.p = new[1];
+      d.p[0] = 1.0;
+      foreach (chances[s]) begin
+        real c = chances[s];
+        real next[];
+        if (c <= 1.0e-12) continue;
+        if (c >= 1.0 - 1.0e-12) begin
+          d.base++;
+          continue;
+        end
+        next = new[d.p.size() + 1];
+        foreach (next[i]) next[i] = 0.0;
+        foreach (d.p[i]) begin
+          next[i] += d.p[i] * (1.0 - c);
+          next[i+1] += d.p[i] * c;
+        end
+        d.p = next;
       end
+    endfunction
+
+    // the same with a Poisson count of the given mean added
+    function void code_add_poisson(code_dist_t shots, real mean, output code_dist_t d);
+      real pois[];
+      d.base = shots.base;
       if (mean <= 0.0) begin
-        pmf = binom;
+        d.p = shots.p;
         return;
       end
       code_poisson_pmf(mean, code_poisson_top(mean), pois);
-      pmf = new[binom.size() + pois.size() - 1];
-      foreach (pmf[i]) pmf[i] = 0.0;
-      foreach (binom[i]) if (binom[i] > 0.0) foreach (pois[m]) pmf[i+m] += binom[i] * pois[m];
+      d.p = new[shots.p.size() + pois.size() - 1];
+      foreach (d.p[i]) d.p[i] = 0.0;
+      foreach (shots.p[i]) foreach (pois[m]) d.p[i+m] += shots.p[i] * pois[m];
     endfunction
 
-    function void code_cdf(ref real pmf[]);
-      for (int i = 1; i < pmf.size(); i++) pmf[i] += pmf[i-1];
+    function void code_to_cdf(ref code_dist_t d);
+      for (int i = 1; i < d.p.size(); i++) d.p[i] += d.p[i-1];
     endfunction
+
 
     // threshold of a level in c per block, 1/1024 count per bin
     function longint code_te(longint level, bit [7:0] k);
@@ -272,7 +292,7 @@
       return (16 * hits * r + 4096) >> 13;
     endfunction
 
-    // most hits block k can hold with its local sum still at a threshold of at most x
+    // most hits a block of v valid bins can hold with its local sum still at a threshold of at most x
     function longint code_block_most(int v, longint x, longint top, bit [7:0] k);
       longint lo = -1;
       longint hi = top;
@@ -284,67 +304,134 @@
       return lo;
     endfunction
 
-    // chance that block j holds at most n hits
-    function real code_block_cdf(int j, longint n);
-      if (n < 0) return 0.0;
-      if (n >= code_fl_block[j].p.size()) return 1.0;
-      return code_fl_block[j].p[n];
+    // floor of the lit channels, grouped by where the interferer's pulse falls within its bin
+    localparam int CODE_GROUPS = 8;
+    localparam real CODE_GROUP_NS = 0.2;
+    int code_groups;
+    real code_group_weight[CODE_GROUPS];
+    int code_fl_valid[16];
+    longint code_fl_lowest[CODE_GROUPS];
+    // block CDF, bin PMF, and the PMF of the interferer's shots in the rest of the bin's block
+    code_dist_t code_fl_block[CODE_GROUPS][16];
+    code_dist_t code_fl_bin[CODE_GROUPS][1024];
+    code_dist_t code_fl_rest[CODE_GROUPS][1024];
+    // Poisson CDF of the rest of the bin's block, an index into code_pois_cdf
+    int code_fl_rest_pois[CODE_GROUPS][1024];
+    code_dist_t code_pois_cdf[$];
+    int code_pois_of[string];
+
+    function int code_pois_index(real mean);
+      string key = $sformatf("%0.9f", mean);
+      code_dist_t d;
+      real pmf[];
+      if (code_pois_of.exists(key)) return code_pois_of[key];
+      d.base = 0;
+      code_poisson_pmf(mean, code_poisson_top(mean), pmf);
+      d.p = pmf;
+      code_to_cdf(d);
+      code_pois_cdf.push_back(d);
+      code_pois_of[key] = code_pois_cdf.size() - 1;
+      return code_pois_cdf.size() - 1;
     endfunction
 
-    // chance that the block of bin b holds at most n hits beside the bin
-    function real code_rest_cdf(int b, longint n);
-      if (n < 0) return 0.0;
-      if (n >= code_fl_rest[b].p.size()) return 1.0;
-      return code_fl_rest[b].p[n];
+    // chance that block j of group g holds at most n hits
+    function real code_block_cdf(int g, int j, longint n);
+      longint i = n - code_fl_block[g][j].base;
+      if (i < 0) return 0.0;
+      if (i >= code_fl_block[g][j].p.size()) return 1.0;
+      return code_fl_block[g][j].p[i];
     endfunction
 
-    // The floor of a lit channel of our coded scene. A fixed interferer puts one hit per detected shot into bin
-    // base - d of the shot's delay d, from the code model over the point's own tags. A coded one spreads its
-    // shots over the triangle of 255 bins around base, taken as Poisson counts like the ambient light.
-    function void code_floor_build(real ambient, int shots, bit int_coded, bit [7:0] seed, bit [7:0] first_tag,
-                                   int base);
+    // chance that the rest of the block of bin b holds at most n hits
+    function real code_rest_cdf(int g, int b, longint n);
+      real sum = 0.0;
+      int pois = code_fl_rest_pois[g][b];
+      int size = code_pois_cdf[pois].p.size();
+      for (int i = 0; i < code_fl_rest[g][b].p.size(); i++) begin
+        longint m = n - code_fl_rest[g][b].base - i;
+        if (m < 0) break;
+        sum += code_fl_rest[g][b].p[i] * (m >= size ? 1.0 : code_pois_cdf[pois].p[m]);
+      end
+      return sum;
+    endfunction
+
+    // One group of lit channels, the interferer's pulse measured at centre_ns. A fixed interferer hits once per
+    // detected shot at centre_ns less twice the shot's delay, from the code model over the point's own tags, and
+    // the hit falls into the bins around it by the pulse spread sigma_ns (all in one bin at 0). A coded one spreads
+    // its shots over the triangle of 255 bins, taken as Poisson counts like the ambient light.
+    function void code_floor_build(int g, real centre_ns, real sigma_ns, real ambient, int shots, bit int_coded,
+                                   bit [7:0] seed, bit [7:0] first_tag);
       int gate_lo = model.regs[REG_FRAME_GATE][10:0];
       int gate_hi = model.regs[REG_FRAME_GATE][26:16];
       int width = 1 << CODE_SPAN;
+      int base = int'($floor(centre_ns / CODE_BIN_NS));
       real p = plant.int_prob;
       code_cfg_t cfg = code_cfg_of_word(code_value(1, CODE_SPAN, seed));
-      int block_shots[16];
+      real mean[1024];
       real block_mean[16];
-      int seen[string];
-      real spread[];
+      int shot_lo[];
+      real shot_q[][7];
+      real bin_chances[1024][$];
+      int block_shots[16][$];
       real expected_lowest = 0.0;
       int top = 0;
       if (gate_hi > 1023) gate_hi = 1023;
 
-      foreach (code_fl_mean[b]) begin
+      // ambient light and a coded interferer
+      foreach (mean[b]) begin
         bit in_gate = b >= gate_lo && b <= gate_hi;
-        code_fl_shots_at[b] = 0;
-        code_fl_mean[b] = in_gate ? ambient * CODE_BIN_NS * shots : 0.0;
+        mean[b] = in_gate ? ambient * CODE_BIN_NS * shots : 0.0;
         if (int_coded && in_gate && b - base > -width && b - base < width) begin
           int x = (b > base) ? b - base : base - b;
-          code_fl_mean[b] += p * shots * (width - x) / (width * width);
+          mean[b] += p * shots * (width - x) / (width * width);
         end
       end
-      if (!int_coded)
-        for (int s = 0; s < shots; s++) begin
-          int b = base - int'(code_delay(cfg, first_tag + 8'(s)));
-          if (b >= gate_lo && b <= gate_hi) code_fl_shots_at[b]++;
+
+      // landing bins of a fixed interferer's shots
+      shot_lo = new[int_coded ? 0 : shots];
+      shot_q = new[int_coded ? 0 : shots];
+      foreach (shot_lo[s]) begin
+        real pulse_ns = centre_ns - CODE_BIN_NS * int'(code_delay(cfg, first_tag + 8'(s)));
+        int at = int'($floor(pulse_ns / CODE_BIN_NS));
+        shot_lo[s] = at - 3;
+        for (int i = 0; i < 7; i++) begin
+          int b = at - 3 + i;
+          real q;
+          if (sigma_ns <= 0.0) q = (i == 3) ? 1.0 : 0.0;
+          else q = code_phi((CODE_BIN_NS * (b + 1) - pulse_ns) / sigma_ns) - code_phi((CODE_BIN_NS * b - pulse_ns) / sigma_ns);
+          if (b < gate_lo || b > gate_hi) q = 0.0;
+          shot_q[s][i] = q;
+          if (q > 0.0) begin
+            bin_chances[b].push_back(p * q);
+            if (block_shots[b/CODE_BLOCK_BINS].size() == 0 || block_shots[b/CODE_BLOCK_BINS][$] != s)
+              block_shots[b/CODE_BLOCK_BINS].push_back(s);
+          end
         end
+      end
 
       // blocks
       for (int j = 0; j < 16; j++) begin
+        real chances[$];
+        code_dist_t hits;
+        code_dist_t sum;
         code_fl_valid[j] = 0;
-        block_shots[j] = 0;
         block_mean[j] = 0.0;
         for (int b = CODE_BLOCK_BINS * j; b < CODE_BLOCK_BINS * (j + 1); b++) begin
           code_fl_valid[j] += (b >= gate_lo && b <= gate_hi);
-          block_shots[j] += code_fl_shots_at[b];
-          block_mean[j] += code_fl_mean[b];
+          block_mean[j] += mean[b];
         end
-        code_hits_pmf(block_shots[j], p, block_mean[j], spread);
-        code_cdf(spread);
-        code_fl_block[j].p = spread;
-        if (code_fl_block[j].p.size() > top) top = code_fl_block[j].p.size();
+        foreach (block_shots[j][n]) begin
+          int s = block_shots[j][n];
+          real q = 0.0;
+          for (int i = 0; i < 7; i++) if ((shot_lo[s] + i) / CODE_BLOCK_BINS == j && shot_lo[s] + i >= 0) q += shot_q[s][i];
+          chances.push_back(p * q);
+        end
+        code_shots_pmf(chances, hits);
+        code_add_poisson(hits, block_mean[j], sum);
+        code_to_cdf(sum);
+        code_fl_block[g][j] = sum;
+        if (code_fl_block[g][j].base + code_fl_block[g][j].p.size() > top)
+          top = code_fl_block[g][j].base + code_fl_block[g][j].p.size();
       end
 
       // B as the expected smallest included block, the sum over v of the chance that every one holds v or more
@@ -352,60 +439,64 @@
         real all = 1.0;
         for (int j = 0; j < 16; j++)
         if (CODE_BLOCK_BINS * j >= gate_lo && CODE_BLOCK_BINS * j + CODE_BLOCK_BINS - 1 <= gate_hi)
-          all *= 1.0 - code_block_cdf(j, v - 1);
+          all *= 1.0 - code_block_cdf(g, j, v - 1);
         expected_lowest += all;
       end
-      code_fl_lowest = longint'($floor(expected_lowest));
+      code_fl_lowest[g] = longint'($floor(expected_lowest));
 
-      // each bin and the rest of its block, shared between bins of one block with the same floor
-      foreach (code_fl_mean[b]) begin
+      // each bin, and the rest of its block beside it
+      foreach (mean[b]) begin
         int j = b / CODE_BLOCK_BINS;
-        string key;
-        code_fl_bin[b].p.delete();
-        code_fl_rest[b].p.delete();
-        if (code_fl_shots_at[b] == 0 && code_fl_mean[b] == 0.0) continue;
-        key = $sformatf("%0d %0d %0.9f", j, code_fl_shots_at[b], code_fl_mean[b]);
-        if (seen.exists(key)) begin
-          int a = seen[key];
-          code_fl_bin[b].p = code_fl_bin[a].p;
-          code_fl_rest[b].p = code_fl_rest[a].p;
-          continue;
+        real chances[$];
+        code_dist_t hits;
+        code_dist_t sum;
+        code_shots_pmf(bin_chances[b], hits);
+        code_add_poisson(hits, mean[b], sum);
+        code_fl_bin[g][b] = sum;
+        foreach (block_shots[j][n]) begin
+          int s = block_shots[j][n];
+          real q = 0.0;
+          for (int i = 0; i < 7; i++)
+          if ((shot_lo[s] + i) / CODE_BLOCK_BINS == j && shot_lo[s] + i >= 0 && shot_lo[s] + i != b)
+            q += shot_q[s][i];
+          chances.push_back(p * q);
         end
-        seen[key] = b;
-        code_hits_pmf(code_fl_shots_at[b], p, code_fl_mean[b], spread);
-        code_fl_bin[b].p = spread;
-        code_hits_pmf(block_shots[j] - code_fl_shots_at[b], p, block_mean[j] - code_fl_mean[b], spread);
-        code_cdf(spread);
-        code_fl_rest[b].p = spread;
+        code_shots_pmf(chances, hits);
+        code_fl_rest[g][b] = hits;
+        code_fl_rest_pois[g][b] = code_pois_index(block_mean[j] - mean[b]);
       end
     endfunction
 
-    // Chance that the floor built last gives a false echo. A bin of h hits passes when B and the local sums of
-    // blocks j - 1, j and j + 1 (its own block holding h) are all at a threshold of at most 1024 h. Bins are taken
-    // as independent and the candidate list is not modelled, which overstates the chance.
-    function real code_floor_chance(bit [7:0] k);
+    // Chance that group g gives a false echo. A bin of h hits passes when B and the local sums of blocks j - 1,
+    // j and j + 1 (its own block holding h) all have a threshold of at most 1024 h. Bins are taken as independent
+    // and the candidate list is not modelled, which overstates the chance.
+    function real code_floor_chance(int g, bit [7:0] k);
       real none = 1.0;
       int hits_top = 0;
       longint most[16][];
       bit b_passes[];
-      foreach (code_fl_bin[b]) if (code_fl_bin[b].p.size() > hits_top) hits_top = code_fl_bin[b].p.size();
+      for (int b = 0; b < 1024; b++)
+        if (code_fl_bin[g][b].base + code_fl_bin[g][b].p.size() > hits_top)
+          hits_top = code_fl_bin[g][b].base + code_fl_bin[g][b].p.size();
       b_passes = new[hits_top];
-      foreach (b_passes[h]) b_passes[h] = code_te(16 * code_fl_lowest, k) <= 1024 * h;
+      foreach (b_passes[h]) b_passes[h] = code_te(16 * code_fl_lowest[g], k) <= 1024 * h;
       for (int j = 0; j < 16; j++) begin
         most[j] = new[hits_top];
         if (code_fl_valid[j] < 16) continue;
         foreach (most[j][h])
-          most[j][h] = code_block_most(code_fl_valid[j], 1024 * h, code_fl_block[j].p.size() + hits_top, k);
+          most[j][h] = code_block_most(code_fl_valid[j], 1024 * h,
+                                       code_fl_block[g][j].base + code_fl_block[g][j].p.size() + hits_top, k);
       end
-      foreach (code_fl_bin[b]) begin
+      for (int b = 0; b < 1024; b++) begin
         int j = b / CODE_BLOCK_BINS;
         real chance = 0.0;
-        for (int h = 1; h < code_fl_bin[b].p.size(); h++) begin
-          real pass = code_fl_bin[b].p[h];
-          if (pass == 0.0 || !b_passes[h]) continue;
-          if (j > 0 && code_fl_valid[j-1] >= 16) pass *= code_block_cdf(j - 1, most[j-1][h]);
-          if (j < 15 && code_fl_valid[j+1] >= 16) pass *= code_block_cdf(j + 1, most[j+1][h]);
-          if (code_fl_valid[j] >= 16) pass *= code_rest_cdf(b, most[j][h] - h);
+        for (int i = 0; i < code_fl_bin[g][b].p.size(); i++) begin
+          int h = code_fl_bin[g][b].base + i;
+          real pass = code_fl_bin[g][b].p[i];
+          if (h == 0 || pass < 1.0e-15 || !b_passes[h]) continue;
+          if (j > 0 && code_fl_valid[j-1] >= 16) pass *= code_block_cdf(g, j - 1, most[j-1][h]);
+          if (j < 15 && code_fl_valid[j+1] >= 16) pass *= code_block_cdf(g, j + 1, most[j+1][h]);
+          if (code_fl_valid[j] >= 16) pass *= code_rest_cdf(g, b, most[j][h] - h);
           chance += pass;
         end
         none *= 1.0 - chance;
@@ -413,13 +504,11 @@
       return 1.0 - none;
     endfunction
 
-    // bin of the interferer's undelayed pulse, the same in every lit channel
-    function int code_base_bin();
-      int base = int'($floor(plant.measured_ns(plant.int_lo, plant.int_phase_ns) / CODE_BIN_NS));
-      for (int ch = plant.int_lo; ch <= plant.int_hi; ch++)
-        check(int'($floor(plant.measured_ns(ch, plant.int_phase_ns) / CODE_BIN_NS)) == base,
-              $sformatf("code K: channel %0d sees the interferer outside bin %0d", ch, base));
-      return base;
+    // mean over the groups of lit channels
+    function real code_lit_chance(bit [7:0] k);
+      real chance = 0.0;
+      for (int g = 0; g < code_groups; g++) chance += code_group_weight[g] * code_floor_chance(g, k);
+      return chance;
     endfunction
 
     // The smallest Q4.4 K whose predicted chance is below CODE_FALSE_CHANCE, by bisection, because the chance
@@ -428,12 +517,34 @@
                                      bit [7:0] first_tag, output real chance);
       bit [31:0] taps0 = model.regs[REG_DET_TAPS0];
       bit [31:0] taps1 = model.regs[REG_DET_TAPS1];
+      real sigma_ns = CODE_K_PULSE_SPREAD ? $sqrt(plant.pulse_sigma_ns ** 2 + plant.jitter_sigma_ns ** 2) : 0.0;
+      int member[int];
+      int lit = plant.int_hi - plant.int_lo + 1;
       int lo = 1;
       int hi = 255;
       check(taps0 == 32'h0100_0000 && taps1 == 0,
             $sformatf("code K: taps %08h %08h, the rule is written for TAP_3 = 1 alone", taps0, taps1));
-      code_floor_build(ambient, shots, int_coded, seed, first_tag, code_base_bin());
-      chance = code_floor_chance(8'(hi));
+
+      // lit channels by the measured time of the pulse, without spread all of one bin count as one
+      for (int ch = plant.int_lo; ch <= plant.int_hi; ch++) begin
+        real at = plant.measured_ns(ch, plant.int_phase_ns);
+        int key = (sigma_ns > 0.0) ? int'($floor(at / CODE_GROUP_NS)) : int'($floor(at / CODE_BIN_NS)) * 1000;
+        if (member.exists(key)) member[key]++;
+        else member[key] = 1;
+      end
+      check(member.num() <= CODE_GROUPS, $sformatf("code K: %0d groups of lit channels", member.num()));
+      code_groups = 0;
+      code_pois_cdf.delete();
+      code_pois_of.delete();
+      foreach (member[key]) begin
+        real centre = (sigma_ns > 0.0) ? CODE_GROUP_NS * (key + 0.5) : CODE_BIN_NS * (key / 1000) + 1.0;
+        if (code_groups == CODE_GROUPS) break;
+        code_group_weight[code_groups] = real'(member[key]) / lit;
+        code_floor_build(code_groups, centre, sigma_ns, ambient, shots, int_coded, seed, first_tag);
+        code_groups++;
+      end
+
+      chance = code_lit_chance(8'(hi));
       if (chance >= CODE_FALSE_CHANCE) begin
         fail($sformatf("code K: %s SHOTS %0d, no K meets a false echo chance of %0.2f", light, shots,
                        CODE_FALSE_CHANCE));
@@ -441,13 +552,13 @@
       end
       while (lo < hi) begin
         int mid = (lo + hi) / 2;
-        if (code_floor_chance(8'(mid)) < CODE_FALSE_CHANCE) hi = mid;
+        if (code_lit_chance(8'(mid)) < CODE_FALSE_CHANCE) hi = mid;
         else lo = mid + 1;
       end
-      chance = code_floor_chance(8'(lo));
-      $display("code K: %s SHOTS %0d %s interferer at %0.1f ns, tags from %0d, B %0d hits: K %0.4f (0x%02h), predicted false echo chance %0.4f per lit channel, %0.4f at K 5",
-               light, shots, int_coded ? "coded" : "fixed", plant.int_phase_ns, first_tag, code_fl_lowest,
-               lo / 16.0, lo, chance, code_floor_chance(CODE_K_RESET));
+      chance = code_lit_chance(8'(lo));
+      $display("code K: %s SHOTS %0d %s interferer at %0.1f ns, tags from %0d, spread %0.2f ns, %0d groups, B %0d hits: K %0.4f (0x%02h), predicted false echo chance %0.4f per lit channel, %0.4f at K 5",
+               light, shots, int_coded ? "coded" : "fixed", plant.int_phase_ns, first_tag, sigma_ns, code_groups,
+               code_fl_lowest[0], lo / 16.0, lo, chance, code_lit_chance(CODE_K_RESET));
       return 8'(lo);
     endfunction
 
