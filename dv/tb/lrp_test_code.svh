@@ -517,7 +517,8 @@
                                      bit [7:0] first_tag, output real chance);
       bit [31:0] taps0 = model.regs[REG_DET_TAPS0];
       bit [31:0] taps1 = model.regs[REG_DET_TAPS1];
-      real sigma_ns = CODE_K_PULSE_SPREAD ? $sqrt(plant.pulse_sigma_ns ** 2 + plant.jitter_sigma_ns ** 2) : 0.0;
+      real sigma_ns = (CODE_K_PULSE_SPREAD && !int_coded) ?
+          $sqrt(plant.pulse_sigma_ns ** 2 + plant.jitter_sigma_ns ** 2) : 0.0;
       int member[int];
       int lit = plant.int_hi - plant.int_lo + 1;
       int lo = 1;
