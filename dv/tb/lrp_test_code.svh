@@ -160,7 +160,7 @@
     localparam real CODE_PHASE_EDGE_NS = 302.0;
     localparam int CODE_GATE_LO = 24;
     // the K rule spreads each hit of a fixed interferer over the bins around its delay by the pulse width
-    localparam bit CODE_K_PULSE_SPREAD = 0;
+    localparam bit CODE_K_PULSE_SPREAD = 1;
 
     typedef struct {
       string light;
