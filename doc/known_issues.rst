@@ -22,12 +22,16 @@ Failing tests and missed targets
        work on the machine after its first minutes, passed in 4,238 s (test 988 s, mutants 1,074 s, coverage
        2,151 s, the proofs 1,091 s beside them). The mutation stage repeats the equivalence proof of row 80, 761 s
        on one core, and the coverage stage waited 975 s for ``code_interferer_coded``, which started late in it.
-       That test and ``code_interferer`` now start first, which was not measured again. No attempt was made in this
+       The interference tests now run as eight parts, one per light, shot count and interferer, of 42 s to 158 s
+       each on one core, and start first. This was not measured in a whole run. No attempt was made in this
        release to shorten the proofs or the tests, so the figure stands as the best measured.
-   * - ``code_interferer``
-     - Fails at seed 2 and passes at seeds 1, 3, 4 and 5. In the dark at SHOTS 32 with coding and LOCAL, 3 of 48
-       lit channels report a false echo at K = 9.75, where the limit allows 2. All three are in one point (see
-       Shot coding below).
+   * - ``code_interferer_dark_256``, ``code_interferer_sun_256``, ``code_interferer_coded_dark_32``,
+       ``code_interferer_coded_dark_256``
+     - Each fails at one of seeds 1 to 5 by more false channels than the limit allows, in one or two runs with
+       coding and LOCAL: 2 of 24 at seed 4 with the pulse at the gate edge (``dark_256``, K = 2.125), 2 of 24 at
+       seed 5 (``sun_256``, K = 5.1875), 8 of 48 at seed 3 at the gate edge (``coded_dark_32``, K = 7.5625), and 2
+       and 3 of 24 at seed 4 (``coded_dark_256``, K = 5.0625). The other runs and the other four parts pass at
+       every seed, and every surface is found in every run (see Shot coding below).
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
        macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
@@ -324,28 +328,30 @@ Coincidence filter
 Shot coding
 ~~~~~~~~~~~
 
-* The reset K of 5.0 does not keep a spread interferer from passing the local threshold. With SPAN 7 and LOCAL at
-  K = 5.0, ``code_interferer`` found false echoes in up to 20 of 48 lit channels at SHOTS 32 (seeds 1 to 5) and
-  ``code_interferer_coded`` in up to 46 of 48. At SHOTS 256 it was up to 4 of 24. Firmware must choose K for the
-  shot count. The tests take the smallest K whose predicted chance of a passing bin per lit channel is below 1%,
-  from Poisson counts of the scene's expected floor with the neighbour blocks drawn as Poisson counts too. This
-  gives the values below, and at them every run met the limits except the one in the table above.
+* The reset K of 5.0 does not keep a spread interferer from passing the local threshold. At K = 5.0, not enforced,
+  up to 22 of 48 lit channels report a false echo at SHOTS 32 with a coded interferer, 5 of 24 with a fixed one in
+  sunlight, and up to 4 of 24 at SHOTS 256 (seeds 1 to 5). The tests therefore take the smallest K whose predicted
+  chance of a false echo per lit channel is below 1%. For a fixed interferer the prediction uses the point's own
+  delays, with each shot's hit spread over the bins around its delay by the pulse width (0.7 ns). Counted in the
+  bin of its delay alone, every bin of the stretch holds two hits at SHOTS 256 and the rule gives K = 0.0625 in
+  the dark, at which all 24 lit channels reported bins of four hits as echoes. A coded interferer is predicted as
+  the triangle of 255 bins with Poisson counts. The values chosen at seeds 1 to 5 are below.
 
   ======  =========  ==================  =================
   SHOTS   Light      Interferer fixed    Interferer coded
   ======  =========  ==================  =================
-  32      dark       9.75                9.5625
-  32      sunlight   7.4375              7.4375
-  256     dark       7.1875              7.0625
-  256     sunlight   5.5625              5.5
+  32      dark       3.0 to 4.5          7.5625 to 7.6875
+  32      sunlight   6.625 to 6.75       6.75
+  256     dark       2.125 to 2.1875     5.0625
+  256     sunlight   5.1875              5.1875 to 5.25
   ======  =========  ==================  =================
 
-* At SHOTS 32 the 32 delays of a point are the same in every channel, so an uneven draw raises one block of the
-  spread and lowers its neighbours in every lit channel at once. In the failing point of ``code_interferer``
-  (seed 2) the blocks around the stretch held 5, 22 and 5 hits. A bin of 3 hits beside neighbours of 5 passes
-  unless K is at least 10.5, above the value chosen from the expected floor. The limit of one false channel in
-  twenty is therefore met per point only with a margin that the per-channel estimate does not give.
-* A point of 32 shots holds no surface of 200 counts, so the surface limit is checked only at SHOTS 256.
+* A chance of 1% per lit channel leaves a few percent per run that two of 24 channels report a false echo, and the
+  limit allows one. The failing runs in the table above are such cases: single bins of five or six hits of a
+  fixed interferer in the dark, and ambient bins of 15 hits in sunlight. A coded interferer bunches its hits in
+  the same bins of every lit channel, because the delays of a point are common to all channels, so one uneven
+  draw puts a bin of four hits (SHOTS 32) or ten hits (SHOTS 256) into many channels at once. The per-channel
+  estimate does not cover this.
 * A channel with DET_CFG.LOCAL set leaves its lane 33 cycles later than without it, because its eight roots pass
   the lane's one root after the channel's own. The records of a point with LOCAL complete correspondingly later
   (``make test TEST=code_latency``: 16.32 us against 16.28 us of ``latency``).
