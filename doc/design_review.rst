@@ -512,7 +512,8 @@ specification was written, and the specification carries their fixes.
      - DET_CFG.LOCAL tests each candidate against the threshold of the larger of B and its neighbouring block sums.
        A stretch of 128 bins always fills one of them. Rejections are counted in CNT_LOCAL_REJECT, and the masking
        of a weak echo near a strong one is stated.
-     - ``code_interferer``; ``code_interferer_coded``; ``code_local_mask``; ``lanes_peak_local``
+     - ``code_interferer_*`` and ``code_interferer_coded_*`` (one part per light and shot count);
+       ``code_local_mask``; ``lanes_peak_local``
    * - S2
      - high
      - Timestamps counted from the frame start and the delay was subtracted at ingress, so each channel was open
@@ -526,7 +527,7 @@ specification was written, and the specification carries their fixes.
      - With d(T) = π(T xor SEED) an interferer coded with SEED xor 0x80 and tags 128 ahead matched every delay.
      - d(T) uses π(π(T) xor SEED), so two different seeds give equal codes for at most three of 256 tags at any
        tag offset.
-     - ``code_unit``; ``code_port``; ``code_interferer_coded``
+     - ``code_unit``; ``code_port``; ``code_interferer_coded_*``
    * - S4
      - medium
      - Subtracting up to 127 bins cut zoom points to 576 m, and a gate written before zoom was enabled let time
@@ -605,4 +606,4 @@ was fixed, and the specification carries each fix.
        floor of a coded interferer is a random triangle of 255 bins, not an even spread.
      - a and b are the low and high SPAN bits of the whole 8-bit word, so at SPAN 4 and above distinct seeds give
        distinct orders in every epoch. The K rule of the tests models the coded floor as a triangle.
-     - ``code_unit`` (distinct orders, every epoch and seed); ``code_interferer_coded`` parts
+     - ``code_unit`` (distinct orders, every epoch and seed); ``code_interferer_coded_*``

@@ -84,10 +84,12 @@ Design
 * The stage budget of the plan (one 16x16 multiply or one 32-bit add per stage) does not hold in this synthesis
   flow: an 8x16 multiply fed from registers already misses 1.876 ns by its netlist timing. Every multiply is
   therefore split into slices of about eight bits, combined in the next stage.
-* The whole-design netlist meets the clock with +56.8 ps and the layout estimate with 13 ps to spare
+* The whole-design netlist meets the clock with +37.9 ps and the layout estimate with 2 ps to spare
   (``make synth``). The figure has moved by tens of picoseconds from run to run, so a later change anywhere can
-  bring a path back over the clock.
-* The design is large (735,034 cells after synthesis, ``make synth``). The window stores of the eight lanes hold 41,216 bits in
+  bring a path back over the clock. The first synthesis of the revised local level missed by 121 ps (the pass
+  compare of ``lrp_peak_post`` behind the selection by LOCAL) and then by 41 ps (the write of a local sum into the
+  set of ``lrp_bg``), and both paths were split in the RTL.
+* The design is large (819,566 cells after synthesis, ``make synth``). The window stores of the eight lanes hold 41,216 bits in
   flops, because each field array stays within the 4,096 bits that may be built from flops.
 * A bank of a lane's window store is written again only after the merge has given back the channel credit of
   the channel before. A testbench checker bound into every lane (``dv/tb/lrp_win_owner_mon.sv``) asserts in every
@@ -352,6 +354,17 @@ Shot coding
   the same bins of every lit channel, because the delays of a point are common to all channels, so one uneven
   draw puts a bin of four hits (SHOTS 32) or ten hits (SHOTS 256) into many channels at once. The per-channel
   estimate does not cover this.
+* Candidates enter the list of eight by filter output before any level is known, so the maxima of an
+  interferer's stretch can take every place. ``code_local_mask`` shows it at SHOTS 256 and SPAN 7: a weak echo
+  elsewhere in the channel that would pass its own threshold was reported in only 2, 3 and 9 of 64 channels at
+  seeds 1 to 3 (57 to 62 of 64 without the stretch), while an echo above the stretch's maxima was reported in every
+  channel. LOCAL removes the false echoes of a floor but does not win back sensitivity for echoes as weak as its
+  maxima. The capture is unchanged and the specification states the limitation (review row S9).
+* The reference model removes the entries that fail their local threshold, so ``code_local_mask`` cannot tell a
+  weak echo that lost its list place from one that failed T_e, and its figure of full lists is estimated from the
+  histogram.
+* The code guarantees evenness only against a lidar that shares it. Against a lidar coded with another SEED the
+  delays of a point bunch at random (review row S11), which the K rule of the tests models only per channel.
 * A channel with DET_CFG.LOCAL set leaves its lane 33 cycles later than without it, because its eight roots pass
   the lane's one root after the channel's own. The records of a point with LOCAL complete correspondingly later
   (``make test TEST=code_latency``: 16.32 us against 16.28 us of ``latency``).
@@ -362,8 +375,8 @@ Shot coding
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth``, ``make gls`` (first_call) and ``make gls-reset`` were run on the netlist of release 1.3 and
-  pass. No zoom test, no test of the coincidence filter and no test of shot coding or the local threshold runs on the
+* ``make equiv-synth``, ``make gls`` (first_call, 1,380 s) and ``make gls-reset`` were run on the netlist of
+  release 1.3.1 and pass. No zoom test, no test of the coincidence filter and no test of shot coding or the local threshold runs on the
   netlist. ``first_call`` leaves the code port idle, and ``reset_x`` checks only its two handshake outputs.
 
 * The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of

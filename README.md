@@ -119,8 +119,10 @@ All fourteen units are built and wired into `lrp_top`, and top-level tests run e
 Each figure names the make target that measured it, at seed 1 unless another seed is named. The targets are the
 requirements' figures. The tests of release 1.0 passed at seeds 2 to 10 on that release (`make test SEED=n`), the
 tests of zoom points and of the reset at seeds 1 to 3 on release 1.1, the tests of the coincidence filter at seeds
-1 to 3 on release 1.2, and the tests of shot coding and the local threshold at seeds 1 to 3 on this release, on which
-every test of `dv/tests.txt` passes at seed 1. `code_interferer` fails at seed 2 and is listed in the known issues.
+1 to 3 on release 1.2, the tests of shot coding and the local threshold at seeds 1 to 3 on release 1.3, and the
+tests that release 1.3.1 changed at seeds 1 to 3 (the interference tests at seeds 1 to 5) on this release, on which
+every test of `dv/tests.txt` passes at seed 1. Four of the eight interference parts fail at one seed each and are
+listed in the known issues.
 `code_cal` takes the plant, factory runs and ranging scenes of `cal_accuracy` with coding on every shot and the local
 threshold on in every point, over 50 ranging points where `cal_accuracy` runs more, so it shows that coding and
 LOCAL leave the calibration intact but does not repeat the wider sweep.
@@ -142,11 +144,11 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | calibration bias after factory calibration | worst channel mean 11.1 ps over 50 temperatures | 30 ps | `make test TEST=cal_accuracy` |
 | calibration bias of zoom points to 590 m, tracking on at its reset values | worst channel mean 14.6 ps over 50 temperatures (12,800 echoes of at least 200 counts) | 30 ps | `make test TEST=zoom_cal` |
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 9.2 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11 on release 1.0, not run again) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
-| shot code answers against the model's d(T) | every tag at SPAN 1 to 7 and seven seeds, CODE_CFG changed between and during requests, resets with requests in flight; about 175,000 checks and 36,000 answers per seed, none wrong, at seeds 1 to 5 | every answer | `make test TEST=code_unit` |
+| shot code answers against the model's d(T) | every tag at SPAN 1 to 7 for all 256 seeds with ENABLE 1 and 0 (917,504 requests back to back), CODE_CFG changed during requests, resets with requests in flight, none wrong at seeds 1 to 3; on the model's values, every epoch a permutation, each delay at most twice in 2^SPAN consecutive tags and 2^(8 - SPAN) times in 256, and 256 orders per epoch at SPAN 4 to 7 (2, 4 and 64 at SPAN 1 to 3) | every answer and property | `make test TEST=code_unit` |
 | the same at the top level, one request per cycle and with gaps | 4,096 requests answered four cycles later with the model's delay, six CODE_CFG writes in mid-stream | every answer | `make test TEST=code_port` |
-| interferer at detection probability 1 on 24 channels, SHOTS 32 and 256, dark and sunlight, K chosen for the shot count (`doc/known_issues.rst`) | without coding every lit channel reports it; with SPAN 7 and LOCAL at most 1 false channel of 48 (SHOTS 32) and of 24 (SHOTS 256) at seeds 1, 3, 4 and 5, but 3 of 48 at seed 2 (dark, SHOTS 32); every surface of 200 counts or more found (59 to 81 per SHOTS 256 run) | 9 of 10 reported without coding, at most 1 of 20 with it, every surface found | `make test TEST=code_interferer SEED=n` |
-| the same with the interferer coded under another SEED, also SEED xor 0x80 at a tag offset of 128 | at most 1 false channel of 48 and of 24 at seeds 1 to 5, every surface of 200 counts found | as above | `make test TEST=code_interferer_coded SEED=n` |
-| the same scenes at the reset K of 5.0, not enforced | up to 20 of 48 false channels at SHOTS 32 and up to 4 of 24 at SHOTS 256 (coded interferer up to 46 of 48) | none | `make test TEST=code_interferer`, `make test TEST=code_interferer_coded` |
+| interferer at detection probability 1 on 24 channels, SHOTS 32 and 256, dark and sunlight, at a phase in the range and with its stretch at GATE_LO = 24, K chosen for the point (`doc/known_issues.rst`) | without coding 24 of 24 lit channels report it in every run; with SPAN 7 and LOCAL within the limit in every run at seeds 1 to 5 (dark SHOTS 32, the miss of release 1.3, 1 of 96 at seed 1 and none at seeds 2 to 5) except 2 of 24 in one run at seed 4 (dark, SHOTS 256, gate edge) and at seed 5 (sunlight, SHOTS 256); every surface of at least 200·SHOTS/256 counts two blocks from the stretch found, 123 to 672 per part and seed | 9 of 10 reported without coding, at most 1 of 20 with it, every surface found | `make test TEST=code_interferer_LIGHT_SHOTS SEED=n` (LIGHT dark or sun, SHOTS 32 or 256) |
+| the same with the interferer coded under another SEED, also SEED xor 0x80 at a tag offset of 128 | within the limit in every run at seeds 1 to 5 except 8 of 48 at seed 3 (dark, SHOTS 32, gate edge) and 2 and 3 of 24 at seed 4 (dark, SHOTS 256); every surface found | as above | `make test TEST=code_interferer_coded_LIGHT_SHOTS SEED=n` |
+| the same scenes at the reset K of 5.0, not enforced | up to 22 of 48 false channels at SHOTS 32 with a coded interferer and 5 of 24 with a fixed one in sunlight, up to 4 of 24 at SHOTS 256 | none | the same tests |
 | echo time with coding and LOCAL on against the double-precision model | 2,664 of 2,664 matched echoes within 1/4 LSB (2 model echoes unmatched, all near ties) | 99.9% | `make test TEST=code_accuracy` |
 | the same in zoom points with a surface from 572 to 590 m | 100% within 1/4 LSB, 267 echoes beyond 570 m; the far surface found in 64 of 64 channels, 61 of 64 in the COATES point | 99.9% | `make test TEST=code_zoom` |
 | Coates-corrected bins with coding and LOCAL under bright sun | worst 0.081 of the bound (fine count 0.020), no missing reference pulse | 0.5% or half a count, none missing | `make test TEST=code_first_photon` |
@@ -154,10 +156,12 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | record latency with coding and LOCAL on, 32 shots and four echoes | 16.32 us from the last shot's marker | 25 us | `make test TEST=code_latency` |
 | calibration bias with coding and LOCAL on, after factory calibration at 16 breakpoints | worst channel mean 10.4 ps over 50 temperatures (12,800 echoes of at least 200 counts, 78,336 coded shots) | 30 ps | `make test TEST=code_cal` |
 | weak echo in the block beside a much stronger one, LOCAL off and on | kept with LOCAL off; with LOCAL on 3 of 64 kept, exactly those the rule predicts, and CNT_LOCAL_REJECT as the model counts | as the rule predicts | `make test TEST=code_local_mask` |
+| smallest echo in one bin that passes the local threshold on a flat floor | the model's smallest passing count n and n + 1 reported, n - 1 rejected and counted, in six cases per seed at seeds 1 to 3, with a stretch from GATE_LO = 24 and a zoom run after a fold bin; n lies 0.3 to 1.0 counts above the closed form of the specification | as the rule predicts | `make test TEST=lanes_peak_local SEED=n` |
+| echoes beside an interferer's stretch whose maxima fill the candidate list (SHOTS 256, SPAN 7) | an echo above the maxima reported in every channel; a weak echo below them reported in 2, 3 and 9 of 64 channels at seeds 1 to 3 (57 to 62 of 64 without the stretch), each exactly as the model predicts | the stronger echo always, the weaker as the model | `make test TEST=code_local_mask SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.7% of lines (5,917 of 5,936), 98.7% of branches (2,163 of 2,191), 81 of 81 cover points, 85 tests under coverage (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 819,566 cells, 221,934 registers (release 1.3: 833,951 and 224,493); netlist slack +37.9 ps, none of the 200 worst endpoints failing; met by the layout estimate (+2 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (964 s on two threads on a loaded machine) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes in 853 s on two threads on a loaded machine | passes | `make gls` |
+| first_call on the synthesized netlist, from unknown values | passes in 1,380 s on two threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
