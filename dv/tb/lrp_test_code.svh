@@ -391,8 +391,12 @@
       shot_lo = new[int_coded ? 0 : shots];
       shot_q = new[int_coded ? 0 : shots];
       foreach (shot_lo[s]) begin
-        real pulse_ns = centre_ns - CODE_BIN_NS * int'(code_delay(cfg, first_tag + 8'(s)));
-        int at = int'($floor(pulse_ns / CODE_BIN_NS));
+        int delay_bins;
+        real pulse_ns;
+        int at;
+        delay_bins = int'(code_delay(cfg, first_tag + 8'(s)));
+        pulse_ns = centre_ns - CODE_BIN_NS * delay_bins;
+        at = int'($floor(pulse_ns / CODE_BIN_NS));
         shot_lo[s] = at - 3;
         for (int i = 0; i < 7; i++) begin
           int b = at - 3 + i;
