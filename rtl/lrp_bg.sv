@@ -582,19 +582,19 @@ module lrp_bg
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       count_r <= VCOUNT_W'(BG_BLOCK_BINS));
 
-  // the local-sum stages run in step with the block sums, one block end each
+  // every local-sum stage has its block end, and a reset between them clears the later stages
   a_mark_follows_input :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) mark_valid_r == $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) mark_valid_r |-> $past(
       in_valid_r
   ));
 
   a_count_done_follows_block :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_done_r == $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_done_r |-> $past(
       done_valid_r
   ));
 
   a_local_done_follows_count :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) sum_done_r == $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) sum_done_r |-> $past(
       count_done_r, 4
   ));
 
