@@ -301,8 +301,9 @@ COV_MIN ?= 90
 # calibration logic, and code_accuracy, code_zoom and code_local_mask the shot
 # coding and the local threshold.
 COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal
-# tests run up to several times slower under coverage than in the simulator
-COV_TIMEOUT ?= 1800
+# tests run up to several times slower under coverage than in the simulator, and
+# slower again while the pool of make ci keeps every core busy
+COV_TIMEOUT ?= 3600
 
 .PHONY: coverage coverage-jobs coverage-build coverage-report
 

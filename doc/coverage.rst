@@ -44,26 +44,27 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone at seed 1, on the 85
+The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone at seed 1, on the 88
 top-level tests of ``dv/tests.txt`` expected to pass, without ``cal_accuracy``, ``cal_temp_sweep`` and ``code_cal``
 (``COV_SKIP``). They run 306 and 406 points of 256 shots, and 16 factory runs with 50 such points, which take long
 under coverage. ``factory``, ``temp_corners`` and ``track_drift`` run the same calibration logic, and
-``code_accuracy``, ``code_zoom`` and ``code_local_mask`` the shot coding and the local threshold. Every one of the
-85 tests passed under coverage. The stage took 2,151 s with eight jobs, ``zoom_cal`` being the longest test at
-1,074 s against the limit of 1,800 s (``COV_TIMEOUT``) and ``code_interferer_coded``, which started late, the last
-to end after 975 s.
+``code_accuracy``, ``code_zoom`` and ``code_local_mask`` the shot coding and the local threshold. The four
+interference parts marked ``known`` are left out with every other test so marked. Every one of the 88 tests passed
+under coverage. The coverage runs shared one pool of eight jobs with the other stages (``make ci``), and
+``zoom_cal`` was the longest at 1,691 s, then ``code_interferer_coded_sun_256`` at 1,121 s, against the limit of
+3,600 s (``COV_TIMEOUT``).
 
 ============================ ================= =================
 File                         Lines             Branches
 ============================ ================= =================
-``lrp_bg.sv``                127/127 100.0%    49/49 100.0%
+``lrp_bg.sv``                199/207 96.1%     66/68 97.1%
 ``lrp_cal_coef.sv``          6/6 100.0%        2/2 100.0%
 ``lrp_cal_factory.sv``       281/282 99.6%     119/121 98.3%
 ``lrp_cal_range.sv``         145/145 100.0%    24/25 96.0%
 ``lrp_cal_snap.sv``          179/179 100.0%    65/66 98.5%
 ``lrp_cal_table.sv``         47/47 100.0%      29/29 100.0%
 ``lrp_cal_track.sv``         161/161 100.0%    38/38 100.0%
-``lrp_code.sv``              295/295 100.0%    271/271 100.0%
+``lrp_code.sv``              562/574 97.9%     521/533 97.7%
 ``lrp_coinc.sv``             34/34 100.0%      19/19 100.0%
 ``lrp_coinc_buf.sv``         77/77 100.0%      34/34 100.0%
 ``lrp_coinc_cut.sv``         108/108 100.0%    50/50 100.0%
@@ -97,7 +98,7 @@ File                         Lines             Branches
 ``lrp_log.sv``               101/101 100.0%    72/72 100.0%
 ``lrp_merge.sv``             78/78 100.0%      27/27 100.0%
 ``lrp_peak.sv``              240/240 100.0%    87/87 100.0%
-``lrp_peak_post.sv``         225/225 100.0%    86/86 100.0%
+``lrp_peak_post.sv``         252/252 100.0%    84/84 100.0%
 ``lrp_pileup.sv``            185/185 100.0%    40/40 100.0%
 ``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
 ``lrp_ref.sv``               237/237 100.0%    91/94 96.8%
@@ -106,36 +107,21 @@ File                         Lines             Branches
 ``lrp_regs_cfg.sv``          109/109 100.0%    35/35 100.0%
 ``lrp_regs_count.sv``        52/52 100.0%      10/10 100.0%
 ``lrp_regs_ctx.sv``          44/44 100.0%      16/16 100.0%
-``lrp_reset.sv``             3/3 100.0%        none
-``lrp_reset_sync.sv``        2/2 100.0%        none
 ``lrp_seq.sv``               49/49 100.0%      24/24 100.0%
 ``lrp_sqrt.sv``              12/12 100.0%      4/4 100.0%
 ``lrp_top.sv``               9/9 100.0%        2/2 100.0%
 ``lrp_zoom.sv``              47/47 100.0%      19/19 100.0%
 ``lrp_zoom_pick.sv``         150/150 100.0%    61/61 100.0%
-total                        5917/5936 99.7%   2163/2191 98.7%
+total                        6283/6322 99.4%   2428/2470 98.3%
 ============================ ================= =================
 
-The lines changed since release 1.2 (``changed.py`` against ``61c344a``) are all hit in the same run: 497 of 497
-lines and 343 of 343 branches, in ``lrp_bg.sv``, ``lrp_code.sv`` (each of the 256 items of the permutation table
-included), ``lrp_peak.sv``, ``lrp_peak_post.sv``, ``lrp_regs_apb.sv``, ``lrp_regs_cfg.sv``, ``lrp_regs_count.sv`` and
-``lrp_top.sv``.
-
-Before ``code_local_mask`` and ``code_zoom`` were listed as passing, a coverage run without them missed the six
-points of the local threshold and 20 changed lines and 13 changed branches on its path. Those two tests, run with
-the binary of that build, reached all of them. The table of cover points below gives the hits of that earlier run
-and its extra runs, and the stage above hit every one of the 81 points.
-
-================================== ======== ========================================================
-Cover point                        Hits     Reached by
-================================== ======== ========================================================
-``c_local_entry_block_0``          138      ``code_zoom``
-``c_local_entry_block_15``         5        ``code_zoom``
-``c_local_neighbour_other_run``    201      ``code_zoom``
-``c_local_no_neighbour``           59       ``code_zoom``
-``c_local_entry_passes``           382      ``code_local_mask`` and ``code_zoom``
-``c_local_reject_counted``         221      ``code_local_mask`` and ``code_zoom``
-================================== ======== ========================================================
+The lines changed since release 1.3 (``changed.py`` against ``c0315dc``) in the same run: 690 of 710 lines and 553
+of 567 branches, in ``lrp_bg.sv`` (92 of 100 and 23 of 25), ``lrp_code.sv`` (534 of 546 and 508 of 520) and
+``lrp_peak_post.sv`` (64 of 64 and 22 of 22). The lines of ``lrp_bg.sv`` not hit are the constant function that
+fills the reciprocal table, which runs at elaboration and holds no point that a simulation can reach. The items of
+``lrp_code.sv`` not hit are 12 of the 256 entries of the table of π_8, because the top-level tests ask for the
+delays of the tags their points use. ``code_unit`` reads every entry of every table, but unit tests are not part of
+the coverage run.
 
 Cover points
 ------------
@@ -217,20 +203,31 @@ Cover point                        Unit                  Hits     Condition
 ``c_code_span_4``                  ``lrp_code``          256      the same at SPAN 4
 ``c_code_span_5``                  ``lrp_code``          805      the same at SPAN 5
 ``c_code_span_6``                  ``lrp_code``          2318     the same at SPAN 6
-``c_code_span_7``                  ``lrp_code``          590      the same at SPAN 7
-``c_code_disabled``                ``lrp_code``          719      an answer with ENABLE clear
-``c_code_back_to_back``            ``lrp_code``          5371     a request taken in each of four consecutive cycles
+``c_code_span_7``                  ``lrp_code``          7182     the same at SPAN 7
+``c_code_disabled``                ``lrp_code``          1231     an answer with ENABLE clear
+``c_code_epoch_step_1``            ``lrp_code``          258      consecutive tags of one setting cross into the next epoch at SPAN 1
+``c_code_epoch_step_2``            ``lrp_code``          132      the same at SPAN 2
+``c_code_epoch_step_3``            ``lrp_code``          62       the same at SPAN 3
+``c_code_epoch_step_4``            ``lrp_code``          16       the same at SPAN 4
+``c_code_epoch_step_5``            ``lrp_code``          25       the same at SPAN 5
+``c_code_epoch_step_6``            ``lrp_code``          36       the same at SPAN 6
+``c_code_epoch_step_7``            ``lrp_code``          50       the same at SPAN 7
+``c_code_back_to_back``            ``lrp_code``          12241    a request taken in each of four consecutive cycles
 ``c_code_request_at_first_ready``  ``lrp_code``          1        a request in the first cycle of o_req_ready after a reset
-``c_local_entry_block_0``          ``lrp_peak_post``     missed   LOCAL set and a list entry in block 0
-``c_local_entry_block_15``         ``lrp_peak_post``     missed   LOCAL set and a list entry in block 15
-``c_local_neighbour_other_run``    ``lrp_peak_post``     missed   an included block beside an entry lies in another run
-``c_local_no_neighbour``           ``lrp_peak_post``     missed   an entry without a neighbour, tested against B
-``c_local_entry_passes``           ``lrp_peak_post``     missed   LOCAL set and an entry passes its T_e
-``c_local_reject_counted``         ``lrp_peak_post``     missed   CNT_LOCAL_REJECT incremented
+``c_local_entry_block_0``          ``lrp_peak_post``     15072    LOCAL set and a list entry in block 0
+``c_local_entry_block_15``         ``lrp_peak_post``     6864     LOCAL set and a list entry in block 15
+``c_local_neighbour_other_run``    ``lrp_peak_post``     1848     a block with a local sum beside an entry lies in another run
+``c_local_level_left``             ``lrp_peak_post``     6596     block j - 1 sets a level above B
+``c_local_level_own``              ``lrp_peak_post``     20416    the entry's own block sets a level above B
+``c_local_level_right``            ``lrp_peak_post``     8673     block j + 1 sets a level above B
+``c_local_level_cut_block``        ``lrp_peak_post``     2510     a block cut by the gate or a fold bin sets a level above B
+``c_local_level_b``                ``lrp_peak_post``     204      an entry with members tested against B
+``c_local_entry_passes``           ``lrp_peak_post``     4493     LOCAL set and an entry passes its T_e
+``c_local_reject_counted``         ``lrp_peak_post``     2453     CNT_LOCAL_REJECT incremented
 ``c_code_fired_late``              ``tb_top``            6        a shot fired with delay 0 because its answer came late
 ================================== ===================== ======== ==========================================================
 
-Every cover point is hit except the six of the local threshold, for the reason given under Results. Some are
+Every cover point is hit. Some are
 reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``, ``c_saturation_in_group`` by
 ``bank_storm``, ``c_context_pool_full`` by ``ctx_pool_full``, ``c_drift_flag`` by ``track_drift``,
 ``c_table_hold_two_snapshots`` by ``table_snapshot_race``, ``c_table_load_in_factory_run`` by ``factory_atomic``,
@@ -268,7 +265,9 @@ other than POST_PASS, POST_RANK and POST_EMIT.
 Lines and branches not hit
 --------------------------
 
-Outside the local threshold, the 19 lines and 28 branches not hit are error and limit cases that no test drives. In the DMA they are an AXI read
+Of the 39 lines and 42 branches not hit, 8 lines and 2 branches are the constant function of the reciprocal table
+in ``lrp_bg.sv``, and 12 lines and 12 branches are entries of the π_8 table in ``lrp_code.sv`` (see Results). The
+other 19 lines and 28 branches are error and limit cases that no test drives. In the DMA they are an AXI read
 error and the context release paths it leads to (``lrp_dma.sv``), a table load crossing a 4 KB boundary, a claim
 that waits for the read port or behind a ring flush request, and a full write-back queue (``lrp_dma_ring.sv``), a
 free write-data slot of a dump burst whose beat has not arrived (``lrp_dma_axi.sv``), and in ``lrp_dma_dump.sv``

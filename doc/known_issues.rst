@@ -232,21 +232,22 @@ Verification
   ``stuck_all_channels`` write it away from that window.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
-* The mutation table (``make mutants``) has 36 standing rows, 18 in control logic and 18 in data paths: 31 are
-  killed, 5 are proved equivalent with eqy and none is waived. Row 32 is proved equivalent only for pushes that
-  respect the FIFO room the specification requires of the writer. The code registers moved the lines of rows 67, 70
-  and 71 in ``lrp_regs_apb``, and with them forty-eight earlier rows have left the table because their lines
-  changed. They are listed at its end. The nine rows drawn with seed 9 lie only on lines of ``rtl/`` changed since
-  release 1.2 (commit 61c344a). Six of them are in the echo selection of ``lrp_peak_post`` and run against
-  ``lanes_peak_local``, and three are in the code table of ``lrp_code`` and run against ``code_unit``. Row 80 turns
-  the comparison of the larger neighbour sum with B from ``>`` into ``>=``, which cannot change the level because
-  both arms are equal where the two sums are. Row 78 reads one entry past the end of the candidate flags, and the
-  test catches it because the unknown value of that read reaches the reject count, which then never matches. Rows
-  57, 58, 66, 72, 76 and 77 also trip assertions of the design, and their unit tests' own checks report errors on
-  them as well. Row 72 stops the filter's output, and the unit test of ``lrp_coinc`` catches it by failing when no
-  item comes out for 2,000 cycles while items are expected. Row 77 stalls the lane, and ``lanes_peak_local`` reports
-  the channels that never finish. A run of the whole table with ``JOBS=3`` takes about 28 minutes, of which the
-  simulations take 5 and the proofs of rows 37 and 80 take 7 and 18.
+* The mutation table (``make mutants``) has 41 standing rows, 20 in control logic and 21 in data paths: 35 are
+  killed, 6 are proved equivalent with eqy and none is waived. Row 32 is proved equivalent only for pushes that
+  respect the FIFO room the specification requires of the writer. The rows drawn with seeds 10 and 11 lie only on
+  lines of ``rtl/`` changed since release 1.3 (commit c0315dc). The revised code and level replaced the lines of the
+  nine rows of seed 9 (row 80 and its proof of 761 s among them), and the timing fixes of ``lrp_bg`` and
+  ``lrp_peak_post`` moved the lines of rows 85, 86 and 90 to 93, so those rows have left the table with the earlier
+  ones and are listed at its end. Row 103 has left it because the synthesis front end refuses the constant
+  out-of-range write it plants. Six of the new rows are in the code tables of ``lrp_code`` and run against
+  ``code_unit``, and the others are in ``lrp_bg`` and ``lrp_peak_post`` and run against ``lanes_peak_local``. Rows
+  88, 89, 101 and 104 change the reset values of the local-sum stages of ``lrp_bg``. Their effect never reaches an
+  output, because every block of a channel is written again before the held set is copied, and they are caught by
+  assertions of the design that every stage has its block end and that the valid-bin count stays within a block.
+  Rows 102 and 105 add a loop iteration that writes past the end of an array and are proved equivalent. Rows 57,
+  58, 66, 72, 87 and 100 also trip assertions of the design, and their unit tests' own checks report errors on them
+  as well. Row 72 stops the filter's output, and the unit test of ``lrp_coinc`` catches it by failing when no item
+  comes out for 2,000 cycles while items are expected.
 * Every test of ``dv/tests.txt`` was run at seeds 1 to 10 (``make test SEED=n``) on the merged design, and
   ``bank_storm`` at seed 3 and ``cal_temp_sweep`` at seed 11 as the requirements give them. Only ``track_drift``
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point

@@ -47,20 +47,21 @@ simulations of `test`, `mutants` and `coverage`, the equivalence proofs of survi
 the tail of another. The verdicts of every stage are checked after the pool, a failed stage or a missing verdict
 fails the run, and each target still runs alone as a pool of its own jobs.
 
-The last run of `.ci/run` on a clean clone, made while the stages still ran one after another, passed in 4,238 s
-on 8 cores with no other work on the machine after its first minutes (load average 1 to 27, most of it the run's
-own). Its mutation stage repeated the proof of row 80, 761 s on one core, and its coverage stage waited 975 s for
-`code_interferer_coded`, which had started late. The figures below were read from that run's log. The log of a
-pooled run gives, for each stage, the time its last job ended after the start of the pool.
+The last run of `.ci/run` on a clean clone with an empty HOME passed in 3,027 s on 8 cores with no other work on
+the machine (load average 3 to 18, all of it the run's own; each simulator job compiles the testbench on several
+threads before it runs on one). The run before the pool, with the stages one after another, took 4,238 s. The
+figures below were read from the log of the pooled run, in seconds from the start of the pool.
 
-| stage | jobs | wall time |
-|---|---|---|
-| lint and elab, side by side | 6 | 25 s |
-| test | 6 | 988 s |
-| mutants | 6 | 1,074 s |
-| coverage | 8 | 2,151 s |
-| formal, beside the others | 2 | 1,091 s |
-| whole run | | 4,238 s |
+| stage | wall time |
+|---|---|
+| lint, elab, coverage build and job lists, side by side | 187 s |
+| pool of 261 jobs, 8 at a time | 2,829 s |
+| formal jobs ended | 629 s into the pool |
+| test jobs ended (116 tests) | 2,734 s into the pool |
+| mutant jobs ended (53 simulations, 7 proofs) | 2,747 s into the pool |
+| coverage jobs ended (88 tests) | 2,829 s into the pool |
+| reports of the four stages | 11 s |
+| whole run | 3,027 s |
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -149,23 +150,23 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | interferer at detection probability 1 on 24 channels, SHOTS 32 and 256, dark and sunlight, at a phase in the range and with its stretch at GATE_LO = 24, K chosen for the point (`doc/known_issues.rst`) | without coding 24 of 24 lit channels report it in every run; with SPAN 7 and LOCAL within the limit in every run at seeds 1 to 5 (dark SHOTS 32, the miss of release 1.3, 1 of 96 at seed 1 and none at seeds 2 to 5) except 2 of 24 in one run at seed 4 (dark, SHOTS 256, gate edge) and at seed 5 (sunlight, SHOTS 256); every surface of at least 200·SHOTS/256 counts two blocks from the stretch found, 123 to 672 per part and seed | 9 of 10 reported without coding, at most 1 of 20 with it, every surface found | `make test TEST=code_interferer_LIGHT_SHOTS SEED=n` (LIGHT dark or sun, SHOTS 32 or 256) |
 | the same with the interferer coded under another SEED, also SEED xor 0x80 at a tag offset of 128 | within the limit in every run at seeds 1 to 5 except 8 of 48 at seed 3 (dark, SHOTS 32, gate edge) and 2 and 3 of 24 at seed 4 (dark, SHOTS 256); every surface found | as above | `make test TEST=code_interferer_coded_LIGHT_SHOTS SEED=n` |
 | the same scenes at the reset K of 5.0, not enforced | up to 22 of 48 false channels at SHOTS 32 with a coded interferer and 5 of 24 with a fixed one in sunlight, up to 4 of 24 at SHOTS 256 | none | the same tests |
-| echo time with coding and LOCAL on against the double-precision model | 2,664 of 2,664 matched echoes within 1/4 LSB (2 model echoes unmatched, all near ties) | 99.9% | `make test TEST=code_accuracy` |
-| the same in zoom points with a surface from 572 to 590 m | 100% within 1/4 LSB, 267 echoes beyond 570 m; the far surface found in 64 of 64 channels, 61 of 64 in the COATES point | 99.9% | `make test TEST=code_zoom` |
-| Coates-corrected bins with coding and LOCAL under bright sun | worst 0.081 of the bound (fine count 0.020), no missing reference pulse | 0.5% or half a count, none missing | `make test TEST=code_first_photon` |
+| echo time with coding and LOCAL on against the double-precision model | 2,311 of 2,311 matched echoes within 1/4 LSB (3 of 2,312 model echoes unmatched, all near ties) | 99.9% | `make test TEST=code_accuracy` |
+| the same in zoom points with a surface from 572 to 590 m | 100% within 1/4 LSB, 257 echoes beyond 570 m, no model echo of 775 unmatched | 99.9% | `make test TEST=code_zoom` |
+| Coates-corrected bins with coding and LOCAL under bright sun | all 287,375 bins within the bound, worst 0.081 of it (fine count 0.023), no missing reference pulse | 0.5% or half a count, none missing | `make test TEST=code_first_photon` |
 | throughput with coding and LOCAL on | ready on 99.998% of cycles, no event lost | 99.5% | `make test TEST=code_throughput` |
-| record latency with coding and LOCAL on, 32 shots and four echoes | 16.32 us from the last shot's marker | 25 us | `make test TEST=code_latency` |
-| calibration bias with coding and LOCAL on, after factory calibration at 16 breakpoints | worst channel mean 10.4 ps over 50 temperatures (12,800 echoes of at least 200 counts, 78,336 coded shots) | 30 ps | `make test TEST=code_cal` |
+| record latency with coding and LOCAL on, 32 shots and four echoes | 16.31 us from the last shot's fire | 25 us | `make test TEST=code_latency` |
+| calibration bias with coding and LOCAL on, after factory calibration at 16 breakpoints | worst channel mean 12.4 ps over 50 temperatures (200 echoes of at least 200 counts per channel) | 30 ps | `make test TEST=code_cal` |
 | weak echo in the block beside a much stronger one, LOCAL off and on | kept with LOCAL off; with LOCAL on 3 of 64 kept, exactly those the rule predicts, and CNT_LOCAL_REJECT as the model counts | as the rule predicts | `make test TEST=code_local_mask` |
 | smallest echo in one bin that passes the local threshold on a flat floor | the model's smallest passing count n and n + 1 reported, n - 1 rejected and counted, in six cases per seed at seeds 1 to 3, with a stretch from GATE_LO = 24 and a zoom run after a fold bin; n lies 0.3 to 1.0 counts above the closed form of the specification | as the rule predicts | `make test TEST=lanes_peak_local SEED=n` |
 | echoes beside an interferer's stretch whose maxima fill the candidate list (SHOTS 256, SPAN 7) | an echo above the maxima reported in every channel; a weak echo below them reported in 2, 3 and 9 of 64 channels at seeds 1 to 3 (57 to 62 of 64 without the stretch), each exactly as the model predicts | the stronger echo always, the weaker as the model | `make test TEST=code_local_mask SEED=n` |
-| line and branch coverage of `rtl/`, top-level tests | 99.7% of lines (5,917 of 5,936), 98.7% of branches (2,163 of 2,191), 81 of 81 cover points, 85 tests under coverage (`doc/coverage.rst`) | 90% and every point | `make coverage` |
+| line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,283 of 6,322), 98.3% of branches (2,428 of 2,470), 92 of 92 cover points (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 819,566 cells, 221,934 registers (release 1.3: 833,951 and 224,493); netlist slack +37.9 ps, none of the 200 worst endpoints failing; met by the layout estimate (+2 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (964 s on two threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 1,380 s on two threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
-| planted faults | 31 killed, 5 equivalent, none waived of 36 (nine rows drawn over the lines changed since release 1.2, three retired) | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 35 killed, 6 equivalent, none waived of 41 (fourteen rows drawn over the lines changed since release 1.3; the nine rows of release 1.3 and seven new ones retired because their lines changed or did not build) | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of sixteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 16 of 16 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 16 of 16 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
