@@ -18,13 +18,17 @@ Failing tests and missed targets
      - Per-channel angle tables with a Cartesian transform, and ECC with scrubbing on histogram and table SRAM,
        are not built. The spare bits of the histogram macros are tied off for ECC.
    * - CI time
-     - The requirements aim at half an hour for CI. The last ``.ci/run`` on a clean clone on 8 cores, with no other
-       work on the machine after its first minutes, passed in 4,238 s (test 988 s, mutants 1,074 s, coverage
-       2,151 s, the proofs 1,091 s beside them). The mutation stage repeats the equivalence proof of row 80, 761 s
-       on one core, and the coverage stage waited 975 s for ``code_interferer_coded``, which started late in it.
-       The interference tests now run as eight parts, one per light, shot count and interferer, of 42 s to 158 s
-       each on one core, and start first. This was not measured in a whole run. No attempt was made in this
-       release to shorten the proofs or the tests, so the figure stands as the best measured.
+     - The requirements aim at half an hour for CI. The last ``.ci/run`` on a clean clone with an empty HOME, on 8
+       cores with no other work on the machine, passed in 3,027 s: 187 s for lint, elab, the coverage build and the
+       job lists side by side, and 2,829 s for one pool of 261 jobs that runs the simulations of ``test``,
+       ``mutants`` and ``coverage``, the proofs of ``formal`` and the equivalence proofs of surviving mutant rows,
+       longest first. The run before the pool, with the stages one after another, took 4,238 s. The pool runs
+       about 17,000 to 20,000 CPU-seconds, most of them in the coverage runs of the top-level tests, which take two
+       to eight times as long as in the simulator, and every simulator job compiles the testbench on several
+       threads before it runs, so the load reached 18 on 8 cores. Two attempts were made (the pool, and the
+       interference tests split into eight parts), and nothing was dropped. The longest job, ``zoom_cal`` under
+       coverage, took 1,691 s in the pool, so the coverage time limit (``COV_TIMEOUT``) was raised from 1,800 s to
+       3,600 s.
    * - ``code_interferer_dark_256``, ``code_interferer_sun_256``, ``code_interferer_coded_dark_32``,
        ``code_interferer_coded_dark_256``
      - Each fails at one of seeds 1 to 5 by more false channels than the limit allows, in one or two runs with
