@@ -22,6 +22,10 @@ block on the shot code port. Timestamps still count from the block's own fire, s
 rate is spread over the span of the code instead of forming a peak. The local threshold keeps such a spread floor
 from passing as echoes.
 
+The Cartesian transform turns every reported echo into a position x, y, z from its range, a table of two angles per
+receive channel and the scan angle of its point, which the block samples on ``i_scan_angle``. Its points are written
+as long records of 128 bytes.
+
 Times are given in TDC LSB (62.5 ps) or in 1/16 LSB (3.906 ps). A bin is 32 LSB, or 512 in 1/16 LSB. All multi-byte
 values in memory are little endian.
 
@@ -43,6 +47,8 @@ Data flow
                                                                           |
                                                                           v
                                                           point store <--> coincidence filter
+                                                                          |
+                                             scan angle, angle table --> transform
                                                                           |
                                         table image, descriptors <--> DMA --> records,
                                                                    AXI4     dump
@@ -79,7 +85,8 @@ and leaves ingress disarmed. The point number restarts at 0 and the buffer alter
 every descriptor, DESC_TAIL becomes 0 and the ring is not halted. AXI transactions outstanding at the reset are
 abandoned, so the memory side must be reset with the block. Copy 0 of the calibration table becomes the active copy,
 SHADOW_READY becomes 0 and the drift filter invalid. The table contents are undefined after reset, so a table must
-be loaded before its values are relied on. In cycles 0 to 2,047 every histogram buffer is cleared (the initial
+be loaded before its values are relied on. Neither copy of the angle table is valid, and its SHADOW_READY and SWAPS
+are 0. In cycles 0 to 2,047 every histogram buffer is cleared (the initial
 clear), and INIT_DONE reads 1 from cycle 2,048.
 
 .. table:: Ports in and after reset
@@ -98,6 +105,8 @@ clear), and INIT_DONE reads 1 from cycle 2,048.
    ``o_code_req_ready``                        low       low during the initial clear, high from cycle 2,049
    ``o_code_rsp_valid``                        low       high only for the answer of a request transferred after the
                                                          reset
+   ``i_scan_angle``                            ignored   read only in the cycles of accepted markers, so not before
+                                                         cycle 2,049
    ==========================================  ========  ==============================================================
 
 The ten handshake outputs of the table other than ``o_irq`` are each the output of the unit behind the port,
@@ -124,6 +133,14 @@ Ports
    ``o_mrk_ready``  out  1       marker ready, equal to ``o_tdc_ready[0]``
    ``i_temp_code``  in   12      die temperature code, sampled every cycle
    ===============  ===  ======  ============================================
+
+.. table:: Scan angle port
+
+   ==================  ===  =====  ==========================================================================
+   Name                Dir  Width  Description
+   ==================  ===  =====  ==========================================================================
+   ``i_scan_angle``    in   16     scan angle of the encoder, 2^16 per turn, read in marker cycles (Scan angle)
+   ==================  ===  =====  ==========================================================================
 
 .. table:: APB4 slave and interrupt
 
@@ -1070,6 +1087,150 @@ Event words, markers, gates, the FIRST_PHOTON fold, zoom phases and every record
 coding. The last shot of a point fires up to 2^SPAN x 2 ns later in its period, which moves the point's last marker
 and its records by the same amount.
 
+Cartesian transform
+-------------------
+
+A scanner sweeps the line of the 64 receive channels across the scene, and an encoder reports its angle on
+``i_scan_angle``. With XYZ_CFG.ENABLE = 1 the block turns every reported echo into a position x, y, z in the sensor
+frame, from its range, the elevation and azimuth offset of its channel and the scan angle of its point, and writes a
+long record of 128 bytes that holds the coordinates in its second half. Points with ENABLE = 0 give the records of
+release 1.3.1 bit for bit.
+
+Angles are 16-bit binary angles, 2^16 per turn (0.0055 degrees). A signed angle lies in -2^15 to 2^15 - 1, so
+ε = 2^14 is +90 degrees and ε = -2^14 is -90 degrees.
+
+Scan angle
+~~~~~~~~~~
+
+``i_scan_angle`` is level-valued like ``i_temp_code`` and may change in any cycle. The block reads it in two cycles
+of every point:
+
+* a_start, in the cycle of the marker that ends the shot before the point's first accumulating shot. In a point
+  without zoom this is the marker that starts the point (the sync marker or the closing marker of the point before).
+  In a zoom point it is the guard marker (Phases), because only fine shots make echoes;
+* a_close, in the cycle of the marker that closes the point.
+
+A ZOOM_SHORT point has no fine shot and takes a_start = a_close. The scan angle of the point is
+
+``α = (a_start + floor(D / 2)) mod 2^16``, with ``D = ((a_close - a_start + 2^15) mod 2^16) - 2^15``,
+
+the signed difference of the two samples, so a wrap through zero in either direction gives the angle between them.
+The halving rounds toward minus infinity (D = 3 gives 1, D = -3 gives -2). α is kept in the point's context and
+does not depend on ENABLE. XYZ_CFG is shadowed and latched at the point start like FRAME_CFG. Factory runs, zoom
+points, the coincidence filter, shot coding and DUMP mode work with ENABLE set or clear.
+
+Angle table
+~~~~~~~~~~~
+
+Row c of the angle table (c = 0 to 63) holds the elevation ε_c in bits [15:0] and the azimuth offset δ_c in bits
+[31:16] of receive channel c, both signed. There are two copies, the active copy and the shadow. An ANGLE descriptor
+loads an image into the shadow (Angle image), word c into row c in ascending order. The load clears SHADOW_READY at
+its start, which cancels a pending swap, and sets it in the cycle after its last word has been written. A load ended
+by an AXI error, and an ANGLE descriptor that fails its checks, leave SHADOW_READY at 0 and are never swapped in.
+An ANGLE descriptor that fails its checks counts as a load start without words, so it also cancels a pending swap.
+Angle loads do not touch the calibration table and wait for no snapshot, and the calibration table's loads, swaps
+and factory writes do not touch the angle table.
+
+The copies swap at the transform's own point boundary. Items reach the transform in point order (Timing, below), and
+when the first item of a point arrives in cycle t with SHADOW_READY = 1 at the start of cycle t, the copies swap
+before that item is transformed: the shadow becomes active, ACTIVE_VALID becomes 1, SHADOW_READY becomes 0 and SWAPS
+increments modulo 256. Every item of the point then uses the copy that was active after the swap, so all echoes of
+a point use one table, whatever the DMA does meanwhile. A load that ends in cycle t sets SHADOW_READY only from cycle
+t + 1 and is swapped in at the next point. A load start in the cycle of a swap does not stop the swap, and its words
+go to the new shadow (the copy that was active before the swap). The swap happens with ENABLE set or clear, and in
+points that the DMA drops or aborts, because every point passes the transform.
+
+After reset neither copy is valid, ACTIVE_VALID, SHADOW_READY and SWAPS are 0. Until the first swap every record of a
+point with ENABLE = 1 carries the flag NO_ANGLE, and its coordinates are 0. A reset during a load ends the load with
+the rest of the block, and the shadow is not ready after it.
+
+Arithmetic
+~~~~~~~~~~
+
+For an echo of receive channel c with range range16 (1/16 TDC LSB) in a point with scan angle α, the transform uses
+the range saturated to 22 bits, ``r = min(max(range16, -2^21), 2^21 - 1)``, and the azimuth
+``az = (α + δ_c) mod 2^16``. The ideal result is
+
+``ρ = r cos ε_c``, ``z = r sin ε_c``, ``x = ρ cos az``, ``y = ρ sin az``,
+
+in 1/16 TDC LSB. The block computes it with two rotations, each a quadrant step followed by N = 24 micro-rotations,
+and every result below is exact integer arithmetic. ``a >> i`` is the arithmetic shift (floor of a / 2^i).
+
+A rotation of a value v (an integer) by an angle θ (16 bits, read unsigned) gives the pair (X, Y):
+
+1. The quadrant ``q = floor(((θ + 2^13) mod 2^16) / 2^14)`` and the rest ``φ = ((θ + 2^13) mod 2^14) - 2^13``
+   (-2^13 to 2^13 - 1, so θ = q 2^14 + φ modulo 2^16).
+2. The start pair ``(x_0, y_0)`` is ``(v, 0)``, ``(0, v)``, ``(-v, 0)`` or ``(0, -v)`` for q = 0, 1, 2 or 3, and
+   the angle rest is ``z_0 = φ 2^14``, in units of 2^-30 turn.
+3. For i = 0 to 23, with ``s = +1`` when ``z_i >= 0`` and ``s = -1`` otherwise:
+   ``x_(i+1) = x_i - s (y_i >> i)``, ``y_(i+1) = y_i + s (x_i >> i)``, ``z_(i+1) = z_i - s A_i``.
+4. ``(X, Y) = (x_24, y_24)``.
+
+The angle constants are ``A_i = round(2^30 atan(2^-i) / (2π))``:
+
+.. table:: Angle constants A_i
+
+   ==  ===========  ==  ===========  ==  ===========  ==  ===========
+   i   A_i          i   A_i          i   A_i          i   A_i
+   ==  ===========  ==  ===========  ==  ===========  ==  ===========
+   0   134,217,728  6   2,669,960    12  41,722       18  652
+   1   79,233,351   7   1,335,061    13  20,861       19  326
+   2   41,864,727   8   667,541      14  10,430       20  163
+   3   21,251,189   9   333,772      15  5,215        21  81
+   4   10,666,833   10  166,886      16  2,608        22  41
+   5   5,338,616    11  83,443       17  1,304        23  20
+   ==  ===========  ==  ===========  ==  ===========  ==  ===========
+
+The transform of one echo is:
+
+1. ``(P, Z) = rotation of r 2^8 by ε_c``, which carries 8 guard bits below the unit;
+2. ``(X, Y) = rotation of P by az``;
+3. ``x = (X G2 + 2^38) >> 39``, ``y = (Y G2 + 2^38) >> 39`` and ``z = (Z G1 + 2^38) >> 39``,
+
+with the gain constants ``G1 = 1,304,065,748`` and ``G2 = 791,897,753``, which are
+``round(2^31 K)`` and ``round(2^31 K^2)`` for the gain ``K = prod(1 / sqrt(1 + 2^(-2i)), i = 0..23)`` of the
+micro-rotations. The last step rounds to nearest, ties toward plus infinity. Every intermediate value fits 32-bit
+signed words (``|z_i| < 2^29``), and x, y and z lie within ±2^21. Against the ideal result the error is below 1 unit
+of 1/16 LSB at every angle and every r (0.76 at most in a random search of 200,000 cases), well inside the 4 units
+that the tests allow.
+
+With r = 0 every coordinate is 0. A negative range gives the point mirrored through the origin, up to the rounding
+of the shifts, which is not symmetric, so x(-r) can differ from -x(r) by one unit. At ε = ±90 degrees the quadrant
+step alone reaches the angle (φ = 0), the micro-rotations still run and leave ρ within a unit of 0, and x and y are
+within a unit of 0. The same holds for az on a quadrant boundary.
+
+Long record
+~~~~~~~~~~~
+
+With ENABLE = 1 every record of the point is 128 bytes. Bytes 0 to 63 are the record of Point buffer, unchanged but
+for the flag NO_ANGLE. Bytes 64 to 127 hold four slots of 16 bytes, slot i for echo slot i of the first half:
+
+.. table:: Coordinate slot i of a long record
+
+   ================  =====  ===================================================================================
+   Bytes             Field  Content
+   ================  =====  ===================================================================================
+   64+16i..67+16i    X      x of echo i, signed, 1/16 TDC LSB
+   68+16i..71+16i    Y      y of echo i, signed
+   72+16i..75+16i    Z      z of echo i, signed
+   76+16i..79+16i    SCAN   α of the point in [15:0], SWAPS of the table used in [23:16], NO_ANGLE in [24],
+                            other bits 0
+   ================  =====  ===================================================================================
+
+Slots i < ECHO_COUNT are filled, the others are 0. Under NO_ANGLE X, Y and Z are 0 and SCAN carries α, SWAPS = 0
+and NO_ANGLE = 1. NO_ANGLE (FLAGS bit 15) is set in every record of a point with ENABLE = 1 that reached the
+transform with no valid active copy after its swap decision, and never with ENABLE = 0.
+
+Timing
+~~~~~~
+
+The transform sits between the coincidence filter and the DMA. Its input is the filter's output, at most one item
+per cycle, one per kept echo and one for a channel without echo, in point order and within a point in channel and
+slot order. The transform takes an item in every cycle and hands it on exactly XYZ_LATENCY cycles later, with and
+without an echo and with ENABLE set or clear, so it never stalls and keeps the order. The first item of a point is
+the first item of its channel 0. XYZ_LATENCY = 60 is about 0.11 us, and a long record takes four more beats on
+the AXI write channel than a record of 64 bytes.
+
 DMA and the descriptor ring
 ---------------------------
 
@@ -1083,12 +1244,13 @@ Descriptor
    ====  =======  ===========================================================================================
    w0    [31:0]   buffer address
    w1    [31:0]   buffer length in bytes
-   w2    [3:0]    type: 1 POINT, 2 TABLE, any other value is a wrong type
+   w2    [3:0]    type: 1 POINT, 2 TABLE, 3 ANGLE, any other value is a wrong type
    w2    [31:4]   kept, written back as read
    w3    [0]      DONE, written as 1
    w3    [3:1]    code: 0 OK, 1 WRONG_TYPE, 2 SHORT, 3 MISALIGNED, 4 CAL_BUSY
    w3    [15:4]   written as 0
-   w3    [31:16]  bits [15:0] of the point number for a descriptor taken by a point, 0 for a TABLE descriptor
+   w3    [31:16]  bits [15:0] of the point number for a descriptor taken by a point, 0 for a TABLE or ANGLE
+                  descriptor
    ====  =======  ===========================================================================================
 
 The write-back is one 16-byte beat to the descriptor's address with w0 to w2 as they were read and the new w3. The
@@ -1099,16 +1261,22 @@ checks are made in the order below, and the first that fails gives the code.
    ========  ========================================  ==========
    Taken as  Condition                                 Code
    ========  ========================================  ==========
-   POINT     type is neither 1 nor 2                   WRONG_TYPE
+   POINT     type is not 1, 2 or 3                     WRONG_TYPE
    POINT     ``w0[5:0] != 0``                          MISALIGNED
-   POINT     ``w1 < 4096``, or ``w1 < 274432`` for a   SHORT
-             DUMP point, or ``w1 < 274560`` for a
-             DUMP zoom point
+   POINT     ``w1 < R``, or ``w1 < R + 270336`` for a  SHORT
+             DUMP point, or ``w1 < R + 270464`` for a
+             DUMP zoom point, with R = 4096, or 8192
+             for a point with XYZ_CFG.ENABLE = 1
    TABLE     ``w0[3:0] != 0``                          MISALIGNED
    TABLE     ``w1 < 4288``                             SHORT
    TABLE     CAL_CTRL.FACTORY reads 1 when the TABLE   CAL_BUSY
              descriptor is taken
+   ANGLE     ``w0[3:0] != 0``                          MISALIGNED
+   ANGLE     ``w1 < 256``                              SHORT
    ========  ========================================  ==========
+
+An ANGLE descriptor is executed during a factory run like at any other time, because the run writes only the
+calibration table.
 
 Ring and claims
 ~~~~~~~~~~~~~~~
@@ -1125,13 +1293,13 @@ Every point is claimed in sweep order before the first bin of its sweep, in ever
 descriptor not yet taken up:
 
 1. If the ring is halted or holds no descriptor not yet taken up, the point is dropped.
-2. A TABLE descriptor is executed (table load), or written back with its code when it fails its checks or is taken
-   during a factory run, and the claim goes back to step 1.
+2. A TABLE or ANGLE descriptor is executed (table load), or written back with its code when it fails its checks or
+   a TABLE descriptor is taken during a factory run, and the claim goes back to step 1.
 3. A POINT descriptor that passes its checks is taken by the point, whose records (and dump) go to its buffer.
 4. Any other descriptor is taken with its error code and written back at once, and the point is dropped.
 
 A dropped point increments DROP_COUNT and raises IRQ_DROP. It is still swept and its buffer cleared, and nothing of
-it is written. A TABLE descriptor also executes when no claim is waiting, at once and whatever ARM is. A TABLE
+it is written. A TABLE or ANGLE descriptor also executes when no claim is waiting, at once and whatever ARM is. A TABLE
 descriptor posted behind unused POINT descriptors waits until points have taken them, and while disarmed firmware
 can hand those back with a ring flush first. The DMA may read the next POINT descriptor ahead of its claim, and it
 keeps that copy until it is used, the ring is flushed, an error is cleared or DMA_BASE or DMA_SIZE change.
@@ -1140,7 +1308,9 @@ Point buffer
 ~~~~~~~~~~~~
 
 The record of receive channel c is written at ``w0 + 64 c`` as one 4-beat burst, in channel order. Beat k carries
-bytes 16k to 16k+15 of the record, byte 0 in ``o_wdata[7:0]``.
+bytes 16k to 16k+15 of the record, byte 0 in ``o_wdata[7:0]``. A long record (XYZ_CFG.ENABLE = 1, Long record) is
+written at ``w0 + 128 c`` as two 4-beat bursts, bytes 0 to 63 at ``w0 + 128 c`` and bytes 64 to 127 at
+``w0 + 128 c + 64``.
 
 .. table:: Record (64 bytes)
 
@@ -1185,11 +1355,12 @@ Echoes fill slots 0 to ECHO_COUNT-1 in ascending order of their peak bins, and t
    12      FACTORY       the point belongs to a factory run
    13      ZOOM_SHORT    the zoom point had no fine shot
    14      COINC_DROP    the coincidence filter removed a candidate of the channel
-   15                    0
+   15      NO_ANGLE      the point has XYZ_CFG.ENABLE = 1 and no valid angle table (Long record)
    ======  ============  ============================================================
 
-In DUMP mode the histogram of channel ch (0 to 65) follows at ``w0 + 4096 + 4096 ch``, one 32-bit word per bin in
-bin order. A word holds the count in [9:0] and the residual sum in [30:16], the other bits 0. The 64 bins ``64 n``
+In DUMP mode the histogram of channel ch (0 to 65) follows the records at ``w0 + R + 4096 ch``, one 32-bit word per
+bin in bin order, where R = 4096, or 8192 for a point with long records. The offsets below are given for R = 4096,
+and a point with long records adds 4096 to each. A word holds the count in [9:0] and the residual sum in [30:16], the other bits 0. The 64 bins ``64 n``
 to ``64 n + 63`` of a channel form block n and are written as one burst of 16 beats at
 ``w0 + 4096 (ch + 1) + 256 n``, bins 4k to 4k+3 in beat k. Blocks go out in sweep order (slot by slot, block by
 block, channels 8 s to 8 s + 7 and then 64 and 65 in slot 0). A block that would cross a 4 KB boundary, which
@@ -1209,6 +1380,12 @@ Table image
 A TABLE buffer holds the image at w0, table word j at bytes ``4j`` to ``4j + 3`` (4,288 bytes). It is read as 268
 beats in INCR bursts of ``min(16, beats left, 256 - addr[11:4])`` beats, so no burst crosses a 4 KB boundary.
 
+Angle image
+~~~~~~~~~~~
+
+An ANGLE buffer holds the angle table at w0, row c at bytes ``4c`` to ``4c + 3`` (256 bytes, Angle table). It is
+read as 16 beats in bursts of the same rule.
+
 Write-back and AXI behaviour
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1222,7 +1399,8 @@ Transfer            Channel  Burst
 ==================  =======  ===========================================================================
 descriptor read     AR, R    one beat at the descriptor's address
 table image         AR, R    up to 16 beats, never across a 4 KB boundary
-record              AW, W    four beats at ``w0 + 64 c``
+record              AW, W    four beats at ``w0 + 64 c``, or two bursts of four beats at ``w0 + 128 c`` and
+                             ``w0 + 128 c + 64`` for a long record
 histogram dump      AW, W    up to 16 beats, never across a 4 KB boundary
 write-back          AW, W    one beat at the descriptor's address
 ==================  =======  ===========================================================================
@@ -1280,7 +1458,7 @@ at the next point start (Points and contexts). A locked register is read-write w
    ============  ================  ======  ============================================================================
    Offset        Name              Access  Fields [bits] (reset value)
    ============  ================  ======  ============================================================================
-   0x000         ID                RO      0x4C520131
+   0x000         ID                RO      0x4C520140
    0x004         CTRL              RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
                                            action, both read 0
    0x008         STATUS            RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],
@@ -1337,6 +1515,8 @@ at the next point start (Points and contexts). A locked register is read-write w
    0x0F4         STUCK_MAP1        RO      stuck receive channels 63 to 32, one bit each (0)
    0x0F8         CODE_CFG          RW      ENABLE [0] (0), SPAN [10:8] (7), SEED [23:16] (0), not shadowed
    0x0FC         CNT_LOCAL_REJECT  RO      entries rejected by the local threshold, 32 bits saturating (0)
+   0x100         XYZ_CFG           shadow  ENABLE [0] (0), Cartesian transform and long records
+   0x104         ANGLE_STATUS      RO      ACTIVE_VALID [0], SHADOW_READY [1], SWAPS [15:8] (0), angle table
    ============  ================  ======  ============================================================================
 
 A write is refused with PSLVERR in these cases, besides a write to a read-only register:
@@ -1647,4 +1827,22 @@ DET_CFG.LOCAL        a write and a point start           a write whose access cy
 FRAME_CFG, ZOOM_CFG  writes of SHOTS and COARSE_SHOTS    each write is checked against the other register as it
                                                          reads in the access cycle, so the pair that a point latches
                                                          is always legal
+angle table          the last word of a load and the     the swap waits for the next point, because SHADOW_READY
+                     first item of a point in one cycle  is set only in the cycle after the last word
+angle table          a load start and a swap in one      the swap is made, and the load writes the new shadow (the
+                     cycle                               copy that was active before)
+angle table          a load start while the shadow is    the pending swap is cancelled and the shadow rewritten,
+                     ready                               also by an ANGLE descriptor that fails its checks
+angle table          an ANGLE descriptor and a factory   the load is executed, because the run writes only the
+                     run requested or busy               calibration table
+angle table          an ANGLE load and a calibration     descriptors execute one at a time in ring order, each load
+                     table load                          writes its own table's shadow, and each table swaps at its
+                                                         own boundary (the point start, the transform's first item
+                                                         of a point), so neither delays the other
+angle table          a reset and a load                  the load ends, neither copy is valid and the descriptor is
+                                                         forgotten like every other
+XYZ_CFG              a write and a point start           a write whose access cycle is the point start cycle belongs
+                                                         to the next point, like every shadowed field
+scan angle           a change of ``i_scan_angle`` and a  the value in the marker's cycle is taken
+                     marker
 ===================  ==================================  ===========================================================

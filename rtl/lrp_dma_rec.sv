@@ -100,7 +100,7 @@ module lrp_dma_rec
 
   always_comb begin
     item_flags      = item_r.rec.flags;
-    item_flags.rsvd = 1'b0;
+    item_flags.no_angle = 1'b0;
   end
 
   // support and pass go into TIME only while the point's filter is on

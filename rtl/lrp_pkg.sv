@@ -43,7 +43,8 @@ package lrp_pkg;
   localparam int unsigned RST_ZOOM = RST_LANE + RST_PER_LANE * PROC_LANES;
   localparam int unsigned RST_COINC = RST_ZOOM + 1;
   localparam int unsigned RST_CODE = RST_COINC + 1;
-  localparam int unsigned RST_LEAVES = RST_CODE + 1;
+  localparam int unsigned RST_XYZ = RST_CODE + 1;
+  localparam int unsigned RST_LEAVES = RST_XYZ + 1;
   localparam int unsigned PORT_EVENTS = 0;
   localparam int unsigned PORT_AXI = 1;
   localparam int unsigned PORT_APB = 2;
@@ -134,6 +135,27 @@ package lrp_pkg;
   localparam int unsigned DESC_BYTES = 16;
   localparam int unsigned POINT_REC_BYTES = RX_CHANNELS * RECORD_BYTES;
   localparam int unsigned DUMP_BYTES = CHANNELS * BINS * 4;
+
+  // cartesian transform
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned ANGLE_ROWS = RX_CHANNELS;
+  localparam int unsigned ANGLE_ADDR_W = 6;
+  localparam int unsigned ANGLE_IMAGE_BYTES = ANGLE_ROWS * 4;
+  localparam int unsigned XYZ_RANGE_W = 22;
+  localparam int unsigned XYZ_W = 32;
+  localparam int unsigned SWAPS_W = 8;
+  localparam int unsigned XYZ_LATENCY = 60;
+  localparam int unsigned CORDIC_STEPS = 24;
+  localparam int unsigned CORDIC_FRAC = 8;
+  localparam int unsigned CORDIC_W = 32;
+  localparam int unsigned CORDIC_ANGLE_W = 30;
+  localparam int unsigned XYZ_GAIN_W = 31;
+  localparam int unsigned XYZ_GAIN_SHIFT = 39;
+  // 2^31 times the gain of 24 micro-rotations and its square
+  localparam logic [XYZ_GAIN_W-1:0] XYZ_GAIN1 = 31'd1304065748;
+  localparam logic [XYZ_GAIN_W-1:0] XYZ_GAIN2 = 31'd791897753;
+  localparam int unsigned LONG_RECORD_BYTES = 2 * RECORD_BYTES;
+  localparam int unsigned LONG_POINT_REC_BYTES = RX_CHANNELS * LONG_RECORD_BYTES;
 
   // coincidence filter
   localparam int unsigned COINC_NEED_W = 3;
@@ -398,7 +420,7 @@ package lrp_pkg;
 
   // record flags
   typedef struct packed {
-    logic rsvd;
+    logic no_angle;
     logic coinc_drop;
     logic zoom_short;
     logic factory;
@@ -460,6 +482,24 @@ package lrp_pkg;
     logic pass;
   } coinc_rec_t;
 
+  // record item towards lrp_dma with its coordinates, which are zero while the
+  // point's transform is off, for an item without echo and under NO_ANGLE
+  typedef struct packed {
+    coinc_rec_t item;
+    logic xyz_on;
+    logic [ANGLE_W-1:0] alpha;
+    logic [SWAPS_W-1:0] swaps;
+    logic signed [XYZ_W-1:0] x;
+    logic signed [XYZ_W-1:0] y;
+    logic signed [XYZ_W-1:0] z;
+  } xyz_rec_t;
+
+  // angle table write port from lrp_dma
+  typedef struct packed {
+    logic [ANGLE_ADDR_W-1:0] addr;
+    logic [31:0] data;
+  } angle_wr_t;
+
   // reference result of a point
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
@@ -504,6 +544,7 @@ package lrp_pkg;
     logic [COARSE_SHOTS_W-1:0] coarse_shots;
     logic [CNT_W-1:0] min_count;
     coinc_cfg_t coinc;
+    logic xyz;
   } cfg_t;
 
   typedef struct packed {
@@ -517,6 +558,8 @@ package lrp_pkg;
     logic [SHOTS_W-1:0] n_fine;
     logic zoom_short;
     logic run_first;
+    logic [ANGLE_W-1:0] scan_start;
+    logic [ANGLE_W-1:0] alpha;
   } ctx_t;
 
   // per-cycle counter increments from ingress
@@ -543,6 +586,7 @@ package lrp_pkg;
   // descriptor
   localparam logic [3:0] DESC_TYPE_POINT = 4'd1;
   localparam logic [3:0] DESC_TYPE_TABLE = 4'd2;
+  localparam logic [3:0] DESC_TYPE_ANGLE = 4'd3;
   localparam logic [2:0] DESC_OK = 3'd0;
   localparam logic [2:0] DESC_WRONG_TYPE = 3'd1;
   localparam logic [2:0] DESC_SHORT = 3'd2;
@@ -610,8 +654,10 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STUCK_MAP1 = 12'h0f4;
   localparam logic [APB_ADDR_W-1:0] REG_CODE_CFG = 12'h0f8;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LOCAL_REJECT = 12'h0fc;
+  localparam logic [APB_ADDR_W-1:0] REG_XYZ_CFG = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_ANGLE_STATUS = 12'h104;
 
-  localparam logic [31:0] LRP_ID = 32'h4c52_0131;
+  localparam logic [31:0] LRP_ID = 32'h4c52_0140;
 
   // interrupt bits
   localparam int unsigned IRQ_DESC_DONE = 0;

@@ -53,7 +53,8 @@ module lrp_regs_cfg
       zoom: 1'b0,
       coarse_shots: COARSE_SHOTS_W'(8),
       min_count: CNT_W'(4),
-      coinc: COINC_CFG_RESET
+      coinc: COINC_CFG_RESET,
+      xyz: 1'b0
   };
 
   cfg_t cfg_r;

@@ -768,7 +768,7 @@ module tb_lrp_dma;
       if (coinc_on && item.support != 0) items_support_on++;
       if (!coinc_on && (item.pass || item.support != 0)) items_mark_off++;
       if (item.rec.flags.coinc_drop) items_coinc_drop++;
-      if (item.rec.flags.rsvd) items_flag15++;
+      if (item.rec.flags.no_angle) items_flag15++;
       ci.items.push_back(item);
     end
     if (ci.items.size() == 0) begin
@@ -782,7 +782,7 @@ module tb_lrp_dma;
       item.rec.ref_double = dbl;
       item.coinc_on = coinc_on;
       if (item.rec.flags.coinc_drop) items_coinc_drop++;
-      if (item.rec.flags.rsvd) items_flag15++;
+      if (item.rec.flags.no_angle) items_flag15++;
       ci.items.push_back(item);
     end
     ci.items[ci.items.size()-1].rec.last = 1'b1;
