@@ -607,3 +607,34 @@ was fixed, and the specification carries each fix.
      - a and b are the low and high SPAN bits of the whole 8-bit word, so at SPAN 4 and above distinct seeds give
        distinct orders in every epoch. The K rule of the tests models the coded floor as a triangle.
      - ``code_unit`` (distinct orders, every epoch and seed); ``code_interferer_coded_*``
+
+Review of the Cartesian transform
+---------------------------------
+
+A reviewer with only the requirements and the whole plan worked cases through the section on angle tables and the
+Cartesian transform and recomputed its budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - A1
+     - medium
+     - In a zoom point α was the midpoint of the whole point, but echoes come only from fine shots. With 8 coarse
+       shots and 1 guard shot of 32 at 200 kHz, α lay 22.5 us early, 0.85 m at 600 m under a 10 Hz scan.
+     - The first sample is taken at the first accumulating shot, which is the first fine shot in a zoom point (the
+       guard marker's cycle).
+     - ``xyz_zoom`` (zoom points under a moving scan, α against the model)
+   * - A2
+     - low
+     - The plan put the transform at 3,000 flops. The rotations alone need about 5,000, and the side fields of an
+       item would add 3,100 more if carried through some fifty stages. The latency margin was given as 8 us, and it
+       is 6 us (4 us in zoom points).
+     - The side fields wait in a buffer beside the pipeline. The figures were corrected, and the plan asks for at
+       least 20 micro-rotations with 5 guard bits, which keep the error within 4 units.
+     - ``make synth`` (area of lrp_xyz); ``xyz_latency``
