@@ -45,7 +45,9 @@ module lrp_ingress
     output logic      [EV_LANES-1:0][         5:0] o_mask_chan,
     input  logic      [EV_LANES-1:0][   PAGES-1:0] i_mask,
     output logic      [ SHOTS_W-1:0]               o_close_n_fine,
-    output logic                                   o_close_short
+    output logic                                   o_close_short,
+    output logic                                   o_guard,
+    output logic      [   CTX_W-1:0]               o_guard_ctx
 );
 
   localparam int unsigned EV_CH_LSB = TS_W;
@@ -93,6 +95,7 @@ module lrp_ingress
   logic s1_mrk_shot;
   logic s1_pick_phase;
   logic s1_fine_phase;
+  logic s1_guard;
   logic [CTX_W-1:0] s1_mrk_ctx;
   logic [CTX_W-1:0] s1_ev_ctx;
   logic s1_ev_buf;
@@ -134,6 +137,7 @@ module lrp_ingress
       .o_s1_mrk_shot     (s1_mrk_shot),
       .o_s1_pick_phase   (s1_pick_phase),
       .o_s1_fine_phase   (s1_fine_phase),
+      .o_s1_guard        (s1_guard),
       .o_s1_mrk_ctx      (s1_mrk_ctx),
       .o_s1_ev_ctx       (s1_ev_ctx),
       .o_s1_ev_buf       (s1_ev_buf),
@@ -144,6 +148,10 @@ module lrp_ingress
 
   assign o_coarse_valid = coarse_now;
   assign o_coarse_buf   = cur_buf;
+
+  // guard marker of the open zoom point, one cycle late like the point start
+  assign o_guard        = s1_guard;
+  assign o_guard_ctx    = s1_mrk_ctx;
 
   // page masks are read as the events transfer. The events of a start cycle are never fine.
   for (genvar l = 0; l < EV_LANES; l++) begin : g_mask_read

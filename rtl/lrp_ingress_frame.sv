@@ -34,6 +34,7 @@ module lrp_ingress_frame
     output logic                      o_s1_mrk_shot,
     output logic                      o_s1_pick_phase,
     output logic                      o_s1_fine_phase,
+    output logic                      o_s1_guard,
     output logic [         CTX_W-1:0] o_s1_mrk_ctx,
     output logic [         CTX_W-1:0] o_s1_ev_ctx,
     output logic                      o_s1_ev_buf,
@@ -258,6 +259,7 @@ module lrp_ingress_frame
   // stage 1 registers
   mrk_kind_e s1_mrk_kind_r;
   logic s1_close_r;
+  logic s1_guard_r;
   logic s1_coarse_r;
   logic s1_in_point_r;
   phase_e s1_phase_r;
@@ -274,12 +276,15 @@ module lrp_ingress_frame
     if (!i_rst_n) begin
       s1_mrk_kind_r <= MRK_NONE;
       s1_close_r <= 1'b0;
+      s1_guard_r <= 1'b0;
       s1_coarse_r <= 1'b0;
       s1_in_point_r <= 1'b0;
       start_pending_r <= 1'b0;
     end else begin
       s1_mrk_kind_r <= mrk_kind_now;
       s1_close_r <= close_now;
+      // a guard marker that closes its point leaves it without fine shots
+      s1_guard_r <= guard_mrk && !close_now;
       s1_coarse_r <= coarse_mrk;
       s1_in_point_r <= in_point_now;
       start_pending_r <= start_now;
@@ -309,6 +314,7 @@ module lrp_ingress_frame
   assign o_s1_mrk_shot = s1_mrk_kind_r == MRK_SHOT;
   assign o_s1_pick_phase = s1_phase_r == PHASE_PICK;
   assign o_s1_fine_phase = s1_phase_r == PHASE_FINE;
+  assign o_s1_guard = s1_guard_r;
   assign o_s1_mrk_ctx = s1_mrk_ctx_r;
   assign o_s1_ev_ctx = s1_ev_ctx_r;
   assign o_s1_ev_buf = s1_ev_buf_r;
@@ -366,6 +372,10 @@ module lrp_ingress_frame
   a_pick_in_time :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       pick_run_r |-> pick_timer_r != '0);
+
+  a_guard_starts_fine :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      guard_mrk && !close_now |-> phase_nxt == PHASE_FINE);
 
   a_guard_after_pick :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) guard_mrk |-> !pick_run_r);

@@ -42,6 +42,9 @@ module lrp_regs_apb
     input  logic      [       CH_W-1:0]       i_stuck_chan,
     input  logic      [RX_CHANNELS-1:0]       i_stuck_map,
     input  logic      [   CHANNELS-1:0]       i_cal_fail,
+    input  logic                              i_angle_active_valid,
+    input  logic                              i_angle_shadow_ready,
+    input  logic      [    SWAPS_W-1:0]       i_angle_swaps,
     // control registers
     output logic                              o_arm,
     output logic      [           15:0]       o_target_t,
@@ -273,6 +276,12 @@ module lrp_regs_apb
       end
       REG_CAL_FAIL2: begin
         read_data[CHANNELS-65:0] = i_cal_fail[CHANNELS-1:64];
+        read_only = 1'b1;
+      end
+      REG_ANGLE_STATUS: begin
+        read_data[0] = i_angle_active_valid;
+        read_data[1] = i_angle_shadow_ready;
+        read_data[SWAPS_W+7:8] = i_angle_swaps;
         read_only = 1'b1;
       end
       default: begin

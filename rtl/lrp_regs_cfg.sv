@@ -137,6 +137,9 @@ module lrp_regs_cfg
         o_rdata   = cfg_r.coinc;
         o_illegal = coinc_wdata.need == '0 || coinc_wdata.need > NEED_MAX;
       end
+      REG_XYZ_CFG: begin
+        o_rdata[0] = cfg_r.xyz;
+      end
       default: begin
         o_hit = 1'b0;
       end
@@ -201,6 +204,9 @@ module lrp_regs_cfg
         end
         REG_COINC_CFG: begin
           cfg_r.coinc <= coinc_wdata;
+        end
+        REG_XYZ_CFG: begin
+          cfg_r.xyz <= i_wdata[0];
         end
         default: begin
         end

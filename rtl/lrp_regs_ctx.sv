@@ -5,6 +5,7 @@ module lrp_regs_ctx
     input  logic                     i_rst_n,
     input  cfg_t                     i_cfg,
     input  logic      [  TEMP_W-1:0] i_temp_code,
+    input  logic      [ ANGLE_W-1:0] i_scan_angle,
     output ctx_t      [CONTEXTS-1:0] o_ctx,
     output logic                     o_ctx_free,
     output logic      [   CTX_W-1:0] o_ctx_next,
@@ -17,6 +18,9 @@ module lrp_regs_ctx
     input  logic                     i_factory,
     input  logic                     i_factory_last,
     input  logic                     i_run_first,
+    // guard marker of a zoom point
+    input  logic                     i_guard,
+    input  logic      [   CTX_W-1:0] i_guard_ctx,
     // close
     input  logic                     i_point_close,
     input  logic      [   CTX_W-1:0] i_close_ctx,
@@ -34,6 +38,15 @@ module lrp_regs_ctx
   logic [ POINT_W-1:0] point_number;
   logic                point_started_r;
   logic [  TEMP_W-1:0] last_temp_r;
+  logic [ ANGLE_W-1:0] start_angle_r;
+  logic [ ANGLE_W-1:0] close_angle_r;
+  logic                alpha_valid_r;
+  logic [   CTX_W-1:0] alpha_ctx_r;
+  logic [ ANGLE_W-1:0] alpha_start_r;
+  logic [ ANGLE_W-1:0] alpha_diff_r;
+  logic                close_short;
+  logic [ ANGLE_W-1:0] close_start;
+  logic [ ANGLE_W-1:0] alpha;
 
   // lowest free context and contexts in use
   always_comb begin
@@ -65,6 +78,40 @@ module lrp_regs_ctx
     end
   end
 
+  // scan angle of the marker cycle
+  // The start and the guard pulse come one cycle after their marker and the close two cycles
+  // after it, so each takes the angle delayed by as much.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_angle_r <= '0;
+      close_angle_r <= '0;
+    end else begin
+      start_angle_r <= i_scan_angle;
+      close_angle_r <= start_angle_r;
+    end
+  end
+
+  // alpha of a closing point, the difference in the close cycle and the sum one cycle later
+  assign close_short = ctx_r[i_close_ctx].cfg.zoom && i_close_short;
+  assign close_start = close_short ? close_angle_r : ctx_r[i_close_ctx].scan_start;
+  assign alpha = alpha_start_r + {alpha_diff_r[ANGLE_W-1], alpha_diff_r[ANGLE_W-1:1]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alpha_valid_r <= 1'b0;
+    end else begin
+      alpha_valid_r <= i_point_close;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_point_close) begin
+      alpha_ctx_r   <= i_close_ctx;
+      alpha_start_r <= close_start;
+      alpha_diff_r  <= close_angle_r - close_start;
+    end
+  end
+
   // context fields
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -87,7 +134,11 @@ module lrp_regs_ctx
         ctx_r[i_point_ctx].n_fine <= '0;
         ctx_r[i_point_ctx].zoom_short <= 1'b0;
         ctx_r[i_point_ctx].run_first <= i_run_first;
+        ctx_r[i_point_ctx].scan_start <= start_angle_r;
         last_temp_r <= i_temp_code;
+      end
+      if (i_guard) begin
+        ctx_r[i_guard_ctx].scan_start <= start_angle_r;
       end
       if (i_point_close) begin
         ctx_r[i_close_ctx].flags <= i_close_flags;
@@ -95,6 +146,12 @@ module lrp_regs_ctx
           ctx_r[i_close_ctx].n_fine <= i_close_n_fine;
           ctx_r[i_close_ctx].zoom_short <= i_close_short;
         end
+        if (close_short) begin
+          ctx_r[i_close_ctx].scan_start <= close_angle_r;
+        end
+      end
+      if (alpha_valid_r) begin
+        ctx_r[alpha_ctx_r].alpha <= alpha;
       end
     end
   end
@@ -119,6 +176,15 @@ module lrp_regs_ctx
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_point_close && ctx_r[i_close_ctx].cfg.zoom |-> i_close_n_fine < ctx_r[i_close_ctx].cfg.shots
       && (i_close_short == (i_close_n_fine == '0)));
+
+  a_guard_of_open_zoom_point :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_guard |-> busy_r[i_guard_ctx] && ctx_r[i_guard_ctx].cfg.zoom
+      && !(i_point_close && i_close_ctx == i_guard_ctx));
+
+  a_alpha_of_busy_context :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      alpha_valid_r |-> busy_r[alpha_ctx_r] && !(i_point_start && i_point_ctx == alpha_ctx_r));
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module lrp_seq
     input  logic                        i_rst_n,
     input  cfg_t                        i_cfg,
     input  logic      [     TEMP_W-1:0] i_temp_code,
+    input  logic      [    ANGLE_W-1:0] i_scan_angle,
     input  logic                        i_synced,
     // contexts
     output ctx_t      [   CONTEXTS-1:0] o_ctx,
@@ -22,6 +23,8 @@ module lrp_seq
     input  pt_flags_t                   i_close_flags,
     input  logic      [    SHOTS_W-1:0] i_close_n_fine,
     input  logic                        i_close_short,
+    input  logic                        i_guard,
+    input  logic      [      CTX_W-1:0] i_guard_ctx,
     input  logic                        i_ctx_release,
     input  logic      [      CTX_W-1:0] i_release_ctx,
     // sweeps
@@ -119,6 +122,7 @@ module lrp_seq
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
       .i_temp_code   (i_temp_code),
+      .i_scan_angle  (i_scan_angle),
       .o_ctx         (o_ctx),
       .o_ctx_free    (o_ctx_free),
       .o_ctx_next    (o_ctx_next),
@@ -130,6 +134,8 @@ module lrp_seq
       .i_factory     (factory_point),
       .i_factory_last(factory_last_point),
       .i_run_first   (run_first),
+      .i_guard       (i_guard),
+      .i_guard_ctx   (i_guard_ctx),
       .i_point_close (i_point_close),
       .i_close_ctx   (i_close_ctx),
       .i_close_flags (i_close_flags),
@@ -235,6 +241,24 @@ module lrp_seq
 
   a_sweep_start_pulse :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_sweep_start |=> !o_sweep_start);
+
+  // alpha is written in the cycle after the close, ahead of the sweep
+  logic [CONTEXTS-1:0] closed_r;
+  logic [CONTEXTS-1:0] closed_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_r <= '0;
+      closed_late_r <= '0;
+    end else begin
+      closed_r <= i_point_close ? CONTEXTS'(1) << i_close_ctx : '0;
+      closed_late_r <= closed_r;
+    end
+  end
+
+  a_alpha_before_sweep :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_sweep_start |-> !closed_r[o_sweep_ctx] && !closed_late_r[o_sweep_ctx]);
 
   a_queue_level :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) queue_level <= (CTX_W + 1)'(CONTEXTS));

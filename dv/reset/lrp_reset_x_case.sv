@@ -23,6 +23,7 @@ module lrp_reset_x_case #(
   logic                          mrk_valid = 1'b0;
   logic [       TAG_W-1:0]       mrk_tag = '0;
   logic [      TEMP_W-1:0]       temp_code = TEMP_W'(2048);
+  logic [     ANGLE_W-1:0]       scan_angle = '0;
   logic                          psel = 1'b0;
   logic                          penable = 1'b0;
   logic                          pwrite = 1'b0;
@@ -88,6 +89,7 @@ module lrp_reset_x_case #(
       .i_mrk_tag       (mrk_tag),
       .o_mrk_ready     (mrk_ready),
       .i_temp_code     (temp_code),
+      .i_scan_angle    (scan_angle),
       .i_psel          (psel),
       .i_penable       (penable),
       .i_pwrite        (pwrite),

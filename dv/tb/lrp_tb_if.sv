@@ -33,6 +33,7 @@ interface lrp_tb_if (
   logic [TAG_W-1:0] mrk_tag;
   logic mrk_ready;
   logic [TEMP_W-1:0] temp_code;
+  logic [ANGLE_W-1:0] scan_angle;
 
   // shot code port
   logic code_req_valid;

@@ -17,6 +17,7 @@ module tb_top;
     vif.mrk_valid = 1'b0;
     vif.mrk_tag = '0;
     vif.temp_code = 12'd2048;
+    vif.scan_angle = '0;
     vif.psel = 1'b0;
     vif.penable = 1'b0;
     vif.pwrite = 1'b0;
@@ -55,6 +56,7 @@ module tb_top;
     .i_mrk_tag(vif.mrk_tag),
     .o_mrk_ready(vif.mrk_ready),
     .i_temp_code(vif.temp_code),
+    .i_scan_angle(vif.scan_angle),
     .i_psel(vif.psel),
     .i_penable(vif.penable),
     .i_pwrite(vif.pwrite),

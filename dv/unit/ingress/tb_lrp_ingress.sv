@@ -54,6 +54,8 @@ module tb_lrp_ingress;
   logic [EV_LANES-1:0][PAGES-1:0] mask;
   logic [SHOTS_W-1:0] close_n_fine;
   logic close_short;
+  logic guard_mark;
+  logic [CTX_W-1:0] guard_mark_ctx;
 
   lrp_ingress u_dut (
       .i_clk          (clk),
@@ -97,7 +99,9 @@ module tb_lrp_ingress;
       .o_mask_chan    (mask_chan),
       .i_mask         (mask),
       .o_close_n_fine (close_n_fine),
-      .o_close_short  (close_short)
+      .o_close_short  (close_short),
+      .o_guard        (guard_mark),
+      .o_guard_ctx    (guard_mark_ctx)
   );
 
   // page masks as the pick leaves them, one set per buffer
@@ -143,6 +147,8 @@ module tb_lrp_ingress;
     pt_flags_t close_flags;
     int close_n_fine;
     bit close_short;
+    bit guard;
+    int guard_ctx;
     bit shot_close;
     int shot_ctx;
     bit coarse;
@@ -170,6 +176,8 @@ module tb_lrp_ingress;
     e.close_flags = '0;
     e.close_n_fine = 0;
     e.close_short = 0;
+    e.guard = 0;
+    e.guard_ctx = 0;
     e.shot_close = 0;
     e.shot_ctx = 0;
     e.coarse = 0;
@@ -656,6 +664,11 @@ module tb_lrp_ingress;
       expected[t+1].point_ctx   = ctx_next;
       expected[t+1].point_buf   = m_next_buf;
     end
+    if (guard) begin
+      touch(t + 1);
+      expected[t+1].guard = 1;
+      expected[t+1].guard_ctx = m_cur_ctx;
+    end
     if (r.coarse) begin
       touch(t + 1);
       expected[t+1].coarse = 1;
@@ -767,6 +780,11 @@ module tb_lrp_ingress;
             e.close_n_fine,
             e.close_short
             ));
+    end
+    check(guard_mark === e.guard, $sformatf("guard marker %b, model %b", guard_mark, e.guard));
+    if (e.guard) begin
+      check(guard_mark_ctx == CTX_W'(e.guard_ctx), $sformatf(
+            "guard marker context %0d, model %0d", guard_mark_ctx, e.guard_ctx));
     end
     check(coarse_seen === e.coarse, $sformatf("coarse marker %b, model %b", coarse_seen, e.coarse));
     if (e.coarse) begin

@@ -3,7 +3,7 @@ module tb_lrp_regs;
 
   localparam int WATCHDOG_CYCLES = 200_000;
   // ID and the reset values of COINC_CFG and CODE_CFG, from the register map of the specification
-  localparam logic [31:0] ID_VALUE = 32'h4C52_0131;
+  localparam logic [31:0] ID_VALUE = 32'h4C52_0140;
   localparam logic [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
   localparam logic [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
 
@@ -22,6 +22,12 @@ module tb_lrp_regs;
   logic pslverr;
   logic irq;
   logic [TEMP_W-1:0] temp_code;
+  logic [ANGLE_W-1:0] scan_angle;
+  logic guard;
+  logic [CTX_W-1:0] guard_ctx;
+  logic angle_active_valid;
+  logic angle_shadow_ready;
+  logic [SWAPS_W-1:0] angle_swaps;
   logic arm;
   code_cfg_t code_cfg;
   cfg_t cfg;
@@ -116,6 +122,7 @@ module tb_lrp_regs;
       .o_pslverr        (pslverr),
       .o_irq            (irq),
       .i_temp_code      (temp_code),
+      .i_scan_angle     (scan_angle),
       .o_arm            (arm),
       .o_code_cfg       (code_cfg),
       .o_cfg            (cfg),
@@ -130,6 +137,8 @@ module tb_lrp_regs;
       .i_close_flags    (close_flags),
       .i_close_n_fine   (close_n_fine),
       .i_close_short    (close_short),
+      .i_guard          (guard),
+      .i_guard_ctx      (guard_ctx),
       .i_synced         (synced),
       .i_running        (running),
       .i_cnt            (cnt_in),
@@ -194,7 +203,10 @@ module tb_lrp_regs;
       .i_health_chan    (health_chan),
       .i_stuck_chan     (stuck_chan),
       .i_stuck_map      (stuck_map),
-      .i_evt_health     (evt_health)
+      .i_evt_health     (evt_health),
+      .i_angle_active_valid(angle_active_valid),
+      .i_angle_shadow_ready(angle_shadow_ready),
+      .i_angle_swaps    (angle_swaps)
   );
 
   int checks;
@@ -286,6 +298,8 @@ module tb_lrp_regs;
     add('h0F4, "STUCK_MAP1", K_RO, 0, 0);
     add('h0F8, "CODE_CFG", K_RW, CODE_CFG_RESET_VALUE, 32'h00FF_0701);
     add('h0FC, "CNT_LOCAL_REJECT", K_RO, 0, 0);
+    add('h100, "XYZ_CFG", K_RW, 0, 32'h1);
+    add('h104, "ANGLE_STATUS", K_RO, 0, 0);
   endfunction
 
   function automatic int find(int offset);
@@ -322,6 +336,12 @@ module tb_lrp_regs;
   bit model_synced_prev;
   int starts_first;
   int starts_later;
+  // scan angle of the two cycles before, and the alpha that the cycle after a close writes
+  logic [ANGLE_W-1:0] model_angle_prev[2];
+  bit model_alpha_due;
+  int model_alpha_ctx;
+  logic [ANGLE_W-1:0] model_alpha;
+  int alpha_checks;
 
   function automatic int model_in_use();
     int n;
@@ -337,6 +357,15 @@ module tb_lrp_regs;
   function automatic int model_ctx_next();
     for (int c = 0; c < CONTEXTS; c++) if (!model_busy[c]) return c;
     return 0;
+  endfunction
+
+  // scan angle of a point from its two samples
+  function automatic logic [ANGLE_W-1:0] scan_alpha(input int a_start, input int a_close);
+    int d;
+    int half;
+    d = ((a_close - a_start + 32768) % 65536 + 65536) % 65536 - 32768;
+    half = d >= 0 ? d / 2 : -((1 - d) / 2);
+    return ANGLE_W'((a_start + half + 65536) % 65536);
   endfunction
 
   function automatic bit model_factory_reads();
@@ -370,6 +399,9 @@ module tb_lrp_regs;
       model_flush_held = 0;
       foreach (model_claimed[c]) model_claimed[c] = 0;
       model_close_order.delete();
+      model_alpha_due = 0;
+      model_angle_prev[0] = '0;
+      model_angle_prev[1] = '0;
     end else begin
       bit flush_access;
       // the request reaches the dma only with no context in use in the request cycle
@@ -406,6 +438,12 @@ module tb_lrp_regs;
       else if (evt_cal_err) model_factory_err = 1;
 
       if (ctx_release) model_busy[release_ctx] = 0;
+      if (model_alpha_due) begin
+        model_ctx[model_alpha_ctx].alpha = model_alpha;
+        model_alpha_due = 0;
+      end
+      // the marker of a start or a guard pulse lies one cycle back, that of a close two
+      if (guard) model_ctx[guard_ctx].scan_start = model_angle_prev[0];
       if (point_start) begin
         shots = int'(model['h010][8:0]);
         factory_point = model_factory_req || model_factory_run;
@@ -422,6 +460,7 @@ module tb_lrp_regs;
         model_ctx[point_ctx].n_fine = '0;
         model_ctx[point_ctx].zoom_short = 1'b0;
         model_ctx[point_ctx].run_first = !model_synced_prev;
+        model_ctx[point_ctx].scan_start = model_angle_prev[0];
         if (model_synced_prev) starts_later++;
         else starts_first++;
         model_points++;
@@ -439,15 +478,28 @@ module tb_lrp_regs;
         if (model_ctx[close_ctx].cfg.zoom) begin
           model_ctx[close_ctx].n_fine = close_n_fine;
           model_ctx[close_ctx].zoom_short = close_short;
+          // a ZOOM_SHORT point takes its start angle at the close
+          if (close_short) model_ctx[close_ctx].scan_start = model_angle_prev[1];
         end
+        model_alpha_due = 1;
+        model_alpha_ctx = close_ctx;
+        model_alpha = scan_alpha(model_ctx[close_ctx].scan_start, model_angle_prev[1]);
         model_close_order.push_back(close_ctx);
       end
     end
     model_synced_prev = rst_n === 1'b1 && synced === 1'b1;
+    if (rst_n === 1'b1) begin
+      model_angle_prev[1] = model_angle_prev[0];
+      model_angle_prev[0] = scan_angle;
+    end
   endfunction
 
   // inputs change at negedge, so the posedge sees the whole cycle
   always @(posedge clk) model_step();
+
+  // a new scan angle every cycle, unless a directed test holds it
+  bit scan_random = 1;
+  always @(negedge clk) if (scan_random) scan_angle = ANGLE_W'($urandom());
 
   // legality of a write, from the register table
   function automatic bit legal(int offset, logic [31:0] d);
@@ -519,6 +571,7 @@ module tb_lrp_regs;
     c.coinc.diag = model['h078][7];
     c.coinc.window = model['h078][17:8];
     c.coinc.strong_min = model['h078][31:18];
+    c.xyz = model['h100][0];
     return c;
   endfunction
 
@@ -631,6 +684,7 @@ module tb_lrp_regs;
       'h0E0: return cal_fail[31:0];
       'h0E4: return cal_fail[63:32];
       'h0E8: return {30'b0, cal_fail[65:64]};
+      'h104: return {16'b0, angle_swaps, 6'b0, angle_shadow_ready, angle_active_valid};
       default: return 0;
     endcase
   endfunction
@@ -687,6 +741,11 @@ module tb_lrp_regs;
     stuck_map = '0;
     evt_health = 0;
     temp_code = 0;
+    guard = 0;
+    guard_ctx = 0;
+    angle_active_valid = 0;
+    angle_shadow_ready = 0;
+    angle_swaps = 0;
   endtask
 
   task automatic do_reset();
@@ -874,6 +933,9 @@ module tb_lrp_regs;
       stuck_chan = $urandom();
       stuck_map = {$urandom(), $urandom()};
       cal_fail = {$urandom(), $urandom(), $urandom()};
+      angle_active_valid = $urandom();
+      angle_shadow_ready = $urandom();
+      angle_swaps = $urandom();
       temp_code = $urandom();
       // sticky flags, never set and cleared in one cycle
       sticky = $urandom_range(5);
@@ -2077,6 +2139,234 @@ module tb_lrp_regs;
     check(code_cfg == CODE_CFG_RESET, "CODE_CFG back at its reset value");
   endtask
 
+  // XYZ_CFG: read-back, and the latch at the point start
+  task automatic test_xyz_cfg();
+    logic [31:0] d;
+    int c;
+    cfg_t cfg_before;
+    idle_inputs();
+    init_done = 1;
+    reg_write('h100, 32'hFFFF_FFFF);
+    check(!last_err, "XYZ_CFG written");
+    reg_read('h100, d);
+    check(d == 32'h1 && cfg.xyz, $sformatf("XYZ_CFG reads back %h, expected 1", d));
+    reg_write('h100, 32'hFFFF_FFFE);
+    reg_read('h100, d);
+    check(d == 0 && !cfg.xyz, $sformatf("XYZ_CFG cleared, reads %h", d));
+    // a write whose access cycle is the start cycle belongs to the next point
+    cfg_before = cfg;
+    psel = 1;
+    pwrite = 1;
+    paddr = 'h100;
+    pwdata = 32'h1;
+    @(negedge clk);
+    penable = 1;
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    c = ctx_next;
+    @(negedge clk);
+    point_start = 0;
+    psel = 0;
+    penable = 0;
+    model['h100] = 32'h1;
+    points_started++;
+    check(!ctx[c].cfg.xyz && cfg_before.xyz == 0 && cfg.xyz,
+          "XYZ_CFG write in the start cycle belongs to the next point");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    start_point(0, c);
+    check(ctx[c].cfg.xyz && ctx[c].cfg == model_cfg(), "XYZ_CFG latched by the next point");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+    reg_write('h100, 0);
+    check(!cfg.xyz, "XYZ_CFG back at its reset value");
+    // ANGLE_STATUS is read-only
+    angle_active_valid = 1;
+    angle_shadow_ready = 0;
+    angle_swaps = 8'hA7;
+    reg_read('h104, d);
+    check(d == 32'h0000_A701, $sformatf("ANGLE_STATUS reads %h, expected 0000a701", d));
+    reg_write('h104, 32'hFFFF_FFFF);
+    check(last_err, "write of ANGLE_STATUS refused");
+    angle_active_valid = 0;
+    angle_shadow_ready = 1;
+    angle_swaps = 8'h00;
+    reg_read('h104, d);
+    check(d == 32'h0000_0002, $sformatf("ANGLE_STATUS reads %h, expected 00000002", d));
+    idle_inputs();
+    init_done = 1;
+  endtask
+
+  // claim, sweep and release of a closed point
+  task automatic drain_point(input int c, input bit pbuf);
+    int waited;
+    fence_done = 1;
+    fence_buf  = pbuf;
+    @(negedge clk);
+    fence_done = 0;
+    waited = 0;
+    while (!claim_req && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(claim_req && claim_ctx == CTX_W'(c), "claim of the closed point");
+    claim_ack = 1;
+    @(negedge clk);
+    claim_ack = 0;
+    check(sweep_start && sweep_ctx == CTX_W'(c), "sweep start of the closed point");
+    sweep_busy = 1;
+    repeat (3) @(negedge clk);
+    sweep_busy  = 0;
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+  endtask
+
+  // One point with scan angles held in its marker cycles and changed in every other cycle. The
+  // start and the guard pulse come one cycle after their marker, the close two cycles after it.
+  task automatic scan_point(input int a_start, input int a_guard, input int a_close,
+                            input bit has_guard, input int expected, input string what);
+    int c;
+    bit zoom_point;
+    logic [ANGLE_W-1:0] alpha_before;
+    zoom_point = cfg.zoom;
+    scan_random = 0;
+    scan_angle = ANGLE_W'(a_start);
+    @(negedge clk);
+    scan_angle = ANGLE_W'(a_start ^ 16'h5A5A);
+    c = int'(ctx_next);
+    point_start = 1;
+    point_ctx = ctx_next;
+    point_buf = 0;
+    @(negedge clk);
+    point_start = 0;
+    points_started++;
+    scan_angle = ANGLE_W'(a_start ^ 16'h0F0F);
+    check(ctx[c].scan_start == ANGLE_W'(a_start), $sformatf(
+          "%s: start angle %h, expected %h", what, ctx[c].scan_start, ANGLE_W'(a_start)));
+    repeat (2 + $urandom_range(3)) @(negedge clk);
+    if (has_guard) begin
+      scan_angle = ANGLE_W'(a_guard);
+      @(negedge clk);
+      scan_angle = ANGLE_W'(a_guard ^ 16'h3C3C);
+      guard = 1;
+      guard_ctx = CTX_W'(c);
+      @(negedge clk);
+      guard = 0;
+      scan_angle = ANGLE_W'(a_guard ^ 16'h00FF);
+      check(ctx[c].scan_start == ANGLE_W'(a_guard), $sformatf(
+            "%s: guard angle %h, expected %h", what, ctx[c].scan_start, ANGLE_W'(a_guard)));
+      repeat ($urandom_range(3)) @(negedge clk);
+    end
+    scan_angle = ANGLE_W'(a_close);
+    @(negedge clk);
+    scan_angle = ANGLE_W'(a_close ^ 16'h6969);
+    @(negedge clk);
+    scan_angle = ANGLE_W'(a_close ^ 16'h1111);
+    point_close = 1;
+    close_ctx = CTX_W'(c);
+    close_short = zoom_point && !has_guard;
+    close_n_fine = (zoom_point && has_guard) ? SHOTS_W'(3) : '0;
+    alpha_before = ctx[c].alpha;
+    @(negedge clk);
+    point_close = 0;
+    close_short = 1;
+    close_n_fine = '0;
+    check(ctx[c].alpha == alpha_before, $sformatf("%s: alpha written early", what));
+    @(negedge clk);
+    check(ctx[c].alpha == ANGLE_W'(expected), $sformatf(
+          "%s: alpha %h, expected %h", what, ctx[c].alpha, ANGLE_W'(expected)));
+    if (zoom_point && !has_guard) begin
+      check(ctx[c].scan_start == ANGLE_W'(a_close), $sformatf(
+            "%s: start angle of a ZOOM_SHORT point %h, expected the close angle %h", what,
+            ctx[c].scan_start, ANGLE_W'(a_close)));
+    end
+    alpha_checks++;
+    drain_point(c, 0);
+    scan_random = 1;
+  endtask
+
+  task automatic test_scan_angle();
+    int c;
+    idle_inputs();
+    init_done = 1;
+    // values from the formula of the specification
+    scan_point('h0010, 0, 'h0020, 0, 'h0018, "forward");
+    scan_point('h0020, 0, 'h0010, 0, 'h0018, "backward");
+    scan_point('hFFF0, 0, 'h0010, 0, 'h0000, "wrap forward");
+    scan_point('h0010, 0, 'hFFF0, 0, 'h0000, "wrap backward");
+    scan_point('h0000, 0, 'h0003, 0, 'h0001, "D = 3");
+    scan_point('h0000, 0, 'hFFFD, 0, 'hFFFE, "D = -3");
+    scan_point('h1234, 0, 'h1234, 0, 'h1234, "no motion");
+    scan_point('h0000, 0, 'h7FFF, 0, 'h3FFF, "D = 2^15 - 1");
+    scan_point('h0000, 0, 'h8000, 0, 'hC000, "D = -2^15");
+    scan_point('h4000, 0, 'hC001, 0, 'h0000, "D = -2^15 + 1");
+    // random points against the model of the testbench
+    for (int n = 0; n < 200; n++) begin
+      int a;
+      int b;
+      a = $urandom_range(65535);
+      b = n % 3 == 0 ? (a + $urandom_range(2000) - 1000 + 65536) % 65536 : $urandom_range(65535);
+      scan_point(a, 0, b, 0, scan_alpha(a, b), "random point");
+    end
+    // zoom points take the start angle at the guard marker, and a ZOOM_SHORT point at the close
+    reg_write('h04C, 32'h0004_0801);
+    check(!last_err && cfg.zoom, "ENABLE set for zoom points");
+    scan_point('h0100, 'hFFF8, 'h0008, 1, 'h0000, "zoom point, wrap forward");
+    scan_point('h0100, 'h2000, 'h2005, 1, 'h2002, "zoom point");
+    scan_point('h0100, 0, 'h0300, 0, 'h0300, "ZOOM_SHORT point");
+    scan_point('hFF00, 0, 'h8000, 0, 'h8000, "ZOOM_SHORT point, far from the start");
+    for (int n = 0; n < 100; n++) begin
+      int a;
+      int g;
+      int b;
+      bit has_guard;
+      a = $urandom_range(65535);
+      g = $urandom_range(65535);
+      b = $urandom_range(65535);
+      has_guard = $urandom_range(3) != 0;
+      scan_point(a, g, b, has_guard, has_guard ? scan_alpha(g, b) : b, "random zoom point");
+    end
+    reg_write('h04C, 32'h0004_0800);
+    check(!last_err && !cfg.zoom, "ENABLE cleared");
+    // a reset between the close and the write of alpha leaves the context cleared
+    start_point(0, c);
+    repeat (3) @(negedge clk);
+    point_close = 1;
+    close_ctx = CTX_W'(c);
+    @(negedge clk);
+    point_close = 0;
+    rst_n = 0;
+    @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
+    check(ctx[c] == '0 && ctx_free && ctx_next == 0, "reset between the close and alpha");
+    model_reset();
+    points_started = 0;
+    init_done = 1;
+    // a reset in the cycle of a close
+    start_point(0, c);
+    repeat (2) @(negedge clk);
+    point_close = 1;
+    close_ctx = CTX_W'(c);
+    rst_n = 0;
+    @(negedge clk);
+    point_close = 0;
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+    check(ctx[c] == '0, "reset in the close cycle");
+    model_reset();
+    points_started = 0;
+    init_done = 1;
+    check(alpha_checks >= 300, $sformatf("%0d points with a scan angle check", alpha_checks));
+  endtask
+
   // The first-point mark: SYNCED low in the cycle of the starting marker, which is the sync marker.
   task automatic mark_point(input bit synced_at_marker, input bit expect_first, input string what);
     int c;
@@ -2122,6 +2412,7 @@ module tb_lrp_regs;
     checks = 0;
     errors = 0;
     points_started = 0;
+    alpha_checks = 0;
     build_map();
     test_temp_reset();
     test_reset_values();
@@ -2142,6 +2433,8 @@ module tb_lrp_regs;
     test_zoom();
     test_coinc_cfg();
     test_code_cfg();
+    test_xyz_cfg();
+    test_scan_angle();
     test_first_point();
     test_flush();
     check(starts_first > 20 && starts_later > 20, $sformatf(
