@@ -62,8 +62,10 @@
 #define LRP_STUCK_MAP1              0x0F4u
 #define LRP_CODE_CFG                0x0F8u
 #define LRP_CNT_LOCAL_REJECT        0x0FCu
+#define LRP_XYZ_CFG                 0x100u
+#define LRP_ANGLE_STATUS            0x104u
 
-#define LRP_ID_VALUE                0x4C520131u
+#define LRP_ID_VALUE                0x4C520140u
 
 /* CTRL */
 #define LRP_CTRL_ARM_SHIFT          0u
@@ -218,6 +220,18 @@
 #define LRP_CODE_SPAN_MIN                1u
 #define LRP_CODE_SPAN_MAX                7u
 
+/* XYZ_CFG (shadowed) */
+#define LRP_XYZ_CFG_ENABLE_SHIFT         0u
+#define LRP_XYZ_CFG_ENABLE_MASK          0x00000001u
+
+/* ANGLE_STATUS */
+#define LRP_ANGLE_STATUS_ACTIVE_VALID_SHIFT 0u
+#define LRP_ANGLE_STATUS_ACTIVE_VALID_MASK  0x00000001u
+#define LRP_ANGLE_STATUS_SHADOW_READY_SHIFT 1u
+#define LRP_ANGLE_STATUS_SHADOW_READY_MASK  0x00000002u
+#define LRP_ANGLE_STATUS_SWAPS_SHIFT        8u
+#define LRP_ANGLE_STATUS_SWAPS_MASK         0x0000FF00u
+
 /* point record */
 #define LRP_REC_BYTES                    64u
 #define LRP_REC_FLAG_REF_LOST            (1u << 0)
@@ -235,12 +249,50 @@
 #define LRP_REC_FLAG_FACTORY             (1u << 12)
 #define LRP_REC_FLAG_ZOOM_SHORT          (1u << 13)
 #define LRP_REC_FLAG_COINC_DROP          (1u << 14)
+#define LRP_REC_FLAG_NO_ANGLE            (1u << 15)
 #define LRP_REC_TIME_SHIFT               0u
 #define LRP_REC_TIME_MASK                0x001FFFFFu
 #define LRP_REC_TIME_SUPPORT_SHIFT       28u
 #define LRP_REC_TIME_SUPPORT_MASK        0x70000000u
 #define LRP_REC_TIME_PASS_SHIFT          31u
 #define LRP_REC_TIME_PASS_MASK           0x80000000u
+#define LRP_POINT_REC_BYTES              4096u
+
+/* long record (XYZ_CFG.ENABLE = 1): the point record, then one coordinate slot per echo */
+#define LRP_LONG_REC_BYTES               128u
+#define LRP_LONG_POINT_REC_BYTES         8192u
+#define LRP_LONG_REC_SLOT_BASE           64u
+#define LRP_LONG_REC_SLOT_BYTES          16u
+#define LRP_LONG_REC_SLOT(i)             (LRP_LONG_REC_SLOT_BASE + LRP_LONG_REC_SLOT_BYTES * (i))
+#define LRP_LONG_REC_X                   0u
+#define LRP_LONG_REC_Y                   4u
+#define LRP_LONG_REC_Z                   8u
+#define LRP_LONG_REC_SCAN                12u
+#define LRP_LONG_REC_SCAN_ALPHA_SHIFT    0u
+#define LRP_LONG_REC_SCAN_ALPHA_MASK     0x0000FFFFu
+#define LRP_LONG_REC_SCAN_SWAPS_SHIFT    16u
+#define LRP_LONG_REC_SCAN_SWAPS_MASK     0x00FF0000u
+#define LRP_LONG_REC_SCAN_NO_ANGLE_SHIFT 24u
+#define LRP_LONG_REC_SCAN_NO_ANGLE_MASK  0x01000000u
+
+/* descriptor: type in w2, DONE, code and point number in w3 */
+#define LRP_DESC_BYTES              16u
+#define LRP_DESC_TYPE_SHIFT         0u
+#define LRP_DESC_TYPE_MASK          0x0000000Fu
+#define LRP_DESC_TYPE_POINT         1u
+#define LRP_DESC_TYPE_TABLE         2u
+#define LRP_DESC_TYPE_ANGLE         3u
+#define LRP_DESC_DONE_SHIFT         0u
+#define LRP_DESC_DONE_MASK          0x00000001u
+#define LRP_DESC_CODE_SHIFT         1u
+#define LRP_DESC_CODE_MASK          0x0000000Eu
+#define LRP_DESC_OK                 0u
+#define LRP_DESC_WRONG_TYPE         1u
+#define LRP_DESC_SHORT              2u
+#define LRP_DESC_MISALIGNED         3u
+#define LRP_DESC_CAL_BUSY           4u
+#define LRP_DESC_POINT_SHIFT        16u
+#define LRP_DESC_POINT_MASK         0xFFFF0000u
 
 /* descriptor ring */
 #define LRP_DMA_BASE_SHIFT          4u
@@ -307,5 +359,15 @@
 #define LRP_TBL_ADDR_SHADOW_SHIFT   16u
 #define LRP_TBL_ADDR_SHADOW_MASK    0x00010000u
 #define LRP_TBL_WORDS               1072u
+#define LRP_TBL_IMAGE_BYTES         4288u
+
+/* angle image: row c holds the elevation of receive channel c in [15:0] and its azimuth offset in
+   [31:16], both signed binary angles of 2^16 per turn */
+#define LRP_ANGLE_ROWS              64u
+#define LRP_ANGLE_IMAGE_BYTES       256u
+#define LRP_ANGLE_ELEVATION_SHIFT   0u
+#define LRP_ANGLE_ELEVATION_MASK    0x0000FFFFu
+#define LRP_ANGLE_AZIMUTH_SHIFT     16u
+#define LRP_ANGLE_AZIMUTH_MASK      0xFFFF0000u
 
 #endif

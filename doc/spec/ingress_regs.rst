@@ -26,7 +26,8 @@ that transfer appears at fixed offsets from t:
      - framing state updated (shot count, point open, sync, zoom phase), ``o_running`` and ``o_synced`` change in
        t+1. ``o_coarse_valid`` for a coarse marker, and the page mask reads of the events
    * - t+1
-     - ``o_point_start``, ``o_point_ctx``, ``o_point_buf`` for the point that starts with the shot after the marker
+     - ``o_point_start``, ``o_point_ctx``, ``o_point_buf`` for the point that starts with the shot after the marker,
+       and ``o_guard``, ``o_guard_ctx`` for a guard marker that does not close its point
    * - t+2
      - ``o_cnt``, ``o_acc_*``, ``o_ref_evt_*``, ``o_shot_close``, ``o_shot_ctx``, ``o_point_close``,
        ``o_close_ctx``, ``o_close_flags``, ``o_close_n_fine``, ``o_close_short``
@@ -127,8 +128,8 @@ from the start. The coarse marker is the marker accepted in RUN while the shot c
 moves the phase to PICK, raises ``o_coarse_valid`` in its own cycle with ``o_coarse_ctx`` and ``o_coarse_buf`` of
 the open point, sets the pick flag and loads a timer with PICK_CYCLES - 1. The timer counts down to 0 and stays
 there. The first marker accepted in PICK while the timer is 0, at least PICK_CYCLES cycles after the coarse marker,
-is the guard marker. Unless it closes the point it moves the phase to FINE and stores N_f = SHOTS - m, where m is
-the shot count after the marker. The events of a marker's cycle take the phase after the marker. COARSE_SHOTS is
+is the guard marker. Unless it closes the point it moves the phase to FINE, stores N_f = SHOTS - m, where m is
+the shot count after the marker, and raises ``o_guard`` in t+1 with ``o_guard_ctx`` of the open point. The events of a marker's cycle take the phase after the marker. COARSE_SHOTS is
 at most SHOTS / 2, so the coarse marker never closes the point, and an assertion checks both bounds at each zoom
 point start.
 
@@ -329,6 +330,10 @@ Zoom ports
    * - ``i_mask[l]``
      - in
      - the page mask asked for by lane l, in the same cycle
+   * - ``o_guard``, ``o_guard_ctx``
+     - out
+     - one cycle after a guard marker that moves its point to FINE, with the context of the point. A guard marker
+       that closes its point raises no pulse
 
 Reset
 -----
@@ -356,7 +361,7 @@ value ends with PSLVERR high and has no effect.
    * - 0x000
      - ID
      - RO
-     - 0x4C520102
+     - 0x4C520140
      -
    * - 0x004
      - CTRL
@@ -573,6 +578,17 @@ value ends with PSLVERR high and has no effect.
      - RO
      - saturating count of ``i_local_reject_inc`` (0)
      -
+   * - 0x100
+     - XYZ_CFG
+     - shadow
+     - ENABLE [0] (0), latched as ``cfg.xyz``
+     -
+   * - 0x104
+     - ANGLE_STATUS
+     - RO
+     - ACTIVE_VALID [0] ``i_angle_active_valid``; SHADOW_READY [1] ``i_angle_shadow_ready``; SWAPS [15:8]
+       ``i_angle_swaps``
+     -
 
 DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is in
 use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started, in the cycle
@@ -724,6 +740,8 @@ one (0 when none is). In the ``i_point_start`` cycle context ``i_point_ctx`` lat
      - 0
    * - run_first
      - 1 when ``i_synced`` was low in the cycle before
+   * - scan_start
+     - ``i_scan_angle`` of the cycle before
 
 In the ``i_point_close`` cycle ``flags`` of ``i_close_ctx`` takes ``i_close_flags``. When the context is that of
 a zoom point (``cfg.zoom`` set), ``n_fine`` and ``zoom_short`` take ``i_close_n_fine`` and ``i_close_short`` in
@@ -733,6 +751,38 @@ the temperature latched by the last started point.
 The cycle before ``i_point_start`` is the cycle of the marker that starts the point. Ingress is still in SYNC
 there when the marker is the sync marker and already in RUN when it closes the previous point, so ``run_first`` is
 the first-point mark. ``i_synced`` is registered for this in lrp_seq, and the register is cleared by reset.
+
+Scan angle
+----------
+
+Every point samples ``i_scan_angle`` twice, in the cycle of the marker that starts its first accumulating shot
+(a_start) and in the cycle of its closing marker (a_close). Ingress reports these markers late, so
+``i_scan_angle`` passes through two registers and each pulse takes the stage that matches its delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pulse
+     - Marker cycle
+     - Value written
+   * - ``i_point_start``
+     - one cycle before
+     - ``scan_start`` of ``i_point_ctx`` takes the angle after one register
+   * - ``i_guard``
+     - one cycle before
+     - ``scan_start`` of ``i_guard_ctx`` takes the angle after one register, replacing the start value of the
+       zoom point
+   * - ``i_point_close``
+     - two cycles before
+     - a_close is the angle after two registers. A zoom point with ``i_close_short`` writes it to ``scan_start``
+       too
+
+In the close cycle the difference ``D = a_close - scan_start`` (modulo 2^16, read as a signed value) is registered
+with the start value. In the next cycle ``alpha`` of the context takes ``scan_start + (D >>> 1)`` modulo 2^16,
+where the shift rounds toward minus infinity. A ZOOM_SHORT point uses a_close for both samples and gets
+``alpha`` = a_close. ``alpha`` is written whatever XYZ_CFG.ENABLE holds, and it is final two cycles after
+``i_point_close``, long before the point's sweep can start. A reset clears both fields with the context and drops
+a pending ``alpha``.
 
 Factory run
 -----------
