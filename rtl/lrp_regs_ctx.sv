@@ -43,9 +43,15 @@ module lrp_regs_ctx
   logic                alpha_valid_r;
   logic [   CTX_W-1:0] alpha_ctx_r;
   logic [ ANGLE_W-1:0] alpha_start_r;
-  logic [ ANGLE_W-1:0] alpha_diff_r;
+  logic [ ANGLE_W-1:0] alpha_close_r;
   logic                close_short;
   logic [ ANGLE_W-1:0] close_start;
+  // only the halved sum and the top bits of the difference are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   ANGLE_W:0] angle_sum;
+  logic [   ANGLE_W:0] angle_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                angle_wrap;
   logic [ ANGLE_W-1:0] alpha;
 
   // lowest free context and contexts in use
@@ -91,10 +97,16 @@ module lrp_regs_ctx
     end
   end
 
-  // alpha of a closing point, the difference in the close cycle and the sum one cycle later
+  // alpha of a closing point, samples taken in the close cycle and alpha written one cycle later
   assign close_short = ctx_r[i_close_ctx].cfg.zoom && i_close_short;
   assign close_start = close_short ? close_angle_r : ctx_r[i_close_ctx].scan_start;
-  assign alpha = alpha_start_r + {alpha_diff_r[ANGLE_W-1], alpha_diff_r[ANGLE_W-1:1]};
+
+  // The halved sum of the samples is alpha unless they lie more than half a turn apart, where it
+  // is half a turn off. Sum and difference run in parallel to keep a single adder in the path.
+  assign angle_sum = {1'b0, alpha_start_r} + {1'b0, alpha_close_r};
+  assign angle_diff = {1'b0, alpha_close_r} - {1'b0, alpha_start_r};
+  assign angle_wrap = angle_diff[ANGLE_W] ^ angle_diff[ANGLE_W-1];
+  assign alpha = angle_sum[ANGLE_W:1] ^ {angle_wrap, {(ANGLE_W - 1) {1'b0}}};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,7 +120,7 @@ module lrp_regs_ctx
     if (i_point_close) begin
       alpha_ctx_r   <= i_close_ctx;
       alpha_start_r <= close_start;
-      alpha_diff_r  <= close_angle_r - close_start;
+      alpha_close_r <= close_angle_r;
     end
   end
 

@@ -777,10 +777,11 @@ Every point samples ``i_scan_angle`` twice, in the cycle of the marker that star
      - a_close is the angle after two registers. A zoom point with ``i_close_short`` writes it to ``scan_start``
        too
 
-In the close cycle the difference ``D = a_close - scan_start`` (modulo 2^16, read as a signed value) is registered
-with the start value. In the next cycle ``alpha`` of the context takes ``scan_start + (D >>> 1)`` modulo 2^16,
-where the shift rounds toward minus infinity. A ZOOM_SHORT point uses a_close for both samples and gets
-``alpha`` = a_close. ``alpha`` is written whatever XYZ_CFG.ENABLE holds, and it is final two cycles after
+In the close cycle both samples are registered, and in the next cycle ``alpha`` of the context takes
+``(a_start + a_close) >> 1``, with bit 15 inverted when the 17-bit difference ``a_close - a_start`` lies outside
+-2^15 to 2^15 - 1. This equals the interface formula ``a_start + floor(D / 2)`` modulo 2^16 for every pair, and it
+keeps one adder in the path because sum and difference are formed side by side. A ZOOM_SHORT point uses a_close
+for both samples and gets ``alpha`` = a_close. ``alpha`` is written whatever XYZ_CFG.ENABLE holds, and it is final two cycles after
 ``i_point_close``, long before the point's sweep can start. A reset clears both fields with the context and drops
 a pending ``alpha``.
 
