@@ -44,6 +44,8 @@ rtl/lrp_coinc_store.sv
 rtl/lrp_coinc_support.sv
 rtl/lrp_coinc_cut.sv
 rtl/lrp_coinc.sv
+rtl/lrp_cordic.sv
+rtl/lrp_xyz.sv
 rtl/lrp_dma_rec.sv
 rtl/lrp_dma_ring.sv
 rtl/lrp_dma_axi.sv
