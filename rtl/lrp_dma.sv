@@ -27,7 +27,7 @@ module lrp_dma
     output logic                         o_ctx_release,
     output logic      [       CTX_W-1:0] o_release_ctx,
     input  logic                         i_rec_valid,
-    input  coinc_rec_t                   i_rec,
+    input  xyz_rec_t                     i_rec,
     output logic                         o_rec_pop,
     input  sweep_t                       i_sweep,
     input  bin_t      [    RX_BANKS-1:0] i_sweep_data,
@@ -43,6 +43,10 @@ module lrp_dma
     input  logic                         i_tbl_hold,
     input  logic                         i_factory_active,
     output logic                         o_tbl_busy,
+    output logic                         o_angle_load_start,
+    output logic                         o_angle_wr_valid,
+    output angle_wr_t                    o_angle_wr,
+    output logic                         o_angle_load_done,
     output logic                         o_awvalid,
     input  logic                         i_awready,
     output logic      [    AXI_ID_W-1:0] o_awid,
@@ -147,6 +151,8 @@ module lrp_dma
   logic rec_head_valid;
   logic rec_head_discard;
   logic rec_head_point_end;
+  logic rec_head_long;
+  logic rec_half;
   logic [CTX_W-1:0] rec_head_ctx;
   logic [AXI_ADDR_W-1:0] rec_head_addr;
   logic [AXI_DATA_W-1:0] rec_beat_data;
@@ -158,6 +164,8 @@ module lrp_dma
   ctx_state_e [CONTEXTS-1:0] ctx_state_nxt;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] ctx_buf_r;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] ctx_buf_nxt;
+  logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] dump_buf_r;
+  logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] dump_buf_nxt;
   logic [CONTEXTS-1:0] rel_pend_r;
   logic [CONTEXTS-1:0] rel_pend_nxt;
   logic [CONTEXTS-1:0] dump_pend_r;
@@ -254,6 +262,10 @@ module lrp_dma
       .i_tbl_hold         (i_tbl_hold),
       .i_factory_active   (i_factory_active),
       .o_tbl_busy         (o_tbl_busy),
+      .o_angle_load_start (o_angle_load_start),
+      .o_angle_wr_valid   (o_angle_wr_valid),
+      .o_angle_wr         (o_angle_wr),
+      .o_angle_load_done  (o_angle_load_done),
       .o_wbq_valid        (wbq_valid),
       .o_wbq_data         (wbq_data),
       .o_wbq_point        (wbq_point),
@@ -299,9 +311,11 @@ module lrp_dma
       .i_rec_valid      (rec_head_valid),
       .i_rec_discard    (rec_head_discard),
       .i_rec_point_end  (rec_head_point_end),
+      .i_rec_long       (rec_head_long),
       .i_rec_ctx        (rec_head_ctx),
       .i_rec_addr       (rec_head_addr),
       .i_rec_data       (rec_beat_data),
+      .o_rec_half       (rec_half),
       .o_rec_beat       (rec_beat),
       .o_rec_free       (rec_free),
       .i_dump_valid     (dump_valid),
@@ -357,7 +371,7 @@ module lrp_dma
   );
 
   // items of points not claimed, or after a halt, go through the buffer marked for discard
-  assign item_discard = halted_r || ctx_state_r[i_rec.rec.ctx] != CTX_LIVE;
+  assign item_discard = halted_r || ctx_state_r[i_rec.item.rec.ctx] != CTX_LIVE;
 
   lrp_dma_rec u_rec (
       .i_clk           (i_clk),
@@ -366,13 +380,15 @@ module lrp_dma
       .i_item_valid    (i_rec_valid),
       .i_item          (i_rec),
       .i_item_discard  (item_discard),
-      .i_item_base     (ctx_buf_r[i_rec.rec.ctx]),
+      .i_item_base     (ctx_buf_r[i_rec.item.rec.ctx]),
       .i_discard_all   (halt_set),
       .o_head_valid    (rec_head_valid),
       .o_head_discard  (rec_head_discard),
       .o_head_point_end(rec_head_point_end),
       .o_head_ctx      (rec_head_ctx),
+      .o_head_long     (rec_head_long),
       .o_head_addr     (rec_head_addr),
+      .i_half          (rec_half),
       .i_beat          (rec_beat),
       .o_beat_data     (rec_beat_data),
       .i_head_free     (rec_free)
@@ -387,7 +403,7 @@ module lrp_dma
       .i_live_start (dump_start),
       .i_live_ctx   (claim_sel),
       .i_ctx        (i_ctx),
-      .i_ctx_buf    (ctx_buf_r),
+      .i_ctx_buf    (dump_buf_r),
       .i_halted     (halted_r),
       .i_halt_set   (halt_set),
       .i_sweep      (i_sweep),
@@ -415,6 +431,7 @@ module lrp_dma
 
     ctx_state_nxt = ctx_state_r;
     ctx_buf_nxt = ctx_buf_r;
+    dump_buf_nxt = dump_buf_r;
     rel_pend_nxt = rel_pend_r;
     dump_pend_nxt = dump_pend_r;
     rec_done_nxt = rec_done_r;
@@ -430,9 +447,13 @@ module lrp_dma
     end
     if (claim_take) begin
       ctx_state_nxt[claim_sel] = CTX_LIVE;
-      ctx_buf_nxt[claim_sel]   = claim_buf;
+      ctx_buf_nxt[claim_sel] = claim_buf;
+      // the histograms of a point with long records start 4 KB later
+      dump_buf_nxt[claim_sel] = {
+        claim_buf[AXI_ADDR_W-1:12] + (AXI_ADDR_W - 12)'(i_ctx[claim_sel].cfg.xyz), claim_buf[11:0]
+      };
       dump_pend_nxt[claim_sel] = i_ctx[claim_sel].cfg.dump;
-      rec_done_nxt[claim_sel]  = 1'b0;
+      rec_done_nxt[claim_sel] = 1'b0;
     end
 
     // last record and last dump burst written
@@ -444,14 +465,14 @@ module lrp_dma
     end
 
     // record items: channel 63 closes the point
-    if (i_rec_valid && i_rec.rec.last && i_rec.rec.chan == LAST_CHAN) begin
-      unique case (ctx_state_r[i_rec.rec.ctx])
+    if (i_rec_valid && i_rec.item.rec.last && i_rec.item.rec.chan == LAST_CHAN) begin
+      unique case (ctx_state_r[i_rec.item.rec.ctx])
         CTX_LIVE: begin
-          ctx_state_nxt[i_rec.rec.ctx] = CTX_WAIT;
+          ctx_state_nxt[i_rec.item.rec.ctx] = CTX_WAIT;
         end
         CTX_DROP, CTX_ABORT: begin
-          ctx_state_nxt[i_rec.rec.ctx] = CTX_FREE;
-          rel_pend_nxt[i_rec.rec.ctx]  = 1'b1;
+          ctx_state_nxt[i_rec.item.rec.ctx] = CTX_FREE;
+          rel_pend_nxt[i_rec.item.rec.ctx]  = 1'b1;
         end
         CTX_FREE, CTX_WAIT, CTX_WBACK: begin
         end
@@ -544,7 +565,8 @@ module lrp_dma
   end
 
   always_ff @(posedge i_clk) begin
-    ctx_buf_r <= ctx_buf_nxt;
+    ctx_buf_r  <= ctx_buf_nxt;
+    dump_buf_r <= dump_buf_nxt;
   end
 
   // status
@@ -557,7 +579,12 @@ module lrp_dma
 `ifndef SYNTHESIS
   a_item_owner :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      i_rec_valid |-> ctx_state_r[i_rec.rec.ctx] inside {CTX_LIVE, CTX_DROP, CTX_ABORT});
+      i_rec_valid |-> ctx_state_r[i_rec.item.rec.ctx] inside {CTX_LIVE, CTX_DROP, CTX_ABORT});
+
+  // the transform and the record layout follow the same context bit
+  a_item_long_of_context :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_rec_valid |-> i_rec.xyz_on == i_ctx[i_rec.item.rec.ctx].cfg.xyz);
 
   a_flush_answer :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(o_flush_done && o_flush_refused));

@@ -28,9 +28,11 @@ module lrp_dma_axi
     input  logic                  i_rec_valid,
     input  logic                  i_rec_discard,
     input  logic                  i_rec_point_end,
+    input  logic                  i_rec_long,
     input  logic [     CTX_W-1:0] i_rec_ctx,
     input  logic [AXI_ADDR_W-1:0] i_rec_addr,
     input  logic [AXI_DATA_W-1:0] i_rec_data,
+    output logic                  o_rec_half,
     output logic [           1:0] o_rec_beat,
     output logic                  o_rec_free,
     input  logic                  i_dump_valid,
@@ -153,6 +155,9 @@ module lrp_dma_axi
   logic [3:0] ws_beat_nxt;
   logic [3:0] ws_len_r;
   logic [3:0] ws_len_nxt;
+  logic rec_half_r;
+  logic rec_half_nxt;
+  logic rec_last_half;
   logic aw_free;
   logic w_free;
   logic aw_valid_nxt;
@@ -164,6 +169,9 @@ module lrp_dma_axi
   logic bt_push;
   btrack_t bt_push_entry;
 
+  // a long record goes out as two bursts, and only the second completes its point
+  assign rec_last_half = !i_rec_long || rec_half_r;
+
   // the free tail slot is written every cycle, without AWREADY, and only a push moves the tail
   always_comb begin
     bt_push_entry = '0;
@@ -171,7 +179,7 @@ module lrp_dma_axi
       bt_push_entry.is_wb = 1'b1;
       bt_push_entry.addr  = i_wb_addr;
     end else if (i_rec_valid) begin
-      bt_push_entry.point_end = i_rec_point_end;
+      bt_push_entry.point_end = i_rec_point_end && rec_last_half;
       bt_push_entry.ctx = i_rec_ctx;
       bt_push_entry.addr = i_rec_addr;
     end else begin
@@ -212,6 +220,7 @@ module lrp_dma_axi
     ws_src_nxt = ws_src_r;
     ws_beat_nxt = ws_beat_r;
     ws_len_nxt = ws_len_r;
+    rec_half_nxt = rec_half_r;
     aw_valid_nxt = o_awvalid && !i_awready;
     aw_addr_nxt = o_awaddr;
     aw_len_nxt = o_awlen;
@@ -264,7 +273,8 @@ module lrp_dma_axi
         ws_beat_nxt = '0;
       end else if (i_rec_valid) begin
         if (i_rec_discard || i_halted) begin
-          o_rec_free = 1'b1;
+          o_rec_free   = 1'b1;
+          rec_half_nxt = 1'b0;
         end else if (aw_free && !bt_full) begin
           aw_valid_nxt = 1'b1;
           aw_addr_nxt = i_rec_addr;
@@ -299,8 +309,9 @@ module lrp_dma_axi
           w_last_nxt  = ws_beat_r == 4'(RECORD_BEATS - 1);
           ws_beat_nxt = ws_beat_r + 1'b1;
           if (ws_beat_r == 4'(RECORD_BEATS - 1)) begin
-            ws_busy_nxt = 1'b0;
-            o_rec_free  = 1'b1;
+            ws_busy_nxt  = 1'b0;
+            o_rec_free   = rec_last_half;
+            rec_half_nxt = !rec_last_half;
           end
         end
         default: begin
@@ -350,6 +361,7 @@ module lrp_dma_axi
       ws_src_r   <= SRC_WB;
       ws_beat_r  <= '0;
       ws_len_r   <= '0;
+      rec_half_r <= 1'b0;
       o_awvalid  <= 1'b0;
       o_wvalid   <= 1'b0;
       o_bready   <= 1'b1;
@@ -367,6 +379,7 @@ module lrp_dma_axi
       ws_src_r   <= ws_src_nxt;
       ws_beat_r  <= ws_beat_nxt;
       ws_len_r   <= ws_len_nxt;
+      rec_half_r <= rec_half_nxt;
       o_awvalid  <= aw_valid_nxt;
       o_wvalid   <= w_valid_nxt;
       o_bready   <= 1'b1;
@@ -406,6 +419,7 @@ module lrp_dma_axi
   assign o_wb_busy = wb_busy_r;
   assign o_wb_point = wb_point_r;
   assign o_wb_ctx = wb_ctx_r;
+  assign o_rec_half = rec_half_r;
   assign o_rec_beat = ws_beat_r[1:0];
   assign o_dump_streaming = ws_busy_r && ws_src_r == SRC_DUMP;
   assign o_b_wb = bt_head.is_wb;
@@ -466,6 +480,15 @@ module lrp_dma_axi
 
   a_read_request_free :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rd_req |-> o_rd_free);
+
+  // the upper half of a long record follows its lower half before any other record
+  a_upper_half_held :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      rec_half_r && !i_halted |-> i_rec_valid && i_rec_long);
+
+  a_no_dump_between_halves :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      rec_half_r && ws_busy_r |-> ws_src_r != SRC_DUMP);
 `endif
 
 endmodule

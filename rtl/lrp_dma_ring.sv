@@ -1,67 +1,76 @@
 module lrp_dma_ring
   import lrp_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  ctx_t    [  CONTEXTS-1:0] i_ctx,
-    input  logic    [AXI_ADDR_W-1:0] i_ring_base,
-    input  logic    [          15:0] i_ring_size,
-    input  logic    [          15:0] i_desc_head,
-    output logic    [          15:0] o_desc_tail,
-    input  logic                     i_claim_req,
-    input  logic    [     CTX_W-1:0] i_claim_ctx,
-    output logic                     o_claim_ack,
-    output logic                     o_claim_drop,
-    output logic                     o_claim_take,
-    output logic                     o_claim_reject,
-    output logic    [     CTX_W-1:0] o_claim_sel,
-    output logic    [AXI_ADDR_W-1:0] o_claim_buf,
-    input  logic                     i_halted,
-    input  logic                     i_halt_set,
-    input  logic                     i_clear_pend,
-    input  logic                     i_restart,
-    input  logic                     i_flush_req,
-    input  logic                     i_flush_accept,
-    output logic                     o_idle,
-    output logic                     o_evt_desc_done,
-    input  logic                     i_rd_free,
-    output logic                     o_rd_req,
-    output logic    [AXI_ADDR_W-1:0] o_rd_addr,
-    output logic    [           7:0] o_rd_len,
-    output logic                     o_rd_table,
-    input  logic                     i_r_fire,
-    input  logic                     i_r_error,
-    input  logic                     i_r_table,
-    input  logic    [AXI_DATA_W-1:0] i_rdata,
-    output logic                     o_tbl_room,
-    output logic                     o_tbl_load_start,
-    output logic                     o_tbl_wr_valid,
-    output tbl_wr_t                  o_tbl_wr,
-    output logic                     o_tbl_load_done,
-    input  logic                     i_tbl_hold,
-    input  logic                     i_factory_active,
-    output logic                     o_tbl_busy,
-    output logic                     o_wbq_valid,
-    output logic    [AXI_DATA_W-1:0] o_wbq_data,
-    output logic                     o_wbq_point,
-    output logic    [     CTX_W-1:0] o_wbq_ctx,
-    output logic    [AXI_ADDR_W-1:0] o_wb_addr,
-    input  logic                     i_wb_issue,
-    input  logic                     i_wb_done,
-    input  logic                     i_wb_error,
-    input  logic                     i_point_written,
-    input  logic    [     CTX_W-1:0] i_point_written_ctx
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  ctx_t      [  CONTEXTS-1:0] i_ctx,
+    input  logic      [AXI_ADDR_W-1:0] i_ring_base,
+    input  logic      [          15:0] i_ring_size,
+    input  logic      [          15:0] i_desc_head,
+    output logic      [          15:0] o_desc_tail,
+    input  logic                       i_claim_req,
+    input  logic      [     CTX_W-1:0] i_claim_ctx,
+    output logic                       o_claim_ack,
+    output logic                       o_claim_drop,
+    output logic                       o_claim_take,
+    output logic                       o_claim_reject,
+    output logic      [     CTX_W-1:0] o_claim_sel,
+    output logic      [AXI_ADDR_W-1:0] o_claim_buf,
+    input  logic                       i_halted,
+    input  logic                       i_halt_set,
+    input  logic                       i_clear_pend,
+    input  logic                       i_restart,
+    input  logic                       i_flush_req,
+    input  logic                       i_flush_accept,
+    output logic                       o_idle,
+    output logic                       o_evt_desc_done,
+    input  logic                       i_rd_free,
+    output logic                       o_rd_req,
+    output logic      [AXI_ADDR_W-1:0] o_rd_addr,
+    output logic      [           7:0] o_rd_len,
+    output logic                       o_rd_table,
+    input  logic                       i_r_fire,
+    input  logic                       i_r_error,
+    input  logic                       i_r_table,
+    input  logic      [AXI_DATA_W-1:0] i_rdata,
+    output logic                       o_tbl_room,
+    output logic                       o_tbl_load_start,
+    output logic                       o_tbl_wr_valid,
+    output tbl_wr_t                    o_tbl_wr,
+    output logic                       o_tbl_load_done,
+    input  logic                       i_tbl_hold,
+    input  logic                       i_factory_active,
+    output logic                       o_tbl_busy,
+    output logic                       o_angle_load_start,
+    output logic                       o_angle_wr_valid,
+    output angle_wr_t                  o_angle_wr,
+    output logic                       o_angle_load_done,
+    output logic                       o_wbq_valid,
+    output logic      [AXI_DATA_W-1:0] o_wbq_data,
+    output logic                       o_wbq_point,
+    output logic      [     CTX_W-1:0] o_wbq_ctx,
+    output logic      [AXI_ADDR_W-1:0] o_wb_addr,
+    input  logic                       i_wb_issue,
+    input  logic                       i_wb_done,
+    input  logic                       i_wb_error,
+    input  logic                       i_point_written,
+    input  logic      [     CTX_W-1:0] i_point_written_ctx
 );
 
   localparam int unsigned WBQ_DEPTH = 4;
   localparam int unsigned WBQ_W = 2;
   localparam int unsigned TBL_BEATS = TBL_IMAGE_BYTES / AXI_STRB_W;
   localparam int unsigned TBL_BEATS_W = 9;
+  localparam int unsigned ANGLE_BEATS = ANGLE_IMAGE_BYTES / AXI_STRB_W;
   localparam int unsigned MAX_BURST = 16;
   localparam logic [31:0] POINT_MIN_BYTES = POINT_REC_BYTES;
   localparam logic [31:0] DUMP_MIN_BYTES = POINT_REC_BYTES + DUMP_BYTES;
   localparam logic [31:0] ZOOM_DUMP_MIN_BYTES = DUMP_MIN_BYTES + MASK_BLOCK_BYTES;
+  localparam logic [31:0] LONG_POINT_MIN_BYTES = LONG_POINT_REC_BYTES;
+  localparam logic [31:0] LONG_DUMP_MIN_BYTES = LONG_POINT_REC_BYTES + DUMP_BYTES;
+  localparam logic [31:0] LONG_ZOOM_DUMP_MIN_BYTES = LONG_DUMP_MIN_BYTES + MASK_BLOCK_BYTES;
   localparam logic [31:0] TABLE_MIN_BYTES = TBL_IMAGE_BYTES;
+  localparam logic [31:0] ANGLE_MIN_BYTES = ANGLE_IMAGE_BYTES;
 
   typedef enum logic [1:0] {
     ENG_IDLE,
@@ -127,6 +136,10 @@ module lrp_dma_ring
   eng_e eng_nxt;
   logic tbl_start_nxt;
   logic tbl_done_nxt;
+  logic tbl_angle_r;
+  logic tbl_angle_nxt;
+  logic angle_start_nxt;
+  logic [TBL_ADDR_W-1:0] tbl_words_end;
   logic [AXI_ADDR_W-1:0] tbl_addr_r;
   logic [AXI_ADDR_W-1:0] tbl_addr_nxt;
   logic [TBL_BEATS_W-1:0] tbl_beats_r;
@@ -171,11 +184,21 @@ module lrp_dma_ring
   logic [31:0] point_min;
 
   always_comb begin
-    point_min = POINT_MIN_BYTES;
-    if (i_ctx[claim_ctx_r].cfg.dump) begin
-      point_min = i_ctx[claim_ctx_r].cfg.zoom ? ZOOM_DUMP_MIN_BYTES : DUMP_MIN_BYTES;
+    if (i_ctx[claim_ctx_r].cfg.xyz) begin
+      point_min = LONG_POINT_MIN_BYTES;
+      if (i_ctx[claim_ctx_r].cfg.dump) begin
+        point_min = i_ctx[claim_ctx_r].cfg.zoom ? LONG_ZOOM_DUMP_MIN_BYTES : LONG_DUMP_MIN_BYTES;
+      end
+    end else begin
+      point_min = POINT_MIN_BYTES;
+      if (i_ctx[claim_ctx_r].cfg.dump) begin
+        point_min = i_ctx[claim_ctx_r].cfg.zoom ? ZOOM_DUMP_MIN_BYTES : DUMP_MIN_BYTES;
+      end
     end
   end
+
+  // an angle load has its own word count and never waits for a snapshot
+  assign tbl_words_end  = tbl_angle_r ? TBL_ADDR_W'(ANGLE_ROWS) : TBL_ADDR_W'(TBL_WORDS);
 
   // table burst length, never across 4 KB
   assign tbl_edge_beats = TBL_BEATS_W'(256) - TBL_BEATS_W'(tbl_addr_r[11:4]);
@@ -211,6 +234,8 @@ module lrp_dma_ring
     eng_nxt = eng_r;
     tbl_start_nxt = 1'b0;
     tbl_done_nxt = 1'b0;
+    tbl_angle_nxt = tbl_angle_r;
+    angle_start_nxt = 1'b0;
     tbl_addr_nxt = tbl_addr_r;
     tbl_beats_nxt = tbl_beats_r;
     tbl_words_nxt = tbl_words_r;
@@ -292,8 +317,35 @@ module lrp_dma_ring
               eng_nxt = ENG_IDLE;
             end else begin
               tbl_start_nxt = 1'b1;
+              tbl_angle_nxt = 1'b0;
               tbl_addr_nxt = desc_w0_r;
               tbl_beats_nxt = TBL_BEATS_W'(TBL_BEATS);
+              tbl_words_nxt = '0;
+              tbl_buf_valid_nxt = 1'b0;
+              tbl_word_nxt = 2'd0;
+              eng_nxt = ENG_TABLE;
+            end
+          end
+        end else if (desc_w2_r[3:0] == DESC_TYPE_ANGLE) begin
+          if (desc_w0_r[3:0] != 4'd0) begin
+            code = DESC_MISALIGNED;
+          end else if (desc_w1_r < ANGLE_MIN_BYTES) begin
+            code = DESC_SHORT;
+          end
+          // a failed check still starts the load, which cancels a pending swap
+          if (!wbq_full) begin
+            angle_start_nxt = 1'b1;
+            if (code != DESC_OK) begin
+              enqueue = 1'b1;
+              enq_ready = 1'b1;
+              enq_entry.w3 = {16'h0000, 12'h000, code, 1'b1};
+              next_nxt = next_inc;
+              desc_valid_nxt = 1'b0;
+              eng_nxt = ENG_IDLE;
+            end else begin
+              tbl_angle_nxt = 1'b1;
+              tbl_addr_nxt = desc_w0_r;
+              tbl_beats_nxt = TBL_BEATS_W'(ANGLE_BEATS);
               tbl_words_nxt = '0;
               tbl_buf_valid_nxt = 1'b0;
               tbl_word_nxt = 2'd0;
@@ -333,7 +385,7 @@ module lrp_dma_ring
       end
 
       ENG_TABLE: begin
-        if (tbl_words_r == TBL_ADDR_W'(TBL_WORDS)) begin
+        if (tbl_words_r == tbl_words_end) begin
           tbl_done_nxt = 1'b1;
           enqueue = 1'b1;
           enq_ready = 1'b1;
@@ -341,7 +393,8 @@ module lrp_dma_ring
           next_nxt = next_inc;
           desc_valid_nxt = 1'b0;
           eng_nxt = ENG_IDLE;
-        end else if (i_rd_free && tbl_beats_r != '0 && tbl_len_ok_r && !i_tbl_hold) begin
+        end else if (i_rd_free && tbl_beats_r != '0 && tbl_len_ok_r &&
+                     (tbl_angle_r || !i_tbl_hold)) begin
           o_rd_req = 1'b1;
           o_rd_addr = tbl_addr_r;
           o_rd_len = 8'(tbl_len_r - 1'b1);
@@ -440,9 +493,13 @@ module lrp_dma_ring
       o_claim_ack <= 1'b0;
       o_claim_drop <= 1'b0;
       eng_r <= ENG_IDLE;
+      tbl_angle_r <= 1'b0;
       o_tbl_load_start <= 1'b0;
       o_tbl_load_done <= 1'b0;
       o_tbl_wr_valid <= 1'b0;
+      o_angle_load_start <= 1'b0;
+      o_angle_load_done <= 1'b0;
+      o_angle_wr_valid <= 1'b0;
       tbl_beats_r <= '0;
       tbl_words_r <= '0;
       tbl_buf_valid_r <= 1'b0;
@@ -463,9 +520,13 @@ module lrp_dma_ring
       o_claim_ack <= ack_nxt;
       o_claim_drop <= drop_nxt;
       eng_r <= eng_nxt;
+      tbl_angle_r <= tbl_angle_nxt;
       o_tbl_load_start <= tbl_start_nxt;
-      o_tbl_load_done <= tbl_done_nxt;
-      o_tbl_wr_valid <= tbl_wr_valid_nxt && !i_halt_set;
+      o_tbl_load_done <= tbl_done_nxt && !tbl_angle_r;
+      o_tbl_wr_valid <= tbl_wr_valid_nxt && !tbl_angle_r && !i_halt_set;
+      o_angle_load_start <= angle_start_nxt;
+      o_angle_load_done <= tbl_done_nxt && tbl_angle_r;
+      o_angle_wr_valid <= tbl_wr_valid_nxt && tbl_angle_r && !i_halt_set;
       tbl_beats_r <= tbl_beats_nxt;
       tbl_words_r <= tbl_words_nxt;
       tbl_buf_valid_r <= tbl_buf_valid_nxt;
@@ -508,8 +569,13 @@ module lrp_dma_ring
   assign o_claim_buf = desc_w0_r;
   assign o_idle = !claim_pend_r && eng_r == ENG_IDLE && wbq_count_r == '0;
   assign o_tbl_room = !tbl_buf_valid_r || tbl_word_r == 2'd3;
-  // a load is in progress from its start through the cycle of its done pulse, after which its shadow is ready
-  assign o_tbl_busy = eng_r == ENG_TABLE || o_tbl_load_done;
+  // a load is in progress from its start through the cycle of its done pulse, after which its shadow is ready;
+  // angle loads never meet the factory run, so they do not count
+  assign o_tbl_busy = (eng_r == ENG_TABLE && !tbl_angle_r) || o_tbl_load_done;
+
+  // angle rows share the table word register
+  assign o_angle_wr.addr = o_tbl_wr.addr[ANGLE_ADDR_W-1:0];
+  assign o_angle_wr.data = o_tbl_wr.data;
   assign o_wbq_valid = wbq_count_r != '0 && wbq_ready_r[wbq_head_r];
   assign o_wbq_data = {wbq_head.w3, wbq_head.w2, wbq_head.w1, wbq_head.w0};
   assign o_wbq_point = wbq_head.is_point;
@@ -538,6 +604,22 @@ module lrp_dma_ring
 
   a_read_when_free :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_rd_req |-> i_rd_free);
+
+  a_one_table_port :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(o_tbl_wr_valid && o_angle_wr_valid));
+
+  a_angle_rows :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_angle_wr_valid |-> o_tbl_wr.addr < TBL_ADDR_W'(ANGLE_ROWS));
+
+  // the last row is written in the cycle of the done pulse at the latest
+  a_angle_done_after_rows :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      tbl_done_nxt && tbl_angle_r |-> tbl_words_r == TBL_ADDR_W'(ANGLE_ROWS));
+
+  a_angle_load_alone :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      o_angle_load_start |-> !o_angle_wr_valid && !o_angle_load_done);
 `endif
 
 endmodule

@@ -24,7 +24,7 @@ module tb_lrp_dma;
   logic claim_req = 1'b0;
   logic [CTX_W-1:0] claim_ctx = '0;
   logic rec_valid = 1'b0;
-  coinc_rec_t rec = '0;
+  xyz_rec_t rec = '0;
 
   // dut outputs
   logic [15:0] desc_tail;
@@ -50,6 +50,10 @@ module tb_lrp_dma;
   logic tbl_hold = 1'b0;
   logic factory_active = 1'b0;
   logic tbl_busy;
+  logic angle_load_start;
+  logic angle_wr_valid;
+  angle_wr_t angle_wr;
+  logic angle_load_done;
 
   // axi
   logic awvalid;
@@ -144,6 +148,10 @@ module tb_lrp_dma;
       .i_tbl_hold      (tbl_hold),
       .i_factory_active(factory_active),
       .o_tbl_busy      (tbl_busy),
+      .o_angle_load_start(angle_load_start),
+      .o_angle_wr_valid(angle_wr_valid),
+      .o_angle_wr(angle_wr),
+      .o_angle_load_done(angle_load_done),
       .o_awvalid       (awvalid),
       .i_awready       (awready),
       .o_awid          (awid),
@@ -284,6 +292,7 @@ module tb_lrp_dma;
         check((awaddr[11:4] + awlen) < 256, "aw burst crosses 4 KB");
         burst.addr = awaddr;
         burst.len  = int'(awlen) + 1;
+        aw_seen[awaddr] = int'(awlen) + 1;
         dump_order(awaddr, int'(awlen) + 1);
         aw_q.push_back(burst);
         wr_outstanding++;
@@ -348,6 +357,8 @@ module tb_lrp_dma;
   } dump_kind_e;
 
   dump_kind_e dump_kind[logic [31:0]];
+  // bytes of the records ahead of the histograms, 4096 or 8192 with long records
+  int dump_rec_bytes[logic [31:0]];
   // the dump bursts of a point all go out before the first of the next point
   bit dump_closed[logic [31:0]];
   logic [31:0] dump_last_base = '1;
@@ -358,9 +369,9 @@ module tb_lrp_dma;
     foreach (dump_kind[base]) begin
       logic [31:0] mask_at;
       bit split;
-      mask_at = base + 32'd274432;
+      mask_at = base + 32'(dump_rec_bytes[base]) + 32'd270336;
       split   = base[11:6] == 6'h3f;
-      if (addr < base + 32'd4096 || addr >= mask_at + 32'd128) continue;
+      if (addr < base + 32'(dump_rec_bytes[base]) || addr >= mask_at + 32'd128) continue;
       if (base != dump_last_base) begin
         check(!dump_closed[base], $sformatf("dump burst of %08x after the next point's", base));
         if (dump_kind.exists(dump_last_base)) dump_closed[dump_last_base] = 1;
@@ -448,7 +459,8 @@ module tb_lrp_dma;
     bit short;
     int point;
     logic [PAGES-1:0] masks[RX_CHANNELS];
-    logic [7:0] recs[64][64];
+    bit long_rec;
+    logic [7:0] recs[64][128];
   } wb_exp_t;
 
   // histograms of dump points, by point number
@@ -462,7 +474,8 @@ module tb_lrp_dma;
     return {1'b0, bin.rsum, 6'b000000, bin.cnt};
   endfunction
 
-  function automatic int dump_mismatches(input logic [31:0] buf_addr, input int point);
+  function automatic int dump_mismatches(input logic [31:0] buf_addr, input int point,
+                                         input bit long_rec);
     int bad;
     bad = 0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -470,7 +483,7 @@ module tb_lrp_dma;
         logic [31:0] addr;
         logic [31:0] got;
         logic [31:0] want;
-        addr = buf_addr + 32'd4096 + 32'(4096 * ch) + 32'(4 * b);
+        addr = buf_addr + (long_rec ? 32'd8192 : 32'd4096) + 32'(4096 * ch) + 32'(4 * b);
         got  = mem_word(addr);
         want = dump_word(hists[point][ch*BINS+b]);
         if (got != want) begin
@@ -493,7 +506,7 @@ module tb_lrp_dma;
       logic [31:0] addr;
       logic [15:0] got;
       logic [15:0] want;
-      addr = exp.w[0] + 32'd274432 + 32'(2 * c);
+      addr = exp.w[0] + (exp.long_rec ? 32'd278528 : 32'd274432) + 32'(2 * c);
       got  = {mem_byte(addr + 1), mem_byte(addr)};
       want = exp.short ? 16'h0000 : exp.masks[c];
       if (got != want) begin
@@ -505,6 +518,56 @@ module tb_lrp_dma;
     end
     return bad;
   endfunction
+
+  // records of a point in memory, byte-exact: 64 bytes at w0 + 64 c, or 128 at w0 + 128 c
+  function automatic int record_mismatches(input wb_exp_t exp, input bit verbose = 0);
+    int bad;
+    int size;
+    size = exp.long_rec ? 128 : 64;
+    bad  = 0;
+    for (int ch = 0; ch < 64; ch++) begin
+      for (int b = 0; b < size; b++) begin
+        logic [31:0] addr;
+        addr = exp.w[0] + 32'(size * ch + b);
+        if (mem_byte(addr) != exp.recs[ch][b]) begin
+          if (verbose && bad < 4) begin
+            $display("record ch %0d byte %0d: %02x expected %02x", ch, b, mem_byte(addr),
+                     exp.recs[ch][b]);
+          end
+          bad++;
+        end
+      end
+    end
+    return bad;
+  endfunction
+
+  // write bursts by start address and length, kept until the point using them is checked
+  int aw_seen[logic [31:0]];
+
+  // every record is one 4-beat burst, or two for a long record, and nothing else lands among them
+  function automatic bit record_bursts_ok(input wb_exp_t exp);
+    int region;
+    int found;
+    bit ok;
+    region = exp.long_rec ? 8192 : 4096;
+    ok = 1;
+    found = 0;
+    for (int k = 0; k < region / 64; k++) begin
+      logic [31:0] addr;
+      addr = exp.w[0] + 32'(64 * k);
+      if (!aw_seen.exists(addr) || aw_seen[addr] != 4) begin
+        if (ok) $display("record burst at %08x missing or not 4 beats", addr);
+        ok = 0;
+      end
+    end
+    foreach (aw_seen[addr]) begin
+      if (addr >= exp.w[0] && addr < exp.w[0] + 32'(region)) found++;
+    end
+    for (int k = 0; k < region / 64; k++) aw_seen.delete(exp.w[0] + 32'(64 * k));
+    return ok && found == region / 64;
+  endfunction
+
+  int long_points_checked = 0;
 
   wb_exp_t wb_q[$];
   longint wb_latency_q[$];
@@ -546,20 +609,12 @@ module tb_lrp_dma;
           if (exp.is_point) begin
             int bad;
             bad = 0;
-            for (int ch = 0; ch < 64; ch++) begin
-              for (int b = 0; b < 64; b++) begin
-                if (mem_byte(exp.w[0] + 32'(64 * ch + b)) != exp.recs[ch][b]) begin
-                  if (bad < 4) begin
-                    $display("record ch %0d byte %0d: %02x expected %02x", ch, b, mem_byte(
-                             exp.w[0] + 32'(64 * ch + b)), exp.recs[ch][b]);
-                  end
-                  bad++;
-                end
-              end
-            end
+            bad = record_mismatches(exp, 1);
             check(bad == 0, $sformatf("records of descriptor %0d byte-exact", exp.idx));
+            check(record_bursts_ok(exp), $sformatf("record bursts of descriptor %0d", exp.idx));
+            if (exp.long_rec) long_points_checked++;
             if (exp.dump) begin
-              check(dump_mismatches(exp.w[0], exp.point) == 0, $sformatf(
+              check(dump_mismatches(exp.w[0], exp.point, exp.long_rec) == 0, $sformatf(
                     "histograms of descriptor %0d word-exact", exp.idx));
             end
             if (exp.dump && exp.zoom) begin
@@ -678,7 +733,15 @@ module tb_lrp_dma;
   endfunction
 
   // record model
-  typedef struct {coinc_rec_t items[$];} chan_items_t;
+  typedef struct {xyz_rec_t items[$];} chan_items_t;
+
+  // transform fields of a point as the transform hands them on
+  typedef struct {
+    bit on;
+    bit no_angle;
+    logic [ANGLE_W-1:0] alpha;
+    logic [SWAPS_W-1:0] swaps;
+  } xyz_point_t;
 
   // items of the flag and TIME cases
   int items_pass_on;
@@ -686,10 +749,16 @@ module tb_lrp_dma;
   int items_mark_off;
   int items_coinc_drop;
   int items_flag15;
+  int items_long_echo;
+  int items_long_no_angle;
 
+  // Record of one channel from its items. A long record adds four 16-byte slots: X, Y, Z and SCAN
+  // (alpha in [15:0], SWAPS in [23:16], NO_ANGLE in [24]) of echo slot i at byte 64 + 16 i, with
+  // zero coordinates and SWAPS under NO_ANGLE, and zero slots past ECHO_COUNT.
   function automatic void build_record(input chan_items_t ci, input logic [31:0] point,
                                        input logic [11:0] temp, input bit zoom, input int n_fine,
-                                       input bit short, output logic [7:0] rec_b[64]);
+                                       input bit short, input bit long_rec,
+                                       output logic [7:0] rec_b[128]);
     logic [15:0] flags;
     int count;
     coinc_rec_t last_item;
@@ -697,25 +766,39 @@ module tb_lrp_dma;
     count = 0;
     foreach (rec_b[b]) rec_b[b] = 8'h00;
     foreach (ci.items[k]) begin
-      // bits 0 to 14 of the items, bit 15 always 0
-      flags |= ci.items[k].rec.flags & 16'h7fff;
-      if (ci.items[k].rec.has_echo && count < 4) begin
+      coinc_rec_t item;
+      item = ci.items[k].item;
+      // bits 0 to 14 of the items, and bit 15 only in a long record
+      flags |= item.rec.flags & (long_rec ? 16'hffff : 16'h7fff);
+      if (item.rec.has_echo && count < 4) begin
         int base;
         logic [31:0] time_word;
         base = 16 + 12 * count;
         // TIME: time16 in [20:0], and with the filter on the support in [30:28] and pass in [31]
-        time_word = 32'(ci.items[k].rec.time16);
-        if (ci.items[k].coinc_on) begin
-          time_word = time_word | (32'(ci.items[k].support) << 28) | (32'(ci.items[k].pass) << 31);
+        time_word = 32'(item.rec.time16);
+        if (item.coinc_on) begin
+          time_word = time_word | (32'(item.support) << 28) | (32'(item.pass) << 31);
         end
-        for (int b = 0; b < 4; b++) rec_b[base+b] = ci.items[k].rec.range16[8*b+:8];
+        for (int b = 0; b < 4; b++) rec_b[base+b] = item.rec.range16[8*b+:8];
         for (int b = 0; b < 4; b++) rec_b[base+4+b] = time_word[8*b+:8];
-        for (int b = 0; b < 2; b++) rec_b[base+8+b] = ci.items[k].rec.sig[8*b+:8];
-        for (int b = 0; b < 2; b++) rec_b[base+10+b] = ci.items[k].rec.width[8*b+:8];
+        for (int b = 0; b < 2; b++) rec_b[base+8+b] = item.rec.sig[8*b+:8];
+        for (int b = 0; b < 2; b++) rec_b[base+10+b] = item.rec.width[8*b+:8];
+        if (long_rec) begin
+          logic [31:0] coord[4];
+          bit no_angle;
+          no_angle = item.rec.flags.no_angle;
+          coord[0] = no_angle ? 32'h0 : ci.items[k].x;
+          coord[1] = no_angle ? 32'h0 : ci.items[k].y;
+          coord[2] = no_angle ? 32'h0 : ci.items[k].z;
+          coord[3] = {7'h00, no_angle, no_angle ? 8'h00 : ci.items[k].swaps, ci.items[k].alpha};
+          for (int w = 0; w < 4; w++) begin
+            for (int b = 0; b < 4; b++) rec_b[64+16*count+4*w+b] = coord[w][8*b+:8];
+          end
+        end
         count++;
       end
     end
-    last_item = ci.items[ci.items.size()-1];
+    last_item = ci.items[ci.items.size()-1].item;
     for (int b = 0; b < 4; b++) rec_b[b] = point[8*b+:8];
     rec_b[4]  = flags[7:0];
     rec_b[5]  = flags[15:8];
@@ -735,9 +818,36 @@ module tb_lrp_dma;
     end
   endfunction
 
+  // An item as the transform hands it on: bit 15 random while the transform is off, where it must not
+  // reach FLAGS, and NO_ANGLE for every item of a point without table; coordinates of an echo with a
+  // table of any value, and SWAPS random under NO_ANGLE, where it must read 0
+  function automatic xyz_rec_t xyz_item(input coinc_rec_t item, input xyz_point_t xp);
+    xyz_rec_t out;
+    out = '0;
+    out.item = item;
+    out.xyz_on = xp.on;
+    out.alpha = xp.alpha;
+    out.swaps = xp.swaps;
+    if (xp.on) begin
+      out.item.rec.flags.no_angle = xp.no_angle;
+      if (item.rec.has_echo && !xp.no_angle) begin
+        out.x = XYZ_W'($urandom);
+        out.y = XYZ_W'($urandom);
+        out.z = XYZ_W'($urandom);
+        items_long_echo++;
+      end
+      if (xp.no_angle) items_long_no_angle++;
+    end else begin
+      out.item.rec.flags.no_angle = 1'($urandom);
+      if (out.item.rec.flags.no_angle) items_flag15++;
+    end
+    return out;
+  endfunction
+
   // One channel of record items as the filter sends them: up to four echoes or one item without echo.
   // Support and pass are random also with the filter off, where they must not reach TIME.
-  function automatic chan_items_t gen_chan(input int c, input int ch, input bit coinc_on);
+  function automatic chan_items_t gen_chan(input int c, input int ch, input bit coinc_on,
+                                           input xyz_point_t xp);
     chan_items_t ci;
     int echoes;
     logic [BSUM_W-1:0] bsum;
@@ -768,8 +878,7 @@ module tb_lrp_dma;
       if (coinc_on && item.support != 0) items_support_on++;
       if (!coinc_on && (item.pass || item.support != 0)) items_mark_off++;
       if (item.rec.flags.coinc_drop) items_coinc_drop++;
-      if (item.rec.flags.no_angle) items_flag15++;
-      ci.items.push_back(item);
+      ci.items.push_back(xyz_item(item, xp));
     end
     if (ci.items.size() == 0) begin
       coinc_rec_t item;
@@ -782,10 +891,9 @@ module tb_lrp_dma;
       item.rec.ref_double = dbl;
       item.coinc_on = coinc_on;
       if (item.rec.flags.coinc_drop) items_coinc_drop++;
-      if (item.rec.flags.no_angle) items_flag15++;
-      ci.items.push_back(item);
+      ci.items.push_back(xyz_item(item, xp));
     end
-    ci.items[ci.items.size()-1].rec.last = 1'b1;
+    ci.items[ci.items.size()-1].item.rec.last = 1'b1;
     return ci;
   endfunction
 
@@ -799,10 +907,10 @@ module tb_lrp_dma;
         rec_valid <= 1'b1;
         rec <= chans[ch].items[k];
         // a dropped or aborted point releases its context after this item
-        if (arm_release && ch == 63 && chans[ch].items[k].rec.last) begin
+        if (arm_release && ch == 63 && chans[ch].items[k].item.rec.last) begin
           release_ok[c] = 1'b1;
         end
-        if (ch == 63 && chans[ch].items[k].rec.last) begin
+        if (ch == 63 && chans[ch].items[k].item.rec.last) begin
           last_item_cycle[c] = cycle + 1;
         end
         if ($urandom % 3 == 0) begin
@@ -834,11 +942,12 @@ module tb_lrp_dma;
   task automatic claim_point(input bit expect_drop, input logic [31:0] desc_w[3],
                              input logic [2:0] wb_code, input bit wb_expected, output int c,
                              input bit dump = 0, input bit zoom = 0, input int n_fine = 0,
-                             input bit short = 0);
+                             input bit short = 0, input bit xyz = 0, input bit no_angle = 0);
     wb_exp_t exp;
     logic [11:0] temp;
     int wait_cycles;
     bit coinc_on;
+    xyz_point_t xp;
     wait_cycles = 0;
     while (free_ctx() < 0) begin
       @(posedge i_clk);
@@ -856,8 +965,15 @@ module tb_lrp_dma;
     ctx[c].n_fine <= SHOTS_W'(n_fine);
     ctx[c].zoom_short <= short;
     ctx[c].buf_sel <= 1'(point_number);
+    ctx[c].cfg.xyz <= xyz;
+    xp.on = xyz;
+    xp.no_angle = no_angle;
+    xp.alpha = ANGLE_W'($urandom);
+    xp.swaps = SWAPS_W'($urandom);
+    ctx[c].alpha <= xp.alpha;
     exp.zoom  = zoom;
     exp.short = short;
+    exp.long_rec = xyz;
     // the masks of the point's buffer, held from here until the next pick of that buffer
     for (int ch = 0; ch < RX_CHANNELS; ch++) begin
       if (zoom) page_mask[point_number%2][ch] = PAGES'($urandom);
@@ -866,6 +982,11 @@ module tb_lrp_dma;
     if (dump && !expect_drop) begin
       dump_kind[desc_w[0]]   = zoom ? DUMP_MASK_FIRST : DUMP_PLAIN;
       dump_closed[desc_w[0]] = 0;
+      dump_rec_bytes[desc_w[0]] = xyz ? 8192 : 4096;
+    end
+    // a long record must overwrite every byte of its slots, so its buffer starts with garbage
+    if (xyz && !expect_drop) begin
+      for (int k = 0; k < 8192 / 16; k++) mem[desc_w[0][31:4]+28'(k)] = {$urandom, $urandom, $urandom, $urandom};
     end
     @(posedge i_clk);
     claim_req <= 1'b1;
@@ -889,7 +1010,7 @@ module tb_lrp_dma;
     exp.is_point = !expect_drop;
     exp.ctx = c;
     exp.dump = dump && !expect_drop;
-    pend_rec63_addr = desc_w[0] + 32'(64 * 63);
+    pend_rec63_addr = desc_w[0] + (xyz ? 32'(128 * 63 + 64) : 32'(64 * 63));
     exp.point = point_number;
     claimed_point[c] = point_number;
     if (dump) begin
@@ -903,11 +1024,11 @@ module tb_lrp_dma;
     // COINC_CFG.ENABLE of the point, the same in all its records
     coinc_on = 1'($urandom);
     for (int ch = 0; ch < 64; ch++) begin
-      pend_chans[c][ch] = gen_chan(c, ch, coinc_on);
+      pend_chans[c][ch] = gen_chan(c, ch, coinc_on, xp);
       if (!expect_drop) begin
-        logic [7:0] rec_b[64];
+        logic [7:0] rec_b[128];
         build_record(pend_chans[c][ch], 32'(point_number) | 32'h5a00_0000, temp, zoom, n_fine,
-                     short, rec_b);
+                     short, xyz, rec_b);
         foreach (rec_b[b]) exp.recs[ch][b] = rec_b[b];
       end
     end
@@ -1058,17 +1179,6 @@ module tb_lrp_dma;
     post_desc(desc[0], desc[1], desc[2]);
   endtask
 
-  // records of a point in memory, byte-exact
-  function automatic int record_mismatches(input wb_exp_t exp);
-    int bad;
-    bad = 0;
-    for (int ch = 0; ch < 64; ch++) begin
-      for (int b = 0; b < 64; b++) begin
-        if (mem_byte(exp.w[0] + 32'(64 * ch + b)) != exp.recs[ch][b]) bad++;
-      end
-    end
-    return bad;
-  endfunction
 
   task automatic wait_idle(input string what);
     int n;
