@@ -181,21 +181,25 @@ module lrp_dma_ring
   assign wbq_head = wbq_r[wbq_head_r];
 
   // a dump point also needs room for the 66 histograms, and a zoom point for its masks
-  logic [31:0] point_min;
-
-  always_comb begin
-    if (i_ctx[claim_ctx_r].cfg.xyz) begin
-      point_min = LONG_POINT_MIN_BYTES;
-      if (i_ctx[claim_ctx_r].cfg.dump) begin
-        point_min = i_ctx[claim_ctx_r].cfg.zoom ? LONG_ZOOM_DUMP_MIN_BYTES : LONG_DUMP_MIN_BYTES;
+  function automatic logic [31:0] min_bytes(input logic xyz, input logic dump, input logic zoom);
+    logic [31:0] bytes;
+    if (xyz) begin
+      bytes = LONG_POINT_MIN_BYTES;
+      if (dump) begin
+        bytes = zoom ? LONG_ZOOM_DUMP_MIN_BYTES : LONG_DUMP_MIN_BYTES;
       end
     end else begin
-      point_min = POINT_MIN_BYTES;
-      if (i_ctx[claim_ctx_r].cfg.dump) begin
-        point_min = i_ctx[claim_ctx_r].cfg.zoom ? ZOOM_DUMP_MIN_BYTES : DUMP_MIN_BYTES;
+      bytes = POINT_MIN_BYTES;
+      if (dump) begin
+        bytes = zoom ? ZOOM_DUMP_MIN_BYTES : DUMP_MIN_BYTES;
       end
     end
-  end
+    return bytes;
+  endfunction
+
+  // The minimum is registered with the claim's context, which is set a cycle before the claim is
+  // evaluated at the earliest, to keep the context fields out of the claim decision.
+  logic [31:0] point_min_r;
 
   // an angle load has its own word count and never waits for a snapshot
   assign tbl_words_end  = tbl_angle_r ? TBL_ADDR_W'(ANGLE_ROWS) : TBL_ADDR_W'(TBL_WORDS);
@@ -357,7 +361,7 @@ module lrp_dma_ring
             code = DESC_WRONG_TYPE;
           end else if (desc_w0_r[5:0] != 6'd0) begin
             code = DESC_MISALIGNED;
-          end else if (desc_w1_r < point_min) begin
+          end else if (desc_w1_r < point_min_r) begin
             code = DESC_SHORT;
           end
           if (!wbq_full) begin
@@ -540,7 +544,7 @@ module lrp_dma_ring
   end
 
   // the burst length is taken from a register, one cycle after the address and count settle
-  assign tbl_moved = tbl_start_nxt || (eng_r == ENG_TABLE && o_rd_req);
+  assign tbl_moved = tbl_start_nxt || angle_start_nxt || (eng_r == ENG_TABLE && o_rd_req);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,6 +556,9 @@ module lrp_dma_ring
 
   // payload registers
   always_ff @(posedge i_clk) begin
+    point_min_r <= min_bytes(
+        i_ctx[claim_ctx_nxt].cfg.xyz, i_ctx[claim_ctx_nxt].cfg.dump, i_ctx[claim_ctx_nxt].cfg.zoom
+    );
     tbl_len_r <= tbl_len;
     desc_w0_r <= desc_w0_nxt;
     desc_w1_r <= desc_w1_nxt;
@@ -604,6 +611,12 @@ module lrp_dma_ring
 
   a_read_when_free :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_rd_req |-> i_rd_free);
+
+  a_point_min_current :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      claim_pend_r |-> point_min_r == min_bytes(
+      i_ctx[claim_ctx_r].cfg.xyz, i_ctx[claim_ctx_r].cfg.dump, i_ctx[claim_ctx_r].cfg.zoom
+  ));
 
   a_one_table_port :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(o_tbl_wr_valid && o_angle_wr_valid));

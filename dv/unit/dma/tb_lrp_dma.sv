@@ -263,6 +263,8 @@ module tb_lrp_dma;
   } burst_t;
 
   burst_t aw_q[$];
+  // write bursts by start address and length, kept until the point using them is checked
+  int aw_seen[logic [31:0]];
   longint last_item_cycle[CONTEXTS];
   int rec_watch[logic [31:0]];
   logic [31:0] pend_rec63_addr;
@@ -405,6 +407,7 @@ module tb_lrp_dma;
 
   // read channels
   burst_t ar_q[$];
+  burst_t ar_log[$];
   int r_beat = 0;
   int rd_outstanding = 0;
   int ar_count = 0;
@@ -424,6 +427,7 @@ module tb_lrp_dma;
         burst.addr = araddr;
         burst.len  = int'(arlen) + 1;
         ar_q.push_back(burst);
+        ar_log.push_back(burst);
         rd_outstanding++;
         ar_count++;
         check(rd_outstanding <= 1, "one read burst outstanding");
@@ -540,9 +544,6 @@ module tb_lrp_dma;
     end
     return bad;
   endfunction
-
-  // write bursts by start address and length, kept until the point using them is checked
-  int aw_seen[logic [31:0]];
 
   // every record is one 4-beat burst, or two for a long record, and nothing else lands among them
   function automatic bit record_bursts_ok(input wb_exp_t exp);
@@ -705,6 +706,51 @@ module tb_lrp_dma;
     end
   end
 
+  // Angle load monitor: a start pulse for every ANGLE descriptor taken, in ring order, rows 0 to 63
+  // of its image in order, and the done pulse only after all 64 rows. A descriptor that fails its
+  // checks starts a load without rows, and a start while a load runs abandons it.
+  typedef struct {
+    logic [31:0] image[ANGLE_ROWS];
+    bit good;
+  } angle_exp_t;
+
+  angle_exp_t angle_q[$];
+  angle_exp_t angle_cur;
+  int angle_idx = 0;
+  int angle_starts = 0;
+  int angle_loads = 0;
+  int angle_rows_written = 0;
+  bit angle_active = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (angle_load_start) begin
+        check(!angle_wr_valid && !angle_load_done, "angle load start alone");
+        check(angle_q.size() != 0, "angle load start of a posted descriptor");
+        if (angle_q.size() != 0) angle_cur = angle_q.pop_front();
+        angle_active = angle_cur.good;
+        angle_idx = 0;
+        angle_starts++;
+      end else if (angle_wr_valid) begin
+        check(angle_active, "angle row inside a load that passed its checks");
+        check(!tbl_wr_valid, "angle row and table word never together");
+        check(angle_wr.addr == ANGLE_ADDR_W'(angle_idx) &&
+                  angle_wr.data == angle_cur.image[angle_idx % ANGLE_ROWS],
+              $sformatf("angle row %0d: addr %0d data %08x, expected %08x", angle_idx, angle_wr.addr,
+                        angle_wr.data, angle_cur.image[angle_idx % ANGLE_ROWS]));
+        check(angle_idx < ANGLE_ROWS, "at most 64 angle rows per load");
+        angle_idx++;
+        angle_rows_written++;
+      end
+      if (angle_load_done) begin
+        check(angle_active && angle_idx == ANGLE_ROWS, $sformatf(
+              "angle load done after %0d rows, expected 64", angle_idx));
+        angle_active = 0;
+        angle_loads++;
+      end
+    end
+  end
+
   // descriptor set-up
   logic [15:0] head_model = '0;
 
@@ -819,8 +865,8 @@ module tb_lrp_dma;
   endfunction
 
   // An item as the transform hands it on: bit 15 random while the transform is off, where it must not
-  // reach FLAGS, and NO_ANGLE for every item of a point without table; coordinates of an echo with a
-  // table of any value, and SWAPS random under NO_ANGLE, where it must read 0
+  // reach FLAGS, and NO_ANGLE for every item of a point without table. Coordinates of an echo take
+  // any value, and SWAPS is random, so under NO_ANGLE both must read 0 in the record.
   function automatic xyz_rec_t xyz_item(input coinc_rec_t item, input xyz_point_t xp);
     xyz_rec_t out;
     out = '0;
@@ -830,7 +876,8 @@ module tb_lrp_dma;
     out.swaps = xp.swaps;
     if (xp.on) begin
       out.item.rec.flags.no_angle = xp.no_angle;
-      if (item.rec.has_echo && !xp.no_angle) begin
+      // under NO_ANGLE the coordinates must not reach the record even if they are not zero
+      if (item.rec.has_echo) begin
         out.x = XYZ_W'($urandom);
         out.y = XYZ_W'($urandom);
         out.z = XYZ_W'($urandom);
@@ -1046,9 +1093,10 @@ module tb_lrp_dma;
   // one point: claim, then items
   task automatic run_point(input bit expect_drop, input logic [31:0] desc_w[3],
                            input logic [2:0] wb_code, input bit wb_expected,
-                           input bit no_release = 0);
+                           input bit no_release = 0, input bit xyz = 0,
+                           input bit no_angle = 0);
     int c;
-    claim_point(expect_drop, desc_w, wb_code, wb_expected, c);
+    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, 0, 0, 0, 0, xyz, no_angle);
     send_point(c, expect_drop || no_release);
   endtask
 
@@ -1155,9 +1203,9 @@ module tb_lrp_dma;
   task automatic run_dump_point(input bit expect_drop, input logic [31:0] desc_w[3],
                                 input logic [2:0] wb_code, input bit wb_expected,
                                 input bit dump = 1, output longint cycles, input bit zoom = 0,
-                                input int n_fine = 0, input bit short = 0);
+                                input int n_fine = 0, input bit short = 0, input bit xyz = 0);
     int c;
-    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, dump, zoom, n_fine, short);
+    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, dump, zoom, n_fine, short, xyz);
     fork
       run_sweep(c, dump, dump && !expect_drop);
       send_point(c, expect_drop);
@@ -1202,6 +1250,15 @@ module tb_lrp_dma;
     post_desc(desc[0], desc[1], desc[2]);
   endtask
 
+  // a buffer for 64 long records, 8 KB, which new_point_desc also steps by
+  task automatic new_long_desc(output logic [31:0] desc[3]);
+    desc[0] = buf_next;
+    desc[1] = 32'd8192 + ($urandom % 3) * 32'd64;
+    desc[2] = 32'h0000_0001 | (32'($urandom) & 32'hffff_fff0);
+    buf_next += 32'h2000;
+    post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
   task automatic table_desc(input logic [31:0] addr, output logic [31:0] desc[3]);
     for (int k = 0; k < TBL_WORDS_N; k++) begin
       tbl_image[k] = $urandom;
@@ -1211,6 +1268,44 @@ module tb_lrp_dma;
     desc[1] = 32'd4288;
     desc[2] = 32'h0000_0002 | 32'h1230;
     post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
+  // type 3 with random kept bits in w2, written back like a table descriptor
+  task automatic angle_desc(input logic [31:0] addr, input logic [31:0] len,
+                            output logic [31:0] desc[3]);
+    angle_exp_t exp;
+    for (int k = 0; k < ANGLE_ROWS; k++) begin
+      exp.image[k] = $urandom;
+      mem_wr_word(addr + 32'(4 * k), exp.image[k]);
+    end
+    exp.good = 1;
+    angle_q.push_back(exp);
+    desc[0] = addr;
+    desc[1] = len;
+    desc[2] = 32'h0000_0003 | (32'($urandom) & 32'hffff_fff0);
+    post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
+  // an angle descriptor that fails its checks, with its image in memory all the same
+  task automatic angle_bad_desc(input logic [31:0] w0, input logic [31:0] w1, input logic [31:0] w2);
+    angle_exp_t exp;
+    for (int k = 0; k < ANGLE_ROWS; k++) begin
+      exp.image[k] = $urandom;
+      mem_wr_word({w0[31:4], 4'h0} + 32'(4 * k), exp.image[k]);
+    end
+    exp.good = 0;
+    angle_q.push_back(exp);
+    post_desc(w0, w1, w2);
+  endtask
+
+  task automatic wait_angle_start(input string what);
+    int n;
+    n = 0;
+    while (!angle_load_start) begin
+      @(posedge i_clk);
+      n++;
+      if (n > 100000) $fatal(1, {"no angle load start: ", what});
+    end
   endtask
 
   task automatic expect_wb(input logic [31:0] desc[3], input logic [2:0] code);
@@ -1348,6 +1443,90 @@ module tb_lrp_dma;
     tbl_hold <= 1'b0;
     wait_idle("held table load");
     check(tbl_loads == loads_before + 3, "held table load completes after the release");
+
+    // angle table while idle, image across a 4 KB boundary: bursts of 8 and 8 beats, rows in order
+    n = angle_loads;
+    c_a = angle_starts;
+    ar_log.delete();
+    angle_desc(32'h0009_0f80, 32'd256, d);
+    expect_wb(d, DESC_OK);
+    publish_head();
+    wait_idle("idle angle load");
+    check(angle_loads == n + 1 && angle_starts == c_a + 1, "angle table loaded while idle");
+    check(ar_log.size() == 3 && ar_log[1].addr == 32'h0009_0f80 && ar_log[1].len == 8 &&
+          ar_log[2].addr == 32'h0009_1000 && ar_log[2].len == 8, "angle image in two bursts at 4 KB");
+
+    // angle checks: MISALIGNED before SHORT, SHORT below 256 bytes, and a 16-byte aligned buffer of
+    // exactly 256 bytes is loaded; a failed descriptor still pulses the load start, without rows
+    n = angle_loads;
+    c_a = angle_starts;
+    c_b = angle_rows_written;
+    ar_log.delete();
+    angle_bad_desc(32'h000a_0008, 32'd100, 32'h0000_0453);
+    expect_wb('{32'h000a_0008, 32'd100, 32'h0000_0453}, DESC_MISALIGNED);
+    angle_bad_desc(32'h000a_0000, 32'd255, 32'h0000_0003);
+    expect_wb('{32'h000a_0000, 32'd255, 32'h0000_0003}, DESC_SHORT);
+    angle_desc(32'h000a_0110, 32'd256, d);
+    expect_wb(d, DESC_OK);
+    publish_head();
+    wait_idle("angle descriptor checks");
+    check(angle_starts == c_a + 3, $sformatf("%0d angle load starts, expected 3", angle_starts - c_a
+          ));
+    check(angle_loads == n + 1 && angle_rows_written == c_b + 64, "only the good angle image loaded");
+    foreach (ar_log[k]) begin
+      check(ar_log[k].addr < 32'h000a_0000 || ar_log[k].addr >= 32'h000a_0110,
+            "no image read for a failed angle descriptor");
+    end
+
+    // a factory run refuses a table but not an angle table, and angle rows do not wait for the
+    // calibration hold
+    factory_active <= 1'b1;
+    tbl_hold <= 1'b1;
+    n = angle_loads;
+    loads_before = tbl_loads;
+    angle_desc(32'h000a_4000, 32'd4096, d);
+    expect_wb(d, DESC_OK);
+    table_desc(32'h000a_8000, d_tbl);
+    expect_wb(d_tbl, DESC_CAL_BUSY);
+    angle_desc(32'h000a_5000, 32'd256, d);
+    expect_wb(d, DESC_OK);
+    publish_head();
+    wait_idle("angle loads during a factory run and a hold");
+    check(angle_loads == n + 2 && tbl_loads == loads_before,
+          "angle tables loaded during a factory run and a hold");
+    factory_active <= 1'b0;
+    tbl_hold <= 1'b0;
+
+    // an angle descriptor ahead of a point executes before the claim is answered
+    n = angle_loads;
+    angle_desc(32'h000a_6000, 32'd256, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    new_point_desc(d);
+    publish_head();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("angle table before claim");
+    check(angle_loads == n + 1, "angle table executed before the claim");
+
+    // read error on the second burst of an angle image: halt with its address, no done pulse,
+    // fewer than 64 rows; after the clear the descriptor is read again and loaded
+    n = angle_loads;
+    c_a = angle_starts;
+    angle_desc(32'h000b_0f80, 32'd256, d);
+    err_lo = 32'h000b_1000;
+    err_hi = err_lo;
+    publish_head();
+    while (!evt_axi_err) @(posedge i_clk);
+    repeat (20) @(posedge i_clk);
+    check(halted && err_addr == 32'h000b_1000, $sformatf("angle read error address %08x", err_addr));
+    check(angle_loads == n && angle_starts == c_a + 1 && angle_idx < ANGLE_ROWS,
+          "angle load ended by the read error without done");
+    err_lo = 32'hffff_ffff;
+    err_hi = 32'h0;
+    expect_wb(d, DESC_OK);
+    angle_q.push_back(angle_cur);
+    pulse_clear();
+    wait_idle("angle table after error clear");
+    check(angle_loads == n + 1 && angle_starts == c_a + 2, "angle table reloaded after error clear");
 
     // flush while disarmed and idle
     running <= 1'b0;
@@ -1965,6 +2144,116 @@ module tb_lrp_dma;
     end
     bubble_pct = 0;
 
+    // long records: 128 bytes at w0 + 128 c in two bursts, coordinates and SCAN in bytes 64 to 127,
+    // NO_ANGLE in FLAGS; mixed with points of 64-byte records
+    n = long_points_checked;
+    for (int p = 0; p < 6; p++) begin
+      bit long_rec;
+      long_rec = p != 2;
+      if (long_rec) new_long_desc(d);
+      else new_point_desc(d);
+      publish_head();
+      run_point(0, d, DESC_OK, 1, 0, long_rec, p == 3);
+    end
+    wait_idle("long records");
+    check(long_points_checked == n + 5, "long record points checked");
+
+    // size check with long records: R = 8192
+    post_desc(32'h0031_0000, 32'd8191, 32'h0000_0001);
+    post_desc(32'h0031_0000, 32'd4096, 32'h0000_0001);
+    publish_head();
+    run_point(1, '{32'h0031_0000, 32'd8191, 32'h0000_0001}, DESC_SHORT, 1, 0, 1);
+    run_point(1, '{32'h0031_0000, 32'd4096, 32'h0000_0001}, DESC_SHORT, 1, 0, 1);
+    post_desc(32'h0031_0040, 32'd8192, 32'h0000_0001);
+    publish_head();
+    run_point(0, '{32'h0031_0040, 32'd8192, 32'h0000_0001}, DESC_OK, 1, 0, 1);
+    wait_idle("long record size check");
+
+    // four long points in flight: the record buffer holds the four credits of long records
+    claimed_q.delete();
+    for (int p = 0; p < 4; p++) begin
+      new_long_desc(pd[p]);
+    end
+    publish_head();
+    in_flight_max = 0;
+    fork
+      begin
+        for (int p = 0; p < 4; p++) begin
+          int cq;
+          repeat ($urandom % 40) @(posedge i_clk);
+          claim_point(0, pd[p], DESC_OK, 1, cq, 0, 0, 0, 0, 1, p == 1);
+          claimed_q.push_back(cq);
+        end
+      end
+      begin
+        for (int p = 0; p < 4; p++) begin
+          while (claimed_q.size() == 0) @(posedge i_clk);
+          send_point(claimed_q.pop_front(), 0);
+        end
+      end
+    join
+    wait_idle("four long points in flight");
+    check(in_flight_max == 4, $sformatf("long points in flight %0d, expected 4", in_flight_max));
+
+    // error on the upper half of record 20 of a long point: halt with that address, then the point
+    // is written again after the clear
+    new_long_desc(d);
+    publish_head();
+    err_lo = d[0] + 32'd128 * 20 + 32'd64;
+    err_hi = err_lo;
+    halts  = evt_count_axi_err;
+    run_point(0, d, DESC_OK, 0, 1, 1);
+    wait_idle("long point aborted on an upper half");
+    check(halted && evt_count_axi_err == halts + 1 && err_addr == err_lo, $sformatf(
+          "upper half error address %08x, expected %08x", err_addr, err_lo));
+    check(int'(desc_tail) == desc_fetch_idx, "tail stays after the upper half error");
+    err_lo = 32'hffff_ffff;
+    err_hi = 32'h0;
+    pulse_clear();
+    repeat (3) @(posedge i_clk);
+    check(!halted, "upper half error cleared");
+    run_point(0, d, DESC_OK, 1, 0, 1);
+    wait_idle("long point after the upper half error");
+
+    // dump points with long records: R + 270336 bytes, R + 270464 with zoom, histograms at
+    // w0 + 8192 + 4096 ch and the mask block at w0 + 278528, split at 4 KB when w0[11:6] = 63
+    begin
+      longint sc;
+      logic [31:0] ds[3];
+      n = aw_count;
+      ds = '{32'h0800_0000, 32'd278527, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 0, 0, 0, 1);
+      ds = '{32'h0800_0000, 32'(POINT_REC_BYTES + DUMP_BYTES), 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 0, 0, 0, 1);
+      ds = '{32'h0810_0000, 32'd278655, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 1, 20, 0, 1);
+      wait_idle("short long-record dump descriptors");
+      check(aw_count == n + 3, "only write-backs for short long-record dump descriptors");
+      n = long_points_checked;
+      ds = '{32'h0800_0040, 32'd278528, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      bubble_pct = 10;
+      run_dump_point(0, ds, DESC_OK, 1, 1, sc, 0, 0, 0, 1);
+      ds = '{32'h0810_0fc0, 32'd278656, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(0, ds, DESC_OK, 1, 1, sc, 1, 40, 0, 1);
+      ds = '{32'h0820_0080, 32'd278656, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(0, ds, DESC_OK, 1, 1, sc, 1, 0, 1, 1);
+      wait_idle("long-record dump points");
+      bubble_pct = 0;
+      check(long_points_checked == n + 3, "long-record dump points checked");
+    end
+
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
     check(wb_q.size() == 0, "every write-back seen");
     check(credits == 4, "every credit returned");
@@ -1995,6 +2284,11 @@ module tb_lrp_dma;
     $display("record items: COINC_DROP %0d, flag bit 15 %0d", items_coinc_drop, items_flag15);
     check(items_pass_on > 100 && items_support_on > 100 && items_mark_off > 100 && items_coinc_drop > 100
           && items_flag15 > 100, "flag and TIME cases of the record items");
+    $display("angle loads %0d of %0d starts, %0d rows; long points %0d, echoes with coordinates %0d, items under NO_ANGLE %0d",
+             angle_loads, angle_starts, angle_rows_written, long_points_checked, items_long_echo,
+             items_long_no_angle);
+    check(long_points_checked >= 14 && items_long_echo > 500 && items_long_no_angle > 100,
+          "long record cases");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
