@@ -1,0 +1,4 @@
+rtl/lrp_pkg.sv
+rtl/lrp_xyz.sv
+dv/tb/lrp_xyz_model.svh
+dv/unit/xyz/tb_lrp_xyz.sv
