@@ -732,7 +732,7 @@ module tb_lrp_xyz;
     copy[0] = new();
     copy[1] = new();
     for (int i = 0; i < CONTEXTS; i++) ctx[i] = random_ctx();
-    rst_n = 1'b1;
+    rst_n = 1'b0;
     drive_idle();
 
     failures = xyz_selftest(SELFTEST_CASES, worst);

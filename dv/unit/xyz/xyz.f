@@ -1,4 +1,6 @@
 rtl/lrp_pkg.sv
+rtl/lrp_fifo.sv
+rtl/lrp_cordic.sv
 rtl/lrp_xyz.sv
 dv/tb/lrp_xyz_model.svh
 dv/unit/xyz/tb_lrp_xyz.sv
