@@ -4,6 +4,7 @@ package lrp_env_pkg;
   import lrp_plant_pkg::*;
   import lrp_model_pkg::*;
   import lrp_bfm_pkg::*;
+  import lrp_xyz_model_pkg::*;
 
   // firmware
 
@@ -56,14 +57,19 @@ package lrp_env_pkg;
       apb.write(REG_DESC_HEAD, head);
     endtask
 
-    task post_point(bit dump = 0, bit zoom = 0);
-      int len = POINT_REC_BYTES + (dump ? DUMP_BYTES + (zoom ? MASK_BLOCK_BYTES : 0) : 0);
+    // The buffer has room for long records, so the point may have XYZ_CFG.ENABLE set or clear. With short_len the
+    // length is that of 64-byte records, which a point with long records finds SHORT.
+    task post_point(bit dump = 0, bit zoom = 0, bit short_len = 0);
+      int records = short_len ? POINT_REC_BYTES : LONG_POINT_REC_BYTES;
+      int len = records + (dump ? DUMP_BYTES + (zoom ? MASK_BLOCK_BYTES : 0) : 0);
       bit [31:0] a = alloc(len);
       // fill the buffer so stale bytes are visible
-      for (int i = 0; i < POINT_REC_BYTES; i += 16) mem.write16(a + i, {4{32'hcccc_cccc}}, '1);
+      for (int i = 0; i < records; i += 16) mem.write16(a + i, {4{32'hcccc_cccc}}, '1);
       if (dump && zoom)
-        for (int i = 0; i < MASK_BLOCK_BYTES; i += 16)
-        mem.write16(a + POINT_REC_BYTES + DUMP_BYTES + i, {4{32'hcccc_cccc}}, '1);
+        for (int i = 0; i < MASK_BLOCK_BYTES; i += 16) begin
+          mem.write16(a + POINT_REC_BYTES + DUMP_BYTES + i, {4{32'hcccc_cccc}}, '1);
+          mem.write16(a + LONG_POINT_REC_BYTES + DUMP_BYTES + i, {4{32'hcccc_cccc}}, '1);
+        end
       post(a, len, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)} & 32'h0fff_fff1 | 1);
     endtask
 
@@ -75,6 +81,32 @@ package lrp_env_pkg;
       mem.write32(d + 8, type_word);
       mem.write32(d + 12, 32'hdead_0000 | head);
       head = (head + 1) % ring_size;
+    endfunction
+
+    // ANGLE descriptors: the image of t at a new buffer, with w1 = len and w0 moved by offset bytes for the
+    // SHORT and MISALIGNED cases (a misaligned image is never read, so its words are written at the aligned
+    // address below). post_angle moves DESC_HEAD, put_angle only writes the descriptor. last_angle holds w0.
+    bit [31:0] last_angle;
+
+    function void angle_image(lrp_angle_table t, int len, int offset);
+      bit [31:0] a;
+      a = alloc(ANGLE_IMAGE_BYTES + 64);
+      last_angle = a + offset;
+      for (int c = 0; c < ANGLE_ROWS; c++) mem.write32((a + offset + 4 * c) & ~32'h3, t.word(c));
+    endfunction
+
+    function bit [31:0] angle_type();
+      return {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_ANGLE)};
+    endfunction
+
+    task post_angle(lrp_angle_table t, int len = ANGLE_IMAGE_BYTES, int offset = 0);
+      angle_image(t, len, offset);
+      post(last_angle, len, angle_type());
+    endtask
+
+    function void put_angle(lrp_angle_table t, int len = ANGLE_IMAGE_BYTES, int offset = 0);
+      angle_image(t, len, offset);
+      put(last_angle, len, angle_type());
     endfunction
 
     task post_table(lrp_table t);
@@ -127,6 +159,10 @@ package lrp_env_pkg;
     int unsigned dumps_checked = 0;
     int unsigned empty_checked = 0;
     int unsigned masks_checked = 0;
+    int unsigned long_records_checked = 0;
+    int unsigned xyz_echoes_checked = 0;
+    int unsigned angle_points = 0;
+    int unsigned no_angle_points = 0;
     longint worst_latency = 0;
     longint worst_wb_latency = 0;
     bit print_records = 0;
@@ -152,27 +188,56 @@ package lrp_env_pkg;
       return null;
     endfunction
 
+    function bit [31:0] rec_addr(dv_point p, int ch);
+      return p.buf_addr + model.rec_bytes(p) * ch;
+    endfunction
+
+    // the record of a channel as expected, bytes 64 to 127 only for a long record
+    function void expected_rec(dv_point p, int ch, output byte unsigned e[128]);
+      byte unsigned half[64];
+      foreach (e[i]) e[i] = 0;
+      for (int i = 0; i < 64; i++) e[i] = p.rec[ch][i];
+      if (!p.cfg.xyz) return;
+      e[5][7] = (p.angle_index == -1);
+      model.long_half(p, ch, model.angle_table(p.angle_index), p.angle_swaps, half);
+      for (int i = 0; i < 64; i++) e[64+i] = half[i];
+    endfunction
+
     function string rec_diff(dv_point p, int ch, bit [31:0] a);
-      byte unsigned got[64];
+      byte unsigned exp[128];
+      byte unsigned got[128];
       string s;
       int first = -1;
-      for (int i = 0; i < 64; i++) begin
+      int n = model.rec_bytes(p);
+      expected_rec(p, ch, exp);
+      foreach (got[i]) got[i] = 0;
+      for (int i = 0; i < n; i++) begin
         got[i] = mem.read8(a + i);
-        if (got[i] != p.rec[ch][i] && first < 0) first = i;
+        if (got[i] != exp[i] && first < 0) first = i;
       end
       if (first < 0) return "";
       s = $sformatf("point %0d channel %0d record differs from byte %0d\n", p.num, ch, first);
       s = {s, "  field      expected   seen\n"};
-      s = {s, $sformatf("  point      %8h   %8h\n", le(p.rec[ch], 0, 4), le(got, 0, 4))};
-      s = {s, $sformatf("  flags      %8h   %8h\n", le(p.rec[ch], 4, 2), le(got, 4, 2))};
-      s = {s, $sformatf("  chan/n     %8h   %8h\n", le(p.rec[ch], 6, 2), le(got, 6, 2))};
-      s = {s, $sformatf("  temp       %8h   %8h\n", le(p.rec[ch], 8, 2), le(got, 8, 2))};
-      s = {s, $sformatf("  bg         %8h   %8h\n", le(p.rec[ch], 10, 2), le(got, 10, 2))};
-      s = {s, $sformatf("  ref m/d    %8h   %8h\n", le(p.rec[ch], 12, 4), le(got, 12, 4))};
+      s = {s, $sformatf("  point      %8h   %8h\n", le(exp, 0, 4), le(got, 0, 4))};
+      s = {s, $sformatf("  flags      %8h   %8h\n", le(exp, 4, 2), le(got, 4, 2))};
+      s = {s, $sformatf("  chan/n     %8h   %8h\n", le(exp, 6, 2), le(got, 6, 2))};
+      s = {s, $sformatf("  temp       %8h   %8h\n", le(exp, 8, 2), le(got, 8, 2))};
+      s = {s, $sformatf("  bg         %8h   %8h\n", le(exp, 10, 2), le(got, 10, 2))};
+      s = {s, $sformatf("  ref m/d    %8h   %8h\n", le(exp, 12, 4), le(got, 12, 4))};
       for (int e = 0; e < 4; e++) begin
-        s = {s, $sformatf("  e%0d range   %8h   %8h\n", e, le(p.rec[ch], 16+12*e, 4), le(got, 16+12*e, 4))};
-        s = {s, $sformatf("  e%0d time    %8h   %8h\n", e, le(p.rec[ch], 20+12*e, 4), le(got, 20+12*e, 4))};
-        s = {s, $sformatf("  e%0d sig/wid %8h   %8h\n", e, le(p.rec[ch], 24+12*e, 4), le(got, 24+12*e, 4))};
+        s = {s, $sformatf("  e%0d range   %8h   %8h\n", e, le(exp, 16+12*e, 4), le(got, 16+12*e, 4))};
+        s = {s, $sformatf("  e%0d time    %8h   %8h\n", e, le(exp, 20+12*e, 4), le(got, 20+12*e, 4))};
+        s = {s, $sformatf("  e%0d sig/wid %8h   %8h\n", e, le(exp, 24+12*e, 4), le(got, 24+12*e, 4))};
+      end
+      if (p.cfg.xyz) begin
+        s = {s, $sformatf("  angle image %0d (-1 NO_ANGLE), SWAPS %0d, alpha %04h\n", p.angle_index, p.angle_swaps,
+                          p.alpha)};
+        for (int e = 0; e < 4; e++) begin
+          s = {s, $sformatf("  e%0d x       %8h   %8h\n", e, le(exp, 64+16*e, 4), le(got, 64+16*e, 4))};
+          s = {s, $sformatf("  e%0d y       %8h   %8h\n", e, le(exp, 68+16*e, 4), le(got, 68+16*e, 4))};
+          s = {s, $sformatf("  e%0d z       %8h   %8h\n", e, le(exp, 72+16*e, 4), le(got, 72+16*e, 4))};
+          s = {s, $sformatf("  e%0d scan    %8h   %8h\n", e, le(exp, 76+16*e, 4), le(got, 76+16*e, 4))};
+        end
       end
       foreach (p.cands[ch][i])
       s = {s, $sformatf("  model candidate bin %0d rank %0d f %0d s0 %0d s1x2 %0d dropped %0d range %0d support %0d pass %0d removed %0d\n",
@@ -184,7 +249,7 @@ package lrp_env_pkg;
       return s;
     endfunction
 
-    function longint le(byte unsigned b[64], int at, int n);
+    function longint le(byte unsigned b[128], int at, int n);
       longint v = 0;
       for (int i = n - 1; i >= 0; i--) v = (v << 8) | b[at+i];
       return v;
@@ -197,7 +262,7 @@ package lrp_env_pkg;
           bit [31:0] got;
           dv_echo e = p.reported[ch][i];
           string win = "";
-          got = mem.read32(p.buf_addr + 64 * ch + 20 + 12 * k);
+          got = mem.read32(rec_addr(p, ch) + 20 + 12 * k);
           if (got[20:0] != e.time16) begin
             for (int b = e.bin - 3; b <= e.bin + 3; b++)
             if (b >= 0 && b < 1024) win = {win, $sformatf(" %0d:%0d/%0d", b, p.h[ch][b], p.r[ch][b])};
@@ -219,39 +284,145 @@ package lrp_env_pkg;
           if (t >= p.cfg.gate_lo && t <= p.cfg.gate_hi && p.h[ch][b] != 0) empty = 0;
         end
         if (!empty) continue;
-        flags = {mem.read8(p.buf_addr + 64 * ch + 5), mem.read8(p.buf_addr + 64 * ch + 4)};
-        check(!flags[6] && mem.read8(p.buf_addr + 64 * ch + 7) == 0,
+        flags = {mem.read8(rec_addr(p, ch) + 5), mem.read8(rec_addr(p, ch) + 4)};
+        check(!flags[6] && mem.read8(rec_addr(p, ch) + 7) == 0,
               $sformatf("point %0d empty channel %0d: flags %04h, %0d echoes", p.num, ch, flags,
-                        mem.read8(p.buf_addr + 64 * ch + 7)));
+                        mem.read8(rec_addr(p, ch) + 7)));
         empty_checked++;
       end
     endfunction
 
+    // Finds the angle image of a point with long records. NO_ANGLE must be in every record or in none, and only
+    // while no image can be active. Every filled slot must carry one SWAPS. A SWAPS already seen names the same
+    // image, and a new one names a later image, no further ahead than the number of images loaded since, whose
+    // coordinates match every echo. Images that the point cannot have used by the timing are left out.
+    function void angle_check(dv_point p);
+      int lowest;
+      int highest;
+      bit no_angle;
+      bit have_swaps = 0;
+      bit [7:0] swaps = 0;
+      int ahead;
+      int from;
+      int to;
+      int found = -1;
+      model.angle_bounds(p, lowest, highest);
+      no_angle = mem.read8(rec_addr(p, 0) + 5) >> 7;
+      for (int ch = 0; ch < 64; ch++) begin
+        int n;
+        bit [31:0] scan;
+        n = mem.read8(rec_addr(p, ch) + 7);
+        check((mem.read8(rec_addr(p, ch) + 5) >> 7) == no_angle,
+              $sformatf("point %0d: NO_ANGLE %0d in channel %0d but %0d in channel 0", p.num,
+                        mem.read8(rec_addr(p, ch) + 5) >> 7, ch, no_angle));
+        for (int i = 0; i < n && i < 4; i++) begin
+          scan = mem.read32(rec_addr(p, ch) + 76 + 16 * i);
+          if (!have_swaps) swaps = scan[23:16];
+          check(scan[23:16] == swaps, $sformatf("point %0d channel %0d slot %0d: SWAPS %0d, %0d in an earlier slot",
+                                                p.num, ch, i, scan[23:16], swaps));
+          have_swaps = 1;
+        end
+      end
+      if (no_angle) begin
+        check(lowest < 0 && model.angle_known < 0,
+              $sformatf("point %0d: NO_ANGLE, but image %0d was in use or ready before it (closed in cycle %0d)",
+                        p.num, (model.angle_known > lowest) ? model.angle_known : lowest, p.close_cycle));
+        p.angle_index = -1;
+        p.angle_swaps = 0;
+        no_angle_points++;
+        return;
+      end
+      if (highest < 0) begin
+        fail($sformatf("point %0d: no NO_ANGLE, but no angle image was read before its first record (cycle %0d)",
+                       p.num, p.first_rec_cycle));
+        p.angle_index = -1;
+        return;
+      end
+      if (!have_swaps) begin
+        // no echo in the point, so only the end of NO_ANGLE is known
+        p.angle_index = (model.angle_known >= 0) ? model.angle_known : -2;
+        p.angle_swaps = model.angle_known_swaps[7:0];
+        if (model.angle_floor < 0) model.angle_floor = 0;
+        if (model.angle_floor < lowest) model.angle_floor = lowest;
+        return;
+      end
+      ahead = (int'(swaps) - int'(model.angle_known_swaps[7:0]) + 256) % 256;
+      if (ahead == 0) begin
+        from = model.angle_known;
+        to = model.angle_known;
+        check(model.angle_known >= 0, $sformatf("point %0d: SWAPS 0 with a valid angle table", p.num));
+      end else begin
+        from = model.angle_known + ahead;
+        to = highest;
+      end
+      if (from < lowest) from = lowest;
+      if (from < model.angle_floor) from = model.angle_floor;
+      for (int j = from; j <= to && j >= 0 && found < 0; j++) begin
+        bit same = 1;
+        p.angle_index = j;
+        p.angle_swaps = swaps;
+        for (int ch = 0; ch < 64 && same; ch++) begin
+          byte unsigned exp[128];
+          expected_rec(p, ch, exp);
+          for (int i = 64; i < 128; i++) if (mem.read8(rec_addr(p, ch) + i) != exp[i]) same = 0;
+        end
+        if (same) found = j;
+      end
+      if (found < 0) begin
+        fail($sformatf({"point %0d: SWAPS %0d matches no angle image from %0d to %0d (images %0d, last seen %0d ",
+                        "with SWAPS %0d, first that must be in use %0d, last read before the records %0d)"},
+                       p.num, swaps, from, to, model.angle_images.size(), model.angle_known,
+                       model.angle_known_swaps, lowest, highest));
+        p.angle_index = (from >= 0 && from < model.angle_images.size()) ? from : -1;
+        return;
+      end
+      p.angle_index = found;
+      model.angle_known = found;
+      model.angle_known_swaps += ahead;
+      if (model.angle_floor < found) model.angle_floor = found;
+      angle_points++;
+    endfunction
+
     function void check_point(dv_point p, longint wb_cycle);
       int bad = 0;
+      int writes = p.cfg.xyz ? 2 : 1;
       check(!p.tbl_unknown, $sformatf("point %0d delivered although no table was loaded", p.num));
+      if (p.cfg.xyz) angle_check(p);
       check_empty(p);
       for (int ch = 0; ch < 64; ch++) begin
-        string d = rec_diff(p, ch, p.buf_addr + 64 * ch);
-        check(p.rec_writes[ch] == 1, $sformatf("point %0d channel %0d record written %0d times",
-                                               p.num, ch, p.rec_writes[ch]));
+        string d;
+        d = rec_diff(p, ch, rec_addr(p, ch));
+        check(p.rec_writes[ch] == writes, $sformatf("point %0d channel %0d record written in %0d bursts",
+                                                    p.num, ch, p.rec_writes[ch]));
+        if (p.cfg.xyz)
+          check(p.rec_halves[ch][0] == 1 && p.rec_halves[ch][1] == 1,
+                $sformatf("point %0d channel %0d: halves of the long record written %0d and %0d times", p.num,
+                          ch, p.rec_halves[ch][0], p.rec_halves[ch][1]));
         records_checked++;
+        if (p.cfg.xyz) long_records_checked++;
         if (d != "") begin
           bad++;
           if (bad <= 3) fail(d);
         end else tb_checks++;
       end
+      if (p.cfg.xyz)
+        for (int ch = 0; ch < 64; ch++) xyz_echoes_checked += mem.read8(rec_addr(p, ch) + 7);
       if (bad > 0) begin
-        int nf[8];
-        string names[8] = '{"header", "flags", "echo count", "bg", "range", "time", "signal", "width"};
+        int nf[9];
+        string names[9] = '{"header", "flags", "echo count", "bg", "range", "time", "signal", "width",
+                            "coordinates"};
         string msg = $sformatf("point %0d: %0d of 64 records differ; fields:", p.num, bad);
         foreach (nf[i]) nf[i] = 0;
         for (int ch = 0; ch < 64; ch++) begin
-          bit [31:0] a = p.buf_addr + 64 * ch;
-          for (int i = 0; i < 64; i++) begin
+          bit [31:0] a;
+          byte unsigned exp[128];
+          a = rec_addr(p, ch);
+          expected_rec(p, ch, exp);
+          for (int i = 0; i < model.rec_bytes(p); i++) begin
             int f;
-            if (mem.read8(a + i) == p.rec[ch][i]) continue;
-            if (i < 4 || i == 6 || (i >= 8 && i < 10) || i >= 12 && i < 16) f = 0;
+            if (mem.read8(a + i) == exp[i]) continue;
+            if (i >= 64) f = 8;
+            else if (i < 4 || i == 6 || (i >= 8 && i < 10) || i >= 12 && i < 16) f = 0;
             else if (i < 6) f = 1;
             else if (i == 7) f = 2;
             else if (i < 12) f = 3;
@@ -272,7 +443,7 @@ package lrp_env_pkg;
         int dbad = 0;
         for (int ch = 0; ch < 66; ch++)
         for (int b = 0; b < 1024; b++) begin
-          bit [31:0] got = mem.read32(p.buf_addr + 4096 + 4096 * ch + 4 * b);
+          bit [31:0] got = mem.read32(p.buf_addr + model.rec_area(p) + 4096 * ch + 4 * b);
           bit [31:0] exp = model.dump_word(p, ch, b);
           if (got != exp) begin
             dbad++;
@@ -296,7 +467,7 @@ package lrp_env_pkg;
     function void check_mask_block(dv_point p);
       int mbad = 0;
       for (int i = 0; i < MASK_BLOCK_BYTES; i++) begin
-        byte unsigned got = mem.read8(p.buf_addr + POINT_REC_BYTES + DUMP_BYTES + i);
+        byte unsigned got = mem.read8(p.buf_addr + model.rec_area(p) + DUMP_BYTES + i);
         byte unsigned exp = model.mask_byte(p, i);
         if (got != exp) begin
           mbad++;
@@ -312,7 +483,7 @@ package lrp_env_pkg;
 
     // the mask block is the first dump burst of a zoom point, split at a 4 KB boundary
     function void check_first_dump(dv_point p, axi_wburst_t d);
-      bit [31:0] at = p.buf_addr + POINT_REC_BYTES + DUMP_BYTES;
+      bit [31:0] at = p.buf_addr + model.rec_area(p) + DUMP_BYTES;
       int beats = (p.buf_addr[11:6] == 63) ? 4 : 8;
       check(d.addr == at && d.len == beats,
             $sformatf("point %0d: first dump burst at 0x%08h of %0d beats, expected %0d at 0x%08h", p.num, d.addr,
@@ -361,14 +532,16 @@ package lrp_env_pkg;
         off = d.addr - p.buf_addr;
         check(d.aw_cycle > p.close_cycle, $sformatf("point %0d written at cycle %0d before its close %0d",
                                                     p.num, d.aw_cycle, p.close_cycle));
-        if (off < POINT_REC_BYTES) begin
-          int ch = off / 64;
+        if (off < model.rec_area(p)) begin
+          int ch = off / model.rec_bytes(p);
           check(off % 64 == 0 && d.len == 4, $sformatf("record write at offset %0d of %0d beats", off,
                                                        d.len));
           for (int c = ch + 1; c < 64; c++)
           check(p.rec_writes[c] == 0, $sformatf("point %0d record %0d written after record %0d",
                                                 p.num, ch, c));
           p.rec_writes[ch]++;
+          if (p.cfg.xyz) p.rec_halves[ch][(off / 64) % 2]++;
+          if (p.first_rec_cycle < 0 || d.aw_cycle < p.first_rec_cycle) p.first_rec_cycle = d.aw_cycle;
           p.last_rec_cycle = d.last_cycle;
         end else begin
           check(p.cfg.dump, $sformatf("point %0d: dump write at offset %0d without DUMP", p.num, off));
@@ -536,6 +709,11 @@ package lrp_env_pkg;
                                         exp));
           if (!exp && known && !is_dynamic(d.addr))
             check(d.rdata == v, $sformatf("apb read 0x%03h: %08h, expected %08h", d.addr, d.rdata, v));
+          if (d.addr == REG_ANGLE_STATUS && !known) begin
+            string why;
+            why = model.angle_status_error(d.rdata);
+            check(why == "", $sformatf("ANGLE_STATUS read in cycle %0d: %08h, %s", d.cycle, d.rdata, why));
+          end
           // the current code is exact in every cycle, the code of the last start only away from a start
           if (d.addr == REG_TEMP_STATUS)
             check(d.rdata[11:0] == v[11:0], $sformatf("TEMP_STATUS read in cycle %0d: code %03h, expected %03h",
@@ -552,6 +730,7 @@ package lrp_env_pkg;
       end
       while (axi.rdone.size() > 0) begin
         axi_rburst_t s = axi.rdone.pop_front();
+        model.angle_read(s.addr, s.len, s.resp);
         // the load starts once its descriptor is read, although the image may wait for snapshots
         foreach (model.table_descs[i])
         if (s.len == 1 && s.addr == model.table_descs[i]) begin
@@ -696,6 +875,21 @@ package lrp_env_pkg;
       write(REG_FRAME_CFG, frame_cfg);
       write(REG_FRAME_GATE, gate);
       write(REG_REF_WIN, {6'b0, 10'd400, 6'b0, 10'd0});
+    endtask
+
+    // angle tables and the transform
+
+    // post an angle image and wait until it has been read and its descriptor written back
+    task load_angle(lrp_angle_table t);
+      int images = model.angle_images.size();
+      fw.post_angle(t);
+      while (model.angle_images.size() == images && vif.cycle < max_cycles) cycles(10);
+      cycles(200);
+    endtask
+
+    // XYZ_CFG.ENABLE, shadowed: it holds from the next point start
+    task xyz_config(bit enable);
+      write(REG_XYZ_CFG, 32'(enable));
     endtask
 
     task load_table(lrp_table t);
@@ -864,6 +1058,9 @@ package lrp_env_pkg;
         $display("record latency: worst %0d cycles (%0.2f us) to the last record, %0d cycles (%0.2f us) to the write-back",
                  sb.worst_latency, sb.worst_latency * CLK_NS / 1000.0, sb.worst_wb_latency,
                  sb.worst_wb_latency * CLK_NS / 1000.0);
+      if (sb.long_records_checked > 0)
+        $display("long records: %0d, echoes with coordinates %0d, points with an angle image %0d, under NO_ANGLE %0d",
+                 sb.long_records_checked, sb.xyz_echoes_checked, sb.angle_points, sb.no_angle_points);
       if (model.unmodeled != "") fail({"the model does not cover: ", model.unmodeled});
       if (tb_errors == 0 && tb_checks > 0) $display("TEST PASSED");
       else $display("TEST FAILED");

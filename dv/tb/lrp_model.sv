@@ -1,9 +1,13 @@
 package lrp_model_pkg;
   import lrp_pkg::*;
   import lrp_tb_common_pkg::*;
+  import lrp_xyz_model_pkg::*;
 
   // ID as the register map gives it, so a wrong value in the design's package is caught
-  localparam bit [31:0] SPEC_ID = 32'h4c52_0131;
+  localparam bit [31:0] SPEC_ID = 32'h4c52_0140;
+  // cycles allowed between the last beat of an angle image and the shadow turning ready, for the rule that a
+  // point closed that much later finds the image (or a later one) active
+  localparam int ANGLE_DONE_SLACK = 128;
   localparam bit [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
   localparam bit [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
 
@@ -131,6 +135,16 @@ package lrp_model_pkg;
     longint ctx_free_at = -1;
     bit hist_open;
 
+    // scan angle samples and alpha, the first record address taken at the ports, the halves written of each
+    // long record, and the angle image the scoreboard found in the records (-1 under NO_ANGLE, -2 unknown)
+    bit [15:0] scan_start;
+    bit [15:0] scan_close;
+    bit [15:0] alpha;
+    longint first_rec_cycle = -1;
+    int rec_halves[64][2];
+    int angle_index = -2;
+    bit [7:0] angle_swaps;
+
     function new(int num);
       this.num = num;
       foreach (h[ch, b]) begin
@@ -142,6 +156,7 @@ package lrp_model_pkg;
         acc_events[ch] = 0;
       end
       foreach (rec_writes[ch]) rec_writes[ch] = 0;
+      foreach (rec_halves[ch, k]) rec_halves[ch][k] = 0;
       foreach (coarse_h[ch, b]) coarse_h[ch][b] = 0;
       foreach (mask[ch]) mask[ch] = 0;
       coarse_sat = 0;
@@ -183,8 +198,17 @@ package lrp_model_pkg;
     bit check_point_field;
     dv_point pt;
     bit is_table;
+    bit is_angle;
     // address seen at the ports, so a halt no longer stops it
     bit issued;
+  endclass
+
+  // an ANGLE descriptor from its execution in the model to its reads at the ports
+  class dv_angle_load;
+    bit [31:0] desc;
+    bit [31:0] image_addr;
+    bit ok;
+    bit started;
   endclass
 
   class lrp_model;
@@ -233,6 +257,22 @@ package lrp_model_pkg;
     bit [31:0] table_bufs[$];
     bit [31:0] table_descs[$];
     bit [31:0] table_desc_bufs[$];
+
+    // angle table
+    // Loads are seen at the ports: a start at the read of the descriptor (also of one that fails its checks),
+    // an image when the last beat of a good load has been read. The images are kept in load order with the
+    // cycle of their last beat and the start that made them. The swap is not visible, so the scoreboard finds
+    // the image of each point in its records and keeps the last one identified, with its unwrapped SWAPS, and
+    // the lowest image a later point may still use (-1 while NO_ANGLE is allowed).
+    bit [15:0] scan_now;
+    dv_angle_load angle_pending[$];
+    longint angle_start_cycle[$];
+    lrp_angle_table angle_images[$];
+    longint angle_done_cycle[$];
+    int angle_image_start[$];
+    int angle_known = -1;
+    longint angle_known_swaps = 0;
+    int angle_floor = -1;
 
     // scenario counts, for tests that must reach a case
     int unsigned stat[string];
@@ -375,6 +415,7 @@ package lrp_model_pkg;
       regs[REG_TBL_ADDR] = 0;
       regs[REG_COINC_CFG] = COINC_CFG_RESET_VALUE;
       regs[REG_CODE_CFG] = CODE_CFG_RESET_VALUE;
+      regs[REG_XYZ_CFG] = 0;
       int_must = 0;
       int_may = 0;
       health_must = 0;
@@ -424,6 +465,15 @@ package lrp_model_pkg;
       table_bufs.delete();
       table_descs.delete();
       table_desc_bufs.delete();
+      scan_now = 0;
+      angle_pending.delete();
+      angle_start_cycle.delete();
+      angle_images.delete();
+      angle_done_cycle.delete();
+      angle_image_start.delete();
+      angle_known = -1;
+      angle_known_swaps = 0;
+      angle_floor = -1;
       aw_open.delete();
       writes_in_flight = 0;
       halt_at = -1;
@@ -444,7 +494,7 @@ package lrp_model_pkg;
         REG_INT_STATUS, REG_INT_ENABLE, REG_CNT_CLEAR, REG_HEALTH_CFG, REG_HEALTH_SAT,
         REG_HEALTH_STATUS, REG_HEALTH_CHAN, REG_TBL_ADDR, REG_TBL_DATA, REG_CAL_FAIL0,
         REG_CAL_FAIL1, REG_CAL_FAIL2, REG_HEALTH_STUCK, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_COINC_CFG,
-        REG_CNT_COINC_DROP, REG_CODE_CFG, REG_CNT_LOCAL_REJECT:
+        REG_CNT_COINC_DROP, REG_CODE_CFG, REG_CNT_LOCAL_REJECT, REG_XYZ_CFG, REG_ANGLE_STATUS:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT && a[1:0] == 0);
       endcase
@@ -455,7 +505,7 @@ package lrp_model_pkg;
         REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL, REG_DROP_COUNT,
         REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN, REG_TBL_DATA, REG_CAL_FAIL0,
         REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_CNT_COINC_DROP,
-        REG_CNT_LOCAL_REJECT:
+        REG_CNT_LOCAL_REJECT, REG_ANGLE_STATUS:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT);
       endcase
@@ -472,6 +522,7 @@ package lrp_model_pkg;
         REG_DET_TAPS0, REG_DET_TAPS1, REG_HEALTH_CFG, REG_COINC_CFG: return 32'hffff_ffff;
         REG_DET_CFG: return 32'h0001_3fff;
         REG_CODE_CFG: return 32'h00ff_0701;
+        REG_XYZ_CFG: return 32'h0000_0001;
         REG_REF_CFG: return 32'h0000_03ff;
         REG_PILEUP_CFG: return 32'h0000_01ff;
         REG_CAL_CTRL: return 32'h0000_07f2;
@@ -625,6 +676,10 @@ package lrp_model_pkg;
         REG_STUCK_MAP0: v = stuck_map()[31:0];
         REG_STUCK_MAP1: v = stuck_map()[63:32];
         REG_TBL_DATA: known = 0;
+        REG_ANGLE_STATUS: begin
+          v = 0;
+          known = (angle_images.size() == 0);
+        end
         REG_CNT_CLEAR: v = 0;
         default: v = regs.exists(a) ? regs[a] : 0;
       endcase
@@ -681,10 +736,16 @@ package lrp_model_pkg;
       c.coinc_diag = regs[REG_COINC_CFG][7];
       c.coinc_window = regs[REG_COINC_CFG][17:8];
       c.coinc_strong = regs[REG_COINC_CFG][31:18];
+      c.xyz = regs[REG_XYZ_CFG][0];
       return c;
     endfunction
 
     // framing
+
+    // the scan angle of this cycle, which a marker of the cycle samples
+    function void on_scan(bit [15:0] angle);
+      scan_now = angle;
+    endfunction
 
     function void on_temp(int code);
       temp_now = code;
@@ -703,6 +764,7 @@ package lrp_model_pkg;
       cur.temp = temp_now;
       last_start_temp = temp_now;
       cur.start_cycle = now;
+      cur.scan_start = scan_now;
       if (shadow_ready) begin
         active = shadow;
         shadow_ready = 0;
@@ -777,6 +839,7 @@ package lrp_model_pkg;
       end else if (cur.phase == PHASE_PICK && now >= cur.coarse_cycle + PICK_CYCLES) begin
         cur.phase = PHASE_FINE;
         cur.guard_shot = cur.shots_seen;
+        cur.scan_start = scan_now;
       end
     endfunction
 
@@ -1018,9 +1081,23 @@ package lrp_model_pkg;
       return -1;
     endfunction
 
+    // bytes of one record and of the records of a point (R), which the dump follows
+    function int rec_bytes(dv_point p);
+      return p.cfg.xyz ? LONG_RECORD_BYTES : RECORD_BYTES;
+    endfunction
+
+    function int rec_area(dv_point p);
+      return p.cfg.xyz ? LONG_POINT_REC_BYTES : POINT_REC_BYTES;
+    endfunction
+
+    // record bursts of a point, two per long record
+    function int rec_bursts(dv_point p);
+      return rec_area(p) / 64;
+    endfunction
+
     // bytes a point's descriptor must provide
     function int point_bytes(dv_point p);
-      return POINT_REC_BYTES + (p.cfg.dump ? DUMP_BYTES + (p.zoom ? MASK_BLOCK_BYTES : 0) : 0);
+      return rec_area(p) + (p.cfg.dump ? DUMP_BYTES + (p.zoom ? MASK_BLOCK_BYTES : 0) : 0);
     endfunction
 
     function void ref_shot_end();
@@ -1047,6 +1124,9 @@ package lrp_model_pkg;
         if (cur.guard_shot == cur.cfg.coarse_shots + 1) note("zoom_one_guard_shot");
         else if (cur.guard_shot > 0) note("zoom_guard_shots");
       end
+      cur.scan_close = scan_now;
+      if (cur.zoom && cur.zoom_short) cur.scan_start = scan_now;
+      cur.alpha = scan_alpha(cur.scan_start, cur.scan_close);
       if (cur.tag_err || cur.marker_err || cur.event_err) int_must[IRQ_EVENT_ERR] = 1;
       process(cur);
       if (cur.ref_lost || cur.ref_missing != 0 || cur.ref_double != 0) int_must[IRQ_REF_FAULT] = 1;
@@ -1124,12 +1204,134 @@ package lrp_model_pkg;
       return mem.read32(regs[REG_DMA_BASE] + 16 * idx + 4 * k);
     endfunction
 
-    // table descriptors at the head run when no point waits for a claim
+    // table and angle descriptors at the head run when no point waits for a claim
     function void dma_kick();
       int size = regs[REG_DMA_SIZE][15:0];
       while (!halted && size != 0 && tail != regs[REG_DESC_HEAD][15:0] &&
-             desc_word(tail, 2)[3:0] == DESC_TYPE_TABLE) begin
-        exec_table();
+             (desc_word(tail, 2)[3:0] == DESC_TYPE_TABLE || desc_word(tail, 2)[3:0] == DESC_TYPE_ANGLE)) begin
+        if (desc_word(tail, 2)[3:0] == DESC_TYPE_TABLE) exec_table();
+        else exec_angle();
+      end
+    endfunction
+
+    // an ANGLE descriptor checks its buffer and never waits for the factory run
+    function void exec_angle();
+      int size = regs[REG_DMA_SIZE][15:0];
+      dv_wb wb = new();
+      dv_angle_load load = new();
+      bit [31:0] a;
+      bit [31:0] len;
+      bit [2:0] code = DESC_OK;
+      a = desc_word(tail, 0);
+      len = desc_word(tail, 1);
+      wb.addr = regs[REG_DMA_BASE] + 16 * tail;
+      for (int k = 0; k < 3; k++) wb.w[k] = desc_word(tail, k);
+      if (a[3:0] != 0) code = DESC_MISALIGNED;
+      else if (len < ANGLE_IMAGE_BYTES) code = DESC_SHORT;
+      note($sformatf("angle_code_%0d", code));
+      if (fact_req || fact_assign || fact_busy) note("angle_during_factory");
+      wb.w[3] = {16'b0, 12'b0, code, 1'b1};
+      wb.check_point_field = 1;
+      wb.is_angle = 1;
+      wb_q.push_back(wb);
+      load.desc = wb.addr;
+      load.image_addr = a;
+      load.ok = (code == DESC_OK);
+      angle_pending.push_back(load);
+      tail = (tail + 1) % size;
+    endfunction
+
+    // a read burst seen complete at the ports: the descriptor read starts an angle load, the beat at the end of
+    // its image completes it
+    function void angle_read(bit [31:0] a, int beats, bit [1:0] resp);
+      foreach (angle_pending[i]) begin
+        dv_angle_load load = angle_pending[i];
+        if (!load.started && beats == 1 && a == load.desc) begin
+          load.started = 1;
+          angle_start_cycle.push_back(now);
+          if (!load.ok) angle_pending.delete(i);
+          return;
+        end
+        if (load.started && load.ok && a <= load.image_addr + ANGLE_IMAGE_BYTES - 16 &&
+            a + 16 * beats > load.image_addr + ANGLE_IMAGE_BYTES - 16) begin
+          if (resp != 0) unmodeled = {unmodeled, "an error response to an angle image; "};
+          else begin
+            angle_images.push_back(angle_image(load.image_addr));
+            angle_done_cycle.push_back(now);
+            angle_image_start.push_back(angle_start_cycle.size() - 1);
+          end
+          angle_pending.delete(i);
+          return;
+        end
+      end
+    endfunction
+
+    // ANGLE_STATUS as read, once an image is in: reserved bits 0, and ACTIVE_VALID and SWAPS consistent with
+    // the images found in the records and the images loaded since
+    function string angle_status_error(bit [31:0] v);
+      int ahead;
+      int later;
+      ahead = (int'(v[15:8]) - int'(angle_known_swaps[7:0]) + 256) % 256;
+      later = int'(angle_images.size()) - 1 - angle_known;
+      if ((v & ~32'h0000_ff03) != 0) return "reserved bits set";
+      if (ahead > later) return $sformatf("SWAPS %0d, but %0d swaps were seen in the records with %0d image(s) loaded since",
+                                          v[15:8], angle_known_swaps, later);
+      if (!v[0] && (v[15:8] != 0 || angle_known >= 0 || angle_floor >= 0))
+        return "ACTIVE_VALID 0 after a table was seen in use";
+      if (v[0] && angle_known < 0 && v[15:8] == 0 && angle_images.size() < 256) return "ACTIVE_VALID 1 with SWAPS 0 before 256 swaps";
+      return "";
+    endfunction
+
+    function lrp_angle_table angle_table(int index);
+      return (index >= 0) ? angle_images[index] : null;
+    endfunction
+
+    function lrp_angle_table angle_image(bit [31:0] a);
+      lrp_angle_table t = new();
+      for (int c = 0; c < ANGLE_ROWS; c++) t.set_word(c, mem.read32(a + 4 * c));
+      return t;
+    endfunction
+
+    // Images a point may use: the last one whose last beat came before the point's first record, and the
+    // first one that the point must have found, because it was ready well before the close and no later load
+    // started before the first record. Both are -1 when no image qualifies.
+    function void angle_bounds(dv_point p, output int lowest, output int highest);
+      int next;
+      lowest = -1;
+      highest = -1;
+      foreach (angle_images[j]) begin
+        next = angle_image_start[j] + 1;
+        if (angle_done_cycle[j] < p.first_rec_cycle) highest = j;
+        if (angle_done_cycle[j] + ANGLE_DONE_SLACK <= p.close_cycle &&
+            (next >= angle_start_cycle.size() || angle_start_cycle[next] > p.first_rec_cycle))
+          lowest = j;
+      end
+      if (angle_floor > lowest) lowest = angle_floor;
+    endfunction
+
+    // bytes 64 to 127 of a long record with image t, or under NO_ANGLE with t null
+    function void long_half(dv_point p, int ch, lrp_angle_table t, bit [7:0] swaps, output byte unsigned b[64]);
+      int n;
+      int range16;
+      int x;
+      int y;
+      int z;
+      bit [31:0] scan;
+      n = p.rec[ch][7];
+      foreach (b[i]) b[i] = 0;
+      for (int i = 0; i < n && i < 4; i++) begin
+        range16 = {p.rec[ch][19+12*i], p.rec[ch][18+12*i], p.rec[ch][17+12*i], p.rec[ch][16+12*i]};
+        x = 0;
+        y = 0;
+        z = 0;
+        scan = {7'b0, t == null, (t == null) ? 8'h0 : swaps, p.alpha};
+        if (t != null) xyz_transform(longint'(range16), t.eps[ch], t.delta[ch], p.alpha, x, y, z);
+        for (int k = 0; k < 4; k++) begin
+          b[16*i+k] = x[8*k+:8];
+          b[16*i+4+k] = y[8*k+:8];
+          b[16*i+8+k] = z[8*k+:8];
+          b[16*i+12+k] = scan[8*k+:8];
+        end
       end
     endfunction
 
@@ -1267,7 +1469,7 @@ package lrp_model_pkg;
     endfunction
 
     function bit in_buffer(dv_point p, bit [31:0] a);
-      return a >= p.buf_addr && a < p.buf_addr + POINT_REC_BYTES + (p.cfg.dump ? DUMP_BYTES : 0);
+      return a >= p.buf_addr && a < p.buf_addr + rec_area(p) + (p.cfg.dump ? DUMP_BYTES : 0);
     endfunction
 
     // a burst address taken at the ports
@@ -1281,7 +1483,7 @@ package lrp_model_pkg;
         return;
       end
       foreach (claim_q[i])
-      if (a >= claim_q[i].buf_addr && a < claim_q[i].buf_addr + POINT_REC_BYTES) claim_q[i].rec_issued++;
+      if (a >= claim_q[i].buf_addr && a < claim_q[i].buf_addr + rec_area(claim_q[i])) claim_q[i].rec_issued++;
     endfunction
 
     // The state of cycle now, before its handshakes take effect: a burst whose B response is taken in this
@@ -1332,12 +1534,21 @@ package lrp_model_pkg;
           p.aborted_at = now;
           // A point whose records have all gone out is released at the halt, any other at its last record,
           // which the model does not time.
-          if (p.rec_issued == 64 || (p.rec_issued == 63 && pending && a == p.buf_addr + 64 * 63)) begin
+          if (p.rec_issued == rec_bursts(p) ||
+              (p.rec_issued == rec_bursts(p) - 1 && pending && a == p.buf_addr + rec_area(p) - 64)) begin
             p.ctx_free_at = now + 3;
             note("aborted_with_records_out");
           end else p.ctx_free_at = -1;
           p.hist_open = p.cfg.dump;
           aborted.push_back(p);
+        end
+        if (wb.is_angle) begin
+          // an angle load stopped by the halt never completes, and its descriptor runs again after the clear
+          foreach (angle_pending[k])
+          if (angle_pending[k].desc == wb.addr) begin
+            angle_pending.delete(k);
+            break;
+          end
         end
         if (wb.is_table) begin
           // a load stopped by the halt never completes

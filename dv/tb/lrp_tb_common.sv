@@ -125,6 +125,7 @@ package lrp_tb_common_pkg;
     bit coinc_diag;
     int coinc_window;
     int coinc_strong;
+    bit xyz;
   } dv_cfg_t;
 
   // sparse byte-addressed memory in 16-byte words

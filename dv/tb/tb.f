@@ -3,6 +3,7 @@
 dv/tb/lrp_tb_if.sv
 dv/tb/lrp_tb_common.sv
 dv/tb/lrp_plant.sv
+dv/tb/lrp_xyz_model.svh
 dv/tb/lrp_model.sv
 dv/tb/lrp_bfm.sv
 dv/tb/lrp_env.sv
