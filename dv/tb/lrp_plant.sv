@@ -7,6 +7,85 @@ package lrp_plant_pkg;
   localparam real PI = 3.14159265358979;
   localparam real CODE_BIN_NS = 2.0;
 
+  // Scanner on vif.scan_angle (2^16 per turn): a phase accumulator with 32 bits below the angle's LSB, driven at
+  // every falling edge like the other inputs. The plant builds it with start_scanner(vif). set_rate (turns per
+  // second, negative for the other way) or set_step (angle LSB per cycle), set_angle (the value driven at the next
+  // edge), set_jitter (share of the rate, redrawn every so many cycles) and reverse_at (cycle) may follow at any time.
+  class lrp_scanner;
+    virtual lrp_tb_if vif;
+    bit [47:0] phase = '0;
+    longint step = 0;
+    longint step_now = 0;
+    real jitter = 0.0;
+    int jitter_every = 256;
+    int jitter_left = 0;
+    longint reversals[$];
+    longint unsigned wraps = 0;
+
+    function new(virtual lrp_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void set_step(real lsb_per_cycle);
+      step = longint'(lsb_per_cycle * 4294967296.0);
+      step_now = step;
+      jitter_left = 0;
+    endfunction
+
+    function void set_rate(real turns_per_s, real clock_hz = 1.0e9 / CLK_NS);
+      set_step(turns_per_s * 65536.0 / clock_hz);
+    endfunction
+
+    function void set_angle(bit [15:0] angle);
+      phase = {angle, 32'h0};
+    endfunction
+
+    function void set_jitter(real share, int every = 256);
+      jitter = share;
+      jitter_every = (every < 1) ? 1 : every;
+      jitter_left = 0;
+      if (share == 0.0) step_now = step;
+    endfunction
+
+    function void reverse_at(longint cycle);
+      reversals.push_back(cycle);
+      reversals.sort();
+    endfunction
+
+    function bit [15:0] angle();
+      return phase[47:32];
+    endfunction
+
+    function void advance();
+      bit [47:0] previous;
+      real share;
+      previous = phase;
+      while (reversals.size() > 0 && vif.cycle >= reversals[0]) begin
+        void'(reversals.pop_front());
+        step = -step;
+        step_now = -step_now;
+      end
+      if (jitter != 0.0 && jitter_left <= 0) begin
+        share = jitter * (2.0 * (real'($urandom) + 0.5) / 4294967296.0 - 1.0);
+        step_now = step + longint'(real'(step) * share);
+        jitter_left = jitter_every;
+      end
+      jitter_left--;
+      phase = phase + 48'(step_now);
+      // a wrap through zero in either direction
+      if (step_now > 0 && phase < previous) wraps++;
+      if (step_now < 0 && phase > previous) wraps++;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge vif.clk);
+        vif.scan_angle <= angle();
+        advance();
+      end
+    endtask
+  endclass
+
   class lrp_plant;
     // scene, per channel: surfaces as round-trip time and mean detections per shot
     int n_surf[66];
@@ -70,6 +149,8 @@ package lrp_plant_pkg;
     bit dead[66];
     int stuck_ts[66];
 
+    lrp_scanner scanner;
+
     function new();
       for (int ch = 0; ch < 66; ch++) begin
         n_surf[ch] = 0;
@@ -93,6 +174,16 @@ package lrp_plant_pkg;
     function real uniform();
       return (real'($urandom) + 0.5) / 4294967296.0;
     endfunction
+
+    // The scanner is built on first use and not in new, because building an object draws on the random state of
+    // the thread, and tests without it must draw as before. Until then the scan angle stays at its reset value.
+    task start_scanner(virtual lrp_tb_if vif);
+      if (scanner != null) return;
+      scanner = new(vif);
+      fork
+        scanner.run();
+      join_none
+    endtask
 
     function real gauss();
       real u1 = uniform();
