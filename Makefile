@@ -154,7 +154,7 @@ endef
 # LONG_TESTS holds the tests of 60 s or more in the simulator, longest first.
 LONG_TESTS ?= cal_accuracy cal_temp_sweep code_accuracy code_cal accuracy_multi \
   code_interferer_coded_dark_256 code_interferer_coded_sun_256 code_interferer_dark_256 code_interferer_sun_256 \
-  zoom_long_range win_store_stress accuracy \
+  zoom_long_range win_store_stress accuracy xyz_accuracy \
   code_interferer_coded_dark_32 code_interferer_coded_sun_32 code_interferer_dark_32 code_interferer_sun_32 \
   zoom_first_photon zoom_close_surfaces zoom_cal ctx_pool_full health factory_ref_rows coinc_factory code_first_photon \
   zoom_enable_rule factory_ref_lost code_zoom latency zoom_short coinc_edges coates_bins axi_error bad_desc zoom_reset \
