@@ -1059,3 +1059,144 @@ bind tb_top lrp_cover_code_front u_cover_code (
     .i_rst_n   (vif.rst_n),
     .late_fires(vif.code_late_fires)
 );
+
+module lrp_cover_xyz
+  import lrp_pkg::*;
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 item_valid,
+    input xyz_rec_t             item,
+    input logic                 wr_valid,
+    input angle_wr_t            wr,
+    input logic                 shadow_ready,
+    input logic [SWAPS_W-1:0]   swaps
+);
+
+  // The table rows are not ports, so the cover keeps its own copies from the
+  // write port. No word is written while the shadow is ready, so a swap seen
+  // on o_swaps finds the shadow complete.
+  logic [ANGLE_ROWS-1:0][31:0] shadow_rows;
+  logic [ANGLE_ROWS-1:0][31:0] active_rows;
+  logic [ANGLE_ROWS-1:0][31:0] previous_rows;
+  logic [   SWAPS_W-1:0]       swaps_r;
+  logic                        ready_r;
+  logic                        fell_r;
+  logic [             1:0]     swapped_r;
+  logic [             2:0]     echoes_r;
+  logic [             2:0]     echoes;
+  logic                        swapped;
+  logic                        transformed;
+  logic                        record_end;
+  logic [  ANGLE_ADDR_W-1:0]   row_index;
+  logic [            31:0]     row;
+  logic [       ANGLE_W-1:0]   azimuth;
+  logic [       ANGLE_W-1:0]   eps_turned;
+  logic [       ANGLE_W-1:0]   az_turned;
+  logic [             1:0]     eps_quadrant;
+  logic [             1:0]     az_quadrant;
+
+  assign swapped = swaps != swaps_r;
+  assign transformed = item_valid && item.xyz_on && item.item.rec.has_echo && !item.item.rec.flags.no_angle;
+  assign record_end = item_valid && item.xyz_on && item.item.rec.last;
+  assign row_index = item.item.rec.chan[ANGLE_ADDR_W-1:0];
+  assign row = (item.swaps == swaps_r) ? active_rows[row_index] : previous_rows[row_index];
+  assign azimuth = item.alpha + row[31:16];
+  assign eps_turned = row[15:0] + 16'h2000;
+  assign az_turned = azimuth + 16'h2000;
+  assign eps_quadrant = eps_turned[15:14];
+  assign az_quadrant = az_turned[15:14];
+  assign echoes = echoes_r + {2'b00, item.item.rec.has_echo};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swaps_r   <= '0;
+      ready_r   <= 1'b0;
+      fell_r    <= 1'b0;
+      swapped_r <= '0;
+      echoes_r  <= '0;
+    end else begin
+      swaps_r   <= swaps;
+      ready_r   <= shadow_ready;
+      fell_r    <= ready_r && !shadow_ready;
+      swapped_r <= {swapped_r[0], swapped};
+      if (item_valid) echoes_r <= item.item.rec.last ? 3'd0 : echoes;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && swapped) begin
+      previous_rows <= active_rows;
+      active_rows   <= shadow_rows;
+      shadow_rows   <= active_rows;
+    end else if (i_rst_n && wr_valid) begin
+      shadow_rows[wr.addr] <= wr.data;
+    end
+  end
+
+  // quadrant steps of both rotations
+  c_xyz_eps_quadrant_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && eps_quadrant == 2'd0);
+
+  c_xyz_eps_quadrant_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && eps_quadrant == 2'd1);
+
+  c_xyz_eps_quadrant_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && eps_quadrant == 2'd2);
+
+  c_xyz_eps_quadrant_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && eps_quadrant == 2'd3);
+
+  c_xyz_az_quadrant_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && az_quadrant == 2'd0);
+
+  c_xyz_az_quadrant_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && az_quadrant == 2'd1);
+
+  c_xyz_az_quadrant_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && az_quadrant == 2'd2);
+
+  c_xyz_az_quadrant_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transformed && az_quadrant == 2'd3);
+
+  // point without a valid table
+  c_xyz_no_angle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_valid && item.xyz_on && item.item.rec.flags.no_angle);
+
+  // swap at a point boundary
+  c_xyz_swap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) swapped);
+
+  // ready shadow cancelled by a load start, with no swap within a cycle of the fall
+  c_xyz_swap_cancelled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fell_r && !swapped && swapped_r == 2'b00);
+
+  // long records by echo count
+  c_xyz_long_record_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_end && echoes == 3'd0);
+
+  c_xyz_long_record_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_end && echoes == 3'd1);
+
+  c_xyz_long_record_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_end && echoes == 3'd2);
+
+  c_xyz_long_record_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_end && echoes == 3'd3);
+
+  c_xyz_long_record_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_end && echoes == 3'd4);
+
+endmodule
+
+bind lrp_xyz lrp_cover_xyz u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .item_valid  (o_valid),
+    .item        (o_item),
+    .wr_valid    (i_wr_valid),
+    .wr          (i_wr),
+    .shadow_ready(o_shadow_ready),
+    .swaps       (o_swaps)
+);
