@@ -1711,6 +1711,7 @@
     `include "lrp_test_coinc.svh"
     `include "lrp_test_code.svh"
     `include "lrp_test_code_targets.svh"
+    `include "lrp_test_xyz.svh"
 
     // dispatch
 
@@ -1813,6 +1814,12 @@
         "code_interferer_coded_dark_256": t_code_interferer_part(name, 1, 0, 256);
         "code_interferer_coded_sun_32": t_code_interferer_part(name, 1, 1, 32);
         "code_interferer_coded_sun_256": t_code_interferer_part(name, 1, 1, 256);
+        "xyz_zoom": t_xyz_zoom();
+        "xyz_coinc": t_xyz_coinc();
+        "xyz_dump": t_xyz_dump();
+        "xyz_mixed": t_xyz_mixed();
+        "xyz_throughput": t_xyz_throughput();
+        "xyz_latency": t_xyz_latency();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
