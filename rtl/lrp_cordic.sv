@@ -8,6 +8,7 @@ module lrp_cordic
     input  logic                       i_rst_n,
     input  logic                       i_valid,
     input  logic signed [ VALUE_W-1:0] i_value,
+    // one cycle ahead of its value
     input  logic        [ ANGLE_W-1:0] i_angle,
     output logic                       o_valid,
     output logic signed [CORDIC_W-1:0] o_x,
@@ -52,21 +53,24 @@ module lrp_cordic
     $error("lrp_cordic: VALUE_W must lie in 2 to CORDIC_W");
   end
 
-  // stage k holds x_k, y_k and z_k, stage 0 the result of the quadrant step
-  logic   [CORDIC_STEPS:0] valid_r;
-  coord_t                  x_r       [CORDIC_STEPS+1];
-  coord_t                  y_r       [CORDIC_STEPS+1];
-  rest_t                   z_r       [  CORDIC_STEPS];
+  // stage k holds x_k and y_k, stage 0 the result of the quadrant step
+  logic   [  CORDIC_STEPS:0] valid_r;
+  coord_t                    x_r        [CORDIC_STEPS+1];
+  coord_t                    y_r        [CORDIC_STEPS+1];
+
+  // The rests run one cycle ahead of x and y, so that each stage takes its direction from a
+  // register of its own and not from the sign of z_k, which also drives the next rest.
+  logic   [             1:0] quadrant_r;
+  rest_t                     z_r        [  CORDIC_STEPS];
+  logic   [CORDIC_STEPS-1:0] up_r;
 
   // quadrant step
-  logic   [           1:0] quadrant;
-  logic   [QUARTER_LSB-1:0] rest;
-  coord_t                  value;
-  coord_t                  negated;
+  logic   [ QUARTER_LSB-1:0] rest;
+  coord_t                    value;
+  coord_t                    negated;
 
-  assign quadrant = i_angle[ANGLE_W-1:QUARTER_LSB] + 2'(i_angle[QUARTER_LSB-1]);
-  assign rest     = i_angle[QUARTER_LSB-1:0];
-  assign negated  = -value;
+  assign rest    = i_angle[QUARTER_LSB-1:0];
+  assign negated = -value;
 
   if (VALUE_W < CORDIC_W) begin : g_extend
     assign value = CORDIC_W'(i_value);
@@ -75,7 +79,12 @@ module lrp_cordic
   end
 
   always_ff @(posedge i_clk) begin
-    case (quadrant)
+    quadrant_r <= i_angle[ANGLE_W-1:QUARTER_LSB] + 2'(i_angle[QUARTER_LSB-1]);
+    z_r[0]     <= rest_t'($signed(rest)) <<< REST_SHIFT;
+  end
+
+  always_ff @(posedge i_clk) begin
+    case (quadrant_r)
       2'd0: begin
         x_r[0] <= value;
         y_r[0] <= '0;
@@ -93,29 +102,49 @@ module lrp_cordic
         y_r[0] <= negated;
       end
     endcase
-    z_r[0] <= rest_t'($signed(rest)) <<< REST_SHIFT;
   end
 
-  // micro-rotations
-  for (genvar step = 0; step < CORDIC_STEPS; step++) begin : g_step
-    logic turn_up;
+  // bits that hold the rest z_k, whose size is at most A_(k-1) after the first micro-rotation
+  function automatic int rest_width(int step);
+    if (step == 0) begin
+      return QUARTER_LSB + REST_SHIFT;
+    end
+    return $clog2(int'(ATAN[step-1]) + 1) + 1;
+  endfunction
 
-    assign turn_up = !z_r[step][CORDIC_ANGLE_W-1];
+  // micro-rotations, s = +1 while z_k >= 0
+  for (genvar step = 0; step < CORDIC_STEPS; step++) begin : g_step
+    localparam int REST_W = rest_width(step);
+    localparam logic signed [REST_W-1:0] ANGLE = REST_W'(ATAN[step]);
+
+    logic signed [REST_W-1:0] rest_now;
+    logic                     negative;
+
+    assign rest_now = z_r[step][REST_W-1:0];
+    assign negative = rest_now[REST_W-1];
 
     always_ff @(posedge i_clk) begin
-      if (turn_up) begin
+      up_r[step] <= !negative;
+    end
+
+    // the last rest is never used, and A_0 = 2^27 wraps in the 28 bits of z_0 to the same sum
+    if (step < CORDIC_STEPS - 1) begin : g_rest
+      logic signed [REST_W-1:0] rest_next;
+
+      assign rest_next = negative ? rest_now + ANGLE : rest_now - ANGLE;
+
+      always_ff @(posedge i_clk) begin
+        z_r[step+1] <= CORDIC_ANGLE_W'(rest_next);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (up_r[step]) begin
         x_r[step+1] <= x_r[step] - (y_r[step] >>> step);
         y_r[step+1] <= y_r[step] + (x_r[step] >>> step);
       end else begin
         x_r[step+1] <= x_r[step] + (y_r[step] >>> step);
         y_r[step+1] <= y_r[step] - (x_r[step] >>> step);
-      end
-    end
-
-    // the last rest is never used
-    if (step < CORDIC_STEPS - 1) begin : g_rest
-      always_ff @(posedge i_clk) begin
-        z_r[step+1] <= turn_up ? z_r[step] - ATAN[step] : z_r[step] + ATAN[step];
       end
     end
   end
@@ -155,14 +184,14 @@ module lrp_cordic
 
   a_input_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> !$isunknown(
-      {i_value, i_angle}
+      {i_value, quadrant_r, z_r[0]}
   ));
 
   // every micro-rotation leaves the rest within its own angle
   for (genvar step = 1; step < CORDIC_STEPS; step++) begin : g_rest_check
     a_rest_in_range :
     assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-        valid_r[step] |-> z_r[step] >= -ATAN[step-1] && z_r[step] <= ATAN[step-1]);
+        valid_r[step-1] |-> z_r[step] >= -ATAN[step-1] && z_r[step] <= ATAN[step-1]);
   end
 
   a_output_known :

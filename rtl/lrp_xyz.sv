@@ -1,29 +1,29 @@
 module lrp_xyz
   import lrp_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     input  ctx_t       [CONTEXTS-1:0] i_ctx,
     // item stream from lrp_coinc
-    input  logic                     i_valid,
-    input  coinc_rec_t               i_item,
+    input  logic                      i_valid,
+    input  coinc_rec_t                i_item,
     // item stream towards lrp_dma, XYZ_LATENCY cycles later
-    output logic                     o_valid,
-    output xyz_rec_t                 o_item,
+    output logic                      o_valid,
+    output xyz_rec_t                  o_item,
     // angle table load from lrp_dma
-    input  logic                     i_load_start,
-    input  logic                     i_wr_valid,
-    input  angle_wr_t                i_wr,
-    input  logic                     i_load_done,
+    input  logic                      i_load_start,
+    input  logic                      i_wr_valid,
+    input  angle_wr_t                 i_wr,
+    input  logic                      i_load_done,
     // ANGLE_STATUS
-    output logic                     o_active_valid,
-    output logic                     o_shadow_ready,
-    output logic       [SWAPS_W-1:0] o_swaps
+    output logic                      o_active_valid,
+    output logic                      o_shadow_ready,
+    output logic       [ SWAPS_W-1:0] o_swaps
 );
 
   localparam int ROTATE_LATENCY = CORDIC_STEPS + 1;
   localparam int VALUE_W = XYZ_RANGE_W + CORDIC_FRAC;
-  localparam int PRODUCT_STAGES = 4;
+  localparam int PRODUCT_STAGES = 5;
   // input, table read, operands, two rotations, products and output
   localparam int BUILT_LATENCY = 3 + 2 * ROTATE_LATENCY + PRODUCT_STAGES + 1;
   localparam int PAD_STAGES = XYZ_LATENCY - BUILT_LATENCY;
@@ -35,8 +35,9 @@ module lrp_xyz
   localparam logic signed [XYZ_RANGE_W-1:0] RANGE_MAX = {1'b0, {(XYZ_RANGE_W - 1) {1'b1}}};
   localparam logic signed [XYZ_RANGE_W-1:0] RANGE_MIN = {1'b1, {(XYZ_RANGE_W - 1) {1'b0}}};
 
-  if (PAD_STAGES < 0) begin : g_bad_latency
-    $error("lrp_xyz: the pipeline needs %0d cycles, more than XYZ_LATENCY", BUILT_LATENCY);
+  // the elevation is handed to the first rotation from the stage before the last pad
+  if (PAD_STAGES < 1) begin : g_bad_latency
+    $error("lrp_xyz: the pipeline needs %0d cycles, and XYZ_LATENCY leaves no pad", BUILT_LATENCY);
   end
 
   typedef logic signed [CORDIC_W-1:0] coord_t;
@@ -116,7 +117,7 @@ module lrp_xyz
 
   // table copies, the shadow written by loads
   logic [ROW_W-1:0] in_row;
-  row_t             copy_row [2];
+  row_t             copy_row[2];
 
   assign in_row = in_item_r.rec.chan[ROW_W-1:0];
 
@@ -133,11 +134,11 @@ module lrp_xyz
   end
 
   // table read and range saturation; the state registers already hold the item's swap decision
-  logic                            in_xyz;
-  logic        [    ANGLE_W-1:0]   in_alpha;
-  logic                            in_coords;
-  logic signed [XYZ_RANGE_W-1:0]   in_range;
-  row_t                            in_angles;
+  logic                                in_xyz;
+  logic        [          ANGLE_W-1:0] in_alpha;
+  logic                                in_coords;
+  logic signed [      XYZ_RANGE_W-1:0] in_range;
+  row_t                                in_angles;
   logic        [RANGE_W-XYZ_RANGE_W:0] in_range_top;
 
   assign in_xyz       = i_ctx[in_item_r.rec.ctx].cfg.xyz;
@@ -182,13 +183,7 @@ module lrp_xyz
   logic  side_pop;
 
   always_comb begin
-    side_in = '{
-        item: in_item_r,
-        xyz_on: in_xyz,
-        alpha: in_alpha,
-        swaps: swaps_r,
-        coords: in_coords
-    };
+    side_in = '{item: in_item_r, xyz_on: in_xyz, alpha: in_alpha, swaps: swaps_r, coords: in_coords};
     side_in.item.rec.flags.no_angle = in_xyz && !active_valid_r;
   end
 
@@ -217,11 +212,12 @@ module lrp_xyz
     );
   end
 
-  // operands, with az and the padding to XYZ_LATENCY
-  logic                            op_valid_r [PAD_STAGES+1];
-  logic signed [    VALUE_W-1:0]   op_value_r [PAD_STAGES+1];
-  logic        [    ANGLE_W-1:0]   op_elev_r  [PAD_STAGES+1];
-  logic        [    ANGLE_W-1:0]   op_az_r    [PAD_STAGES+1];
+  // operands, with az and the padding to XYZ_LATENCY; each rotation takes its angle a cycle
+  // before its value
+  logic                      op_valid_r[PAD_STAGES+1];
+  logic signed [VALUE_W-1:0] op_value_r[PAD_STAGES+1];
+  logic        [ANGLE_W-1:0] op_az_r   [PAD_STAGES+1];
+  logic        [ANGLE_W-1:0] op_elev_r [  PAD_STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,12 +234,14 @@ module lrp_xyz
 
   always_ff @(posedge i_clk) begin
     op_value_r[0] <= {read_range_r, CORDIC_FRAC'(0)};
-    op_elev_r[0]  <= read_angles_r.elevation;
     op_az_r[0]    <= read_alpha_r + read_angles_r.azimuth;
+    op_elev_r[0]  <= read_angles_r.elevation;
     for (int stage = 1; stage <= PAD_STAGES; stage++) begin
       op_value_r[stage] <= op_value_r[stage-1];
-      op_elev_r[stage]  <= op_elev_r[stage-1];
       op_az_r[stage]    <= op_az_r[stage-1];
+    end
+    for (int stage = 1; stage < PAD_STAGES; stage++) begin
+      op_elev_r[stage] <= op_elev_r[stage-1];
     end
   end
 
@@ -259,22 +257,24 @@ module lrp_xyz
       .i_rst_n(i_rst_n),
       .i_valid(op_valid_r[PAD_STAGES]),
       .i_value(op_value_r[PAD_STAGES]),
-      .i_angle(op_elev_r[PAD_STAGES]),
+      .i_angle(op_elev_r[PAD_STAGES-1]),
       .o_valid(tilt_valid),
       .o_x    (tilt_p),
       .o_y    (tilt_z)
   );
 
   // az and Z wait for the second rotation
-  logic   [ANGLE_W-1:0] az_wait_r[ROTATE_LATENCY];
-  coord_t               z_wait_r [ROTATE_LATENCY];
+  logic   [ANGLE_W-1:0] az_wait_r[ROTATE_LATENCY-1];
+  coord_t               z_wait_r [  ROTATE_LATENCY];
 
   always_ff @(posedge i_clk) begin
     az_wait_r[0] <= op_az_r[PAD_STAGES];
     z_wait_r[0]  <= tilt_z;
-    for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+    for (int stage = 1; stage < ROTATE_LATENCY - 1; stage++) begin
       az_wait_r[stage] <= az_wait_r[stage-1];
-      z_wait_r[stage]  <= z_wait_r[stage-1];
+    end
+    for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+      z_wait_r[stage] <= z_wait_r[stage-1];
     end
   end
 
@@ -290,16 +290,16 @@ module lrp_xyz
       .i_rst_n(i_rst_n),
       .i_valid(tilt_valid),
       .i_value(tilt_p),
-      .i_angle(az_wait_r[ROTATE_LATENCY-1]),
+      .i_angle(az_wait_r[ROTATE_LATENCY-2]),
       .o_valid(turn_valid),
       .o_x    (turn_x),
       .o_y    (turn_y)
   );
 
-  // gain: (v G + 2^38) >> 39 from the four 16-bit partial products of v and G
-  logic [PRODUCT_STAGES-1:0] product_valid_r;
-  coord_t                    axis_in  [AXES];
-  coord_t                    axis_out [AXES];
+  // gain, (v G + 2^38) >> 39
+  logic        [PRODUCT_STAGES-1:0] product_valid_r;
+  coord_t                           axis_in         [AXES];
+  logic signed [         XYZ_W-1:0] axis_out        [AXES];
 
   assign axis_in[0] = turn_x;
   assign axis_in[1] = turn_y;
@@ -313,63 +313,84 @@ module lrp_xyz
     end
   end
 
+  // With v = vh 2^16 + vl and G = gh 2^16 + gl, the sum is 2^32 A + 2^16 B + (vl gl mod 2^16), where
+  // A = vh gh + floor(vh gl / 2^16) + floor(vl gh / 2^16) + 2^6 and B gathers the lower halves of
+  // vh gl and vl gh and the upper half of vl gl. The result is (A + floor(B / 2^16)) >> 7, and
+  // A is formed as 2^16 H + L so that no sum is wider than 18 bits.
   for (genvar axis = 0; axis < AXES; axis++) begin : g_axis
     localparam logic [XYZ_GAIN_W-1:0] GAIN = axis == AXES - 1 ? XYZ_GAIN1 : XYZ_GAIN2;
     localparam logic signed [HALF_W:0] GAIN_HIGH = {2'b0, GAIN[XYZ_GAIN_W-1:HALF_W]};
     localparam logic signed [HALF_W:0] GAIN_LOW = {1'b0, GAIN[HALF_W-1:0]};
     localparam int ROUND_SHIFT = XYZ_GAIN_SHIFT - CORDIC_W;
-    localparam logic signed [CORDIC_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
+    localparam logic [HALF_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
+    localparam int COLUMN_W = HALF_W + 2;
 
-    logic signed [      HALF_W:0] value_high;
-    logic signed [      HALF_W:0] value_low;
+    logic signed [HALF_W:0] value_high;
+    logic signed [HALF_W:0] value_low;
 
     assign value_high = {axis_in[axis][CORDIC_W-1], axis_in[axis][CORDIC_W-1:HALF_W]};
     assign value_low  = {1'b0, axis_in[axis][HALF_W-1:0]};
 
     // partial products
-    logic signed [  CORDIC_W-1:0] high_high_r;
-    logic signed [  CORDIC_W-1:0] high_low_r;
-    logic signed [  CORDIC_W-1:0] low_high_r;
-    logic        [  CORDIC_W-1:0] low_low_r;
+    logic signed [CORDIC_W-1:0] high_high_r;
+    logic signed [CORDIC_W-1:0] high_low_r;
+    logic        [CORDIC_W-1:0] low_high_r;
+    logic        [  HALF_W-1:0] low_low_r;
 
     always_ff @(posedge i_clk) begin
       high_high_r <= CORDIC_W'(value_high * GAIN_HIGH);
       high_low_r  <= CORDIC_W'(value_high * GAIN_LOW);
       low_high_r  <= CORDIC_W'(value_low * GAIN_HIGH);
-      low_low_r   <= CORDIC_W'(value_low * GAIN_LOW);
+      low_low_r   <= HALF_W'(CORDIC_W'(value_low * GAIN_LOW) >> HALF_W);
     end
 
-    // middle sum, and the rounding constant into the high product
-    logic signed [    CORDIC_W:0] middle_r;
-    logic signed [  CORDIC_W-1:0] high_r;
-    logic        [  CORDIC_W-1:0] low_r;
+    // columns: first pairs
+    logic        [COLUMN_W-1:0] b_pair_r;
+    logic        [COLUMN_W-1:0] l_pair_r;
+    logic signed [  HALF_W-1:0] h_r;
+    logic        [  HALF_W-1:0] b_rest_r;
+    logic        [  HALF_W-1:0] l_rest_r;
 
     always_ff @(posedge i_clk) begin
-      middle_r <= (CORDIC_W + 1)'(high_low_r) + (CORDIC_W + 1)'(low_high_r);
-      high_r   <= high_high_r + ROUND;
-      low_r    <= low_low_r;
+      b_pair_r <= COLUMN_W'(high_low_r[HALF_W-1:0]) + COLUMN_W'(low_high_r[HALF_W-1:0]);
+      l_pair_r <= COLUMN_W'(high_high_r[HALF_W-1:0]) + COLUMN_W'(low_high_r[CORDIC_W-1:HALF_W]) + COLUMN_W'(ROUND);
+      h_r      <= high_high_r[CORDIC_W-1:HALF_W] - HALF_W'(high_low_r[CORDIC_W-1]);
+      b_rest_r <= low_low_r;
+      l_rest_r <= high_low_r[CORDIC_W-1:HALF_W];
     end
 
-    // carry of the low word and the sum above it
-    logic                         carry_r;
-    logic signed [  CORDIC_W-1:0] upper_r;
-    logic        [    CORDIC_W:0] low_sum;
-
-    assign low_sum = (CORDIC_W + 1)'(low_r) + (CORDIC_W + 1)'({middle_r[HALF_W-1:0], HALF_W'(0)});
+    // columns: third operands
+    logic        [COLUMN_W-1:0] l_r;
+    logic        [         1:0] b_carry_r;
+    logic signed [  HALF_W-1:0] h_hold_r;
 
     always_ff @(posedge i_clk) begin
-      carry_r <= low_sum[CORDIC_W];
-      upper_r <= high_r + CORDIC_W'(middle_r >>> HALF_W);
+      l_r       <= l_pair_r + COLUMN_W'(l_rest_r);
+      b_carry_r <= 2'((b_pair_r + COLUMN_W'(b_rest_r)) >> HALF_W);
+      h_hold_r  <= h_r;
+    end
+
+    // carry of B into L, of which the bits below 2^7 drop out
+    localparam int KEPT_W = COLUMN_W - ROUND_SHIFT;
+
+    logic        [KEPT_W-1:0] l_kept_r;
+    logic signed [HALF_W-1:0] h_last_r;
+
+    always_ff @(posedge i_clk) begin
+      l_kept_r <= KEPT_W'((l_r + COLUMN_W'(b_carry_r)) >> ROUND_SHIFT);
+      h_last_r <= h_hold_r;
     end
 
     // floor of the sum over 2^39
-    coord_t                  total;
+    localparam int CARRY_W = COLUMN_W - HALF_W;
+
+    logic signed [ HALF_W:0] upper;
     logic signed [XYZ_W-1:0] result_r;
 
-    assign total = upper_r + CORDIC_W'(carry_r);
+    assign upper = (HALF_W + 1)'(h_last_r) + (HALF_W + 1)'(l_kept_r[KEPT_W-1-:CARRY_W]);
 
     always_ff @(posedge i_clk) begin
-      result_r <= total >>> ROUND_SHIFT;
+      result_r <= XYZ_W'($signed({upper, l_kept_r[KEPT_W-CARRY_W-1:0]}));
     end
 
     assign axis_out[axis] = result_r;
@@ -402,7 +423,7 @@ module lrp_xyz
   // items in flight, and the rows of the load that runs
   logic [$clog2(XYZ_LATENCY+1)-1:0] flight_r;
   logic                             load_open_r;
-  logic [               ROW_W:0] load_rows_r;
+  logic [                  ROW_W:0] load_rows_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -438,12 +459,12 @@ module lrp_xyz
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
 
   a_receive_channel :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      i_valid |-> i_item.rec.chan < CH_W'(RX_CHANNELS));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> i_item.rec.chan < CH_W'(RX_CHANNELS));
 
   a_input_known :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      !$isunknown({i_valid, i_load_start, i_wr_valid, i_load_done}));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {i_valid, i_load_start, i_wr_valid, i_load_done}
+  ));
 
   a_word_in_load :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_wr_valid |-> load_open_r);
@@ -481,8 +502,9 @@ module lrp_xyz
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(side_level[0]) < XYZ_LATENCY);
 
   a_status_known :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      !$isunknown({o_valid, o_active_valid, o_shadow_ready, o_swaps}));
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {o_valid, o_active_valid, o_shadow_ready, o_swaps}
+  ));
 
   a_output_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_valid |-> !$isunknown(
