@@ -47,6 +47,7 @@ module lrp_cordic
   };
 
   localparam int QUARTER_LSB = ANGLE_W - 2;
+  localparam int HALF_W = CORDIC_W / 2;
   localparam int REST_SHIFT = CORDIC_ANGLE_W - ANGLE_W;
 
   if (VALUE_W > CORDIC_W || VALUE_W < 2) begin : g_bad_param
@@ -54,20 +55,19 @@ module lrp_cordic
   end
 
   // stage k holds x_k and y_k, stage 0 the result of the quadrant step
-  logic   [  CORDIC_STEPS:0] valid_r;
-  coord_t                    x_r        [CORDIC_STEPS+1];
-  coord_t                    y_r        [CORDIC_STEPS+1];
+  logic   [ CORDIC_STEPS:0] valid_r;
+  coord_t                   x_r        [CORDIC_STEPS+1];
+  coord_t                   y_r        [CORDIC_STEPS+1];
 
-  // The rests run one cycle ahead of x and y, so that each stage takes its direction from a
-  // register of its own and not from the sign of z_k, which also drives the next rest.
-  logic   [             1:0] quadrant_r;
-  rest_t                     z_r        [  CORDIC_STEPS];
-  logic   [CORDIC_STEPS-1:0] up_r;
+  // The rests run one cycle ahead of x and y, so that each stage takes its direction from registers
+  // of its own and not from the sign of z_k, which also drives the next rest.
+  logic   [            1:0] quadrant_r;
+  rest_t                    z_r        [  CORDIC_STEPS];
 
   // quadrant step
-  logic   [ QUARTER_LSB-1:0] rest;
-  coord_t                    value;
-  coord_t                    negated;
+  logic   [QUARTER_LSB-1:0] rest;
+  coord_t                   value;
+  coord_t                   negated;
 
   assign rest    = i_angle[QUARTER_LSB-1:0];
   assign negated = -value;
@@ -104,6 +104,11 @@ module lrp_cordic
     endcase
   end
 
+  // one half of a shifted word, inverted for a difference
+  function automatic logic [HALF_W-1:0] half_operand(coord_t shifted, int half, logic subtract);
+    return shifted[half*HALF_W+:HALF_W] ^ {HALF_W{subtract}};
+  endfunction
+
   // bits that hold the rest z_k, whose size is at most A_(k-1) after the first micro-rotation
   function automatic int rest_width(int step);
     if (step == 0) begin
@@ -123,8 +128,13 @@ module lrp_cordic
     assign rest_now = z_r[step][REST_W-1:0];
     assign negative = rest_now[REST_W-1];
 
+    // one copy of the direction for each half of each sum, kept apart for a low fanout
+    (* keep *)logic [1:0] x_down_r;
+    (* keep *)logic [1:0] y_down_r;
+
     always_ff @(posedge i_clk) begin
-      up_r[step] <= !negative;
+      x_down_r <= {2{!negative}};
+      y_down_r <= {2{negative}};
     end
 
     // the last rest is never used, and A_0 = 2^27 wraps in the 28 bits of z_0 to the same sum
@@ -138,14 +148,32 @@ module lrp_cordic
       end
     end
 
+    // Each sum forms its upper half for both carries of the lower half and then chooses. The halves
+    // are kept, because synthesis otherwise builds one ripple chain of 32 bits, which the estimate
+    // of the layout passes and the netlist timing does not.
+    coord_t              x_operand;
+    coord_t              y_operand;
+    logic   [  HALF_W:0] x_low;
+    logic   [  HALF_W:0] y_low;
+    (* keep *)logic   [HALF_W-1:0] x_high;
+    (* keep *)logic   [HALF_W-1:0] x_high_carried;
+    (* keep *)logic   [HALF_W-1:0] y_high;
+    (* keep *)logic   [HALF_W-1:0] y_high_carried;
+
+    assign x_operand[HALF_W-1:0] = half_operand(y_r[step] >>> step, 0, x_down_r[0]);
+    assign x_operand[CORDIC_W-1:HALF_W] = half_operand(y_r[step] >>> step, 1, x_down_r[1]);
+    assign y_operand[HALF_W-1:0] = half_operand(x_r[step] >>> step, 0, y_down_r[0]);
+    assign y_operand[CORDIC_W-1:HALF_W] = half_operand(x_r[step] >>> step, 1, y_down_r[1]);
+    assign x_low = {1'b0, x_r[step][HALF_W-1:0]} + {1'b0, x_operand[HALF_W-1:0]} + (HALF_W + 1)'(x_down_r[0]);
+    assign y_low = {1'b0, y_r[step][HALF_W-1:0]} + {1'b0, y_operand[HALF_W-1:0]} + (HALF_W + 1)'(y_down_r[0]);
+    assign x_high = x_r[step][CORDIC_W-1:HALF_W] + x_operand[CORDIC_W-1:HALF_W];
+    assign x_high_carried = x_r[step][CORDIC_W-1:HALF_W] + x_operand[CORDIC_W-1:HALF_W] + 1'b1;
+    assign y_high = y_r[step][CORDIC_W-1:HALF_W] + y_operand[CORDIC_W-1:HALF_W];
+    assign y_high_carried = y_r[step][CORDIC_W-1:HALF_W] + y_operand[CORDIC_W-1:HALF_W] + 1'b1;
+
     always_ff @(posedge i_clk) begin
-      if (up_r[step]) begin
-        x_r[step+1] <= x_r[step] - (y_r[step] >>> step);
-        y_r[step+1] <= y_r[step] + (x_r[step] >>> step);
-      end else begin
-        x_r[step+1] <= x_r[step] + (y_r[step] >>> step);
-        y_r[step+1] <= y_r[step] - (x_r[step] >>> step);
-      end
+      x_r[step+1] <= {x_low[HALF_W] ? x_high_carried : x_high, x_low[HALF_W-1:0]};
+      y_r[step+1] <= {y_low[HALF_W] ? y_high_carried : y_high, y_low[HALF_W-1:0]};
     end
   end
 

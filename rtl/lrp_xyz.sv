@@ -23,7 +23,7 @@ module lrp_xyz
 
   localparam int ROTATE_LATENCY = CORDIC_STEPS + 1;
   localparam int VALUE_W = XYZ_RANGE_W + CORDIC_FRAC;
-  localparam int PRODUCT_STAGES = 5;
+  localparam int PRODUCT_STAGES = 6;
   // input, table read, operands, two rotations, products and output
   localparam int BUILT_LATENCY = 3 + 2 * ROTATE_LATENCY + PRODUCT_STAGES + 1;
   localparam int PAD_STAGES = XYZ_LATENCY - BUILT_LATENCY;
@@ -35,9 +35,8 @@ module lrp_xyz
   localparam logic signed [XYZ_RANGE_W-1:0] RANGE_MAX = {1'b0, {(XYZ_RANGE_W - 1) {1'b1}}};
   localparam logic signed [XYZ_RANGE_W-1:0] RANGE_MIN = {1'b1, {(XYZ_RANGE_W - 1) {1'b0}}};
 
-  // the elevation is handed to the first rotation from the stage before the last pad
-  if (PAD_STAGES < 1) begin : g_bad_latency
-    $error("lrp_xyz: the pipeline needs %0d cycles, and XYZ_LATENCY leaves no pad", BUILT_LATENCY);
+  if (PAD_STAGES < 0) begin : g_bad_latency
+    $error("lrp_xyz: the pipeline needs %0d cycles, more than XYZ_LATENCY", BUILT_LATENCY);
   end
 
   typedef logic signed [CORDIC_W-1:0] coord_t;
@@ -212,12 +211,10 @@ module lrp_xyz
     );
   end
 
-  // operands, with az and the padding to XYZ_LATENCY; each rotation takes its angle a cycle
-  // before its value
+  // operands, with az and the padding to XYZ_LATENCY
   logic                      op_valid_r[PAD_STAGES+1];
   logic signed [VALUE_W-1:0] op_value_r[PAD_STAGES+1];
   logic        [ANGLE_W-1:0] op_az_r   [PAD_STAGES+1];
-  logic        [ANGLE_W-1:0] op_elev_r [  PAD_STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,14 +232,28 @@ module lrp_xyz
   always_ff @(posedge i_clk) begin
     op_value_r[0] <= {read_range_r, CORDIC_FRAC'(0)};
     op_az_r[0]    <= read_alpha_r + read_angles_r.azimuth;
-    op_elev_r[0]  <= read_angles_r.elevation;
     for (int stage = 1; stage <= PAD_STAGES; stage++) begin
       op_value_r[stage] <= op_value_r[stage-1];
       op_az_r[stage]    <= op_az_r[stage-1];
     end
-    for (int stage = 1; stage < PAD_STAGES; stage++) begin
-      op_elev_r[stage] <= op_elev_r[stage-1];
+  end
+
+  // each rotation takes its angle a cycle before its value
+  logic [ANGLE_W-1:0] tilt_angle;
+
+  if (PAD_STAGES == 0) begin : g_elev_now
+    assign tilt_angle = read_angles_r.elevation;
+  end else begin : g_elev_wait
+    logic [ANGLE_W-1:0] elev_r[PAD_STAGES];
+
+    always_ff @(posedge i_clk) begin
+      elev_r[0] <= read_angles_r.elevation;
+      for (int stage = 1; stage < PAD_STAGES; stage++) begin
+        elev_r[stage] <= elev_r[stage-1];
+      end
     end
+
+    assign tilt_angle = elev_r[PAD_STAGES-1];
   end
 
   // rotation by the elevation, (P, Z) from r 2^8
@@ -257,15 +268,17 @@ module lrp_xyz
       .i_rst_n(i_rst_n),
       .i_valid(op_valid_r[PAD_STAGES]),
       .i_value(op_value_r[PAD_STAGES]),
-      .i_angle(op_elev_r[PAD_STAGES-1]),
+      .i_angle(tilt_angle),
       .o_valid(tilt_valid),
       .o_x    (tilt_p),
       .o_y    (tilt_z)
   );
 
-  // az and Z wait for the second rotation
+  // az and Z wait for the second rotation, Z in two copies at the end, one for each byte of the gain
+  // that its products take, kept apart for a low fanout
   logic   [ANGLE_W-1:0] az_wait_r[ROTATE_LATENCY-1];
-  coord_t               z_wait_r [  ROTATE_LATENCY];
+  coord_t               z_wait_r [ROTATE_LATENCY-1];
+  (* keep *)coord_t               z_last_r [               2];
 
   always_ff @(posedge i_clk) begin
     az_wait_r[0] <= op_az_r[PAD_STAGES];
@@ -273,9 +286,11 @@ module lrp_xyz
     for (int stage = 1; stage < ROTATE_LATENCY - 1; stage++) begin
       az_wait_r[stage] <= az_wait_r[stage-1];
     end
-    for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+    for (int stage = 1; stage < ROTATE_LATENCY - 1; stage++) begin
       z_wait_r[stage] <= z_wait_r[stage-1];
     end
+    z_last_r[0] <= z_wait_r[ROTATE_LATENCY-2];
+    z_last_r[1] <= z_wait_r[ROTATE_LATENCY-2];
   end
 
   // rotation of P by az, (X, Y)
@@ -298,12 +313,12 @@ module lrp_xyz
 
   // gain, (v G + 2^38) >> 39
   logic        [PRODUCT_STAGES-1:0] product_valid_r;
-  coord_t                           axis_in         [AXES];
+  coord_t                           axis_in         [AXES] [2];
   logic signed [         XYZ_W-1:0] axis_out        [AXES];
 
-  assign axis_in[0] = turn_x;
-  assign axis_in[1] = turn_y;
-  assign axis_in[2] = z_wait_r[ROTATE_LATENCY-1];
+  assign axis_in[0] = '{turn_x, turn_x};
+  assign axis_in[1] = '{turn_y, turn_y};
+  assign axis_in[2] = z_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,23 +340,50 @@ module lrp_xyz
     localparam logic [HALF_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
     localparam int COLUMN_W = HALF_W + 2;
 
-    logic signed [HALF_W:0] value_high;
-    logic signed [HALF_W:0] value_low;
+    logic signed [HALF_W:0] value_high[2];
+    logic signed [HALF_W:0] value_low [2];
 
-    assign value_high = {axis_in[axis][CORDIC_W-1], axis_in[axis][CORDIC_W-1:HALF_W]};
-    assign value_low  = {1'b0, axis_in[axis][HALF_W-1:0]};
+    for (genvar copy = 0; copy < 2; copy++) begin : g_value
+      assign value_high[copy] = {axis_in[axis][copy][CORDIC_W-1], axis_in[axis][copy][CORDIC_W-1:HALF_W]};
+      assign value_low[copy]  = {1'b0, axis_in[axis][copy][HALF_W-1:0]};
+    end
 
-    // partial products
+    // partial products, each of the four 16-bit halves in two products with one byte of the gain
+    localparam int BYTE_W = HALF_W / 2;
+    localparam int PART_W = HALF_W + BYTE_W;
+    localparam logic signed [BYTE_W:0] GAIN_HIGH_UPPER = {1'b0, GAIN_HIGH[HALF_W-1:BYTE_W]};
+    localparam logic signed [BYTE_W:0] GAIN_HIGH_LOWER = {1'b0, GAIN_HIGH[BYTE_W-1:0]};
+    localparam logic signed [BYTE_W:0] GAIN_LOW_UPPER = {1'b0, GAIN_LOW[HALF_W-1:BYTE_W]};
+    localparam logic signed [BYTE_W:0] GAIN_LOW_LOWER = {1'b0, GAIN_LOW[BYTE_W-1:0]};
+
+    logic signed [PART_W-1:0] high_high_part_r[2];
+    logic signed [PART_W-1:0] high_low_part_r [2];
+    logic        [PART_W-1:0] low_high_part_r [2];
+    logic        [PART_W-1:0] low_low_part_r  [2];
+
+    always_ff @(posedge i_clk) begin
+      high_high_part_r[1] <= PART_W'(value_high[1] * GAIN_HIGH_UPPER);
+      high_high_part_r[0] <= PART_W'(value_high[0] * GAIN_HIGH_LOWER);
+      high_low_part_r[1]  <= PART_W'(value_high[1] * GAIN_LOW_UPPER);
+      high_low_part_r[0]  <= PART_W'(value_high[0] * GAIN_LOW_LOWER);
+      low_high_part_r[1]  <= PART_W'(value_low[1] * GAIN_HIGH_UPPER);
+      low_high_part_r[0]  <= PART_W'(value_low[0] * GAIN_HIGH_LOWER);
+      low_low_part_r[1]   <= PART_W'(value_low[1] * GAIN_LOW_UPPER);
+      low_low_part_r[0]   <= PART_W'(value_low[0] * GAIN_LOW_LOWER);
+    end
+
+    // the four products of the halves, by sums of 24 bits above the lowest byte, which fit because
+    // each is the product over 2^8
     logic signed [CORDIC_W-1:0] high_high_r;
     logic signed [CORDIC_W-1:0] high_low_r;
     logic        [CORDIC_W-1:0] low_high_r;
     logic        [  HALF_W-1:0] low_low_r;
 
     always_ff @(posedge i_clk) begin
-      high_high_r <= CORDIC_W'(value_high * GAIN_HIGH);
-      high_low_r  <= CORDIC_W'(value_high * GAIN_LOW);
-      low_high_r  <= CORDIC_W'(value_low * GAIN_HIGH);
-      low_low_r   <= HALF_W'(CORDIC_W'(value_low * GAIN_LOW) >> HALF_W);
+      high_high_r <= {high_high_part_r[1] + (high_high_part_r[0] >>> BYTE_W), high_high_part_r[0][BYTE_W-1:0]};
+      high_low_r  <= {high_low_part_r[1] + (high_low_part_r[0] >>> BYTE_W), high_low_part_r[0][BYTE_W-1:0]};
+      low_high_r  <= {low_high_part_r[1] + (low_high_part_r[0] >> BYTE_W), low_high_part_r[0][BYTE_W-1:0]};
+      low_low_r   <= HALF_W'((low_low_part_r[1] + (low_low_part_r[0] >> BYTE_W)) >> BYTE_W);
     end
 
     // columns: first pairs
