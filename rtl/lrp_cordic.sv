@@ -190,25 +190,22 @@ module lrp_cordic
   assign o_y     = y_r[CORDIC_STEPS];
 
 `ifndef SYNTHESIS
-  a_latency :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> ##LATENCY o_valid);
-
-  // rotations in flight, which an output without its input would take below zero
-  logic [$clog2(LATENCY+1)-1:0] flight_r;
+  // the valid bits as the latency says they must be, cleared by reset like the pipeline
+  logic [LATENCY-1:0] sent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flight_r <= '0;
+      sent_r <= '0;
     end else begin
-      flight_r <= flight_r + i_valid - o_valid;
+      sent_r <= {sent_r[LATENCY-2:0], i_valid};
     end
   end
 
-  a_no_extra_output :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_valid |-> flight_r != '0);
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) sent_r[LATENCY-1] |-> o_valid);
 
-  a_flight_in_range :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(flight_r) <= LATENCY);
+  a_no_extra_output :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_valid |-> sent_r[LATENCY-1]);
 
   a_input_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> !$isunknown(

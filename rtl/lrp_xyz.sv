@@ -462,18 +462,18 @@ module lrp_xyz
 `ifndef SYNTHESIS
   localparam logic signed [XYZ_W-1:0] COORD_LIMIT = 1 << (XYZ_RANGE_W - 1);
 
-  // items in flight, and the rows of the load that runs
-  logic [$clog2(XYZ_LATENCY+1)-1:0] flight_r;
-  logic                             load_open_r;
-  logic [                  ROW_W:0] load_rows_r;
+  // the valid bits as XYZ_LATENCY says they must be, and the rows of the load that runs
+  logic [XYZ_LATENCY-1:0] sent_r;
+  logic                   load_open_r;
+  logic [        ROW_W:0] load_rows_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flight_r    <= '0;
+      sent_r      <= '0;
       load_open_r <= 1'b0;
       load_rows_r <= '0;
     end else begin
-      flight_r <= flight_r + i_valid - o_valid;
+      sent_r <= {sent_r[XYZ_LATENCY-2:0], i_valid};
       if (i_load_start) begin
         load_open_r <= 1'b1;
         load_rows_r <= '0;
@@ -489,13 +489,10 @@ module lrp_xyz
   end
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> ##XYZ_LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) sent_r[XYZ_LATENCY-1] |-> o_valid);
 
   a_no_extra_output :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_valid |-> flight_r != '0);
-
-  a_flight_in_range :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(flight_r) <= XYZ_LATENCY);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_valid |-> sent_r[XYZ_LATENCY-1]);
 
   a_no_output_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);

@@ -113,15 +113,18 @@ registered at its end.
      - context read, row read from the active copy, range saturation to 22 bits, side queue push. An item without
        the coordinate flag loads zero range and angles.
    * - 2
-     - ``az = (α + δ_c) mod 2^16``, and r 2^8 as the value of the first rotation
-   * - 3
-     - pad, the value and az wait one cycle. ε goes to the first rotation, whose rest stage runs a cycle ahead.
-   * - 4 to 28
-     - first rotation, r 2^8 by ε: quadrant step in cycle 4, micro-rotation i in cycle 5 + i, (P, Z) from cycle 29
-   * - 29 to 53
-     - second rotation, P by az, (X, Y) from cycle 54. Z waits in 25 registers and az in 24.
+     - ``az = (α + δ_c) mod 2^16`` and r 2^8 as the value of the first rotation. ε enters the rest stage of the first
+       rotation.
+   * - 3 to 27
+     - first rotation, r 2^8 by ε: quadrant step in cycle 3, micro-rotation i in cycle 4 + i, (P, Z) from cycle 28.
+       az enters the rest stage of the second rotation in cycle 27.
+   * - 28 to 52
+     - second rotation, P by az, (X, Y) from cycle 53. Z waits 25 cycles, in two copies for its last cycle.
+   * - 53
+     - eight partial products of each coordinate, each 16-bit half of it by one byte of its gain (G2 for X and Y, G1
+       for Z)
    * - 54
-     - the four partial products of each coordinate with its gain (G2 for X and Y, G1 for Z)
+     - the four products of the halves, each from two partial products by a sum of 24 bits
    * - 55 to 58
      - column sums of the products, the rounding constant and the floor over 2^39
    * - 59
@@ -129,9 +132,9 @@ registered at its end.
    * - 60
      - ``o_valid``
 
-The valid bits are reset and the data registers are not. The pad takes up what the stages leave of XYZ_LATENCY, and
-elaboration stops with an error when they leave no cycle for it, because ε must enter the first rotation a cycle
-before its value.
+The valid bits are reset and the data registers are not. The stages fill XYZ_LATENCY exactly. Elaboration stops with
+an error when they need more, and a spare cycle would go to a pad after cycle 2, which also delays ε to keep it a
+cycle ahead of its value.
 
 Rotation
 --------
@@ -142,6 +145,12 @@ forms the next rest and registers the direction of the next micro-rotation, so t
 register of its own and not the sign of ``z_k``, which also drives the next rest. The quadrant step takes the value,
 its negation and q into ``(x_0, y_0)``, and micro-rotation i forms ``x_i ∓ (y_i >> i)`` and ``y_i ± (x_i >> i)``,
 one 32-bit sum for each coordinate.
+
+Each sum is a carry select. The lower 16 bits are summed with the carry of a difference, and the upper 16 bits are
+summed for both carries out of the lower half, which then chooses. Synthesis would build a plain sum of 32 bits as one
+ripple chain, because its layout estimate allows it, and under the wire loads of the netlist timing such a chain
+misses the clock. The two upper sums are therefore held as kept wires. The direction of a stage is held in four kept
+registers, one for each half of each sum, so that none of them drives more than 16 operand bits.
 
 The rest of every stage fits the angle of the stage before, ``|z_k| <= A_(k-1)``, which holds for every φ, so stage k
 keeps only ``ceil(log2(A_(k-1) + 1)) + 1`` bits of it (28 bits for z_0). A_0 = 2^27 is not a 28-bit signed value,
@@ -157,10 +166,13 @@ With the 32-bit coordinate ``v = vh 2^16 + vl`` (vh signed, vl unsigned) and the
 * ``A = vh gh + floor(vh gl / 2^16) + floor(vl gh / 2^16) + 2^6``;
 * ``B = (vh gl mod 2^16) + (vl gh mod 2^16) + floor(vl gl / 2^16)``, below 2^18.
 
-The last term never carries into 2^32, so the result is ``(A + floor(B / 2^16)) >> 7``. A is kept as
-``2^16 H + L`` with H the signed upper halves and L an 18-bit column, and the stages add B, L and the carry of B into
-L in sums of at most 18 bits before the last stage adds the carry of L to H. Each stage holds at most one 16 x 16
-product or one sum.
+The last term never carries into 2^32, so the result is ``(A + floor(B / 2^16)) >> 7``. Each of the four products of
+the halves is formed from two products with one byte of gh or gl, ``p = p1 2^8 + p0``, whose upper 24 bits
+``p1 + (p0 >> 8)`` are one sum because p fits 32 bits. A is kept as ``2^16 H + L`` with H the signed upper halves and
+L an 18-bit column, and the next stages add B, L and the carry of B into L in sums of at most 18 bits before the last
+stage adds the carry of L to H. Each stage holds at most one product or one sum in series. Z reaches the products
+from two kept registers, one for the products with the upper bytes and one for those with the lower bytes, to halve
+the fanout of its bits.
 
 Side queue
 ----------
@@ -173,25 +185,25 @@ queue never fills. A reset empties the queues with the pipeline.
 Synthesis
 ---------
 
-``make synth SYN_TOP=lrp_xyz`` gives 79,829 cells, 22,258 registers and 12,121 um2. The layout estimate meets the
-clock with 8 ps to spare. The netlist timing has a worst slack of -148.3 ps and a total of -2,662 ps over 70 of the
-200 worst endpoints, all at the ends of 32-bit micro-rotation sums and of 16 x 16 gain products. Synthesis builds
-these sums as ripple chains because the estimate allows it, and the wire loads of the netlist timing make such a
-chain of 32 bits longer than the clock. Small changes of the text moved the worst slack between -74 and -148 ps.
-
-The side queue holds 11,584 registers, the table copies 4,096 and the two rotations about 4,200 with their rests.
+``make synth SYN_TOP=lrp_xyz`` gives 82,884 cells, 22,840 registers and 12,490 um2. The netlist timing has a worst
+slack of +112.8 ps, from a copy of Z to a partial product of z, and no endpoint misses the clock. The layout estimate
+meets the clock with 204 ps to spare. The side queue holds 11,584 registers, the table copies 4,096 and the two
+rotations about 4,400 with their rests and direction copies.
 
 Assertions
 ----------
+
+The latency checks compare ``o_valid`` with a shift register of ``i_valid`` that reset clears like the pipeline, one
+implication each way, instead of a sequence with a delay, so that a reset within the delay breaks no check. Every
+check is disabled in reset.
 
 lrp_cordic checks that every input leaves after exactly 25 cycles and no output appears without one, that the value
 and the stored angle are known with ``i_valid``, that every rest lies within the angle of the stage before and that
 the outputs are known with ``o_valid``.
 
-lrp_xyz checks that every item leaves after exactly XYZ_LATENCY cycles, that no output appears without an item in
-flight and none in the cycle after a reset cycle, and that items name a receive channel. On the load side it checks
-that rows are written only during a load, in ascending order from row 0, that a load start and a load done never
-meet, that a load done follows all 64 rows, that a ready shadow is never written and that no swap meets a load done.
-The side queues must not overflow or underflow and must hold equal levels, below XYZ_LATENCY. The outputs and status
-must be known, NO_ANGLE comes only with xyz_on and SWAPS = 0, and the coordinates lie within ±2^21. Every check is
-disabled in reset, so a reset in any cycle breaks none.
+lrp_xyz checks the latency of XYZ_LATENCY cycles in the same way, that no item leaves in the cycle after a reset cycle
+and that items name a receive channel. On the load side it checks that rows are written only during a load, in
+ascending order from row 0, that a load start and a load done never meet, that a load done follows all 64 rows, that
+a ready shadow is never written and that no swap meets a load done. The side queues must not overflow or underflow
+and must hold equal levels, below XYZ_LATENCY. The outputs and status must be known, NO_ANGLE comes only with xyz_on
+and SWAPS = 0, and the coordinates lie within ±2^21.
