@@ -4,8 +4,10 @@ DMA, descriptor ring and health monitor
 lrp_dma moves every result of the device through one 128-bit AXI4 master. It fetches
 descriptors from a ring in memory, writes the 64 channel records of each point into the
 buffer of a POINT descriptor, followed in DUMP mode by the 66 raw histograms, loads table
-images named by TABLE descriptors into the shadow calibration table, and writes each
-descriptor back with its status.
+images named by TABLE descriptors into the shadow calibration table and angle images named by
+ANGLE descriptors into the shadow angle table, and writes each descriptor back with its status.
+A point with the Cartesian transform on (``cfg.xyz`` of its context) has long records of 128
+bytes, which carry the coordinates of its echoes.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -15,11 +17,11 @@ descriptor back with its status.
    * - lrp_dma
      - context states and releases, halt and error clear, flush decision, status
    * - lrp_dma_ring
-     - ring indices, claims, descriptor engine, table loads, write-back queue
+     - ring indices, claims, descriptor engine, table and angle loads, write-back queue
    * - lrp_dma_axi
      - AXI address, data and response channels, write response tracking
    * - lrp_dma_rec
-     - record buffer and record assembly
+     - record buffer and record assembly, short and long records
    * - lrp_dma_dump
      - histogram gathering, dump credit, dump bursts, mask block of a zoom point
 
@@ -56,7 +58,7 @@ empty for a claim when ``NEXT == DESC_HEAD`` or ``SIZE == 0``.
      - buffer length in bytes
    * - w2
      - 3:0
-     - type: 1 POINT, 2 TABLE, any other value is a wrong type
+     - type: 1 POINT, 2 TABLE, 3 ANGLE, any other value is a wrong type
    * - w2
      - 31:4
      - kept, written back as read
@@ -71,7 +73,8 @@ empty for a claim when ``NEXT == DESC_HEAD`` or ``SIZE == 0``.
      - written as 0
    * - w3
      - 31:16
-     - point number bits 15:0 for a descriptor taken up by a claim, 0 for a TABLE descriptor
+     - point number bits 15:0 for a descriptor taken up by a claim, 0 for a TABLE or ANGLE
+       descriptor
 
 The write-back is one 16-byte beat to the descriptor's own address carrying w0, w1 and w2
 as they were read and the new w3.
@@ -88,14 +91,15 @@ Checks are made in the order of the table, and the first that fails gives the co
      - check
      - code
    * - POINT (claim)
-     - type is not 1 (and not 2, see below)
+     - type is not 1 (and not 2 or 3, see below)
      - WRONG_TYPE
    * - POINT
      - ``w0[5:0] != 0``
      - MISALIGNED
    * - POINT
-     - ``w1 < 4096``, or ``w1 < 274432`` when ``cfg.dump`` of the claiming context is set, or
-       ``w1 < 274560`` when ``cfg.dump`` and ``cfg.zoom`` are both set
+     - ``w1 < R``, or ``w1 < R + 270336`` when ``cfg.dump`` of the claiming context is set, or
+       ``w1 < R + 270464`` when ``cfg.dump`` and ``cfg.zoom`` are both set, with R = 4096, or
+       8192 when ``cfg.xyz`` is set
      - SHORT
    * - TABLE
      - ``w0[3:0] != 0``
@@ -106,12 +110,25 @@ Checks are made in the order of the table, and the first that fails gives the co
    * - TABLE
      - ``i_factory_active`` high in the cycle the descriptor is taken up
      - CAL_BUSY
+   * - ANGLE
+     - ``w0[3:0] != 0``
+     - MISALIGNED
+   * - ANGLE
+     - ``w1 < 256``
+     - SHORT
 
 ``i_factory_active`` is the value CAL_CTRL.FACTORY reads (a factory run requested or busy), from
 ``o_factory_reads`` of lrp_regs, so a table load can never replace the results of a run. A POINT descriptor with any code other than OK is written back with that code, and the point
 that claimed it is dropped and counted. A TABLE descriptor that fails a check is written back
-with its code and not executed. A dump point needs 4,096 bytes of records and 270,336 bytes of
-histograms (see Dump mode), and a zoom dump point 128 bytes more for its mask block.
+with its code and not executed. An ANGLE descriptor is executed during a factory run as at any
+other time, because the run writes only the calibration table. A dump point needs R bytes of
+records and 270,336 bytes of histograms (see Dump mode), and a zoom dump point 128 bytes more
+for its mask block.
+
+The minimum length of the claiming context is registered in the cycle the claim is taken, one
+cycle before the claim's descriptor is checked at the earliest, so the context fields stay out
+of the claim decision. The fields it reads are latched at the point start, long before the
+claim.
 
 Claims
 ------
@@ -129,8 +146,8 @@ A claim is answered in this order:
 #. If the ring is halted, the point is dropped.
 #. If the ring is empty, the point is dropped.
 #. The descriptor at ``NEXT`` is fetched, unless the idle look-ahead (below) already holds it.
-#. A TABLE descriptor is executed (Table loads), ``NEXT`` advances and the claim goes back
-   to step 1.
+#. A TABLE or ANGLE descriptor is executed (Table loads, Angle table loads), or written back
+   with its code when it fails its checks, ``NEXT`` advances and the claim goes back to step 1.
 #. A POINT descriptor that passes its checks is claimed: ``o_claim_ack`` without drop,
    ``NEXT`` advances, the point's records go to the buffer.
 #. Any other descriptor is taken up with its error code, ``NEXT`` advances, the point is
@@ -144,8 +161,8 @@ Idle look-ahead
 ~~~~~~~~~~~~~~~
 
 When no claim is pending, the ring is not halted or empty and the descriptor engine is idle,
-the DMA fetches the descriptor at ``NEXT`` once. A TABLE descriptor is executed at once, also
-while disarmed. Any other descriptor is kept in the DMA unused and serves the next claim
+the DMA fetches the descriptor at ``NEXT`` once. A TABLE or ANGLE descriptor is executed at
+once, also while disarmed. Any other descriptor is kept in the DMA unused and serves the next claim
 without a second fetch. The kept copy is forgotten when ``NEXT`` changes, at an accepted
 RING_FLUSH, when an error is cleared, and when ``i_ring_base`` or ``i_ring_size`` change.
 
@@ -163,7 +180,7 @@ for write-back with code OK. A load ended by an AXI error gives no ``o_tbl_load_
 incomplete shadow is never swapped in.
 
 ``o_tbl_busy`` is high from the cycle of ``o_tbl_load_start`` through the cycle of ``o_tbl_load_done``, or until
-a halt abandons the load. lrp_seq starts no factory run at a point start while it is high, so a load that was
+a halt abandons the load, and stays low during angle loads. lrp_seq starts no factory run at a point start while it is high, so a load that was
 taken before the run's request ends before the run begins.
 
 No image burst is requested while ``i_tbl_hold`` is high. lrp_cal raises it from the cycle after
@@ -172,17 +189,59 @@ ended, so the first word waits for them while the load start itself is not delay
 read rather than the words keeps the R channel free, and the hold lasts at most four snapshots
 (about 640 cycles).
 
+Angle table loads
+~~~~~~~~~~~~~~~~~
+
+An ANGLE descriptor uses the read path of a table load. Its image of 64 words (16 beats) is
+read from ``w0`` in bursts of the same rule, and word ``c`` is written to row ``c`` of the
+shadow angle table as ``o_angle_wr_valid`` with ``o_angle_wr``, in ascending order and one per
+cycle at most. The angle load does not wait for ``i_tbl_hold``, which only guards the
+calibration snapshots, and it leaves ``o_tbl_busy`` low, so it never delays a factory run.
+
+.. list-table:: Angle table port
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``o_angle_load_start``
+     - out
+     - 1
+     - one-cycle pulse when an ANGLE descriptor is taken up, also when it fails its checks
+   * - ``o_angle_wr_valid``
+     - out
+     - 1
+     - row write
+   * - ``o_angle_wr``
+     - out
+     - 38
+     - row in ``addr`` (6 bits), word in ``data``
+   * - ``o_angle_load_done``
+     - out
+     - 1
+     - one-cycle pulse in the cycle after the write of row 63
+
+The start pulse of a descriptor that fails its checks is followed by no write and no done pulse,
+and lrp_xyz takes it as a load without words, which cancels a pending swap. A load ended by an
+AXI error gives no done pulse, so its shadow is never swapped in. After the done pulse the
+descriptor is queued for write-back with code OK. Loads of both tables go through the one
+descriptor engine in ring order, so they never overlap.
+
 Records
 -------
 
-Items (``coinc_rec_t``) arrive from lrp_coinc one per cycle at most, in point order and within
-a point in channel order 0 to 63, and are never stalled. A channel is one item per kept echo, or
-one item without echo, and its last item has ``rec.last`` set. The merge holds four record
+Items (``xyz_rec_t``) arrive from lrp_xyz one per cycle at most, in point order and within
+a point in channel order 0 to 63, and are never stalled. An item is the ``coinc_rec_t`` item of
+lrp_coinc in ``item`` with the point's scan angle, the table's swap count and the coordinates
+of its echo. A channel is one item per kept echo, or one item without echo, and its last item has
+``rec.last`` set. The merge holds four record
 credits, and a channel takes one from its first item at the merge until its record leaves this
 buffer, so the channels in lrp_coinc and the records here never exceed four together.
 ``o_rec_pop`` returns one credit per channel record after the record has left the record
-buffer (its last data beat was loaded into the W channel register, or it was discarded). The
-record buffer holds ``COINC_SLOTS`` (4) records. Items are registered on entry and join their record one cycle
+buffer (the last data beat of its last burst was loaded into the W channel register, or it was
+discarded). The record buffer holds ``COINC_SLOTS`` (4) records, each with room for the
+coordinates of four echoes, so the four credits are covered with long records too. Items are registered on entry and join their record one cycle
 after they arrive, so a record can be written at the earliest from the second cycle after its
 last item.
 
@@ -191,8 +250,9 @@ A record is assembled from the items of one channel:
 * ECHO_COUNT is the number of items with ``has_echo`` set, at most 4. Echo ``i`` is taken from
   the ``i``-th such item.
 * FLAGS is the OR of the ``flags`` of every item of the channel, bits 14:0 with COINC_DROP in
-  bit 14, and bit 15 written as 0. In a zoom point bit 13 (ZOOM_SHORT) is also set when
-  ``zoom_short`` of the context is set.
+  bit 14. Bit 15 (NO_ANGLE) is taken from the items in a long record and written as 0 in a
+  record of 64 bytes. In a zoom point bit 13 (ZOOM_SHORT) is also set when ``zoom_short`` of
+  the context is set.
 * TIME of an echo is ``{pass, support, 7'b0, time16}`` when the item has ``coinc_on`` set and
   ``{11'b0, time16}`` otherwise, so the filter's marks reach memory only while the point's
   COINC_CFG.ENABLE is set.
@@ -240,6 +300,39 @@ Echo slots ``i >= ECHO_COUNT`` are written as 0. The record of channel ``c`` is 
 4-beat INCR burst to ``w0 + 64 c``. Bytes ``16 k .. 16 k + 15`` form beat ``k``, byte 0 in
 ``o_wdata[7:0]``.
 
+Long records
+~~~~~~~~~~~~
+
+A point whose context has ``cfg.xyz`` set writes every record as a long record of 128 bytes at
+``w0 + 128 c``, in two 4-beat bursts: bytes 0 to 63 at ``w0 + 128 c``, as above, and bytes 64
+to 127 at ``w0 + 128 c + 64``. The second half holds one coordinate slot of 16 bytes for each
+echo slot, taken from the item of that echo.
+
+.. list-table:: Coordinate slot i (bytes 64 + 16 i to 79 + 16 i)
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 64 + 16 i .. 67 + 16 i
+     - X, ``x`` of the item, signed
+   * - 68 + 16 i .. 71 + 16 i
+     - Y, ``y`` of the item, signed
+   * - 72 + 16 i .. 75 + 16 i
+     - Z, ``z`` of the item, signed
+   * - 76 + 16 i .. 79 + 16 i
+     - SCAN, ``alpha`` in 15:0, ``swaps`` in 23:16, NO_ANGLE of the item in 24, other bits 0
+
+Slots ``i >= ECHO_COUNT`` are written as 0. Under NO_ANGLE X, Y, Z and the swap count are
+written as 0 whatever the item holds. Both bursts are record bursts. The second takes its place
+as a waiting record, so only a write-back can go between the two, and only its B response
+completes the record for the point's write-back. A long record takes four more beats on W than
+a record of 64 bytes, and the buffer slot is freed after its second burst.
+
+The context bit ``cfg.xyz`` selects the record size, the buffer offsets and the size check, and
+the item's ``xyz_on`` must equal it (an assertion of lrp_dma checks this). With ``cfg.xyz``
+clear the records, their addresses and the order and timing of their bursts are those of a
+point before the transform.
+
 Write-back and completion
 -------------------------
 
@@ -248,8 +341,9 @@ engine waits while the queue is full. An entry becomes ready:
 
 * for a TABLE descriptor, when its load is done or its check failed;
 * for a POINT descriptor with an error code, when it is taken up;
-* for a claimed POINT descriptor without dump, at the B response of the record of channel 63,
-  which is the last record of the point because write responses return in order;
+* for a claimed POINT descriptor without dump, at the B response of the record of channel 63
+  (of its second burst for a long record), which is the last record of the point because write
+  responses return in order;
 * for a claimed dump point, at the later of that B response and the B response of its last
   dump burst (channel 63, bins 960 to 1,023).
 
@@ -283,12 +377,13 @@ AXI behaviour
    * - descriptor fetch
      - AR
      - 1 beat at the descriptor address
-   * - table image
+   * - table or angle image
      - AR
      - up to 16 beats, no 4 KB crossing
    * - record
      - AW/W
-     - 4 beats at ``w0 + 64 c``
+     - 4 beats at ``w0 + 64 c``, or 4 beats at ``w0 + 128 c`` and 4 at ``w0 + 128 c + 64`` for
+       a long record
    * - write-back
      - AW/W
      - 1 beat at the descriptor address
@@ -297,7 +392,7 @@ AXI behaviour
      - 16 beats, or two bursts at a 4 KB boundary (Dump mode)
    * - mask block
      - AW/W
-     - 8 beats at ``w0 + 274432``, or two bursts of 4 at a 4 KB boundary (Mask block)
+     - 8 beats at ``w0 + R + 270336``, or two bursts of 4 at a 4 KB boundary (Mask block)
 
 AxID is 0, AxSIZE 4, AxBURST INCR, AxCACHE ``4'b0011``, AxPROT 0 and WSTRB all ones.
 ``o_awvalid``, ``o_wvalid`` and ``o_arvalid`` and their payloads come from registers. One read
@@ -318,8 +413,8 @@ the response shows ``o_halted`` high, ``o_err_addr`` with the start address of t
 burst and a one-cycle ``o_evt_axi_err``. While halted a later error changes nothing. At the
 halt:
 
-* the descriptor in work is abandoned: a fetch or a table load stops, the rest of a read
-  burst is accepted and discarded;
+* the descriptor in work is abandoned: a fetch, a table load or an angle load stops, the rest
+  of a read burst is accepted and discarded;
 * the write-back queue is emptied, so the failing descriptor and every later one is not
   written back and the tail stays where it is; a write-back already sent completes when its
   B response arrives, normally;
@@ -385,7 +480,8 @@ Order at shared resources
        the claim continues
    * - AW/W
      - a ready write-back goes before a waiting record, and a record before a dump burst; a
-       discarded record or dump burst uses no bus cycle
+       discarded record or dump burst uses no bus cycle; the second burst of a long record is
+       a waiting record, so a dump burst never goes between the two
    * - halt and other events in one cycle
      - the halt is applied after them (a point claimed in the halt cycle is aborted, an entry
        queued in that cycle is removed)
@@ -397,7 +493,12 @@ Dump mode
 
 A point is a dump point when ``i_ctx[ctx].cfg.dump`` is set and its claim is taken without
 drop. Its histograms are written after its records. Channel ``ch`` (0 to 65) occupies the
-4,096 bytes at ``w0 + 4096 + 4096 ch``, and bin ``b`` is the 32-bit word at offset ``4 b``.
+4,096 bytes at ``w0 + R + 4096 ch``, and bin ``b`` is the 32-bit word at offset ``4 b``, where
+R is 4,096, or 8,192 for a point with long records. The offsets below are given for R = 4,096,
+and a point with long records adds 4,096 to each. The DMA keeps a second buffer base per
+context for the dump, ``w0`` or ``w0 + 4096``, set at the claim, so the burst generator and its
+4 KB split rules are those of a point with short records (adding 4,096 leaves ``w0[11:0]``
+unchanged).
 
 .. list-table:: Dump word
    :header-rows: 1
@@ -464,7 +565,7 @@ Mask block
 ~~~~~~~~~~
 
 A zoom dump point writes the page masks of its 64 receive channels as a block of 128 bytes at
-``w0 + 274432``, after the 66 histograms. Bytes ``2c`` and ``2c + 1`` hold the mask of channel
+``w0 + 274432`` (``w0 + 278528`` with long records), after the 66 histograms. Bytes ``2c`` and ``2c + 1`` hold the mask of channel
 ``c``, so beat ``k`` of the block holds channels ``8k`` to ``8k + 7``, channel ``8k + i`` in bits
 ``16i + 15 .. 16i``. The block is the first dump burst of the point, 8 beats long. It is split
 into 4 beats at its address and 4 beats at the 4 KB boundary when ``w0[11:6] = 63``.
