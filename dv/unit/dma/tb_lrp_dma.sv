@@ -106,85 +106,85 @@ module tb_lrp_dma;
   end
 
   lrp_dma u_dut (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_ctx           (ctx),
-      .i_running       (running),
-      .i_ring_base     (ring_base),
-      .i_ring_size     (ring_size),
-      .i_desc_head     (desc_head),
-      .o_desc_tail     (desc_tail),
-      .i_flush_req     (flush_req),
-      .o_flush_done    (flush_done),
-      .o_flush_refused (flush_refused),
-      .i_err_clear     (err_clear),
-      .o_halted        (halted),
-      .o_busy          (busy),
-      .o_err_addr      (err_addr),
-      .o_drop_inc      (drop_inc),
-      .o_evt_desc_done (evt_desc_done),
-      .o_evt_drop      (evt_drop),
-      .o_evt_axi_err   (evt_axi_err),
-      .i_claim_req     (claim_req),
-      .i_claim_ctx     (claim_ctx),
-      .o_claim_ack     (claim_ack),
-      .o_claim_drop    (claim_drop),
-      .o_ctx_release   (ctx_release),
-      .o_release_ctx   (release_ctx),
-      .i_rec_valid     (rec_valid),
-      .i_rec           (rec),
-      .o_rec_pop       (rec_pop),
-      .i_sweep         (sweep),
-      .i_sweep_data    (sweep_data),
-      .i_ref_data      (ref_data),
-      .o_dump_ok       (dump_ok),
-      .o_mask_buf      (mask_buf),
-      .o_mask_beat     (mask_beat),
-      .i_masks         (masks),
-      .o_tbl_load_start(tbl_load_start),
-      .o_tbl_wr_valid  (tbl_wr_valid),
-      .o_tbl_wr        (tbl_wr),
-      .o_tbl_load_done (tbl_load_done),
-      .i_tbl_hold      (tbl_hold),
-      .i_factory_active(factory_active),
-      .o_tbl_busy      (tbl_busy),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ctx             (ctx),
+      .i_running         (running),
+      .i_ring_base       (ring_base),
+      .i_ring_size       (ring_size),
+      .i_desc_head       (desc_head),
+      .o_desc_tail       (desc_tail),
+      .i_flush_req       (flush_req),
+      .o_flush_done      (flush_done),
+      .o_flush_refused   (flush_refused),
+      .i_err_clear       (err_clear),
+      .o_halted          (halted),
+      .o_busy            (busy),
+      .o_err_addr        (err_addr),
+      .o_drop_inc        (drop_inc),
+      .o_evt_desc_done   (evt_desc_done),
+      .o_evt_drop        (evt_drop),
+      .o_evt_axi_err     (evt_axi_err),
+      .i_claim_req       (claim_req),
+      .i_claim_ctx       (claim_ctx),
+      .o_claim_ack       (claim_ack),
+      .o_claim_drop      (claim_drop),
+      .o_ctx_release     (ctx_release),
+      .o_release_ctx     (release_ctx),
+      .i_rec_valid       (rec_valid),
+      .i_rec             (rec),
+      .o_rec_pop         (rec_pop),
+      .i_sweep           (sweep),
+      .i_sweep_data      (sweep_data),
+      .i_ref_data        (ref_data),
+      .o_dump_ok         (dump_ok),
+      .o_mask_buf        (mask_buf),
+      .o_mask_beat       (mask_beat),
+      .i_masks           (masks),
+      .o_tbl_load_start  (tbl_load_start),
+      .o_tbl_wr_valid    (tbl_wr_valid),
+      .o_tbl_wr          (tbl_wr),
+      .o_tbl_load_done   (tbl_load_done),
+      .i_tbl_hold        (tbl_hold),
+      .i_factory_active  (factory_active),
+      .o_tbl_busy        (tbl_busy),
       .o_angle_load_start(angle_load_start),
-      .o_angle_wr_valid(angle_wr_valid),
-      .o_angle_wr(angle_wr),
-      .o_angle_load_done(angle_load_done),
-      .o_awvalid       (awvalid),
-      .i_awready       (awready),
-      .o_awid          (awid),
-      .o_awaddr        (awaddr),
-      .o_awlen         (awlen),
-      .o_awsize        (awsize),
-      .o_awburst       (awburst),
-      .o_awcache       (awcache),
-      .o_awprot        (awprot),
-      .o_wvalid        (wvalid),
-      .i_wready        (wready),
-      .o_wdata         (wdata),
-      .o_wstrb         (wstrb),
-      .o_wlast         (wlast),
-      .i_bvalid        (bvalid),
-      .o_bready        (bready),
-      .i_bid           ('0),
-      .i_bresp         (bresp),
-      .o_arvalid       (arvalid),
-      .i_arready       (arready),
-      .o_arid          (arid),
-      .o_araddr        (araddr),
-      .o_arlen         (arlen),
-      .o_arsize        (arsize),
-      .o_arburst       (arburst),
-      .o_arcache       (arcache),
-      .o_arprot        (arprot),
-      .i_rvalid        (rvalid),
-      .o_rready        (rready),
-      .i_rid           ('0),
-      .i_rdata         (rdata),
-      .i_rresp         (rresp),
-      .i_rlast         (rlast)
+      .o_angle_wr_valid  (angle_wr_valid),
+      .o_angle_wr        (angle_wr),
+      .o_angle_load_done (angle_load_done),
+      .o_awvalid         (awvalid),
+      .i_awready         (awready),
+      .o_awid            (awid),
+      .o_awaddr          (awaddr),
+      .o_awlen           (awlen),
+      .o_awsize          (awsize),
+      .o_awburst         (awburst),
+      .o_awcache         (awcache),
+      .o_awprot          (awprot),
+      .o_wvalid          (wvalid),
+      .i_wready          (wready),
+      .o_wdata           (wdata),
+      .o_wstrb           (wstrb),
+      .o_wlast           (wlast),
+      .i_bvalid          (bvalid),
+      .o_bready          (bready),
+      .i_bid             ('0),
+      .i_bresp           (bresp),
+      .o_arvalid         (arvalid),
+      .i_arready         (arready),
+      .o_arid            (arid),
+      .o_araddr          (araddr),
+      .o_arlen           (arlen),
+      .o_arsize          (arsize),
+      .o_arburst         (arburst),
+      .o_arcache         (arcache),
+      .o_arprot          (arprot),
+      .i_rvalid          (rvalid),
+      .o_rready          (rready),
+      .i_rid             ('0),
+      .i_rdata           (rdata),
+      .i_rresp           (rresp),
+      .i_rlast           (rlast)
   );
 
   // checking
@@ -280,11 +280,18 @@ module tb_lrp_dma;
   int wr_outstanding = 0;
   int aw_count = 0;
 
+  // transactions in flight at a reset are abandoned, and the memory side is reset with the block
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       awready <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
+      aw_q.delete();
+      w_beats.delete();
+      w_len_q.delete();
+      b_q.delete();
+      w_cur_len = 0;
+      wr_outstanding = 0;
     end else begin
       if (awvalid && awready) begin
         burst_t burst;
@@ -293,7 +300,7 @@ module tb_lrp_dma;
         check(awaddr[3:0] == 0, "aw address aligned");
         check((awaddr[11:4] + awlen) < 256, "aw burst crosses 4 KB");
         burst.addr = awaddr;
-        burst.len  = int'(awlen) + 1;
+        burst.len = int'(awlen) + 1;
         aw_seen[awaddr] = int'(awlen) + 1;
         dump_order(awaddr, int'(awlen) + 1);
         aw_q.push_back(burst);
@@ -417,6 +424,9 @@ module tb_lrp_dma;
     if (!i_rst_n) begin
       arready <= 1'b0;
       rvalid  <= 1'b0;
+      ar_q.delete();
+      r_beat = 0;
+      rd_outstanding = 0;
     end else begin
       if (arvalid && arready) begin
         burst_t burst;
@@ -734,10 +744,16 @@ module tb_lrp_dma;
       end else if (angle_wr_valid) begin
         check(angle_active, "angle row inside a load that passed its checks");
         check(!tbl_wr_valid, "angle row and table word never together");
-        check(angle_wr.addr == ANGLE_ADDR_W'(angle_idx) &&
+        check(
+            angle_wr.addr == ANGLE_ADDR_W'(angle_idx) &&
                   angle_wr.data == angle_cur.image[angle_idx % ANGLE_ROWS],
-              $sformatf("angle row %0d: addr %0d data %08x, expected %08x", angle_idx, angle_wr.addr,
-                        angle_wr.data, angle_cur.image[angle_idx % ANGLE_ROWS]));
+            $sformatf(
+            "angle row %0d: addr %0d data %08x, expected %08x",
+            angle_idx,
+            angle_wr.addr,
+            angle_wr.data,
+            angle_cur.image[angle_idx%ANGLE_ROWS]
+            ));
         check(angle_idx < ANGLE_ROWS, "at most 64 angle rows per load");
         angle_idx++;
         angle_rows_written++;
@@ -801,10 +817,9 @@ module tb_lrp_dma;
   // Record of one channel from its items. A long record adds four 16-byte slots: X, Y, Z and SCAN
   // (alpha in [15:0], SWAPS in [23:16], NO_ANGLE in [24]) of echo slot i at byte 64 + 16 i, with
   // zero coordinates and SWAPS under NO_ANGLE, and zero slots past ECHO_COUNT.
-  function automatic void build_record(input chan_items_t ci, input logic [31:0] point,
-                                       input logic [11:0] temp, input bit zoom, input int n_fine,
-                                       input bit short, input bit long_rec,
-                                       output logic [7:0] rec_b[128]);
+  function automatic void build_record(
+      input chan_items_t ci, input logic [31:0] point, input logic [11:0] temp, input bit zoom,
+      input int n_fine, input bit short, input bit long_rec, output logic [7:0] rec_b[128]);
     logic [15:0] flags;
     int count;
     coinc_rec_t last_item;
@@ -947,10 +962,12 @@ module tb_lrp_dma;
   // send the 64 channels of one point under the upstream credit rule
   task automatic send_items(input int c, input chan_items_t chans[64], input bit arm_release);
     for (int ch = 0; ch < 64; ch++) begin
-      while (credits == 0) @(posedge i_clk);
+      while (credits == 0 && !send_abort) @(posedge i_clk);
+      if (send_abort) break;
       credits--;
       foreach (chans[ch].items[k]) begin
         @(posedge i_clk);
+        if (send_abort) break;
         rec_valid <= 1'b1;
         rec <= chans[ch].items[k];
         // a dropped or aborted point releases its context after this item
@@ -972,6 +989,8 @@ module tb_lrp_dma;
   endtask
 
   int point_number = 0;
+  // set by a reset in the middle of a point, which ends the item and claim threads
+  bit send_abort = 0;
 
   function automatic int free_ctx();
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -1018,7 +1037,7 @@ module tb_lrp_dma;
     xp.alpha = ANGLE_W'($urandom);
     xp.swaps = SWAPS_W'($urandom);
     ctx[c].alpha <= xp.alpha;
-    exp.zoom  = zoom;
+    exp.zoom = zoom;
     exp.short = short;
     exp.long_rec = xyz;
     // the masks of the point's buffer, held from here until the next pick of that buffer
@@ -1027,18 +1046,19 @@ module tb_lrp_dma;
       exp.masks[ch] = page_mask[point_number%2][ch];
     end
     if (dump && !expect_drop) begin
-      dump_kind[desc_w[0]]   = zoom ? DUMP_MASK_FIRST : DUMP_PLAIN;
+      dump_kind[desc_w[0]] = zoom ? DUMP_MASK_FIRST : DUMP_PLAIN;
       dump_closed[desc_w[0]] = 0;
       dump_rec_bytes[desc_w[0]] = xyz ? 8192 : 4096;
     end
     // a long record must overwrite every byte of its slots, so its buffer starts with garbage
     if (xyz && !expect_drop) begin
-      for (int k = 0; k < 8192 / 16; k++) mem[desc_w[0][31:4]+28'(k)] = {$urandom, $urandom, $urandom, $urandom};
+      for (int k = 0; k < 8192 / 16; k++)
+      mem[desc_w[0][31:4]+28'(k)] = {$urandom, $urandom, $urandom, $urandom};
     end
     @(posedge i_clk);
     claim_req <= 1'b1;
     claim_ctx <= CTX_W'(c);
-    do @(posedge i_clk); while (!claim_ack);
+    do @(posedge i_clk); while (!claim_ack && !send_abort);
     claim_req <= 1'b0;
     // dump credit may hold the sweep from the claim on
     if (dump && !claim_drop) begin
@@ -1093,8 +1113,7 @@ module tb_lrp_dma;
   // one point: claim, then items
   task automatic run_point(input bit expect_drop, input logic [31:0] desc_w[3],
                            input logic [2:0] wb_code, input bit wb_expected,
-                           input bit no_release = 0, input bit xyz = 0,
-                           input bit no_angle = 0);
+                           input bit no_release = 0, input bit xyz = 0, input bit no_angle = 0);
     int c;
     claim_point(expect_drop, desc_w, wb_code, wb_expected, c, 0, 0, 0, 0, xyz, no_angle);
     send_point(c, expect_drop || no_release);
@@ -1287,7 +1306,8 @@ module tb_lrp_dma;
   endtask
 
   // an angle descriptor that fails its checks, with its image in memory all the same
-  task automatic angle_bad_desc(input logic [31:0] w0, input logic [31:0] w1, input logic [31:0] w2);
+  task automatic angle_bad_desc(input logic [31:0] w0, input logic [31:0] w1,
+                                input logic [31:0] w2);
     angle_exp_t exp;
     for (int k = 0; k < ANGLE_ROWS; k++) begin
       exp.image[k] = $urandom;
@@ -1347,6 +1367,8 @@ module tb_lrp_dma;
     bit e_acked;
     logic [31:0] pd[4][3];
     int claimed_q[$];
+    int reset_in_load;
+    int reset_in_records;
 
     if ($value$plusargs("stall=%d", stall_pct)) begin
       $display("stall percentage %0d", stall_pct);
@@ -1445,7 +1467,7 @@ module tb_lrp_dma;
     check(tbl_loads == loads_before + 3, "held table load completes after the release");
 
     // angle table while idle, image across a 4 KB boundary: bursts of 8 and 8 beats, rows in order
-    n = angle_loads;
+    n   = angle_loads;
     c_a = angle_starts;
     ar_log.delete();
     angle_desc(32'h0009_0f80, 32'd256, d);
@@ -1453,12 +1475,14 @@ module tb_lrp_dma;
     publish_head();
     wait_idle("idle angle load");
     check(angle_loads == n + 1 && angle_starts == c_a + 1, "angle table loaded while idle");
-    check(ar_log.size() == 3 && ar_log[1].addr == 32'h0009_0f80 && ar_log[1].len == 8 &&
-          ar_log[2].addr == 32'h0009_1000 && ar_log[2].len == 8, "angle image in two bursts at 4 KB");
+    check(
+        ar_log.size() == 3 && ar_log[1].addr == 32'h0009_0f80 && ar_log[1].len == 8 &&
+          ar_log[2].addr == 32'h0009_1000 && ar_log[2].len == 8,
+        "angle image in two bursts at 4 KB");
 
     // angle checks: MISALIGNED before SHORT, SHORT below 256 bytes, and a 16-byte aligned buffer of
     // exactly 256 bytes is loaded; a failed descriptor still pulses the load start, without rows
-    n = angle_loads;
+    n   = angle_loads;
     c_a = angle_starts;
     c_b = angle_rows_written;
     ar_log.delete();
@@ -1472,7 +1496,8 @@ module tb_lrp_dma;
     wait_idle("angle descriptor checks");
     check(angle_starts == c_a + 3, $sformatf("%0d angle load starts, expected 3", angle_starts - c_a
           ));
-    check(angle_loads == n + 1 && angle_rows_written == c_b + 64, "only the good angle image loaded");
+    check(angle_loads == n + 1 && angle_rows_written == c_b + 64,
+          "only the good angle image loaded");
     foreach (ar_log[k]) begin
       check(ar_log[k].addr < 32'h000a_0000 || ar_log[k].addr >= 32'h000a_0110,
             "no image read for a failed angle descriptor");
@@ -1509,7 +1534,7 @@ module tb_lrp_dma;
 
     // read error on the second burst of an angle image: halt with its address, no done pulse,
     // fewer than 64 rows; after the clear the descriptor is read again and loaded
-    n = angle_loads;
+    n   = angle_loads;
     c_a = angle_starts;
     angle_desc(32'h000b_0f80, 32'd256, d);
     err_lo = 32'h000b_1000;
@@ -1517,7 +1542,8 @@ module tb_lrp_dma;
     publish_head();
     while (!evt_axi_err) @(posedge i_clk);
     repeat (20) @(posedge i_clk);
-    check(halted && err_addr == 32'h000b_1000, $sformatf("angle read error address %08x", err_addr));
+    check(halted && err_addr == 32'h000b_1000, $sformatf("angle read error address %08x", err_addr
+          ));
     check(angle_loads == n && angle_starts == c_a + 1 && angle_idx < ANGLE_ROWS,
           "angle load ended by the read error without done");
     err_lo = 32'hffff_ffff;
@@ -1526,7 +1552,8 @@ module tb_lrp_dma;
     angle_q.push_back(angle_cur);
     pulse_clear();
     wait_idle("angle table after error clear");
-    check(angle_loads == n + 1 && angle_starts == c_a + 2, "angle table reloaded after error clear");
+    check(angle_loads == n + 1 && angle_starts == c_a + 2,
+          "angle table reloaded after error clear");
 
     // flush while disarmed and idle
     running <= 1'b0;
@@ -2220,7 +2247,7 @@ module tb_lrp_dma;
     begin
       longint sc;
       logic [31:0] ds[3];
-      n = aw_count;
+      n  = aw_count;
       ds = '{32'h0800_0000, 32'd278527, 32'h0000_0001};
       post_desc(ds[0], ds[1], ds[2]);
       publish_head();
@@ -2235,7 +2262,7 @@ module tb_lrp_dma;
       run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 1, 20, 0, 1);
       wait_idle("short long-record dump descriptors");
       check(aw_count == n + 3, "only write-backs for short long-record dump descriptors");
-      n = long_points_checked;
+      n  = long_points_checked;
       ds = '{32'h0800_0040, 32'd278528, 32'h0000_0001};
       post_desc(ds[0], ds[1], ds[2]);
       publish_head();
@@ -2253,6 +2280,88 @@ module tb_lrp_dma;
       bubble_pct = 0;
       check(long_points_checked == n + 3, "long-record dump points checked");
     end
+
+    // Reset at a random cycle of an angle load and a long point: the DMA forgets every
+    // descriptor, DESC_TAIL is 0 and nothing is halted or busy; a load and a long point then work
+    // from ring index 0. Write-backs before the reset are checked, the rest are forgotten, and
+    // the assertions of the design stay on across the reset.
+    for (int r = 0; r < 4; r++) begin
+      int c_r;
+      int at;
+      angle_desc(32'h0c00_0000 + 32'(r) * 32'h1000, 32'd256, d_tbl);
+      expect_wb(d_tbl, DESC_OK);
+      new_long_desc(d);
+      publish_head();
+      at = $urandom_range(1, r < 2 ? 150 : 2500);
+      send_abort = 0;
+      fork
+        begin
+          claim_point(0, d, DESC_OK, 1, c_r, 0, 0, 0, 0, 1, r == 3);
+          send_point(c_r, 0);
+        end
+        begin
+          int k;
+          k = 0;
+          // the first reset lands inside the rows of the angle load, the third after an upper
+          // half of a long record has been issued
+          if (r == 0) begin
+            while (!(angle_active && angle_idx > 0) && k < 100000) begin
+              @(posedge i_clk);
+              k++;
+            end
+            at = k + int'($urandom % 30);
+          end else if (r == 2) begin
+            while (!(awvalid && awaddr >= d[0] && awaddr < d[0] + 32'd8192 && awaddr[6]) &&
+                   k < 100000) begin
+              @(posedge i_clk);
+              k++;
+            end
+            at = k + int'($urandom % 30);
+          end
+          repeat (at - k) @(posedge i_clk);
+          reset_in_load += int'(angle_active && angle_idx > 0 && angle_idx < ANGLE_ROWS);
+          reset_in_records += int'(wr_outstanding > 0);
+          send_abort = 1;
+          i_rst_n   <= 1'b0;
+          rec_valid <= 1'b0;
+          claim_req <= 1'b0;
+          // DESC_HEAD is reset with the block
+          desc_head <= '0;
+          repeat (1 + $urandom % 3) @(posedge i_clk);
+          i_rst_n <= 1'b1;
+        end
+      join
+      $display("reset %0d cycles after the angle load and long point were posted", at);
+      repeat (RESET_LATENCY + 2) @(posedge i_clk);
+      wb_q.delete();
+      angle_q.delete();
+      angle_active = 0;
+      tbl_active = 0;
+      ctx_used = '0;
+      release_ok = '0;
+      in_flight = '0;
+      credits = 4;
+      wb_err_ctx = -1;
+      send_abort = 0;
+      head_model = '0;
+      desc_fetch_idx = 0;
+      @(posedge i_clk);
+      check(desc_tail == 0 && !halted && !busy, "DMA idle at ring index 0 after the reset");
+      n = angle_loads;
+      angle_desc(32'h0c10_0000, 32'd256, d_tbl);
+      expect_wb(d_tbl, DESC_OK);
+      new_long_desc(d);
+      publish_head();
+      run_point(0, d, DESC_OK, 1, 0, 1);
+      wait_idle("angle load and long point after a reset");
+      check(angle_loads == n + 1, "angle table loaded after the reset");
+    end
+
+    check(reset_in_load >= 1 && reset_in_records >= 1, $sformatf(
+          "resets inside an angle load %0d, with writes in flight %0d",
+          reset_in_load,
+          reset_in_records
+          ));
 
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
     check(wb_q.size() == 0, "every write-back seen");
@@ -2279,14 +2388,18 @@ module tb_lrp_dma;
     $display("mask blocks %0d, split %0d, mask words checked %0d", mask_bursts, mask_splits,
              mask_reads);
     check(mask_splits >= 2 && mask_reads >= 7 * RX_CHANNELS, "mask blocks written and checked");
-    $display("record items: pass with the filter on %0d, support %0d, marks with the filter off %0d",
-             items_pass_on, items_support_on, items_mark_off);
+    $display(
+        "record items: pass with the filter on %0d, support %0d, marks with the filter off %0d",
+        items_pass_on, items_support_on, items_mark_off);
     $display("record items: COINC_DROP %0d, flag bit 15 %0d", items_coinc_drop, items_flag15);
-    check(items_pass_on > 100 && items_support_on > 100 && items_mark_off > 100 && items_coinc_drop > 100
-          && items_flag15 > 100, "flag and TIME cases of the record items");
-    $display("angle loads %0d of %0d starts, %0d rows; long points %0d, echoes with coordinates %0d, items under NO_ANGLE %0d",
-             angle_loads, angle_starts, angle_rows_written, long_points_checked, items_long_echo,
-             items_long_no_angle);
+    check(
+        items_pass_on > 100 && items_support_on > 100 && items_mark_off > 100 && items_coinc_drop > 100
+          && items_flag15 > 100,
+        "flag and TIME cases of the record items");
+    $display(
+        "angle loads %0d of %0d starts, %0d rows; long points %0d, echoes with coordinates %0d, items under NO_ANGLE %0d",
+        angle_loads, angle_starts, angle_rows_written, long_points_checked, items_long_echo,
+        items_long_no_angle);
     check(long_points_checked >= 14 && items_long_echo > 500 && items_long_no_angle > 100,
           "long record cases");
     if (errors == 0 && checks > 0) begin
