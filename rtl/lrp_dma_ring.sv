@@ -139,6 +139,7 @@ module lrp_dma_ring
   logic tbl_angle_r;
   logic tbl_angle_nxt;
   logic angle_start_nxt;
+  logic angle_last_nxt;
   logic [TBL_ADDR_W-1:0] tbl_words_end;
   logic [AXI_ADDR_W-1:0] tbl_addr_r;
   logic [AXI_ADDR_W-1:0] tbl_addr_nxt;
@@ -202,7 +203,12 @@ module lrp_dma_ring
   logic [31:0] point_min_r;
 
   // an angle load has its own word count and never waits for a snapshot
-  assign tbl_words_end  = tbl_angle_r ? TBL_ADDR_W'(ANGLE_ROWS) : TBL_ADDR_W'(TBL_WORDS);
+  assign tbl_words_end = tbl_angle_r ? TBL_ADDR_W'(ANGLE_ROWS) : TBL_ADDR_W'(TBL_WORDS);
+
+  // The angle load is done with the write of its last row, so the shadow is ready in the cycle
+  // after that write. The write-back is queued a cycle later, as for a table.
+  assign angle_last_nxt = tbl_wr_valid_nxt && tbl_angle_r &&
+      tbl_words_r == TBL_ADDR_W'(ANGLE_ROWS - 1);
 
   // table burst length, never across 4 KB
   assign tbl_edge_beats = TBL_BEATS_W'(256) - TBL_BEATS_W'(tbl_addr_r[11:4]);
@@ -529,7 +535,7 @@ module lrp_dma_ring
       o_tbl_load_done <= tbl_done_nxt && !tbl_angle_r;
       o_tbl_wr_valid <= tbl_wr_valid_nxt && !tbl_angle_r && !i_halt_set;
       o_angle_load_start <= angle_start_nxt;
-      o_angle_load_done <= tbl_done_nxt && tbl_angle_r;
+      o_angle_load_done <= angle_last_nxt && !i_halt_set;
       o_angle_wr_valid <= tbl_wr_valid_nxt && tbl_angle_r && !i_halt_set;
       tbl_beats_r <= tbl_beats_nxt;
       tbl_words_r <= tbl_words_nxt;
@@ -625,10 +631,9 @@ module lrp_dma_ring
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       o_angle_wr_valid |-> o_tbl_wr.addr < TBL_ADDR_W'(ANGLE_ROWS));
 
-  // the last row is written in the cycle of the done pulse at the latest
-  a_angle_done_after_rows :
+  a_angle_done_with_last_row :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      tbl_done_nxt && tbl_angle_r |-> tbl_words_r == TBL_ADDR_W'(ANGLE_ROWS));
+      o_angle_load_done |-> o_angle_wr_valid && o_tbl_wr.addr == TBL_ADDR_W'(ANGLE_ROWS - 1));
 
   a_angle_load_alone :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -220,12 +220,14 @@ calibration snapshots, and it leaves ``o_tbl_busy`` low, so it never delays a fa
    * - ``o_angle_load_done``
      - out
      - 1
-     - one-cycle pulse in the cycle after the write of row 63
+     - one-cycle pulse in the cycle of the write of row 63
 
 The start pulse of a descriptor that fails its checks is followed by no write and no done pulse,
-and lrp_xyz takes it as a load without words, which cancels a pending swap. A load ended by an
-AXI error gives no done pulse, so its shadow is never swapped in. After the done pulse the
-descriptor is queued for write-back with code OK. Loads of both tables go through the one
+and lrp_xyz takes it as a load without words, which cancels a pending swap. The done pulse comes
+with the last row, so SHADOW_READY is set in the cycle after the last row is written, as the
+interface specification gives. A load ended by an AXI error gives no done pulse, so its shadow is
+never swapped in. The descriptor is queued for write-back with code OK in the cycle after the
+done pulse. Loads of both tables go through the one
 descriptor engine in ring order, so they never overlap.
 
 Records

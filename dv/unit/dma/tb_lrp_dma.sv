@@ -758,9 +758,13 @@ module tb_lrp_dma;
         angle_idx++;
         angle_rows_written++;
       end
+      // SHADOW_READY is set in the cycle after the last row is written, so the done pulse comes
+      // with that row
       if (angle_load_done) begin
         check(angle_active && angle_idx == ANGLE_ROWS, $sformatf(
               "angle load done after %0d rows, expected 64", angle_idx));
+        check(angle_wr_valid && angle_wr.addr == ANGLE_ADDR_W'(ANGLE_ROWS - 1),
+              "angle load done in the cycle of the last row");
         angle_active = 0;
         angle_loads++;
       end
