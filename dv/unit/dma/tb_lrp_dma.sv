@@ -963,6 +963,9 @@ module tb_lrp_dma;
     return ci;
   endfunction
 
+  // set by a reset in the middle of a point, which ends the item and claim threads
+  bit send_abort = 0;
+
   // send the 64 channels of one point under the upstream credit rule
   task automatic send_items(input int c, input chan_items_t chans[64], input bit arm_release);
     for (int ch = 0; ch < 64; ch++) begin
@@ -993,8 +996,6 @@ module tb_lrp_dma;
   endtask
 
   int point_number = 0;
-  // set by a reset in the middle of a point, which ends the item and claim threads
-  bit send_abort = 0;
 
   function automatic int free_ctx();
     for (int c = 0; c < CONTEXTS; c++) begin
