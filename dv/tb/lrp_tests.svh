@@ -1711,6 +1711,7 @@
     `include "lrp_test_coinc.svh"
     `include "lrp_test_code.svh"
     `include "lrp_test_code_targets.svh"
+    `include "lrp_test_xyz_swap.svh"
 
     // dispatch
 
@@ -1813,6 +1814,8 @@
         "code_interferer_coded_dark_256": t_code_interferer_part(name, 1, 0, 256);
         "code_interferer_coded_sun_32": t_code_interferer_part(name, 1, 1, 32);
         "code_interferer_coded_sun_256": t_code_interferer_part(name, 1, 1, 256);
+        "xyz_swap": t_xyz_swap();
+        "xyz_reset": t_xyz_reset();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
