@@ -297,7 +297,7 @@
       wait_markers(1 + 8 + 2);
       wait_record_burst(vif.cycle + 200000);
       cycles($urandom_range(40, 0));
-      xyz_reset_at($urandom_range(4, 1), 0, REG_ANGLE_STATUS, 0, done);
+      xyz_reset_at($urandom_range(4, 2), 0, REG_ANGLE_STATUS, 0, done);
       check(done.rdata == 0, $sformatf("ANGLE_STATUS %08h in cycle 0 after a reset in traffic", done.rdata));
       xyz_reset_bring_up();
       expect_reg(REG_XYZ_CFG, 0, '1, "after a reset in traffic");
@@ -319,15 +319,15 @@
       check(model.angle_start_cycle.size() == started + 1 && model.angle_images.size() == 2,
             "the angle load did not start, or completed before the reset");
       cycles($urandom_range(20, 0));
-      xyz_reset_at($urandom_range(3, 1), 1, REG_XYZ_CFG, 1, done);
+      xyz_reset_at($urandom_range(20, 2), 1, REG_XYZ_CFG, 1, done);
       axi.hold_lo.delete();
       axi.hold_hi.delete();
       expect_reg(REG_XYZ_CFG, 1, '1, "written in cycle 0 after a reset in a load");
       xyz_reset_bring_up();
       xyz_after_reset("after a reset in an angle load");
 
-      // a reset while idle with XYZ_CFG read in cycle 0, then the block works on
-      xyz_reset_at($urandom_range(20, 1), 0, REG_XYZ_CFG, 0, done);
+      // a reset of one cycle while idle, with XYZ_CFG read in cycle 0, then the block works on
+      xyz_reset_at(1, 0, REG_XYZ_CFG, 0, done);
       check(done.rdata == 0, $sformatf("XYZ_CFG %08h in cycle 0 after reset", done.rdata));
       xyz_reset_bring_up();
       xyz_config(1);
