@@ -67,6 +67,29 @@
       cycles(200);
     endtask
 
+    bit polling;
+    bit poller_running;
+    int status_polls;
+
+    // ANGLE_STATUS while tables load and points pass: the active table stays valid, and SWAPS never falls and
+    // never runs ahead of the images completed
+    task poll_angle_status();
+      int last_swaps;
+      bit [31:0] raw;
+      poller_running = 1;
+      last_swaps = int'(model.angle_known_swaps[7:0]);
+      while (polling) begin
+        cycles($urandom_range(3000, 300));
+        apb.read(REG_ANGLE_STATUS, raw);
+        status_polls++;
+        check(raw[0] && int'(raw[15:8]) >= last_swaps && int'(raw[15:8]) <= model.angle_images.size(), $sformatf(
+              "ANGLE_STATUS %08h during the loads in flight, SWAPS %0d before it, %0d images completed", raw,
+              last_swaps, model.angle_images.size()));
+        last_swaps = int'(raw[15:8]);
+      end
+      poller_running = 0;
+    endtask
+
     task t_xyz_swap();
       lrp_angle_table t;
       string plan;
@@ -115,8 +138,16 @@
           angles++;
         end
       end
+      status_polls = 0;
+      polling = 1;
+      fork
+        poll_angle_status();
+      join_none
       run_points(points, 8, 0);
       quiesce();
+      polling = 0;
+      wait (!poller_running);
+      check(status_polls > 10, $sformatf("only %0d reads of ANGLE_STATUS during the loads in flight", status_polls));
       image = model.angle_images.size() - 1;
       check(image == angles, $sformatf("%0d angle images loaded in flight, expected %0d", image, angles));
       angle_status(active, ready, swaps, raw);
