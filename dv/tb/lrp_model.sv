@@ -359,6 +359,7 @@ package lrp_model_pkg;
     // its claim.
     virtual lrp_tb_if vif;
     bit [31:0] aw_open[$];
+    bit [31:0] ar_open[$];
     bit writes_in_flight;
     longint halt_at = -1;
     bit [31:0] halt_addr;
@@ -475,6 +476,7 @@ package lrp_model_pkg;
       angle_known_swaps = 0;
       angle_floor = -1;
       aw_open.delete();
+      ar_open.delete();
       writes_in_flight = 0;
       halt_at = -1;
       aborted.delete();
@@ -1254,7 +1256,7 @@ package lrp_model_pkg;
         end
         if (load.started && load.ok && a <= load.image_addr + ANGLE_IMAGE_BYTES - 16 &&
             a + 16 * beats > load.image_addr + ANGLE_IMAGE_BYTES - 16) begin
-          if (resp != 0) unmodeled = {unmodeled, "an error response to an angle image; "};
+          if (resp[1]) angle_abandon(load, a);
           else begin
             angle_images.push_back(angle_image(load.image_addr));
             angle_done_cycle.push_back(now);
@@ -1284,6 +1286,33 @@ package lrp_model_pkg;
 
     function lrp_angle_table angle_table(int index);
       return (index >= 0) ? angle_images[index] : null;
+    endfunction
+
+    // an angle load that has read its descriptor and not yet its whole image
+    function bit angle_image_open();
+      foreach (angle_pending[i]) if (angle_pending[i].started && angle_pending[i].ok) return 1;
+      return 0;
+    endfunction
+
+    // An error response to an image halts the ring, abandons the load and leaves its descriptor and every later
+    // one unwritten. With the port view the halt was applied at the error beat. Without it the model halts at the
+    // end of the burst, and only when no later descriptor waits for its write-back, which it could not time.
+    function void angle_abandon(dv_angle_load load, bit [31:0] burst);
+      int first = -1;
+      dv_wb keep[$];
+      note("angle_image_error");
+      if (vif != null || halted) return;
+      halted = 1;
+      int_must[IRQ_AXI_ERR] = 1;
+      err_addr = burst;
+      err_addr_valid = 1;
+      foreach (wb_q[i]) begin
+        if (first >= 0) unmodeled = {unmodeled, "a write-back behind an angle image with an error response; "};
+        if (wb_q[i].addr == load.desc) first = ring_index(wb_q[i].addr);
+        else if (first < 0) keep.push_back(wb_q[i]);
+      end
+      wb_q = keep;
+      if (first >= 0) tail = first;
     endfunction
 
     function lrp_angle_table angle_image(bit [31:0] a);
@@ -1503,8 +1532,14 @@ package lrp_model_pkg;
           halt_addr = a;
         end
       end
-      if (vif.rvalid && vif.rready && vif.rresp[1] && !halted)
-        unmodeled = {unmodeled, "a read error response with the port view attached; "};
+      if (vif.arvalid && vif.arready) ar_open.push_back(vif.araddr);
+      if (vif.rvalid && vif.rready && vif.rresp[1] && !halted && halt_at < 0) begin
+        if (angle_image_open()) begin
+          halt_at = now + 1;
+          halt_addr = (ar_open.size() > 0) ? ar_open[0] : 32'h0;
+        end else unmodeled = {unmodeled, "a read error response with the port view attached; "};
+      end
+      if (vif.rvalid && vif.rready && vif.rlast && ar_open.size() > 0) void'(ar_open.pop_front());
       drain();
     endfunction
 
