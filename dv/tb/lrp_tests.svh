@@ -1713,6 +1713,7 @@
     `include "lrp_test_code_targets.svh"
     `include "lrp_test_xyz_accuracy.svh"
     `include "lrp_test_xyz.svh"
+    `include "lrp_test_xyz_swap.svh"
 
     // dispatch
 
@@ -1822,6 +1823,8 @@
         "xyz_mixed": t_xyz_mixed();
         "xyz_throughput": t_xyz_throughput();
         "xyz_latency": t_xyz_latency();
+        "xyz_swap": t_xyz_swap();
+        "xyz_reset": t_xyz_reset();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
