@@ -2,7 +2,6 @@
 
     // scan angle of the points taken with the scanner at rest
     localparam bit [15:0] XYZ_ACC_REST = 16'h2a5c;
-    localparam int XYZ_ACC_LONG_BYTES = 8192;
 
     // Rows 0 to 31 pair elevations on and beside the quadrant edges and the poles with offsets that put the azimuth
     // on and beside the axes and quadrant edges at rest, in two pairings. The other rows are random.
@@ -21,36 +20,11 @@
       return t;
     endfunction
 
-    task xyz_acc_load(lrp_angle_table t);
-      bit [31:0] a;
-      bit [31:0] tail;
-      longint t0;
-      t0 = vif.cycle;
-      a = fw.alloc(ANGLE_IMAGE_BYTES);
-      for (int c = 0; c < 64; c++) mem.write32(a + 4 * c, t.word(c));
-      fw.post(a, ANGLE_IMAGE_BYTES, {28'h0, 4'(DESC_TYPE_ANGLE)});
-      do begin
-        cycles(50);
-        read(REG_DESC_TAIL, tail);
-      end while (tail != fw.head && vif.cycle - t0 < 100000);
-      check(tail == fw.head, "xyz_accuracy: the ANGLE descriptor was never written back");
-    endtask
-
-    // POINT descriptors with room for long records
-    task xyz_acc_post(int n);
-      bit [31:0] a;
-      repeat (n) begin
-        a = fw.alloc(XYZ_ACC_LONG_BYTES);
-        for (int i = 0; i < XYZ_ACC_LONG_BYTES; i += 16) mem.write16(a + i, {4{32'hcccc_cccc}}, '1);
-        fw.post(a, XYZ_ACC_LONG_BYTES, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)});
-      end
-    endtask
-
     task xyz_acc_zoom_point(zoom_plan_t z);
       longint m0;
       m0 = stream.sent_markers;
       zoom_apply_plan(z);
-      xyz_acc_post(1);
+      post_points(1);
       arm();
       zoom_sync_shot();
       zoom_plant_shots(z.shots);
@@ -105,14 +79,14 @@
       plant.scanner.set_angle(XYZ_ACC_REST);
       plant.scanner.set_step(0.0);
       bring_up(frame(32, 4), gate_reg(24, 1023));
-      write(REG_XYZ_CFG, 1);
+      xyz_config(1);
       tables[0] = xyz_acc_table(0);
-      xyz_acc_load(tables[0]);
+      load_angle(tables[0]);
       expect_reg(REG_ANGLE_STATUS, 32'h0000_0002, 32'h0000_ff03, "after the first load");
 
       // scanner at rest, ranges to 290 m
       zoom_spread_scene(10.0, 290.0, 12.0, 0.5, 4.0, 0.002);
-      xyz_acc_post(rest_points);
+      post_points(rest_points);
       run_points(rest_points, 32);
       quiesce(400000);
 
@@ -122,13 +96,13 @@
       plant.scanner.set_step(0.1);
       plant.scanner.set_jitter(0.2, 500);
       zoom_spread_scene(10.0, 290.0, 12.0, 0.5, 4.0, 0.002);
-      xyz_acc_post(moving_points);
+      post_points(moving_points);
       run_points(moving_points, 32);
       quiesce(400000);
 
       // zoom points to 590 m with a second table, scanning back through zero
       tables[1] = xyz_acc_table(1);
-      xyz_acc_load(tables[1]);
+      load_angle(tables[1]);
       zoom_config(1, 8, 4);
       zoom_gate(24, 2047);
       shot_rate(200.0);
