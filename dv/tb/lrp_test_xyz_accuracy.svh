@@ -66,8 +66,11 @@
       int rest_points = 2;
       int moving_points = 3;
       int total;
-      bit [31:0] status;
       longint reverse;
+      bit [15:0] start;
+      bit [15:0] close;
+      int up = 0;
+      int down = 0;
       max_cycles = 4000000;
       if (!$value$plusargs("out_dir=%s", dir)) dir = "build/test";
       check($value$plusargs("seed=%d", seed), "no +seed on the command line");
@@ -108,10 +111,6 @@
       shot_rate(200.0);
       zoom_start_watch();
       plant.scanner.set_jitter(0.0);
-      plant.scanner.set_angle(16'd3000);
-      plant.scanner.set_step(0.02);
-      reverse = vif.cycle + 60000;
-      plant.scanner.reverse_at(reverse);
       z = zoom_plan(32, 0, 0, 0, 8, 4, 24);
       z.taps = '{0, 0, 0, 1, 0, 0, 0, 0};
       plan.push_back(z);
@@ -124,6 +123,14 @@
         if (plan[i].mode) zoom_spread_scene(20.0, 590.0, 12.0, 0.05, 3.0, 0.0005, 1);
         else zoom_spread_scene(20.0, 590.0, 12.0, 0.5, 4.0, 0.0005);
         plant.first_photon = plan[i].mode;
+        // the first point turns back within it, and the second scans down through zero after its guard marker
+        if (i == 0) begin
+          plant.scanner.set_angle(16'd3000);
+          plant.scanner.set_step(0.02);
+          reverse = vif.cycle + 40000;
+          plant.scanner.reverse_at(reverse);
+        end
+        if (i == 1) plant.scanner.set_angle(16'd1700);
         xyz_acc_zoom_point(plan[i]);
       end
       quiesce(400000);
@@ -134,6 +141,14 @@
       check(plant.scanner.wraps >= 2, $sformatf("the scan angle wrapped %0d times, expected twice",
                                                 plant.scanner.wraps));
       check(vif.cycle > reverse, "the scanner never turned back");
+      foreach (model.points[i]) begin
+        start = model.points[i].scan_start;
+        close = model.points[i].scan_close;
+        if (close != start && close - start < 16'h8000 && close < start) up++;
+        if (close != start && close - start >= 16'h8000 && close > start) down++;
+      end
+      check(up > 0 && down > 0, $sformatf("%0d points scanned up and %0d down through zero, expected one each", up,
+                                          down));
       expect_reg(REG_ANGLE_STATUS, 32'h0000_0201, 32'h0000_ff03, "after the second table");
       if (model.points.size() != total) return;
 
