@@ -162,5 +162,6 @@
         xyz_acc_put_point(fd, model.points[i]);
       end
       $fclose(fd);
-      $display("%s: %0d points written to %s, scan angle %04h at the end", test, total, path, plant.scanner.angle());
+      $display("%s: %0d points written to %s, %0d across zero upwards and %0d downwards, %0d wraps", test, total,
+               path, up, down, plant.scanner.wraps);
     endtask
