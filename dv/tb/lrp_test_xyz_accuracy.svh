@@ -2,7 +2,6 @@
 
     // scan angle of the points taken with the scanner at rest
     localparam bit [15:0] XYZ_ACC_REST = 16'h2a5c;
-    localparam int XYZ_ACC_LONG_BYTES = 8192;
 
     // Rows 0 to 31 pair elevations on and beside the quadrant edges and the poles with offsets that put the azimuth
     // on and beside the axes and quadrant edges at rest, in two pairings. The other rows are random.
@@ -21,36 +20,11 @@
       return t;
     endfunction
 
-    task xyz_acc_load(lrp_angle_table t);
-      bit [31:0] a;
-      bit [31:0] tail;
-      longint t0;
-      t0 = vif.cycle;
-      a = fw.alloc(ANGLE_IMAGE_BYTES);
-      for (int c = 0; c < 64; c++) mem.write32(a + 4 * c, t.word(c));
-      fw.post(a, ANGLE_IMAGE_BYTES, {28'h0, 4'(DESC_TYPE_ANGLE)});
-      do begin
-        cycles(50);
-        read(REG_DESC_TAIL, tail);
-      end while (tail != fw.head && vif.cycle - t0 < 100000);
-      check(tail == fw.head, "xyz_accuracy: the ANGLE descriptor was never written back");
-    endtask
-
-    // POINT descriptors with room for long records
-    task xyz_acc_post(int n);
-      bit [31:0] a;
-      repeat (n) begin
-        a = fw.alloc(XYZ_ACC_LONG_BYTES);
-        for (int i = 0; i < XYZ_ACC_LONG_BYTES; i += 16) mem.write16(a + i, {4{32'hcccc_cccc}}, '1);
-        fw.post(a, XYZ_ACC_LONG_BYTES, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)});
-      end
-    endtask
-
     task xyz_acc_zoom_point(zoom_plan_t z);
       longint m0;
       m0 = stream.sent_markers;
       zoom_apply_plan(z);
-      xyz_acc_post(1);
+      post_points(1);
       arm();
       zoom_sync_shot();
       zoom_plant_shots(z.shots);
@@ -92,8 +66,11 @@
       int rest_points = 2;
       int moving_points = 3;
       int total;
-      bit [31:0] status;
       longint reverse;
+      bit [15:0] start;
+      bit [15:0] close;
+      int up = 0;
+      int down = 0;
       max_cycles = 4000000;
       if (!$value$plusargs("out_dir=%s", dir)) dir = "build/test";
       check($value$plusargs("seed=%d", seed), "no +seed on the command line");
@@ -105,14 +82,14 @@
       plant.scanner.set_angle(XYZ_ACC_REST);
       plant.scanner.set_step(0.0);
       bring_up(frame(32, 4), gate_reg(24, 1023));
-      write(REG_XYZ_CFG, 1);
+      xyz_config(1);
       tables[0] = xyz_acc_table(0);
-      xyz_acc_load(tables[0]);
+      load_angle(tables[0]);
       expect_reg(REG_ANGLE_STATUS, 32'h0000_0002, 32'h0000_ff03, "after the first load");
 
       // scanner at rest, ranges to 290 m
       zoom_spread_scene(10.0, 290.0, 12.0, 0.5, 4.0, 0.002);
-      xyz_acc_post(rest_points);
+      post_points(rest_points);
       run_points(rest_points, 32);
       quiesce(400000);
 
@@ -122,22 +99,18 @@
       plant.scanner.set_step(0.1);
       plant.scanner.set_jitter(0.2, 500);
       zoom_spread_scene(10.0, 290.0, 12.0, 0.5, 4.0, 0.002);
-      xyz_acc_post(moving_points);
+      post_points(moving_points);
       run_points(moving_points, 32);
       quiesce(400000);
 
       // zoom points to 590 m with a second table, scanning back through zero
       tables[1] = xyz_acc_table(1);
-      xyz_acc_load(tables[1]);
+      load_angle(tables[1]);
       zoom_config(1, 8, 4);
       zoom_gate(24, 2047);
       shot_rate(200.0);
       zoom_start_watch();
       plant.scanner.set_jitter(0.0);
-      plant.scanner.set_angle(16'd3000);
-      plant.scanner.set_step(0.02);
-      reverse = vif.cycle + 60000;
-      plant.scanner.reverse_at(reverse);
       z = zoom_plan(32, 0, 0, 0, 8, 4, 24);
       z.taps = '{0, 0, 0, 1, 0, 0, 0, 0};
       plan.push_back(z);
@@ -150,6 +123,14 @@
         if (plan[i].mode) zoom_spread_scene(20.0, 590.0, 12.0, 0.05, 3.0, 0.0005, 1);
         else zoom_spread_scene(20.0, 590.0, 12.0, 0.5, 4.0, 0.0005);
         plant.first_photon = plan[i].mode;
+        // the first point turns back within it, and the second scans down through zero after its guard marker
+        if (i == 0) begin
+          plant.scanner.set_angle(16'd3000);
+          plant.scanner.set_step(0.02);
+          reverse = vif.cycle + 40000;
+          plant.scanner.reverse_at(reverse);
+        end
+        if (i == 1) plant.scanner.set_angle(16'd1700);
         xyz_acc_zoom_point(plan[i]);
       end
       quiesce(400000);
@@ -160,6 +141,14 @@
       check(plant.scanner.wraps >= 2, $sformatf("the scan angle wrapped %0d times, expected twice",
                                                 plant.scanner.wraps));
       check(vif.cycle > reverse, "the scanner never turned back");
+      foreach (model.points[i]) begin
+        start = model.points[i].scan_start;
+        close = model.points[i].scan_close;
+        if (close != start && close - start < 16'h8000 && close < start) up++;
+        if (close != start && close - start >= 16'h8000 && close > start) down++;
+      end
+      check(up > 0 && down > 0, $sformatf("%0d points scanned up and %0d down through zero, expected one each", up,
+                                          down));
       expect_reg(REG_ANGLE_STATUS, 32'h0000_0201, 32'h0000_ff03, "after the second table");
       if (model.points.size() != total) return;
 
@@ -173,5 +162,6 @@
         xyz_acc_put_point(fd, model.points[i]);
       end
       $fclose(fd);
-      $display("%s: %0d points written to %s, scan angle %04h at the end", test, total, path, plant.scanner.angle());
+      $display("%s: %0d points written to %s, %0d across zero upwards and %0d downwards, %0d wraps", test, total,
+               path, up, down, plant.scanner.wraps);
     endtask
