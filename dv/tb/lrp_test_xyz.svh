@@ -397,6 +397,16 @@
                                                 code));
     endtask
 
+    // a dropped point writes nothing into its buffer
+    function void xyz_check_untouched(int idx, string what);
+      bit [31:0] a;
+      int bad = 0;
+      a = mem.read32(fw.ring_base + 16 * idx);
+      for (int i = 0; i < XYZ_R; i += 4) if (mem.read32(a + i) != XYZ_FILL) bad++;
+      check(bad == 0, $sformatf("%s: %0d words written into the buffer of descriptor %0d, which was SHORT", what, bad,
+                                idx));
+    endfunction
+
     function void xyz_check_masks(dv_point p, string what);
       int bad = 0;
       for (int i = 0; i < MASK_BLOCK_BYTES; i++)
@@ -414,6 +424,7 @@
       int base;
       int points0;
       int dumps0;
+      longint m0;
       int shots = 16;
       zoom_plan_t z;
       max_cycles = 3000000;
@@ -432,6 +443,7 @@
       check(sb.points_checked == 2 && sb.dumps_checked == 2, $sformatf(
             "xyz_dump: %0d points and %0d dumps checked, expected 2", sb.points_checked, sb.dumps_checked));
       for (int i = 0; i < 3; i++) xyz_check_desc(idx0 + i, (i == 1) ? 2 : 0, "xyz_dump");
+      xyz_check_untouched(idx0 + 1, "xyz_dump");
       foreach (model.points[i]) begin
         dv_point p = model.points[i];
         if (i == 1) continue;
@@ -456,10 +468,11 @@
       idx0 = fw.head;
       for (int i = 0; i < 3; i++) xyz_post(1, zlens[i], zoffsets[i]);
       z.first = zoom_queued.size();
+      m0 = stream.sent_markers;
       arm();
       zoom_sync_shot();
       zoom_plant_shots(3 * shots);
-      wait_markers(stream.sent_markers + 2 * shots + 1);
+      wait_markers(m0 + 1 + 2 * shots + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce(600000);
@@ -471,6 +484,7 @@
       check(model.points.size() == base + 3, $sformatf("xyz_dump: model closed %0d zoom points, expected 3",
                                                        model.points.size() - base));
       for (int i = 0; i < 3; i++) xyz_check_desc(idx0 + i, (i == 1) ? 2 : 0, "xyz_dump zoom");
+      xyz_check_untouched(idx0 + 1, "xyz_dump zoom");
       for (int i = 0; i < 3 && base + i < model.points.size(); i++) begin
         dv_point p = model.points[base+i];
         zoom_plan_t zi = z;
@@ -558,7 +572,7 @@
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce(400000);
-      check_counters();
+      check_counters(0);
       check(sb.points_checked == n, $sformatf("%0d points delivered, expected %0d", sb.points_checked, n));
       check(on_plan == 6, $sformatf("xyz_mixed: %0d of 6 writes in their planned cycle", on_plan));
       check(model.points.size() == n && xyz_markers.size() >= 1 + n * shots, "xyz_mixed: points or markers missing");
@@ -644,6 +658,8 @@
       int shots = 32;
       longint worst = 0;
       longint worst_window = 1 << 30;
+      longint m0;
+      int points0;
       max_cycles = 2400000;
 
       // points without zoom, from the closing marker
@@ -683,7 +699,7 @@
       worst = 0;
       z = zoom_plan(shots, 0, 0, 0, 8, 4, 24);
       reset();
-      sb.points_checked = 0;
+      points0 = sb.points_checked;
       zoom_plan_bring_up(z);
       zoom_spread_scene(20.0, 590.0, 15.0, 2.0, 6.0, 0.001);
       xyz_start_watch();
@@ -692,16 +708,18 @@
       xyz_post(6, XYZ_R);
       zoom_keep_windows = 1;
       z.first = zoom_queued.size();
+      m0 = stream.sent_markers;
       arm();
       zoom_sync_shot();
       zoom_plant_shots(4 * shots);
-      wait_markers(1 + 3 * shots + 1);
+      wait_markers(m0 + 1 + 3 * shots + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
       zoom_keep_windows = 0;
       check_counters(0);
-      check(sb.points_checked == 4, $sformatf("%0d zoom points delivered, expected 4", sb.points_checked));
+      check(sb.points_checked == points0 + 4, $sformatf("%0d zoom points delivered, expected 4",
+                                                        sb.points_checked - points0));
       foreach (model.points[i]) begin
         dv_point p = model.points[i];
         int last = z.first + (i + 1) * shots;
