@@ -253,6 +253,15 @@ module lrp_regs_cfg
       i_arm
   ));
 
+  a_xyz_by_write :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $past(
+      i_rst_n
+  ) && cfg_r.xyz != $past(
+      cfg_r.xyz
+  ) |-> $past(
+      i_write && i_addr == REG_XYZ_CFG
+  ));
+
   a_zoom_gates_short :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       !o_cfg.zoom |-> o_cfg.gate_lo < TBIN_W'(BINS) && o_cfg.gate_hi < TBIN_W'(BINS));
