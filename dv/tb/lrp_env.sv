@@ -373,7 +373,10 @@ package lrp_env_pkg;
                         "with SWAPS %0d, first that must be in use %0d, last read before the records %0d)"},
                        p.num, swaps, from, to, model.angle_images.size(), model.angle_known,
                        model.angle_known_swaps, lowest, highest));
+        // the records are compared against the nearest image allowed, for the message
+        if (from > to) from = to;
         p.angle_index = (from >= 0 && from < model.angle_images.size()) ? from : -1;
+        p.angle_swaps = swaps;
         return;
       end
       p.angle_index = found;
