@@ -643,8 +643,9 @@ package lrp_env_pkg;
           // register writes of this cycle count for a point starting now, ARM only from the next
           apb.sample();
           monitor_apb();
-          // the code of the marker's cycle is what a point starting there latches
+          // the code of the marker's cycle is what a point starting there latches, and so is the scan angle
           model.on_temp(vif.temp_code);
+          model.on_scan(vif.scan_angle);
           monitor_ports();
           model.apply_arm();
           stream.sample();
