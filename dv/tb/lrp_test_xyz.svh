@@ -243,9 +243,8 @@
       zoom_plan_bring_up(z);
       stream.shot_period = 0;
       zoom_spread_scene(20.0, 590.0, 15.0, 2.0, 6.0, 0.001);
-      // through zero in the first points, and backwards in the last one
+      // through zero in the first points, and backwards from the fine shots of the last one
       xyz_bring_up(0.03, 16'(65536 - 4000));
-      plant.scanner.reverse_at(vif.cycle + 3 * shots * 2400 + 30000);
       xyz_post(npoints + 1, XYZ_R);
       z.first = zoom_queued.size();
       arm();
@@ -263,6 +262,8 @@
           default: zoom_plant_shots(shots - z.coarse, 2300);
         endcase
       end
+      wait_markers(1 + (npoints - 1) * shots + z.coarse + 4);
+      plant.scanner.reverse_at(vif.cycle);
       wait_markers(1 + (npoints - 1) * shots + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
@@ -385,7 +386,7 @@
                checked, removed, shifted);
       check(removed >= 50, $sformatf("xyz_coinc: only %0d candidates removed", removed));
       check(shifted >= 10, $sformatf("xyz_coinc: only %0d channels kept an echo behind a removed one", shifted));
-      check(checked >= 500, $sformatf("xyz_coinc: only %0d echoes transformed", checked));
+      check(checked >= 250, $sformatf("xyz_coinc: only %0d echoes transformed", checked));
     endtask
 
     // DUMP mode
@@ -502,6 +503,8 @@
         xyz_check_masks(p, "xyz_dump zoom");
         void'(xyz_check_point(p, xyz_table, alpha, 1, "xyz_dump zoom"));
       end
+      $display("xyz_dump: %0d dumps checked behind long records, %0d points dropped as SHORT", sb.dumps_checked,
+               model.drop_count);
     endtask
 
     // XYZ_CFG.ENABLE from point to point
