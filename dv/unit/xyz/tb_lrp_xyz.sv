@@ -4,9 +4,9 @@ module tb_lrp_xyz;
   import lrp_pkg::*;
   import lrp_xyz_model_pkg::*;
 
-  localparam int RANDOM_CHUNKS = 60;
+  localparam int RANDOM_CHUNKS = 200;
   localparam int WRAP_SWAPS = 260;
-  localparam int SELFTEST_CASES = 20000;
+  localparam int SELFTEST_CASES = 50000;
   localparam int CORNER_ANGLES = 24;
   localparam int CORNER_RANGES = 19;
 
