@@ -164,8 +164,8 @@ package lrp_xyz_model_pkg;
     return worst;
   endfunction
 
-  // checks the angle constants and gains against their definitions, and the transform against
-  // the ideal result at the corners and at random cases; returns the number of failures
+  // checks the angle constants and gains against their definitions, and the transform against the ideal
+  // result at the corners and at random cases, and returns the number of failures
   function automatic int xyz_selftest(input int cases, output real worst);
     int failures;
     real gain;

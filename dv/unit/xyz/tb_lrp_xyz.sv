@@ -410,7 +410,7 @@ module tb_lrp_xyz;
     endcase
   endfunction
 
-  // places a point from slot at on; returns the slot after its last item
+  // places a point from slot at on and returns the slot after its last item
   function automatic int add_point(int at, point_opt_t opt);
     int index;
     int ctx_index;
@@ -464,8 +464,8 @@ module tb_lrp_xyz;
     return opt;
   endfunction
 
-  // places a load from slot at on: its start, the first words rows and, for a whole
-  // table, the done pulse; returns the last slot it uses
+  // places a load from slot at on (its start, rows 0 to words - 1 and, for a whole table, the done
+  // pulse) and returns the last slot it uses
   function automatic int add_load(int at, lrp_angle_table image, int words, bit dense, int done_delay);
     int index;
     if (at < load_free) $fatal(1, "load placed at slot %0d over the load before it (free from %0d)", at, load_free);
@@ -622,7 +622,7 @@ module tb_lrp_xyz;
 
     kind = $urandom_range(0, 5);
     case (kind)
-      // done in the cycle of the second point's first item, swapped in by the third
+      // done in the cycle of the third point's first item, swapped in by the next point
       0: begin
         if ($urandom_range(0, 1) == 0) table_random.fill_random();
         else table_random.fill_fan(rand_int(1, 500), rand_int(0, 300));
