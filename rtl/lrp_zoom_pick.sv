@@ -173,6 +173,9 @@ module lrp_zoom_pick
   logic [SLOT_W-1:0] cand_slot_r;
   logic cand_full_r;
   logic cand_stuck_r;
+  // one copy of h and D per kept entry, so no register bit drives all eight products
+  (* keep *) logic [KEPT-1:0][D_W-1:0] cand_h_r;
+  (* keep *) logic [KEPT-1:0][D_W-1:0] cand_d_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,6 +192,10 @@ module lrp_zoom_pick
     cand_r.k     <= test_k_r;
     cand_r.h     <= first_photon ? CNT_W'(h_cut) : test_h_r;
     cand_r.d     <= free_shots;
+    for (int i = 0; i < KEPT; i++) begin
+      cand_h_r[i] <= first_photon ? h_cut : D_W'(test_h_r);
+      cand_d_r[i] <= free_shots;
+    end
     cand_slot_r  <= test_slot_r;
     if (test_last_r) begin
       cand_full_r  <= full_seen_r;
@@ -221,8 +228,8 @@ module lrp_zoom_pick
     if (cand_valid_r) begin
       prod_cand_r <= cand_r;
       for (int i = 0; i < KEPT; i++) begin
-        prod_new_r[i]  <= PROD_W'(cand_r.h[D_W-1:0]) * PROD_W'(kept_r[i].d);
-        prod_kept_r[i] <= PROD_W'(kept_r[i].h[D_W-1:0]) * PROD_W'(cand_r.d);
+        prod_new_r[i]  <= PROD_W'(cand_h_r[i]) * PROD_W'(kept_r[i].d);
+        prod_kept_r[i] <= PROD_W'(kept_r[i].h[D_W-1:0]) * PROD_W'(cand_d_r[i]);
       end
     end
     if (cand_last_r) begin
