@@ -170,11 +170,19 @@ module lrp_regs_count
         i_local_reject_inc[lane] <= LOCAL_REJECT_INC_W'(CANDIDATES));
   end
 
+  // The previous value is compared only across a cycle out of reset and without a clear, because
+  // a reset of one cycle clears the counters while the property over two cycles is still open.
+  logic [31:0] accepted_prev_r;
+  logic        accepted_prev_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    accepted_prev_r    <= o_value[CNT_ACCEPTED];
+    accepted_prev_ok_r <= i_rst_n === 1'b1 && !clear_r;
+  end
+
   a_counters_monotonic :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      !clear_r |=> o_value[CNT_ACCEPTED] >= $past(
-      o_value[CNT_ACCEPTED]
-  ));
+      accepted_prev_ok_r |-> o_value[CNT_ACCEPTED] >= accepted_prev_r);
 `endif
 
 endmodule
