@@ -251,9 +251,10 @@ synth: $(SYN_FILES) $(SYN_SDC)
 # The whole design (PNR_UNITS=lrp_top) did not finish on a shared machine, so
 # the default runs it unit by unit: the three modules of a processing lane, a
 # receive bank with its macros, calibration, DMA, ingress and registers, the
-# coincidence filter, the shot code unit, and the smaller units between them.
+# coincidence filter, the shot code unit, the transform, and the smaller units
+# between them.
 PNR_UNITS ?= lrp_pileup lrp_bg lrp_peak lrp_hist_bank lrp_cal lrp_dma lrp_ingress lrp_regs \
-  lrp_merge lrp_interp lrp_ref lrp_health lrp_reset lrp_zoom lrp_coinc lrp_code
+  lrp_merge lrp_interp lrp_ref lrp_health lrp_reset lrp_zoom lrp_coinc lrp_code lrp_xyz
 include tools/pnr.mk
 
 # mutation run
