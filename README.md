@@ -7,17 +7,20 @@ one 533 MHz clock on ASAP7 with the platform's SRAM macros. Long-range points re
 zoom histogramming in the same 1,024 bins per channel. A coincidence filter gives every echo its support from the
 neighbouring channels and the previous point, and can flag or remove echoes without support. Shot coding answers the
 front end's request for a pseudo-random fire delay of every shot, which spreads another lidar firing at the same
-rate over up to 256 ns, and a local threshold keeps that spread floor from passing as echoes. The specification is
+rate over up to 256 ns, and a local threshold keeps that spread floor from passing as echoes. The Cartesian
+transform turns every reported echo into x, y and z from its range, a table of two angles per channel and the scan
+angle of its point, sampled from the encoder, and writes them into 128-byte records. The specification is
 `doc/interface.rst`.
 
-This is release 1.3.1 (see Change history). Every feature of the requirements up to shot coding is built and tested
-at the top level. The later work of the requirements after it (angle tables, ECC) is not started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
+This is release 1.4 (see Change history). Every feature of the requirements up to the angle tables and the
+Cartesian transform is built and tested at the top level. The last item of the later work (ECC) is not started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
 sign-off steps that were not run.
 
 ```
- 4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- coinc -- dma -- AXI4
- shot markers ---+-- lrp_ingress ------+     (lrp_hist)       pileup, bg, peak                         ^
- temperature ----+    bank FIFOs       +-- 2 reference banks -- lrp_ref -------------- reference time --+
+ 4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- coinc -- xyz -- dma -- AXI4
+ shot markers ---+-- lrp_ingress ------+     (lrp_hist)       pileup, bg, peak                         ^               ^
+ temperature ----+    bank FIFOs       +-- 2 reference banks -- lrp_ref -------------- reference time --+      angle table
+ scan angle -----+                                                                                               and α
  code requests -- lrp_code -- code answers                              lrp_regs, lrp_health -- APB4, irq
 ```
 
@@ -74,7 +77,7 @@ Python 3 with NumPy.
 
 ## Features
 
-All fourteen units are built and wired into `lrp_top`, and top-level tests run every one of them.
+All fifteen units are built and wired into `lrp_top`, and top-level tests run every one of them.
 
 - Four 32-bit event lanes with a registered ready that counts the entries in flight, a shot-marker stream, tag,
   channel and TDC-flag checks, range gates with the FIRST_PHOTON fold, and a counter for every event not
@@ -111,6 +114,13 @@ All fourteen units are built and wired into `lrp_top`, and top-level tests run e
   larger of B and the local sums of its own block and the blocks beside it, with one more root per candidate
   through the lane's root. A block cut by the gate or a fold bin counts when it has at least 16 valid bins, its
   sum scaled to 64 bins by a constant reciprocal table.
+- The Cartesian transform (`lrp_xyz`, `lrp_cordic`, XYZ_CFG, ANGLE_STATUS): the scan angle `i_scan_angle` is
+  sampled at the marker before the point's first accumulating shot (the guard marker in zoom points) and at its
+  close, and α is their midpoint through any wrap. An ANGLE descriptor loads a table of elevation and azimuth
+  offset per receive channel into a shadow copy in flops, which is swapped in at the transform's first item of a
+  point. Two pipelined rotations of 24 micro-rotations each, with the gain removed by constant multiplies in byte
+  slices, give x, y and z of every reported echo within a unit of 1/16 LSB of the exact value. With XYZ_CFG.ENABLE
+  a record is 128 bytes, its second half holding the coordinates, α, the table's swap count and NO_ANGLE.
 - A registered reset: the port reset is registered once and again per unit, and the handshake outputs are gated by
   registers.
 - A C register header, `sw/lrp_regs.h`.
