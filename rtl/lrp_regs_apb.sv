@@ -42,6 +42,9 @@ module lrp_regs_apb
     input  logic      [       CH_W-1:0]       i_stuck_chan,
     input  logic      [RX_CHANNELS-1:0]       i_stuck_map,
     input  logic      [   CHANNELS-1:0]       i_cal_fail,
+    input  logic                              i_angle_active_valid,
+    input  logic                              i_angle_shadow_ready,
+    input  logic      [    SWAPS_W-1:0]       i_angle_swaps,
     // control registers
     output logic                              o_arm,
     output logic      [           15:0]       o_target_t,
@@ -275,6 +278,12 @@ module lrp_regs_apb
         read_data[CHANNELS-65:0] = i_cal_fail[CHANNELS-1:64];
         read_only = 1'b1;
       end
+      REG_ANGLE_STATUS: begin
+        read_data[0] = i_angle_active_valid;
+        read_data[1] = i_angle_shadow_ready;
+        read_data[SWAPS_W+7:8] = i_angle_swaps;
+        read_only = 1'b1;
+      end
       default: begin
         if (i_paddr >= REG_CNT_ACCEPTED && i_paddr <= REG_CNT_ZOOM_OUT && i_paddr[1:0] == 2'b00)
         begin
@@ -482,6 +491,10 @@ module lrp_regs_apb
 
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_pslverr |-> o_pready);
+
+  a_angle_status_read_only :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      decode && i_pwrite && i_paddr == REG_ANGLE_STATUS |=> pslverr_r && !write_ok_r);
 
   a_code_span_legal :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) code_cfg_r.span != '0);

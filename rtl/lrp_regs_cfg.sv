@@ -137,6 +137,9 @@ module lrp_regs_cfg
         o_rdata   = cfg_r.coinc;
         o_illegal = coinc_wdata.need == '0 || coinc_wdata.need > NEED_MAX;
       end
+      REG_XYZ_CFG: begin
+        o_rdata[0] = cfg_r.xyz;
+      end
       default: begin
         o_hit = 1'b0;
       end
@@ -202,6 +205,9 @@ module lrp_regs_cfg
         REG_COINC_CFG: begin
           cfg_r.coinc <= coinc_wdata;
         end
+        REG_XYZ_CFG: begin
+          cfg_r.xyz <= i_wdata[0];
+        end
         default: begin
         end
       endcase
@@ -245,6 +251,15 @@ module lrp_regs_cfg
       i_running
   ) && !$past(
       i_arm
+  ));
+
+  a_xyz_by_write :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $past(
+      i_rst_n
+  ) && cfg_r.xyz != $past(
+      cfg_r.xyz
+  ) |-> $past(
+      i_write && i_addr == REG_XYZ_CFG
   ));
 
   a_zoom_gates_short :

@@ -24,7 +24,7 @@ module tb_lrp_dma;
   logic claim_req = 1'b0;
   logic [CTX_W-1:0] claim_ctx = '0;
   logic rec_valid = 1'b0;
-  coinc_rec_t rec = '0;
+  xyz_rec_t rec = '0;
 
   // dut outputs
   logic [15:0] desc_tail;
@@ -50,6 +50,10 @@ module tb_lrp_dma;
   logic tbl_hold = 1'b0;
   logic factory_active = 1'b0;
   logic tbl_busy;
+  logic angle_load_start;
+  logic angle_wr_valid;
+  angle_wr_t angle_wr;
+  logic angle_load_done;
 
   // axi
   logic awvalid;
@@ -102,81 +106,85 @@ module tb_lrp_dma;
   end
 
   lrp_dma u_dut (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_ctx           (ctx),
-      .i_running       (running),
-      .i_ring_base     (ring_base),
-      .i_ring_size     (ring_size),
-      .i_desc_head     (desc_head),
-      .o_desc_tail     (desc_tail),
-      .i_flush_req     (flush_req),
-      .o_flush_done    (flush_done),
-      .o_flush_refused (flush_refused),
-      .i_err_clear     (err_clear),
-      .o_halted        (halted),
-      .o_busy          (busy),
-      .o_err_addr      (err_addr),
-      .o_drop_inc      (drop_inc),
-      .o_evt_desc_done (evt_desc_done),
-      .o_evt_drop      (evt_drop),
-      .o_evt_axi_err   (evt_axi_err),
-      .i_claim_req     (claim_req),
-      .i_claim_ctx     (claim_ctx),
-      .o_claim_ack     (claim_ack),
-      .o_claim_drop    (claim_drop),
-      .o_ctx_release   (ctx_release),
-      .o_release_ctx   (release_ctx),
-      .i_rec_valid     (rec_valid),
-      .i_rec           (rec),
-      .o_rec_pop       (rec_pop),
-      .i_sweep         (sweep),
-      .i_sweep_data    (sweep_data),
-      .i_ref_data      (ref_data),
-      .o_dump_ok       (dump_ok),
-      .o_mask_buf      (mask_buf),
-      .o_mask_beat     (mask_beat),
-      .i_masks         (masks),
-      .o_tbl_load_start(tbl_load_start),
-      .o_tbl_wr_valid  (tbl_wr_valid),
-      .o_tbl_wr        (tbl_wr),
-      .o_tbl_load_done (tbl_load_done),
-      .i_tbl_hold      (tbl_hold),
-      .i_factory_active(factory_active),
-      .o_tbl_busy      (tbl_busy),
-      .o_awvalid       (awvalid),
-      .i_awready       (awready),
-      .o_awid          (awid),
-      .o_awaddr        (awaddr),
-      .o_awlen         (awlen),
-      .o_awsize        (awsize),
-      .o_awburst       (awburst),
-      .o_awcache       (awcache),
-      .o_awprot        (awprot),
-      .o_wvalid        (wvalid),
-      .i_wready        (wready),
-      .o_wdata         (wdata),
-      .o_wstrb         (wstrb),
-      .o_wlast         (wlast),
-      .i_bvalid        (bvalid),
-      .o_bready        (bready),
-      .i_bid           ('0),
-      .i_bresp         (bresp),
-      .o_arvalid       (arvalid),
-      .i_arready       (arready),
-      .o_arid          (arid),
-      .o_araddr        (araddr),
-      .o_arlen         (arlen),
-      .o_arsize        (arsize),
-      .o_arburst       (arburst),
-      .o_arcache       (arcache),
-      .o_arprot        (arprot),
-      .i_rvalid        (rvalid),
-      .o_rready        (rready),
-      .i_rid           ('0),
-      .i_rdata         (rdata),
-      .i_rresp         (rresp),
-      .i_rlast         (rlast)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ctx             (ctx),
+      .i_running         (running),
+      .i_ring_base       (ring_base),
+      .i_ring_size       (ring_size),
+      .i_desc_head       (desc_head),
+      .o_desc_tail       (desc_tail),
+      .i_flush_req       (flush_req),
+      .o_flush_done      (flush_done),
+      .o_flush_refused   (flush_refused),
+      .i_err_clear       (err_clear),
+      .o_halted          (halted),
+      .o_busy            (busy),
+      .o_err_addr        (err_addr),
+      .o_drop_inc        (drop_inc),
+      .o_evt_desc_done   (evt_desc_done),
+      .o_evt_drop        (evt_drop),
+      .o_evt_axi_err     (evt_axi_err),
+      .i_claim_req       (claim_req),
+      .i_claim_ctx       (claim_ctx),
+      .o_claim_ack       (claim_ack),
+      .o_claim_drop      (claim_drop),
+      .o_ctx_release     (ctx_release),
+      .o_release_ctx     (release_ctx),
+      .i_rec_valid       (rec_valid),
+      .i_rec             (rec),
+      .o_rec_pop         (rec_pop),
+      .i_sweep           (sweep),
+      .i_sweep_data      (sweep_data),
+      .i_ref_data        (ref_data),
+      .o_dump_ok         (dump_ok),
+      .o_mask_buf        (mask_buf),
+      .o_mask_beat       (mask_beat),
+      .i_masks           (masks),
+      .o_tbl_load_start  (tbl_load_start),
+      .o_tbl_wr_valid    (tbl_wr_valid),
+      .o_tbl_wr          (tbl_wr),
+      .o_tbl_load_done   (tbl_load_done),
+      .i_tbl_hold        (tbl_hold),
+      .i_factory_active  (factory_active),
+      .o_tbl_busy        (tbl_busy),
+      .o_angle_load_start(angle_load_start),
+      .o_angle_wr_valid  (angle_wr_valid),
+      .o_angle_wr        (angle_wr),
+      .o_angle_load_done (angle_load_done),
+      .o_awvalid         (awvalid),
+      .i_awready         (awready),
+      .o_awid            (awid),
+      .o_awaddr          (awaddr),
+      .o_awlen           (awlen),
+      .o_awsize          (awsize),
+      .o_awburst         (awburst),
+      .o_awcache         (awcache),
+      .o_awprot          (awprot),
+      .o_wvalid          (wvalid),
+      .i_wready          (wready),
+      .o_wdata           (wdata),
+      .o_wstrb           (wstrb),
+      .o_wlast           (wlast),
+      .i_bvalid          (bvalid),
+      .o_bready          (bready),
+      .i_bid             ('0),
+      .i_bresp           (bresp),
+      .o_arvalid         (arvalid),
+      .i_arready         (arready),
+      .o_arid            (arid),
+      .o_araddr          (araddr),
+      .o_arlen           (arlen),
+      .o_arsize          (arsize),
+      .o_arburst         (arburst),
+      .o_arcache         (arcache),
+      .o_arprot          (arprot),
+      .i_rvalid          (rvalid),
+      .o_rready          (rready),
+      .i_rid             ('0),
+      .i_rdata           (rdata),
+      .i_rresp           (rresp),
+      .i_rlast           (rlast)
   );
 
   // checking
@@ -255,6 +263,8 @@ module tb_lrp_dma;
   } burst_t;
 
   burst_t aw_q[$];
+  // write bursts by start address and length, kept until the point using them is checked
+  int aw_seen[logic [31:0]];
   longint last_item_cycle[CONTEXTS];
   int rec_watch[logic [31:0]];
   logic [31:0] pend_rec63_addr;
@@ -270,11 +280,18 @@ module tb_lrp_dma;
   int wr_outstanding = 0;
   int aw_count = 0;
 
+  // transactions in flight at a reset are abandoned, and the memory side is reset with the block
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       awready <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
+      aw_q.delete();
+      w_beats.delete();
+      w_len_q.delete();
+      b_q.delete();
+      w_cur_len = 0;
+      wr_outstanding = 0;
     end else begin
       if (awvalid && awready) begin
         burst_t burst;
@@ -283,7 +300,8 @@ module tb_lrp_dma;
         check(awaddr[3:0] == 0, "aw address aligned");
         check((awaddr[11:4] + awlen) < 256, "aw burst crosses 4 KB");
         burst.addr = awaddr;
-        burst.len  = int'(awlen) + 1;
+        burst.len = int'(awlen) + 1;
+        aw_seen[awaddr] = int'(awlen) + 1;
         dump_order(awaddr, int'(awlen) + 1);
         aw_q.push_back(burst);
         wr_outstanding++;
@@ -348,6 +366,8 @@ module tb_lrp_dma;
   } dump_kind_e;
 
   dump_kind_e dump_kind[logic [31:0]];
+  // bytes of the records ahead of the histograms, 4096 or 8192 with long records
+  int dump_rec_bytes[logic [31:0]];
   // the dump bursts of a point all go out before the first of the next point
   bit dump_closed[logic [31:0]];
   logic [31:0] dump_last_base = '1;
@@ -358,9 +378,9 @@ module tb_lrp_dma;
     foreach (dump_kind[base]) begin
       logic [31:0] mask_at;
       bit split;
-      mask_at = base + 32'd274432;
+      mask_at = base + 32'(dump_rec_bytes[base]) + 32'd270336;
       split   = base[11:6] == 6'h3f;
-      if (addr < base + 32'd4096 || addr >= mask_at + 32'd128) continue;
+      if (addr < base + 32'(dump_rec_bytes[base]) || addr >= mask_at + 32'd128) continue;
       if (base != dump_last_base) begin
         check(!dump_closed[base], $sformatf("dump burst of %08x after the next point's", base));
         if (dump_kind.exists(dump_last_base)) dump_closed[dump_last_base] = 1;
@@ -394,6 +414,7 @@ module tb_lrp_dma;
 
   // read channels
   burst_t ar_q[$];
+  burst_t ar_log[$];
   int r_beat = 0;
   int rd_outstanding = 0;
   int ar_count = 0;
@@ -403,6 +424,9 @@ module tb_lrp_dma;
     if (!i_rst_n) begin
       arready <= 1'b0;
       rvalid  <= 1'b0;
+      ar_q.delete();
+      r_beat = 0;
+      rd_outstanding = 0;
     end else begin
       if (arvalid && arready) begin
         burst_t burst;
@@ -413,6 +437,7 @@ module tb_lrp_dma;
         burst.addr = araddr;
         burst.len  = int'(arlen) + 1;
         ar_q.push_back(burst);
+        ar_log.push_back(burst);
         rd_outstanding++;
         ar_count++;
         check(rd_outstanding <= 1, "one read burst outstanding");
@@ -448,7 +473,8 @@ module tb_lrp_dma;
     bit short;
     int point;
     logic [PAGES-1:0] masks[RX_CHANNELS];
-    logic [7:0] recs[64][64];
+    bit long_rec;
+    logic [7:0] recs[64][128];
   } wb_exp_t;
 
   // histograms of dump points, by point number
@@ -462,7 +488,8 @@ module tb_lrp_dma;
     return {1'b0, bin.rsum, 6'b000000, bin.cnt};
   endfunction
 
-  function automatic int dump_mismatches(input logic [31:0] buf_addr, input int point);
+  function automatic int dump_mismatches(input logic [31:0] buf_addr, input int point,
+                                         input bit long_rec);
     int bad;
     bad = 0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -470,7 +497,7 @@ module tb_lrp_dma;
         logic [31:0] addr;
         logic [31:0] got;
         logic [31:0] want;
-        addr = buf_addr + 32'd4096 + 32'(4096 * ch) + 32'(4 * b);
+        addr = buf_addr + (long_rec ? 32'd8192 : 32'd4096) + 32'(4096 * ch) + 32'(4 * b);
         got  = mem_word(addr);
         want = dump_word(hists[point][ch*BINS+b]);
         if (got != want) begin
@@ -493,7 +520,7 @@ module tb_lrp_dma;
       logic [31:0] addr;
       logic [15:0] got;
       logic [15:0] want;
-      addr = exp.w[0] + 32'd274432 + 32'(2 * c);
+      addr = exp.w[0] + (exp.long_rec ? 32'd278528 : 32'd274432) + 32'(2 * c);
       got  = {mem_byte(addr + 1), mem_byte(addr)};
       want = exp.short ? 16'h0000 : exp.masks[c];
       if (got != want) begin
@@ -505,6 +532,53 @@ module tb_lrp_dma;
     end
     return bad;
   endfunction
+
+  // records of a point in memory, byte-exact: 64 bytes at w0 + 64 c, or 128 at w0 + 128 c
+  function automatic int record_mismatches(input wb_exp_t exp, input bit verbose = 0);
+    int bad;
+    int size;
+    size = exp.long_rec ? 128 : 64;
+    bad  = 0;
+    for (int ch = 0; ch < 64; ch++) begin
+      for (int b = 0; b < size; b++) begin
+        logic [31:0] addr;
+        addr = exp.w[0] + 32'(size * ch + b);
+        if (mem_byte(addr) != exp.recs[ch][b]) begin
+          if (verbose && bad < 4) begin
+            $display("record ch %0d byte %0d: %02x expected %02x", ch, b, mem_byte(addr),
+                     exp.recs[ch][b]);
+          end
+          bad++;
+        end
+      end
+    end
+    return bad;
+  endfunction
+
+  // every record is one 4-beat burst, or two for a long record, and nothing else lands among them
+  function automatic bit record_bursts_ok(input wb_exp_t exp);
+    int region;
+    int found;
+    bit ok;
+    region = exp.long_rec ? 8192 : 4096;
+    ok = 1;
+    found = 0;
+    for (int k = 0; k < region / 64; k++) begin
+      logic [31:0] addr;
+      addr = exp.w[0] + 32'(64 * k);
+      if (!aw_seen.exists(addr) || aw_seen[addr] != 4) begin
+        if (ok) $display("record burst at %08x missing or not 4 beats", addr);
+        ok = 0;
+      end
+    end
+    foreach (aw_seen[addr]) begin
+      if (addr >= exp.w[0] && addr < exp.w[0] + 32'(region)) found++;
+    end
+    for (int k = 0; k < region / 64; k++) aw_seen.delete(exp.w[0] + 32'(64 * k));
+    return ok && found == region / 64;
+  endfunction
+
+  int long_points_checked = 0;
 
   wb_exp_t wb_q[$];
   longint wb_latency_q[$];
@@ -546,20 +620,12 @@ module tb_lrp_dma;
           if (exp.is_point) begin
             int bad;
             bad = 0;
-            for (int ch = 0; ch < 64; ch++) begin
-              for (int b = 0; b < 64; b++) begin
-                if (mem_byte(exp.w[0] + 32'(64 * ch + b)) != exp.recs[ch][b]) begin
-                  if (bad < 4) begin
-                    $display("record ch %0d byte %0d: %02x expected %02x", ch, b, mem_byte(
-                             exp.w[0] + 32'(64 * ch + b)), exp.recs[ch][b]);
-                  end
-                  bad++;
-                end
-              end
-            end
+            bad = record_mismatches(exp, 1);
             check(bad == 0, $sformatf("records of descriptor %0d byte-exact", exp.idx));
+            check(record_bursts_ok(exp), $sformatf("record bursts of descriptor %0d", exp.idx));
+            if (exp.long_rec) long_points_checked++;
             if (exp.dump) begin
-              check(dump_mismatches(exp.w[0], exp.point) == 0, $sformatf(
+              check(dump_mismatches(exp.w[0], exp.point, exp.long_rec) == 0, $sformatf(
                     "histograms of descriptor %0d word-exact", exp.idx));
             end
             if (exp.dump && exp.zoom) begin
@@ -650,6 +716,61 @@ module tb_lrp_dma;
     end
   end
 
+  // Angle load monitor: a start pulse for every ANGLE descriptor taken, in ring order, rows 0 to 63
+  // of its image in order, and the done pulse only after all 64 rows. A descriptor that fails its
+  // checks starts a load without rows, and a start while a load runs abandons it.
+  typedef struct {
+    logic [31:0] image[ANGLE_ROWS];
+    bit good;
+  } angle_exp_t;
+
+  angle_exp_t angle_q[$];
+  angle_exp_t angle_cur;
+  int angle_idx = 0;
+  int angle_starts = 0;
+  int angle_loads = 0;
+  int angle_rows_written = 0;
+  bit angle_active = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (angle_load_start) begin
+        check(!angle_wr_valid && !angle_load_done, "angle load start alone");
+        check(angle_q.size() != 0, "angle load start of a posted descriptor");
+        if (angle_q.size() != 0) angle_cur = angle_q.pop_front();
+        angle_active = angle_cur.good;
+        angle_idx = 0;
+        angle_starts++;
+      end else if (angle_wr_valid) begin
+        check(angle_active, "angle row inside a load that passed its checks");
+        check(!tbl_wr_valid, "angle row and table word never together");
+        check(
+            angle_wr.addr == ANGLE_ADDR_W'(angle_idx) &&
+                  angle_wr.data == angle_cur.image[angle_idx % ANGLE_ROWS],
+            $sformatf(
+            "angle row %0d: addr %0d data %08x, expected %08x",
+            angle_idx,
+            angle_wr.addr,
+            angle_wr.data,
+            angle_cur.image[angle_idx%ANGLE_ROWS]
+            ));
+        check(angle_idx < ANGLE_ROWS, "at most 64 angle rows per load");
+        angle_idx++;
+        angle_rows_written++;
+      end
+      // SHADOW_READY is set in the cycle after the last row is written, so the done pulse comes
+      // with that row
+      if (angle_load_done) begin
+        check(angle_active && angle_idx == ANGLE_ROWS, $sformatf(
+              "angle load done after %0d rows, expected 64", angle_idx));
+        check(angle_wr_valid && angle_wr.addr == ANGLE_ADDR_W'(ANGLE_ROWS - 1),
+              "angle load done in the cycle of the last row");
+        angle_active = 0;
+        angle_loads++;
+      end
+    end
+  end
+
   // descriptor set-up
   logic [15:0] head_model = '0;
 
@@ -678,7 +799,15 @@ module tb_lrp_dma;
   endfunction
 
   // record model
-  typedef struct {coinc_rec_t items[$];} chan_items_t;
+  typedef struct {xyz_rec_t items[$];} chan_items_t;
+
+  // transform fields of a point as the transform hands them on
+  typedef struct {
+    bit on;
+    bit no_angle;
+    logic [ANGLE_W-1:0] alpha;
+    logic [SWAPS_W-1:0] swaps;
+  } xyz_point_t;
 
   // items of the flag and TIME cases
   int items_pass_on;
@@ -686,10 +815,15 @@ module tb_lrp_dma;
   int items_mark_off;
   int items_coinc_drop;
   int items_flag15;
+  int items_long_echo;
+  int items_long_no_angle;
 
-  function automatic void build_record(input chan_items_t ci, input logic [31:0] point,
-                                       input logic [11:0] temp, input bit zoom, input int n_fine,
-                                       input bit short, output logic [7:0] rec_b[64]);
+  // Record of one channel from its items. A long record adds four 16-byte slots: X, Y, Z and SCAN
+  // (alpha in [15:0], SWAPS in [23:16], NO_ANGLE in [24]) of echo slot i at byte 64 + 16 i, with
+  // zero coordinates and SWAPS under NO_ANGLE, and zero slots past ECHO_COUNT.
+  function automatic void build_record(
+      input chan_items_t ci, input logic [31:0] point, input logic [11:0] temp, input bit zoom,
+      input int n_fine, input bit short, input bit long_rec, output logic [7:0] rec_b[128]);
     logic [15:0] flags;
     int count;
     coinc_rec_t last_item;
@@ -697,25 +831,39 @@ module tb_lrp_dma;
     count = 0;
     foreach (rec_b[b]) rec_b[b] = 8'h00;
     foreach (ci.items[k]) begin
-      // bits 0 to 14 of the items, bit 15 always 0
-      flags |= ci.items[k].rec.flags & 16'h7fff;
-      if (ci.items[k].rec.has_echo && count < 4) begin
+      coinc_rec_t item;
+      item = ci.items[k].item;
+      // bits 0 to 14 of the items, and bit 15 only in a long record
+      flags |= item.rec.flags & (long_rec ? 16'hffff : 16'h7fff);
+      if (item.rec.has_echo && count < 4) begin
         int base;
         logic [31:0] time_word;
         base = 16 + 12 * count;
         // TIME: time16 in [20:0], and with the filter on the support in [30:28] and pass in [31]
-        time_word = 32'(ci.items[k].rec.time16);
-        if (ci.items[k].coinc_on) begin
-          time_word = time_word | (32'(ci.items[k].support) << 28) | (32'(ci.items[k].pass) << 31);
+        time_word = 32'(item.rec.time16);
+        if (item.coinc_on) begin
+          time_word = time_word | (32'(item.support) << 28) | (32'(item.pass) << 31);
         end
-        for (int b = 0; b < 4; b++) rec_b[base+b] = ci.items[k].rec.range16[8*b+:8];
+        for (int b = 0; b < 4; b++) rec_b[base+b] = item.rec.range16[8*b+:8];
         for (int b = 0; b < 4; b++) rec_b[base+4+b] = time_word[8*b+:8];
-        for (int b = 0; b < 2; b++) rec_b[base+8+b] = ci.items[k].rec.sig[8*b+:8];
-        for (int b = 0; b < 2; b++) rec_b[base+10+b] = ci.items[k].rec.width[8*b+:8];
+        for (int b = 0; b < 2; b++) rec_b[base+8+b] = item.rec.sig[8*b+:8];
+        for (int b = 0; b < 2; b++) rec_b[base+10+b] = item.rec.width[8*b+:8];
+        if (long_rec) begin
+          logic [31:0] coord[4];
+          bit no_angle;
+          no_angle = item.rec.flags.no_angle;
+          coord[0] = no_angle ? 32'h0 : ci.items[k].x;
+          coord[1] = no_angle ? 32'h0 : ci.items[k].y;
+          coord[2] = no_angle ? 32'h0 : ci.items[k].z;
+          coord[3] = {7'h00, no_angle, no_angle ? 8'h00 : ci.items[k].swaps, ci.items[k].alpha};
+          for (int w = 0; w < 4; w++) begin
+            for (int b = 0; b < 4; b++) rec_b[64+16*count+4*w+b] = coord[w][8*b+:8];
+          end
+        end
         count++;
       end
     end
-    last_item = ci.items[ci.items.size()-1];
+    last_item = ci.items[ci.items.size()-1].item;
     for (int b = 0; b < 4; b++) rec_b[b] = point[8*b+:8];
     rec_b[4]  = flags[7:0];
     rec_b[5]  = flags[15:8];
@@ -735,9 +883,37 @@ module tb_lrp_dma;
     end
   endfunction
 
+  // An item as the transform hands it on: bit 15 random while the transform is off, where it must not
+  // reach FLAGS, and NO_ANGLE for every item of a point without table. Coordinates of an echo take
+  // any value, and SWAPS is random, so under NO_ANGLE both must read 0 in the record.
+  function automatic xyz_rec_t xyz_item(input coinc_rec_t item, input xyz_point_t xp);
+    xyz_rec_t out;
+    out = '0;
+    out.item = item;
+    out.xyz_on = xp.on;
+    out.alpha = xp.alpha;
+    out.swaps = xp.swaps;
+    if (xp.on) begin
+      out.item.rec.flags.no_angle = xp.no_angle;
+      // under NO_ANGLE the coordinates must not reach the record even if they are not zero
+      if (item.rec.has_echo) begin
+        out.x = XYZ_W'($urandom);
+        out.y = XYZ_W'($urandom);
+        out.z = XYZ_W'($urandom);
+        items_long_echo++;
+      end
+      if (xp.no_angle) items_long_no_angle++;
+    end else begin
+      out.item.rec.flags.no_angle = 1'($urandom);
+      if (out.item.rec.flags.no_angle) items_flag15++;
+    end
+    return out;
+  endfunction
+
   // One channel of record items as the filter sends them: up to four echoes or one item without echo.
   // Support and pass are random also with the filter off, where they must not reach TIME.
-  function automatic chan_items_t gen_chan(input int c, input int ch, input bit coinc_on);
+  function automatic chan_items_t gen_chan(input int c, input int ch, input bit coinc_on,
+                                           input xyz_point_t xp);
     chan_items_t ci;
     int echoes;
     logic [BSUM_W-1:0] bsum;
@@ -768,8 +944,7 @@ module tb_lrp_dma;
       if (coinc_on && item.support != 0) items_support_on++;
       if (!coinc_on && (item.pass || item.support != 0)) items_mark_off++;
       if (item.rec.flags.coinc_drop) items_coinc_drop++;
-      if (item.rec.flags.no_angle) items_flag15++;
-      ci.items.push_back(item);
+      ci.items.push_back(xyz_item(item, xp));
     end
     if (ci.items.size() == 0) begin
       coinc_rec_t item;
@@ -782,27 +957,31 @@ module tb_lrp_dma;
       item.rec.ref_double = dbl;
       item.coinc_on = coinc_on;
       if (item.rec.flags.coinc_drop) items_coinc_drop++;
-      if (item.rec.flags.no_angle) items_flag15++;
-      ci.items.push_back(item);
+      ci.items.push_back(xyz_item(item, xp));
     end
-    ci.items[ci.items.size()-1].rec.last = 1'b1;
+    ci.items[ci.items.size()-1].item.rec.last = 1'b1;
     return ci;
   endfunction
+
+  // set by a reset in the middle of a point, which ends the item and claim threads
+  bit send_abort = 0;
 
   // send the 64 channels of one point under the upstream credit rule
   task automatic send_items(input int c, input chan_items_t chans[64], input bit arm_release);
     for (int ch = 0; ch < 64; ch++) begin
-      while (credits == 0) @(posedge i_clk);
+      while (credits == 0 && !send_abort) @(posedge i_clk);
+      if (send_abort) break;
       credits--;
       foreach (chans[ch].items[k]) begin
         @(posedge i_clk);
+        if (send_abort) break;
         rec_valid <= 1'b1;
         rec <= chans[ch].items[k];
         // a dropped or aborted point releases its context after this item
-        if (arm_release && ch == 63 && chans[ch].items[k].rec.last) begin
+        if (arm_release && ch == 63 && chans[ch].items[k].item.rec.last) begin
           release_ok[c] = 1'b1;
         end
-        if (ch == 63 && chans[ch].items[k].rec.last) begin
+        if (ch == 63 && chans[ch].items[k].item.rec.last) begin
           last_item_cycle[c] = cycle + 1;
         end
         if ($urandom % 3 == 0) begin
@@ -834,11 +1013,12 @@ module tb_lrp_dma;
   task automatic claim_point(input bit expect_drop, input logic [31:0] desc_w[3],
                              input logic [2:0] wb_code, input bit wb_expected, output int c,
                              input bit dump = 0, input bit zoom = 0, input int n_fine = 0,
-                             input bit short = 0);
+                             input bit short = 0, input bit xyz = 0, input bit no_angle = 0);
     wb_exp_t exp;
     logic [11:0] temp;
     int wait_cycles;
     bit coinc_on;
+    xyz_point_t xp;
     wait_cycles = 0;
     while (free_ctx() < 0) begin
       @(posedge i_clk);
@@ -856,21 +1036,34 @@ module tb_lrp_dma;
     ctx[c].n_fine <= SHOTS_W'(n_fine);
     ctx[c].zoom_short <= short;
     ctx[c].buf_sel <= 1'(point_number);
-    exp.zoom  = zoom;
+    ctx[c].cfg.xyz <= xyz;
+    xp.on = xyz;
+    xp.no_angle = no_angle;
+    xp.alpha = ANGLE_W'($urandom);
+    xp.swaps = SWAPS_W'($urandom);
+    ctx[c].alpha <= xp.alpha;
+    exp.zoom = zoom;
     exp.short = short;
+    exp.long_rec = xyz;
     // the masks of the point's buffer, held from here until the next pick of that buffer
     for (int ch = 0; ch < RX_CHANNELS; ch++) begin
       if (zoom) page_mask[point_number%2][ch] = PAGES'($urandom);
       exp.masks[ch] = page_mask[point_number%2][ch];
     end
     if (dump && !expect_drop) begin
-      dump_kind[desc_w[0]]   = zoom ? DUMP_MASK_FIRST : DUMP_PLAIN;
+      dump_kind[desc_w[0]] = zoom ? DUMP_MASK_FIRST : DUMP_PLAIN;
       dump_closed[desc_w[0]] = 0;
+      dump_rec_bytes[desc_w[0]] = xyz ? 8192 : 4096;
+    end
+    // a long record must overwrite every byte of its slots, so its buffer starts with garbage
+    if (xyz && !expect_drop) begin
+      for (int k = 0; k < 8192 / 16; k++)
+      mem[desc_w[0][31:4]+28'(k)] = {$urandom, $urandom, $urandom, $urandom};
     end
     @(posedge i_clk);
     claim_req <= 1'b1;
     claim_ctx <= CTX_W'(c);
-    do @(posedge i_clk); while (!claim_ack);
+    do @(posedge i_clk); while (!claim_ack && !send_abort);
     claim_req <= 1'b0;
     // dump credit may hold the sweep from the claim on
     if (dump && !claim_drop) begin
@@ -889,7 +1082,7 @@ module tb_lrp_dma;
     exp.is_point = !expect_drop;
     exp.ctx = c;
     exp.dump = dump && !expect_drop;
-    pend_rec63_addr = desc_w[0] + 32'(64 * 63);
+    pend_rec63_addr = desc_w[0] + (xyz ? 32'(128 * 63 + 64) : 32'(64 * 63));
     exp.point = point_number;
     claimed_point[c] = point_number;
     if (dump) begin
@@ -903,11 +1096,11 @@ module tb_lrp_dma;
     // COINC_CFG.ENABLE of the point, the same in all its records
     coinc_on = 1'($urandom);
     for (int ch = 0; ch < 64; ch++) begin
-      pend_chans[c][ch] = gen_chan(c, ch, coinc_on);
+      pend_chans[c][ch] = gen_chan(c, ch, coinc_on, xp);
       if (!expect_drop) begin
-        logic [7:0] rec_b[64];
+        logic [7:0] rec_b[128];
         build_record(pend_chans[c][ch], 32'(point_number) | 32'h5a00_0000, temp, zoom, n_fine,
-                     short, rec_b);
+                     short, xyz, rec_b);
         foreach (rec_b[b]) exp.recs[ch][b] = rec_b[b];
       end
     end
@@ -925,9 +1118,9 @@ module tb_lrp_dma;
   // one point: claim, then items
   task automatic run_point(input bit expect_drop, input logic [31:0] desc_w[3],
                            input logic [2:0] wb_code, input bit wb_expected,
-                           input bit no_release = 0);
+                           input bit no_release = 0, input bit xyz = 0, input bit no_angle = 0);
     int c;
-    claim_point(expect_drop, desc_w, wb_code, wb_expected, c);
+    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, 0, 0, 0, 0, xyz, no_angle);
     send_point(c, expect_drop || no_release);
   endtask
 
@@ -1034,9 +1227,9 @@ module tb_lrp_dma;
   task automatic run_dump_point(input bit expect_drop, input logic [31:0] desc_w[3],
                                 input logic [2:0] wb_code, input bit wb_expected,
                                 input bit dump = 1, output longint cycles, input bit zoom = 0,
-                                input int n_fine = 0, input bit short = 0);
+                                input int n_fine = 0, input bit short = 0, input bit xyz = 0);
     int c;
-    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, dump, zoom, n_fine, short);
+    claim_point(expect_drop, desc_w, wb_code, wb_expected, c, dump, zoom, n_fine, short, xyz);
     fork
       run_sweep(c, dump, dump && !expect_drop);
       send_point(c, expect_drop);
@@ -1058,17 +1251,6 @@ module tb_lrp_dma;
     post_desc(desc[0], desc[1], desc[2]);
   endtask
 
-  // records of a point in memory, byte-exact
-  function automatic int record_mismatches(input wb_exp_t exp);
-    int bad;
-    bad = 0;
-    for (int ch = 0; ch < 64; ch++) begin
-      for (int b = 0; b < 64; b++) begin
-        if (mem_byte(exp.w[0] + 32'(64 * ch + b)) != exp.recs[ch][b]) bad++;
-      end
-    end
-    return bad;
-  endfunction
 
   task automatic wait_idle(input string what);
     int n;
@@ -1092,6 +1274,15 @@ module tb_lrp_dma;
     post_desc(desc[0], desc[1], desc[2]);
   endtask
 
+  // a buffer for 64 long records, 8 KB, which new_point_desc also steps by
+  task automatic new_long_desc(output logic [31:0] desc[3]);
+    desc[0] = buf_next;
+    desc[1] = 32'd8192 + ($urandom % 3) * 32'd64;
+    desc[2] = 32'h0000_0001 | (32'($urandom) & 32'hffff_fff0);
+    buf_next += 32'h2000;
+    post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
   task automatic table_desc(input logic [31:0] addr, output logic [31:0] desc[3]);
     for (int k = 0; k < TBL_WORDS_N; k++) begin
       tbl_image[k] = $urandom;
@@ -1101,6 +1292,45 @@ module tb_lrp_dma;
     desc[1] = 32'd4288;
     desc[2] = 32'h0000_0002 | 32'h1230;
     post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
+  // type 3 with random kept bits in w2, written back like a table descriptor
+  task automatic angle_desc(input logic [31:0] addr, input logic [31:0] len,
+                            output logic [31:0] desc[3]);
+    angle_exp_t exp;
+    for (int k = 0; k < ANGLE_ROWS; k++) begin
+      exp.image[k] = $urandom;
+      mem_wr_word(addr + 32'(4 * k), exp.image[k]);
+    end
+    exp.good = 1;
+    angle_q.push_back(exp);
+    desc[0] = addr;
+    desc[1] = len;
+    desc[2] = 32'h0000_0003 | (32'($urandom) & 32'hffff_fff0);
+    post_desc(desc[0], desc[1], desc[2]);
+  endtask
+
+  // an angle descriptor that fails its checks, with its image in memory all the same
+  task automatic angle_bad_desc(input logic [31:0] w0, input logic [31:0] w1,
+                                input logic [31:0] w2);
+    angle_exp_t exp;
+    for (int k = 0; k < ANGLE_ROWS; k++) begin
+      exp.image[k] = $urandom;
+      mem_wr_word({w0[31:4], 4'h0} + 32'(4 * k), exp.image[k]);
+    end
+    exp.good = 0;
+    angle_q.push_back(exp);
+    post_desc(w0, w1, w2);
+  endtask
+
+  task automatic wait_angle_start(input string what);
+    int n;
+    n = 0;
+    while (!angle_load_start) begin
+      @(posedge i_clk);
+      n++;
+      if (n > 100000) $fatal(1, {"no angle load start: ", what});
+    end
   endtask
 
   task automatic expect_wb(input logic [31:0] desc[3], input logic [2:0] code);
@@ -1142,6 +1372,8 @@ module tb_lrp_dma;
     bit e_acked;
     logic [31:0] pd[4][3];
     int claimed_q[$];
+    int reset_in_load;
+    int reset_in_records;
 
     if ($value$plusargs("stall=%d", stall_pct)) begin
       $display("stall percentage %0d", stall_pct);
@@ -1238,6 +1470,95 @@ module tb_lrp_dma;
     tbl_hold <= 1'b0;
     wait_idle("held table load");
     check(tbl_loads == loads_before + 3, "held table load completes after the release");
+
+    // angle table while idle, image across a 4 KB boundary: bursts of 8 and 8 beats, rows in order
+    n   = angle_loads;
+    c_a = angle_starts;
+    ar_log.delete();
+    angle_desc(32'h0009_0f80, 32'd256, d);
+    expect_wb(d, DESC_OK);
+    publish_head();
+    wait_idle("idle angle load");
+    check(angle_loads == n + 1 && angle_starts == c_a + 1, "angle table loaded while idle");
+    check(
+        ar_log.size() == 3 && ar_log[1].addr == 32'h0009_0f80 && ar_log[1].len == 8 &&
+          ar_log[2].addr == 32'h0009_1000 && ar_log[2].len == 8,
+        "angle image in two bursts at 4 KB");
+
+    // angle checks: MISALIGNED before SHORT, SHORT below 256 bytes, and a 16-byte aligned buffer of
+    // exactly 256 bytes is loaded; a failed descriptor still pulses the load start, without rows
+    n   = angle_loads;
+    c_a = angle_starts;
+    c_b = angle_rows_written;
+    ar_log.delete();
+    angle_bad_desc(32'h000a_0008, 32'd100, 32'h0000_0453);
+    expect_wb('{32'h000a_0008, 32'd100, 32'h0000_0453}, DESC_MISALIGNED);
+    angle_bad_desc(32'h000a_0000, 32'd255, 32'h0000_0003);
+    expect_wb('{32'h000a_0000, 32'd255, 32'h0000_0003}, DESC_SHORT);
+    angle_desc(32'h000a_0110, 32'd256, d);
+    expect_wb(d, DESC_OK);
+    publish_head();
+    wait_idle("angle descriptor checks");
+    check(angle_starts == c_a + 3, $sformatf("%0d angle load starts, expected 3", angle_starts - c_a
+          ));
+    check(angle_loads == n + 1 && angle_rows_written == c_b + 64,
+          "only the good angle image loaded");
+    foreach (ar_log[k]) begin
+      check(ar_log[k].addr < 32'h000a_0000 || ar_log[k].addr >= 32'h000a_0110,
+            "no image read for a failed angle descriptor");
+    end
+
+    // a factory run refuses a table but not an angle table, and angle rows do not wait for the
+    // calibration hold
+    factory_active <= 1'b1;
+    tbl_hold <= 1'b1;
+    n = angle_loads;
+    loads_before = tbl_loads;
+    angle_desc(32'h000a_4000, 32'd4096, d);
+    expect_wb(d, DESC_OK);
+    table_desc(32'h000a_8000, d_tbl);
+    expect_wb(d_tbl, DESC_CAL_BUSY);
+    angle_desc(32'h000a_5000, 32'd256, d);
+    expect_wb(d, DESC_OK);
+    publish_head();
+    wait_idle("angle loads during a factory run and a hold");
+    check(angle_loads == n + 2 && tbl_loads == loads_before,
+          "angle tables loaded during a factory run and a hold");
+    factory_active <= 1'b0;
+    tbl_hold <= 1'b0;
+
+    // an angle descriptor ahead of a point executes before the claim is answered
+    n = angle_loads;
+    angle_desc(32'h000a_6000, 32'd256, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    new_point_desc(d);
+    publish_head();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("angle table before claim");
+    check(angle_loads == n + 1, "angle table executed before the claim");
+
+    // read error on the second burst of an angle image: halt with its address, no done pulse,
+    // fewer than 64 rows; after the clear the descriptor is read again and loaded
+    n   = angle_loads;
+    c_a = angle_starts;
+    angle_desc(32'h000b_0f80, 32'd256, d);
+    err_lo = 32'h000b_1000;
+    err_hi = err_lo;
+    publish_head();
+    while (!evt_axi_err) @(posedge i_clk);
+    repeat (20) @(posedge i_clk);
+    check(halted && err_addr == 32'h000b_1000, $sformatf("angle read error address %08x", err_addr
+          ));
+    check(angle_loads == n && angle_starts == c_a + 1 && angle_idx < ANGLE_ROWS,
+          "angle load ended by the read error without done");
+    err_lo = 32'hffff_ffff;
+    err_hi = 32'h0;
+    expect_wb(d, DESC_OK);
+    angle_q.push_back(angle_cur);
+    pulse_clear();
+    wait_idle("angle table after error clear");
+    check(angle_loads == n + 1 && angle_starts == c_a + 2,
+          "angle table reloaded after error clear");
 
     // flush while disarmed and idle
     running <= 1'b0;
@@ -1855,6 +2176,198 @@ module tb_lrp_dma;
     end
     bubble_pct = 0;
 
+    // long records: 128 bytes at w0 + 128 c in two bursts, coordinates and SCAN in bytes 64 to 127,
+    // NO_ANGLE in FLAGS; mixed with points of 64-byte records
+    n = long_points_checked;
+    for (int p = 0; p < 6; p++) begin
+      bit long_rec;
+      long_rec = p != 2;
+      if (long_rec) new_long_desc(d);
+      else new_point_desc(d);
+      publish_head();
+      run_point(0, d, DESC_OK, 1, 0, long_rec, p == 3);
+    end
+    wait_idle("long records");
+    check(long_points_checked == n + 5, "long record points checked");
+
+    // size check with long records: R = 8192
+    post_desc(32'h0031_0000, 32'd8191, 32'h0000_0001);
+    post_desc(32'h0031_0000, 32'd4096, 32'h0000_0001);
+    publish_head();
+    run_point(1, '{32'h0031_0000, 32'd8191, 32'h0000_0001}, DESC_SHORT, 1, 0, 1);
+    run_point(1, '{32'h0031_0000, 32'd4096, 32'h0000_0001}, DESC_SHORT, 1, 0, 1);
+    post_desc(32'h0031_0040, 32'd8192, 32'h0000_0001);
+    publish_head();
+    run_point(0, '{32'h0031_0040, 32'd8192, 32'h0000_0001}, DESC_OK, 1, 0, 1);
+    wait_idle("long record size check");
+
+    // four long points in flight: the record buffer holds the four credits of long records
+    claimed_q.delete();
+    for (int p = 0; p < 4; p++) begin
+      new_long_desc(pd[p]);
+    end
+    publish_head();
+    in_flight_max = 0;
+    fork
+      begin
+        for (int p = 0; p < 4; p++) begin
+          int cq;
+          repeat ($urandom % 40) @(posedge i_clk);
+          claim_point(0, pd[p], DESC_OK, 1, cq, 0, 0, 0, 0, 1, p == 1);
+          claimed_q.push_back(cq);
+        end
+      end
+      begin
+        for (int p = 0; p < 4; p++) begin
+          while (claimed_q.size() == 0) @(posedge i_clk);
+          send_point(claimed_q.pop_front(), 0);
+        end
+      end
+    join
+    wait_idle("four long points in flight");
+    check(in_flight_max == 4, $sformatf("long points in flight %0d, expected 4", in_flight_max));
+
+    // error on the upper half of record 20 of a long point: halt with that address, then the point
+    // is written again after the clear
+    new_long_desc(d);
+    publish_head();
+    err_lo = d[0] + 32'd128 * 20 + 32'd64;
+    err_hi = err_lo;
+    halts  = evt_count_axi_err;
+    run_point(0, d, DESC_OK, 0, 1, 1);
+    wait_idle("long point aborted on an upper half");
+    check(halted && evt_count_axi_err == halts + 1 && err_addr == err_lo, $sformatf(
+          "upper half error address %08x, expected %08x", err_addr, err_lo));
+    check(int'(desc_tail) == desc_fetch_idx, "tail stays after the upper half error");
+    err_lo = 32'hffff_ffff;
+    err_hi = 32'h0;
+    pulse_clear();
+    repeat (3) @(posedge i_clk);
+    check(!halted, "upper half error cleared");
+    run_point(0, d, DESC_OK, 1, 0, 1);
+    wait_idle("long point after the upper half error");
+
+    // dump points with long records: R + 270336 bytes, R + 270464 with zoom, histograms at
+    // w0 + 8192 + 4096 ch and the mask block at w0 + 278528, split at 4 KB when w0[11:6] = 63
+    begin
+      longint sc;
+      logic [31:0] ds[3];
+      n  = aw_count;
+      ds = '{32'h0800_0000, 32'd278527, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 0, 0, 0, 1);
+      ds = '{32'h0800_0000, 32'(POINT_REC_BYTES + DUMP_BYTES), 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 0, 0, 0, 1);
+      ds = '{32'h0810_0000, 32'd278655, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(1, ds, DESC_SHORT, 1, 1, sc, 1, 20, 0, 1);
+      wait_idle("short long-record dump descriptors");
+      check(aw_count == n + 3, "only write-backs for short long-record dump descriptors");
+      n  = long_points_checked;
+      ds = '{32'h0800_0040, 32'd278528, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      bubble_pct = 10;
+      run_dump_point(0, ds, DESC_OK, 1, 1, sc, 0, 0, 0, 1);
+      ds = '{32'h0810_0fc0, 32'd278656, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(0, ds, DESC_OK, 1, 1, sc, 1, 40, 0, 1);
+      ds = '{32'h0820_0080, 32'd278656, 32'h0000_0001};
+      post_desc(ds[0], ds[1], ds[2]);
+      publish_head();
+      run_dump_point(0, ds, DESC_OK, 1, 1, sc, 1, 0, 1, 1);
+      wait_idle("long-record dump points");
+      bubble_pct = 0;
+      check(long_points_checked == n + 3, "long-record dump points checked");
+    end
+
+    // Reset at a random cycle of an angle load and a long point: the DMA forgets every
+    // descriptor, DESC_TAIL is 0 and nothing is halted or busy; a load and a long point then work
+    // from ring index 0. Write-backs before the reset are checked, the rest are forgotten, and
+    // the assertions of the design stay on across the reset.
+    for (int r = 0; r < 4; r++) begin
+      int c_r;
+      int at;
+      angle_desc(32'h0c00_0000 + 32'(r) * 32'h1000, 32'd256, d_tbl);
+      expect_wb(d_tbl, DESC_OK);
+      new_long_desc(d);
+      publish_head();
+      at = $urandom_range(1, r < 2 ? 150 : 2500);
+      send_abort = 0;
+      fork
+        begin
+          claim_point(0, d, DESC_OK, 1, c_r, 0, 0, 0, 0, 1, r == 3);
+          send_point(c_r, 0);
+        end
+        begin
+          int k;
+          k = 0;
+          // the first reset lands inside the rows of the angle load, the third after an upper
+          // half of a long record has been issued
+          if (r == 0) begin
+            while (!(angle_active && angle_idx > 0) && k < 100000) begin
+              @(posedge i_clk);
+              k++;
+            end
+            at = k + int'($urandom % 30);
+          end else if (r == 2) begin
+            while (!(awvalid && awaddr >= d[0] && awaddr < d[0] + 32'd8192 && awaddr[6]) &&
+                   k < 100000) begin
+              @(posedge i_clk);
+              k++;
+            end
+            at = k + int'($urandom % 30);
+          end
+          repeat (at - k) @(posedge i_clk);
+          reset_in_load += int'(angle_active && angle_idx > 0 && angle_idx < ANGLE_ROWS);
+          reset_in_records += int'(wr_outstanding > 0);
+          send_abort = 1;
+          i_rst_n   <= 1'b0;
+          rec_valid <= 1'b0;
+          claim_req <= 1'b0;
+          // DESC_HEAD is reset with the block
+          desc_head <= '0;
+          repeat (1 + $urandom % 3) @(posedge i_clk);
+          i_rst_n <= 1'b1;
+        end
+      join
+      $display("reset %0d cycles after the angle load and long point were posted", at);
+      repeat (RESET_LATENCY + 2) @(posedge i_clk);
+      wb_q.delete();
+      angle_q.delete();
+      angle_active = 0;
+      tbl_active = 0;
+      ctx_used = '0;
+      release_ok = '0;
+      in_flight = '0;
+      credits = 4;
+      wb_err_ctx = -1;
+      send_abort = 0;
+      head_model = '0;
+      desc_fetch_idx = 0;
+      @(posedge i_clk);
+      check(desc_tail == 0 && !halted && !busy, "DMA idle at ring index 0 after the reset");
+      n = angle_loads;
+      angle_desc(32'h0c10_0000, 32'd256, d_tbl);
+      expect_wb(d_tbl, DESC_OK);
+      new_long_desc(d);
+      publish_head();
+      run_point(0, d, DESC_OK, 1, 0, 1);
+      wait_idle("angle load and long point after a reset");
+      check(angle_loads == n + 1, "angle table loaded after the reset");
+    end
+
+    check(reset_in_load >= 1 && reset_in_records >= 1, $sformatf(
+          "resets inside an angle load %0d, with writes in flight %0d",
+          reset_in_load,
+          reset_in_records
+          ));
+
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
     check(wb_q.size() == 0, "every write-back seen");
     check(credits == 4, "every credit returned");
@@ -1880,11 +2393,20 @@ module tb_lrp_dma;
     $display("mask blocks %0d, split %0d, mask words checked %0d", mask_bursts, mask_splits,
              mask_reads);
     check(mask_splits >= 2 && mask_reads >= 7 * RX_CHANNELS, "mask blocks written and checked");
-    $display("record items: pass with the filter on %0d, support %0d, marks with the filter off %0d",
-             items_pass_on, items_support_on, items_mark_off);
+    $display(
+        "record items: pass with the filter on %0d, support %0d, marks with the filter off %0d",
+        items_pass_on, items_support_on, items_mark_off);
     $display("record items: COINC_DROP %0d, flag bit 15 %0d", items_coinc_drop, items_flag15);
-    check(items_pass_on > 100 && items_support_on > 100 && items_mark_off > 100 && items_coinc_drop > 100
-          && items_flag15 > 100, "flag and TIME cases of the record items");
+    check(
+        items_pass_on > 100 && items_support_on > 100 && items_mark_off > 100 && items_coinc_drop > 100
+          && items_flag15 > 100,
+        "flag and TIME cases of the record items");
+    $display(
+        "angle loads %0d of %0d starts, %0d rows; long points %0d, echoes with coordinates %0d, items under NO_ANGLE %0d",
+        angle_loads, angle_starts, angle_rows_written, long_points_checked, items_long_echo,
+        items_long_no_angle);
+    check(long_points_checked >= 14 && items_long_echo > 500 && items_long_no_angle > 100,
+          "long record cases");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
