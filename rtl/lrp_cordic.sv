@@ -47,7 +47,8 @@ module lrp_cordic
   };
 
   localparam int QUARTER_LSB = ANGLE_W - 2;
-  localparam int HALF_W = CORDIC_W / 2;
+  localparam int SUM_SEGMENTS = 4;
+  localparam int SEGMENT_W = CORDIC_W / SUM_SEGMENTS;
   localparam int REST_SHIFT = CORDIC_ANGLE_W - ANGLE_W;
 
   if (VALUE_W > CORDIC_W || VALUE_W < 2) begin : g_bad_param
@@ -104,9 +105,9 @@ module lrp_cordic
     endcase
   end
 
-  // one half of a shifted word, inverted for a difference
-  function automatic logic [HALF_W-1:0] half_operand(coord_t shifted, int half, logic subtract);
-    return shifted[half*HALF_W+:HALF_W] ^ {HALF_W{subtract}};
+  // one segment of a shifted word, inverted for a difference
+  function automatic logic [SEGMENT_W-1:0] segment_operand(coord_t shifted, int segment, logic subtract);
+    return shifted[segment*SEGMENT_W+:SEGMENT_W] ^ {SEGMENT_W{subtract}};
   endfunction
 
   // bits that hold the rest z_k, whose size is at most A_(k-1) after the first micro-rotation
@@ -128,13 +129,13 @@ module lrp_cordic
     assign rest_now = z_r[step][REST_W-1:0];
     assign negative = rest_now[REST_W-1];
 
-    // one copy of the direction for each half of each sum, kept apart for a low fanout
-    (* keep *)logic [1:0] x_down_r;
-    (* keep *)logic [1:0] y_down_r;
+    // one copy of the direction for each segment of each sum, kept apart for a low fanout
+    (* keep *)logic [SUM_SEGMENTS-1:0] x_down_r;
+    (* keep *)logic [SUM_SEGMENTS-1:0] y_down_r;
 
     always_ff @(posedge i_clk) begin
-      x_down_r <= {2{!negative}};
-      y_down_r <= {2{negative}};
+      x_down_r <= {SUM_SEGMENTS{!negative}};
+      y_down_r <= {SUM_SEGMENTS{negative}};
     end
 
     // the last rest is never used, and A_0 = 2^27 wraps in the 28 bits of z_0 to the same sum
@@ -148,32 +149,58 @@ module lrp_cordic
       end
     end
 
-    // Each sum forms its upper half for both carries of the lower half and then chooses. The halves
-    // are kept, because synthesis otherwise builds one ripple chain of 32 bits, which the estimate
-    // of the layout passes and the netlist timing does not.
-    coord_t              x_operand;
-    coord_t              y_operand;
-    logic   [  HALF_W:0] x_low;
-    logic   [  HALF_W:0] y_low;
-    (* keep *)logic   [HALF_W-1:0] x_high;
-    (* keep *)logic   [HALF_W-1:0] x_high_carried;
-    (* keep *)logic   [HALF_W-1:0] y_high;
-    (* keep *)logic   [HALF_W-1:0] y_high_carried;
+    // Each sum is a carry select of four 8-bit segments. Every upper segment is summed for both
+    // carries in, and the carries then choose from the lowest segment up. The segment sums are kept,
+    // because synthesis otherwise builds one ripple chain of 32 bits, which the estimate of the
+    // layout passes and the netlist timing does not.
+    coord_t x_operand;
+    coord_t y_operand;
+    coord_t x_next;
+    coord_t y_next;
+    logic [SEGMENT_W:0] x_low;
+    logic [SEGMENT_W:0] y_low;
+    (* keep *) logic [SUM_SEGMENTS-1:1][SEGMENT_W:0] x_plain;
+    (* keep *) logic [SUM_SEGMENTS-1:1][SEGMENT_W:0] x_carried;
+    (* keep *) logic [SUM_SEGMENTS-1:1][SEGMENT_W:0] y_plain;
+    (* keep *) logic [SUM_SEGMENTS-1:1][SEGMENT_W:0] y_carried;
 
-    assign x_operand[HALF_W-1:0] = half_operand(y_r[step] >>> step, 0, x_down_r[0]);
-    assign x_operand[CORDIC_W-1:HALF_W] = half_operand(y_r[step] >>> step, 1, x_down_r[1]);
-    assign y_operand[HALF_W-1:0] = half_operand(x_r[step] >>> step, 0, y_down_r[0]);
-    assign y_operand[CORDIC_W-1:HALF_W] = half_operand(x_r[step] >>> step, 1, y_down_r[1]);
-    assign x_low = {1'b0, x_r[step][HALF_W-1:0]} + {1'b0, x_operand[HALF_W-1:0]} + (HALF_W + 1)'(x_down_r[0]);
-    assign y_low = {1'b0, y_r[step][HALF_W-1:0]} + {1'b0, y_operand[HALF_W-1:0]} + (HALF_W + 1)'(y_down_r[0]);
-    assign x_high = x_r[step][CORDIC_W-1:HALF_W] + x_operand[CORDIC_W-1:HALF_W];
-    assign x_high_carried = x_r[step][CORDIC_W-1:HALF_W] + x_operand[CORDIC_W-1:HALF_W] + 1'b1;
-    assign y_high = y_r[step][CORDIC_W-1:HALF_W] + y_operand[CORDIC_W-1:HALF_W];
-    assign y_high_carried = y_r[step][CORDIC_W-1:HALF_W] + y_operand[CORDIC_W-1:HALF_W] + 1'b1;
+    for (genvar segment = 0; segment < SUM_SEGMENTS; segment++) begin : g_operand
+      assign x_operand[segment*SEGMENT_W+:SEGMENT_W] = segment_operand(y_r[step] >>> step, segment, x_down_r[segment]);
+      assign y_operand[segment*SEGMENT_W+:SEGMENT_W] = segment_operand(x_r[step] >>> step, segment, y_down_r[segment]);
+    end
+
+    assign x_low = {1'b0, x_r[step][SEGMENT_W-1:0]} + {1'b0, x_operand[SEGMENT_W-1:0]} + (SEGMENT_W + 1)'(x_down_r[0]);
+    assign y_low = {1'b0, y_r[step][SEGMENT_W-1:0]} + {1'b0, y_operand[SEGMENT_W-1:0]} + (SEGMENT_W + 1)'(y_down_r[0]);
+
+    for (genvar segment = 1; segment < SUM_SEGMENTS; segment++) begin : g_segment
+      localparam int LSB = segment * SEGMENT_W;
+
+      assign x_plain[segment]   = {1'b0, x_r[step][LSB+:SEGMENT_W]} + {1'b0, x_operand[LSB+:SEGMENT_W]};
+      assign x_carried[segment] = {1'b0, x_r[step][LSB+:SEGMENT_W]} + {1'b0, x_operand[LSB+:SEGMENT_W]} + 1'b1;
+      assign y_plain[segment]   = {1'b0, y_r[step][LSB+:SEGMENT_W]} + {1'b0, y_operand[LSB+:SEGMENT_W]};
+      assign y_carried[segment] = {1'b0, y_r[step][LSB+:SEGMENT_W]} + {1'b0, y_operand[LSB+:SEGMENT_W]} + 1'b1;
+    end
+
+    // carry chain through the segments
+    always_comb begin
+      logic x_carry;
+      logic y_carry;
+
+      x_carry = x_low[SEGMENT_W];
+      y_carry = y_low[SEGMENT_W];
+      x_next[SEGMENT_W-1:0] = x_low[SEGMENT_W-1:0];
+      y_next[SEGMENT_W-1:0] = y_low[SEGMENT_W-1:0];
+      for (int segment = 1; segment < SUM_SEGMENTS; segment++) begin
+        x_next[segment*SEGMENT_W+:SEGMENT_W] = x_carry ? x_carried[segment][SEGMENT_W-1:0] : x_plain[segment][SEGMENT_W-1:0];
+        y_next[segment*SEGMENT_W+:SEGMENT_W] = y_carry ? y_carried[segment][SEGMENT_W-1:0] : y_plain[segment][SEGMENT_W-1:0];
+        x_carry = x_carry ? x_carried[segment][SEGMENT_W] : x_plain[segment][SEGMENT_W];
+        y_carry = y_carry ? y_carried[segment][SEGMENT_W] : y_plain[segment][SEGMENT_W];
+      end
+    end
 
     always_ff @(posedge i_clk) begin
-      x_r[step+1] <= {x_low[HALF_W] ? x_high_carried : x_high, x_low[HALF_W-1:0]};
-      y_r[step+1] <= {y_low[HALF_W] ? y_high_carried : y_high, y_low[HALF_W-1:0]};
+      x_r[step+1] <= x_next;
+      y_r[step+1] <= y_next;
     end
   end
 

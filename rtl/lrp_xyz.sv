@@ -274,23 +274,14 @@ module lrp_xyz
       .o_y    (tilt_z)
   );
 
-  // az and Z wait for the second rotation, Z in two copies at the end, one for each byte of the gain
-  // that its products take, kept apart for a low fanout
-  logic   [ANGLE_W-1:0] az_wait_r[ROTATE_LATENCY-1];
-  coord_t               z_wait_r [ROTATE_LATENCY-1];
-  (* keep *)coord_t               z_last_r [               2];
+  // az waits for the second rotation
+  logic [ANGLE_W-1:0] az_wait_r[ROTATE_LATENCY-1];
 
   always_ff @(posedge i_clk) begin
     az_wait_r[0] <= op_az_r[PAD_STAGES];
-    z_wait_r[0]  <= tilt_z;
     for (int stage = 1; stage < ROTATE_LATENCY - 1; stage++) begin
       az_wait_r[stage] <= az_wait_r[stage-1];
     end
-    for (int stage = 1; stage < ROTATE_LATENCY - 1; stage++) begin
-      z_wait_r[stage] <= z_wait_r[stage-1];
-    end
-    z_last_r[0] <= z_wait_r[ROTATE_LATENCY-2];
-    z_last_r[1] <= z_wait_r[ROTATE_LATENCY-2];
   end
 
   // rotation of P by az, (X, Y)
@@ -313,12 +304,14 @@ module lrp_xyz
 
   // gain, (v G + 2^38) >> 39
   logic        [PRODUCT_STAGES-1:0] product_valid_r;
-  coord_t                           axis_in         [AXES] [2];
+  coord_t                           axis_in         [AXES];
+  logic signed [         XYZ_W-1:0] axis_product    [AXES];
   logic signed [         XYZ_W-1:0] axis_out        [AXES];
 
-  assign axis_in[0] = '{turn_x, turn_x};
-  assign axis_in[1] = '{turn_y, turn_y};
-  assign axis_in[2] = z_last_r;
+  // z is scaled right after the first rotation and waits as its product
+  assign axis_in[0] = turn_x;
+  assign axis_in[1] = turn_y;
+  assign axis_in[2] = tilt_z;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,94 +326,94 @@ module lrp_xyz
   // vh gl and vl gh and the upper half of vl gl. The result is (A + floor(B / 2^16)) >> 7, and
   // A is formed as 2^16 H + L so that no sum is wider than 18 bits.
   for (genvar axis = 0; axis < AXES; axis++) begin : g_axis
-    localparam logic [XYZ_GAIN_W-1:0] GAIN = axis == AXES - 1 ? XYZ_GAIN1 : XYZ_GAIN2;
-    localparam logic signed [HALF_W:0] GAIN_HIGH = {2'b0, GAIN[XYZ_GAIN_W-1:HALF_W]};
-    localparam logic signed [HALF_W:0] GAIN_LOW = {1'b0, GAIN[HALF_W-1:0]};
+    localparam logic [CORDIC_W-1:0] GAIN = CORDIC_W'(axis == AXES - 1 ? XYZ_GAIN1 : XYZ_GAIN2);
     localparam int ROUND_SHIFT = XYZ_GAIN_SHIFT - CORDIC_W;
     localparam logic [HALF_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
     localparam int COLUMN_W = HALF_W + 2;
+    localparam int NIBBLE_W = 4;
+    localparam int BYTE_W = 2 * NIBBLE_W;
+    localparam int NIBBLES = HALF_W / NIBBLE_W;
+    localparam int NIBBLE_PART_W = HALF_W + NIBBLE_W;
+    localparam int BYTE_PART_W = HALF_W + BYTE_W;
 
-    logic signed [HALF_W:0] value_high[2];
-    logic signed [HALF_W:0] value_low [2];
+    logic signed [HALF_W:0] value_high;
+    logic signed [HALF_W:0] value_low;
 
-    for (genvar copy = 0; copy < 2; copy++) begin : g_value
-      assign value_high[copy] = {axis_in[axis][copy][CORDIC_W-1], axis_in[axis][copy][CORDIC_W-1:HALF_W]};
-      assign value_low[copy]  = {1'b0, axis_in[axis][copy][HALF_W-1:0]};
-    end
+    assign value_high = {axis_in[axis][CORDIC_W-1], axis_in[axis][CORDIC_W-1:HALF_W]};
+    assign value_low  = {1'b0, axis_in[axis][HALF_W-1:0]};
 
-    // partial products, each of the four 16-bit halves in two products with one byte of the gain
-    localparam int BYTE_W = HALF_W / 2;
-    localparam int PART_W = HALF_W + BYTE_W;
-    localparam logic signed [BYTE_W:0] GAIN_HIGH_UPPER = {1'b0, GAIN_HIGH[HALF_W-1:BYTE_W]};
-    localparam logic signed [BYTE_W:0] GAIN_HIGH_LOWER = {1'b0, GAIN_HIGH[BYTE_W-1:0]};
-    localparam logic signed [BYTE_W:0] GAIN_LOW_UPPER = {1'b0, GAIN_LOW[HALF_W-1:BYTE_W]};
-    localparam logic signed [BYTE_W:0] GAIN_LOW_LOWER = {1'b0, GAIN_LOW[BYTE_W-1:0]};
-
-    logic signed [PART_W-1:0] high_high_part_r[2];
-    logic signed [PART_W-1:0] high_low_part_r [2];
-    logic        [PART_W-1:0] low_high_part_r [2];
-    logic        [PART_W-1:0] low_low_part_r  [2];
+    // each 16-bit half of the value by each nibble of both halves of the gain
+    logic signed [NIBBLE_PART_W-1:0] high_nibble_r[2][NIBBLES];
+    logic        [NIBBLE_PART_W-1:0] low_nibble_r [2][NIBBLES];
 
     always_ff @(posedge i_clk) begin
-      high_high_part_r[1] <= PART_W'(value_high[1] * GAIN_HIGH_UPPER);
-      high_high_part_r[0] <= PART_W'(value_high[0] * GAIN_HIGH_LOWER);
-      high_low_part_r[1]  <= PART_W'(value_high[1] * GAIN_LOW_UPPER);
-      high_low_part_r[0]  <= PART_W'(value_high[0] * GAIN_LOW_LOWER);
-      low_high_part_r[1]  <= PART_W'(value_low[1] * GAIN_HIGH_UPPER);
-      low_high_part_r[0]  <= PART_W'(value_low[0] * GAIN_HIGH_LOWER);
-      low_low_part_r[1]   <= PART_W'(value_low[1] * GAIN_LOW_UPPER);
-      low_low_part_r[0]   <= PART_W'(value_low[0] * GAIN_LOW_LOWER);
+      for (int half = 0; half < 2; half++) begin
+        for (int nibble = 0; nibble < NIBBLES; nibble++) begin
+          high_nibble_r[half][nibble] <= NIBBLE_PART_W'(value_high * $signed(
+              {1'b0, GAIN[half*HALF_W+nibble*NIBBLE_W+:NIBBLE_W]}
+          ));
+          low_nibble_r[half][nibble] <= NIBBLE_PART_W'(value_low * $signed(
+              {1'b0, GAIN[half*HALF_W+nibble*NIBBLE_W+:NIBBLE_W]}
+          ));
+        end
+      end
     end
 
-    // the four products of the halves, by sums of 24 bits above the lowest byte, which fit because
-    // each is the product over 2^8
+    // products with the gain bytes, by sums of 20 bits above the lowest nibble
+    logic signed [BYTE_PART_W-1:0] high_byte_r[2][2];
+    logic        [BYTE_PART_W-1:0] low_byte_r [2][2];
+
+    always_ff @(posedge i_clk) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int byte_index = 0; byte_index < 2; byte_index++) begin
+          high_byte_r[half][byte_index] <= {
+            high_nibble_r[half][2*byte_index+1] + (high_nibble_r[half][2*byte_index] >>> NIBBLE_W),
+            high_nibble_r[half][2*byte_index][NIBBLE_W-1:0]
+          };
+          low_byte_r[half][byte_index] <= {
+            low_nibble_r[half][2*byte_index+1] + (low_nibble_r[half][2*byte_index] >> NIBBLE_W),
+            low_nibble_r[half][2*byte_index][NIBBLE_W-1:0]
+          };
+        end
+      end
+    end
+
+    // the four products of the halves, by sums of 24 bits above the lowest byte
     logic signed [CORDIC_W-1:0] high_high_r;
     logic signed [CORDIC_W-1:0] high_low_r;
     logic        [CORDIC_W-1:0] low_high_r;
     logic        [  HALF_W-1:0] low_low_r;
 
     always_ff @(posedge i_clk) begin
-      high_high_r <= {high_high_part_r[1] + (high_high_part_r[0] >>> BYTE_W), high_high_part_r[0][BYTE_W-1:0]};
-      high_low_r  <= {high_low_part_r[1] + (high_low_part_r[0] >>> BYTE_W), high_low_part_r[0][BYTE_W-1:0]};
-      low_high_r  <= {low_high_part_r[1] + (low_high_part_r[0] >> BYTE_W), low_high_part_r[0][BYTE_W-1:0]};
-      low_low_r   <= HALF_W'((low_low_part_r[1] + (low_low_part_r[0] >> BYTE_W)) >> BYTE_W);
+      high_high_r <= {high_byte_r[1][1] + (high_byte_r[1][0] >>> BYTE_W), high_byte_r[1][0][BYTE_W-1:0]};
+      high_low_r  <= {high_byte_r[0][1] + (high_byte_r[0][0] >>> BYTE_W), high_byte_r[0][0][BYTE_W-1:0]};
+      low_high_r  <= {low_byte_r[1][1] + (low_byte_r[1][0] >> BYTE_W), low_byte_r[1][0][BYTE_W-1:0]};
+      low_low_r   <= HALF_W'((low_byte_r[0][1] + (low_byte_r[0][0] >> BYTE_W)) >> BYTE_W);
     end
 
-    // columns: first pairs
-    logic        [COLUMN_W-1:0] b_pair_r;
+    // columns: carry of B, and L without it
     logic        [COLUMN_W-1:0] l_pair_r;
-    logic signed [  HALF_W-1:0] h_r;
-    logic        [  HALF_W-1:0] b_rest_r;
     logic        [  HALF_W-1:0] l_rest_r;
-
-    always_ff @(posedge i_clk) begin
-      b_pair_r <= COLUMN_W'(high_low_r[HALF_W-1:0]) + COLUMN_W'(low_high_r[HALF_W-1:0]);
-      l_pair_r <= COLUMN_W'(high_high_r[HALF_W-1:0]) + COLUMN_W'(low_high_r[CORDIC_W-1:HALF_W]) + COLUMN_W'(ROUND);
-      h_r      <= high_high_r[CORDIC_W-1:HALF_W] - HALF_W'(high_low_r[CORDIC_W-1]);
-      b_rest_r <= low_low_r;
-      l_rest_r <= high_low_r[CORDIC_W-1:HALF_W];
-    end
-
-    // columns: third operands
-    logic        [COLUMN_W-1:0] l_r;
     logic        [         1:0] b_carry_r;
-    logic signed [  HALF_W-1:0] h_hold_r;
+    logic signed [  HALF_W-1:0] h_r;
 
     always_ff @(posedge i_clk) begin
-      l_r       <= l_pair_r + COLUMN_W'(l_rest_r);
-      b_carry_r <= 2'((b_pair_r + COLUMN_W'(b_rest_r)) >> HALF_W);
-      h_hold_r  <= h_r;
+      b_carry_r <= 2'((COLUMN_W'(high_low_r[HALF_W-1:0]) + COLUMN_W'(low_high_r[HALF_W-1:0])
+          + COLUMN_W'(low_low_r)) >> HALF_W);
+      l_pair_r <= COLUMN_W'(high_high_r[HALF_W-1:0]) + COLUMN_W'(low_high_r[CORDIC_W-1:HALF_W]) + COLUMN_W'(ROUND);
+      l_rest_r <= high_low_r[CORDIC_W-1:HALF_W];
+      h_r <= high_high_r[CORDIC_W-1:HALF_W] - HALF_W'(high_low_r[CORDIC_W-1]);
     end
 
-    // carry of B into L, of which the bits below 2^7 drop out
+    // L with the carry of B, of which the bits below 2^7 drop out
     localparam int KEPT_W = COLUMN_W - ROUND_SHIFT;
 
     logic        [KEPT_W-1:0] l_kept_r;
     logic signed [HALF_W-1:0] h_last_r;
 
     always_ff @(posedge i_clk) begin
-      l_kept_r <= KEPT_W'((l_r + COLUMN_W'(b_carry_r)) >> ROUND_SHIFT);
-      h_last_r <= h_hold_r;
+      l_kept_r <= KEPT_W'((l_pair_r + COLUMN_W'(l_rest_r) + COLUMN_W'(b_carry_r)) >> ROUND_SHIFT);
+      h_last_r <= h_r;
     end
 
     // floor of the sum over 2^39
@@ -435,8 +428,22 @@ module lrp_xyz
       result_r <= XYZ_W'($signed({upper, l_kept_r[KEPT_W-CARRY_W-1:0]}));
     end
 
-    assign axis_out[axis] = result_r;
+    assign axis_product[axis] = result_r;
   end
+
+  // z waits for the second rotation
+  logic signed [XYZ_W-1:0] z_wait_r[ROTATE_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    z_wait_r[0] <= axis_product[2];
+    for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+      z_wait_r[stage] <= z_wait_r[stage-1];
+    end
+  end
+
+  assign axis_out[0] = axis_product[0];
+  assign axis_out[1] = axis_product[1];
+  assign axis_out[2] = z_wait_r[ROTATE_LATENCY-1];
 
   // output
   assign side_pop = product_valid_r[PRODUCT_STAGES-1];

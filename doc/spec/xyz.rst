@@ -119,13 +119,16 @@ registered at its end.
      - first rotation, r 2^8 by ε: quadrant step in cycle 3, micro-rotation i in cycle 4 + i, (P, Z) from cycle 28.
        az enters the rest stage of the second rotation in cycle 27.
    * - 28 to 52
-     - second rotation, P by az, (X, Y) from cycle 53. Z waits 25 cycles, in two copies for its last cycle.
+     - second rotation, P by az, (X, Y) from cycle 53. The gain product of Z takes cycles 28 to 33 in the same six
+       stages as X and Y below, and its result waits 25 cycles to meet theirs.
    * - 53
-     - eight partial products of each coordinate, each 16-bit half of it by one byte of its gain (G2 for X and Y, G1
-       for Z)
+     - sixteen partial products of each coordinate, each 16-bit half of it by one nibble of its gain (G2 for X and
+       Y, G1 for Z)
    * - 54
-     - the four products of the halves, each from two partial products by a sum of 24 bits
-   * - 55 to 58
+     - the products with the gain bytes, each from two partial products by a sum of 20 bits
+   * - 55
+     - the four products of the halves, each from two byte products by a sum of 24 bits
+   * - 56 to 58
      - column sums of the products, the rounding constant and the floor over 2^39
    * - 59
      - side queue pop, output register with the coordinates set to 0 without the coordinate flag
@@ -146,11 +149,12 @@ register of its own and not the sign of ``z_k``, which also drives the next rest
 its negation and q into ``(x_0, y_0)``, and micro-rotation i forms ``x_i ∓ (y_i >> i)`` and ``y_i ± (x_i >> i)``,
 one 32-bit sum for each coordinate.
 
-Each sum is a carry select. The lower 16 bits are summed with the carry of a difference, and the upper 16 bits are
-summed for both carries out of the lower half, which then chooses. Synthesis would build a plain sum of 32 bits as one
-ripple chain, because its layout estimate allows it, and under the wire loads of the netlist timing such a chain
-misses the clock. The two upper sums are therefore held as kept wires. The direction of a stage is held in four kept
-registers, one for each half of each sum, so that none of them drives more than 16 operand bits.
+Each sum is a carry select of four 8-bit segments. The lowest segment is summed with the carry of a difference, every
+other segment is summed for both carries in, and the carries then choose from the lowest segment up. Synthesis would
+build a plain sum of 32 bits as one ripple chain, because its layout estimate allows it, and under the wire loads of
+the netlist timing such a chain misses the clock. The segment sums are therefore held as kept wires. The direction of
+a stage is held in eight kept registers, one for each segment of each sum, so that none of them drives more than 8
+operand bits.
 
 The rest of every stage fits the angle of the stage before, ``|z_k| <= A_(k-1)``, which holds for every φ, so stage k
 keeps only ``ceil(log2(A_(k-1) + 1)) + 1`` bits of it (28 bits for z_0). A_0 = 2^27 is not a 28-bit signed value,
@@ -168,11 +172,17 @@ With the 32-bit coordinate ``v = vh 2^16 + vl`` (vh signed, vl unsigned) and the
 
 The last term never carries into 2^32, so the result is ``(A + floor(B / 2^16)) >> 7``. Each of the four products of
 the halves is formed from two products with one byte of gh or gl, ``p = p1 2^8 + p0``, whose upper 24 bits
-``p1 + (p0 >> 8)`` are one sum because p fits 32 bits. A is kept as ``2^16 H + L`` with H the signed upper halves and
-L an 18-bit column, and the next stages add B, L and the carry of B into L in sums of at most 18 bits before the last
-stage adds the carry of L to H. Each stage holds at most one product or one sum in series. Z reaches the products
-from two kept registers, one for the products with the upper bytes and one for those with the lower bytes, to halve
-the fanout of its bits.
+``p1 + (p0 >> 8)`` are one sum because p fits 32 bits. Each byte product is formed in the same way from two products
+with one nibble, ``p = n1 2^4 + n0``, by a sum of 20 bits, so that no multiply is wider than 17 by 5 bits.
+
+A is kept as ``2^16 H + L`` with H the signed upper halves and L an 18-bit column. The first column stage forms the
+carry of B from its three terms, L without that carry and H. The second adds the carry of B to L and drops the bits
+below 2^7, and the last adds the carry of L to H. Every column sum is at most 18 bits wide, and each stage holds at
+most one product or one sum in series.
+
+Z takes its gain product right after the first rotation, while X and Y are still in the second, and the 32-bit
+result waits in their place. The product stages of Z are then fed from the output register of the first rotation
+alone, as those of X and Y are fed from the second.
 
 Side queue
 ----------
@@ -185,10 +195,13 @@ queue never fills. A reset empties the queues with the pipeline.
 Synthesis
 ---------
 
-``make synth SYN_TOP=lrp_xyz`` gives 82,884 cells, 22,840 registers and 12,490 um2. The netlist timing has a worst
-slack of +112.8 ps, from a copy of Z to a partial product of z, and no endpoint misses the clock. The layout estimate
-meets the clock with 204 ps to spare. The side queue holds 11,584 registers, the table copies 4,096 and the two
-rotations about 4,400 with their rests and direction copies.
+``make synth SYN_TOP=lrp_xyz`` gives 87,259 cells, 23,125 registers and 12,931 um2. The netlist timing has a worst
+slack of +245.3 ps, from a byte product of z to a product of the halves, and no endpoint misses the clock. The layout
+estimate meets the clock with 228 ps to spare. The side queue holds 11,584 registers, the table copies 4,096 and the
+two rotations about 4,300 with their rests and direction copies.
+
+Paths with multiplies lose 100 to 150 ps in the synthesis of the whole design against the unit alone. There no
+endpoint of lrp_xyz is among the 200 worst, the 200th of which has a slack of +150.8 ps.
 
 Assertions
 ----------
