@@ -627,14 +627,19 @@ module lrp_code
     end
   end
 
-  // request
-  logic      [CODE_W-1:0] req_tag_r;
-  code_cfg_t              req_cfg_r;
+  // request, with a copy of tag and span for the epoch shift alone to keep the fanout of the
+  // tag bits low in front of the tables
+  logic      [     CODE_W-1:0] req_tag_r;
+  code_cfg_t                   req_cfg_r;
+  (* keep *)logic [     CODE_W-1:0] epoch_tag_r;
+  (* keep *)logic [CODE_SPAN_W-1:0] epoch_span_r;
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      req_tag_r <= i_req_tag;
-      req_cfg_r <= i_cfg;
+      req_tag_r    <= i_req_tag;
+      req_cfg_r    <= i_cfg;
+      epoch_tag_r  <= i_req_tag;
+      epoch_span_r <= i_cfg.span;
     end
   end
 
@@ -645,7 +650,7 @@ module lrp_code
   logic      [      CODE_W-1:0] split_tag_r;
   code_cfg_t                    split_cfg_r;
 
-  assign epoch = req_tag_r >> req_cfg_r.span;
+  assign epoch = epoch_tag_r >> epoch_span_r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[0]) begin
