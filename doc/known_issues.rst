@@ -15,8 +15,8 @@ Failing tests and missed targets
    * - Item
      - Reason
    * - Later work of the requirements
-     - Per-channel angle tables with a Cartesian transform, and ECC with scrubbing on histogram and table SRAM,
-       are not built. The spare bits of the histogram macros are tied off for ECC.
+     - ECC with scrubbing on histogram and table SRAM is not built. The spare bits of the histogram macros are tied
+       off for ECC.
    * - CI time
      - The requirements aim at half an hour for CI. The last ``.ci/run`` on a clean clone with an empty HOME, on 8
        cores with no other work on the machine, passed in 3,027 s: 187 s for lint, elab, the coverage build and the
@@ -377,6 +377,25 @@ Shot coding
   the records of such shots are checked like any other, but no test measures how often a real front end would
   miss its answer.
 
+Cartesian transform
+~~~~~~~~~~~~~~~~~~~
+
+* The swap of the angle tables happens when a point's first item reaches ``lrp_xyz``, which no port shows. The
+  top-level scoreboard therefore accepts, for every point, exactly one of the images loaded so far, never an
+  earlier one than the point before used, and the same image for every SWAPS value. The exact swap cycle, a load
+  that ends with a point's first item and a load that starts with a swap, is checked only by ``xyz_unit``.
+* The α of a ZOOM_SHORT point cannot be seen in memory, because such a point has no receive echo and its
+  coordinate slots are zero. ``regs_unit`` checks it in the context.
+* Firmware can read ACTIVE_VALID, SHADOW_READY and SWAPS, but not the rows of the angle table.
+* ``lrp_xyz`` holds the fields of an item that the arithmetic does not need in three queues of 64 entries in
+  flops (11,584 bits), because the whole record item waits beside the 60 cycles of the pipeline. The unit is about
+  83,000 cells after synthesis alone. A RAM would be smaller but would need a macro with a read and a write per
+  cycle, which the platform's SRAM macros do not give.
+* Real echoes never reach the saturation of r at 2^21 (600 m is about 2^20 in 1/16 LSB), so only ``xyz_unit``
+  drives ranges beyond it.
+* No test runs a factory calibration or a shot-coded point with XYZ_CFG.ENABLE = 1. The data path of both is
+  unchanged by the transform, and the records of such points go through the same long-record path.
+
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
@@ -401,6 +420,9 @@ Gate-level checks
   the edge that ends a reset of one cycle the design's assertions are therefore enabled while they check the
   values of the cycle before it. After a reset from power-up those values are unknown, so the top-level
   testbench enables the design's assertions only once the block has left its first reset. A one-cycle reset in
-  mid-run checks the state the block had before it, which holds in every test run (``reset_ports``).
+  mid-run checks the state the block had before it. ``xyz_reset`` found that this did not hold for a property over
+  two cycles (``a_counters_monotonic`` of ``lrp_regs_count`` compared the counters across a one-cycle reset that
+  cleared them); it now compares against a register that the reset clears. Other properties over two cycles were
+  not reviewed for the same case.
 * Testbench files named ``*_mon.sv``, which bind monitors into RTL modules, and testbench code under
   ``ifndef LRP_GATE_LEVEL`` are left out of the gate-level build, so their checks do not run on the netlist.

@@ -52,6 +52,7 @@ TESTS = [
     (r"lrp_merge\.sv", "lanes_merge"),
     (r"lrp_coinc", "coinc_unit"),
     (r"lrp_code\.sv", "code_unit"),
+    (r"lrp_(xyz|cordic)\.sv", "xyz_unit"),
     (r"lrp_dma", "dma_unit"),
     (r"lrp_health\.sv", "health_unit"),
     (r"lrp_div\.sv", "lrp_div"),
