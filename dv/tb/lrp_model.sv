@@ -1296,7 +1296,7 @@ package lrp_model_pkg;
 
     // An error response to an image halts the ring, abandons the load and leaves its descriptor and every later
     // one unwritten. With the port view the halt was applied at the error beat. Without it the model halts at the
-    // end of the burst, and only when no later descriptor waits for its write-back, which it could not time.
+    // end of the burst, and a later descriptor still waiting for its write-back is reported as not modeled.
     function void angle_abandon(dv_angle_load load, bit [31:0] burst);
       int first = -1;
       dv_wb keep[$];
