@@ -163,6 +163,8 @@ package lrp_env_pkg;
     int unsigned xyz_echoes_checked = 0;
     int unsigned angle_points = 0;
     int unsigned no_angle_points = 0;
+    // images left out as cancelled before any swap while a point's image was sought
+    int unsigned cancelled_skips = 0;
     longint worst_latency = 0;
     longint worst_wb_latency = 0;
     bit print_records = 0;
@@ -306,6 +308,7 @@ package lrp_env_pkg;
       int from;
       int to;
       int found = -1;
+      int skipped = 0;
       model.angle_bounds(p, lowest, highest);
       no_angle = mem.read8(rec_addr(p, 0) + 5) >> 7;
       for (int ch = 0; ch < 64; ch++) begin
@@ -359,6 +362,11 @@ package lrp_env_pkg;
       if (from < model.angle_floor) from = model.angle_floor;
       for (int j = from; j <= to && j >= 0 && found < 0; j++) begin
         bit same = 1;
+        if (j != model.angle_known && model.angle_cancelled(j, p)) begin
+          skipped++;
+          cancelled_skips++;
+          continue;
+        end
         p.angle_index = j;
         p.angle_swaps = swaps;
         for (int ch = 0; ch < 64 && same; ch++) begin
@@ -370,9 +378,10 @@ package lrp_env_pkg;
       end
       if (found < 0) begin
         fail($sformatf({"point %0d: SWAPS %0d matches no angle image from %0d to %0d (images %0d, last seen %0d ",
-                        "with SWAPS %0d, first that must be in use %0d, last read before the records %0d)"},
+                        "with SWAPS %0d, first that must be in use %0d, last read before the records %0d, %0d ",
+                        "left out as cancelled before a swap)"},
                        p.num, swaps, from, to, model.angle_images.size(), model.angle_known,
-                       model.angle_known_swaps, lowest, highest));
+                       model.angle_known_swaps, lowest, highest, skipped));
         // the records are compared against the nearest image allowed, for the message
         if (from > to) from = to;
         p.angle_index = (from >= 0 && from < model.angle_images.size()) ? from : -1;
@@ -503,6 +512,7 @@ package lrp_env_pkg;
         end
         e = model.wb_q.pop_front();
         writebacks++;
+        if (e.is_angle) model.angle_written_back(e.addr, d.aw_cycle);
         check(d.addr == e.addr, $sformatf("write-back at 0x%08h, expected descriptor 0x%08h",
                                           d.addr, e.addr));
         for (int k = 0; k < 3; k++)
@@ -1063,8 +1073,9 @@ package lrp_env_pkg;
                  sb.worst_latency, sb.worst_latency * CLK_NS / 1000.0, sb.worst_wb_latency,
                  sb.worst_wb_latency * CLK_NS / 1000.0);
       if (sb.long_records_checked > 0)
-        $display("long records: %0d, echoes with coordinates %0d, points with an angle image %0d, under NO_ANGLE %0d",
-                 sb.long_records_checked, sb.xyz_echoes_checked, sb.angle_points, sb.no_angle_points);
+        $display("%s", $sformatf({"long records: %0d, echoes with coordinates %0d, points with an angle image %0d, ",
+                                  "under NO_ANGLE %0d, images left out as cancelled %0d"}, sb.long_records_checked,
+                                 sb.xyz_echoes_checked, sb.angle_points, sb.no_angle_points, sb.cancelled_skips));
       if (model.unmodeled != "") fail({"the model does not cover: ", model.unmodeled});
       if (tb_errors == 0 && tb_checks > 0) $display("TEST PASSED");
       else $display("TEST FAILED");

@@ -267,6 +267,10 @@ package lrp_model_pkg;
     bit [15:0] scan_now;
     dv_angle_load angle_pending[$];
     longint angle_start_cycle[$];
+    // descriptor of each start, and the address cycle of its write-back (-1 until seen), by which the start
+    // had surely happened
+    bit [31:0] angle_start_desc[$];
+    longint angle_start_by[$];
     lrp_angle_table angle_images[$];
     longint angle_done_cycle[$];
     int angle_image_start[$];
@@ -469,6 +473,8 @@ package lrp_model_pkg;
       scan_now = 0;
       angle_pending.delete();
       angle_start_cycle.delete();
+      angle_start_desc.delete();
+      angle_start_by.delete();
       angle_images.delete();
       angle_done_cycle.delete();
       angle_image_start.delete();
@@ -1251,6 +1257,8 @@ package lrp_model_pkg;
         if (!load.started && beats == 1 && a == load.desc) begin
           load.started = 1;
           angle_start_cycle.push_back(now);
+          angle_start_desc.push_back(a);
+          angle_start_by.push_back(-1);
           if (!load.ok) angle_pending.delete(i);
           return;
         end
@@ -1286,6 +1294,35 @@ package lrp_model_pkg;
 
     function lrp_angle_table angle_table(int index);
       return (index >= 0) ? angle_images[index] : null;
+    endfunction
+
+    // the write-back of an ANGLE descriptor, seen at the ports
+    function void angle_written_back(bit [31:0] desc, longint aw_cycle);
+      foreach (angle_start_desc[i])
+      if (angle_start_desc[i] == desc && angle_start_by[i] < 0) begin
+        angle_start_by[i] = aw_cycle;
+        return;
+      end
+    endfunction
+
+    // Image j was cancelled before any swap when the next load had surely started before every point up to q
+    // could have swapped it in: no such point closed before that start and reached the transform after the
+    // image's last beat. A point reaches the transform after its close and before its own first record and the
+    // first record of every later point.
+    function bit angle_cancelled(int j, dv_point q);
+      int next;
+      int at = -1;
+      longint reach;
+      next = angle_image_start[j] + 1;
+      if (next >= angle_start_by.size() || angle_start_by[next] < 0) return 0;
+      for (int i = points.size() - 1; i >= 0 && at < 0; i--) if (points[i] == q) at = i;
+      if (at < 0) return 0;
+      reach = q.first_rec_cycle;
+      for (int i = at; i >= 0; i--) begin
+        if (points[i].first_rec_cycle >= 0 && points[i].first_rec_cycle < reach) reach = points[i].first_rec_cycle;
+        if (points[i].close_cycle < angle_start_by[next] && reach > angle_done_cycle[j]) return 0;
+      end
+      return 1;
     endfunction
 
     // an angle load that has read its descriptor and not yet its whole image
