@@ -88,7 +88,7 @@ package lrp_env_pkg;
     // address below). post_angle moves DESC_HEAD, put_angle only writes the descriptor. last_angle holds w0.
     bit [31:0] last_angle;
 
-    function void angle_image(lrp_angle_table t, int len, int offset);
+    function void angle_image(lrp_angle_table t, int offset);
       bit [31:0] a;
       a = alloc(ANGLE_IMAGE_BYTES + 64);
       last_angle = a + offset;
@@ -100,12 +100,12 @@ package lrp_env_pkg;
     endfunction
 
     task post_angle(lrp_angle_table t, int len = ANGLE_IMAGE_BYTES, int offset = 0);
-      angle_image(t, len, offset);
+      angle_image(t, offset);
       post(last_angle, len, angle_type());
     endtask
 
     function void put_angle(lrp_angle_table t, int len = ANGLE_IMAGE_BYTES, int offset = 0);
-      angle_image(t, len, offset);
+      angle_image(t, offset);
       put(last_angle, len, angle_type());
     endfunction
 
