@@ -1309,8 +1309,8 @@ Point buffer
 
 The record of receive channel c is written at ``w0 + 64 c`` as one 4-beat burst, in channel order. Beat k carries
 bytes 16k to 16k+15 of the record, byte 0 in ``o_wdata[7:0]``. A long record (XYZ_CFG.ENABLE = 1, Long record) is
-written at ``w0 + 128 c`` as two 4-beat bursts, bytes 0 to 63 at ``w0 + 128 c`` and bytes 64 to 127 at
-``w0 + 128 c + 64``.
+written at ``w0 + 128 c`` as two 4-beat bursts, bytes 0 to 63 at ``w0 + 128 c`` and then bytes 64 to 127 at
+``w0 + 128 c + 64``. A write-back may be issued between the two bursts.
 
 .. table:: Record (64 bytes)
 
