@@ -88,12 +88,14 @@ Design
 * The stage budget of the plan (one 16x16 multiply or one 32-bit add per stage) does not hold in this synthesis
   flow: an 8x16 multiply fed from registers already misses 1.876 ns by its netlist timing. Every multiply is
   therefore split into slices of about eight bits, combined in the next stage.
-* The whole-design netlist meets the clock with +37.9 ps and the layout estimate with 2 ps to spare
-  (``make synth``). The figure has moved by tens of picoseconds from run to run, so a later change anywhere can
-  bring a path back over the clock. The first synthesis of the revised local level missed by 121 ps (the pass
-  compare of ``lrp_peak_post`` behind the selection by LOCAL) and then by 41 ps (the write of a local sum into the
-  set of ``lrp_bg``), and both paths were split in the RTL.
-* The design is large (819,566 cells after synthesis, ``make synth``). The window stores of the eight lanes hold 41,216 bits in
+* The whole-design netlist meets the clock with +55.2 ps and the layout estimate with 1 ps to spare
+  (``make synth``). The figure moves by tens of picoseconds from change to change, because the synthesis maps the
+  flat netlist anew, so a change anywhere can bring a path of an unchanged unit over the clock. With the transform
+  the design first missed by 200.6 ps (the micro-rotations), then by 33.9 ps (the gain products of Z) and 21.2 ps
+  (the cross products of a zoom picker), and after those fixes by 26.5 ps in ``lrp_code``, which had not changed.
+  Each path was fixed in the RTL. Earlier, the revised local level missed by 121 ps and 41 ps, and both paths
+  were split.
+* The design is large (905,818 cells after synthesis, ``make synth``). The window stores of the eight lanes hold 41,216 bits in
   flops, because each field array stays within the 4,096 bits that may be built from flops.
 * A bank of a lane's window store is written again only after the merge has given back the channel credit of
   the channel before. A testbench checker bound into every lane (``dv/tb/lrp_win_owner_mon.sv``) asserts in every

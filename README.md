@@ -130,9 +130,9 @@ All fifteen units are built and wired into `lrp_top`, and top-level tests run ev
 Each figure names the make target that measured it, at seed 1 unless another seed is named. The targets are the
 requirements' figures. The tests of release 1.0 passed at seeds 2 to 10 on that release (`make test SEED=n`), the
 tests of zoom points and of the reset at seeds 1 to 3 on release 1.1, the tests of the coincidence filter at seeds
-1 to 3 on release 1.2, the tests of shot coding and the local threshold at seeds 1 to 3 on release 1.3, and the
-tests that release 1.3.1 changed at seeds 1 to 3 (the interference tests at seeds 1 to 5) on this release, on which
-every test of `dv/tests.txt` passes at seed 1. Four of the eight interference parts fail at one seed each and are
+1 to 3 on release 1.2, the tests of shot coding and the local threshold at seeds 1 to 3 on release 1.3, the tests
+that release 1.3.1 changed at seeds 1 to 3 (the interference tests at seeds 1 to 5) on release 1.3.1, and the tests
+of the transform at seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at seed 1. Four of the eight interference parts fail at one seed each and are
 listed in the known issues.
 `code_cal` takes the plant, factory runs and ranging scenes of `cal_accuracy` with coding on every shot and the local
 threshold on in every point, over 50 ranging points where `cal_accuracy` runs more, so it shows that coding and
@@ -169,16 +169,20 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | weak echo in the block beside a much stronger one, LOCAL off and on | kept with LOCAL off; with LOCAL on 3 of 64 kept, exactly those the rule predicts, and CNT_LOCAL_REJECT as the model counts | as the rule predicts | `make test TEST=code_local_mask` |
 | smallest echo in one bin that passes the local threshold on a flat floor | the model's smallest passing count n and n + 1 reported, n - 1 rejected and counted, in six cases per seed at seeds 1 to 3, with a stretch from GATE_LO = 24 and a zoom run after a fold bin; n lies 0.3 to 1.0 counts above the closed form of the specification | as the rule predicts | `make test TEST=lanes_peak_local SEED=n` |
 | echoes beside an interferer's stretch whose maxima fill the candidate list (SHOTS 256, SPAN 7) | an echo above the maxima reported in every channel; a weak echo below them reported in 2, 3 and 9 of 64 channels at seeds 1 to 3 (57 to 62 of 64 without the stretch), each exactly as the model predicts | the stronger echo always, the weaker as the model | `make test TEST=code_local_mask SEED=n` |
+| coordinates of every transformed echo against the double-precision model, from the design's integer range, the table's angles and α, with the scan wrapping through zero and reversing, zoom points to 590 m, ε at ±90 degrees and az on the quadrant edges | 1,875 echoes, worst error 0.58 of 1/16 LSB (0.58 and 0.57 at seeds 2 and 3); every record bit for bit as the reference model | 4 units (1/4 LSB) | `make test TEST=xyz_accuracy` |
+| transform unit against the bit-exact model, quadrant edges, ±90 degrees, r from 0 and negative to beyond the saturation, swaps and resets | 248,317 checks, none wrong (seeds 2 and 3 alike); the model within 0.74 of 1/16 LSB of the double-precision value | every coordinate exact | `make test TEST=xyz_unit` |
+| throughput with the transform on | ready on 99.998% of cycles, every event accumulated or counted | 99.5% | `make test TEST=xyz_throughput` |
+| record latency with the transform on, 32 shots and four echoes | 16.66 us from the last marker, 20.76 us from the last fire in zoom points | 25 us | `make test TEST=xyz_latency` |
 | line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,283 of 6,322), 98.3% of branches (2,428 of 2,470), 92 of 92 cover points (`doc/coverage.rst`) | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 819,566 cells, 221,934 registers (release 1.3: 833,951 and 224,493); netlist slack +37.9 ps, none of the 200 worst endpoints failing; met by the layout estimate (+2 ps) | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof (964 s on two threads on a loaded machine) | equivalent | `make equiv-synth` |
+| whole design at the slow corner, 1.876 ns | 905,818 cells, 247,777 registers (release 1.3.1: 819,566 and 221,934); netlist slack +55.2 ps, none of the 200 worst endpoints failing; met by the layout estimate (+1 ps) | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof (592 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 1,380 s on two threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
 | planted faults | 35 killed, 6 equivalent, none waived of 41 (fourteen rows drawn over the lines changed since release 1.3; the nine rows of release 1.3 and seven new ones retired because their lines changed or did not build) | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of sixteen units, 1.876 ns at the slow (WC) and fast (BC) corners | 16 of 16 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
-| routed netlists against their RTL | 16 of 16 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
+| layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
+| routed netlists against their RTL | 17 of 17 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
 The known-issues list says what these figures do not cover.
@@ -187,9 +191,10 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref`, `lrp_health` and `lrp_zoom` were run on release
-1.1, the row of `lrp_reset` on release 1.3, the rows of `lrp_code`, `lrp_bg`, `lrp_peak` and `lrp_regs` on release
-1.3.1, and every other row, whose RTL neither release changed, on release 1.2.
+area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref` and `lrp_health` were run on release 1.1, the
+rows of `lrp_bg` and `lrp_peak` on release 1.3.1, the rows of `lrp_xyz`, `lrp_dma`, `lrp_regs`, `lrp_ingress`,
+`lrp_reset`, `lrp_zoom` and `lrp_code` on release 1.4, and every other row, whose RTL no later release changed, on
+release 1.2.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -198,17 +203,18 @@ area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref`, `lrp_health` a
 | `lrp_peak` | 39,879 | 0 | 5,701.6 | 43.8 | 611.5 | 54.9 | 875.3 | 24.4 | 0 | 41,827 of 41,827 | proved, x as don't-care |
 | `lrp_hist_bank` | 14,652 | 8 | 28,996.0 | 40.7 | 197.5 | 47.7 | 905.5 | 24.1 | 0 | 15,119 of 15,119 | proved, x as don't-care |
 | `lrp_cal` | 70,557 | 10 | 20,032.0 | 41.7 | 486.4 | 41.5 | 1,029.3 | 11.5 | 0 | 73,399 of 73,399 | proved, x as don't-care |
-| `lrp_dma` | 29,439 | 8 | 7,103.5 | 44.2 | 373.2 | 56.0 | 965.6 | 13.6 | 0 | 30,671 of 30,671 | proved, unique case as don't-care |
-| `lrp_ingress` | 10,922 | 0 | 1,345.9 | 47.4 | 544.8 | 37.5 | 1,012.6 | 19.3 | 0 | 11,461 of 11,461 | proved |
-| `lrp_regs` | 12,987 | 0 | 1,640.4 | 47.2 | 639.0 | 46.0 | 988.1 | 23.6 | 0 | 13,512 of 13,512 | proved, x as don't-care |
+| `lrp_dma` | 40,662 | 8 | 8,539.9 | 44.8 | 358.1 | 64.5 | 964.5 | 19.8 | 0 | 42,025 of 42,025 | proved, unique case as don't-care |
+| `lrp_ingress` | 11,021 | 0 | 1,345.6 | 47.4 | 475.4 | 32.0 | 980.8 | 16.1 | 0 | 11,560 of 11,560 | proved |
+| `lrp_regs` | 13,934 | 0 | 1,774.4 | 47.2 | 610.2 | 35.6 | 950.0 | 22.8 | 0 | 14,504 of 14,504 | proved, x as don't-care |
 | `lrp_merge` | 38,487 | 0 | 5,119.4 | 47.3 | 773.7 | 40.0 | 1,251.0 | 14.3 | 0 | 41,543 of 41,543 | proved, x as don't-care |
 | `lrp_interp` | 50,130 | 0 | 7,873.5 | 42.8 | 659.3 | 41.9 | 1,285.4 | 14.6 | 0 | 54,248 of 54,248 | proved |
 | `lrp_ref` | 11,823 | 0 | 1,786.8 | 43.2 | 735.2 | 45.8 | 1,141.4 | 19.7 | 0 | 12,719 of 12,719 | proved |
 | `lrp_health` | 13,350 | 0 | 1,777.0 | 43.4 | 805.7 | 41.6 | 986.8 | 18.4 | 0 | 13,938 of 13,938 | proved |
-| `lrp_reset` | 124 | 0 | 17.1 | 51.6 | 1,334.0 | 24.8 | 1,420.9 | 28.3 | 0 | 126 of 126 | proved |
-| `lrp_zoom` | 57,038 | 0 | 7,765.1 | 42.2 | 417.0 | 59.3 | 783.8 | 26.8 | 0 | 61,744 of 61,744 | proved |
+| `lrp_reset` | 127 | 0 | 17.5 | 52.4 | 1,334.4 | 23.5 | 1,420.1 | 27.4 | 0 | 129 of 129 | proved |
+| `lrp_zoom` | 59,629 | 0 | 8,126.5 | 42.1 | 250.8 | 56.2 | 777.6 | 21.2 | 0 | 64,335 of 64,335 | proved |
 | `lrp_coinc` | 72,081 | 0 | 10,458.4 | 42.7 | 556.5 | 55.1 | 1,187.3 | 22.8 | 0 | 73,228 of 73,228 | proved |
-| `lrp_code` | 1,741 | 0 | 185.9 | 41.8 | 1,042.0 | 32.2 | 1,404.2 | 27.6 | 0 | 1,768 of 1,768 | proved |
+| `lrp_code` | 1,778 | 0 | 191.5 | 42.0 | 1,070.2 | 30.7 | 1,384.1 | 26.5 | 0 | 1,803 of 1,803 | proved |
+| `lrp_xyz` | 94,911 | 0 | 13,685.5 | 42.5 | 435.3 | 43.2 | 1,066.6 | 15.3 | 0 | 98,405 of 98,405 | proved |
 
 ## Change history
 
@@ -219,6 +225,7 @@ area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref`, `lrp_health` a
 | 1.2 | coincidence filtering (`lrp_coinc`, COINC_CFG, CNT_COINC_DROP, COINC_DROP and the support and pass bits of TIME in the records); every candidate over the threshold, up to eight, measured and calibrated with its rank, and the ECHOES cut made after the filter; ID 0x4C520102; records of a point complete about 150 cycles later in every point, because a channel held by the filter keeps a record credit; the whole-design netlist meets the clock after timing fixes in `lrp_cal`, `lrp_interp`, `lrp_peak`, `lrp_pileup`, `lrp_bg`, `lrp_merge` and `lrp_seq`; `lrp_ingress`, `lrp_regs` and `lrp_interp` split into modules of their own; a snapshot of the coefficients takes 159 cycles from the point start instead of 158, and a factory run ends 4 cycles later |
 | 1.3 | shot coding (`lrp_code`, the code port, CODE_CFG) and the local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT); `lrp_bg` keeps the block sums of each channel and serves one root per candidate, `lrp_peak` carries each candidate's block, and `lrp_peak_post` ranks the candidates among those that pass; ID 0x4C520103; a channel with LOCAL set leaves its lane 33 cycles later; a fourth group of port enables for the code port; the proof of the code unit in `make formal` and the check of the generated tables in `make lint` |
 | 1.3.1 | the shot code takes every delay once in each epoch of 2^SPAN tags, d(T) = π_n(π_n(x) xor a) xor b with π_1 to π_8 generated from LFSRs and a and b from π_8(π_8(e) xor SEED), at the same port latency; the local level is the largest local sum of the entry's own block and the blocks beside it, where a block with at least 16 valid bins counts, its sum scaled to 64 bins, formed in `lrp_bg` and selected per entry in request order in `lrp_peak_post` instead of eight parallel copies; ID 0x4C520131; the interference tests split into eight parts by light, shot count and interferer; one job pool across the stages of `make ci` |
+| 1.4 | the Cartesian transform (`lrp_xyz`, `lrp_cordic`, the port `i_scan_angle`, XYZ_CFG, ANGLE_STATUS, the ANGLE descriptor, long records of 128 bytes with NO_ANGLE in FLAGS bit 15, the dump behind 8 KB of records); α sampled at the marker before the first accumulating shot and at the close into the point context, the guard marker signalled by ingress; records pass the transform in 60 cycles in every point; a reset leaf for `lrp_xyz`; ID 0x4C520140; timing fixes in `lrp_zoom_pick` and `lrp_code` (register copies against fanout) after the larger design moved their paths; the counter assertion of `lrp_regs_count` made safe across a one-cycle reset |
 
 ## Known issues
 
