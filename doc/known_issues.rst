@@ -401,9 +401,10 @@ Cartesian transform
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth``, ``make gls`` (first_call, 1,380 s) and ``make gls-reset`` were run on the netlist of
-  release 1.3.1 and pass. No zoom test, no test of the coincidence filter and no test of shot coding or the local threshold runs on the
-  netlist. ``first_call`` leaves the code port idle, and ``reset_x`` checks only its two handshake outputs.
+* ``make equiv-synth``, ``make gls`` (first_call, 856 s) and ``make gls-reset`` were run on the netlist of
+  release 1.4 and pass. No zoom test, no test of the coincidence filter, of shot coding, the local threshold or
+  the transform runs on the netlist. ``first_call`` leaves the code port idle and the transform off, and
+  ``reset_x`` checks only the code port's two handshake outputs.
 
 * The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of
   the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context

@@ -176,7 +176,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,283 of 6,322), 98.3% of branches (2,428 of 2,470), 92 of 92 cover points (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 905,818 cells, 247,777 registers (release 1.3.1: 819,566 and 221,934); netlist slack +55.2 ps, none of the 200 worst endpoints failing; met by the layout estimate (+1 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (592 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes in 1,380 s on two threads on a loaded machine | passes | `make gls` |
+| first_call on the synthesized netlist, from unknown values | passes in 856 s on three threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
