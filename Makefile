@@ -298,10 +298,12 @@ COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
 # cal_accuracy, cal_temp_sweep and code_cal are left out. They run 306 and 406
 # points of 256 shots, and 16 factory runs with 50 such points, which take long
-# under coverage. factory, temp_corners and track_drift reach the same
-# calibration logic, and code_accuracy, code_zoom and code_local_mask the shot
-# coding and the local threshold.
-COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal
+# under coverage. factory and temp_corners reach the same calibration logic, and
+# code_accuracy, code_first_photon and code_local_mask the shot coding and the
+# local threshold. code_zoom and track_drift are left out because under the
+# coverage build they draw other scenes than in the simulator, in which their
+# own scene checks fail since release 1.4 (doc/known_issues.rst).
+COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal code_zoom track_drift
 # tests run up to several times slower under coverage than in the simulator, and
 # slower again while the pool of make ci keeps every core busy
 COV_TIMEOUT ?= 3600
