@@ -346,6 +346,9 @@ coverage: coverage-jobs coverage-build
 # Each task of each proof of FORMAL_SBY is one job, run by sby in FORMAL_DIR. A
 # task passes only if sby exits with 0 and the task ends with its PASS line.
 # Note that the prove task of hist races two solvers, so that job holds two cores.
+# Each task gets its own work folder with -d, and so its own status database:
+# with a common prefix the tasks of one proof shared one database, and a task
+# that started while another wrote to it once ended in a crash after its proof.
 FORMAL_SBY ?= dv/formal/hist/hist.sby dv/formal/code/code.sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
@@ -367,7 +370,7 @@ formal-jobs: $(FORMAL_SBY)
 
 $(FORMAL_DIR)/%.status: FORCE
 	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); status=0; begin=$$SECONDS; \
-	timeout $(FORMAL_TIMEOUT) sby -f --prefix $(FORMAL_DIR)/$$name $(filter %/$(basename $*).sby,$(FORMAL_SBY)) $$task \
+	timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$${name}_$${task} $(filter %/$(basename $*).sby,$(FORMAL_SBY)) $$task \
 	  > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
 	echo $$status > $@; \
 	echo "formal: $$name $$task ended with status $$status in $$((SECONDS - begin)) s"
