@@ -19,16 +19,19 @@ Failing tests and missed targets
        off for ECC.
    * - CI time
      - The requirements aim at half an hour for CI. The last ``.ci/run`` on a clean clone with an empty HOME, on 8
-       cores with no other work on the machine, passed in 3,027 s: 187 s for lint, elab, the coverage build and the
-       job lists side by side, and 2,829 s for one pool of 261 jobs that runs the simulations of ``test``,
-       ``mutants`` and ``coverage``, the proofs of ``formal`` and the equivalence proofs of surviving mutant rows,
-       longest first. The run before the pool, with the stages one after another, took 4,238 s. The pool runs
-       about 17,000 to 20,000 CPU-seconds, most of them in the coverage runs of the top-level tests, which take two
-       to eight times as long as in the simulator, and every simulator job compiles the testbench on several
-       threads before it runs, so the load reached 18 on 8 cores. Two attempts were made (the pool, and the
-       interference tests split into eight parts), and nothing was dropped. The longest job, ``zoom_cal`` under
-       coverage, took 1,691 s in the pool, so the coverage time limit (``COV_TIMEOUT``) was raised from 1,800 s to
-       3,600 s.
+       cores, took 3,913 s: 225 s for lint, elab, the coverage build and the job lists side by side, and 3,678 s for
+       one pool of 291 jobs that runs the simulations of ``test``, ``mutants`` and ``coverage``, the proofs of
+       ``formal`` and the equivalence proofs of surviving mutant rows, longest first. Release 1.3.1 took 3,027 s;
+       release 1.4 adds ten tests and thirteen mutant rows, and the coverage runs were about a quarter slower on
+       the day. The longest job, ``zoom_cal`` under coverage, took 2,099 s against the limit of 3,600 s
+       (``COV_TIMEOUT``). Two attempts were made in release 1.3.1 (the pool, and the interference tests split),
+       and nothing was dropped.
+   * - Last pre-landing CI run
+     - The run above failed in its formal stage: the proof of the update pipeline passed, and the proof tool
+       then crashed with an error of its status database, which both tasks of that proof shared under one prefix.
+       Each task now runs in its own work folder with its own database. The change was tried on both tasks of
+       the shot code proof and on the cover task of the update pipeline, but the whole CI was not run again
+       after it.
    * - ``code_interferer_dark_256``, ``code_interferer_sun_256``, ``code_interferer_coded_dark_32``,
        ``code_interferer_coded_dark_256``
      - Each fails at one of seeds 1 to 5 by more false channels than the limit allows, in one or two runs with
@@ -247,8 +250,14 @@ Verification
   ``stuck_all_channels`` write it away from that window.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
-* The mutation table (``make mutants``) has 41 standing rows, 20 in control logic and 21 in data paths: 35 are
-  killed, 6 are proved equivalent with eqy and none is waived. Row 32 is proved equivalent only for pushes that
+* The mutation table (``make mutants``) has 50 standing rows, 25 in control logic and 25 in data paths: 42 are
+  killed, 6 are proved equivalent with eqy and 2 are waived. Rows 106 to 118 (seed 12) lie on lines changed since
+  release 1.3.1 (commit 4d10c8b), seven in ``lrp_xyz`` and ``lrp_cordic`` against ``xyz_unit``. Rows 111 and 112
+  survive and are waived: 111 changes the bound of a padding loop that runs for no stage, and 112 adds a loop pass
+  that writes index 2 of arrays of two entries. Both are equivalent by construction, but the eqy proof of the whole
+  of ``lrp_xyz`` splits into 17,380 partitions and was stopped after a few minutes at about 8% of them, too long
+  for CI, so neither is proved. Rows 44, 50, 57 and 65 left the table because their lines moved (the DMA's long
+  records, the copies of the zoom picker). Row 32 is proved equivalent only for pushes that
   respect the FIFO room the specification requires of the writer. The rows drawn with seeds 10 and 11 lie only on
   lines of ``rtl/`` changed since release 1.3 (commit c0315dc). The revised code and level replaced the lines of the
   nine rows of seed 9 (row 80 and its proof of 761 s among them), and the timing fixes of ``lrp_bg`` and
@@ -259,7 +268,7 @@ Verification
   88, 89, 101 and 104 change the reset values of the local-sum stages of ``lrp_bg``. Their effect never reaches an
   output, because every block of a channel is written again before the held set is copied, and they are caught by
   assertions of the design that every stage has its block end and that the valid-bin count stays within a block.
-  Rows 102 and 105 add a loop iteration that writes past the end of an array and are proved equivalent. Rows 57,
+  Rows 102 and 105 add a loop iteration that writes past the end of an array and are proved equivalent. Rows
   58, 66, 72, 87 and 100 also trip assertions of the design, and their unit tests' own checks report errors on them
   as well. Row 72 stops the filter's output, and the unit test of ``lrp_coinc`` catches it by failing when no item
   comes out for 2,000 cycles while items are expected.

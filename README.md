@@ -50,21 +50,24 @@ simulations of `test`, `mutants` and `coverage`, the equivalence proofs of survi
 the tail of another. The verdicts of every stage are checked after the pool, a failed stage or a missing verdict
 fails the run, and each target still runs alone as a pool of its own jobs.
 
-The last run of `.ci/run` on a clean clone with an empty HOME passed in 3,027 s on 8 cores with no other work on
-the machine (load average 3 to 18, all of it the run's own; each simulator job compiles the testbench on several
-threads before it runs on one). The run before the pool, with the stages one after another, took 4,238 s. The
-figures below were read from the log of the pooled run, in seconds from the start of the pool.
+The last run of `.ci/run` on a clean clone with an empty HOME took 3,913 s on 8 cores (load average up to about
+25, nearly all of it the run's own; each simulator job compiles the testbench on several threads before it runs on
+one). Its test, mutant and coverage stages passed. Its formal stage failed: the proof of the update pipeline
+passed, and the proof tool then crashed writing its status into the database that the two tasks of that proof
+shared. Each task now has its own work folder and database; that change was tried on the proofs of the shot code
+unit and the cover task of the update pipeline, not in a whole run. The run before it (3,451 s) failed only in
+coverage, which led to the two coverage skips in the known issues. The figures below were read from the log of the
+last run, in seconds from the start of the pool.
 
 | stage | wall time |
 |---|---|
-| lint, elab, coverage build and job lists, side by side | 187 s |
-| pool of 261 jobs, 8 at a time | 2,829 s |
-| formal jobs ended | 629 s into the pool |
-| test jobs ended (116 tests) | 2,734 s into the pool |
-| mutant jobs ended (53 simulations, 7 proofs) | 2,747 s into the pool |
-| coverage jobs ended (88 tests) | 2,829 s into the pool |
-| reports of the four stages | 11 s |
-| whole run | 3,027 s |
+| lint, elab, coverage build and job lists, side by side | 225 s |
+| pool of 289 jobs, 8 at a time | 3,678 s |
+| formal jobs ended | 913 s into the pool |
+| test jobs ended (126 tests) | 3,659 s into the pool |
+| mutant jobs ended (64 simulations, 6 proofs) | 3,678 s into the pool |
+| coverage jobs ended (95 tests) | 3,678 s into the pool |
+| whole run | 3,913 s |
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -173,14 +176,14 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | transform unit against the bit-exact model, quadrant edges, ±90 degrees, r from 0 and negative to beyond the saturation, swaps and resets | 248,317 checks, none wrong (seeds 2 and 3 alike); the model within 0.74 of 1/16 LSB of the double-precision value | every coordinate exact | `make test TEST=xyz_unit` |
 | throughput with the transform on | ready on 99.998% of cycles, every event accumulated or counted | 99.5% | `make test TEST=xyz_throughput` |
 | record latency with the transform on, 32 shots and four echoes | 16.66 us from the last marker, 20.76 us from the last fire in zoom points | 25 us | `make test TEST=xyz_latency` |
-| line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,283 of 6,322), 98.3% of branches (2,428 of 2,470), 92 of 92 cover points (`doc/coverage.rst`) | 90% and every point | `make coverage` |
+| line and branch coverage of `rtl/`, top-level tests | 99.3% of lines (6,594 of 6,639), 98.3% of branches (2,539 of 2,583), 106 of 108 cover points, the two missed reached only by `code_zoom` and `track_drift`, which are left out of coverage (known issues; `doc/coverage.rst`) | 90% and every point | `make coverage` |
 | whole design at the slow corner, 1.876 ns | 905,818 cells, 247,777 registers (release 1.3.1: 819,566 and 221,934); netlist slack +55.2 ps, none of the 200 worst endpoints failing; met by the layout estimate (+1 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof (592 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 856 s on three threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
-| planted faults | 35 killed, 6 equivalent, none waived of 41 (fourteen rows drawn over the lines changed since release 1.3; the nine rows of release 1.3 and seven new ones retired because their lines changed or did not build) | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 42 killed, 6 equivalent, 2 waived of 50 (thirteen rows drawn over the lines changed since release 1.3.1, 111 and 112 waived as equivalent by construction; four rows retired because their lines moved) | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 17 of 17 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
