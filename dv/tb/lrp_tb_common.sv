@@ -41,6 +41,77 @@ package lrp_tb_common_pkg;
     return {ts[15], flag0, tag, chan, ts[14:0]};
   endfunction
 
+  // Random numbers of one testbench component. Each component draws from its own generator, seeded from the
+  // test's +seed and the component's name, so a change of design timing or of the simulator moves no draw of
+  // another component. The sequence is SplitMix64, which both simulators compute alike.
+  class lrp_rng;
+    local bit [63:0] state;
+    local bit [63:0] draws;
+    string name;
+
+    function new(string name, int unsigned salt = 0);
+      int unsigned seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      this.name = name;
+      state = hash(name) ^ (64'(seed) * 64'h9E37_79B9_7F4A_7C15) ^ (64'(salt) << 32);
+      draws = 0;
+    endfunction
+
+    // FNV-1a of the name
+    static function bit [63:0] hash(string text);
+      bit [63:0] h = 64'hCBF2_9CE4_8422_2325;
+      for (int i = 0; i < text.len(); i++) h = (h ^ 64'(text[i])) * 64'h0000_0100_0000_01B3;
+      return h;
+    endfunction
+
+    function bit [63:0] u64();
+      bit [63:0] z;
+      state += 64'h9E37_79B9_7F4A_7C15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+      draws++;
+      return z ^ (z >> 31);
+    endfunction
+
+    function bit [31:0] u32();
+      bit [63:0] z = u64();
+      return z[63:32];
+    endfunction
+
+    // a value from lo to hi, both included, in either order as $urandom_range takes them
+    function int unsigned range(int unsigned a, int unsigned b = 0);
+      bit [63:0] lo = 64'((a < b) ? a : b);
+      bit [63:0] span = 64'((a < b) ? b : a) - lo + 64'd1;
+      return int'(lo + ((64'(u32()) * span) >> 32));
+    endfunction
+
+    // uniform in (0, 1)
+    function real uniform();
+      return (real'(u32()) + 0.5) / 4294967296.0;
+    endfunction
+
+    function bit [63:0] count();
+      return draws;
+    endfunction
+  endclass
+
+  // Digest of a drawn scene: a component folds every value it draws or derives into it, and a test prints it, so
+  // that two builds can be shown to draw the same scene at one seed.
+  class lrp_digest;
+    local bit [63:0] h = 64'hCBF2_9CE4_8422_2325;
+    longint unsigned items = 0;
+
+    function void add(bit [63:0] value);
+      for (int i = 0; i < 8; i++) h = (h ^ 64'(value[8*i+:8])) * 64'h0000_0100_0000_01B3;
+      items++;
+    endfunction
+
+    function bit [63:0] value();
+      return h;
+    endfunction
+  endclass
+
   // one shot as the driver presents it
   class tb_shot;
     bit [31:0] words[$];
