@@ -533,6 +533,16 @@ module lrp_bg
   end
 
 `ifndef SYNTHESIS
+  // The disable condition reads the reset after the clock edge, so an attempt can start in the cycle
+  // of a one-cycle reset and see the state from before it. Checks over later cycles take the sampled
+  // reset into their antecedent, and checks of a stage against the one before it require that cycle
+  // out of reset, so that a stage a one-cycle reset fails to clear is caught.
+  logic [3:0] out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    out_of_reset_r <= {out_of_reset_r[2:0], i_rst_n === 1'b1};
+  end
+
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_bin.pos.valid));
 
@@ -557,7 +567,7 @@ module lrp_bg
 
   a_request_answered :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      i_root_req.valid |-> ##(ROOT_W + 3) o_root_res.valid);
+      i_rst_n && i_root_req.valid |-> ##(ROOT_W + 3) o_root_res.valid);
 
   a_threshold_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
@@ -567,13 +577,13 @@ module lrp_bg
   // an included block has all its bins valid, so its count is full and its sum is the block sum
   a_included_block_full :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      done_valid_r && done_include_r |=> count_r == VCOUNT_W'(BG_BLOCK_BINS) && vsum_r == $past(
+      i_rst_n && done_valid_r && done_include_r |=> count_r == VCOUNT_W'(BG_BLOCK_BINS) && vsum_r == $past(
       sum_r
   ));
 
   a_local_follows_block :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      done_valid_r |=> count_done_r && count_block_r == $past(
+      i_rst_n && done_valid_r |=> count_done_r && count_block_r == $past(
       done_block_r
   ));
 
@@ -584,17 +594,17 @@ module lrp_bg
 
   // every local-sum stage has its block end, and a reset between them clears the later stages
   a_mark_follows_input :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) mark_valid_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) mark_valid_r |-> out_of_reset_r[0] && $past(
       in_valid_r
   ));
 
   a_count_done_follows_block :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_done_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) count_done_r |-> out_of_reset_r[0] && $past(
       done_valid_r
   ));
 
   a_local_done_follows_count :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) sum_done_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) sum_done_r |-> out_of_reset_r == '1 && $past(
       count_done_r, 4
   ));
 
@@ -611,7 +621,7 @@ module lrp_bg
   // the held set is complete long before the result of the channel leaves
   a_held_before_result :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      bg_valid_r |-> ##4 sum_done_r && sum_block_r == '1);
+      i_rst_n && bg_valid_r |-> ##4 sum_done_r && sum_block_r == '1);
 
   a_request_threshold_fits :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
