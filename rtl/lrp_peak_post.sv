@@ -605,18 +605,28 @@ module lrp_peak_post
       {i_bg.blk_local, i_bg.blk_local_ok, i_bg.blk_run}
   ));
 
+  // The disable condition reads the reset after the clock edge, so an attempt can start in the cycle
+  // of a one-cycle reset and see the state from before it. Requests are expected only after a cycle
+  // out of reset, and a request needs its four cycles from POST_ASK out of reset, so that a request
+  // stage a one-cycle reset fails to clear is caught.
+  logic [3:0] out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    out_of_reset_r <= {out_of_reset_r[2:0], i_rst_n === 1'b1};
+  end
+
   a_request_in_ask :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_root_req.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_root_req.valid |-> out_of_reset_r == '1 && $past(
       state_r == POST_ASK && local_r, 4
   ));
 
   a_requests_in_order :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      state_r == POST_ASK && ask_r == '0 |-> ##4 o_root_req.valid && o_root_req.tag == '0);
+      i_rst_n && state_r == POST_ASK && ask_r == '0 |-> ##4 o_root_req.valid && o_root_req.tag == '0);
 
   a_requests_consecutive :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      o_root_req.valid && o_root_req.tag != '1
+      i_rst_n && o_root_req.valid && o_root_req.tag != '1
           |=> o_root_req.valid && o_root_req.tag == $past(
       o_root_req.tag
   ) + 1'b1);
