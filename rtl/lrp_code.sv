@@ -729,14 +729,23 @@ module lrp_code
       i_init_done
   ));
 
+  // The disable condition reads the reset after the clock edge, so a take in the cycle of a one-cycle
+  // reset is checked although the port is closed then. The answer is due only for a take out of
+  // reset, and none may come while a reset lies between request and answer.
+  logic [CODE_LATENCY-1:0] out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    out_of_reset_r <= {out_of_reset_r[CODE_LATENCY-2:0], i_rst_n === 1'b1};
+  end
+
   a_answer_in_time :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      take |-> ##CODE_LATENCY o_rsp_valid && o_rsp_tag == $past(
+      i_rst_n && take |-> ##CODE_LATENCY o_rsp_valid && o_rsp_tag == $past(
       i_req_tag, CODE_LATENCY
   ));
 
   a_answer_has_request :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_rsp_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_rsp_valid |-> out_of_reset_r == '1 && $past(
       take, CODE_LATENCY
   ));
 
