@@ -436,9 +436,11 @@ module lrp_dma_axi
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
+  // A reset drops a waiting request. The disable condition reads the reset after the clock edge and
+  // misses the cycle of a one-cycle reset, so the antecedents take the sampled reset.
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      i_rst_n && o_awvalid && !i_awready |=> o_awvalid && $stable(
       o_awaddr
   ) && $stable(
       o_awlen
@@ -446,7 +448,7 @@ module lrp_dma_axi
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      o_wvalid && !i_wready |=> o_wvalid && $stable(
+      i_rst_n && o_wvalid && !i_wready |=> o_wvalid && $stable(
       o_wdata
   ) && $stable(
       o_wlast
@@ -454,7 +456,7 @@ module lrp_dma_axi
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      o_arvalid && !i_arready |=> o_arvalid && $stable(
+      i_rst_n && o_arvalid && !i_arready |=> o_arvalid && $stable(
       o_araddr
   ) && $stable(
       o_arlen
