@@ -427,8 +427,10 @@ module lrp_health
       i_stuck_thr
   ) |-> kept_r == o_stuck_map[kept_slot_r*RX_BANKS+:RX_BANKS]);
 
+  // a one-cycle reset clears the status, and the disable condition reads the reset after the edge and
+  // misses it, so the antecedent takes the sampled reset
   a_stuck_sets_status :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) kept_any_r |=> o_status[ST_STUCK]);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rst_n && kept_any_r |=> o_status[ST_STUCK]);
 `endif
 
 endmodule
