@@ -242,8 +242,10 @@ module lrp_interp
   a_window_legal :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> i_ctx[i_cand.ctx].cfg.window != 2'd0);
 
+  // An item in the cycle of a one-cycle reset is dropped, and the disable condition reads the reset
+  // after the clock edge and misses that cycle, so the antecedent takes the sampled reset.
   a_latency :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> ##LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_rst_n && i_valid |-> ##LATENCY o_valid);
 
   // the width and the sums reach the item at their own stages
   a_width_aligned :

@@ -261,8 +261,11 @@ module lrp_interp_time
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_valid));
 
+  // An item in the cycle of a one-cycle reset is dropped, and the disable condition reads the reset
+  // after the clock edge and misses that cycle, so the antecedent takes the sampled reset.
   a_latency :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid |-> ##(LATENCY - SUM_STAGE) o_valid);
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_rst_n && i_valid |-> ##(LATENCY - SUM_STAGE) o_valid);
 
   // a kept echo has a positive S0, so the divisor is never zero
   a_kept_s0_positive :
