@@ -325,10 +325,12 @@ module lrp_regs
   assign o_irq = irq_r && i_rst_n;
 
 `ifndef SYNTHESIS
-  // an event wins over a clear of its bit in the same cycle
+  // An event wins over a clear of its bit in the same cycle, but not over a reset. The disable
+  // condition reads the reset after the clock edge and misses a one-cycle reset, so the antecedent
+  // takes the sampled reset.
   a_interrupt_set_wins :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      irq_set != '0 |=> (int_status_r & $past(
+      i_rst_n && irq_set != '0 |=> (int_status_r & $past(
       irq_set
   )) == $past(
       irq_set

@@ -492,9 +492,10 @@ module lrp_regs_apb
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_pslverr |-> o_pready);
 
+  // an access cut by a one-cycle reset, which the disable condition misses, is left out
   a_angle_status_read_only :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      decode && i_pwrite && i_paddr == REG_ANGLE_STATUS |=> pslverr_r && !write_ok_r);
+      i_rst_n && decode && i_pwrite && i_paddr == REG_ANGLE_STATUS |=> pslverr_r && !write_ok_r);
 
   a_code_span_legal :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) code_cfg_r.span != '0);

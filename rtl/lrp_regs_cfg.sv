@@ -244,8 +244,12 @@ module lrp_regs_cfg
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       cfg_r.zoom |-> {cfg_r.coarse_shots, 1'b0} <= cfg_r.shots);
 
+  // A reset of one or two cycles is still in the previous cycle when the disable condition lets the
+  // check run, and it moves ZOOM by itself, so both checks compare only with a cycle out of reset.
   a_zoom_enable_idle :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) cfg_r.zoom != $past(
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $past(
+      i_rst_n
+  ) && cfg_r.zoom != $past(
       cfg_r.zoom
   ) |-> i_ctx_in_use == '0 && !$past(
       i_running
