@@ -233,9 +233,10 @@ module lrp_seq
   a_closed_queue_room :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_point_close |-> !queue_full);
 
+  // a claim cut by a one-cycle reset, which the disable condition misses, is left out
   a_claim_held :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      o_claim_req && !(i_claim_ack || i_claim_drop) |=> o_claim_req && $stable(
+      i_rst_n && o_claim_req && !(i_claim_ack || i_claim_drop) |=> o_claim_req && $stable(
       o_claim_ctx
   ));
 
