@@ -314,6 +314,8 @@
       apb_done_t done;
       bit [31:0] image_addr;
       int started;
+      lrp_rng reset_rng = new("one_cycle_reset");
+      longint markers;
       max_cycles = 2500000;
       reset();
       xyz_swap_bring_up(16);
@@ -334,6 +336,22 @@
       expect_reg(REG_XYZ_CFG, 0, '1, "after a reset in traffic");
       xyz_config(1);
       xyz_after_reset("after a reset in traffic");
+
+      // the same with a reset of one cycle at the pin
+      post_points(3);
+      arm();
+      markers = stream.sent_markers;
+      sync_shot();
+      plant_shots(3 * 8, 0);
+      wait_markers(markers + 1 + 8 + 2);
+      wait_record_burst(vif.cycle + 200000);
+      cycles(reset_rng.range(40, 0));
+      xyz_reset_at(1, 0, REG_ANGLE_STATUS, 0, done);
+      check(done.rdata == 0, $sformatf("ANGLE_STATUS %08h in cycle 0 after a one-cycle reset in traffic", done.rdata));
+      xyz_reset_bring_up();
+      expect_reg(REG_XYZ_CFG, 0, '1, "after a one-cycle reset in traffic");
+      xyz_config(1);
+      xyz_after_reset("after a one-cycle reset in traffic");
 
       // reset in the middle of an angle load, XYZ_CFG written in cycle 0
       t = random_angles();

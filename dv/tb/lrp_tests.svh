@@ -438,6 +438,10 @@
     task t_reset_midtraffic();
       bit [31:0] d;
       bit [31:0] one[$];
+      lrp_rng reset_rng = new("one_cycle_reset");
+      longint markers;
+      longint pin_low;
+      int points;
       max_cycles = 400000;
       reset();
       scene_surfaces(1, 3, 3.0, 15.0);
@@ -486,6 +490,44 @@
       quiesce();
       check_counters();
       check(sb.points_checked >= 2, $sformatf("%0d points delivered after reset", sb.points_checked));
+
+      // a reset of one cycle at the pin in traffic
+      post_points(4);
+      arm();
+      markers = stream.sent_markers;
+      sync_shot();
+      plant_shots(32, 100);
+      wait_markers(markers + 1 + 16 + 9);
+      cycles(reset_rng.range(50, 0));
+      pin_low = vif.cycle + 1;
+      reset_begin(1);
+      stream.clear();
+      reset_end();
+      check(out_of_reset_cycle == pin_low + 1 + RESET_LATENCY, $sformatf(
+            "one-cycle reset: cycle 0 is %0d cycles after the pin fell, planned %0d", out_of_reset_cycle - pin_low,
+            1 + RESET_LATENCY));
+      wait_init();
+      wait_stream_idle();
+      cycles(20);
+      for (int i = 0; i < 13; i++) expect_reg(12'(REG_CNT_ACCEPTED + 4 * i), 0, '1, "after a one-cycle reset");
+      expect_reg(REG_DESC_TAIL, 0);
+      expect_reg(REG_INT_STATUS, 0);
+      expect_reg(REG_CTRL, 0);
+      expect_reg(REG_FRAME_CFG, 32'h0004_0020);
+
+      // and the block works again
+      points = sb.points_checked;
+      fw.setup_ring(16);
+      load_table(fw.make_table(plant, 0, 8));
+      write(REG_FRAME_CFG, frame(16, 4));
+      write(REG_FRAME_GATE, gate_reg(24, 1023));
+      write(REG_REF_WIN, gate_reg(0, 400));
+      post_points(4);
+      run_points(2, 16, 100);
+      quiesce();
+      check_counters();
+      check(sb.points_checked >= points + 2, $sformatf("%0d points delivered after a one-cycle reset",
+                                                      sb.points_checked - points));
     endtask
 
     task apb_first_read();
