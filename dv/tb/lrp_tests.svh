@@ -1714,6 +1714,7 @@
     `include "lrp_test_xyz_accuracy.svh"
     `include "lrp_test_xyz.svh"
     `include "lrp_test_xyz_swap.svh"
+    `include "lrp_test_xyz_factory.svh"
 
     // dispatch
 
@@ -1825,6 +1826,7 @@
         "xyz_latency": t_xyz_latency();
         "xyz_swap": t_xyz_swap();
         "xyz_reset": t_xyz_reset();
+        "xyz_factory_code": t_xyz_factory_code();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
