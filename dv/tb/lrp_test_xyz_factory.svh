@@ -149,6 +149,7 @@
       lrp_rng scene = new("xyz_factory_code");
       lrp_xyz_model_pkg::lrp_angle_table t;
       real fixture_ns;
+      real step;
       int temp_code;
       int k;
       int span[2];
@@ -173,7 +174,8 @@
       // scanner, angle table and transform
       plant.start_scanner(vif);
       plant.scanner.set_angle(16'(scene.u32()));
-      plant.scanner.set_step((scene.range(1, 0) ? 1.0 : -1.0) * (0.03 + 0.04 * scene.uniform()));
+      step = (scene.range(1, 0) ? 1.0 : -1.0) * (0.03 + 0.04 * scene.uniform());
+      plant.scanner.set_step(step);
       xyz_start_watch();
       t = xyz_factory_table(scene);
       xyz_load(t);
@@ -186,12 +188,13 @@
       write(REG_CAL_CTRL, 32'h0000_0341);
       xyz_factory_run(XYZ_FACTORY_POINTS, XYZ_FACTORY_SHOTS, 1, 0, 0, "factory");
       check_counters();
-      check(model.int_must[IRQ_CAL_DONE] && !model.int_must[IRQ_CAL_ERR], "xyz_factory_code: the factory run never ended, or ended in error");
+      check(model.int_must[IRQ_CAL_DONE] && !model.int_must[IRQ_CAL_ERR],
+            "xyz_factory_code: the factory run never ended, or ended in error");
       check(model.fact_k == k, $sformatf("model: factory breakpoint %0d, temperature code %0d gives %0d", model.fact_k,
                                          temp.code, k));
       check(model.fact_n == XYZ_FACTORY_POINTS, $sformatf("model: %0d factory points with a reference, expected %0d",
                                                           model.fact_n, XYZ_FACTORY_POINTS));
-      check(model.fact_fail == 0, $sformatf("model: channels %017h not written by the run at a fixture in every channel",
+      check(model.fact_fail == 0, $sformatf("model: channels %017h not written, with a fixture in every channel",
                                             model.fact_fail));
       expect_reg(REG_CAL_STATUS, 32'h0, 32'h5, "after the factory run");
       factory_results("after a factory run with the transform on");
@@ -204,6 +207,8 @@
       end
       code_write(code_value(1, span[0], seed[0]));
       coded = 1;
+      // the scan angle passes zero about 30,000 cycles on, within the first coded point
+      plant.scanner.set_angle(16'(longint'(-step * 30000.0)));
       xyz_factory_scene(scene, 0.5, 8.0, 0.004);
       xyz_factory_run(2, XYZ_FACTORY_SHOTS, 0, 0, 0, "multi-event");
       xyz_factory_scene(scene, 0.5, 8.0, 0.008);
@@ -233,8 +238,9 @@
         int bad_flags = 0;
         check(p.cfg.xyz && p.factory == q.factory && p.cfg.mode == q.first_photon && p.cfg.pileup == q.first_photon &&
               p.local_thr == q.local_thr && p.zoom == q.zoom && p.cfg.shots == q.shots, $sformatf(
-              "model: point %0d (%s) latched ENABLE %0d, factory %0d, MODE %0d, PILEUP %0d, LOCAL %0d, zoom %0d, SHOTS %0d",
-              i, q.what, p.cfg.xyz, p.factory, p.cfg.mode, p.cfg.pileup, p.local_thr, p.zoom, p.cfg.shots));
+              "model: point %0d (%s) latched ENABLE %0d, factory %0d, MODE %0d, PILEUP %0d, LOCAL %0d, zoom %0d, %s",
+              i, q.what, p.cfg.xyz, p.factory, p.cfg.mode, p.cfg.pileup, p.local_thr, p.zoom,
+              $sformatf("SHOTS %0d", p.cfg.shots)));
         if (!xyz_factory_alpha(q, alpha)) begin
           fail($sformatf("xyz_factory_code: the markers of point %0d (%s) were not all seen", i, q.what));
           continue;
@@ -257,8 +263,9 @@
           if (head[12] != q.factory || head[15]) bad_flags++;
           if (head[12]) factory_flags++;
         end
-        check(bad_flags == 0, $sformatf("xyz_factory_code: point %0d (%s): %0d records with FACTORY other than %0d or NO_ANGLE set",
-                                        i, q.what, bad_flags, q.factory));
+        check(bad_flags == 0, $sformatf(
+              "xyz_factory_code: point %0d (%s): %0d records with NO_ANGLE or with FACTORY other than %0d", i, q.what,
+              bad_flags, q.factory));
         if (!echoes.exists(q.what)) echoes[q.what] = 0;
         echoes[q.what] += xyz_echoes(p);
       end
@@ -271,8 +278,9 @@
       check(sb.angle_points == xyz_factory_plan.size() && sb.no_angle_points == 0, $sformatf(
             "xyz_factory_code: %0d points with the angle table and %0d under NO_ANGLE, expected %0d and 0",
             sb.angle_points, sb.no_angle_points, xyz_factory_plan.size()));
-      check(factory_flags == 64 * XYZ_FACTORY_POINTS, $sformatf("xyz_factory_code: %0d records with FACTORY, expected %0d",
-                                                                factory_flags, 64 * XYZ_FACTORY_POINTS));
+      check(factory_flags == 64 * XYZ_FACTORY_POINTS, $sformatf(
+            "xyz_factory_code: %0d records with FACTORY, expected %0d", factory_flags, 64 * XYZ_FACTORY_POINTS));
+      check(plant.scanner.wraps > 0, "xyz_factory_code: the scan angle never wrapped through zero");
       check(stream.late_fired == 0 && code.sent == code.answered, $sformatf(
             "xyz_factory_code: %0d code requests, %0d answered, %0d shots fired before their answer", code.sent,
             code.answered, stream.late_fired));
@@ -280,8 +288,11 @@
         $display("xyz_factory_code: %s points, %0d echoes with coordinates", what, echoes[what]);
         check(echoes[what] >= 64, $sformatf("xyz_factory_code: only %0d echoes in the %s points", echoes[what], what));
       end
-      $display("xyz_factory_code: breakpoint %0d at temperature code %0d, fixture %0.2f ns, CODE_CFG SPAN %0d SEED %0d then SPAN %0d SEED %0d",
-               k, temp.code, fixture_ns, span[0], seed[0], span[1], seed[1]);
-      $display("xyz_factory_code: %0d points, %0d long records, %0d coordinates against the records' own ranges, %0d scene draws",
-               xyz_factory_plan.size(), sb.long_records_checked, coords, scene.count());
+      $display("xyz_factory_code: breakpoint %0d at temperature code %0d, fixture %0.2f ns, scan step %0.4f, %0d wraps",
+               k, temp.code, fixture_ns, step, plant.scanner.wraps);
+      $display("xyz_factory_code: CODE_CFG SPAN %0d SEED %0d, then SPAN %0d SEED %0d", span[0], seed[0], span[1],
+               seed[1]);
+      $display("xyz_factory_code: %0d points, %0d long records, %0d coordinates against the records' own ranges",
+               xyz_factory_plan.size(), sb.long_records_checked, coords);
+      $display("xyz_factory_code: %0d scene draws", scene.count());
     endtask
