@@ -157,7 +157,7 @@ LONG_TESTS ?= cal_accuracy cal_temp_sweep code_accuracy code_cal accuracy_multi 
   zoom_long_range win_store_stress accuracy xyz_accuracy \
   code_interferer_coded_dark_32 code_interferer_coded_sun_32 code_interferer_dark_32 code_interferer_sun_32 \
   zoom_first_photon zoom_close_surfaces zoom_cal ctx_pool_full health factory_ref_rows coinc_factory code_first_photon \
-  zoom_enable_rule factory_ref_lost code_zoom latency xyz_latency zoom_short coinc_edges coates_bins axi_error bad_desc zoom_reset \
+  zoom_enable_rule factory_ref_lost code_zoom latency xyz_factory_code xyz_latency zoom_short coinc_edges coates_bins axi_error bad_desc zoom_reset \
   coinc_latency axi_stall zoom_throughput coinc_backpressure reset_midtraffic coinc_accuracy table_snapshot_race \
   empty_ring coinc_burst coinc_cfg_change event_errors code_local_mask temp_corners
 
