@@ -157,7 +157,6 @@
       int coords = 0;
       int factory_flags = 0;
       int echoes[string];
-      bit [31:0] d;
       max_cycles = 2500000;
       xyz_factory_plan.delete();
       reset();
