@@ -9,7 +9,7 @@ BUILD ?= build
 TOP ?= lrp_top
 SYN_FILES ?= rtl/lrp.f
 SIM_FILES ?= rtl/lrp_sim.f
-MACROS ?= fakeram7_2048x39 fakeram7_256x32
+MACROS ?= fakeram7_2048x39 fakeram7_256x32 fakeregfile_64x64
 MACRO_MODELS ?= $(MACROS:%=rtl/model/%.sv)
 
 # lint
