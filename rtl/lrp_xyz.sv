@@ -30,7 +30,7 @@ module lrp_xyz
   localparam int ROW_W = $clog2(ANGLE_ROWS);
   localparam int AXES = 3;
   localparam int HALF_W = CORDIC_W / 2;
-  localparam int SIDE_PART_W = 64;
+  localparam int SIDE_DELAY = XYZ_LATENCY - 3;
   localparam int SIDE_DEPTH = 64;
   localparam logic signed [XYZ_RANGE_W-1:0] RANGE_MAX = {1'b0, {(XYZ_RANGE_W - 1) {1'b1}}};
   localparam logic signed [XYZ_RANGE_W-1:0] RANGE_MIN = {1'b1, {(XYZ_RANGE_W - 1) {1'b0}}};
@@ -56,7 +56,7 @@ module lrp_xyz
   } side_t;
 
   localparam int SIDE_W = $bits(side_t);
-  localparam int SIDE_PARTS = (SIDE_W + SIDE_PART_W - 1) / SIDE_PART_W;
+  localparam int SIDE_ADDR_W = $clog2(SIDE_DEPTH);
 
   // table state and the swap at the first item of a point
   logic               active_r;
@@ -179,37 +179,37 @@ module lrp_xyz
   // side fields
   side_t side_in;
   side_t side_out;
-  logic  side_pop;
+  logic  side_read;
 
   always_comb begin
     side_in = '{item: in_item_r, xyz_on: in_xyz, alpha: in_alpha, swaps: swaps_r, coords: in_coords};
     side_in.item.rec.flags.no_angle = in_xyz && !active_valid_r;
   end
 
-  // the queue is split so that no array exceeds the flip-flop limit of 4,096 bits
-  logic [SIDE_PARTS-1:0] side_full;
-  logic [SIDE_PARTS-1:0] side_empty;
-  logic [$clog2(SIDE_DEPTH):0] side_level[SIDE_PARTS];
+  // The side fields of an item are written at the input register and read SIDE_DELAY cycles later, a cycle
+  // before the output register takes them. The pointer steps in every cycle, so gaps cannot skew the two.
+  logic [SIDE_ADDR_W-1:0] side_write_ptr_r;
 
-  for (genvar part = 0; part < SIDE_PARTS; part++) begin : g_side
-    localparam int LSB = part * SIDE_PART_W;
-    localparam int WIDTH = part == SIDE_PARTS - 1 ? SIDE_W - LSB : SIDE_PART_W;
-
-    lrp_fifo #(
-        .WIDTH(WIDTH),
-        .DEPTH(SIDE_DEPTH)
-    ) u_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (in_valid_r),
-        .i_data (side_in[LSB+:WIDTH]),
-        .o_full (side_full[part]),
-        .i_pop  (side_pop),
-        .o_data (side_out[LSB+:WIDTH]),
-        .o_empty(side_empty[part]),
-        .o_level(side_level[part])
-    );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_write_ptr_r <= '0;
+    end else begin
+      side_write_ptr_r <= side_write_ptr_r + 1'b1;
+    end
   end
+
+  lrp_ram_2p #(
+      .DEPTH(SIDE_DEPTH),
+      .WIDTH(SIDE_W)
+  ) u_side (
+      .i_clk  (i_clk),
+      .i_we   (in_valid_r),
+      .i_waddr(side_write_ptr_r),
+      .i_wdata(side_in),
+      .i_re   (side_read),
+      .i_raddr(side_write_ptr_r - SIDE_ADDR_W'(SIDE_DELAY)),
+      .o_rdata(side_out)
+  );
 
   // operands, with az and the padding to XYZ_LATENCY
   logic                      op_valid_r[PAD_STAGES+1];
@@ -446,13 +446,13 @@ module lrp_xyz
   assign axis_out[2] = z_wait_r[ROTATE_LATENCY-1];
 
   // output
-  assign side_pop = product_valid_r[PRODUCT_STAGES-1];
+  assign side_read   = product_valid_r[PRODUCT_STAGES-2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= side_pop;
+      o_valid <= product_valid_r[PRODUCT_STAGES-1];
     end
   end
 
@@ -464,6 +464,10 @@ module lrp_xyz
     o_item.x      <= side_out.coords ? axis_out[0] : '0;
     o_item.y      <= side_out.coords ? axis_out[1] : '0;
     o_item.z      <= side_out.coords ? axis_out[2] : '0;
+  end
+
+  if (SIDE_DELAY >= SIDE_DEPTH) begin : g_bad_side_depth
+    $error("lrp_xyz: the side queue of %0d words cannot delay by %0d cycles", SIDE_DEPTH, SIDE_DELAY);
   end
 
 `ifndef SYNTHESIS
@@ -533,19 +537,9 @@ module lrp_xyz
   a_swap_only_when_ready :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) swap |-> shadow_ready_r && !i_load_done);
 
-  a_side_no_overflow :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) in_valid_r |-> side_full == '0);
-
-  a_side_no_underflow :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) side_pop |-> side_empty == '0);
-
-  for (genvar part = 1; part < SIDE_PARTS; part++) begin : g_side_check
-    a_side_parts_agree :
-    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) side_level[part] == side_level[0]);
-  end
-
-  a_side_level :
-  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) int'(side_level[0]) < XYZ_LATENCY);
+  // a read of the side queue for every item that entered SIDE_DELAY cycles before, and for no other
+  a_side_read_per_item :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) side_read == sent_r[SIDE_DELAY]);
 
   a_status_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
