@@ -4,7 +4,7 @@ Arithmetic and storage blocks
 The divider, square root and logarithm are pipelines that take one input per cycle and return each
 result after a fixed number of cycles. Every stage holds at most one subtraction of up to 32 bits
 or one multiply of up to 16 x 16 bits, which fits the 1.876 ns clock at the slow corner. The FIFO
-and the one-port RAM wrapper hold the data of the design. None of these blocks depends on lrp_pkg,
+and the one-port and two-port RAM wrappers hold the data of the design. None of these blocks depends on lrp_pkg,
 and all of them are sized by parameters.
 
 Common behaviour
@@ -30,6 +30,7 @@ lrp_div     NUM_W             32
 lrp_sqrt    IN_W / 2          16
 lrp_log     6                 6
 lrp_ram_sp  2 (read)          2
+lrp_ram_2p  1 (read)          1
 =========== ================= ==========================================
 
 Each module declares its latency as ``localparam int LATENCY``. A caller cannot take a local
@@ -237,8 +238,9 @@ or a pop while empty is ignored by the logic and fails an assertion.
 lrp_ram_sp
 ----------
 
-lrp_ram_sp is the one-port RAM wrapper. Every RAM of the design is instantiated through it, and it
-maps the array either to an ASAP7 fakeram macro or to flip-flops.
+lrp_ram_sp is the one-port RAM wrapper. Every RAM of the design is instantiated through it or
+through the two-port wrapper lrp_ram_2p, and it maps the array either to an ASAP7 fakeram macro or
+to flip-flops.
 
 =========== ======= ===================================================
 parameter   default meaning
@@ -308,6 +310,73 @@ other cycle, which catches a reader that samples it late. Both the models and th
 that the address and ``we_in`` are known whenever the RAM is enabled, and the wrapper asserts that
 the address is below DEPTH.
 
+lrp_ram_2p
+----------
+
+lrp_ram_2p is the two-port RAM wrapper, with one write port and one read port on one clock. It
+maps the array either to ASAP7 fakeregfile macros or to flip-flops.
+
+=========== ======= ===================================================
+parameter   default meaning
+=========== ======= ===================================================
+DEPTH       64      words, 2 or more
+WIDTH       64      bits per word
+=========== ======= ===================================================
+
+=========== ====== ================= =====================================
+port        dir    width             meaning
+=========== ====== ================= =====================================
+i_clk       in     1                 clock
+i_we        in     1                 write in this cycle
+i_waddr     in     $clog2(DEPTH)     write address, below DEPTH
+i_wdata     in     WIDTH             write data, full word
+i_re        in     1                 read in this cycle
+i_raddr     in     $clog2(DEPTH)     read address, below DEPTH
+o_rdata     out    WIDTH             read data, in the cycle after a read
+=========== ====== ================= =====================================
+
+A read issued in cycle t (``i_re`` high) is on ``o_rdata`` in cycle t + 1. The read data is taken
+straight from the macro outputs, which the macro registers, so ``o_rdata`` is defined only in the
+cycle after a read. A write in cycle t is seen by a read in cycle t + 1 or later. A read and a
+write may be issued in the same cycle. When they name the same address, the read returns the word
+held before the write, and the write takes effect as usual. The flop build gives the old word as
+the macro does. The wrapper has no reset, so the caller must hold ``i_we`` and ``i_re`` low during
+its own reset.
+
+Arrays of up to 4,096 bits are built from flip-flops with the same one-cycle read timing. Larger
+arrays of up to 64 words go to ceil(WIDTH / 64) fakeregfile_64x64 macros side by side, word bit
+64 k + j in bit j of macro k. Every macro shares the addresses and enables, spare bits are written
+as zero with a full write mask and ignored on read, and the macro address is zero-extended. A
+deeper array is refused at elaboration. The side queue of lrp_xyz (64 x 181, 11,584 bits) takes
+three macros.
+
+The macro pins, taken from the platform's LEF and Liberty views, are listed below. The Liberty
+view gives a delay of 218 ps from the rising edge of ``rclk`` to ``rdata_out`` and setup times on
+the read and write pins to their own clocks, both of which the wrapper ties to ``i_clk``.
+
+=========== ====== ========================================================
+pin         dir    meaning
+=========== ====== ========================================================
+rclk        in     read clock, rising edge
+ren_in      in     read enable, active high
+raddr_in    in     read address, 6 bits
+rdata_out   out    read data, 64 bits, in the cycle after the read
+wclk        in     write clock, rising edge
+wen_in      in     write enable, active high
+waddr_in    in     write address, 6 bits
+wdata_in    in     write data, 64 bits
+wmask_in    in     write mask, 64 bits, a bit written where high
+=========== ====== ========================================================
+
+The platform's Verilog view of this macro has the pins of a one-port RAM, so
+rtl/model/fakeregfile_64x64.sv is the simulation model. It starts with random contents, samples
+the array at the rising edge of ``rclk`` before a write of the same edge lands, and drives random
+data on ``rdata_out`` after a cycle without a read. It asserts that the read address is known with
+``ren_in`` and the write address and mask with ``wen_in``. The wrapper asserts the same of its own
+ports, that the addresses are below DEPTH, and, from a copy of the writes kept for simulation, that
+every read of a written word returns the word held before the edge of the read, which covers the
+read of the address being written.
+
 Verification
 ------------
 
@@ -328,6 +397,12 @@ dv/unit/ram/tb_lrp_fifo.sv           queue model for depths 2, 4 and 32, full an
 dv/unit/ram/tb_lrp_ram_sp.sv         random reads and writes against a model for both
                                      macros and the flop array, output hold, spare bits
                                      read back through the hierarchy
+dv/unit/ram/tb_lrp_ram_2p.sv         reads and writes against a model for three macro
+                                     builds, a depth of 40 and two flop arrays: every
+                                     address read while it is written, back-to-back
+                                     writes and reads, delay lines of distance 1, 57 and
+                                     DEPTH - 1, random traffic; spare bits read back
+                                     through the hierarchy
 ==================================== ======================================================
 
 The arithmetic testbenches present edge values (zero, one, the maximum, powers of two, zero and unit

@@ -110,7 +110,7 @@ registered at its end.
    * - 0
      - swap decision, input register
    * - 1
-     - context read, row read from the active copy, range saturation to 22 bits, side queue push. An item without
+     - context read, row read from the active copy, range saturation to 22 bits, side queue write. An item without
        the coordinate flag loads zero range and angles.
    * - 2
      - ``az = (α + δ_c) mod 2^16`` and r 2^8 as the value of the first rotation. ε enters the rest stage of the first
@@ -129,9 +129,10 @@ registered at its end.
    * - 55
      - the four products of the halves, each from two byte products by a sum of 24 bits
    * - 56 to 58
-     - column sums of the products, the rounding constant and the floor over 2^39
+     - column sums of the products, the rounding constant and the floor over 2^39. The side queue is read in cycle
+       58.
    * - 59
-     - side queue pop, output register with the coordinates set to 0 without the coordinate flag
+     - side queue read data, output register with the coordinates set to 0 without the coordinate flag
    * - 60
      - ``o_valid``
 
@@ -188,17 +189,24 @@ Side queue
 ----------
 
 The side entry holds the ``coinc_rec_t`` item with NO_ANGLE set as above, xyz_on, alpha, swaps and the coordinate
-flag, 181 bits. It goes into three ``lrp_fifo`` queues of 64 entries, 64, 64 and 53 bits wide, so that no array holds
-more than 4,096 bits. An item is pushed in cycle 1 and popped in cycle 59, so at most 59 entries are held and the
-queue never fills. A reset empties the queues with the pipeline.
+flag, 181 bits. The queue is a delay line in one ``lrp_ram_2p`` of 64 words of 181 bits, which takes three
+fakeregfile_64x64 macros. A write pointer steps once in every cycle, whether or not an item arrives, and is cleared
+by reset. An item's entry is written at the pointer in cycle 1 and read in cycle 58 at the pointer less 57
+(``XYZ_LATENCY - 3``), which is the address of cycle 1, so the word is on the read data in cycle 59 for the output
+register. The read is enabled by the valid bit of cycle 58 in the product stages. Write and read addresses are 57
+apart and never meet, and a word is read 57 cycles after its write, before the pointer comes back to it after 64.
+Gaps need no handling, because the distance is fixed, and a reset clears the valid bits that enable the reads, so no
+entry written before a reset is read after it. The fields of the output register are undefined in a cycle without
+``o_valid``.
 
 Synthesis
 ---------
 
-``make synth SYN_TOP=lrp_xyz`` gives 87,259 cells, 23,125 registers and 12,931 um2. The netlist timing has a worst
-slack of +245.3 ps, from a byte product of z to a product of the halves, and no endpoint misses the clock. The layout
-estimate meets the clock with 228 ps to spare. The side queue holds 11,584 registers, the table copies 4,096 and the
-two rotations about 4,300 with their rests and direction copies.
+``make synth SYN_TOP=lrp_xyz`` gives 46,673 cells, 11,504 registers and 7,510 um2 with the three macros of the side
+queue. The netlist timing has a worst slack of +79.6 ps, within the first rotation, and no endpoint misses the clock.
+The layout estimate meets the clock with 117 ps to spare. The table copies hold 4,096 registers and the two rotations
+about 4,300 with their rests and direction copies. With the side queue in three flop FIFOs of 11,584 registers the
+unit had 87,259 cells, 23,125 registers and 12,931 um2.
 
 Paths with multiplies lose 100 to 150 ps in the synthesis of the whole design against the unit alone. There no
 endpoint of lrp_xyz is among the 200 worst, the 200th of which has a slack of +150.8 ps.
@@ -217,6 +225,6 @@ the outputs are known with ``o_valid``.
 lrp_xyz checks the latency of XYZ_LATENCY cycles in the same way, that no item leaves in the cycle after a reset cycle
 and that items name a receive channel. On the load side it checks that rows are written only during a load, in
 ascending order from row 0, that a load start and a load done never meet, that a load done follows all 64 rows, that
-a ready shadow is never written and that no swap meets a load done. The side queues must not overflow or underflow
-and must hold equal levels, below XYZ_LATENCY. The outputs and status must be known, NO_ANGLE comes only with xyz_on
-and SWAPS = 0, and the coordinates lie within ±2^21.
+a ready shadow is never written and that no swap meets a load done. The side queue is read in a cycle exactly when
+an item entered 57 cycles before, and the wrapper checks each read word against the writes. The outputs and status
+must be known, NO_ANGLE comes only with xyz_on and SWAPS = 0, and the coordinates lie within ±2^21.
