@@ -407,10 +407,9 @@ Cartesian transform
 * The α of a ZOOM_SHORT point cannot be seen in memory, because such a point has no receive echo and its
   coordinate slots are zero. ``regs_unit`` checks it in the context.
 * Firmware can read ACTIVE_VALID, SHADOW_READY and SWAPS, but not the rows of the angle table.
-* ``lrp_xyz`` holds the fields of an item that the arithmetic does not need in three queues of 64 entries in
-  flops (11,584 bits), because the whole record item waits beside the 60 cycles of the pipeline. The unit is about
-  83,000 cells after synthesis alone. A RAM would be smaller but would need a macro with a read and a write per
-  cycle, which the platform's SRAM macros do not give.
+* The views of fakeregfile_64x64 do not say what a read of the address being written returns. ``lrp_ram_2p`` and
+  its model take the old word, as the platform's own Verilog view of the macro does, and the flop build is made to
+  agree. The side queue of ``lrp_xyz``, the only user, reads 57 words behind its write and never meets that case.
 * Real echoes never reach the saturation of r at 2^21 (600 m is about 2^20 in 1/16 LSB), so only ``xyz_unit``
   drives ranges beyond it.
 * No test runs a factory calibration or a shot-coded point with XYZ_CFG.ENABLE = 1. The data path of both is
