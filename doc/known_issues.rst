@@ -250,28 +250,28 @@ Verification
   ``stuck_all_channels`` write it away from that window.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
-* The mutation table (``make mutants``) has 50 standing rows, 25 in control logic and 25 in data paths: 42 are
-  killed, 6 are proved equivalent with eqy and 2 are waived. Rows 106 to 118 (seed 12) lie on lines changed since
-  release 1.3.1 (commit 4d10c8b), seven in ``lrp_xyz`` and ``lrp_cordic`` against ``xyz_unit``. Rows 111 and 112
-  survive and are waived: 111 changes the bound of a padding loop that runs for no stage, and 112 adds a loop pass
-  that writes index 2 of arrays of two entries. Both are equivalent by construction, but the eqy proof of the whole
-  of ``lrp_xyz`` splits into 17,380 partitions and was stopped after a few minutes at about 8% of them, too long
-  for CI, so neither is proved. Rows 44, 50, 57 and 65 left the table because their lines moved (the DMA's long
-  records, the copies of the zoom picker). Row 32 is proved equivalent only for pushes that
-  respect the FIFO room the specification requires of the writer. The rows drawn with seeds 10 and 11 lie only on
-  lines of ``rtl/`` changed since release 1.3 (commit c0315dc). The revised code and level replaced the lines of the
-  nine rows of seed 9 (row 80 and its proof of 761 s among them), and the timing fixes of ``lrp_bg`` and
-  ``lrp_peak_post`` moved the lines of rows 85, 86 and 90 to 93, so those rows have left the table with the earlier
-  ones and are listed at its end. Row 103 has left it because the synthesis front end refuses the constant
-  out-of-range write it plants. Six of the new rows are in the code tables of ``lrp_code`` and run against
-  ``code_unit``, and the others are in ``lrp_bg`` and ``lrp_peak_post`` and run against ``lanes_peak_local``. Rows
-  88, 89, 101 and 104 change the reset values of the local-sum stages of ``lrp_bg``. Their effect never reaches an
-  output, because every block of a channel is written again before the held set is copied, and they are caught by
-  assertions of the design that every stage has its block end and that the valid-bin count stays within a block.
-  Rows 102 and 105 add a loop iteration that writes past the end of an array and are proved equivalent. Rows
-  58, 66, 72, 87 and 100 also trip assertions of the design, and their unit tests' own checks report errors on them
-  as well. Row 72 stops the filter's output, and the unit test of ``lrp_coinc`` catches it by failing when no item
-  comes out for 2,000 cycles while items are expected.
+* The mutation table (``make mutants``) has 50 standing rows, 25 in control logic and 25 in data paths: 42 are killed,
+  6 are proved equivalent with eqy and 2 are waived. Rows 106 to 118 (seed 12) lie on lines changed since release 1.3.1
+  (commit 4d10c8b), seven in ``lrp_xyz`` and ``lrp_cordic`` against ``xyz_unit``. Rows 111 and 112 survive and are
+  waived: 111 changes the bound of a padding loop that runs for no stage, and 112 adds a loop pass that writes index 2
+  of arrays of two entries. Both are equivalent by construction, and with the side queue in register file macros eqy
+  proves each equal over the whole of ``lrp_xyz`` (17,944 partitions), in 2,079 s and 1,022 s on one job on a loaded
+  machine with about 640 s of process time each. That is over the 600 s of MUTANT_TIMEOUT, so both stay waived and
+  ``make mutants`` does not repeat the proofs. Rows 44, 50, 57 and 65 left the table because their lines moved (the
+  DMA's long records, the copies of the zoom picker). Row 32 is proved equivalent only for pushes that respect the FIFO
+  room the specification requires of the writer. The rows drawn with seeds 10 and 11 lie only on lines of ``rtl/``
+  changed since release 1.3 (commit c0315dc). The revised code and level replaced the lines of the nine rows of seed 9
+  (row 80 and its proof of 761 s among them), and the timing fixes of ``lrp_bg`` and ``lrp_peak_post`` moved the lines
+  of rows 85, 86 and 90 to 93, so those rows have left the table with the earlier ones and are listed at its end. Row
+  103 has left it because the synthesis front end refuses the constant out-of-range write it plants. Six of the new
+  rows are in the code tables of ``lrp_code`` and run against ``code_unit``, and the others are in ``lrp_bg`` and
+  ``lrp_peak_post`` and run against ``lanes_peak_local``. Rows 88, 89, 101 and 104 change the reset values of the
+  local-sum stages of ``lrp_bg``. Their effect never reaches an output, because every block of a channel is written
+  again before the held set is copied, and they are caught by assertions of the design that every stage has its block
+  end and that the valid-bin count stays within a block. Rows 102 and 105 add a loop iteration that writes past the end
+  of an array and are proved equivalent. Rows 58, 66, 72, 87 and 100 also trip assertions of the design, and their unit
+  tests' own checks report errors on them as well. Row 72 stops the filter's output, and the unit test of ``lrp_coinc``
+  catches it by failing when no item comes out for 2,000 cycles while items are expected.
 * Every test of ``dv/tests.txt`` was run at seeds 1 to 10 (``make test SEED=n``) on the merged design, and
   ``bank_storm`` at seed 3 and ``cal_temp_sweep`` at seed 11 as the requirements give them. Only ``track_drift``
   failed, at seeds 5 and 9, on its own check that DRIFT is set on some points but not all: its one-point
