@@ -1014,29 +1014,36 @@
 
     // drift tracking
 
+    // The reference time of a point scatters by about 15/16 LSB (one sigma) at 8 shots, because the dead time
+    // keeps only the first photon of each reference pulse, and by about 7/16 LSB at TRACK_SHOTS. The offset point
+    // has twice as many shots, so the deviation of the first tracked point scatters by about 9/16 LSB.
+    localparam int TRACK_SHOTS = 32;
+    localparam int TRACK_OFFSET_SHOTS = 64;
+    localparam int TRACK_MARGIN = 48;
+
     task t_track_drift();
       int codes[10];
       lrp_table t;
       int e0;
+      int m0;
       longint absolute_f;
       bit absolute_valid = 0;
       int differ = 0;
       int drift_points = 0;
+      string deviations = "";
       max_cycles = 1500000;
       reset();
       scene_surfaces(1, 2, 4.0, 12.0);
       plant.ref_drift_ns = 2.0;
-      bring_up(frame(8, 4), gate_reg(24, 1023));
-      // the margin lies above the spread of the one-point offset below (about 20/16 LSB over seeds 1 to 10) and
-      // below the extra drift of the last points, so DRIFT is set on some points but not all
-      write(REG_TRACK_CFG, 32);
+      bring_up(frame(TRACK_OFFSET_SHOTS, 4), gate_reg(24, 1023));
+      write(REG_TRACK_CFG, TRACK_MARGIN);
       post_points(1);
 
       // The plant's table leaves out that the dead time keeps only the first photon of each reference pulse. A
       // first point without tracking measures that offset, and the reference rows take it, so that DRIFT later
       // shows the drift alone.
       write(REG_CAL_CTRL, 32'h0000_0300);
-      run_points(1, 8);
+      run_points(1, TRACK_OFFSET_SHOTS);
       quiesce();
       e0 = model.points[0].t_ref - model.points[0].t_nom;
       t = model.active.copy();
@@ -1044,6 +1051,7 @@
       for (int ch = 64; ch < 66; ch++) t.set_row(ch, k, t.offset(ch, k) + e0, t.gain_dev(ch, k));
       load_table(t);
       write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
+      write(REG_FRAME_CFG, frame(TRACK_SHOTS, 4));
 
       // A second table, its reference rows 40/16 LSB later, is taken up behind the fifth point of the run, so
       // that a later point restarts the filter on the new table epoch.
@@ -1055,28 +1063,32 @@
       post_points(7);
 
       // The sensor follows the die, so the table's nominal reference moves with every point, while the reference
-      // path drifts by 30% more than the table knows. The sixth point has no reference at all.
-      plant.ref_drift_ns = 2.6;
+      // path drifts by half as much again as the table knows, 1.0 ns per 100 C or 23/16 LSB per point of 9 C.
+      // TRACK_SHIFT 2 lags this ramp by 3 points, so the filtered deviation on the first table runs 0, 6, 16, 29,
+      // 45 and 62, and after the restart on the second table 7 x 23 - 40 = 121 and more. The first points thus
+      // stay 5 sigma below TRACK_MARGIN and the last ones 8 sigma above it. The seventh point has no reference.
+      plant.ref_drift_ns = 3.0;
       for (int p = 0; p < 10; p++) begin
         plant.temp_c = 25.0 + 9.0 * p;
         codes[p] = plant.temp_code();
       end
       temp.code = codes[0];
       cycles(20);
+      m0 = stream.sent_markers;
       arm();
       sync_shot();
       for (int p = 0; p < 10; p++) begin
         plant.temp_c = 25.0 + 9.0 * p;
         plant.ref_enable[0] = (p != 6);
         plant.ref_enable[1] = (p != 6);
-        plant_shots(8);
+        plant_shots(TRACK_SHOTS);
       end
       // a point latches the code at its start, so the next code is set in the middle of the point before
       for (int p = 1; p < 10; p++) begin
-        wait_markers(1 + 8 + 1 + (p - 1) * 8 + 4);
+        wait_markers(m0 + 1 + (p - 1) * TRACK_SHOTS + TRACK_SHOTS / 2);
         temp.code = codes[p];
       end
-      wait_markers(1 + 8 + 1 + 9 * 8 + 1);
+      wait_markers(m0 + 1 + 9 * TRACK_SHOTS + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
@@ -1095,6 +1107,7 @@
         check(p.temp == codes[i-1] && !p.temp_clamped, $sformatf(
               "track_drift: point %0d has code %0d, expected %0d", p.num, p.temp, codes[i-1]));
         if (p.drift) drift_points++;
+        deviations = {deviations, p.ref_lost ? " -" : $sformatf(" %0d", p.t_use - p.t_nom)};
         if (p.ref_lost) continue;
         if (!absolute_valid) absolute_f = 4096 * longint'(p.t_ref);
         else absolute_f = absolute_f + ((4096 * longint'(p.t_ref) - absolute_f) >>> p.cfg.track_shift);
@@ -1103,6 +1116,7 @@
       end
       $display("track_drift: reference offset %0d (1/16 LSB) taken into the table, %0d of 10 points with DRIFT, %0d points where a filter of t_ref would give another t_use",
                e0, drift_points, differ);
+      $display("track_drift: filtered deviation per point%s (1/16 LSB), TRACK_MARGIN %0d", deviations, TRACK_MARGIN);
       check(drift_points > 0 && drift_points < 9, $sformatf(
             "track_drift: %0d of the 9 points with a reference have DRIFT, expected some but not all", drift_points));
       check(differ >= 5, $sformatf("track_drift: only %0d points tell the deviation filter from a filter of t_ref",
