@@ -573,7 +573,10 @@
       z.window = 3;
       z.offset = 4032;
       plan.push_back(z);
-      z = zoom_plan(64, 1, 1, 1, 16, 2, 24);
+      // Nearer surfaces and sunlight take the first photon before the far surface in 40% to 85% of shots, so 16
+      // coarse shots left it below MIN_COUNT in about one channel in 14. With 32 a channel misses its page about
+      // once in 350.
+      z = zoom_plan(96, 1, 1, 1, 32, 2, 24);
       z.k = 112;
       plan.push_back(z);
       // without COATES the far surface must stand out in the coarse shots to get a page
