@@ -14,12 +14,20 @@ log=$out_dir/$name.$seed.log
 result=$out_dir/$name.$seed.result
 rm -f "$log" "$result"
 
+# known fails at every seed, known:4,5 at seeds 4 and 5 only
+known_here=0
+pass_note=""
+if [[ $expect == known ]] || [[ $expect == known:* && ,${expect#known:}, == *",$seed,"* ]]; then
+  known_here=1
+  pass_note=", a known failure at this seed"
+fi
+
 finish() {
   local verdict=$1
   echo "$verdict" > "$result"
   if [[ $verdict == PASS ]]; then
-    printf 'pass  %s (seed %s, %s s)\n' "$name" "$seed" "$SECONDS"
-  elif [[ $expect == known ]]; then
+    printf 'pass  %s (seed %s, %s s)%s\n' "$name" "$seed" "$SECONDS" "$pass_note"
+  elif ((known_here)); then
     printf 'known %s (seed %s, %s s): %s\n' "$name" "$seed" "$SECONDS" "${verdict#FAIL }"
   else
     printf 'FAIL  %s (seed %s, %s s): %s\n' "$name" "$seed" "$SECONDS" "${verdict#FAIL }"
