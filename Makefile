@@ -112,13 +112,15 @@ elab: $(SYN_FILES) $(MACRO_MODELS)
 
 # tests
 # Lines of TEST_LIST are checked first, and a malformed one stops the run. Each
-# test writes its verdict to BUILD/test/NAME.SEED.result, and a missing verdict
-# counts as a failure.
+# test writes its verdict to a result file, and a missing verdict counts as a
+# failure. An expectation of known:SEEDS marks a failure at those seeds only, and
+# the test must pass at every other seed.
 define select_tests
 awk -v want='$(TEST)' ' \
   /^[[:space:]]*(#|$$)/ { next } \
-  NF != 4 || $$1 !~ /^[A-Za-z0-9_]+$$/ || ($$4 != "pass" && $$4 != "known") { \
-    printf "%s:%d: expected name, top, file list, pass or known\n", FILENAME, FNR > "/dev/stderr"; bad = 1; next } \
+  NF != 4 || $$1 !~ /^[A-Za-z0-9_]+$$/ || $$4 !~ /^(pass|known|known:[0-9]+(,[0-9]+)*)$$/ { \
+    printf "%s:%d: expected name, top, file list, and pass, known or known:SEEDS\n", FILENAME, FNR > "/dev/stderr"; \
+    bad = 1; next } \
   seen[$$1]++ { printf "%s:%d: %s is listed twice\n", FILENAME, FNR, $$1 > "/dev/stderr"; bad = 1; next } \
   want == "" || $$1 == want { print $$1, $$2, $$3, $$4; count++ } \
   END { \
@@ -127,20 +129,35 @@ awk -v want='$(TEST)' ' \
     if (count == 0) { print "no tests in " FILENAME > "/dev/stderr"; exit 1 } }' $(TEST_LIST)
 endef
 
+# awk function: whether an expectation marks a failure at a seed
+KNOWN_AT := function known_at(expect, seed, count, seeds, i) { \
+  if (expect == "known") return 1; \
+  if (expect !~ /^known:/) return 0; \
+  count = split(substr(expect, 7), seeds, ","); \
+  for (i = 1; i <= count; i++) if (seeds[i] == seed) return 1; \
+  return 0 }
+
+# Each line of the selection holds a test's four columns and the file its
+# verdict is read from, which for a test run by the coverage build is that run's.
 define summarize_tests
-awk -v dir=$(BUILD)/test -v seed=$(SEED) ' \
-  { file = dir "/" $$1 "." seed ".result"; verdict = ""; \
+awk -v dir=$(BUILD)/test -v seed=$(SEED) '$(KNOWN_AT) \
+  { file = $$5; verdict = ""; \
     if ((getline verdict < file) <= 0) verdict = "FAIL no verdict written"; close(file); \
     reason = verdict; sub(/^FAIL /, "", reason); \
-    if (verdict == "PASS") { passed++; result = ($$4 == "known") ? "pass (known test now passes)" : "pass" } \
-    else if ($$4 == "known") { failed++; known++; result = "known failure: " reason } \
-    else { failed++; unexpected++; result = "FAIL: " reason } \
+    known = known_at($$4, seed); \
+    where = (index(file, dir "/") == 1) ? "" : " (coverage build)"; \
+    if (where != "") from_coverage++; \
+    if (verdict == "PASS") { passed++; result = "pass" where (known ? ", a known failure at this seed now passes" : "") } \
+    else if (known) { failed++; known_count++; result = "known failure" where ": " reason } \
+    else { failed++; unexpected++; \
+      result = "FAIL" where ": " reason ($$4 ~ /^known:/ ? " (known only at seeds " substr($$4, 7) ")" : "") } \
     rows[NR] = sprintf("%-32s %s", $$1, result) } \
   END { \
     printf "\n%-32s %s\n", "test (seed " seed ")", "result"; \
     for (i = 1; i <= NR; i++) print rows[i]; \
     printf "\ntests: %d passed, %d failed\n", passed, failed; \
-    if (known) printf "known issues among the failures: %d\n", known; \
+    if (from_coverage) printf "verdicts of %d tests are those of their runs in the coverage build\n", from_coverage; \
+    if (known_count) printf "known issues among the failures: %d\n", known_count; \
     exit (unexpected > 0) }' $(BUILD)/test/selected.$(SEED).txt
 endef
 
@@ -180,15 +197,32 @@ FORCE:
 
 .PHONY: FORCE test-jobs test-report
 
+# With TEST_FROM_COVERAGE set, as in make ci, a test that the coverage build
+# runs at SEED is not run again in the simulator, and its verdict is that of the
+# coverage run. The *_rinit variants still run in the simulator, whose random
+# start of lrp_top the coverage build does not have.
+TEST_FROM_COVERAGE ?=
+
 test-jobs: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@mkdir -p $(BUILD)/test
-	@rm -f $(BUILD)/test/selected.$(SEED).txt $(BUILD)/test/jobs.$(SEED).txt
+	@rm -f $(BUILD)/test/selected.$(SEED).txt $(BUILD)/test/jobs.$(SEED).txt $(BUILD)/test/covered.$(SEED).txt
 	@$(select_tests) > $(BUILD)/test/selected.$(SEED).txt.tmp
-	@mv $(BUILD)/test/selected.$(SEED).txt.tmp $(BUILD)/test/selected.$(SEED).txt
-	@while read -r name rest; do \
-	  rm -f $(BUILD)/test/$$name.$(SEED).result; \
-	  echo "$$name $(BUILD)/test/$$name.$(SEED).result"; \
+	@if [[ -n "$(TEST_FROM_COVERAGE)" ]]; then \
+	  $(call cov_select,quiet) | awk '$$1 !~ /_rinit$$/ { print $$1 }' > $(BUILD)/test/covered.$(SEED).txt; \
+	else \
+	  : > $(BUILD)/test/covered.$(SEED).txt; \
+	fi
+	@awk -v dir=$(BUILD)/test -v cov=$(COV_DIR)/run -v seed=$(SEED) ' \
+	  FILENAME == ARGV[1] { covered[$$1] = 1; next } \
+	  { print $$1, $$2, $$3, $$4, ($$1 in covered) ? cov "/" $$1 ".result" : dir "/" $$1 "." seed ".result" }' \
+	  $(BUILD)/test/covered.$(SEED).txt $(BUILD)/test/selected.$(SEED).txt.tmp > $(BUILD)/test/selected.$(SEED).txt
+	@rm -f $(BUILD)/test/selected.$(SEED).txt.tmp
+	@while read -r name top files expect verdict; do \
+	  if [[ $$verdict == $(BUILD)/test/* ]]; then \
+	    rm -f $$verdict; \
+	    echo "$$name $$verdict"; \
+	  fi; \
 	done < $(BUILD)/test/selected.$(SEED).txt > $(BUILD)/test/jobs.$(SEED).txt
 
 # one test, with SIM_THREADS threads
@@ -196,14 +230,15 @@ SIM_THREADS ?= 1
 
 $(BUILD)/test/%.$(SEED).result: FORCE
 	@$(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $(SIM_THREADS) \
-	  $$(awk -v name='$*' '$$1 == name' $(BUILD)/test/selected.$(SEED).txt)
+	  $$(awk -v name='$*' '$$1 == name { print $$1, $$2, $$3, $$4 }' $(BUILD)/test/selected.$(SEED).txt)
 
 test-report:
 	@$(summarize_tests)
 
 # a test run alone gets every thread
 test: test-jobs
-	@count=$$(wc -l < $(BUILD)/test/selected.$(SEED).txt); \
+	@[[ -z "$(TEST_FROM_COVERAGE)" ]] || { echo "TEST_FROM_COVERAGE is set by make ci only" >&2; exit 1; }
+	@count=$$(wc -l < $(BUILD)/test/jobs.$(SEED).txt); \
 	parallel=$$(( count < $(JOBS) ? count : $(JOBS) )); \
 	echo "running $$count test(s) at seed $(SEED), $$parallel at a time"; \
 	$(call run_pool,$(BUILD)/test/jobs.$(SEED).txt,-j$$parallel SIM_THREADS=$$(( $(JOBS) / parallel )))
@@ -310,14 +345,20 @@ COV_TIMEOUT ?= 3600
 
 .PHONY: coverage coverage-jobs coverage-build coverage-report
 
+# $(call cov_select,quiet or empty): the top-level tests expected to pass at SEED
+define cov_select
+$(select_tests) | awk -v seed=$(SEED) -v skip='$(COV_SKIP)' -v quiet='$(1)' '$(KNOWN_AT) \
+  BEGIN { count = split(skip, names, " "); for (i = 1; i <= count; i++) left[names[i]] = 1 } \
+  $$2 != "$(COV_TOP)" || $$3 != "$(COV_FILES)" || known_at($$4, seed) { next } \
+  ($$1 in left) { if (quiet == "") print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } \
+  { print }'
+endef
+
 coverage-jobs: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@mkdir -p $(COV_DIR)/run
 	@rm -f $(COV_DIR)/selected.txt $(COV_DIR)/jobs.txt $(COV_DIR)/run/*.result $(COV_DIR)/run/*.dat
-	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' \
-	  | awk -v skip='$(COV_SKIP)' 'BEGIN { n = split(skip, names, " "); for (i = 1; i <= n; i++) left[names[i]] = 1 } \
-	    ($$1 in left) { print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } { print }' \
-	  > $(COV_DIR)/selected.txt.tmp
+	@$(call cov_select,) > $(COV_DIR)/selected.txt.tmp
 	@mv $(COV_DIR)/selected.txt.tmp $(COV_DIR)/selected.txt
 	@awk '{ print $$1, "$(COV_DIR)/run/" $$1 ".result" }' $(COV_DIR)/selected.txt > $(COV_DIR)/jobs.txt
 
