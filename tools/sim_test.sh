@@ -40,7 +40,9 @@ if [[ ! -f $file_list ]]; then
   finish "FAIL file list $file_list not found"
 fi
 
-command=(poppy sim -f "$file_list" --top "$top" --seed "$seed" --threads "$threads" "+test=$name" "+seed=$seed")
+# the compile gets as many threads as the run, so that a job of the pool holds one core
+command=(poppy sim -f "$file_list" --top "$top" --seed "$seed" --threads "$threads" --build-threads "$threads"
+  "+test=$name" "+seed=$seed")
 # variants named *_rinit start every register and RAM of the design from random values
 if [[ $name == *_rinit ]]; then
   command+=(--two-state=random:"$seed" --two-state-module lrp_top)
