@@ -53,6 +53,37 @@ build() {
   echo "built in $((SECONDS - start)) s"
 }
 
+# The post-check of a test that has one runs on the files of a passing run, as
+# in make test, because make ci takes the verdicts of these runs for the tests.
+# It sets verdict.
+post_check() {
+  local name=$1 seed=$2 timeout_s=$3 log=$4
+  local post=dv/post/$name.sh
+  [[ -e $post ]] || return 0
+  if [[ ! -x $post ]]; then
+    verdict="FAIL post-check failed: $post is not executable"
+    return 0
+  fi
+  local left=$((timeout_s - SECONDS))
+  if ((left <= 0)); then
+    verdict="FAIL wall-clock time-out after $timeout_s s before the post-check"
+    return 0
+  fi
+  local post_log=$out_dir/run/$name.post status reason
+  echo "# $post $seed $out_dir/run" >> "$log"
+  timeout --kill-after=10 "$left" "$post" "$seed" "$out_dir/run" < /dev/null > "$post_log" 2>&1
+  status=$?
+  cat "$post_log" >> "$log"
+  if ((status == 124 || status == 137)); then
+    verdict="FAIL wall-clock time-out after $timeout_s s in the post-check"
+  elif ((status != 0)); then
+    reason=$(grep -m 1 -E '^FAIL' "$post_log")
+    verdict="FAIL post-check failed with exit status $status${reason:+: ${reason:0:100}}"
+  elif ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$' "$post_log"; then
+    verdict="FAIL post-check failed: no TEST PASSED line"
+  fi
+}
+
 # One test: its verdict goes to NAME.result, its coverage to NAME.dat. The
 # files that the accuracy tests write for their post-checks go beside them.
 run_test() {
@@ -89,6 +120,8 @@ run_test() {
     verdict="FAIL no TEST PASSED line"
   elif [[ ! -s $data ]]; then
     verdict="FAIL no coverage file written"
+  else
+    post_check "$name" "$seed" "$timeout_s" "$log"
   fi
   echo "$verdict" > "$result"
   printf '%-5s %s under coverage (%s s)\n' "${verdict%% *}" "$name" "$SECONDS"
