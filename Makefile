@@ -193,6 +193,13 @@ if [[ -z $$jobs ]]; then echo "pool: no jobs in $(1)" >&2; \
 else $(MAKE) -k $(2) $$jobs || echo "pool: make stopped with status $$?, so some verdicts may be missing" >&2; fi
 endef
 
+# $(call add_cpu,STAGE) ends a job's recipe: the user and system seconds of the
+# recipe's finished children, and the job, as a line of BUILD/cpu/STAGE.txt
+CPU_DIR ?= $(BUILD)/cpu
+add_cpu = mkdir -p $(CPU_DIR); \
+  awk -v tick=$$(getconf CLK_TCK) -v job=$@ '{ printf "%.2f %s\n", ($$16 + $$17) / tick, job }' /proc/$$$$/stat \
+  >> $(CPU_DIR)/$(1).txt
+
 FORCE:
 
 .PHONY: FORCE test-jobs test-report
@@ -230,7 +237,8 @@ SIM_THREADS ?= 1
 
 $(BUILD)/test/%.$(SEED).result: FORCE
 	@$(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $(SIM_THREADS) \
-	  $$(awk -v name='$*' '$$1 == name { print $$1, $$2, $$3, $$4 }' $(BUILD)/test/selected.$(SEED).txt)
+	  $$(awk -v name='$*' '$$1 == name { print $$1, $$2, $$3, $$4 }' $(BUILD)/test/selected.$(SEED).txt); \
+	  $(call add_cpu,test)
 
 test-report:
 	@$(summarize_tests)
@@ -310,7 +318,8 @@ mutants-jobs: $(MUTANT_TABLE) $(TEST_LIST)
 
 # one copy, and the proof of its row where the row claims equivalence and survives
 $(MUTANT_DIR)/%.$(SEED).result: FORCE
-	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh job $(MUTANT_TABLE) $(TEST_LIST) $(@D)
+	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh job $(MUTANT_TABLE) $(TEST_LIST) $(@D); \
+	  $(call add_cpu,mutants)
 
 mutants-report:
 	@bash dv/mutants/run.sh report $(MUTANT_TABLE) $(MUTANT_DIR) $(SEED)
@@ -368,7 +377,8 @@ coverage-build: $(COV_FILES) $(COV_BIND)
 	@VERILATOR=$(VERILATOR) bash dv/coverage/run.sh build $(COV_DIR) $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND)
 
 $(COV_DIR)/run/%.result: FORCE
-	@bash dv/coverage/run.sh test $(COV_DIR) $* $(SEED) $(COV_TIMEOUT) $(COV_TOP)
+	@bash dv/coverage/run.sh test $(COV_DIR) $* $(SEED) $(COV_TIMEOUT) $(COV_TOP); \
+	  $(call add_cpu,coverage)
 
 coverage-report: $(COV_EXCLUDE) $(COV_KNOWN)
 	@status=0; \
@@ -414,6 +424,7 @@ $(FORMAL_DIR)/%.status: FORCE
 	timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$${name}_$${task} $(filter %/$(basename $*).sby,$(FORMAL_SBY)) $$task \
 	  > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
 	echo $$status > $@; \
+	$(call add_cpu,formal); \
 	echo "formal: $$name $$task ended with status $$status in $$((SECONDS - begin)) s"
 
 formal-report:
@@ -438,35 +449,46 @@ formal: formal-jobs
 # The test command of the README in one target. Lint, elab, the coverage build
 # and the job lists come first, side by side. One pool then runs the tests, the
 # mutant rows, the coverage runs and the proof tasks, and the reports of the four
-# stages follow. Every step runs, and the run fails if any of them fails. Each
-# stage also gives the time its last verdict was written, counted from the start
-# of the pool.
+# stages follow. Every step runs, and the run fails if any of them fails. A
+# top-level test that the coverage build runs is not run again in the
+# simulator, and the test stage takes its verdict from that run
+# (TEST_FROM_COVERAGE). Each stage also gives the time its last verdict was
+# written, counted from the start of the pool, and the CPU seconds of its jobs.
+# The CPU figures are the user and system time of finished child processes, as
+# the kernel counts them for the shell of this recipe and of each job.
 .PHONY: ci
 
 ci:
 	@mkdir -p $(BUILD)
-	@start=$$SECONDS; failed=""; \
+	@rm -rf $(CPU_DIR)
+	@start=$$SECONDS; failed=""; tick=$$(getconf CLK_TCK); \
 	load() { echo "load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; }; \
+	cpu() { awk -v tick=$$tick '{ printf "%.0f", ($$16 + $$17) / tick }' /proc/$$$$/stat; }; \
 	step() { \
-	  local name=$$1 begin=$$SECONDS; shift; \
+	  local name=$$1 begin=$$SECONDS cpu_begin; shift; \
+	  cpu_begin=$$(cpu); \
 	  echo "ci: $$name, $$(load)"; \
-	  if "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s"; \
-	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s"; failed+=" $$name"; fi; }; \
+	  if "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s, $$(( $$(cpu) - cpu_begin )) CPU s"; \
+	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s, $$(( $$(cpu) - cpu_begin )) CPU s"; failed+=" $$name"; fi; }; \
 	ended() { \
 	  local name=$$1 list=$$2 newest; shift 2; \
 	  newest=$$({ cut -d ' ' -f 2 $$list; printf '%s\n' "$$@"; } 2> /dev/null \
 	    | xargs -r stat -c %Y 2> /dev/null | sort -n | tail -n 1) || true; \
-	  if [[ -n $$newest ]]; then echo "ci: $$name jobs ended $$((newest - pool_start)) s into the pool"; fi; }; \
-	step "lint, elab, coverage build and job lists" $(MAKE) -k -j$(JOBS) --output-sync=target \
+	  if [[ -n $$newest ]]; then echo "ci: $$name jobs ended $$((newest - pool_start)) s into the pool"; fi; \
+	  if [[ -s $(CPU_DIR)/$$name.txt ]]; then \
+	    awk -v name=$$name '{ total += $$1 } END { printf "ci: %s jobs took %.0f CPU s in %d jobs\n", name, total, NR }' \
+	      $(CPU_DIR)/$$name.txt; \
+	  fi; }; \
+	step "lint, elab, coverage build and job lists" $(MAKE) -k -j$(JOBS) --output-sync=target TEST_FROM_COVERAGE=1 \
 	  lint elab coverage-build test-jobs mutants-jobs coverage-jobs formal-jobs; \
 	lists=""; \
 	for list in $(FORMAL_DIR)/jobs.txt $(COV_DIR)/jobs.txt $(BUILD)/test/jobs.$(SEED).txt $(MUTANT_DIR)/jobs.txt; do \
 	  if [[ -s $$list ]]; then lists+=" $$list"; fi; \
 	done; \
-	pool_start=$$(date +%s); \
+	pool_start=$$(date +%s); pool_cpu=$$(cpu); \
 	echo "ci: pool of $$(cat $$lists /dev/null | wc -l) jobs, $(JOBS) at a time, $$(load)"; \
 	$(call run_pool,$$lists,-j$(JOBS)); \
-	echo "ci: pool ended after $$(( $$(date +%s) - pool_start )) s, $$(load)"; \
+	echo "ci: pool ended after $$(( $$(date +%s) - pool_start )) s, $$(( $$(cpu) - pool_cpu )) CPU s, $$(load)"; \
 	ended test $(BUILD)/test/jobs.$(SEED).txt; \
 	ended mutants $(MUTANT_DIR)/jobs.txt $(MUTANT_DIR)/*/prove.status; \
 	ended coverage $(COV_DIR)/jobs.txt; \
@@ -475,7 +497,7 @@ ci:
 	step mutants $(MAKE) mutants-report; \
 	step coverage $(MAKE) coverage-report; \
 	step formal $(MAKE) formal-report; \
-	echo "ci: $$((SECONDS - start)) s in all, $$(load)"; \
+	echo "ci: $$((SECONDS - start)) s in all, $$(cpu) CPU s (user and system), $$(nproc) cores, $$(load)"; \
 	if [[ -n $$failed ]]; then echo "ci: failed:$$failed" >&2; exit 1; fi
 
 # gate-level checks
