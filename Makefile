@@ -337,6 +337,8 @@ COV_DIR ?= $(BUILD)/cov
 COV_TOP ?= tb_top
 COV_FILES ?= dv/tb/tb.f
 COV_BIND ?= dv/coverage/lrp_cover.sv
+# the testbench is built without coverage points, which only slowed the runs
+COV_CONFIG ?= dv/coverage/coverage.vlt
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
@@ -371,10 +373,10 @@ coverage-jobs: $(TEST_LIST)
 	@mv $(COV_DIR)/selected.txt.tmp $(COV_DIR)/selected.txt
 	@awk '{ print $$1, "$(COV_DIR)/run/" $$1 ".result" }' $(COV_DIR)/selected.txt > $(COV_DIR)/jobs.txt
 
-coverage-build: $(COV_FILES) $(COV_BIND)
+coverage-build: $(COV_FILES) $(COV_CONFIG) $(COV_BIND)
 	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null && command -v python3 > /dev/null \
 	  || { echo "coverage needs $(VERILATOR), verilator_coverage and python3 on PATH" >&2; exit 1; }
-	@VERILATOR=$(VERILATOR) bash dv/coverage/run.sh build $(COV_DIR) $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND)
+	@VERILATOR=$(VERILATOR) bash dv/coverage/run.sh build $(COV_DIR) $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_CONFIG) $(COV_BIND)
 
 $(COV_DIR)/run/%.result: FORCE
 	@bash dv/coverage/run.sh test $(COV_DIR) $* $(SEED) $(COV_TIMEOUT) $(COV_TOP); \

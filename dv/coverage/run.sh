@@ -30,20 +30,24 @@ build() {
   (($# >= 3)) || usage
   local jobs=$1 top=$2 file_list=$3
   shift 3
-  local sources=("$@")
+  local sources=() configs=()
   local input
-  for input in "$file_list" "${sources[@]}"; do
+  for input in "$file_list" "$@"; do
     [[ -f $input ]] || { echo "missing input: $input" >&2; exit 2; }
+  done
+  # control files act only on the files read after them
+  for input in "$@"; do
+    if [[ $input == *.vlt ]]; then configs+=("$input"); else sources+=("$input"); fi
   done
   local obj_dir=$out_dir/obj
   local build_log=$out_dir/build.log
   rm -f "$out_dir/merged.dat" "$obj_dir/V$top"
   mkdir -p "$out_dir/run"
-  echo "building $top from $file_list ${sources[*]} with line, branch and user coverage"
+  echo "building $top from $file_list ${sources[*]} with line, branch and user coverage${configs:+ (controls ${configs[*]})}"
   local start=$SECONDS
   if ! "$verilator" --binary --timing --assert --coverage-line --coverage-user \
     --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "$top" -f "$file_list" "${sources[@]}" \
+    --top-module "$top" "${configs[@]}" -f "$file_list" "${sources[@]}" \
     --output-split-cfuncs 3000 -Mdir "$obj_dir" -j "$jobs" -MAKEFLAGS "OPT_FAST=-O2" > "$build_log" 2>&1; then
     grep -E '^%Error' "$build_log" | head -n 20 >&2
     echo "build failed, log in $build_log" >&2
