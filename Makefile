@@ -396,6 +396,25 @@ coverage: coverage-jobs coverage-build
 	@$(call run_pool,$(COV_DIR)/jobs.txt,-j$(JOBS))
 	@$(MAKE) coverage-report
 
+# The coverage files of a run, ranked by the points each adds to those ranked
+# before it, with the CPU seconds of each run where make ci measured them. A test
+# that adds no point reaches nothing the others do not, at this seed, and may
+# join COV_SKIP with that reason, to run in the simulator instead.
+.PHONY: coverage-rank
+
+coverage-rank:
+	@files=$$(ls $(COV_DIR)/run/*.dat 2> /dev/null) || { echo "no coverage files in $(COV_DIR)/run" >&2; exit 1; }; \
+	verilator_coverage --rank $$files > $(COV_DIR)/rank.txt; \
+	awk ' \
+	  FILENAME != ARGV[ARGC - 1] { name = $$2; sub(/.*\//, "", name); sub(/\.result$$/, "", name); cpu[name] = $$1; next } \
+	  /\.dat"$$/ { name = $$4; gsub(/"/, "", name); sub(/.*\//, "", name); sub(/\.dat$$/, "", name); \
+	    sub(/,$$/, "", $$1); sub(/,$$/, "", $$3); \
+	    printf "%-32s %10s %10s %10s\n", name, $$1, $$3, (name in cpu) ? sprintf("%.0f", cpu[name]) : "-"; \
+	    if ($$3 == 0) { idle++; idle_cpu += cpu[name] } } \
+	  END { printf "tests adding no point: %d, %.0f CPU s under coverage\n", idle, idle_cpu }' \
+	  $$(ls $(CPU_DIR)/coverage.txt 2> /dev/null) $(COV_DIR)/rank.txt \
+	  | { printf "%-32s %10s %10s %10s\n" test points added "CPU s"; cat; }
+
 # formal proof
 # Each task of each proof of FORMAL_SBY is one job, run by sby in FORMAL_DIR. A
 # task passes only if sby exits with 0 and the task ends with its PASS line.
