@@ -56,7 +56,8 @@ help:
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
 	@echo "  formal       every task of the proofs $(FORMAL_SBY) with sby, in $(FORMAL_DIR)/"
-	@echo "  ci           lint, elab, then test, mutants, coverage and formal in one pool of JOBS jobs"
+	@echo "  ci           lint, elab, then test, mutants, coverage and formal in one pool of JOBS jobs,"
+	@echo "               the top-level tests of coverage run once, under coverage, and the CPU time it used"
 	@echo "  gls          GLS_TEST=$(GLS_TEST) of tb_top on the netlist of make synth, from x"
 	@echo "  gls-reset    control outputs known after reset, on the netlist of make synth"
 	@echo "  equiv-synth  netlist of make synth proved equal to $(SYN_FILES)"
@@ -112,13 +113,15 @@ elab: $(SYN_FILES) $(MACRO_MODELS)
 
 # tests
 # Lines of TEST_LIST are checked first, and a malformed one stops the run. Each
-# test writes its verdict to BUILD/test/NAME.SEED.result, and a missing verdict
-# counts as a failure.
+# test writes its verdict to a result file, and a missing verdict counts as a
+# failure. An expectation of known:SEEDS marks a failure at those seeds only, and
+# the test must pass at every other seed.
 define select_tests
 awk -v want='$(TEST)' ' \
   /^[[:space:]]*(#|$$)/ { next } \
-  NF != 4 || $$1 !~ /^[A-Za-z0-9_]+$$/ || ($$4 != "pass" && $$4 != "known") { \
-    printf "%s:%d: expected name, top, file list, pass or known\n", FILENAME, FNR > "/dev/stderr"; bad = 1; next } \
+  NF != 4 || $$1 !~ /^[A-Za-z0-9_]+$$/ || $$4 !~ /^(pass|known|known:[0-9]+(,[0-9]+)*)$$/ { \
+    printf "%s:%d: expected name, top, file list, and pass, known or known:SEEDS\n", FILENAME, FNR > "/dev/stderr"; \
+    bad = 1; next } \
   seen[$$1]++ { printf "%s:%d: %s is listed twice\n", FILENAME, FNR, $$1 > "/dev/stderr"; bad = 1; next } \
   want == "" || $$1 == want { print $$1, $$2, $$3, $$4; count++ } \
   END { \
@@ -127,20 +130,35 @@ awk -v want='$(TEST)' ' \
     if (count == 0) { print "no tests in " FILENAME > "/dev/stderr"; exit 1 } }' $(TEST_LIST)
 endef
 
+# awk function: whether an expectation marks a failure at a seed
+KNOWN_AT := function known_at(expect, seed, count, seeds, i) { \
+  if (expect == "known") return 1; \
+  if (expect !~ /^known:/) return 0; \
+  count = split(substr(expect, 7), seeds, ","); \
+  for (i = 1; i <= count; i++) if (seeds[i] == seed) return 1; \
+  return 0 }
+
+# Each line of the selection holds a test's four columns and the file its
+# verdict is read from, which for a test run by the coverage build is that run's.
 define summarize_tests
-awk -v dir=$(BUILD)/test -v seed=$(SEED) ' \
-  { file = dir "/" $$1 "." seed ".result"; verdict = ""; \
+awk -v dir=$(BUILD)/test -v seed=$(SEED) '$(KNOWN_AT) \
+  { file = $$5; verdict = ""; \
     if ((getline verdict < file) <= 0) verdict = "FAIL no verdict written"; close(file); \
     reason = verdict; sub(/^FAIL /, "", reason); \
-    if (verdict == "PASS") { passed++; result = ($$4 == "known") ? "pass (known test now passes)" : "pass" } \
-    else if ($$4 == "known") { failed++; known++; result = "known failure: " reason } \
-    else { failed++; unexpected++; result = "FAIL: " reason } \
+    known = known_at($$4, seed); \
+    where = (index(file, dir "/") == 1) ? "" : " (coverage build)"; \
+    if (where != "") from_coverage++; \
+    if (verdict == "PASS") { passed++; result = "pass" where (known ? ", a known failure at this seed now passes" : "") } \
+    else if (known) { failed++; known_count++; result = "known failure" where ": " reason } \
+    else { failed++; unexpected++; \
+      result = "FAIL" where ": " reason ($$4 ~ /^known:/ ? " (known only at seeds " substr($$4, 7) ")" : "") } \
     rows[NR] = sprintf("%-32s %s", $$1, result) } \
   END { \
     printf "\n%-32s %s\n", "test (seed " seed ")", "result"; \
     for (i = 1; i <= NR; i++) print rows[i]; \
     printf "\ntests: %d passed, %d failed\n", passed, failed; \
-    if (known) printf "known issues among the failures: %d\n", known; \
+    if (from_coverage) printf "verdicts of %d tests are those of their runs in the coverage build\n", from_coverage; \
+    if (known_count) printf "known issues among the failures: %d\n", known_count; \
     exit (unexpected > 0) }' $(BUILD)/test/selected.$(SEED).txt
 endef
 
@@ -176,19 +194,43 @@ if [[ -z $$jobs ]]; then echo "pool: no jobs in $(1)" >&2; \
 else $(MAKE) -k $(2) $$jobs || echo "pool: make stopped with status $$?, so some verdicts may be missing" >&2; fi
 endef
 
+# $(call add_cpu,STAGE) ends a job's recipe: the user and system seconds of the
+# recipe's finished children, and the job, as a line of BUILD/cpu/STAGE.txt
+CPU_DIR ?= $(BUILD)/cpu
+add_cpu = mkdir -p $(CPU_DIR); \
+  awk -v tick=$$(getconf CLK_TCK) -v job=$@ '{ printf "%.2f %s\n", ($$16 + $$17) / tick, job }' /proc/$$$$/stat \
+  >> $(CPU_DIR)/$(1).txt
+
 FORCE:
 
 .PHONY: FORCE test-jobs test-report
 
+# With TEST_FROM_COVERAGE set, as in make ci, a test that the coverage build
+# runs at SEED is not run again in the simulator, and its verdict is that of the
+# coverage run. The *_rinit variants still run in the simulator, whose random
+# start of lrp_top the coverage build does not have.
+TEST_FROM_COVERAGE ?=
+
 test-jobs: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@mkdir -p $(BUILD)/test
-	@rm -f $(BUILD)/test/selected.$(SEED).txt $(BUILD)/test/jobs.$(SEED).txt
+	@rm -f $(BUILD)/test/selected.$(SEED).txt $(BUILD)/test/jobs.$(SEED).txt $(BUILD)/test/covered.$(SEED).txt
 	@$(select_tests) > $(BUILD)/test/selected.$(SEED).txt.tmp
-	@mv $(BUILD)/test/selected.$(SEED).txt.tmp $(BUILD)/test/selected.$(SEED).txt
-	@while read -r name rest; do \
-	  rm -f $(BUILD)/test/$$name.$(SEED).result; \
-	  echo "$$name $(BUILD)/test/$$name.$(SEED).result"; \
+	@if [[ -n "$(TEST_FROM_COVERAGE)" ]]; then \
+	  $(call cov_select,quiet) | awk '$$1 !~ /_rinit$$/ { print $$1 }' > $(BUILD)/test/covered.$(SEED).txt; \
+	else \
+	  : > $(BUILD)/test/covered.$(SEED).txt; \
+	fi
+	@awk -v dir=$(BUILD)/test -v cov=$(COV_DIR)/run -v seed=$(SEED) ' \
+	  FILENAME == ARGV[1] { covered[$$1] = 1; next } \
+	  { print $$1, $$2, $$3, $$4, ($$1 in covered) ? cov "/" $$1 ".result" : dir "/" $$1 "." seed ".result" }' \
+	  $(BUILD)/test/covered.$(SEED).txt $(BUILD)/test/selected.$(SEED).txt.tmp > $(BUILD)/test/selected.$(SEED).txt
+	@rm -f $(BUILD)/test/selected.$(SEED).txt.tmp
+	@while read -r name top files expect verdict; do \
+	  if [[ $$verdict == $(BUILD)/test/* ]]; then \
+	    rm -f $$verdict; \
+	    echo "$$name $$verdict"; \
+	  fi; \
 	done < $(BUILD)/test/selected.$(SEED).txt > $(BUILD)/test/jobs.$(SEED).txt
 
 # one test, with SIM_THREADS threads
@@ -196,14 +238,16 @@ SIM_THREADS ?= 1
 
 $(BUILD)/test/%.$(SEED).result: FORCE
 	@$(SIM_TEST) $(SEED) $(BUILD)/test $(TEST_TIMEOUT) $(SIM_THREADS) \
-	  $$(awk -v name='$*' '$$1 == name' $(BUILD)/test/selected.$(SEED).txt)
+	  $$(awk -v name='$*' '$$1 == name { print $$1, $$2, $$3, $$4 }' $(BUILD)/test/selected.$(SEED).txt); \
+	  $(call add_cpu,test)
 
 test-report:
 	@$(summarize_tests)
 
 # a test run alone gets every thread
 test: test-jobs
-	@count=$$(wc -l < $(BUILD)/test/selected.$(SEED).txt); \
+	@[[ -z "$(TEST_FROM_COVERAGE)" ]] || { echo "TEST_FROM_COVERAGE is set by make ci only" >&2; exit 1; }
+	@count=$$(wc -l < $(BUILD)/test/jobs.$(SEED).txt); \
 	parallel=$$(( count < $(JOBS) ? count : $(JOBS) )); \
 	echo "running $$count test(s) at seed $(SEED), $$parallel at a time"; \
 	$(call run_pool,$(BUILD)/test/jobs.$(SEED).txt,-j$$parallel SIM_THREADS=$$(( $(JOBS) / parallel )))
@@ -275,7 +319,8 @@ mutants-jobs: $(MUTANT_TABLE) $(TEST_LIST)
 
 # one copy, and the proof of its row where the row claims equivalence and survives
 $(MUTANT_DIR)/%.$(SEED).result: FORCE
-	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh job $(MUTANT_TABLE) $(TEST_LIST) $(@D)
+	@SIM_TEST='$(SIM_TEST)' bash dv/mutants/run.sh job $(MUTANT_TABLE) $(TEST_LIST) $(@D); \
+	  $(call add_cpu,mutants)
 
 mutants-report:
 	@bash dv/mutants/run.sh report $(MUTANT_TABLE) $(MUTANT_DIR) $(SEED)
@@ -293,6 +338,8 @@ COV_DIR ?= $(BUILD)/cov
 COV_TOP ?= tb_top
 COV_FILES ?= dv/tb/tb.f
 COV_BIND ?= dv/coverage/lrp_cover.sv
+# the testbench is built without coverage points, which only slowed the runs
+COV_CONFIG ?= dv/coverage/coverage.vlt
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_KNOWN ?= dv/coverage/known.txt
 COV_MIN ?= 90
@@ -303,31 +350,45 @@ COV_MIN ?= 90
 # local threshold. code_zoom and track_drift are left out because under the
 # coverage build they draw other scenes than in the simulator, in which their
 # own scene checks fail since release 1.4 (doc/known_issues.rst).
-COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal code_zoom track_drift
+# code_interferer_dark_256, _sun_256, _coded_dark_32 and _coded_dark_256 stay
+# out as they were while marked known at every seed. The coverage figures of
+# release 1.4 were reached without them, and the four parts that run under
+# coverage take each setting of the interferer's coding, the light and the
+# shot count. code_interferer_coded_sun_256 took 1,439 s under coverage in the
+# last CI run of release 1.4.
+COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal code_zoom track_drift \
+  code_interferer_dark_256 code_interferer_sun_256 code_interferer_coded_dark_32 code_interferer_coded_dark_256
 # tests run up to several times slower under coverage than in the simulator, and
 # slower again while the pool of make ci keeps every core busy
 COV_TIMEOUT ?= 3600
 
 .PHONY: coverage coverage-jobs coverage-build coverage-report
 
+# $(call cov_select,quiet or empty): the top-level tests expected to pass at SEED
+define cov_select
+$(select_tests) | awk -v seed=$(SEED) -v skip='$(COV_SKIP)' -v quiet='$(1)' '$(KNOWN_AT) \
+  BEGIN { count = split(skip, names, " "); for (i = 1; i <= count; i++) left[names[i]] = 1 } \
+  $$2 != "$(COV_TOP)" || $$3 != "$(COV_FILES)" || known_at($$4, seed) { next } \
+  ($$1 in left) { if (quiet == "") print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } \
+  { print }'
+endef
+
 coverage-jobs: $(TEST_LIST)
 	@[[ "$(SEED)" =~ ^[0-9]+$$ ]] || { echo "SEED must be a number, not '$(SEED)'" >& 2; exit 1; }
 	@mkdir -p $(COV_DIR)/run
 	@rm -f $(COV_DIR)/selected.txt $(COV_DIR)/jobs.txt $(COV_DIR)/run/*.result $(COV_DIR)/run/*.dat
-	@$(select_tests) | awk '$$2 == "$(COV_TOP)" && $$3 == "$(COV_FILES)" && $$4 == "pass"' \
-	  | awk -v skip='$(COV_SKIP)' 'BEGIN { n = split(skip, names, " "); for (i = 1; i <= n; i++) left[names[i]] = 1 } \
-	    ($$1 in left) { print "coverage: " $$1 " left out (COV_SKIP)" > "/dev/stderr"; next } { print }' \
-	  > $(COV_DIR)/selected.txt.tmp
+	@$(call cov_select,) > $(COV_DIR)/selected.txt.tmp
 	@mv $(COV_DIR)/selected.txt.tmp $(COV_DIR)/selected.txt
 	@awk '{ print $$1, "$(COV_DIR)/run/" $$1 ".result" }' $(COV_DIR)/selected.txt > $(COV_DIR)/jobs.txt
 
-coverage-build: $(COV_FILES) $(COV_BIND)
+coverage-build: $(COV_FILES) $(COV_CONFIG) $(COV_BIND)
 	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null && command -v python3 > /dev/null \
 	  || { echo "coverage needs $(VERILATOR), verilator_coverage and python3 on PATH" >&2; exit 1; }
-	@VERILATOR=$(VERILATOR) bash dv/coverage/run.sh build $(COV_DIR) $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_BIND)
+	@VERILATOR=$(VERILATOR) bash dv/coverage/run.sh build $(COV_DIR) $(JOBS) $(COV_TOP) $(COV_FILES) $(COV_CONFIG) $(COV_BIND)
 
 $(COV_DIR)/run/%.result: FORCE
-	@bash dv/coverage/run.sh test $(COV_DIR) $* $(SEED) $(COV_TIMEOUT) $(COV_TOP)
+	@bash dv/coverage/run.sh test $(COV_DIR) $* $(SEED) $(COV_TIMEOUT) $(COV_TOP); \
+	  $(call add_cpu,coverage)
 
 coverage-report: $(COV_EXCLUDE) $(COV_KNOWN)
 	@status=0; \
@@ -341,6 +402,25 @@ coverage-report: $(COV_EXCLUDE) $(COV_KNOWN)
 coverage: coverage-jobs coverage-build
 	@$(call run_pool,$(COV_DIR)/jobs.txt,-j$(JOBS))
 	@$(MAKE) coverage-report
+
+# The coverage files of a run, ranked by the points each adds to those ranked
+# before it, with the CPU seconds of each run where make ci measured them. A test
+# that adds no point reaches nothing the others do not, at this seed, and may
+# join COV_SKIP with that reason, to run in the simulator instead.
+.PHONY: coverage-rank
+
+coverage-rank:
+	@files=$$(ls $(COV_DIR)/run/*.dat 2> /dev/null) || { echo "no coverage files in $(COV_DIR)/run" >&2; exit 1; }; \
+	verilator_coverage --rank $$files > $(COV_DIR)/rank.txt; \
+	awk ' \
+	  FILENAME != ARGV[ARGC - 1] { name = $$2; sub(/.*\//, "", name); sub(/\.result$$/, "", name); cpu[name] = $$1; next } \
+	  /\.dat"$$/ { name = $$4; gsub(/"/, "", name); sub(/.*\//, "", name); sub(/\.dat$$/, "", name); \
+	    sub(/,$$/, "", $$1); sub(/,$$/, "", $$3); \
+	    printf "%-32s %10s %10s %10s\n", name, $$1, $$3, (name in cpu) ? sprintf("%.0f", cpu[name]) : "-"; \
+	    if ($$3 == 0) { idle++; idle_cpu += cpu[name] } } \
+	  END { printf "tests adding no point: %d, %.0f CPU s under coverage\n", idle, idle_cpu }' \
+	  $$(ls $(CPU_DIR)/coverage.txt 2> /dev/null) $(COV_DIR)/rank.txt \
+	  | { printf "%-32s %10s %10s %10s\n" test points added "CPU s"; cat; }
 
 # formal proof
 # Each task of each proof of FORMAL_SBY is one job, run by sby in FORMAL_DIR. A
@@ -373,6 +453,7 @@ $(FORMAL_DIR)/%.status: FORCE
 	timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$${name}_$${task} $(filter %/$(basename $*).sby,$(FORMAL_SBY)) $$task \
 	  > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
 	echo $$status > $@; \
+	$(call add_cpu,formal); \
 	echo "formal: $$name $$task ended with status $$status in $$((SECONDS - begin)) s"
 
 formal-report:
@@ -397,35 +478,46 @@ formal: formal-jobs
 # The test command of the README in one target. Lint, elab, the coverage build
 # and the job lists come first, side by side. One pool then runs the tests, the
 # mutant rows, the coverage runs and the proof tasks, and the reports of the four
-# stages follow. Every step runs, and the run fails if any of them fails. Each
-# stage also gives the time its last verdict was written, counted from the start
-# of the pool.
+# stages follow. Every step runs, and the run fails if any of them fails. A
+# top-level test that the coverage build runs is not run again in the
+# simulator, and the test stage takes its verdict from that run
+# (TEST_FROM_COVERAGE). Each stage also gives the time its last verdict was
+# written, counted from the start of the pool, and the CPU seconds of its jobs.
+# The CPU figures are the user and system time of finished child processes, as
+# the kernel counts them for the shell of this recipe and of each job.
 .PHONY: ci
 
 ci:
 	@mkdir -p $(BUILD)
-	@start=$$SECONDS; failed=""; \
+	@rm -rf $(CPU_DIR)
+	@start=$$SECONDS; failed=""; tick=$$(getconf CLK_TCK); \
 	load() { echo "load average $$(cut -d ' ' -f 1-3 /proc/loadavg)"; }; \
+	cpu() { awk -v tick=$$tick '{ printf "%.0f", ($$16 + $$17) / tick }' /proc/$$$$/stat; }; \
 	step() { \
-	  local name=$$1 begin=$$SECONDS; shift; \
+	  local name=$$1 begin=$$SECONDS cpu_begin; shift; \
+	  cpu_begin=$$(cpu); \
 	  echo "ci: $$name, $$(load)"; \
-	  if "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s"; \
-	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s"; failed+=" $$name"; fi; }; \
+	  if "$$@"; then echo "ci: $$name passed in $$((SECONDS - begin)) s, $$(( $$(cpu) - cpu_begin )) CPU s"; \
+	  else echo "ci: $$name FAILED after $$((SECONDS - begin)) s, $$(( $$(cpu) - cpu_begin )) CPU s"; failed+=" $$name"; fi; }; \
 	ended() { \
 	  local name=$$1 list=$$2 newest; shift 2; \
 	  newest=$$({ cut -d ' ' -f 2 $$list; printf '%s\n' "$$@"; } 2> /dev/null \
 	    | xargs -r stat -c %Y 2> /dev/null | sort -n | tail -n 1) || true; \
-	  if [[ -n $$newest ]]; then echo "ci: $$name jobs ended $$((newest - pool_start)) s into the pool"; fi; }; \
-	step "lint, elab, coverage build and job lists" $(MAKE) -k -j$(JOBS) --output-sync=target \
+	  if [[ -n $$newest ]]; then echo "ci: $$name jobs ended $$((newest - pool_start)) s into the pool"; fi; \
+	  if [[ -s $(CPU_DIR)/$$name.txt ]]; then \
+	    awk -v name=$$name '{ total += $$1 } END { printf "ci: %s jobs took %.0f CPU s in %d jobs\n", name, total, NR }' \
+	      $(CPU_DIR)/$$name.txt; \
+	  fi; }; \
+	step "lint, elab, coverage build and job lists" $(MAKE) -k -j$(JOBS) --output-sync=target TEST_FROM_COVERAGE=1 \
 	  lint elab coverage-build test-jobs mutants-jobs coverage-jobs formal-jobs; \
 	lists=""; \
 	for list in $(FORMAL_DIR)/jobs.txt $(COV_DIR)/jobs.txt $(BUILD)/test/jobs.$(SEED).txt $(MUTANT_DIR)/jobs.txt; do \
 	  if [[ -s $$list ]]; then lists+=" $$list"; fi; \
 	done; \
-	pool_start=$$(date +%s); \
+	pool_start=$$(date +%s); pool_cpu=$$(cpu); \
 	echo "ci: pool of $$(cat $$lists /dev/null | wc -l) jobs, $(JOBS) at a time, $$(load)"; \
 	$(call run_pool,$$lists,-j$(JOBS)); \
-	echo "ci: pool ended after $$(( $$(date +%s) - pool_start )) s, $$(load)"; \
+	echo "ci: pool ended after $$(( $$(date +%s) - pool_start )) s, $$(( $$(cpu) - pool_cpu )) CPU s, $$(load)"; \
 	ended test $(BUILD)/test/jobs.$(SEED).txt; \
 	ended mutants $(MUTANT_DIR)/jobs.txt $(MUTANT_DIR)/*/prove.status; \
 	ended coverage $(COV_DIR)/jobs.txt; \
@@ -434,7 +526,7 @@ ci:
 	step mutants $(MAKE) mutants-report; \
 	step coverage $(MAKE) coverage-report; \
 	step formal $(MAKE) formal-report; \
-	echo "ci: $$((SECONDS - start)) s in all, $$(load)"; \
+	echo "ci: $$((SECONDS - start)) s in all, $$(cpu) CPU s (user and system), $$(nproc) cores, $$(load)"; \
 	if [[ -n $$failed ]]; then echo "ci: failed:$$failed" >&2; exit 1; fi
 
 # gate-level checks

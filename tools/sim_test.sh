@@ -14,12 +14,20 @@ log=$out_dir/$name.$seed.log
 result=$out_dir/$name.$seed.result
 rm -f "$log" "$result"
 
+# known fails at every seed, known:4,5 at seeds 4 and 5 only
+known_here=0
+pass_note=""
+if [[ $expect == known ]] || [[ $expect == known:* && ,${expect#known:}, == *",$seed,"* ]]; then
+  known_here=1
+  pass_note=", a known failure at this seed"
+fi
+
 finish() {
   local verdict=$1
   echo "$verdict" > "$result"
   if [[ $verdict == PASS ]]; then
-    printf 'pass  %s (seed %s, %s s)\n' "$name" "$seed" "$SECONDS"
-  elif [[ $expect == known ]]; then
+    printf 'pass  %s (seed %s, %s s)%s\n' "$name" "$seed" "$SECONDS" "$pass_note"
+  elif ((known_here)); then
     printf 'known %s (seed %s, %s s): %s\n' "$name" "$seed" "$SECONDS" "${verdict#FAIL }"
   else
     printf 'FAIL  %s (seed %s, %s s): %s\n' "$name" "$seed" "$SECONDS" "${verdict#FAIL }"
@@ -32,7 +40,9 @@ if [[ ! -f $file_list ]]; then
   finish "FAIL file list $file_list not found"
 fi
 
-command=(poppy sim -f "$file_list" --top "$top" --seed "$seed" --threads "$threads" "+test=$name" "+seed=$seed")
+# the compile gets as many threads as the run, so that a job of the pool holds one core
+command=(poppy sim -f "$file_list" --top "$top" --seed "$seed" --threads "$threads" --build-threads "$threads"
+  "+test=$name" "+seed=$seed")
 # variants named *_rinit start every register and RAM of the design from random values
 if [[ $name == *_rinit ]]; then
   command+=(--two-state=random:"$seed" --two-state-module lrp_top)

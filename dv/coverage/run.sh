@@ -30,20 +30,24 @@ build() {
   (($# >= 3)) || usage
   local jobs=$1 top=$2 file_list=$3
   shift 3
-  local sources=("$@")
+  local sources=() configs=()
   local input
-  for input in "$file_list" "${sources[@]}"; do
+  for input in "$file_list" "$@"; do
     [[ -f $input ]] || { echo "missing input: $input" >&2; exit 2; }
+  done
+  # control files act only on the files read after them
+  for input in "$@"; do
+    if [[ $input == *.vlt ]]; then configs+=("$input"); else sources+=("$input"); fi
   done
   local obj_dir=$out_dir/obj
   local build_log=$out_dir/build.log
   rm -f "$out_dir/merged.dat" "$obj_dir/V$top"
   mkdir -p "$out_dir/run"
-  echo "building $top from $file_list ${sources[*]} with line, branch and user coverage"
+  echo "building $top from $file_list ${sources[*]} with line, branch and user coverage${configs:+ (controls ${configs[*]})}"
   local start=$SECONDS
   if ! "$verilator" --binary --timing --assert --coverage-line --coverage-user \
     --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "$top" -f "$file_list" "${sources[@]}" \
+    --top-module "$top" "${configs[@]}" -f "$file_list" "${sources[@]}" \
     --output-split-cfuncs 3000 -Mdir "$obj_dir" -j "$jobs" -MAKEFLAGS "OPT_FAST=-O2" > "$build_log" 2>&1; then
     grep -E '^%Error' "$build_log" | head -n 20 >&2
     echo "build failed, log in $build_log" >&2
@@ -51,6 +55,37 @@ build() {
   fi
   [[ -x $obj_dir/V$top ]] || { echo "no binary $obj_dir/V$top after the build" >&2; exit 1; }
   echo "built in $((SECONDS - start)) s"
+}
+
+# The post-check of a test that has one runs on the files of a passing run, as
+# in make test, because make ci takes the verdicts of these runs for the tests.
+# It sets verdict.
+post_check() {
+  local name=$1 seed=$2 timeout_s=$3 log=$4
+  local post=dv/post/$name.sh
+  [[ -e $post ]] || return 0
+  if [[ ! -x $post ]]; then
+    verdict="FAIL post-check failed: $post is not executable"
+    return 0
+  fi
+  local left=$((timeout_s - SECONDS))
+  if ((left <= 0)); then
+    verdict="FAIL wall-clock time-out after $timeout_s s before the post-check"
+    return 0
+  fi
+  local post_log=$out_dir/run/$name.post status reason
+  echo "# $post $seed $out_dir/run" >> "$log"
+  timeout --kill-after=10 "$left" "$post" "$seed" "$out_dir/run" < /dev/null > "$post_log" 2>&1
+  status=$?
+  cat "$post_log" >> "$log"
+  if ((status == 124 || status == 137)); then
+    verdict="FAIL wall-clock time-out after $timeout_s s in the post-check"
+  elif ((status != 0)); then
+    reason=$(grep -m 1 -E '^FAIL' "$post_log")
+    verdict="FAIL post-check failed with exit status $status${reason:+: ${reason:0:100}}"
+  elif ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$' "$post_log"; then
+    verdict="FAIL post-check failed: no TEST PASSED line"
+  fi
 }
 
 # One test: its verdict goes to NAME.result, its coverage to NAME.dat. The
@@ -89,6 +124,8 @@ run_test() {
     verdict="FAIL no TEST PASSED line"
   elif [[ ! -s $data ]]; then
     verdict="FAIL no coverage file written"
+  else
+    post_check "$name" "$seed" "$timeout_s" "$log"
   fi
   echo "$verdict" > "$result"
   printf '%-5s %s under coverage (%s s)\n' "${verdict%% *}" "$name" "$SECONDS"
