@@ -347,16 +347,13 @@ COV_MIN ?= 90
 # points of 256 shots, and 16 factory runs with 50 such points, which take long
 # under coverage. factory and temp_corners reach the same calibration logic, and
 # code_accuracy, code_first_photon and code_local_mask the shot coding and the
-# local threshold. code_zoom and track_drift are left out because under the
-# coverage build they draw other scenes than in the simulator, in which their
-# own scene checks fail since release 1.4 (doc/known_issues.rst).
-# code_interferer_dark_256, _sun_256, _coded_dark_32 and _coded_dark_256 stay
-# out as they were while marked known at every seed. The coverage figures of
-# release 1.4 were reached without them, and the four parts that run under
-# coverage take each setting of the interferer's coding, the light and the
-# shot count. code_interferer_coded_sun_256 took 1,439 s under coverage in the
-# last CI run of release 1.4.
-COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal code_zoom track_drift \
+# local threshold. code_interferer_dark_256, _sun_256, _coded_dark_32 and
+# _coded_dark_256 are left out as in release 1.4, whose coverage figures were
+# reached without them; the four parts that run under coverage take each
+# setting of the interferer's coding, the light and the shot count, and
+# code_interferer_coded_sun_256 alone took 1,439 s under coverage. Tests left
+# out still run in the simulator.
+COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal \
   code_interferer_dark_256 code_interferer_sun_256 code_interferer_coded_dark_32 code_interferer_coded_dark_256
 # tests run up to several times slower under coverage than in the simulator, and
 # slower again while the pool of make ci keeps every core busy
