@@ -32,10 +32,12 @@ package lrp_bfm_pkg;
     longint first_sent_cycle = -1;
     longint last_sent_cycle = -1;
     bit sent_at[longint];
+    lrp_rng rng;
 
     function new(virtual lrp_tb_if vif, lrp_model model);
       this.vif = vif;
       this.model = model;
+      rng = new("code_driver");
     endfunction
 
     function code_ask ask(bit [7:0] tag, bit hold = 0);
@@ -53,7 +55,7 @@ package lrp_bfm_pkg;
     // o_code_req_ready is a register, so its value at the falling edge is the one the rising edge samples
     function void drive(bit live);
       pres_valid = live && todo.size() > 0 && !todo[0].hold && vif.code_req_ready === 1'b1 &&
-          (gap_pct == 0 || $urandom_range(99, 0) >= gap_pct);
+          (gap_pct == 0 || rng.range(99, 0) >= gap_pct);
       vif.code_req_valid <= pres_valid;
       vif.code_req_tag <= pres_valid ? todo[0].tag : 8'h0;
     endfunction
@@ -146,8 +148,11 @@ package lrp_bfm_pkg;
     longint unsigned coded_fired;
     longint unsigned late_fired;
 
+    lrp_rng rng;
+
     function new(virtual lrp_tb_if vif);
       this.vif = vif;
+      rng = new("stream");
       clear();
     endfunction
 
@@ -224,7 +229,7 @@ package lrp_bfm_pkg;
     function bit [3:0] pick_lanes(int k);
       bit [3:0] m = 0;
       if (!sparse_lanes) return 4'((1 << k) - 1);
-      while ($countones(m) < k) m[$urandom_range(3, 0)] = 1;
+      while ($countones(m) < k) m[rng.range(3, 0)] = 1;
       return m;
     endfunction
 
@@ -235,7 +240,7 @@ package lrp_bfm_pkg;
       int used = 0;
       if (n <= 0 || budget <= 0) return;
       k = (max_lanes < budget) ? max_lanes : budget;
-      k = $urandom_range(k, 1);
+      k = rng.range(k, 1);
       if (max_lanes == 4 && idle_pct == 0) k = budget;
       if (k > n) k = n;
       m = pick_lanes(k) & ~pres_lanes;
@@ -267,12 +272,12 @@ package lrp_bfm_pkg;
         end else begin
           fire(s);
           if (idx0 < s.words.size()) begin
-            if ($urandom_range(99, 0) >= idle_pct) fill(s, idx0, 0, 4);
+            if (rng.range(99, 0) >= idle_pct) fill(s, idx0, 0, 4);
           end else if (s.send_marker) begin
             if (vif.cycle >= s.marker_at) begin
               pres_mrk = 1;
               if (shots.size() > 1 && shots[1].gap_before == 0 && shot_period == 0 &&
-                  $urandom_range(99, 0) < share_pct)
+                  rng.range(99, 0) < share_pct)
                 fill(shots[1], idx1, 1, 4);
             end
           end else begin
@@ -336,9 +341,11 @@ package lrp_bfm_pkg;
     int wait_cycles;
     int unsigned max_wait = 64;
     int unsigned worst_wait = 0;
+    lrp_rng rng;
 
     function new(virtual lrp_tb_if vif);
       this.vif = vif;
+      rng = new("apb");
     endfunction
 
     function void clear();
@@ -389,8 +396,8 @@ package lrp_bfm_pkg;
         vif.pwrite <= cur.write;
         vif.paddr <= cur.addr;
         vif.pwdata <= cur.write ? cur.data : 32'h0;
-        vif.pstrb <= cur.write ? 4'($urandom_range(15, 0)) : 4'h0;
-        vif.pprot <= 3'($urandom_range(7, 0));
+        vif.pstrb <= cur.write ? 4'(rng.range(15, 0)) : 4'h0;
+        vif.pprot <= 3'(rng.range(7, 0));
       end else if (state == 1) begin
         state = 2;
         wait_cycles = 0;
@@ -513,10 +520,12 @@ package lrp_bfm_pkg;
     bit p_r;
 
     int unsigned max_w_outstanding = 0;
+    lrp_rng rng;
 
     function new(virtual lrp_tb_if vif, tb_memory mem);
       this.vif = vif;
       this.mem = mem;
+      rng = new("axi");
       clear();
     endfunction
 
@@ -652,7 +661,7 @@ package lrp_bfm_pkg;
         end
         b.resp = d.resp;
         b.addr = d.addr;
-        b.due = vif.cycle + $urandom_range(b_lat_max, 1);
+        b.due = vif.cycle + rng.range(b_lat_max, 1);
         bq.push_back(b);
         wdone.push_back(d);
         void'(awq.pop_front());
@@ -660,7 +669,7 @@ package lrp_bfm_pkg;
     endfunction
 
     function bit roll(int unsigned pct);
-      return $urandom_range(99, 0) >= pct;
+      return rng.range(99, 0) >= pct;
     endfunction
 
     function void drive(bit live);
@@ -690,7 +699,7 @@ package lrp_bfm_pkg;
       vif.bresp <= p_b ? bq[0].resp : 2'b00;
       if (!p_r && arq.size() > 0) begin
         if (r_first) begin
-          r_due = vif.cycle + $urandom_range(r_lat_max, r_lat_min);
+          r_due = vif.cycle + rng.range(r_lat_max, r_lat_min);
           r_first = 0;
         end
         if (held(arq[0].addr + 16 * r_beat)) hold_hit = 1;

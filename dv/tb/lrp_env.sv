@@ -15,10 +15,12 @@ package lrp_env_pkg;
     int ring_size = 64;
     int head = 0;
     bit [31:0] next_buf = 32'h0100_0000;
+    lrp_rng rng;
 
     function new(apb_master apb, tb_memory mem);
       this.apb = apb;
       this.mem = mem;
+      rng = new("firmware");
     endfunction
 
     function bit [31:0] alloc(int bytes);
@@ -70,7 +72,7 @@ package lrp_env_pkg;
           mem.write16(a + POINT_REC_BYTES + DUMP_BYTES + i, {4{32'hcccc_cccc}}, '1);
           mem.write16(a + LONG_POINT_REC_BYTES + DUMP_BYTES + i, {4{32'hcccc_cccc}}, '1);
         end
-      post(a, len, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)} & 32'h0fff_fff1 | 1);
+      post(a, len, {rng.range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)} & 32'h0fff_fff1 | 1);
     endtask
 
     // a descriptor written to memory without moving DESC_HEAD
@@ -96,7 +98,7 @@ package lrp_env_pkg;
     endfunction
 
     function bit [31:0] angle_type();
-      return {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_ANGLE)};
+      return {rng.range(32'hfff_ffff, 0), 4'(DESC_TYPE_ANGLE)};
     endfunction
 
     task post_angle(lrp_angle_table t, int len = ANGLE_IMAGE_BYTES, int offset = 0);
@@ -135,15 +137,15 @@ package lrp_env_pkg;
         end
       end
       plant.temp_c = keep;
-      for (int j = 0; j < 32; j++) t.set_walk(j, walk_scale * (31 - j) + $urandom_range(3, 0));
+      for (int j = 0; j < 32; j++) t.set_walk(j, walk_scale * (31 - j) + rng.range(3, 0));
       return t;
     endfunction
 
     function lrp_table random_table();
       lrp_table t = new();
-      foreach (t.w[i]) t.w[i] = $urandom;
+      foreach (t.w[i]) t.w[i] = rng.u32();
       // keep gains within a few percent so ranges stay sane
-      for (int i = 0; i < 1056; i++) t.w[i][31:16] = 16'($signed($urandom_range(8000, 0)) - 4000);
+      for (int i = 0; i < 1056; i++) t.w[i][31:16] = 16'($signed(rng.range(8000, 0)) - 4000);
       return t;
     endfunction
   endclass
@@ -594,8 +596,16 @@ package lrp_env_pkg;
     bit zoom_regs = 0;
     bit coinc_regs = 0;
 
-    function new(virtual lrp_tb_if vif);
+    // scene parameters drawn by the test, and requests held for their slot
+    string test_name;
+    lrp_rng rng;
+    lrp_rng late_rng;
+
+    function new(virtual lrp_tb_if vif, string test_name);
       this.vif = vif;
+      this.test_name = test_name;
+      rng = new(test_name);
+      late_rng = new("code_late");
       mem = new();
       model = new(mem);
       plant = new();
@@ -605,13 +615,14 @@ package lrp_env_pkg;
       axi = new(vif, mem);
       fw = new(apb, mem);
       sb = new(model, mem);
+      code = new(vif, model);
       stream.plant = plant;
     endfunction
 
-    // The code driver is built only by the tests that use the port, because building an object draws on
-    // the random state of the threads forked later, and every other test must draw as before.
-    function void code_port_on();
-      if (code == null) code = new(vif, model);
+    // a generator of one process a test forks, so that the order of the processes moves no draw
+    function lrp_rng process_rng(string what);
+      lrp_rng r = new({test_name, ".", what});
+      return r;
     endfunction
 
     function bit [31:0] code_cfg();
@@ -636,7 +647,7 @@ package lrp_env_pkg;
         if (rst_count > 0) rst_count--;
         live = (vif.rst_n === 1'b1);
         stream.drive(live);
-        if (code != null) code.drive(live);
+        code.drive(live);
         apb.drive(live);
         axi.drive(live);
         temp.drive();
@@ -644,7 +655,7 @@ package lrp_env_pkg;
         @(posedge vif.clk);
         model.now = vif.cycle;
         // a request of this cycle sees CODE_CFG before the writes of this cycle
-        if (code != null) code.sample();
+        code.sample();
         if (!vif.rst_n) model.reset();
         if (vif.rst_n) begin
           if (was_in_reset) out_of_reset_cycle = vif.cycle;
@@ -855,8 +866,7 @@ package lrp_env_pkg;
     // a shot drawn at its slot, its delay asked of the code port now
     function void new_coded_shot(int gap = 0);
       coded_shot s;
-      bit hold = late_pct > 0 && $urandom_range(99, 0) < late_pct;
-      code_port_on();
+      bit hold = late_pct > 0 && late_rng.range(99, 0) < late_pct;
       s = new();
       s.tag = tag;
       s.gap_before = gap;

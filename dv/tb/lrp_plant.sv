@@ -11,8 +11,10 @@ package lrp_plant_pkg;
   // every falling edge like the other inputs. The plant builds it with start_scanner(vif). set_rate (turns per
   // second, negative for the other way) or set_step (angle LSB per cycle), set_angle (the value driven at the next
   // edge), set_jitter (share of the rate, redrawn every so many cycles) and reverse_at (cycle) may follow at any time.
+  // The jitter is drawn in every so many cycles, so it has a generator of its own.
   class lrp_scanner;
     virtual lrp_tb_if vif;
+    lrp_rng rng;
     bit [47:0] phase = '0;
     longint step = 0;
     longint step_now = 0;
@@ -24,6 +26,7 @@ package lrp_plant_pkg;
 
     function new(virtual lrp_tb_if vif);
       this.vif = vif;
+      rng = new("scanner");
     endfunction
 
     function void set_step(real lsb_per_cycle);
@@ -66,7 +69,7 @@ package lrp_plant_pkg;
         step_now = -step_now;
       end
       if (jitter != 0.0 && jitter_left <= 0) begin
-        share = jitter * (2.0 * (real'($urandom) + 0.5) / 4294967296.0 - 1.0);
+        share = jitter * (2.0 * rng.uniform() - 1.0);
         step_now = step + longint'(real'(step) * share);
         jitter_left = jitter_every;
       end
@@ -150,8 +153,10 @@ package lrp_plant_pkg;
     int stuck_ts[66];
 
     lrp_scanner scanner;
+    lrp_rng rng;
 
     function new();
+      rng = new("plant");
       for (int ch = 0; ch < 66; ch++) begin
         n_surf[ch] = 0;
         ambient_per_ns[ch] = 0.0;
@@ -172,11 +177,10 @@ package lrp_plant_pkg;
     endfunction
 
     function real uniform();
-      return (real'($urandom) + 0.5) / 4294967296.0;
+      return rng.uniform();
     endfunction
 
-    // The scanner is built on first use and not in new, because building an object draws on the random state of
-    // the thread, and tests without it must draw as before. Until then the scan angle stays at its reset value.
+    // built on first use, until then the scan angle stays at its reset value
     task start_scanner(virtual lrp_tb_if vif);
       if (scanner != null) return;
       scanner = new(vif);
@@ -316,7 +320,7 @@ package lrp_plant_pkg;
 
     function real signed_uniform(real lo, real hi);
       real v = lo + (hi - lo) * uniform();
-      return ($urandom_range(1, 0) == 1) ? v : -v;
+      return (rng.range(1, 0) == 1) ? v : -v;
     endfunction
 
     // One smooth drift shape per channel over [x0, x1]: linear, square, cubic and sine terms scaled to

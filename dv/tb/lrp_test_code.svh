@@ -39,7 +39,6 @@
       int writes_inside = 0;
       longint unsigned asked = 0;
       max_cycles = 200000;
-      code_port_on();
       reset();
       cycles(4);
       wait_init();
@@ -98,7 +97,6 @@
       longint ready_cycle;
       longint unsigned lost0;
       max_cycles = 500000;
-      code_port_on();
       reset();
       scene_surfaces(1, 3, 3.0, 15.0);
       bring_up(frame(32, 4), gate_reg(24, 1023));
@@ -721,7 +719,6 @@
 
     task code_interferer_bring_up(int points);
       max_cycles = 10000000;
-      code_port_on();
       coded = 1;
       code_runs.delete();
       reset();

@@ -234,7 +234,6 @@
       plant.int_phase_ns = PLACE_PHASE_NS;
       plant.int_prob = 1.0;
       place_first = model.points.size();
-      code_port_on();
       write(REG_FRAME_CFG, frame(256, 4));
       code_local_on(8'($urandom));
       coded = 1;
@@ -319,7 +318,6 @@
     // rate and latency with coding and the local threshold
 
     task code_local_on(bit [7:0] seed);
-      code_port_on();
       write(REG_DET_CFG, 32'h0000_2250 | DET_CFG_LOCAL);
       code_write(code_value(1, 7, seed));
     endtask
@@ -583,7 +581,6 @@
 
       reset();
       zoom_plan_bring_up(plan[0]);
-      code_port_on();
       code_write(code_value(1, 7, 8'(seed)));
       foreach (plan[i]) begin
         code_zoom_scene(plan[i].mode, ambient[i], far_ns[i]);
@@ -676,7 +673,6 @@
       cal_accuracy_plant();
       cycles(4);
       wait_init();
-      code_port_on();
       code_write(code_value(1, 7, 8'(seed)));
       write(REG_DET_CFG, 32'h0000_2250 | DET_CFG_LOCAL);
       coded = 1;

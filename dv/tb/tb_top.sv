@@ -264,7 +264,7 @@ module tb_top;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "first_call";
-    env = new(vif);
+    env = new(vif, test_name);
     fork
       env.run_loop();
       env.watchdog();
