@@ -28,18 +28,18 @@
     function void accuracy_scene(accuracy_point_t a);
       plant.clear_scene();
       for (int ch = 0; ch < 64; ch++) begin
-        int n = $urandom_range(4, 1);
+        int n = rng.range(4, 1);
         real r[$];
         while (r.size() < n) begin
-          real x = ACCURACY_RANGE_MIN_M + (ACCURACY_RANGE_MAX_M - ACCURACY_RANGE_MIN_M) * plant.uniform();
+          real x = ACCURACY_RANGE_MIN_M + (ACCURACY_RANGE_MAX_M - ACCURACY_RANGE_MIN_M) * rng.uniform();
           bit apart = 1;
           foreach (r[i]) if (x > r[i] - ACCURACY_SPACING_M && x < r[i] + ACCURACY_SPACING_M) apart = 0;
           if (apart) r.push_back(x);
         end
         r.sort();
         foreach (r[i])
-        plant.add_surface(ch, r[i], a.photons_min * $pow(a.photons_max / a.photons_min, plant.uniform()));
-        plant.ambient_per_ns[ch] = a.ambient_per_ns * (0.5 + plant.uniform());
+        plant.add_surface(ch, r[i], a.photons_min * $pow(a.photons_max / a.photons_min, rng.uniform()));
+        plant.ambient_per_ns[ch] = a.ambient_per_ns * (0.5 + rng.uniform());
       end
       plant.first_photon = a.coates;
     endfunction
@@ -56,13 +56,13 @@
       int floors[6] = '{1, 4, 16, 2, 8, 1};
       accuracy_point_t a;
       a.coates = coates;
-      a.echoes = (index % 3 == 2) ? $urandom_range(3, 2) : 4;
+      a.echoes = (index % 3 == 2) ? rng.range(3, 2) : 4;
       a.gate_lo = gates[index % 4][0];
       a.gate_hi = gates[index % 4][1];
       a.taps = tap_sets[(index + coates) % 4];
-      a.k = k_values[$urandom_range(2, 0)];
-      a.pulse_width = $urandom_range(4, 1);
-      a.window = $urandom_range(3, 1);
+      a.k = k_values[rng.range(2, 0)];
+      a.pulse_width = rng.range(4, 1);
+      a.window = rng.range(3, 1);
       if (coates) begin
         a.shots = coates_shots[index % 6];
         a.ns_floor = floors[index % 6];

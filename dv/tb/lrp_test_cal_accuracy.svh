@@ -55,12 +55,14 @@
       real x0 = (cal_accuracy_temp_c(0) - 25.0) / 100.0;
       real x1 = (cal_accuracy_temp_c(CAL_ACCURACY_TOP_CODE) - 25.0) / 100.0;
       for (int ch = 0; ch < 64; ch++) begin
-        real a = 2.0 * (plant.uniform() - 0.5);
-        real b = (0.3 + 0.7 * plant.uniform()) * (($urandom_range(1, 0) == 1) ? 1.0 : -1.0);
-        real s = CAL_ACCURACY_DRIFT_NS / cal_accuracy_span(a, b, x0, x1);
+        real a = 2.0 * (rng.uniform() - 0.5);
+        real b = 0.3 + 0.7 * rng.uniform();
+        real s;
+        if (rng.range(1, 0) == 0) b = -b;
+        s = CAL_ACCURACY_DRIFT_NS / cal_accuracy_span(a, b, x0, x1);
         plant.off1_ns[ch] = a * s;
         plant.off2_ns[ch] = b * s;
-        cal_accuracy_photons[ch] = 2.5 + 1.5 * plant.uniform();
+        cal_accuracy_photons[ch] = 2.5 + 1.5 * rng.uniform();
       end
       for (int ch = 64; ch < 66; ch++) begin
         plant.off1_ns[ch] = 0.0;
@@ -87,7 +89,7 @@
       real span = CAL_ACCURACY_FAR_M - CAL_ACCURACY_NEAR_M - (CAL_ACCURACY_SURFACES - 1) * CAL_ACCURACY_GAP_M;
       for (int ch = 0; ch < 64; ch++) begin
         real r[CAL_ACCURACY_SURFACES];
-        foreach (r[s]) r[s] = span * plant.uniform();
+        foreach (r[s]) r[s] = span * rng.uniform();
         for (int s = 1; s < CAL_ACCURACY_SURFACES; s++)
         for (int i = s; i > 0 && r[i] < r[i-1]; i--) begin
           real x = r[i];
@@ -200,7 +202,7 @@
       cal_accuracy_factory("cal_accuracy", cal_ctrl);
 
       // one ranging point at each random code inside the table
-      foreach (codes[j]) codes[j] = $urandom_range(CAL_ACCURACY_TOP_CODE, 0);
+      foreach (codes[j]) codes[j] = rng.range(CAL_ACCURACY_TOP_CODE, 0);
       post_points(CAL_ACCURACY_TEMPS);
       base = model.next_num;
       cal_accuracy_set_temp(codes[0]);

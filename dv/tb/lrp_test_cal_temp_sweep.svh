@@ -18,7 +18,7 @@
 
     // temperature codes of the sweep in the order drawn, so the die steps up and down at random
     function void cal_sweep_path(ref real path[CAL_SWEEP_TEMPS]);
-      foreach (path[i]) path[i] = real'(CAL_ACCURACY_TOP_CODE) * plant.uniform();
+      foreach (path[i]) path[i] = real'(CAL_ACCURACY_TOP_CODE) * rng.uniform();
     endfunction
 
     function real cal_sweep_temp_c(real code);
@@ -29,8 +29,8 @@
     function void cal_sweep_scene(ref real surf_ns[64][CAL_ACCURACY_SURFACES]);
       real span = CAL_ACCURACY_FAR_M - CAL_ACCURACY_NEAR_M - CAL_ACCURACY_GAP_M;
       for (int ch = 0; ch < 64; ch++) begin
-        real a = span * plant.uniform();
-        real b = span * plant.uniform();
+        real a = span * rng.uniform();
+        real b = span * rng.uniform();
         surf_ns[ch][0] = 2.0 * (CAL_ACCURACY_NEAR_M + ((a < b) ? a : b)) / 0.299792458;
         surf_ns[ch][1] = 2.0 * (CAL_ACCURACY_NEAR_M + CAL_ACCURACY_GAP_M + ((a < b) ? b : a)) / 0.299792458;
       end
@@ -78,7 +78,7 @@
 
       // plant: smooth offset, gain and reference drift, and the photon level of every channel
       plant.smooth_drift(x0, x1, CAL_SWEEP_OFFSET_PP_NS, CAL_SWEEP_GAIN_PP, CAL_SWEEP_REF_PP_NS);
-      for (int ch = 0; ch < 64; ch++) cal_accuracy_photons[ch] = 2.5 + 1.5 * plant.uniform();
+      for (int ch = 0; ch < 64; ch++) cal_accuracy_photons[ch] = 2.5 + 1.5 * rng.uniform();
       cal_accuracy_factory("cal_temp_sweep", CAL_SWEEP_FACTORY_CTRL);
 
       // static scene, and the die at the start of the sweep

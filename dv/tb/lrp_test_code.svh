@@ -45,14 +45,14 @@
       expect_reg(REG_CODE_CFG, 32'h0000_0700, '1, "after reset");
 
       // every tag with ENABLE clear, then several seeds and spans, back to back and with gaps
-      code_ask_all(8'($urandom));
+      code_ask_all(8'(rng.u32()));
       asked += 256;
       code_wait_idle();
       foreach (spans[i]) begin
-        bit [7:0] seed = (i == 0) ? 8'h00 : 8'($urandom);
+        bit [7:0] seed = (i == 0) ? 8'h00 : 8'(rng.u32());
         code_write(code_value(1, spans[i], seed));
         code.gap_pct = (i % 2) ? 40 : 0;
-        code_ask_all(8'($urandom));
+        code_ask_all(8'(rng.u32()));
         asked += 256;
         code_wait_idle();
       end
@@ -65,7 +65,7 @@
         apb.transfer(1, REG_CODE_CFG, code_value(1, 0, 8'h5a), d);
         check(d.err, "CODE_CFG write with SPAN 0 accepted");
         expect_reg(REG_CODE_CFG, keep, '1, "after a refused write");
-        code_ask_all(8'($urandom));
+        code_ask_all(8'(rng.u32()));
         asked += 256;
         code_wait_idle();
       end
@@ -73,10 +73,11 @@
       // writes while requests transfer in every cycle, so each write meets a request in its access cycle and the next
       for (int i = 0; i < 6; i++) begin
         apb_done_t d;
-        bit [31:0] v = code_value(i % 3 != 2, $urandom_range(7, 1), 8'($urandom));
-        code_ask_all(8'($urandom));
+        int spacing = rng.range(7, 1);
+        bit [31:0] v = code_value(i % 3 != 2, spacing, 8'(rng.u32()));
+        code_ask_all(8'(rng.u32()));
         asked += 256;
-        cycles($urandom_range(120, 20));
+        cycles(rng.range(120, 20));
         apb.transfer(1, REG_CODE_CFG, v, d);
         check(!d.err, $sformatf("CODE_CFG %08h refused", v));
         code_wait_idle();
@@ -109,8 +110,8 @@
       wait_markers(1 + 32 + 9);
 
       // requests in every cycle until and through the reset
-      for (int i = 0; i < 8; i++) code_ask_all(8'($urandom));
-      cycles($urandom_range(60, 8));
+      for (int i = 0; i < 8; i++) code_ask_all(8'(rng.u32()));
+      cycles(rng.range(60, 8));
       lost0 = code.lost;
       reset_begin(7);
       stream.clear();
@@ -193,9 +194,18 @@
     function void code_interferer_scene(real ambient, real phase_ns);
       plant.clear_scene();
       for (int ch = 0; ch < 64; ch++) begin
-        if (phase_ns < CODE_PHASE_MID_NS) plant.add_surface(ch, 130.0 + 70.0 * plant.uniform(), 0.8 + 2.2 * plant.uniform());
-        else plant.add_surface(ch, 10.0 + 80.0 * plant.uniform(), 0.3 + 2.7 * plant.uniform());
-        if (plant.uniform() < 0.7) plant.add_surface(ch, 268.0 + 25.0 * plant.uniform(), 0.5 + 2.5 * plant.uniform());
+        real r;
+        if (phase_ns < CODE_PHASE_MID_NS) begin
+          r = 130.0 + 70.0 * rng.uniform();
+          plant.add_surface(ch, r, 0.8 + 2.2 * rng.uniform());
+        end else begin
+          r = 10.0 + 80.0 * rng.uniform();
+          plant.add_surface(ch, r, 0.3 + 2.7 * rng.uniform());
+        end
+        if (rng.uniform() < 0.7) begin
+          r = 268.0 + 25.0 * rng.uniform();
+          plant.add_surface(ch, r, 0.5 + 2.5 * rng.uniform());
+        end
         plant.ambient_per_ns[ch] = ambient;
       end
       plant.int_on = 1;
@@ -732,8 +742,8 @@
     // point at the same K. A coded one codes its shots under another SEED, once with SEED xor 0x80 and tags 128
     // ahead, and the K is chosen from its triangle. Every run is shown again at the reset K, not enforced.
     task t_code_interferer_part(string name, bit int_coded, int light, int shots);
-      bit [7:0] seed = 8'($urandom);
-      bit [7:0] other = seed ^ 8'($urandom_range(255, 1));
+      bit [7:0] seed = 8'(rng.u32());
+      bit [7:0] other = seed ^ 8'(rng.range(255, 1));
       real phases[] = '{CODE_PHASE_MID_NS, CODE_PHASE_EDGE_NS};
       int npoints = (shots == 32) ? 2 : 1;
       int expected = 0;
@@ -759,7 +769,7 @@
           for (int variant = 0; variant < 2; variant++) begin
             real chance;
             bit [7:0] k;
-            code_interferer_code(variant ? seed ^ 8'h80 : other, variant ? 8'd128 : 8'($urandom));
+            code_interferer_code(variant ? seed ^ 8'h80 : other, variant ? 8'd128 : 8'(rng.u32()));
             k = code_choose_k(code_lights[light], code_ambient[light], shots, 1, seed, tag + 8'd1, chance);
             code_interferer_run(code_lights[light], shots, 1, npoints, seed, k, 1, chance);
             expected += npoints;

@@ -235,7 +235,7 @@
       plant.int_prob = 1.0;
       place_first = model.points.size();
       write(REG_FRAME_CFG, frame(256, 4));
-      code_local_on(8'($urandom));
+      code_local_on(8'(rng.u32()));
       coded = 1;
       run_points(PLACE_POINTS, 256);
       code_wait_idle();
@@ -328,7 +328,7 @@
       max_cycles = 500000;
       reset();
       bring_up(frame(32, 4), gate_reg(0, 1023));
-      code_local_on(8'($urandom));
+      code_local_on(8'(rng.u32()));
       post_points(4);
       stream.idle_pct = 0;
       stream.shot_period = 0;
@@ -338,7 +338,10 @@
       sync_shot();
       for (int s = 0; s < 3 * 32; s++) begin
         bit [31:0] w[$];
-        for (int i = 0; i < n; i++) w.push_back(ev_word(0, tag, 7'($urandom_range(65, 0)), 15'($urandom)));
+        for (int i = 0; i < n; i++) begin
+          bit [6:0] ch = 7'(rng.range(65, 0));
+          w.push_back(ev_word(0, tag, ch, 15'(rng.u32())));
+        end
         // the delay is asked for every shot, so the port runs beside the full event rate
         void'(code.ask(tag));
         new_shot(w, 0);
@@ -366,7 +369,7 @@
       reset();
       scene_surfaces(4, 4, 4.0, 12.0, 0.004);
       bring_up(frame(32, 4), gate_reg(24, 1023));
-      code_local_on(8'($urandom));
+      code_local_on(8'(rng.u32()));
       coded = 1;
       axi.aw_stall = 10;
       axi.w_stall = 10;
@@ -404,7 +407,7 @@
 
       reset();
       bring_up(frame(32, 4, 0, 1), gate_reg(24, 1023));
-      code_local_on(8'($urandom));
+      code_local_on(8'(rng.u32()));
       coded = 1;
       foreach (plan[i]) begin
         accuracy_point_t a = plan[i];
@@ -455,7 +458,7 @@
       reset();
       plant.first_photon = 1;
       bring_up(frame(32, 4, 1, 1) | (1 << 13), gate_reg(0, 1023));
-      code_local_on(8'($urandom));
+      code_local_on(8'(rng.u32()));
       coded = 1;
       lane_bins_channels = 0;
       lane_bins_fd = $fopen($sformatf("%s/%s.%0d.lanes", dir, test, seed), "w");
@@ -517,14 +520,14 @@
         real r = -1.0e9;
         for (int s = 0; s < 3; s++) begin
           real x;
-          do x = 20.0 + 180.0 * (s + plant.uniform()); while (x < r + 12.0);
+          do x = 20.0 + 180.0 * (s + rng.uniform()); while (x < r + 12.0);
           r = x;
-          plant.add_surface(ch, r, first_photon ? 0.05 + 0.2 * plant.uniform() : 0.5 + 3.5 * plant.uniform());
+          plant.add_surface(ch, r, first_photon ? 0.05 + 0.2 * rng.uniform() : 0.5 + 3.5 * rng.uniform());
         end
-        r = CODE_ZOOM_FAR_M + 18.0 * plant.uniform();
+        r = CODE_ZOOM_FAR_M + 18.0 * rng.uniform();
         plant.add_surface(ch, r, first_photon ? 2.0 : 3.0);
         far_ns[ch] = r * ZOOM_NS_PER_M;
-        plant.ambient_per_ns[ch] = ambient * (0.5 + plant.uniform());
+        plant.ambient_per_ns[ch] = ambient * (0.5 + rng.uniform());
       end
       plant.first_photon = first_photon;
     endfunction
@@ -559,7 +562,7 @@
       int fd;
       int written = 0;
       int shots = 0;
-      bit [31:0] seed = $urandom;
+      bit [31:0] seed = rng.u32();
       max_cycles = 3000000;
       zoom_files(test, dump_path, lanes_path);
 
@@ -653,7 +656,7 @@
       real surf[64][CAL_ACCURACY_SURFACES];
       int codes[CODE_CAL_TEMPS];
       real truth[CODE_CAL_TEMPS][64][CAL_ACCURACY_SURFACES];
-      bit [31:0] seed = $urandom;
+      bit [31:0] seed = rng.u32();
       int base;
       longint m0;
       real sum[64];
@@ -679,7 +682,7 @@
 
       // factory runs with coded shots, then ranging points at random codes inside the table
       cal_accuracy_factory("code_cal", 32'h0000_0302);
-      foreach (codes[j]) codes[j] = $urandom_range(CAL_ACCURACY_TOP_CODE, 0);
+      foreach (codes[j]) codes[j] = rng.range(CAL_ACCURACY_TOP_CODE, 0);
       post_points(CODE_CAL_TEMPS);
       base = model.next_num;
       cal_accuracy_set_temp(codes[0]);

@@ -313,8 +313,8 @@
       for (int i = 0; i < n; i++) begin
         plant.clear_scene();
         for (int ch = 0; ch < 64; ch++) begin
-          plant.add_surface(ch, 10.0 + 20.0 * plant.uniform() + 60.0 * (ch % 2), 8.0);
-          plant.add_surface(ch, 100.0 + 40.0 * plant.uniform(), 6.0);
+          plant.add_surface(ch, 10.0 + 20.0 * rng.uniform() + 60.0 * (ch % 2), 8.0);
+          plant.add_surface(ch, 100.0 + 40.0 * rng.uniform(), 6.0);
         end
         plant.add_wall(0, 63, 180.0 + 0.05 * i, 0.01, 1.5);
         plant.sun(0.002);
@@ -382,7 +382,7 @@
       for (int k = 0; k < 16; k++) begin
         coinc_row_shift[k] = g * ((k % 3 == 0) ? 0 : (k % 3 == 1) ? 1 : -1);
         for (int ch = 0; ch < 64; ch++) begin
-          coinc_row_noise[ch][k] = $urandom_range(2, 0) - 1;
+          coinc_row_noise[ch][k] = rng.range(2, 0) - 1;
           t.set_row(ch, k, g * ch + coinc_row_shift[k] + coinc_row_noise[ch][k], 0);
         end
         t.set_row(64, k, 16 * 16 * 192, 0);
@@ -980,7 +980,7 @@
       end
       // point 1 is swept from its close: the reset lands in the middle of its sweep
       wait_markers(1 + 2 * shots);
-      cycles(3000 + $urandom_range(1000, 0));
+      cycles(3000 + rng.range(1000, 0));
       reset_begin(5);
       stream.clear();
       one.push_back(ev_word(0, 8'h00, 7'd3, 15'd4000));

@@ -27,6 +27,8 @@
     bit pool_hold_on;
     longint pool_hold_seen;
     longint pool_release_at;
+    lrp_rng pool_poll_rng;
+    lrp_rng pool_irq_rng;
     int pool_hold_full;
     int pool_holds;
     int pool_hold_timeouts;
@@ -70,17 +72,23 @@
     endfunction
 
     task pool_config(int k);
-      bit mode = 1'($urandom_range(1, 0));
-      bit pileup = mode ? 1'($urandom_range(1, 0)) : 1'b0;
-      write(REG_FRAME_CFG, frame(POOL_SHOTS, $urandom_range(4, 1), mode, pool_dump[k]) | (32'(pileup) << 13));
-      write(REG_FRAME_GATE, gate_reg($urandom_range(40, 0), $urandom_range(1023, 900)));
-      write(REG_DET_TAPS0, ($urandom & 32'h0f0f_0f0f) | 32'h0100_0000);
-      write(REG_DET_TAPS1, $urandom & 32'h0f0f_0f0f);
-      write(REG_DET_CFG, $urandom_range(255, 0) | ($urandom_range(15, 1) << 8) | ($urandom_range(3, 1) << 12));
-      write(REG_REF_CFG, $urandom_range(8, 1));
-      write(REG_PILEUP_CFG, $urandom_range(8, 1));
-      write(REG_CAL_CTRL, ($urandom_range(7, 0) << 8) | (4 << 4));
-      write(REG_TEMP_CFG, $urandom_range(2000, 0) | ($urandom_range(8, 5) << 16));
+      bit mode = 1'(rng.range(1, 0));
+      bit pileup = mode ? 1'(rng.range(1, 0)) : 1'b0;
+      bit [31:0] v;
+      int lo;
+      write(REG_FRAME_CFG, frame(POOL_SHOTS, rng.range(4, 1), mode, pool_dump[k]) | (32'(pileup) << 13));
+      lo = rng.range(40, 0);
+      write(REG_FRAME_GATE, gate_reg(lo, rng.range(1023, 900)));
+      write(REG_DET_TAPS0, (rng.u32() & 32'h0f0f_0f0f) | 32'h0100_0000);
+      write(REG_DET_TAPS1, rng.u32() & 32'h0f0f_0f0f);
+      v = rng.range(255, 0);
+      v |= rng.range(15, 1) << 8;
+      write(REG_DET_CFG, v | (rng.range(3, 1) << 12));
+      write(REG_REF_CFG, rng.range(8, 1));
+      write(REG_PILEUP_CFG, rng.range(8, 1));
+      write(REG_CAL_CTRL, (rng.range(7, 0) << 8) | (4 << 4));
+      v = rng.range(2000, 0);
+      write(REG_TEMP_CFG, v | (rng.range(8, 5) << 16));
     endtask
 
     // table for the next point, loaded into the shadow before the current point may close
@@ -169,7 +177,7 @@
       if (st[12 + (point + 1) % 2]) pool_ctx_only++;
       if (pool_hold_on && pool_release_at == 0) begin
         pool_hold_full++;
-        pool_release_at = vif.cycle + $urandom_range(3000, 300);
+        pool_release_at = vif.cycle + pool_poll_rng.range(3000, 300);
       end
     endfunction
 
@@ -179,7 +187,7 @@
         apb.transfer(0, REG_STATUS, 0, d);
         @(posedge vif.clk);
         pool_status(d.cycle - 1, d.rdata);
-        cycles($urandom_range(3, 0));
+        cycles(pool_poll_rng.range(3, 0));
       end
     endtask
 
@@ -189,7 +197,7 @@
       while (!pool_stop) begin
         @(posedge vif.clk);
         if (!vif.irq) continue;
-        cycles($urandom_range(400, 0));
+        cycles(pool_irq_rng.range(400, 0));
         apb.transfer(1, REG_INT_STATUS, 32'h100, d);
         pool_w1c.push_back(d.cycle);
         cycles(4);
@@ -270,16 +278,18 @@
       axi.r_lat_max = 30;
       stream.shot_period = 0;
       foreach (pool_dump[k]) begin
-        pool_dump[k] = (pool_role(k) == POOL_ROLE_DROPPED) ? 1'($urandom_range(1, 0)) : ($urandom_range(2, 0) == 0);
-        empty_drop[k] = (pool_role(k) == POOL_ROLE_DROPPED) && ($urandom_range(1, 0) == 0);
+        pool_dump[k] = (pool_role(k) == POOL_ROLE_DROPPED) ? 1'(rng.range(1, 0)) : (rng.range(2, 0) == 0);
+        empty_drop[k] = (pool_role(k) == POOL_ROLE_DROPPED) && (rng.range(1, 0) == 0);
       end
-      temp.code = $urandom_range(4095, 0);
+      temp.code = rng.range(4095, 0);
       pool_config(0);
       pool_stop = 0;
       pool_hold_on = 0;
       pool_hold_seen = -1;
       pool_release_at = 0;
       write(REG_INT_ENABLE, 32'h100);
+      pool_poll_rng = process_rng("poller");
+      pool_irq_rng = process_rng("irq_clear");
       fork
         pool_monitor();
         pool_hold_hook();
@@ -303,14 +313,14 @@
           pool_shot(1, 0);
           break;
         end
-        temp.code = $urandom_range(4095, 0);
+        temp.code = rng.range(4095, 0);
         pool_config(k + 1);
         pool_table();
         case (pool_role(k))
           POOL_ROLE_DROPPED: begin
             if (!empty_drop[k]) begin
               bit [31:0] a = fw.alloc(POINT_REC_BYTES + DUMP_BYTES);
-              case ($urandom_range(2, 0))
+              case (rng.range(2, 0))
                 0: fw.post(a, pool_dump[k] ? POINT_REC_BYTES : POINT_REC_BYTES - 64, 32'h1);
                 1: fw.post(a + 32, POINT_REC_BYTES + DUMP_BYTES, 32'h1);
                 default: fw.post(a, POINT_REC_BYTES + DUMP_BYTES, 32'h7);

@@ -166,9 +166,10 @@
 
     task flush_until_accepted(string what, output longint request, input int max_probes = 2000);
       bit accepted = 0;
+      lrp_rng gaps = process_rng({"flush ", what});
       for (int n = 0; n < max_probes && !accepted; n++) begin
         flush_probe(what, accepted, request);
-        cycles($urandom_range(12, 0));
+        cycles(gaps.range(12, 0));
       end
       check(accepted, $sformatf("%s: no flush accepted in %0d requests", what, max_probes));
       $display("%s: refused %0d times with a write in flight and %0d times without, accepted in cycle %0d %s",
@@ -247,7 +248,7 @@
       aborted_lo = w0;
       aborted_hi = w0 + POINT_REC_BYTES - 1;
       b_error_cycle = -1;
-      k = $urandom_range(48, 8);
+      k = rng.range(48, 8);
       axi.err_lo.push_back(w0 + 64 * k);
       axi.err_hi.push_back(w0 + 64 * k + 63);
       axi.b_hold_addr = w0 + 64 * k;
@@ -265,7 +266,7 @@
         bit accepted;
         flush_probe("record error, B held", accepted, at);
         check(!accepted, "record error: flush accepted while B responses are held");
-        cycles($urandom_range(40, 0));
+        cycles(rng.range(40, 0));
       end
       axi.b_hold = 0;
       flush_until_accepted("record error", at);

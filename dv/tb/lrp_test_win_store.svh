@@ -12,6 +12,7 @@
     localparam int WIN_BACKED_MIN = 20;
 
     bit win_stop;
+    lrp_rng stall_rng;
     bit win_fp[WIN_POINTS];
 
     // stall statistics
@@ -33,16 +34,16 @@
     function void win_scene(bit fp);
       plant.clear_scene();
       for (int ch = 0; ch < 64; ch++) begin
-        int n = $urandom_range(4, 2);
-        bit early = (ch % 8 == PROC_LANES - 1) || ($urandom_range(3, 0) != 0);
-        real r = early ? (0.7 + 0.6 * plant.uniform() - plant.measured_ns(ch, 0.0)) * 0.299792458 / 2.0 :
-            2.0 + 20.0 * plant.uniform();
+        int n = rng.range(4, 2);
+        bit early = (ch % 8 == PROC_LANES - 1) || (rng.range(3, 0) != 0);
+        real r = early ? (0.7 + 0.6 * rng.uniform() - plant.measured_ns(ch, 0.0)) * 0.299792458 / 2.0 :
+            2.0 + 20.0 * rng.uniform();
         for (int s = 0; s < n; s++) begin
-          real photons = fp ? 0.2 + 1.0 * plant.uniform() : 2.0 + 10.0 * plant.uniform();
+          real photons = fp ? 0.2 + 1.0 * rng.uniform() : 2.0 + 10.0 * rng.uniform();
           plant.add_surface(ch, r, photons);
-          r = r + (early ? 1.3 + 1.7 * plant.uniform() : 5.0 + 50.0 * plant.uniform());
+          r = r + (early ? 1.3 + 1.7 * rng.uniform() : 5.0 + 50.0 * rng.uniform());
         end
-        plant.ambient_per_ns[ch] = fp ? 0.0005 + 0.0015 * plant.uniform() : 0.001 + 0.003 * plant.uniform();
+        plant.ambient_per_ns[ch] = fp ? 0.0005 + 0.0015 * rng.uniform() : 0.001 + 0.003 * rng.uniform();
       end
       plant.first_photon = fp;
     endfunction
@@ -55,16 +56,19 @@
 
     // configuration of point k, written while the point before is open
     task win_config(int k);
-      bit coates = win_fp[k] && ($urandom_range(1, 0) == 1);
-      int set = $urandom_range(3, 0);
-      int lo = ($urandom_range(7, 0) == 0) ? $urandom_range(3, 1) : 0;
-      int hi = ($urandom_range(1, 0) == 1) ? 1023 : $urandom_range(1023, 900);
+      bit coates = win_fp[k] && (rng.range(1, 0) == 1);
+      int set = rng.range(3, 0);
+      int lo = (rng.range(7, 0) == 0) ? rng.range(3, 1) : 0;
+      int hi = (rng.range(1, 0) == 1) ? 1023 : rng.range(1023, 900);
+      bit [31:0] v;
       write(REG_FRAME_CFG, frame(WIN_SHOTS, 4, win_fp[k]) | (32'(coates) << 13));
       write(REG_FRAME_GATE, gate_reg(lo, hi));
       write(REG_DET_TAPS0, win_taps_word(set, 0));
       write(REG_DET_TAPS1, win_taps_word(set, 1));
-      write(REG_DET_CFG, $urandom_range(96, 32) | ($urandom_range(3, 1) << 8) | ($urandom_range(3, 1) << 12));
-      write(REG_PILEUP_CFG, $urandom_range(8, 1));
+      v = rng.range(96, 32);
+      v |= rng.range(3, 1) << 8;
+      write(REG_DET_CFG, v | (rng.range(3, 1) << 12));
+      write(REG_PILEUP_CFG, rng.range(8, 1));
     endtask
 
     // cycles, cut short by the end of the run
@@ -78,7 +82,7 @@
 
     // W, B or both held for len cycles, a pair released together or one after the other
     task win_hold(int len, bit is_long);
-      int which = $urandom_range(2, 0);
+      int which = stall_rng.range(2, 0);
       longint t0 = vif.cycle;
       axi.w_stall = (which != 1) ? 100 : 0;
       axi.b_stall = (which != 0) ? 100 : 0;
@@ -87,10 +91,10 @@
         if (is_long) win_backed_long++;
         else win_backed_short++;
       end
-      if (which == 2 && $urandom_range(1, 0) == 1) begin
-        if ($urandom_range(1, 0) == 1) axi.w_stall = 0;
+      if (which == 2 && stall_rng.range(1, 0) == 1) begin
+        if (stall_rng.range(1, 0) == 1) axi.w_stall = 0;
         else axi.b_stall = 0;
-        win_wait($urandom_range(WIN_SHORT_MAX, 1));
+        win_wait(stall_rng.range(WIN_SHORT_MAX, 1));
       end
       if (vif.cycle - t0 > win_hold_max) win_hold_max = vif.cycle - t0;
       axi.w_stall = 0;
@@ -99,35 +103,35 @@
 
     task win_stalls();
       while (!win_stop) begin
-        int pick = $urandom_range(99, 0);
+        int pick = stall_rng.range(99, 0);
         if (pick < 25) begin
-          win_hold($urandom_range(WIN_LONG_MAX, WIN_LONG_MIN), 1);
+          win_hold(stall_rng.range(WIN_LONG_MAX, WIN_LONG_MIN), 1);
           win_long_holds++;
         end else if (pick < 45) begin
-          win_hold($urandom_range(WIN_SHORT_MAX, 10), 0);
+          win_hold(stall_rng.range(WIN_SHORT_MAX, 10), 0);
           win_short_holds++;
         end else if (pick < 70) begin
           // B answered hundreds to thousands of cycles late, so four bursts in flight set the record rate
-          axi.b_lat_max = $urandom_range(3000, 600);
-          win_wait($urandom_range(15000, 4000));
+          axi.b_lat_max = stall_rng.range(3000, 600);
+          win_wait(stall_rng.range(15000, 4000));
           axi.b_lat_max = 4;
           win_throttles++;
         end else if (pick < 90) begin
-          axi.w_stall = $urandom_range(99, 96);
-          win_wait($urandom_range(10000, 3000));
+          axi.w_stall = stall_rng.range(99, 96);
+          win_wait(stall_rng.range(10000, 3000));
           axi.w_stall = 0;
           win_throttles++;
         end else begin
-          axi.w_stall = $urandom_range(20, 0);
-          axi.b_stall = $urandom_range(20, 0);
-          win_wait($urandom_range(2500, 1));
+          axi.w_stall = stall_rng.range(20, 0);
+          axi.b_stall = stall_rng.range(20, 0);
+          win_wait(stall_rng.range(2500, 1));
           axi.w_stall = 0;
           axi.b_stall = 0;
           win_opens++;
         end
         // a short gap after a release leaves the record path near its limit
-        if ($urandom_range(1, 0) == 1) win_wait($urandom_range(40, 1));
-        else win_wait($urandom_range(1500, 100));
+        if (stall_rng.range(1, 0) == 1) win_wait(stall_rng.range(40, 1));
+        else win_wait(stall_rng.range(1500, 100));
       end
       axi.w_stall = 0;
       axi.b_stall = 0;
@@ -158,7 +162,7 @@
       longint t0;
       max_cycles = 4000000;
       reset();
-      foreach (win_fp[k]) win_fp[k] = (k < 2) ? 1'(k) : 1'($urandom_range(1, 0));
+      foreach (win_fp[k]) win_fp[k] = (k < 2) ? 1'(k) : 1'(rng.range(1, 0));
       bring_up(frame(WIN_SHOTS, 4), gate_reg(0, 1023));
       axi.b_lat_max = 4;
       post_points(WIN_POINTS);
@@ -175,6 +179,7 @@
       win_w_wait_max = 0;
       win_hold_max = 0;
       t_start = vif.cycle;
+      stall_rng = process_rng("stalls");
       fork
         win_stalls();
         win_monitor();

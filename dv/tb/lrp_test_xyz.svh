@@ -80,8 +80,8 @@
       bit [15:0] edges[8] = '{16'h0000, 16'h2000, 16'h1fff, 16'h4000, 16'h8000, 16'hc000, 16'hdfff, 16'he000};
       t = new();
       for (int c = 0; c < 64; c++) begin
-        t.eps[c] = 16'(c * 1024 + $urandom_range(1023, 0));
-        t.delta[c] = (c % 4 == 0) ? edges[(c / 4) % 8] : 16'($urandom);
+        t.eps[c] = 16'(c * 1024 + rng.range(1023, 0));
+        t.delta[c] = (c % 4 == 0) ? edges[(c / 4) % 8] : 16'(rng.u32());
       end
       t.eps[5] = 16'h4000;
       t.eps[6] = 16'hc000;
@@ -98,7 +98,7 @@
         for (int i = 0; i < 4096; i += 16) mem.write16(a + len + i, {4{XYZ_FILL}}, '1);
         if (len >= XYZ_ZOOM_DUMP_LEN)
           for (int i = 0; i < MASK_BLOCK_BYTES; i += 16) mem.write16(a + XYZ_DUMP_LEN + i, {4{XYZ_FILL}}, '1);
-        fw.post(a, len, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)});
+        fw.post(a, len, {rng.range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)});
       end
     endtask
 
@@ -332,7 +332,7 @@
       max_cycles = 2000000;
       reset();
       coinc_bring_up(shots, 4, 32'h0000_2210);
-      xyz_bring_up(0.05, 16'($urandom));
+      xyz_bring_up(0.05, 16'(rng.u32()));
       xyz_post(n + 2, XYZ_R);
       coinc_write(coinc_value(1, 1, 2, 1, 1, 0, 24));
       arm();
@@ -432,7 +432,7 @@
       reset();
       scene_surfaces(1, 3, 3.0, 12.0);
       bring_up(frame(shots, 4, 0, 1), gate_reg(24, 1023), 16);
-      xyz_bring_up(0.02, 16'($urandom));
+      xyz_bring_up(0.02, 16'(rng.u32()));
 
       // exactly long enough, one 16 bytes short of R + 270336 with R = 8192, and a split block at w0[7:6] = 1
       idx0 = fw.head;
@@ -528,7 +528,7 @@
       scene_surfaces(2, 4, 3.0, 25.0);
       bring_up(frame(shots, 4), gate_reg(24, 1023));
       plant.start_scanner(vif);
-      plant.scanner.set_angle(16'($urandom));
+      plant.scanner.set_angle(16'(rng.u32()));
       plant.scanner.set_step(-0.04);
       xyz_start_watch();
       t = xyz_spread_table();
@@ -620,7 +620,7 @@
       max_cycles = 600000;
       reset();
       bring_up(frame(32, 4), gate_reg(0, 1023));
-      xyz_bring_up(0.01, 16'($urandom));
+      xyz_bring_up(0.01, 16'(rng.u32()));
       xyz_post(4, XYZ_R);
       stream.idle_pct = 0;
       stream.shot_period = 0;
@@ -630,7 +630,10 @@
       sync_shot();
       for (int s = 0; s < 3 * 32; s++) begin
         bit [31:0] x[$];
-        for (int i = 0; i < n; i++) x.push_back(ev_word(0, tag, 7'($urandom_range(65, 0)), 15'($urandom)));
+        for (int i = 0; i < n; i++) begin
+          bit [6:0] ch = 7'(rng.range(65, 0));
+          x.push_back(ev_word(0, tag, ch, 15'(rng.u32())));
+        end
         new_shot(x, 0);
         if (s == 2 * 32 + 2) begin
           wait_markers(1 + 2 * 32 + 1);
@@ -669,7 +672,7 @@
       reset();
       scene_surfaces(4, 4, 4.0, 12.0, 0.004);
       bring_up(frame(shots, 4), gate_reg(24, 1023));
-      xyz_bring_up(0.02, 16'($urandom));
+      xyz_bring_up(0.02, 16'(rng.u32()));
       axi.aw_stall = 10;
       axi.w_stall = 10;
       axi.b_stall = 10;

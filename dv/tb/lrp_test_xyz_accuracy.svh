@@ -15,7 +15,10 @@
       for (int c = 0; c < 64; c++) begin
         int k = (c % 16 + (c / 16) * (5 + 2 * turn)) % 16;
         if (c < 32) t.set_row(c, 16'(elevation[c%16]), 16'(azimuth[k]) - XYZ_ACC_REST);
-        else t.set_row(c, 16'($urandom), 16'($urandom));
+        else begin
+          bit [15:0] elevation_word = 16'(rng.u32());
+          t.set_row(c, elevation_word, 16'(rng.u32()));
+        end
       end
       return t;
     endfunction

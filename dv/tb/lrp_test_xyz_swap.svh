@@ -19,8 +19,15 @@
     function lrp_angle_table random_angles();
       lrp_angle_table t;
       t = new();
-      if ($urandom_range(1, 0)) t.fill_random();
-      else t.fill_fan($urandom_range(600, 1), $urandom_range(400, 0));
+      if (rng.range(1, 0)) begin
+        foreach (t.eps[c]) begin
+          t.eps[c] = 16'(rng.u32());
+          t.delta[c] = 16'(rng.u32());
+        end
+      end else begin
+        int spread = rng.range(600, 1);
+        t.fill_fan(spread, rng.range(400, 0));
+      end
       return t;
     endfunction
 
@@ -42,8 +49,8 @@
       scene_surfaces(1, 3, 3.0, 15.0);
       bring_up(frame(8, 4), gate_reg(24, 1023), ring);
       plant.start_scanner(vif);
-      plant.scanner.set_angle(16'($urandom));
-      plant.scanner.set_step(0.02 + 0.3 * plant.uniform());
+      plant.scanner.set_angle(16'(rng.u32()));
+      plant.scanner.set_step(0.02 + 0.3 * rng.uniform());
       xyz_config(1);
     endtask
 
@@ -69,6 +76,7 @@
 
     bit polling;
     bit poller_running;
+    lrp_rng poll_rng;
     int status_polls;
 
     // ANGLE_STATUS while tables load and points pass: the active table stays valid, and SWAPS never falls and
@@ -79,7 +87,7 @@
       poller_running = 1;
       last_swaps = int'(model.angle_known_swaps[7:0]);
       while (polling) begin
-        cycles($urandom_range(3000, 300));
+        cycles(poll_rng.range(3000, 300));
         apb.read(REG_ANGLE_STATUS, raw);
         status_polls++;
         check(raw[0] && int'(raw[15:8]) >= last_swaps && int'(raw[15:8]) <= model.angle_images.size(), $sformatf(
@@ -140,6 +148,7 @@
       end
       status_polls = 0;
       polling = 1;
+      poll_rng = process_rng("angle_poller");
       fork
         poll_angle_status();
       join_none
@@ -173,8 +182,8 @@
         loaded = model.angle_images.size();
         expect_angle_status(1, 1, swaps, {what, ": table loaded before it"});
         t = random_angles();
-        if (round == 0) fw.post_angle(t, ANGLE_IMAGE_BYTES - 4 * $urandom_range(64, 1));
-        else fw.post_angle(t, ANGLE_IMAGE_BYTES, 4 * $urandom_range(3, 1));
+        if (round == 0) fw.post_angle(t, ANGLE_IMAGE_BYTES - 4 * rng.range(64, 1));
+        else fw.post_angle(t, ANGLE_IMAGE_BYTES, 4 * rng.range(3, 1));
         quiesce();
         check(model.angle_images.size() == loaded, $sformatf("%s: %0d images, expected %0d", what,
                                                             model.angle_images.size(), loaded));
@@ -203,7 +212,7 @@
       bad = fw.next_buf;
       axi.err_lo.push_back(bad);
       axi.err_hi.push_back(bad + ANGLE_IMAGE_BYTES - 1);
-      axi.err_resp = $urandom_range(1, 0) ? 2'b10 : 2'b11;
+      axi.err_resp = rng.range(1, 0) ? 2'b10 : 2'b11;
       t = random_angles();
       fw.post_angle(t);
       check(fw.last_angle == bad, $sformatf("angle image placed at 0x%08h, not at 0x%08h", fw.last_angle, bad));
@@ -234,13 +243,12 @@
 
     // The scan angle jumps by a quarter turn or more in cycle c0, the first cycle out of reset.
     task scan_jump_at(longint c0);
+      bit [15:0] jump = 16'h4000 + 16'(rng.range(32767, 0));
       scan_jump_cycle = c0;
       fork
         begin
-          bit [15:0] angle;
           while (vif.cycle < c0 - 1) @(posedge vif.clk);
-          angle = plant.scanner.angle() + 16'h4000 + 16'($urandom_range(32767, 0));
-          plant.scanner.set_angle(angle);
+          plant.scanner.set_angle(plant.scanner.angle() + jump);
         end
       join_none
     endtask
@@ -327,8 +335,8 @@
       plant_shots(3 * 8, 0);
       wait_markers(1 + 8 + 2);
       wait_record_burst(vif.cycle + 200000);
-      cycles($urandom_range(40, 0));
-      xyz_reset_at($urandom_range(4, 2), 0, REG_ANGLE_STATUS, 0, done);
+      cycles(rng.range(40, 0));
+      xyz_reset_at(rng.range(4, 2), 0, REG_ANGLE_STATUS, 0, done);
       check(done.rdata == 0, $sformatf("ANGLE_STATUS %08h in cycle 0 after a reset in traffic", done.rdata));
       xyz_reset_bring_up();
       expect_reg(REG_XYZ_CFG, 0, '1, "after a reset in traffic");
@@ -349,8 +357,8 @@
       while (!axi.hold_hit && vif.cycle < max_cycles - 1000) @(posedge vif.clk);
       check(model.angle_start_cycle.size() == started + 1 && model.angle_images.size() == 2,
             "the angle load did not start, or completed before the reset");
-      cycles($urandom_range(20, 0));
-      xyz_reset_at($urandom_range(20, 2), 1, REG_XYZ_CFG, 1, done);
+      cycles(rng.range(20, 0));
+      xyz_reset_at(rng.range(20, 2), 1, REG_XYZ_CFG, 1, done);
       axi.hold_lo.delete();
       axi.hold_hi.delete();
       expect_reg(REG_XYZ_CFG, 1, '1, "written in cycle 0 after a reset in a load");

@@ -282,7 +282,7 @@
         bit [31:0] a = fw.alloc(len + offset) + offset;
         for (int i = 0; i < POINT_REC_BYTES; i += 16) mem.write16(a + i, {4{32'hcccc_cccc}}, '1);
         if (dump) for (int i = 0; i < MASK_BLOCK_BYTES; i += 16) mem.write16(a + ZOOM_MASKS_AT + i, {4{32'hcccc_cccc}}, '1);
-        fw.post(a, len, {$urandom_range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)});
+        fw.post(a, len, {rng.range(32'hfff_ffff, 0), 4'(DESC_TYPE_POINT)});
       end
     endtask
 
@@ -312,12 +312,12 @@
         real r = -1.0e9;
         for (int s = 0; s < 4; s++) begin
           real x;
-          do x = lo_m + quarter * (s + plant.uniform()); while (x < r + gap_m);
+          do x = lo_m + quarter * (s + rng.uniform()); while (x < r + gap_m);
           r = x;
-          x = rising ? (s + plant.uniform()) / 4.0 : plant.uniform();
+          x = rising ? (s + rng.uniform()) / 4.0 : rng.uniform();
           plant.add_surface(ch, r, photons_lo * $pow(photons_hi / photons_lo, x));
         end
-        plant.ambient_per_ns[ch] = ambient * (0.5 + plant.uniform());
+        plant.ambient_per_ns[ch] = ambient * (0.5 + rng.uniform());
       end
     endfunction
 
@@ -561,7 +561,7 @@
         plant.clear_scene();
         for (int ch = 0; ch < 64; ch++) begin
           int d = 1 + (ch + i) % 5;
-          int k = $urandom_range(57, 1);
+          int k = rng.range(57, 1);
           real faint = plan[i].mode ? 0.5 : 0.7;
           real bright = plan[i].mode ? 3.0 : 4.0;
           tbin[i][ch][0] = 32.0 * k + 16.0;
@@ -779,7 +779,10 @@
           real photons[3] = '{3.0, 3.0, 3.0};
           if (plan[i].mode) photons = '{0.3, 1.0, 2.0};
           case (ch % 4)
-            0: tb[i][ch] = '{4.0 + $urandom_range(24, 0), 32.0 * 63 + 2 + $urandom_range(27, 0), 32.0 * 57 + 16};
+            0: begin
+              real first = 4.0 + rng.range(24, 0);
+              tb[i][ch] = '{first, 32.0 * 63 + 2 + rng.range(27, 0), 32.0 * 57 + 16};
+            end
             1: tb[i][ch] = '{0.5, 32.0 * 60 + 16, 2047.4};
             2: tb[i][ch] = '{32.0 * 3 + 16, 32.0 * 59 + 16, 32.0 * 63 + 16};
             default: tb[i][ch] = '{16.0, 32.0 * 56 + 16, 32.0 * 62 + 16};
@@ -836,16 +839,17 @@
       for (int ch = 0; ch < 64; ch++) begin
         real r = 20.0;
         zoom_edge_page[ch] = -1;
-        zoom_cover_photons[ch] = glass * (0.8 + 0.4 * plant.uniform());
+        zoom_cover_photons[ch] = glass * (0.8 + 0.4 * rng.uniform());
         if (ch % 4 == 0) begin
-          zoom_edge_page[ch] = $urandom_range(7, 2);
+          zoom_edge_page[ch] = rng.range(7, 2);
           plant.add_surface(ch, zoom_true_ns(ch, 128.0 * zoom_edge_page[ch]) / ZOOM_NS_PER_M, 1.0);
         end
         while (plant.n_surf[ch] < 3) begin
-          r = r + 20.0 + 140.0 * plant.uniform();
-          plant.add_surface(ch, r, 0.05 + 0.25 * plant.uniform());
+          r = r + 20.0 + 140.0 * rng.uniform();
+          plant.add_surface(ch, r, 0.05 + 0.25 * rng.uniform());
         end
-        plant.add_surface(ch, 500.0 + 50.0 * plant.uniform(), 1.5 + 1.5 * plant.uniform());
+        r = 500.0 + 50.0 * rng.uniform();
+        plant.add_surface(ch, r, 1.5 + 1.5 * rng.uniform());
         plant.ambient_per_ns[ch] = ambient;
       end
     endfunction
@@ -1046,7 +1050,7 @@
       // the block resets two cycles after the pin falls, between the coarse marker of point 1 and the pick's end
       wait_markers(1 + z.shots + z.coarse);
       tc = stream.last_marker_cycle;
-      cycles($urandom_range(420, 20));
+      cycles(rng.range(420, 20));
       points0 = sb.points_checked;
       stream.clear();
       stream.shot_period = 0;
@@ -1143,7 +1147,10 @@
       // four events per cycle spread over all 66 channels and the whole 16-bit timestamp
       for (int s = 0; s < 3 * shots; s++) begin
         bit [31:0] x[$];
-        for (int i = 0; i < n; i++) x.push_back(ev_word_long(1'b0, tag, 7'($urandom_range(65, 0)), 16'($urandom_range(65535, 0))));
+        for (int i = 0; i < n; i++) begin
+          bit [6:0] ch = 7'(rng.range(65, 0));
+          x.push_back(ev_word_long(1'b0, tag, ch, 16'(rng.range(65535, 0))));
+        end
         zoom_queue_shot(x, 0);
         if (s == 2 * shots + 2) begin
           wait_markers(1 + 2 * shots + 1);
@@ -1269,7 +1276,7 @@
 
       // factory run at every breakpoint in points without zoom, as for the other calibration tests
       plant.smooth_drift(x0, x1, CAL_SWEEP_OFFSET_PP_NS, CAL_SWEEP_GAIN_PP, CAL_SWEEP_REF_PP_NS);
-      for (int ch = 0; ch < 64; ch++) cal_accuracy_photons[ch] = 2.5 + 1.5 * plant.uniform();
+      for (int ch = 0; ch < 64; ch++) cal_accuracy_photons[ch] = 2.5 + 1.5 * rng.uniform();
       cal_accuracy_factory("zoom_cal", CAL_SWEEP_FACTORY_CTRL);
 
       // zoom points with the detection settings of the factory runs, which are the reset values
@@ -1280,7 +1287,7 @@
       zoom_apply_plan(z);
       write(REG_CAL_CTRL, CAL_SWEEP_RUN_CTRL);
       foreach (zoom_cover_photons[ch]) zoom_cover_photons[ch] = 0.0;
-      foreach (codes[j]) codes[j] = $urandom_range(CAL_ACCURACY_TOP_CODE, 0);
+      foreach (codes[j]) codes[j] = rng.range(CAL_ACCURACY_TOP_CODE, 0);
       post_points(ZOOM_CAL_TEMPS);
       base = model.next_num;
       cal_accuracy_set_temp(codes[0]);
@@ -1298,7 +1305,7 @@
         plant.clear_scene();
         for (int ch = 0; ch < 64; ch++) begin
           real r[$];
-          repeat (ZOOM_CAL_SURFACES) r.push_back(span * plant.uniform());
+          repeat (ZOOM_CAL_SURFACES) r.push_back(span * rng.uniform());
           r.sort();
           foreach (r[s]) begin
             truth[j][ch][s] = (ZOOM_CAL_NEAR_M + r[s] + s * ZOOM_CAL_GAP_M) * ZOOM_NS_PER_M;

@@ -15,11 +15,11 @@
                                  real ambient = 0.002);
       plant.clear_scene();
       for (int ch = 0; ch < 64; ch++) begin
-        int n = $urandom_range(max_surf, min_surf);
-        real r = 8.0 + 20.0 * plant.uniform();
+        int n = rng.range(max_surf, min_surf);
+        real r = 8.0 + 20.0 * rng.uniform();
         for (int s = 0; s < n; s++) begin
-          plant.add_surface(ch, r, min_ph + (max_ph - min_ph) * plant.uniform());
-          r = r + 10.0 + 60.0 * plant.uniform();
+          plant.add_surface(ch, r, min_ph + (max_ph - min_ph) * rng.uniform());
+          r = r + 10.0 + 60.0 * rng.uniform();
         end
         plant.ambient_per_ns[ch] = ambient;
       end
@@ -84,10 +84,10 @@
       // undefined addresses and read-only registers
       foreach (undefined[i]) begin
         apb.read(undefined[i], d);
-        write(undefined[i], $urandom);
+        write(undefined[i], rng.u32());
       end
       foreach (ro[i]) begin
-        write(ro[i], $urandom);
+        write(ro[i], rng.u32());
         apb.read(ro[i], d);
       end
       expect_reg(REG_ID, SPEC_ID);
@@ -97,36 +97,61 @@
       // read-write registers with legal values
       repeat (6) begin
         foreach (rw[i]) begin
-          bit [31:0] v = $urandom & model.rw_mask(rw[i]);
+          bit [31:0] v = rng.u32() & model.rw_mask(rw[i]);
           case (rw[i])
-            REG_FRAME_CFG: v = frame($urandom_range(256, 8), $urandom_range(4, 1),
-                                     $urandom_range(1, 0), $urandom_range(1, 0));
+            REG_FRAME_CFG: begin
+              int shots = rng.range(256, 8);
+              int echoes = rng.range(4, 1);
+              bit mode = 1'(rng.range(1, 0));
+              v = frame(shots, echoes, mode, rng.range(1, 0));
+            end
             REG_FRAME_GATE: begin
-              int lo = $urandom_range(2047, 0);
-              v = gate_reg(lo, $urandom_range(2047, lo));
+              int lo = rng.range(2047, 0);
+              v = gate_reg(lo, rng.range(2047, lo));
             end
             REG_REF_WIN: begin
-              int lo = $urandom_range(1023, 0);
-              v = gate_reg(lo, $urandom_range(1023, lo));
+              int lo = rng.range(1023, 0);
+              v = gate_reg(lo, rng.range(1023, lo));
             end
             // COARSE_SHOTS within the SHOTS that FRAME_CFG reads back
-            REG_ZOOM_CFG: v = $urandom_range(1, 0) |
-                ($urandom_range(model.regs[REG_FRAME_CFG][8:0] / 2, 4) << 8) | ($urandom_range(1023, 0) << 16);
-            REG_DET_CFG: v = $urandom_range(255, 0) | ($urandom_range(15, 1) << 8) |
-                ($urandom_range(3, 1) << 12);
-            REG_PILEUP_CFG: v = $urandom_range(256, 0);
-            REG_CAL_SHOTS: v = $urandom_range(32'hfffff, 8);
-            REG_TEMP_CFG: v = $urandom_range(4095, 0) | ($urandom_range(8, 0) << 16);
-            REG_DMA_SIZE: v = $urandom_range(65535, 2);
-            REG_TBL_ADDR: v = $urandom_range(1071, 0) | ($urandom_range(1, 0) << 16);
-            REG_HEALTH_STUCK: v = $urandom_range(15, 1) | ($urandom_range(1023, 0) << 16);
-            REG_COINC_CFG: v = ($urandom & 32'hffff_ffe3) | ($urandom_range(5, 1) << 2);
+            REG_ZOOM_CFG: begin
+              v = rng.range(1, 0);
+              v |= rng.range(model.regs[REG_FRAME_CFG][8:0] / 2, 4) << 8;
+              v |= rng.range(1023, 0) << 16;
+            end
+            REG_DET_CFG: begin
+              v = rng.range(255, 0);
+              v |= rng.range(15, 1) << 8;
+              v |= rng.range(3, 1) << 12;
+            end
+            REG_PILEUP_CFG: v = rng.range(256, 0);
+            REG_CAL_SHOTS: v = rng.range(32'hfffff, 8);
+            REG_TEMP_CFG: begin
+              v = rng.range(4095, 0);
+              v |= rng.range(8, 0) << 16;
+            end
+            REG_DMA_SIZE: v = rng.range(65535, 2);
+            REG_TBL_ADDR: begin
+              v = rng.range(1071, 0);
+              v |= rng.range(1, 0) << 16;
+            end
+            REG_HEALTH_STUCK: begin
+              v = rng.range(15, 1);
+              v |= rng.range(1023, 0) << 16;
+            end
+            REG_COINC_CFG: begin
+              v = rng.u32() & 32'hffff_ffe3;
+              v |= rng.range(5, 1) << 2;
+            end
             default: ;
           endcase
           write(rw[i], v);
           apb.read(rw[i], d);
         end
-        write(REG_CAL_CTRL, ($urandom_range(12, 0) << 4) | ($urandom_range(7, 0) << 8));
+        begin
+          bit [31:0] v = rng.range(12, 0) << 4;
+          write(REG_CAL_CTRL, v | (rng.range(7, 0) << 8));
+        end
         apb.read(REG_CAL_CTRL, d);
         check(d == model.regs[REG_CAL_CTRL], $sformatf("CAL_CTRL %08h, expected %08h", d,
                                                       model.regs[REG_CAL_CTRL]));
@@ -235,7 +260,7 @@
       t = fw.random_table();
       load_table(t);
       foreach (undefined[i]) begin
-        int word = (i == 0) ? 0 : (i == 1) ? 1071 : (i == 2) ? 1056 : $urandom_range(1071, 0);
+        int word = (i == 0) ? 0 : (i == 1) ? 1071 : (i == 2) ? 1056 : rng.range(1071, 0);
         write(REG_TBL_ADDR, word);
         apb.read(REG_TBL_DATA, d);
         check(d == t.w[word], $sformatf("TBL_DATA word %0d: %08h, expected %08h", word, d, t.w[word]));
@@ -275,8 +300,10 @@
       sync_shot();
       for (int s = 0; s < 3 * 32; s++) begin
         bit [31:0] w[$];
-        for (int i = 0; i < n; i++)
-        w.push_back(ev_word(0, tag, 7'($urandom_range(65, 0)), 15'($urandom)));
+        for (int i = 0; i < n; i++) begin
+          bit [6:0] ch = 7'(rng.range(65, 0));
+          w.push_back(ev_word(0, tag, ch, 15'(rng.u32())));
+        end
         new_shot(w, 0);
         if (s == 2 * 32 + 2) begin
           wait_markers(1 + 2 * 32 + 1);
@@ -310,21 +337,21 @@
       for (int s = 0; s < 3 * 8; s++) begin
         bit [31:0] w[$];
         int hot = 300 + (s / 8);
-        int n = 160 + $urandom_range(3, 0);
+        int n = 160 + rng.range(3, 0);
         for (int i = 0; i < n; i++)
-        w.push_back(ev_word(0, tag, 7'd5, 15'({10'(hot), 5'($urandom)})));
+        w.push_back(ev_word(0, tag, 7'd5, 15'({10'(hot), 5'(rng.u32())})));
         // pairs to neighbouring bins and same-bank traffic in the same cycles
         for (int i = 0; i < 40; i++) begin
-          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(500), 5'($urandom)})));
-          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(500), 5'($urandom)})));
-          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(501), 5'($urandom)})));
-          w.push_back(ev_word(0, tag, 7'd21, 15'({10'(500), 5'($urandom)})));
+          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(500), 5'(rng.u32())})));
+          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(500), 5'(rng.u32())})));
+          w.push_back(ev_word(0, tag, 7'd13, 15'({10'(501), 5'(rng.u32())})));
+          w.push_back(ev_word(0, tag, 7'd21, 15'({10'(500), 5'(rng.u32())})));
         end
         for (int i = 0; i < 20; i++) begin
-          w.push_back(ev_word(0, tag, 7'd64, 15'({10'(8), 5'($urandom)})));
-          w.push_back(ev_word(0, tag, 7'd65, 15'({10'(8), 5'($urandom)})));
+          w.push_back(ev_word(0, tag, 7'd64, 15'({10'(8), 5'(rng.u32())})));
+          w.push_back(ev_word(0, tag, 7'd65, 15'({10'(8), 5'(rng.u32())})));
         end
-        new_shot(w, $urandom_range(1, 0) ? 0 : 20);
+        new_shot(w, rng.range(1, 0) ? 0 : 20);
         if (s == 2 * 8 + 2) begin
           wait_markers(1 + 2 * 8 + 1);
           write(REG_CTRL, 0);
@@ -351,8 +378,8 @@
       for (int s = 0; s < 3 * 8; s++) begin
         bit [31:0] w[$];
         for (int i = 0; i < 2000; i++) begin
-          int ch = 3 + 8 * $urandom_range(7, 0);
-          w.push_back(ev_word(0, tag, 7'(ch), 15'($urandom)));
+          int ch = 3 + 8 * rng.range(7, 0);
+          w.push_back(ev_word(0, tag, 7'(ch), 15'(rng.u32())));
         end
         new_shot(w, 0);
         if (s == 2 * 8 + 2) begin
@@ -400,18 +427,18 @@
     function void add_echo(int ch, int bin, int n, bit [1:0] flags = 0);
       for (int i = 0; i < n; i++) begin
         int b = bin;
-        int r = $urandom_range(99, 0);
+        int r = rng.range(99, 0);
         if (r < 20) b = bin - 1;
         else if (r < 40) b = bin + 1;
         if (b < 0) b = 0;
         if (b > 1023) b = 1023;
-        w.push_back(ev_word(flags, tag, 7'(ch), 15'({10'(b), 5'($urandom)})));
+        w.push_back(ev_word(flags, tag, 7'(ch), 15'({10'(b), 5'(rng.u32())})));
       end
     endfunction
 
     function void add_ambient(int per_ch);
       for (int ch = 0; ch < 64; ch++)
-      repeat (per_ch) w.push_back(ev_word(0, tag, 7'(ch), 15'($urandom)));
+      repeat (per_ch) w.push_back(ev_word(0, tag, 7'(ch), 15'(rng.u32())));
     endfunction
 
     function void add_ref(bit on64 = 1, bit on65 = 1);
@@ -422,7 +449,7 @@
     // random order within a shot, as lanes of several TDCs would mix them
     function void shuffle_words();
       for (int i = w.size() - 1; i > 0; i--) begin
-        int j = $urandom_range(i, 0);
+        int j = rng.range(i, 0);
         bit [31:0] t = w[i];
         w[i] = w[j];
         w[j] = t;
@@ -447,7 +474,7 @@
       sync_shot();
       plant_shots(64, 100);
       wait_markers(1 + 32 + 9);
-      cycles($urandom_range(50, 0));
+      cycles(rng.range(50, 0));
 
       // reset with traffic on every port, which runs on until the logic is in reset
       reset_begin(7);
@@ -562,7 +589,7 @@
       post_points(2);
       axi.err_lo.push_back(bad);
       axi.err_hi.push_back(bad + 4095);
-      axi.err_resp = $urandom_range(1, 0) ? 2'b10 : 2'b11;
+      axi.err_resp = rng.range(1, 0) ? 2'b10 : 2'b11;
       model.err_lo.push_back(bad);
       model.err_hi.push_back(bad + 4095);
       arm();
@@ -740,8 +767,8 @@
             int b = (e == 0) ? lo : (e == 1) ? lo + 1 : (e == 2) ? hi - 1 : hi;
             if (ch >= 32) b = (e < 2) ? 0 + e : 1022 + e - 2;
             if (fp) begin
-              if ($urandom_range(99, 0) < 60)
-                w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b), 5'($urandom)})));
+              if (rng.range(99, 0) < 60)
+                w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b), 5'(rng.u32())})));
             end else add_echo(ch, b, 5);
             if (!fp && ch < 32) add_echo(ch + 1, (e < 2) ? lo + 40 : hi - 40, 4);
           end
@@ -783,8 +810,8 @@
           for (int ch = 0; ch < 64; ch++) begin
             int b = 100 + 11 * ch;
             int gap = 1 + (ch % 3);
-            repeat (6) w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b), 5'($urandom)})));
-            repeat (4 + ch % 5) w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b + gap), 5'($urandom)})));
+            repeat (6) w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b), 5'(rng.u32())})));
+            repeat (4 + ch % 5) w.push_back(ev_word(0, tag, 7'(ch), 15'({10'(b + gap), 5'(rng.u32())})));
           end
           add_ref();
           shuffle_words();
@@ -863,6 +890,7 @@
 
     task t_cfg_every_point();
       int npts = 10;
+      lrp_rng writes;
       max_cycles = 1500000;
       reset();
       scene_surfaces(1, 3, 3.0, 12.0);
@@ -883,20 +911,26 @@
       arm();
       sync_shot();
       plant_shots(npts * 8, 20);
+      writes = process_rng("config_writes");
       while (stream.sent_markers < 1 + (npts - 1) * 8 + 1) begin
-        bit [31:0] v;
-        int lo = $urandom_range(40, 0);
-        case ($urandom_range(6, 0))
-          0: write(REG_FRAME_CFG, frame(8, $urandom_range(4, 1), $urandom_range(1, 0)));
-          1: write(REG_FRAME_GATE, gate_reg(lo, $urandom_range(1023, 900)));
-          2: write(REG_DET_TAPS0, $urandom & 32'h0f0f_0f0f);
-          3: write(REG_DET_TAPS1, $urandom & 32'h0f0f_0f0f);
-          4: write(REG_DET_CFG, $urandom_range(255, 0) | ($urandom_range(15, 1) << 8) |
-                   ($urandom_range(3, 1) << 12));
-          5: write(REG_CAL_CTRL, $urandom_range(7, 0) << 8 | (4 << 4));
-          default: write(REG_REF_CFG, $urandom_range(8, 1));
+        int lo = writes.range(40, 0);
+        case (writes.range(6, 0))
+          0: begin
+            int echoes = writes.range(4, 1);
+            write(REG_FRAME_CFG, frame(8, echoes, writes.range(1, 0)));
+          end
+          1: write(REG_FRAME_GATE, gate_reg(lo, writes.range(1023, 900)));
+          2: write(REG_DET_TAPS0, writes.u32() & 32'h0f0f_0f0f);
+          3: write(REG_DET_TAPS1, writes.u32() & 32'h0f0f_0f0f);
+          4: begin
+            bit [31:0] v = writes.range(255, 0);
+            v |= writes.range(15, 1) << 8;
+            write(REG_DET_CFG, v | (writes.range(3, 1) << 12));
+          end
+          5: write(REG_CAL_CTRL, writes.range(7, 0) << 8 | (4 << 4));
+          default: write(REG_REF_CFG, writes.range(8, 1));
         endcase
-        cycles($urandom_range(1500, 200));
+        cycles(writes.range(1500, 200));
       end
       write(REG_CTRL, 0);
       wait_stream_idle();
@@ -1620,7 +1654,7 @@
       lrp_table tb;
       dv_point p2;
       bit [31:0] a;
-      int period = 1040 + $urandom_range(80, 0);
+      int period = 1040 + rng.range(80, 0);
       int written = 0;
       longint lead;
       bit match_active = 1;
