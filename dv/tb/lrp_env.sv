@@ -1075,6 +1075,7 @@ package lrp_env_pkg;
     endtask
 
     task finish();
+      $display("scene digest %016h items %0d", plant.digest.value(), plant.digest.items);
       $display("summary: points checked %0d, records %0d, dumps %0d, write-backs %0d, checks %0d, failures %0d",
                sb.points_checked, sb.records_checked, sb.dumps_checked, sb.writebacks, tb_checks,
                tb_errors);

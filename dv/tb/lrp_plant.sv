@@ -15,6 +15,7 @@ package lrp_plant_pkg;
   class lrp_scanner;
     virtual lrp_tb_if vif;
     lrp_rng rng;
+    lrp_digest digest;
     bit [47:0] phase = '0;
     longint step = 0;
     longint step_now = 0;
@@ -24,8 +25,9 @@ package lrp_plant_pkg;
     longint reversals[$];
     longint unsigned wraps = 0;
 
-    function new(virtual lrp_tb_if vif);
+    function new(virtual lrp_tb_if vif, lrp_digest digest);
       this.vif = vif;
+      this.digest = digest;
       rng = new("scanner");
     endfunction
 
@@ -41,6 +43,7 @@ package lrp_plant_pkg;
 
     function void set_angle(bit [15:0] angle);
       phase = {angle, 32'h0};
+      digest.add(64'(angle));
     endfunction
 
     function void set_jitter(real share, int every = 256);
@@ -71,6 +74,7 @@ package lrp_plant_pkg;
       if (jitter != 0.0 && jitter_left <= 0) begin
         share = jitter * (2.0 * rng.uniform() - 1.0);
         step_now = step + longint'(real'(step) * share);
+        digest.add(64'(step_now));
         jitter_left = jitter_every;
       end
       jitter_left--;
@@ -154,9 +158,12 @@ package lrp_plant_pkg;
 
     lrp_scanner scanner;
     lrp_rng rng;
+    // every shot's tag and event words, and the values driven on the scan angle from draws
+    lrp_digest digest;
 
     function new();
       rng = new("plant");
+      digest = new();
       for (int ch = 0; ch < 66; ch++) begin
         n_surf[ch] = 0;
         ambient_per_ns[ch] = 0.0;
@@ -183,7 +190,7 @@ package lrp_plant_pkg;
     // built on first use, until then the scan angle stays at its reset value
     task start_scanner(virtual lrp_tb_if vif);
       if (scanner != null) return;
-      scanner = new(vif);
+      scanner = new(vif, digest);
       fork
         scanner.run();
       join_none
@@ -439,7 +446,13 @@ package lrp_plant_pkg;
       if (long_range) ev.sort() with ({item[31], item[14:0]});
       else ev.sort() with (item[14:0]);
       words = ev;
+      fold_shot(tag, words);
       shots++;
+    endfunction
+
+    function void fold_shot(bit [7:0] tag, const ref bit [31:0] words[$]);
+      digest.add(64'(tag));
+      foreach (words[i]) digest.add(64'(words[i]));
     endfunction
   endclass
 
