@@ -75,6 +75,7 @@
       end
       ev.sort() with ({item[31], item[14:0]});
       words = ev;
+      plant.fold_shot(shot_tag, words);
       plant.shots++;
     endfunction
 
