@@ -619,7 +619,8 @@ package lrp_env_pkg;
       stream.plant = plant;
     endfunction
 
-    // a generator of one process a test forks, so that the order of the processes moves no draw
+    // A process that a test forks, or a loop whose passes follow the design's timing, draws from a generator of
+    // its own, so that neither the order of the processes nor the timing moves the test's other draws.
     function lrp_rng process_rng(string what);
       lrp_rng r = new({test_name, ".", what});
       return r;
