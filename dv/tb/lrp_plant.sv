@@ -442,9 +442,10 @@ package lrp_plant_pkg;
           if (first_photon) break;
         end
       end
-      // order by timestamp as a serializer would deliver them
-      if (long_range) ev.sort() with ({item[31], item[14:0]});
-      else ev.sort() with (item[14:0]);
+      // Order by timestamp as a serializer would deliver them, and by the whole word among equal timestamps,
+      // because the sort need not be stable and would leave the order of such words to the simulator.
+      if (long_range) ev.sort() with ({item[31], item[14:0], item});
+      else ev.sort() with ({item[14:0], item});
       words = ev;
       fold_shot(tag, words);
       shots++;

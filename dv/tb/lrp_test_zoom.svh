@@ -73,7 +73,7 @@
           if (plant.first_photon) break;
         end
       end
-      ev.sort() with ({item[31], item[14:0]});
+      ev.sort() with ({item[31], item[14:0], item});
       words = ev;
       plant.fold_shot(shot_tag, words);
       plant.shots++;
