@@ -11,8 +11,11 @@ package lrp_plant_pkg;
   // every falling edge like the other inputs. The plant builds it with start_scanner(vif). set_rate (turns per
   // second, negative for the other way) or set_step (angle LSB per cycle), set_angle (the value driven at the next
   // edge), set_jitter (share of the rate, redrawn every so many cycles) and reverse_at (cycle) may follow at any time.
+  // The jitter is drawn in every so many cycles, so it has a generator of its own.
   class lrp_scanner;
     virtual lrp_tb_if vif;
+    lrp_rng rng;
+    lrp_digest digest;
     bit [47:0] phase = '0;
     longint step = 0;
     longint step_now = 0;
@@ -22,8 +25,10 @@ package lrp_plant_pkg;
     longint reversals[$];
     longint unsigned wraps = 0;
 
-    function new(virtual lrp_tb_if vif);
+    function new(virtual lrp_tb_if vif, lrp_digest digest);
       this.vif = vif;
+      this.digest = digest;
+      rng = new("scanner");
     endfunction
 
     function void set_step(real lsb_per_cycle);
@@ -38,6 +43,7 @@ package lrp_plant_pkg;
 
     function void set_angle(bit [15:0] angle);
       phase = {angle, 32'h0};
+      digest.add(64'(angle));
     endfunction
 
     function void set_jitter(real share, int every = 256);
@@ -66,8 +72,9 @@ package lrp_plant_pkg;
         step_now = -step_now;
       end
       if (jitter != 0.0 && jitter_left <= 0) begin
-        share = jitter * (2.0 * (real'($urandom) + 0.5) / 4294967296.0 - 1.0);
+        share = jitter * (2.0 * rng.uniform() - 1.0);
         step_now = step + longint'(real'(step) * share);
+        digest.add(64'(step_now));
         jitter_left = jitter_every;
       end
       jitter_left--;
@@ -150,8 +157,13 @@ package lrp_plant_pkg;
     int stuck_ts[66];
 
     lrp_scanner scanner;
+    lrp_rng rng;
+    // every shot's tag and event words, and the values driven on the scan angle from draws
+    lrp_digest digest;
 
     function new();
+      rng = new("plant");
+      digest = new();
       for (int ch = 0; ch < 66; ch++) begin
         n_surf[ch] = 0;
         ambient_per_ns[ch] = 0.0;
@@ -172,14 +184,13 @@ package lrp_plant_pkg;
     endfunction
 
     function real uniform();
-      return (real'($urandom) + 0.5) / 4294967296.0;
+      return rng.uniform();
     endfunction
 
-    // The scanner is built on first use and not in new, because building an object draws on the random state of
-    // the thread, and tests without it must draw as before. Until then the scan angle stays at its reset value.
+    // built on first use, until then the scan angle stays at its reset value
     task start_scanner(virtual lrp_tb_if vif);
       if (scanner != null) return;
-      scanner = new(vif);
+      scanner = new(vif, digest);
       fork
         scanner.run();
       join_none
@@ -316,7 +327,7 @@ package lrp_plant_pkg;
 
     function real signed_uniform(real lo, real hi);
       real v = lo + (hi - lo) * uniform();
-      return ($urandom_range(1, 0) == 1) ? v : -v;
+      return (rng.range(1, 0) == 1) ? v : -v;
     endfunction
 
     // One smooth drift shape per channel over [x0, x1]: linear, square, cubic and sine terms scaled to
@@ -431,11 +442,18 @@ package lrp_plant_pkg;
           if (first_photon) break;
         end
       end
-      // order by timestamp as a serializer would deliver them
-      if (long_range) ev.sort() with ({item[31], item[14:0]});
-      else ev.sort() with (item[14:0]);
+      // Order by timestamp as a serializer would deliver them, and by the whole word among equal timestamps,
+      // because the sort need not be stable and would leave the order of such words to the simulator.
+      if (long_range) ev.sort() with ({item[31], item[14:0], item});
+      else ev.sort() with ({item[14:0], item});
       words = ev;
+      fold_shot(tag, words);
       shots++;
+    endfunction
+
+    function void fold_shot(bit [7:0] tag, const ref bit [31:0] words[$]);
+      digest.add(64'(tag));
+      foreach (words[i]) digest.add(64'(words[i]));
     endfunction
   endclass
 
