@@ -199,7 +199,6 @@
       factory_results("after a factory run with the transform on");
 
       // coded points, multi-event with and without the local threshold
-      code_port_on();
       for (int i = 0; i < 2; i++) begin
         span[i] = scene.range(7, 3);
         seed[i] = 8'(scene.u32());
