@@ -13,14 +13,19 @@ Measurement
 
 ``make coverage`` builds ``tb_top`` from ``dv/tb/tb.f`` and ``dv/coverage/lrp_cover.sv`` once, with
 ``--binary --timing --assert --coverage-line --coverage-user``, toggle coverage off and the generated C++ at
-``-O2``. It then runs every test of ``dv/tests.txt`` whose top is ``tb_top`` and whose expectation is ``pass``,
-at ``SEED`` (default 1), ``JOBS`` at a time, each into its own coverage file and each within ``COV_TIMEOUT``
-seconds (1,800 by default). A test that fails under coverage fails the target. The ``*_rinit`` variants run with
-every register and RAM started from random values (``+verilator+rand+reset+2``). Note that Verilator draws its own
-random sequence from the seed, so a test runs the same stimulus type as in the simulator but not the same values.
-The coverage files are merged by ``verilator_coverage``, and ``dv/coverage/summary.py`` reports the figures of
-``rtl/`` (the macro models in ``rtl/model/`` are not design and are left out). Build, logs, the merged file, the
-summary and the list of lines and branches not hit (``missed.txt``) are written to ``build/cov/``.
+``-O2``. The testbench files are built without coverage points (``dv/coverage/coverage.vlt``), because only
+``rtl/`` and the cover points are counted and those points slowed every run. It then runs every test of
+``dv/tests.txt`` whose top is ``tb_top`` and which is expected to pass at ``SEED`` (default 1), except those of
+``COV_SKIP``, ``JOBS`` at a time, each into its own coverage file and each within ``COV_TIMEOUT`` seconds. A test
+that fails under coverage fails the target, and a test with a post-check runs it after a passing run, as
+``make test`` does. The ``*_rinit`` variants run with every register and RAM started from random values
+(``+verilator+rand+reset+2``). The testbench draws every random value from a generator of its own component,
+seeded from ``+seed`` and the component's name, so a test draws the same scene under coverage as in the simulator;
+each top-level test prints a digest of its drawn scene to show it. In ``make ci`` the top-level tests run only
+here, and their verdicts count in the test stage. The coverage files are merged by ``verilator_coverage``, and
+``dv/coverage/summary.py`` reports the figures of ``rtl/`` (the macro models in ``rtl/model/`` are not design and
+are left out). Build, logs, the merged file, the summary and the list of lines and branches not hit
+(``missed.txt``) are written to ``build/cov/``.
 
 The figures count source points, not instances. A line or branch of a unit that is instantiated several times, or
 elaborated with several parameter sets (the receive and reference banks, the eight pickers), is hit when any

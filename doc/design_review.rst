@@ -638,3 +638,56 @@ Cartesian transform and recomputed its budgets.
      - The side fields wait in a buffer beside the pipeline. The figures were corrected, and the plan asks for at
        least 20 micro-rotations with 5 guard bits, which keep the error within 4 units.
      - ``make synth`` (area of lrp_xyz); ``xyz_latency``
+
+Review of release 1.4
+---------------------
+
+A review of release 1.4 read its test lists, CI logs and known issues and worked the cases below through the
+testbench and the design. The fixes are in release 1.4.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - R1
+     - medium
+     - ``code_zoom`` and ``track_drift`` passed in the simulator and failed their own scene checks in the coverage
+       build at seed 1, because the two simulators seed ``$urandom`` differently and the per-cycle draws of the
+       drivers and the memory model came between the plant's draws. Both tests had been left out of coverage.
+     - Every draw comes from a generator of its own component, seeded from the test's seed and the component's
+       name, and each top-level test prints a digest of its scene. The model showed that DRIFT was not due in the
+       failing draw, so both scenes were made to hold with margin.
+     - ``code_zoom``, ``track_drift`` at seeds 1 to 5 in both builds; digests of five tests at seeds 1 to 3
+   * - R2
+     - medium
+     - Four interference parts were marked known at every seed, although each failed at one seed only, so a
+       regression at seed 1 would not fail CI.
+     - A known failure names its seeds (``known:1,5``), and the test must pass at every other seed.
+     - ``make test`` on test lists with planted failures
+   * - R3
+     - low
+     - The side queue of ``lrp_xyz`` held 11,584 bits in flops, most of the unit's 94,911 cells.
+     - A delay line on ``lrp_ram_2p`` with three 64 x 64 register-file macros.
+     - ``lrp_ram_2p``, ``xyz_*``; ``make pnr PNR_UNITS=lrp_xyz``
+   * - R4
+     - medium
+     - Properties over two cycles read the state before a one-cycle reset in the cycle after it, so some fired
+       falsely and some missed a stage that a reset failed to clear.
+     - 23 of 47 such properties fixed, with the sampled reset in the antecedent or a history of the reset.
+     - ``xyz_reset``, ``reset_midtraffic`` with one-cycle resets at seeds 1 to 3
+   * - R5
+     - low
+     - No test ran a factory calibration or a shot-coded point with the transform on.
+     - A test was added.
+     - ``xyz_factory_code``
+   * - R6
+     - medium
+     - ``make ci`` took about 12,400 CPU seconds, about 110 minutes on two cores.
+     - Top-level tests run once, under coverage, whose verdicts count in the test stage; the testbench is built
+       without coverage points; the simulator compiles on the threads its job runs on.
+     - ``make ci`` (its CPU total, README)

@@ -2,8 +2,9 @@ Known issues
 ============
 
 This list holds every test that fails, every target that is missed or not yet measured, every part of the sign-off
-flow that was not run, and every weakness found by a test, a probe or by reasoning. Tests marked ``known`` in
-``dv/tests.txt`` are run by ``make test`` and reported, but do not fail it.
+flow that was not run, and every weakness found by a test, a probe or by reasoning. A test marked ``known:SEEDS`` in
+``dv/tests.txt`` is run and reported at every seed, and its failure does not fail the run at the seeds it names;
+at any other seed the test must pass.
 
 Failing tests and missed targets
 --------------------------------
@@ -32,22 +33,17 @@ Failing tests and missed targets
        Each task now runs in its own work folder with its own database. The change was tried on both tasks of
        the shot code proof and on the cover task of the update pipeline, but the whole CI was not run again
        after it.
-   * - ``code_interferer_dark_256``, ``code_interferer_sun_256``, ``code_interferer_coded_dark_32``,
-       ``code_interferer_coded_dark_256``
-     - Each fails at one of seeds 1 to 5 by more false channels than the limit allows, in one or two runs with
-       coding and LOCAL: 2 of 24 at seed 4 with the pulse at the gate edge (``dark_256``, K = 2.125), 2 of 24 at
-       seed 5 (``sun_256``, K = 5.1875), 8 of 48 at seed 3 at the gate edge (``coded_dark_32``, K = 7.5625), and 2
-       and 3 of 24 at seed 4 (``coded_dark_256``, K = 5.0625). The other runs and the other four parts pass at
-       every seed, and every surface is found in every run (see Shot coding below).
-   * - ``code_zoom`` and ``track_drift`` under ``make coverage``
-     - Both pass in ``make test``, and both failed one of their own scene checks in the coverage build at seed 1 on
-       release 1.4, where the coverage simulator draws their scenes differently: ``code_zoom`` found the far
-       surface of its FIRST_PHOTON/COATES point in 54 of 64 channels against the 90% it asks (58 of 64 in the
-       simulator, 61 of 64 on release 1.3.1), and ``track_drift`` raised no DRIFT. Neither run had a record
-       error before it stopped. Their scenes sit close to these limits, and the draws changed with release 1.4,
-       whose records are later by the transform; the cause was not traced further. Both are left out of ``make coverage`` (``COV_SKIP``), so the cover points
-       that only they reach, ``c_drift_flag`` and ``c_local_neighbour_other_run``, are listed as known shortfalls
-       in ``dv/coverage/known.txt``. Making the scenes robust was not tried.
+   * - ``code_interferer_coded_dark_256``
+     - Marked ``known:1,5``. It fails at seeds 1 and 5 and passes at seeds 2 to 4, each time by more false channels
+       than the limit allows in one run with a coded interferer at K = 5.0625: 2 of 24 lit channels at seed 1 (the
+       pulse at 302 ns, channels 27 and 40 both with 9 hits in bin 143) and 4 of 24 at seed 5 (the pulse at
+       1,200 ns, channels 33 to 35 and 40 with 8 hits in bin 611). The K rule predicted 0.9% per lit channel. The
+       bins are common to the channels, because the delays of a point are common to all of them (see Shot coding
+       below). Every surface is found in every run. Since the testbench draws from a generator per component, the
+       scenes of every test differ from those of release 1.4; at seed 1, the seed of CI, this part failed, so
+       CI does not catch a regression of it at that seed. The other seven interference parts pass at seeds 1 to 5,
+       ``code_interferer_dark_256``, ``_sun_256`` and ``_coded_dark_32`` among them, which failed at one seed each
+       in release 1.4.
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
        macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
@@ -393,6 +389,11 @@ Shot coding
 * A channel with DET_CFG.LOCAL set leaves its lane 33 cycles later than without it, because its eight roots pass
   the lane's one root after the channel's own. The records of a point with LOCAL complete correspondingly later
   (``make test TEST=code_latency``: 16.32 us against 16.28 us of ``latency``).
+* In a FIRST_PHOTON point with COATES and LOCAL, a bin behind a surface at which every remaining shot is already
+  taken (h at least D) carries a corrected count near the top of its range and raises the local level of the
+  blocks beside it. In ``code_zoom`` this cost the far surface at 572 to 590 m in up to 3 of 64 channels of its
+  COATES point (seeds 1 to 5), within the test's 90%. The design follows the specification's rule here, and
+  the rule is unchanged.
 * The front end's late answer (a shot fired with delay 0) is a testbench event. ``code_reset`` makes it happen, and
   the records of such shots are checked like any other, but no test measures how often a real front end would
   miss its answer.
@@ -412,8 +413,11 @@ Cartesian transform
   agree. The side queue of ``lrp_xyz``, the only user, reads 57 words behind its write and never meets that case.
 * Real echoes never reach the saturation of r at 2^21 (600 m is about 2^20 in 1/16 LSB), so only ``xyz_unit``
   drives ranges beyond it.
-* No test runs a factory calibration or a shot-coded point with XYZ_CFG.ENABLE = 1. The data path of both is
-  unchanged by the transform, and the records of such points go through the same long-record path.
+* ``xyz_factory_code`` runs a factory calibration of three points and seven shot-coded points (MULTI_EVENT with
+  and without LOCAL, FIRST_PHOTON with COATES, one zoom point) with XYZ_CFG.ENABLE = 1 and checks every long record
+  against the model. Its factory points are not coded, and no point of it runs without an angle table, so
+  NO_ANGLE is seen only as 0 there. Its second check of the coordinates uses the model's own transform function,
+  so it finds a wrong α or table, not a wrong transform.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -442,7 +446,21 @@ Gate-level checks
   testbench enables the design's assertions only once the block has left its first reset. A one-cycle reset in
   mid-run checks the state the block had before it. ``xyz_reset`` found that this did not hold for a property over
   two cycles (``a_counters_monotonic`` of ``lrp_regs_count`` compared the counters across a one-cycle reset that
-  cleared them); it now compares against a register that the reset clears. Other properties over two cycles were
-  not reviewed for the same case.
+  cleared them); it now compares against a register that the reset clears. Every property of ``rtl/`` that spans
+  cycles (47) was then read for a reset of one cycle between its two cycles: 18 could fire falsely and now take
+  the sampled reset into their antecedent, and 5 could miss a fault after a reset that a stage fails to clear and
+  now require the cycles they look back over to be out of reset. ``xyz_reset`` and ``reset_midtraffic`` include a
+  one-cycle reset in traffic. The old design failed ``xyz_reset`` with it on ``a_aw_stable`` or ``a_w_stable`` at
+  four of seven seeds.
+* For the same reason every property with ``disable iff (i_rst_n !== 1'b1)`` is not checked in the cycle just
+  before a reset, so a fault in that cycle goes unseen. Changing the disable condition of every property was not
+  tried.
+* The testbench draws from one generator per component, seeded from the test's seed and the component's name
+  (``lrp_rng``), so that a change of design timing moves no draw of another component and both simulators draw
+  the same scene. The plant's generator does not depend on the test, so two tests with the same fixed scene draw
+  the same shots (``coinc_wall`` and ``coinc_cfg_change``). The scene digest that each top-level test prints
+  covers the shots drawn through the plant and the scan angles; tests that build their shots themselves print
+  zero items. The bit-exact transform model's self-check and its random table (``lrp_xyz_model.svh``), which only
+  ``xyz_unit`` calls, still draw with the simulator's own generator.
 * Testbench files named ``*_mon.sv``, which bind monitors into RTL modules, and testbench code under
   ``ifndef LRP_GATE_LEVEL`` are left out of the gate-level build, so their checks do not run on the netlist.

@@ -12,7 +12,7 @@ transform turns every reported echo into x, y and z from its range, a table of t
 angle of its point, sampled from the encoder, and writes them into 128-byte records. The specification is
 `doc/interface.rst`.
 
-This is release 1.4 (see Change history). Every feature of the requirements up to the angle tables and the
+This is release 1.4.1 (see Change history). Every feature of the requirements up to the angle tables and the
 Cartesian transform is built and tested at the top level. The last item of the later work (ECC) is not started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
 sign-off steps that were not run.
 
@@ -123,7 +123,9 @@ All fifteen units are built and wired into `lrp_top`, and top-level tests run ev
   offset per receive channel into a shadow copy in flops, which is swapped in at the transform's first item of a
   point. Two pipelined rotations of 24 micro-rotations each, with the gain removed by constant multiplies in byte
   slices, give x, y and z of every reported echo within a unit of 1/16 LSB of the exact value. With XYZ_CFG.ENABLE
-  a record is 128 bytes, its second half holding the coordinates, α, the table's swap count and NO_ANGLE.
+  a record is 128 bytes, its second half holding the coordinates, α, the table's swap count and NO_ANGLE. The side
+  fields of the items in flight (181 bits) wait in a delay line of 64 words on `lrp_ram_2p`, a one-write one-read
+  RAM wrapper that builds arrays over 4,096 bits from the platform's 64 x 64 register files (three here).
 - A registered reset: the port reset is registered once and again per unit, and the handshake outputs are gated by
   registers.
 - A C register header, `sw/lrp_regs.h`.
@@ -135,8 +137,11 @@ requirements' figures. The tests of release 1.0 passed at seeds 2 to 10 on that 
 tests of zoom points and of the reset at seeds 1 to 3 on release 1.1, the tests of the coincidence filter at seeds
 1 to 3 on release 1.2, the tests of shot coding and the local threshold at seeds 1 to 3 on release 1.3, the tests
 that release 1.3.1 changed at seeds 1 to 3 (the interference tests at seeds 1 to 5) on release 1.3.1, and the tests
-of the transform at seeds 1 to 3 on this release, on which every test of `dv/tests.txt` passes at seed 1. Four of the eight interference parts fail at one seed each and are
-listed in the known issues.
+of the transform at seeds 1 to 3 on release 1.4. Since release 1.4.1 the testbench draws every value from a
+generator of its own component, so every scene differs from the one a figure below was read from. On release 1.4.1
+every test of `dv/tests.txt` passes at seed 1 except `code_interferer_coded_dark_256` (`known:1,5`), the eight
+interference parts, `code_zoom` and `track_drift` were run at seeds 1 to 5, and the tests that the release changed
+at seeds 1 to 3. The figures of rows that name no later run were not read again on the new scenes.
 `code_cal` takes the plant, factory runs and ranging scenes of `cal_accuracy` with coding on every shot and the local
 threshold on in every point, over 50 ranging points where `cal_accuracy` runs more, so it shows that coding and
 LOCAL leave the calibration intact but does not repeat the wider sweep.
@@ -160,11 +165,14 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | calibration bias with drift tracking over a temperature sweep in random order | worst channel mean 9.2 ps over 50 temperatures and 150 points at seed 1 (14.6 ps at seed 11 on release 1.0, not run again) | 30 ps | `make test TEST=cal_temp_sweep SEED=n` |
 | shot code answers against the model's d(T) | every tag at SPAN 1 to 7 for all 256 seeds with ENABLE 1 and 0 (917,504 requests back to back), CODE_CFG changed during requests, resets with requests in flight, none wrong at seeds 1 to 3; on the model's values, every epoch a permutation, each delay at most twice in 2^SPAN consecutive tags and 2^(8 - SPAN) times in 256, and 256 orders per epoch at SPAN 4 to 7 (2, 4 and 64 at SPAN 1 to 3) | every answer and property | `make test TEST=code_unit` |
 | the same at the top level, one request per cycle and with gaps | 4,096 requests answered four cycles later with the model's delay, six CODE_CFG writes in mid-stream | every answer | `make test TEST=code_port` |
-| interferer at detection probability 1 on 24 channels, SHOTS 32 and 256, dark and sunlight, at a phase in the range and with its stretch at GATE_LO = 24, K chosen for the point (`doc/known_issues.rst`) | without coding 24 of 24 lit channels report it in every run; with SPAN 7 and LOCAL within the limit in every run at seeds 1 to 5 (dark SHOTS 32, the miss of release 1.3, 1 of 96 at seed 1 and none at seeds 2 to 5) except 2 of 24 in one run at seed 4 (dark, SHOTS 256, gate edge) and at seed 5 (sunlight, SHOTS 256); every surface of at least 200·SHOTS/256 counts two blocks from the stretch found, 123 to 672 per part and seed | 9 of 10 reported without coding, at most 1 of 20 with it, every surface found | `make test TEST=code_interferer_LIGHT_SHOTS SEED=n` (LIGHT dark or sun, SHOTS 32 or 256) |
-| the same with the interferer coded under another SEED, also SEED xor 0x80 at a tag offset of 128 | within the limit in every run at seeds 1 to 5 except 8 of 48 at seed 3 (dark, SHOTS 32, gate edge) and 2 and 3 of 24 at seed 4 (dark, SHOTS 256); every surface found | as above | `make test TEST=code_interferer_coded_LIGHT_SHOTS SEED=n` |
+| interferer at detection probability 1 on 24 channels, SHOTS 32 and 256, dark and sunlight, at a phase in the range and with its stretch at GATE_LO = 24, K chosen for the point (`doc/known_issues.rst`) | without coding 24 of 24 lit channels report it in every run; with SPAN 7 and LOCAL within the limit in every run at seeds 1 to 5 on this release (release 1.4 missed by 2 of 24 in one run at seed 4, dark SHOTS 256, and at seed 5, sunlight SHOTS 256, with its earlier draws); every surface of at least 200·SHOTS/256 counts two blocks from the stretch found, 123 to 672 per part and seed | 9 of 10 reported without coding, at most 1 of 20 with it, every surface found | `make test TEST=code_interferer_LIGHT_SHOTS SEED=n` (LIGHT dark or sun, SHOTS 32 or 256) |
+| the same with the interferer coded under another SEED, also SEED xor 0x80 at a tag offset of 128 | within the limit in every run at seeds 1 to 5 on this release except 2 of 24 at seed 1 and 4 of 24 at seed 5 (dark, SHOTS 256, `known:1,5`); every surface found | as above | `make test TEST=code_interferer_coded_LIGHT_SHOTS SEED=n` |
 | the same scenes at the reset K of 5.0, not enforced | up to 22 of 48 false channels at SHOTS 32 with a coded interferer and 5 of 24 with a fixed one in sunlight, up to 4 of 24 at SHOTS 256 | none | the same tests |
 | echo time with coding and LOCAL on against the double-precision model | 2,311 of 2,311 matched echoes within 1/4 LSB (3 of 2,312 model echoes unmatched, all near ties) | 99.9% | `make test TEST=code_accuracy` |
-| the same in zoom points with a surface from 572 to 590 m | 100% within 1/4 LSB, 257 echoes beyond 570 m, no model echo of 775 unmatched | 99.9% | `make test TEST=code_zoom` |
+| the same in zoom points with a surface from 572 to 590 m | 100% within 1/4 LSB, 263 echoes beyond 570 m, no model echo of 844 unmatched; the far surface found in 63 or 64 of 64 channels in every point at seeds 1 to 5, in both simulators | 99.9%; 90% of channels | `make test TEST=code_zoom SEED=n`, `make coverage` |
+| drift of the reference path beyond the table, tracking on | DRIFT raised in 4 or 5 of 10 points at seeds 1 to 5 in both simulators, the filtered deviation from 16 to 152 against TRACK_MARGIN 48 | DRIFT raised | `make test TEST=track_drift SEED=n` |
+| a factory run and shot-coded points (MULTI_EVENT with and without LOCAL, FIRST_PHOTON with COATES, zoom) with the transform on | 640 long records of 10 points each equal to the model at seeds 1 to 3, 2,203 to 2,231 echoes with coordinates, the written table row equal to the model | every record | `make test TEST=xyz_factory_code SEED=n` |
+| the same scene in both simulators | equal scene digests of `code_zoom` and `track_drift` at seeds 1 to 5, and of `xyz_accuracy`, `coinc_noise` and `reset_midtraffic` at seeds 1 to 3 | equal | `make test TEST=name SEED=n` beside `make coverage` |
 | Coates-corrected bins with coding and LOCAL under bright sun | all 287,375 bins within the bound, worst 0.081 of it (fine count 0.023), no missing reference pulse | 0.5% or half a count, none missing | `make test TEST=code_first_photon` |
 | throughput with coding and LOCAL on | ready on 99.998% of cycles, no event lost | 99.5% | `make test TEST=code_throughput` |
 | record latency with coding and LOCAL on, 32 shots and four echoes | 16.31 us from the last shot's fire | 25 us | `make test TEST=code_latency` |
@@ -177,9 +185,9 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | throughput with the transform on | ready on 99.998% of cycles, every event accumulated or counted | 99.5% | `make test TEST=xyz_throughput` |
 | record latency with the transform on, 32 shots and four echoes | 16.66 us from the last marker, 20.76 us from the last fire in zoom points | 25 us | `make test TEST=xyz_latency` |
 | line and branch coverage of `rtl/`, top-level tests | 99.3% of lines (6,594 of 6,639), 98.3% of branches (2,539 of 2,583), 106 of 108 cover points, the two missed reached only by `code_zoom` and `track_drift`, which are left out of coverage (known issues; `doc/coverage.rst`) | 90% and every point | `make coverage` |
-| whole design at the slow corner, 1.876 ns | 905,818 cells, 247,777 registers (release 1.3.1: 819,566 and 221,934); netlist slack +55.2 ps, none of the 200 worst endpoints failing; met by the layout estimate (+1 ps) | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof (592 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes in 856 s on three threads on a loaded machine | passes | `make gls` |
+| whole design at the slow corner, 1.876 ns | 870,544 cells, 236,932 registers (release 1.4: 905,818 and 247,777); netlist slack +42.9 ps (release 1.4: +55.2 ps), none of the 200 worst endpoints failing, the worst path in a lane's `lrp_peak_post`; met by the layout estimate (+15 ps) | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (831 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
+| first_call on the synthesized netlist, from unknown values | passes in 1,482 s on two threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
@@ -195,9 +203,11 @@ The known-issues list says what these figures do not cover.
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
 area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref` and `lrp_health` were run on release 1.1, the
-rows of `lrp_bg` and `lrp_peak` on release 1.3.1, the rows of `lrp_xyz`, `lrp_dma`, `lrp_regs`, `lrp_ingress`,
+rows of `lrp_bg` and `lrp_peak` on release 1.3.1, the row of `lrp_xyz` on release 1.4.1 (94,911 cells and
+13,685.5 um2 on release 1.4, with its side queue in flops), the rows of `lrp_dma`, `lrp_regs`, `lrp_ingress`,
 `lrp_reset`, `lrp_zoom` and `lrp_code` on release 1.4, and every other row, whose RTL no later release changed, on
-release 1.2.
+release 1.2. Release 1.4.1 changed only the simulation assertions of `lrp_bg`, `lrp_code`, `lrp_dma`, `lrp_health`,
+`lrp_interp`, `lrp_cal`, `lrp_peak`, `lrp_regs` and the sequencer, which synthesis does not read, so their rows stand.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -217,7 +227,7 @@ release 1.2.
 | `lrp_zoom` | 59,629 | 0 | 8,126.5 | 42.1 | 250.8 | 56.2 | 777.6 | 21.2 | 0 | 64,335 of 64,335 | proved |
 | `lrp_coinc` | 72,081 | 0 | 10,458.4 | 42.7 | 556.5 | 55.1 | 1,187.3 | 22.8 | 0 | 73,228 of 73,228 | proved |
 | `lrp_code` | 1,778 | 0 | 191.5 | 42.0 | 1,070.2 | 30.7 | 1,384.1 | 26.5 | 0 | 1,803 of 1,803 | proved |
-| `lrp_xyz` | 94,911 | 0 | 13,685.5 | 42.5 | 435.3 | 43.2 | 1,066.6 | 15.3 | 0 | 98,405 of 98,405 | proved |
+| `lrp_xyz` | 53,105 | 3 | 8,127.9 | 43.5 | 442.5 | 45.8 | 1,064.7 | 17.0 | 0 | 56,816 of 56,816 | proved |
 
 ## Change history
 
@@ -228,6 +238,7 @@ release 1.2.
 | 1.2 | coincidence filtering (`lrp_coinc`, COINC_CFG, CNT_COINC_DROP, COINC_DROP and the support and pass bits of TIME in the records); every candidate over the threshold, up to eight, measured and calibrated with its rank, and the ECHOES cut made after the filter; ID 0x4C520102; records of a point complete about 150 cycles later in every point, because a channel held by the filter keeps a record credit; the whole-design netlist meets the clock after timing fixes in `lrp_cal`, `lrp_interp`, `lrp_peak`, `lrp_pileup`, `lrp_bg`, `lrp_merge` and `lrp_seq`; `lrp_ingress`, `lrp_regs` and `lrp_interp` split into modules of their own; a snapshot of the coefficients takes 159 cycles from the point start instead of 158, and a factory run ends 4 cycles later |
 | 1.3 | shot coding (`lrp_code`, the code port, CODE_CFG) and the local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT); `lrp_bg` keeps the block sums of each channel and serves one root per candidate, `lrp_peak` carries each candidate's block, and `lrp_peak_post` ranks the candidates among those that pass; ID 0x4C520103; a channel with LOCAL set leaves its lane 33 cycles later; a fourth group of port enables for the code port; the proof of the code unit in `make formal` and the check of the generated tables in `make lint` |
 | 1.3.1 | the shot code takes every delay once in each epoch of 2^SPAN tags, d(T) = π_n(π_n(x) xor a) xor b with π_1 to π_8 generated from LFSRs and a and b from π_8(π_8(e) xor SEED), at the same port latency; the local level is the largest local sum of the entry's own block and the blocks beside it, where a block with at least 16 valid bins counts, its sum scaled to 64 bins, formed in `lrp_bg` and selected per entry in request order in `lrp_peak_post` instead of eight parallel copies; ID 0x4C520131; the interference tests split into eight parts by light, shot count and interferer; one job pool across the stages of `make ci` |
+| 1.4.1 | the side queue of `lrp_xyz` in three register-file macros behind the new wrapper `lrp_ram_2p` (a delay line instead of three flop FIFOs; 53,105 cells in layout instead of 94,911), with no change at the ports or registers, so the ID stays 0x4C520140; every random draw of the top-level testbench from a generator of its own component, so a seed gives one scene in both simulators and a change of design timing moves no other draw, and a scene digest in every top-level test; the scenes of `code_zoom` and `track_drift` made robust, and both back in coverage; known failures named by seed (`known:1,5`); 23 assertions over several cycles made right across a one-cycle reset, and one-cycle resets in `xyz_reset` and `reset_midtraffic`; `xyz_factory_code`; in `make ci` the top-level tests run once, under coverage, the testbench is built without coverage points, and the run gives its CPU time |
 | 1.4 | the Cartesian transform (`lrp_xyz`, `lrp_cordic`, the port `i_scan_angle`, XYZ_CFG, ANGLE_STATUS, the ANGLE descriptor, long records of 128 bytes with NO_ANGLE in FLAGS bit 15, the dump behind 8 KB of records); α sampled at the marker before the first accumulating shot and at the close into the point context, the guard marker signalled by ingress; records pass the transform in 60 cycles in every point; a reset leaf for `lrp_xyz`; ID 0x4C520140; timing fixes in `lrp_zoom_pick` and `lrp_code` (register copies against fanout) after the larger design moved their paths; the counter assertion of `lrp_regs_count` made safe across a one-cycle reset |
 
 ## Known issues
