@@ -175,7 +175,7 @@ LONG_TESTS ?= cal_accuracy cal_temp_sweep code_accuracy code_cal accuracy_multi 
   zoom_long_range win_store_stress accuracy xyz_accuracy \
   code_interferer_coded_dark_32 code_interferer_coded_sun_32 code_interferer_dark_32 code_interferer_sun_32 \
   zoom_first_photon zoom_close_surfaces zoom_cal ctx_pool_full health factory_ref_rows coinc_factory code_first_photon \
-  zoom_enable_rule factory_ref_lost code_zoom latency xyz_factory_code xyz_latency zoom_short coinc_edges coates_bins axi_error bad_desc zoom_reset \
+  zoom_enable_rule factory_ref_lost code_zoom track_drift latency xyz_factory_code xyz_latency zoom_short coinc_edges coates_bins axi_error bad_desc zoom_reset \
   coinc_latency axi_stall zoom_throughput coinc_backpressure reset_midtraffic coinc_accuracy table_snapshot_race \
   empty_ring coinc_burst coinc_cfg_change event_errors code_local_mask temp_corners
 
@@ -351,10 +351,21 @@ COV_MIN ?= 90
 # _coded_dark_256 are left out as in release 1.4, whose coverage figures were
 # reached without them; the four parts that run under coverage take each
 # setting of the interferer's coding, the light and the shot count, and
-# code_interferer_coded_sun_256 alone took 1,439 s under coverage. Tests left
-# out still run in the simulator.
+# code_interferer_coded_sun_256 alone took 1,439 s under coverage.
+# The tests of COV_RANKED_OUT add no line, branch or cover point at seed 1:
+# make coverage-rank on the coverage files of a whole make ci put 26 other tests
+# first, and the merge of those 26 alone gave the same figures as all 98 (6,626
+# of 6,667 lines, 2,549 of 2,589 branches, 108 of 108 cover points). Each took
+# 60 CPU s or more under coverage, several times its time in the simulator.
+# Tests left out still run in the simulator.
+COV_RANKED_OUT ?= zoom_cal code_interferer_coded_sun_256 code_accuracy accuracy accuracy_multi \
+  zoom_first_photon code_first_photon coates_bins code_local_mask code_interferer_coded_sun_32 \
+  code_interferer_dark_32 xyz_accuracy xyz_latency zoom_range_ends coinc_latency zoom_latency xyz_reset \
+  zoom_close_surfaces coinc_zoom factory cal_err_start factory_ref_lost coinc_factory coinc_accuracy \
+  coinc_burst factory_ref_rows xyz_zoom code_latency
 COV_SKIP ?= cal_accuracy cal_temp_sweep code_cal \
-  code_interferer_dark_256 code_interferer_sun_256 code_interferer_coded_dark_32 code_interferer_coded_dark_256
+  code_interferer_dark_256 code_interferer_sun_256 code_interferer_coded_dark_32 code_interferer_coded_dark_256 \
+  $(COV_RANKED_OUT)
 # tests run up to several times slower under coverage than in the simulator, and
 # slower again while the pool of make ci keeps every core busy
 COV_TIMEOUT ?= 3600
