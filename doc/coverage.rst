@@ -49,16 +49,16 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone at seed 1, on the 95
-top-level tests of ``dv/tests.txt`` expected to pass, without ``cal_accuracy``, ``cal_temp_sweep``, ``code_cal``,
-``code_zoom`` and ``track_drift`` (``COV_SKIP``). The first three run 306 and 406 points of 256 shots, and 16
-factory runs with 50 such points, which take long under coverage. ``factory`` and ``temp_corners`` run the same
-calibration logic, and ``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the
-local threshold. ``code_zoom`` and ``track_drift`` fail one of their own scene checks under the coverage build since
-release 1.4 (``doc/known_issues.rst``). The four interference parts marked ``known`` are left out with every other
-test so marked. Every one of the 95 tests passed under coverage. The coverage runs shared one pool of eight jobs
-with the other stages (``make ci``), and ``zoom_cal`` was the longest at 2,099 s, then
-``code_interferer_coded_sun_256`` at 1,439 s, against the limit of 3,600 s (``COV_TIMEOUT``).
+The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone at seed 1, on the 70
+top-level tests of ``dv/tests.txt`` expected to pass at seed 1 and not in ``COV_SKIP``. ``cal_accuracy``,
+``cal_temp_sweep`` and ``code_cal`` run 306 and 406 points of 256 shots, and 16 factory runs with 50 such points,
+which take long under coverage; ``factory`` and ``temp_corners`` run the same calibration logic, and
+``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the local threshold. Four
+interference parts are left out as in release 1.4. The 28 tests of ``COV_RANKED_OUT`` add no point at seed 1:
+``make coverage-rank`` on the coverage files of all 98 tests of the run before (the first ``make ci`` of this
+release) put 26 other tests first, and the merge of those 26 alone gave exactly the figures of all 98. Every test
+left out runs in the simulator in the test stage. The coverage runs shared one pool of eight jobs with the other
+stages (``make ci``).
 
 ============================ ================= =================
 File                         Lines             Branches
@@ -249,16 +249,14 @@ Cover point                        Unit                  Hits     Condition
 ``c_xyz_long_record_4``            ``lrp_xyz``           4042     a long record holds 4 echoes
 ================================== ===================== ======== ==========================================================
 
-Every cover point but two is hit. ``c_drift_flag`` and ``c_local_neighbour_other_run`` are reached only by
-``track_drift`` and ``code_zoom``, which are left out of the coverage run, and are listed as known shortfalls in
-``dv/coverage/known.txt``. Some points are reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``, ``c_saturation_in_group`` by
-``bank_storm``, ``c_context_pool_full`` by ``ctx_pool_full``,
-``c_table_hold_two_snapshots`` by ``table_snapshot_race``38      ble_load_in_factory_run`` by ``factory_atomic``,
-``c_win_write_at_credit_bound`` by ``win_store_stress`` a220     tuck_map_full`` by ``stuck_all_channels``. The two
-ZOOM_SHORT points and ``c_pick_beside_dump_sweep`` are reached by ``zoom_short`` alone, and ``c_pick_beside_sweep``
-and ``c_guard_after_several_shots`` by ``zoom_short`` and ``zoom_cal``, whose shots follow each other closely
-enough for the pick to span several shots. ``code_port`` alone reaches SPAN 1 to 5 and ``c_code_disabled``, and
-``code_reset`` alone reaches ``c_code_request_at_first_ready`` (once) and ``c_code_fired_late``.
+Every cover point is hit. In the coverage files of all 98 top-level tests of the first run of ``make ci`` on this
+release, some points were reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``,
+``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_hold_two_snapshots`` by ``table_snapshot_race``,
+``c_table_load_in_factory_run`` by ``factory_atomic``, ``c_win_write_at_credit_bound`` by ``win_store_stress``,
+``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift_flag`` by ``track_drift`` and
+``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_port`` alone reaches SPAN 1, 2, 4 and 5, and ``code_reset``
+alone reaches ``c_code_request_at_first_ready`` and ``c_code_fired_late``. ``c_local_neighbour_other_run`` is
+reached by ``code_zoom`` and ``xyz_factory_code``.
 
 Exclusions
 ----------
