@@ -63,14 +63,14 @@ stages (``make ci``).
 ============================ ================= =================
 File                         Lines             Branches
 ============================ ================= =================
-``lrp_bg.sv``                199/207 96.1%     66/68 97.1%
+``lrp_bg.sv``                201/209 96.2%     66/68 97.1%
 ``lrp_cal_coef.sv``          6/6 100.0%        2/2 100.0%
 ``lrp_cal_factory.sv``       281/282 99.6%     118/121 97.5%
 ``lrp_cal_range.sv``         145/145 100.0%    24/25 96.0%
 ``lrp_cal_snap.sv``          179/179 100.0%    66/66 100.0%
 ``lrp_cal_table.sv``         47/47 100.0%      29/29 100.0%
 ``lrp_cal_track.sv``         161/161 100.0%    37/38 97.4%
-``lrp_code.sv``              564/576 97.9%     521/533 97.7%
+``lrp_code.sv``              570/578 98.6%     525/533 98.5%
 ``lrp_coinc.sv``             34/34 100.0%      19/19 100.0%
 ``lrp_coinc_buf.sv``         77/77 100.0%      34/34 100.0%
 ``lrp_coinc_cut.sv``         108/108 100.0%    50/50 100.0%
@@ -105,8 +105,9 @@ File                         Lines             Branches
 ``lrp_log.sv``               101/101 100.0%    72/72 100.0%
 ``lrp_merge.sv``             78/78 100.0%      27/27 100.0%
 ``lrp_peak.sv``              240/240 100.0%    87/87 100.0%
-``lrp_peak_post.sv``         252/252 100.0%    84/84 100.0%
+``lrp_peak_post.sv``         254/254 100.0%    84/84 100.0%
 ``lrp_pileup.sv``            185/185 100.0%    40/40 100.0%
+``lrp_ram_2p.sv``            17/17 100.0%      4/4 100.0%
 ``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
 ``lrp_ref.sv``               237/237 100.0%    91/94 96.8%
 ``lrp_regs.sv``              29/29 100.0%      9/9 100.0%
@@ -117,17 +118,15 @@ File                         Lines             Branches
 ``lrp_seq.sv``               56/56 100.0%      28/28 100.0%
 ``lrp_sqrt.sv``              12/12 100.0%      4/4 100.0%
 ``lrp_top.sv``               9/9 100.0%        2/2 100.0%
-``lrp_xyz.sv``               131/134 97.8%     44/44 100.0%
+``lrp_xyz.sv``               136/139 97.8%     46/46 100.0%
 ``lrp_zoom.sv``              47/47 100.0%      19/19 100.0%
 ``lrp_zoom_pick.sv``         153/153 100.0%    63/63 100.0%
-total                        6594/6639 99.3%   2539/2583 98.3%
+total                        6626/6667 99.4%   2549/2589 98.5%
 ============================ ================= =================
 
-The lines changed since release 1.3.1 (``changed.py`` against ``4d10c8b``) in the same run: 352 of 359 lines and
-127 of 130 branches. Not hit are the constant function of ``lrp_cordic.sv`` that sizes the angle rest of each
-stage, which runs at elaboration (4 lines and 2 branches), the padding stages of ``lrp_xyz.sv``, of which there are
-none because the pipeline fills XYZ_LATENCY exactly (3 lines), and in ``lrp_dma_ring.sv`` a full write-back queue
-when an ANGLE descriptor fails its checks (1 branch).
+The lines changed since release 1.4 (``changed.py`` against ``fdcba34``) in the same run: 29 of 29 lines and 6 of
+6 branches, in ``lrp_ram_2p.sv``, the side queue of ``lrp_xyz.sv`` and the reset history registers of the
+assertions of ``lrp_bg.sv``, ``lrp_code.sv`` and ``lrp_peak_post.sv``.
 
 Cover points
 ------------
@@ -139,122 +138,122 @@ compare the 11-bit time bin of the merged result.
 ================================== ===================== ======== ==========================================================
 Cover point                        Unit                  Hits     Condition
 ================================== ===================== ======== ==========================================================
-``c_bank_fifo_28``                 ``lrp_hist_bank``     1260     bank FIFO holds 28 entries or more
-``c_merge_4_hits``                 ``lrp_hist_bank``     3801     an update with four same-bin hits issues
-``c_saturation_in_group``          ``lrp_hist_bank``     3        a merged group fills the bin part way through
-``c_forward_distance_1``           ``lrp_hist_bank``     25694    old value forwarded from the update one cycle ahead
-``c_forward_distance_2``           ``lrp_hist_bank``     12561    forwarded from two cycles ahead
-``c_forward_distance_3``           ``lrp_hist_bank``     6381     forwarded from three cycles ahead
-``c_forward_distance_4``           ``lrp_hist_bank``     1665     forwarded from four cycles ahead (stage 4 write)
-``c_subarray_wait``                ``lrp_hist_bank``     3395916  the head waits a cycle for a write to its sub-array
-``c_sweep_held_by_credit``         ``lrp_hist_sweep``    338807   sweep held at a slot start for channel credit
-``c_zoom_coarse_marker``           ``lrp_hist``          104      coarse marker of a zoom point
-``c_coarse_fence_all_banks``       ``lrp_hist``          104      coarse fence has left all eight receive banks
-``c_coarse_fences_apart``          ``lrp_hist``          59       the same, the fences leaving in different cycles
-``c_pick_beside_sweep``            ``lrp_hist``          26340    pick read beside a processing sweep of the other buffer
-``c_pick_beside_dump_sweep``       ``lrp_hist``          860      the same, beside a DUMP sweep
-``c_guard_after_one_shot``         ``lrp_ingress``       47       guard marker after exactly one guard shot
-``c_guard_after_several_shots``    ``lrp_ingress``       53       guard marker after three guard shots or more
-``c_zoom_short_close``             ``lrp_ingress``       4        a zoom point closes without a fine shot (ZOOM_SHORT)
+``c_bank_fifo_28``                 ``lrp_hist_bank``     1327     bank FIFO holds 28 entries or more
+``c_merge_4_hits``                 ``lrp_hist_bank``     3949     an update with four same-bin hits issues
+``c_saturation_in_group``          ``lrp_hist_bank``     4        a merged group fills the bin part way through
+``c_forward_distance_1``           ``lrp_hist_bank``     23033    old value forwarded from the update one cycle ahead
+``c_forward_distance_2``           ``lrp_hist_bank``     10201    forwarded from two cycles ahead
+``c_forward_distance_3``           ``lrp_hist_bank``     5555     forwarded from three cycles ahead
+``c_forward_distance_4``           ``lrp_hist_bank``     1139     forwarded from four cycles ahead (stage 4 write)
+``c_subarray_wait``                ``lrp_hist_bank``     447060   the head waits a cycle for a write to its sub-array
+``c_sweep_held_by_credit``         ``lrp_hist_sweep``    352127   sweep held at a slot start for channel credit
+``c_zoom_coarse_marker``           ``lrp_hist``          29       coarse marker of a zoom point
+``c_coarse_fence_all_banks``       ``lrp_hist``          29       coarse fence has left all eight receive banks
+``c_coarse_fences_apart``          ``lrp_hist``          11       the same, the fences leaving in different cycles
+``c_pick_beside_sweep``            ``lrp_hist``          861      pick read beside a processing sweep of the other buffer
+``c_pick_beside_dump_sweep``       ``lrp_hist``          861      the same, beside a DUMP sweep
+``c_guard_after_one_shot``         ``lrp_ingress``       24       guard marker after exactly one guard shot
+``c_guard_after_several_shots``    ``lrp_ingress``       2        guard marker after three guard shots or more
+``c_zoom_short_close``             ``lrp_ingress``       3        a zoom point closes without a fine shot (ZOOM_SHORT)
 ``c_zoom_short_guard_closes``      ``lrp_ingress``       1        the guard marker is the closing marker
-``c_fine_run_fold``                ``lrp_ingress``       9202     FIRST_PHOTON fine event folded into a run's fold bin
-``c_fine_counted_out``             ``lrp_ingress``       847482   fine event counted out (CNT_ZOOM_OUT)
-``c_pick_candidate_skipped``       ``lrp_zoom_pick``     409      candidate skipped because its pages would exceed eight
-``c_pick_eight_pages``             ``lrp_zoom_pick``     533      mask of a channel written with eight pages
-``c_page_below_added``             ``lrp_zoom_pick``     5657     candidate at a page's first coarse bin adds the page below
-``c_page_above_added``             ``lrp_zoom_pick``     5765     candidate at a page's last coarse bin adds the page above
-``c_candidate_at_coarse_bin_0``    ``lrp_zoom_pick``     128      candidate at coarse bin 0 placed without a page below
-``c_candidate_at_coarse_bin_63``   ``lrp_zoom_pick``     121      candidate at coarse bin 63 placed without a page above
-``c_run_start_in_sweep``           ``lrp_peak``          12030    used segment above segment 0 starts a run
-``c_segment_continues``            ``lrp_peak``          15478    used segment above segment 0 continues its predecessor
-``c_context_pool_full``            ``lrp_seq``           1665     all four contexts in use
+``c_fine_run_fold``                ``lrp_ingress``       4356     FIRST_PHOTON fine event folded into a run's fold bin
+``c_fine_counted_out``             ``lrp_ingress``       114027   fine event counted out (CNT_ZOOM_OUT)
+``c_pick_candidate_skipped``       ``lrp_zoom_pick``     397      candidate skipped because its pages would exceed eight
+``c_pick_eight_pages``             ``lrp_zoom_pick``     336      mask of a channel written with eight pages
+``c_page_below_added``             ``lrp_zoom_pick``     1528     candidate at a page's first coarse bin adds the page below
+``c_page_above_added``             ``lrp_zoom_pick``     1509     candidate at a page's last coarse bin adds the page above
+``c_candidate_at_coarse_bin_0``    ``lrp_zoom_pick``     52       candidate at coarse bin 0 placed without a page below
+``c_candidate_at_coarse_bin_63``   ``lrp_zoom_pick``     22       candidate at coarse bin 63 placed without a page above
+``c_run_start_in_sweep``           ``lrp_peak``          3416     used segment above segment 0 starts a run
+``c_segment_continues``            ``lrp_peak``          3774     used segment above segment 0 continues its predecessor
+``c_context_pool_full``            ``lrp_seq``           1642     all four contexts in use
 ``c_ring_empty_drop``              ``lrp_dma_ring``      7        point dropped because the ring is empty
-``c_table_descriptor_done``        ``lrp_dma_ring``      163      TABLE descriptor executed to the end
+``c_table_descriptor_done``        ``lrp_dma_ring``      131      TABLE descriptor executed to the end
 ``c_ring_flush_accepted``          ``lrp_dma``           10       RING_FLUSH accepted
-``c_ring_flush_refused``           ``lrp_dma``           33       RING_FLUSH refused
+``c_ring_flush_refused``           ``lrp_dma``           32       RING_FLUSH refused
 ``c_axi_error_halt``               ``lrp_dma``           5        AXI error response halts the DMA
-``c_table_load_held``              ``lrp_dma``           29       a table load starts with snapshots queued
+``c_table_load_held``              ``lrp_dma``           30       a table load starts with snapshots queued
 ``c_table_hold_two_snapshots``     ``lrp_dma``           38       a table load held for 170 cycles or more
-``c_table_load_in_factory_run``    ``lrp_dma``           12638    a factory run is requested during a load
-``c_ref_lost_point``               ``lrp_ref``           21       point with both reference channels lost
-``c_one_ref_lost``                 ``lrp_ref``           4        point with one reference channel lost
-``c_temp_clamped_low``             ``lrp_cal_snap``      9        temperature below the table, clamped
-``c_temp_clamped_high``            ``lrp_cal_snap``      96       temperature above the table, clamped
-``c_table_swap_at_point_start``    ``lrp_cal_table``     31       shadow table swapped in at a point start
-``c_factory_run_done``             ``lrp_cal_factory``   28       factory run completed without error
-``c_drift_flag``                   ``lrp_cal``           0        reference drift beyond the margin
-``c_echo_at_bin_0``                ``lrp_merge``         2636     echo reported at time bin 0
-``c_echo_at_bin_1023``             ``lrp_merge``         81       echo reported at time bin 1,023
-``c_echo_above_bin_1023``          ``lrp_merge``         15299    echo reported above time bin 1,023
-``c_four_of_four_echoes``          ``lrp_coinc_cut``     36258    ECHOES=4 and four echoes kept by the echo cut
+``c_table_load_in_factory_run``    ``lrp_dma``           13570    a factory run is requested during a load
+``c_ref_lost_point``               ``lrp_ref``           14       point with both reference channels lost
+``c_one_ref_lost``                 ``lrp_ref``           3        point with one reference channel lost
+``c_temp_clamped_low``             ``lrp_cal_snap``      8        temperature below the table, clamped
+``c_temp_clamped_high``            ``lrp_cal_snap``      70       temperature above the table, clamped
+``c_table_swap_at_point_start``    ``lrp_cal_table``     32       shadow table swapped in at a point start
+``c_factory_run_done``             ``lrp_cal_factory``   8        factory run completed without error
+``c_drift_flag``                   ``lrp_cal``           4        reference drift beyond the margin
+``c_echo_at_bin_0``                ``lrp_merge``         2638     echo reported at time bin 0
+``c_echo_at_bin_1023``             ``lrp_merge``         29       echo reported at time bin 1,023
+``c_echo_above_bin_1023``          ``lrp_merge``         3057     echo reported above time bin 1,023
+``c_four_of_four_echoes``          ``lrp_coinc_cut``     17919    ECHOES=4 and four echoes kept by the echo cut
 ``c_win_write_at_credit_bound``    ``lrp_win_owner_mon`` 220      window write 54 cycles after its bank's release
-``c_stuck_enter``                  ``lrp_health``        39       a channel enters the stuck map
+``c_stuck_enter``                  ``lrp_health``        38       a channel enters the stuck map
 ``c_stuck_leave``                  ``lrp_health``        21       a channel leaves the stuck map
-``c_stuck_map_full``               ``lrp_health``        65950    all 64 receive channels in the stuck map
+``c_stuck_map_full``               ``lrp_health``        65971    all 64 receive channels in the stuck map
 ``c_stuck_thr_moves_map``          ``lrp_health``        4        a new STUCK_POINTS changes the map at once
-``c_stuck_status_set``             ``lrp_health``        15       HEALTH_STATUS.STUCK goes from 0 to 1
-``c_coinc_diff_at_window``         ``lrp_coinc_support`` 305      a range difference exactly at 16 WINDOW
-``c_coinc_space_support``          ``lrp_coinc_support`` 5759     support from a channel beside
-``c_coinc_prev_support``           ``lrp_coinc_support`` 5106     support from the same channel of the previous point
-``c_coinc_diag_support``           ``lrp_coinc_support`` 3234     support from a channel beside in the previous point
-``c_coinc_edge_absent``            ``lrp_coinc_support`` 905      an enabled neighbour beyond channel 0 or 63
-``c_coinc_no_previous_point``      ``lrp_coinc_support`` 6710     an enabled neighbour of a point without previous point
-``c_coinc_flag``                   ``lrp_coinc_cut``     1216     a channel judged in FLAG mode
-``c_coinc_drop``                   ``lrp_coinc_cut``     4695     a channel judged in DROP mode
-``c_coinc_all_removed``            ``lrp_coinc_cut``     670      every candidate of a channel removed
-``c_coinc_lower_rank_kept``        ``lrp_coinc_cut``     622      a candidate kept after a better-ranked one was removed
-``c_code_span_1``                  ``lrp_code``          520      an answer with ENABLE set and SPAN 1
-``c_code_span_2``                  ``lrp_code``          532      the same at SPAN 2
-``c_code_span_3``                  ``lrp_code``          496      the same at SPAN 3
+``c_stuck_status_set``             ``lrp_health``        14       HEALTH_STATUS.STUCK goes from 0 to 1
+``c_coinc_diff_at_window``         ``lrp_coinc_support`` 235      a range difference exactly at 16 WINDOW
+``c_coinc_space_support``          ``lrp_coinc_support`` 4021     support from a channel beside
+``c_coinc_prev_support``           ``lrp_coinc_support`` 3059     support from the same channel of the previous point
+``c_coinc_diag_support``           ``lrp_coinc_support`` 2164     support from a channel beside in the previous point
+``c_coinc_edge_absent``            ``lrp_coinc_support`` 691      an enabled neighbour beyond channel 0 or 63
+``c_coinc_no_previous_point``      ``lrp_coinc_support`` 5104     an enabled neighbour of a point without previous point
+``c_coinc_flag``                   ``lrp_coinc_cut``     1152     a channel judged in FLAG mode
+``c_coinc_drop``                   ``lrp_coinc_cut``     3154     a channel judged in DROP mode
+``c_coinc_all_removed``            ``lrp_coinc_cut``     308      every candidate of a channel removed
+``c_coinc_lower_rank_kept``        ``lrp_coinc_cut``     404      a candidate kept after a better-ranked one was removed
+``c_code_span_1``                  ``lrp_code``          788      an answer with ENABLE set and SPAN 1
+``c_code_span_2``                  ``lrp_code``          256      the same at SPAN 2
+``c_code_span_3``                  ``lrp_code``          705      the same at SPAN 3
 ``c_code_span_4``                  ``lrp_code``          256      the same at SPAN 4
-``c_code_span_5``                  ``lrp_code``          805      the same at SPAN 5
-``c_code_span_6``                  ``lrp_code``          2294     the same at SPAN 6
-``c_code_span_7``                  ``lrp_code``          6934     the same at SPAN 7
-``c_code_disabled``                ``lrp_code``          1231     an answer with ENABLE clear
-``c_code_epoch_step_1``            ``lrp_code``          258      consecutive tags of one setting cross into the next epoch at SPAN 1
-``c_code_epoch_step_2``            ``lrp_code``          132      the same at SPAN 2
-``c_code_epoch_step_3``            ``lrp_code``          62       the same at SPAN 3
+``c_code_span_5``                  ``lrp_code``          561      the same at SPAN 5
+``c_code_span_6``                  ``lrp_code``          2577     the same at SPAN 6
+``c_code_span_7``                  ``lrp_code``          1272     the same at SPAN 7
+``c_code_disabled``                ``lrp_code``          981      an answer with ENABLE clear
+``c_code_epoch_step_1``            ``lrp_code``          393      consecutive tags of one setting cross into the next epoch at SPAN 1
+``c_code_epoch_step_2``            ``lrp_code``          64       the same at SPAN 2
+``c_code_epoch_step_3``            ``lrp_code``          88       the same at SPAN 3
 ``c_code_epoch_step_4``            ``lrp_code``          16       the same at SPAN 4
-``c_code_epoch_step_5``            ``lrp_code``          25       the same at SPAN 5
-``c_code_epoch_step_6``            ``lrp_code``          36       the same at SPAN 6
-``c_code_epoch_step_7``            ``lrp_code``          48       the same at SPAN 7
-``c_code_back_to_back``            ``lrp_code``          11975    a request taken in each of four consecutive cycles
+``c_code_epoch_step_5``            ``lrp_code``          17       the same at SPAN 5
+``c_code_epoch_step_6``            ``lrp_code``          39       the same at SPAN 6
+``c_code_epoch_step_7``            ``lrp_code``          7        the same at SPAN 7
+``c_code_back_to_back``            ``lrp_code``          6482     a request taken in each of four consecutive cycles
 ``c_code_request_at_first_ready``  ``lrp_code``          1        a request in the first cycle of o_req_ready after a reset
-``c_local_entry_block_0``          ``lrp_peak_post``     13840    LOCAL set and a list entry in block 0
-``c_local_entry_block_15``         ``lrp_peak_post``     6672     LOCAL set and a list entry in block 15
-``c_local_neighbour_other_run``    ``lrp_peak_post``     0        a block with a local sum beside an entry lies in another run
-``c_local_level_left``             ``lrp_peak_post``     6454     block j - 1 sets a level above B
-``c_local_level_own``              ``lrp_peak_post``     19349    the entry's own block sets a level above B
-``c_local_level_right``            ``lrp_peak_post``     8139     block j + 1 sets a level above B
-``c_local_level_cut_block``        ``lrp_peak_post``     2326     a block cut by the gate or a fold bin sets a level above B
-``c_local_level_b``                ``lrp_peak_post``     198      an entry with members tested against B
-``c_local_entry_passes``           ``lrp_peak_post``     4254     LOCAL set and an entry passes its T_e
-``c_local_reject_counted``         ``lrp_peak_post``     2291     CNT_LOCAL_REJECT incremented
-``c_code_fired_late``              ``tb_top``            6        a shot fired with delay 0 because its answer came late
-``c_xyz_eps_quadrant_0``           ``lrp_xyz``           4781     an echo with ε in quadrant 0 of the quadrant step
-``c_xyz_eps_quadrant_1``           ``lrp_xyz``           3138     an echo with ε in quadrant 1 of the quadrant step
-``c_xyz_eps_quadrant_2``           ``lrp_xyz``           2484     an echo with ε in quadrant 2 of the quadrant step
-``c_xyz_eps_quadrant_3``           ``lrp_xyz``           3235     an echo with ε in quadrant 3 of the quadrant step
-``c_xyz_az_quadrant_0``            ``lrp_xyz``           3497     an echo with az in quadrant 0
-``c_xyz_az_quadrant_1``            ``lrp_xyz``           3420     an echo with az in quadrant 1
-``c_xyz_az_quadrant_2``            ``lrp_xyz``           3189     an echo with az in quadrant 2
-``c_xyz_az_quadrant_3``            ``lrp_xyz``           3532     an echo with az in quadrant 3
-``c_xyz_no_angle``                 ``lrp_xyz``           3135     an item of a point with ENABLE set carries NO_ANGLE
-``c_xyz_swap``                     ``lrp_xyz``           21       the copies swap at the first item of a point
-``c_xyz_swap_cancelled``           ``lrp_xyz``           7        a load start clears a ready shadow without a swap
-``c_xyz_long_record_0``            ``lrp_xyz``           304      a long record holds 0 echoes
-``c_xyz_long_record_1``            ``lrp_xyz``           389      a long record holds 1 echo
-``c_xyz_long_record_2``            ``lrp_xyz``           48       a long record holds 2 echoes
-``c_xyz_long_record_3``            ``lrp_xyz``           18       a long record holds 3 echoes
-``c_xyz_long_record_4``            ``lrp_xyz``           4042     a long record holds 4 echoes
+``c_local_entry_block_0``          ``lrp_peak_post``     5600     LOCAL set and a list entry in block 0
+``c_local_entry_block_15``         ``lrp_peak_post``     1600     LOCAL set and a list entry in block 15
+``c_local_neighbour_other_run``    ``lrp_peak_post``     2424     a block with a local sum beside an entry lies in another run
+``c_local_level_left``             ``lrp_peak_post``     2089     block j - 1 sets a level above B
+``c_local_level_own``              ``lrp_peak_post``     5745     the entry's own block sets a level above B
+``c_local_level_right``            ``lrp_peak_post``     2245     block j + 1 sets a level above B
+``c_local_level_cut_block``        ``lrp_peak_post``     793      a block cut by the gate or a fold bin sets a level above B
+``c_local_level_b``                ``lrp_peak_post``     17       an entry with members tested against B
+``c_local_entry_passes``           ``lrp_peak_post``     1095     LOCAL set and an entry passes its T_e
+``c_local_reject_counted``         ``lrp_peak_post``     713      CNT_LOCAL_REJECT incremented
+``c_code_fired_late``              ``tb_top``            3        a shot fired with delay 0 because its answer came late
+``c_xyz_eps_quadrant_0``           ``lrp_xyz``           3029     an echo with ε in quadrant 0 of the quadrant step
+``c_xyz_eps_quadrant_1``           ``lrp_xyz``           2080     an echo with ε in quadrant 1 of the quadrant step
+``c_xyz_eps_quadrant_2``           ``lrp_xyz``           1976     an echo with ε in quadrant 2 of the quadrant step
+``c_xyz_eps_quadrant_3``           ``lrp_xyz``           1987     an echo with ε in quadrant 3 of the quadrant step
+``c_xyz_az_quadrant_0``            ``lrp_xyz``           2766     an echo with az in quadrant 0
+``c_xyz_az_quadrant_1``            ``lrp_xyz``           2026     an echo with az in quadrant 1
+``c_xyz_az_quadrant_2``            ``lrp_xyz``           1793     an echo with az in quadrant 2
+``c_xyz_az_quadrant_3``            ``lrp_xyz``           2487     an echo with az in quadrant 3
+``c_xyz_no_angle``                 ``lrp_xyz``           1088     an item of a point with ENABLE set carries NO_ANGLE
+``c_xyz_swap``                     ``lrp_xyz``           13       the copies swap at the first item of a point
+``c_xyz_swap_cancelled``           ``lrp_xyz``           6        a load start clears a ready shadow without a swap
+``c_xyz_long_record_0``            ``lrp_xyz``           222      a long record holds 0 echoes
+``c_xyz_long_record_1``            ``lrp_xyz``           412      a long record holds 1 echo
+``c_xyz_long_record_2``            ``lrp_xyz``           108      a long record holds 2 echoes
+``c_xyz_long_record_3``            ``lrp_xyz``           108      a long record holds 3 echoes
+``c_xyz_long_record_4``            ``lrp_xyz``           2286     a long record holds 4 echoes
 ================================== ===================== ======== ==========================================================
 
 Every cover point is hit. In the coverage files of all 98 top-level tests of the first run of ``make ci`` on this
 release, some points were reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``,
-``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_hold_two_snapshots`` by ``table_snapshot_race``,
-``c_table_load_in_factory_run`` by ``factory_atomic``, ``c_win_write_at_credit_bound`` by ``win_store_stress``,
-``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift_flag`` by ``track_drift`` and
-``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_port`` alone reaches SPAN 1, 2, 4 and 5, and ``code_reset``
+``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_h1642    snapshots`` by ``table_snapshot_race``,
+``c_table_load_in_factory_run`` by ``factory_atomic``, ``13570   ite_at_credit_bound`` by ``win_store_stress``,
+``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift65971   by ``track_drift`` and
+``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_p1       one reaches SPAN 1, 2, 4 and 5, and ``code_reset``
 alone reaches ``c_code_request_at_first_ready`` and ``c_code_fired_late``. ``c_local_neighbour_other_run`` is
 reached by ``code_zoom`` and ``xyz_factory_code``.
 
