@@ -18,21 +18,18 @@ Failing tests and missed targets
    * - Later work of the requirements
      - ECC with scrubbing on histogram and table SRAM is not built. The spare bits of the histogram macros are tied
        off for ECC.
-   * - CI time
-     - The requirements aim at half an hour for CI. The last ``.ci/run`` on a clean clone with an empty HOME, on 8
-       cores, took 3,913 s: 225 s for lint, elab, the coverage build and the job lists side by side, and 3,678 s for
-       one pool of 291 jobs that runs the simulations of ``test``, ``mutants`` and ``coverage``, the proofs of
-       ``formal`` and the equivalence proofs of surviving mutant rows, longest first. Release 1.3.1 took 3,027 s;
-       release 1.4 adds ten tests and thirteen mutant rows, and the coverage runs were about a quarter slower on
-       the day. The longest job, ``zoom_cal`` under coverage, took 2,099 s against the limit of 3,600 s
-       (``COV_TIMEOUT``). Two attempts were made in release 1.3.1 (the pool, and the interference tests split),
-       and nothing was dropped.
-   * - Last pre-landing CI run
-     - The run above failed in its formal stage: the proof of the update pipeline passed, and the proof tool
-       then crashed with an error of its status database, which both tasks of that proof shared under one prefix.
-       Each task now runs in its own work folder with its own database. The change was tried on both tasks of
-       the shot code proof and on the cover task of the update pipeline, but the whole CI was not run again
-       after it.
+   * - CI CPU time
+     - The aim is at most 9,000 CPU seconds (user and system) for ``make ci`` on a clean clone, so that the run
+       stays well within CI's limit of 120 minutes on a machine of two cores. The best figure is 10,162 CPU s, in
+       1,414 s of wall time on an idle machine of 8 cores (``.ci/run``, the last run of this release), against about
+       12,400 CPU s for release 1.4. Two attempts were made. The first ran each top-level test once, under
+       coverage, with the testbench built without coverage points and the simulator compiling on the threads of
+       its job; with ``code_zoom``, ``track_drift`` and ``xyz_factory_code`` added to coverage it took 14,486 CPU s
+       on a machine that other runs also loaded. The second ran in the simulator the 28 tests that add no
+       coverage point at seed 1 and took 10,162 CPU s. The rest is 3,930 s of 70 coverage runs, 3,617 s of 61
+       simulator runs (each compiles the testbench for about 15 s), 1,122 s of mutant rows with six proofs, 886 s
+       of proof tasks and 601 s of lint, elab and the coverage build. On two cores the run would take about 85
+       minutes. The ECC work will add to it. Nothing was dropped.
    * - ``code_interferer_coded_dark_256``
      - Marked ``known:1,5``. It fails at seeds 1 and 5 and passes at seeds 2 to 4, each time by more false channels
        than the limit allows in one run with a coded interferer at K = 5.0625: 2 of 24 lit channels at seed 1 (the
@@ -253,7 +250,8 @@ Verification
   of arrays of two entries. Both are equivalent by construction, and with the side queue in register file macros eqy
   proves each equal over the whole of ``lrp_xyz`` (17,944 partitions), in 2,079 s and 1,022 s on one job on a loaded
   machine with about 640 s of process time each. That is over the 600 s of MUTANT_TIMEOUT, so both stay waived and
-  ``make mutants`` does not repeat the proofs. Rows 44, 50, 57 and 65 left the table because their lines moved (the
+  ``make mutants`` does not repeat the proofs. A longer limit for them would add about 1,300 CPU s to every CI run,
+  which already misses its CPU aim. Rows 44, 50, 57 and 65 left the table because their lines moved (the
   DMA's long records, the copies of the zoom picker). Row 32 is proved equivalent only for pushes that respect the FIFO
   room the specification requires of the writer. The rows drawn with seeds 10 and 11 lie only on lines of ``rtl/``
   changed since release 1.3 (commit c0315dc). The revised code and level replaced the lines of the nine rows of seed 9
@@ -358,7 +356,8 @@ Shot coding
   delays, with each shot's hit spread over the bins around its delay by the pulse width (0.7 ns). Counted in the
   bin of its delay alone, every bin of the stretch holds two hits at SHOTS 256 and the rule gives K = 0.0625 in
   the dark, at which all 24 lit channels reported bins of four hits as echoes. A coded interferer is predicted as
-  the triangle of 255 bins with Poisson counts. The values chosen at seeds 1 to 5 are below.
+  the triangle of 255 bins with Poisson counts. The values chosen at seeds 1 to 5 in release 1.4, before the
+  testbench drew from a generator per component, are below.
 
   ======  =========  ==================  =================
   SHOTS   Light      Interferer fixed    Interferer coded
@@ -422,8 +421,8 @@ Cartesian transform
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth``, ``make gls`` (first_call, 856 s) and ``make gls-reset`` were run on the netlist of
-  release 1.4 and pass. No zoom test, no test of the coincidence filter, of shot coding, the local threshold or
+* ``make equiv-synth`` (831 s), ``make gls`` (first_call, 1,482 s on two threads) and ``make gls-reset`` were run on
+  the netlist of release 1.4.1 and pass. No zoom test, no test of the coincidence filter, of shot coding, the local threshold or
   the transform runs on the netlist. ``first_call`` leaves the code port idle and the transform off, and
   ``reset_x`` checks only the code port's two handshake outputs.
 

@@ -47,27 +47,30 @@ make ci
 `make ci` runs `lint`, `elab` and the coverage build side by side, and then one pool of `JOBS` processes for the
 simulations of `test`, `mutants` and `coverage`, the equivalence proofs of surviving mutant rows and the tasks of
 `make formal`. The jobs start longest first, in the order of `LONG_TESTS` in the Makefile, so no stage waits for
-the tail of another. The verdicts of every stage are checked after the pool, a failed stage or a missing verdict
-fails the run, and each target still runs alone as a pool of its own jobs.
+the tail of another. Each top-level test that the coverage build runs is run only there, and its verdict counts
+in the test stage (the report marks it "coverage build"); the unit tests, the `*_rinit` variants, whose random
+start the simulator gives, and the tests of `COV_SKIP` run in the simulator. This holds because the testbench
+draws every value from a generator of its own component, so both builds draw one scene at a seed, which the scene
+digest that each top-level test prints shows. The verdicts of every stage are checked after the pool, a failed
+stage or a missing verdict fails the run, and each target still runs alone as a pool of its own jobs. The run ends
+with its wall time, the CPU time (user and system) of everything it started, and the cores it had.
 
-The last run of `.ci/run` on a clean clone with an empty HOME took 3,913 s on 8 cores (load average up to about
-25, nearly all of it the run's own; each simulator job compiles the testbench on several threads before it runs on
-one). Its test, mutant and coverage stages passed. Its formal stage failed: the proof of the update pipeline
-passed, and the proof tool then crashed writing its status into the database that the two tasks of that proof
-shared. Each task now has its own work folder and database; that change was tried on the proofs of the shot code
-unit and the cover task of the update pipeline, not in a whole run. The run before it (3,451 s) failed only in
-coverage, which led to the two coverage skips in the known issues. The figures below were read from the log of the
-last run, in seconds from the start of the pool.
+The last run of `.ci/run` on a clean clone with an empty HOME passed on an idle machine of 8 cores. Its figures,
+with the seconds counted from the start of the pool:
 
-| stage | wall time |
-|---|---|
-| lint, elab, coverage build and job lists, side by side | 225 s |
-| pool of 289 jobs, 8 at a time | 3,678 s |
-| formal jobs ended | 913 s into the pool |
-| test jobs ended (126 tests) | 3,659 s into the pool |
-| mutant jobs ended (64 simulations, 6 proofs) | 3,678 s into the pool |
-| coverage jobs ended (95 tests) | 3,678 s into the pool |
-| whole run | 3,913 s |
+| stage | wall time | CPU time |
+|---|---|---|
+| lint, elab, coverage build and job lists, side by side | 126 s | 601 s |
+| pool of 199 jobs, 8 at a time | 1,284 s | 9,557 s |
+| formal jobs (4 proof tasks) ended | 534 s into the pool | 886 s |
+| coverage jobs (70 tests) ended | 1,247 s into the pool | 3,930 s |
+| test jobs (61 tests in the simulator, 67 verdicts from coverage) ended | 1,276 s into the pool | 3,617 s |
+| mutant jobs (64 simulations, 6 proofs) ended | 1,284 s into the pool | 1,122 s |
+| whole run | 1,414 s | 10,162 s |
+
+The aim of 9,000 CPU seconds, which keeps the run within CI's limit on a machine of two cores, is missed (known
+issues). The run before it, with every top-level test under coverage, took 2,550 s and 14,486 CPU seconds on a
+machine that other runs also loaded.
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -184,14 +187,15 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | transform unit against the bit-exact model, quadrant edges, ±90 degrees, r from 0 and negative to beyond the saturation, swaps and resets | 248,317 checks, none wrong (seeds 2 and 3 alike); the model within 0.74 of 1/16 LSB of the double-precision value | every coordinate exact | `make test TEST=xyz_unit` |
 | throughput with the transform on | ready on 99.998% of cycles, every event accumulated or counted | 99.5% | `make test TEST=xyz_throughput` |
 | record latency with the transform on, 32 shots and four echoes | 16.66 us from the last marker, 20.76 us from the last fire in zoom points | 25 us | `make test TEST=xyz_latency` |
-| line and branch coverage of `rtl/`, top-level tests | 99.3% of lines (6,594 of 6,639), 98.3% of branches (2,539 of 2,583), 106 of 108 cover points, the two missed reached only by `code_zoom` and `track_drift`, which are left out of coverage (known issues; `doc/coverage.rst`) | 90% and every point | `make coverage` |
+| line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,626 of 6,667), 98.5% of branches (2,549 of 2,589), 108 of 108 cover points, from 70 tests; the 28 tests ranked out add no point at seed 1 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
+| wall and CPU time of the CI run on a clean clone | 1,414 s on 8 cores, 10,162 CPU s (user and system) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
 | whole design at the slow corner, 1.876 ns | 870,544 cells, 236,932 registers (release 1.4: 905,818 and 247,777); netlist slack +42.9 ps (release 1.4: +55.2 ps), none of the 200 worst endpoints failing, the worst path in a lane's `lrp_peak_post`; met by the layout estimate (+15 ps) | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (831 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 1,482 s on two threads on a loaded machine | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
-| planted faults | 42 killed, 6 equivalent, 2 waived of 50 (thirteen rows drawn over the lines changed since release 1.3.1, 111 and 112 waived as equivalent by construction; four rows retired because their lines moved) | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 42 killed, 6 equivalent, 2 waived of 50 (thirteen rows drawn over the lines changed since release 1.3.1; 111 and 112 waived as equivalent by construction, whose proofs now pass with the side queue in macros but take about 640 CPU s each, over the mutant time limit of 600 s; four rows retired because their lines moved) | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 17 of 17 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
