@@ -84,8 +84,9 @@ value, clears every counter, INT_STATUS and HEALTH_STATUS, empties every FIFO an
 and leaves ingress disarmed. The point number restarts at 0 and the buffer alternation at buffer 0. The DMA forgets
 every descriptor, DESC_TAIL becomes 0 and the ring is not halted. AXI transactions outstanding at the reset are
 abandoned, so the memory side must be reset with the block. Copy 0 of the calibration table becomes the active copy,
-SHADOW_READY becomes 0 and the drift filter invalid. The table contents are undefined after reset, so a table must
-be loaded before its values are relied on. Neither copy of the angle table is valid, and its SHADOW_READY and SWAPS
+SHADOW_READY becomes 0 and the drift filter invalid. In cycles 0 to 1,071 the table clear writes the code word of
+zero into every word of both table copies (Memory protection), so until the first load the table reads as zero
+offsets, gain deviations and walk entries; release 1.4.1 left the contents undefined. Neither copy of the angle table is valid, and its SHADOW_READY and SWAPS
 are 0. In cycles 0 to 2,047 every histogram buffer is cleared (the initial
 clear), and INIT_DONE reads 1 from cycle 2,048.
 
@@ -1231,6 +1232,43 @@ without an echo and with ENABLE set or clear, so it never stalls and keeps the o
 the first item of its channel 0. XYZ_LATENCY = 60 is about 0.11 us, and a long record takes four more beats on
 the AXI write channel than a record of 64 bytes.
 
+Memory protection
+-----------------
+
+Every SRAM macro word is stored under a SECDED code: the 80 histogram sub-arrays (class HIST), the two calibration
+table copies (TABLE), the eight coefficient macros (COEF) and the eight dump buffer macros (DUMP). The codes, their
+check matrices, the wrapper, the instance numbers, the counting rule, the injection, the scrubbers, the table clear
+and the exact rules for flags, reference time, drift filter, factory sums and coincidence support are given in the
+note ``spec/ecc.rst``, which is part of this specification. In short:
+
+* A single-bit error is corrected wherever its word is read. Every histogram word is rewritten by the update
+  pipeline, the sweep or the histogram scrubber, and every table word by the table scrubber.
+* A double-bit error is detected. A histogram bin read as uncorrectable counts as zero count and zero residual and
+  marks its channel; the record of a marked receive channel carries HIST_ECC; a marked reference channel has no
+  time and every record of its point carries HIST_ECC. A table or coefficient word read as uncorrectable is used as
+  read and sets CAL_ECC. A dump word sets its bit 31.
+* Flops and the side queue of the transform are not covered.
+
+.. table:: Record flags in byte 7
+
+   ====  ========  ===============================================================================================
+   Bit   Name      Set when (spec/ecc.rst, Records)
+   ====  ========  ===============================================================================================
+   3     HIST_ECC  the channel, a reference channel, or (coincidence filter on) a neighbour record it read was marked
+   4     CAL_ECC   an uncorrectable table or coefficient word was used for the channel or for every channel
+   ====  ========  ===============================================================================================
+
+ECC_COUNT counts reads, every read issued to a macro once, in the cycle t + 6 of a read issued in cycle t, with
+ECC_STATUS, ECC_LOG and the interrupt bits ECC_CE and ECC_UE at the same time. ECC_LOG is loaded by an
+uncorrectable read whose class has its ECC_STATUS uncorrectable bit clear; among several in one cycle it takes the
+lowest class and then the lowest instance. VALID is set with it and cleared only by reset.
+
+The histogram scrubber runs while the histogram is idle and disarmed; it reads every word and writes zero, one word
+per sub-array every 2^INTERVAL cycles, 0.246 ms per pass at INTERVAL = 6, and stops from the cycle after the access
+cycle of a CTRL write with ARM = 1. The table scrubber reads one word every 2^INTERVAL cycles in a cycle with no
+other table access, writes a corrected word back in a later free cycle unless its copy was written meanwhile, and
+takes 0.257 ms per pass at INTERVAL = 6.
+
 DMA and the descriptor ring
 ---------------------------
 
@@ -1320,7 +1358,8 @@ written at ``w0 + 128 c`` as two 4-beat bursts, bytes 0 to 63 at ``w0 + 128 c`` 
    0..3            POINT        point number
    4..5            FLAGS        record flags, below
    6               CHANNEL      0 to 63
-   7               ECHO_COUNT   bits [2:0], number of echoes kept by the echo cut (0 to 4)
+   7               ECHO_COUNT   bits [2:0], number of echoes kept by the echo cut (0 to 4); bit 3 HIST_ECC and
+                                bit 4 CAL_ECC (Memory protection), bits [7:5] 0
    8..9            TEMP         temperature code of the point, 12 bits
    10..11          BG           ``floor(B / 64)`` (1/16 count per bin), which fits 16 bits
    12              REF_MISSING  missing reference pulses of the point, saturated at 255
@@ -1360,7 +1399,8 @@ Echoes fill slots 0 to ECHO_COUNT-1 in ascending order of their peak bins, and t
 
 In DUMP mode the histogram of channel ch (0 to 65) follows the records at ``w0 + R + 4096 ch``, one 32-bit word per
 bin in bin order, where R = 4096, or 8192 for a point with long records. The offsets below are given for R = 4096,
-and a point with long records adds 4096 to each. A word holds the count in [9:0] and the residual sum in [30:16], the other bits 0. The 64 bins ``64 n``
+and a point with long records adds 4096 to each. A word holds the count in [9:0] and the residual sum in [30:16], and bit 31 is set when the bin was uncorrectable
+in its bank or in the dump buffer (Memory protection); the other bits are 0. The 64 bins ``64 n``
 to ``64 n + 63`` of a channel form block n and are written as one burst of 16 beats at
 ``w0 + 4096 (ch + 1) + 256 n``, bins 4k to 4k+3 in beat k. Blocks go out in sweep order (slot by slot, block by
 block, channels 8 s to 8 s + 7 and then 64 and 65 in slot 0). A block that would cross a 4 KB boundary, which
@@ -1458,7 +1498,7 @@ at the next point start (Points and contexts). A locked register is read-write w
    ============  ================  ======  ============================================================================
    Offset        Name              Access  Fields [bits] (reset value)
    ============  ================  ======  ============================================================================
-   0x000         ID                RO      0x4C520140
+   0x000         ID                RO      0x4C520150
    0x004         CTRL              RW      ARM [0] (0). RING_FLUSH [1] and ERR_CLEAR [2]: a write of 1 requests the
                                            action, both read 0
    0x008         STATUS            RO      RUNNING [0], SYNCED [1], INIT_DONE [2], RING_HALTED [3], SHADOW_READY [4],
@@ -1492,8 +1532,8 @@ at the next point start (Points and contexts). A locked register is read-write w
    0x060         DROP_COUNT        RO      dropped points, 32 bits saturating (0)
    0x064         DMA_STATUS        RO      HALTED [0], BUSY [1], FLUSH_REFUSED [2] (0)
    0x068         DMA_ERR_ADDR      RO      start address of the failing burst (0)
-   0x070         INT_STATUS        W1C     interrupt bits [9:0] (0)
-   0x074         INT_ENABLE        RW      enable bits [9:0] (0)
+   0x070         INT_STATUS        W1C     interrupt bits [11:0] (0)
+   0x074         INT_ENABLE        RW      enable bits [11:0] (0)
    0x078         COINC_CFG         shadow  ENABLE [0] (0), ACTION [1] (0, 0 FLAG, 1 DROP), NEED [4:2] (2), SPACE [5]
                                            (1), PREV [6] (0), DIAG [7] (0), WINDOW [17:8] (16, TDC LSB), STRONG
                                            [31:18] (0, signal counts, 0 turns it off)
@@ -1517,6 +1557,16 @@ at the next point start (Points and contexts). A locked register is read-write w
    0x0FC         CNT_LOCAL_REJECT  RO      entries rejected by the local threshold, 32 bits saturating (0)
    0x100         XYZ_CFG           shadow  ENABLE [0] (0), Cartesian transform and long records
    0x104         ANGLE_STATUS      RO      ACTIVE_VALID [0], SHADOW_READY [1], SWAPS [15:8] (0), angle table
+   0x108         ECC_CFG           RW      TABLE_SCRUB [0] (1), HIST_SCRUB [1] (1), INTERVAL [11:8] (6), not shadowed,
+                                           acts at once
+   0x10C         ECC_STATUS        W1C     for class HIST, TABLE, COEF, DUMP (code q = 0 to 3): corrected [2q] and
+                                           uncorrectable [2q+1] (0)
+   0x110..0x11C  ECC_COUNT_HIST,   RW      per class: corrected reads [15:0], uncorrectable reads [31:16] (0), each
+                 _TABLE, _COEF,            16 bits saturating; a write of any value clears both
+                 _DUMP
+   0x120         ECC_LOG           RO      WORD [10:0], INSTANCE [22:16], CLASS [25:24], VALID [31] (0)
+   0x124         ECC_INJECT        RW      ARM [0], DOUBLE [1], CLASS [3:2], BIT [9:4] (0); ACTED [10], INSTANCE
+                                           [17:11] and WORD [28:18] (0) read only
    ============  ================  ======  ============================================================================
 
 A write is refused with PSLVERR in these cases, besides a write to a read-only register:
@@ -1542,6 +1592,9 @@ TBL_ADDR       WORD >= 1072
 HEALTH_STUCK   STUCK_POINTS = 0
 COINC_CFG      NEED outside 1 to 5
 CODE_CFG       SPAN = 0
+ECC_CFG        INTERVAL = 0
+ECC_INJECT     ARM = 1 with BIT >= n, or with DOUBLE = 1 and BIT + 1 >= n, n the code word bits of CLASS (31 for
+               HIST and DUMP, 39 for TABLE, 27 for COEF)
 =============  ================================================================================================
 
 With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless ARM = 0, ingress is
@@ -1622,6 +1675,8 @@ Bit  Name       Event
 7    CAL_ERR    a factory run ended with an error
 8    OVERRUN    the first overrun cycle after a point start
 9    EVENT_ERR  a point closed with TAG_ERR, MARKER_ERR or EVENT_ERR
+10   ECC_CE     a corrected read counted (Memory protection)
+11   ECC_UE     an uncorrectable read counted
 ===  =========  ==============================================================================
 
 Health monitor
@@ -1712,6 +1767,16 @@ AXI SLVERR or DECERR                         ring halted, points in flight      
                                              aborted                               IRQ_AXI_ERR
 factory channel with too few points          offset not written                    CAL_FAIL
 factory breakpoint changed during a run      nothing written                       FACTORY_ERR, CAL_FAIL, IRQ_CAL_ERR
+single-bit error in any macro word           corrected where read; rewritten by    ECC_COUNT, ECC_STATUS, IRQ_ECC_CE
+                                             the update, sweep, a scrubber or the
+                                             next write
+double-bit error in a histogram word         bin used as zero, channel marked      HIST_ECC, dump word bit 31, ECC_LOG,
+                                                                                   IRQ_ECC_UE
+double-bit error in a table or coefficient   data bits used as read                CAL_ECC, ECC_LOG, IRQ_ECC_UE
+word
+double-bit error in a factory read           word left unwritten, channel failed   CAL_FAIL, ECC_LOG, IRQ_ECC_UE
+double-bit error found by the table          word left as it is                    ECC_STATUS, ECC_LOG, IRQ_ECC_UE
+scrubber
 channel rate outside RATE_LO to RATE_HI      none                                  HEALTH_STATUS, HEALTH_CHAN
 APB access refused (Registers)               no effect                             PSLVERR
 ===========================================  ====================================  ==================================
@@ -1786,6 +1851,25 @@ factory run          the end of a run and the start of   never in one cycle: a r
                                                          reads 1 from the cycle after CAL_ERR through the start
                                                          cycle of the next run
 INT_STATUS bit       its event and a W1C write           the bit stays set
+ECC_STATUS bit       its event and a W1C write           the bit stays set
+ECC_COUNT            an increment and a write            the register holds the increment
+table copy           a scrub read and a load write,      the scrub read waits for a cycle without them
+                     factory access, snapshot read or
+                     readback
+table copy           a scrub write-back and another      the write-back waits for a cycle without them; a load or
+                     access                              factory write to its copy after the scrub read cancels it
+                                                         and the word is read again
+table copy           a swap and the table scrubber       the scrubber works on physical copies and is not disturbed
+table                the table clear and a TABLE         the DMA does not take the descriptor before cycle 1,072;
+                     descriptor or TBL_DATA read         the read waits with PREADY low
+histogram            CTRL.ARM = 1 and the histogram      no scrub read from the cycle after the access cycle; the
+                     scrubber                            write-back of a read in the access cycle is issued
+ECC_INJECT           an arming and a write of its class  a write issued in the access cycle or the next does not take
+                     in the same or the next cycle       it; the first write from the cycle after that does
+ECC_INJECT, scrub    reset                               the injection is disarmed and the scrubbers restart at
+                                                         their first word; a word written with an injected flip
+                                                         before the reset is rewritten by the initial clear
+                                                         (HIST, TABLE) or written before it is read (COEF, DUMP)
 HEALTH_STATUS bit    its event and a W1C write           the bit stays set
 counter, DROP_COUNT  an increment and CNT_CLEAR          the counter holds the increment
 shot                 a reference event and the marker    the event belongs to the next shot

@@ -55,7 +55,7 @@ module lrp_dma_rec
     logic [AXI_ADDR_W-1:0] addr_upper;
     logic [POINT_W-1:0] point;
     logic [TEMP_W-1:0] temp;
-    logic [15:0] flags;
+    rec_flags_t flags;
     logic [CH_W-1:0] chan;
     logic [2:0] count;
     logic [15:0] bg;
@@ -107,7 +107,7 @@ module lrp_dma_rec
   rec_coord_t [   SLOTS_N-1:0][MAX_ECHOES-1:0] coord_nxt;
 
   // item into the slot being filled
-  logic       [          15:0]                 fill_flags;
+  rec_flags_t                                  fill_flags;
   logic                                        fill_discard;
   logic       [           2:0]                 fill_count;
   rec_flags_t                                  item_flags;
@@ -257,14 +257,14 @@ module lrp_dma_rec
 
   // The fine-shot count and ZOOM_SHORT are read from the context as the record leaves. They are
   // set at the close, and the context stays in use until the point's write-back.
-  logic [15:0] out_flags;
+  rec_flags_t out_flags;
   logic [15:0] out_fine;
 
   always_comb begin
     out_flags = out_head.flags;
     out_fine  = '0;
     if (i_ctx[out_head.ctx].cfg.zoom) begin
-      out_flags[13] = out_head.flags[13] || i_ctx[out_head.ctx].zoom_short;
+      out_flags.zoom_short = out_head.flags.zoom_short || i_ctx[out_head.ctx].zoom_short;
       out_fine = 16'(i_ctx[out_head.ctx].n_fine);
     end
   end
@@ -283,9 +283,9 @@ module lrp_dma_rec
   always_comb begin
     out_record = '0;
     out_record[31:0] = out_head.point;
-    out_record[47:32] = out_flags;
+    out_record[47:32] = out_flags[15:0];
     out_record[55:48] = {1'b0, out_head.chan};
-    out_record[63:56] = {5'b00000, out_head.count};
+    out_record[63:56] = {3'b000, out_flags.cal_ecc, out_flags.hist_ecc, out_head.count};
     out_record[79:64] = {4'b0000, out_head.temp};
     out_record[95:80] = out_head.bg;
     out_record[103:96] = out_head.ref_missing;

@@ -418,8 +418,10 @@ package lrp_pkg;
     logic [WIDTH_W-1:0] width;
   } echo_meas_t;
 
-  // record flags
+  // record flags: bits [15:0] go to FLAGS, hist_ecc and cal_ecc to bits 3 and 4 of byte 7
   typedef struct packed {
+    logic cal_ecc;
+    logic hist_ecc;
     logic no_angle;
     logic coinc_drop;
     logic zoom_short;
@@ -657,7 +659,16 @@ package lrp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_XYZ_CFG = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_ANGLE_STATUS = 12'h104;
 
-  localparam logic [31:0] LRP_ID = 32'h4c52_0140;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_CFG = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_STATUS = 12'h10c;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_COUNT_HIST = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_COUNT_TABLE = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_COUNT_COEF = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_COUNT_DUMP = 12'h11c;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_LOG = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h124;
+
+  localparam logic [31:0] LRP_ID = 32'h4c52_0150;
 
   // interrupt bits
   localparam int unsigned IRQ_DESC_DONE = 0;
@@ -670,7 +681,59 @@ package lrp_pkg;
   localparam int unsigned IRQ_CAL_ERR = 7;
   localparam int unsigned IRQ_OVERRUN = 8;
   localparam int unsigned IRQ_EVENT_ERR = 9;
-  localparam int unsigned IRQ_W = 10;
+  localparam int unsigned IRQ_ECC_CE = 10;
+  localparam int unsigned IRQ_ECC_UE = 11;
+  localparam int unsigned IRQ_W = 12;
+
+  // memory protection (doc/spec/ecc.rst): classes, read and event latency, event and injection ports
+  localparam int unsigned ECC_CLASSES = 4;
+  localparam logic [1:0] ECC_HIST = 2'd0;
+  localparam logic [1:0] ECC_TABLE = 2'd1;
+  localparam logic [1:0] ECC_COEF = 2'd2;
+  localparam logic [1:0] ECC_DUMP = 2'd3;
+  localparam int unsigned ECC_READ_LAT = 3;
+  localparam int unsigned ECC_EV_LAT = 6;
+  localparam int unsigned ECC_CODE_MAX = 39;
+  localparam int unsigned ECC_BIT_W = 6;
+  localparam int unsigned ECC_INST_W = 7;
+  localparam int unsigned ECC_WORD_W = 11;
+  localparam int unsigned ECC_NUM_W = 7;
+  localparam int unsigned ECC_INTERVAL_W = 4;
+  localparam int unsigned ECC_HIST_INSTANCES = 80;
+
+  // check bits of a data width: 6 for 21 and 25 data bits, 7 for 32
+  function automatic int unsigned ecc_check_bits(input int unsigned data_bits);
+    return data_bits > 26 ? 7 : 6;
+  endfunction
+
+  // the reads of one class issued in cycle t, handed to lrp_regs in cycle t + ECC_EV_LAT
+  typedef struct packed {
+    logic [ECC_NUM_W-1:0] ce;
+    logic [ECC_NUM_W-1:0] ue;
+    logic [ECC_INST_W-1:0] ue_inst;
+    logic [ECC_WORD_W-1:0] ue_word;
+  } ecc_ev_t;
+
+  // armed injection from lrp_regs: mask holds bit BIT, and BIT + 1 with DOUBLE
+  typedef struct packed {
+    logic arm;
+    logic [1:0] cls;
+    logic [ECC_CODE_MAX-1:0] mask;
+  } ecc_inj_t;
+
+  // the write that took an injection, from the unit of the class in the cycle after the write
+  typedef struct packed {
+    logic done;
+    logic [ECC_INST_W-1:0] inst;
+    logic [ECC_WORD_W-1:0] word;
+  } ecc_inj_done_t;
+
+  // scrub configuration from ECC_CFG
+  typedef struct packed {
+    logic table_scrub;
+    logic hist_scrub;
+    logic [ECC_INTERVAL_W-1:0] interval;
+  } ecc_cfg_t;
 
   // health monitor
   localparam int unsigned HEALTH_W = 6;
