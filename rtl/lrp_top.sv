@@ -277,6 +277,27 @@ module lrp_top
   logic       [     RX_CHANNELS-1:0]                         stuck_map;
   logic                                                      evt_health;
 
+  // memory protection
+  /* verilator lint_off UNUSEDSIGNAL */
+  ecc_cfg_t                                                  ecc_cfg;
+  ecc_inj_t                                                  ecc_inj;
+  ecc_ev_t        [     ECC_CLASSES-1:0]                     ecc_ev;
+  ecc_inj_done_t  [     ECC_CLASSES-1:0]                     ecc_inj_done;
+  logic                                                      tbl_clear_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ecc_ev[ECC_HIST] = '0;
+  assign ecc_inj_done[ECC_HIST] = '0;
+  assign ecc_ev[ECC_TABLE] = '0;
+  assign ecc_inj_done[ECC_TABLE] = '0;
+  assign tbl_clear_done = 1'b1;
+  assign ecc_ev[ECC_COEF] = '0;
+  assign ecc_inj_done[ECC_COEF] = '0;
+  assign ecc_ev[ECC_DUMP] = '0;
+  assign ecc_inj_done[ECC_DUMP] = '0;
+  assign ecc_cfg = '{table_scrub: 1'b1, hist_scrub: 1'b1, interval: ECC_INTERVAL_W'(6)};
+  assign ecc_inj = '0;
+
   // ingress
   lrp_ingress u_ingress (
       .i_clk          (i_clk),
