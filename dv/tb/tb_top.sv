@@ -245,6 +245,11 @@ module tb_top;
   else fail($sformatf("o_code_rsp_valid %0b, a request %s transferred %0d cycles before", $sampled(vif.code_rsp_valid),
                       $sampled(code_sent_history[CODE_LATENCY-1]) ? "was" : "was not", CODE_LATENCY));
 
+  lrp_upset_hook upset_hook (
+      .clk(clk),
+      .cycle(vif.cycle)
+  );
+
   // test
   lrp_env env;
 

@@ -1,0 +1,84 @@
+module lrp_upset_tap #(
+    parameter int WORDS = 2048,
+    parameter int BITS = 39,
+    parameter int ADDR_W = 11
+) (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [ADDR_W-1:0] addr_in,
+    input longint cycle
+);
+  import lrp_upset_pkg::*;
+
+  int id;
+  bit write_seen;
+  int write_word;
+
+  initial id = upset.attach($sformatf("%m"), WORDS, BITS);
+
+  // accesses as the macro takes them at the edge
+  function automatic void take_edge(logic [38:0] value);
+    write_seen = 0;
+    if (ce_in === 1'b1 && we_in === 1'b0) upset.on_read(id, int'(addr_in), value, cycle);
+    if (ce_in === 1'b1 && we_in === 1'b1) begin
+      upset.on_write(id, int'(addr_in), cycle);
+      write_seen = 1;
+      write_word = int'(addr_in);
+    end
+  endfunction
+
+  // The stored word of a write is taken after the falling edge. Flips are applied half a quarter period later,
+  // after the hook has settled the writes, and so away from every edge of the macro.
+  if (BITS == 39) begin : g_wide
+    always @(posedge clk) take_edge(fakeram7_2048x39.mem[addr_in]);
+
+    always @(negedge clk) begin
+      if (write_seen) upset.on_stored(id, fakeram7_2048x39.mem[write_word]);
+      #0.4;
+      while (upset.macros[id].flip_word.size() > 0) begin
+        automatic int word = upset.macros[id].flip_word.pop_front();
+        automatic logic [38:0] mask = upset.macros[id].flip_mask.pop_front();
+        fakeram7_2048x39.mem[word] = fakeram7_2048x39.mem[word] ^ mask;
+        upset.flipped(id, word, mask);
+      end
+    end
+  end else begin : g_narrow
+    always @(posedge clk) take_edge(39'(fakeram7_256x32.mem[addr_in]));
+
+    always @(negedge clk) begin
+      if (write_seen) upset.on_stored(id, 39'(fakeram7_256x32.mem[write_word]));
+      #0.4;
+      while (upset.macros[id].flip_word.size() > 0) begin
+        automatic int word = upset.macros[id].flip_word.pop_front();
+        automatic logic [38:0] mask = upset.macros[id].flip_mask.pop_front();
+        fakeram7_256x32.mem[word] = fakeram7_256x32.mem[word] ^ mask[31:0];
+        upset.flipped(id, word, mask);
+      end
+    end
+  end
+endmodule
+
+bind fakeram7_2048x39 lrp_upset_tap #(
+    .WORDS(2048),
+    .BITS(39),
+    .ADDR_W(11)
+) upset_tap (
+    .clk(clk),
+    .ce_in(ce_in),
+    .we_in(we_in),
+    .addr_in(addr_in),
+    .cycle(tb_top.vif.cycle)
+);
+
+bind fakeram7_256x32 lrp_upset_tap #(
+    .WORDS(256),
+    .BITS(32),
+    .ADDR_W(8)
+) upset_tap (
+    .clk(clk),
+    .ce_in(ce_in),
+    .we_in(we_in),
+    .addr_in(addr_in),
+    .cycle(tb_top.vif.cycle)
+);
