@@ -5,6 +5,7 @@ package lrp_env_pkg;
   import lrp_model_pkg::*;
   import lrp_bfm_pkg::*;
   import lrp_xyz_model_pkg::*;
+  import lrp_upset_pkg::*;
 
   // firmware
 
@@ -735,6 +736,11 @@ package lrp_env_pkg;
                                         exp));
           if (!exp && known && !is_dynamic(d.addr))
             check(d.rdata == v, $sformatf("apb read 0x%03h: %08h, expected %08h", d.addr, d.rdata, v));
+          if (!exp && d.addr >= REG_ECC_STATUS && d.addr <= REG_ECC_INJECT) begin
+            string why;
+            why = upset.read_error(d.addr, d.rdata, d.cycle);
+            check(why == "", $sformatf("read in cycle %0d: %s", d.cycle, why));
+          end
           if (d.addr == REG_ANGLE_STATUS && !known) begin
             string why;
             why = model.angle_status_error(d.rdata);
@@ -1014,6 +1020,8 @@ package lrp_env_pkg;
     endtask
 
     bit [11:0] health_regs[] = '{REG_HEALTH_CHAN, REG_STUCK_MAP0, REG_STUCK_MAP1};
+    bit [11:0] ecc_regs[] = '{REG_ECC_STATUS, REG_ECC_COUNT_HIST, REG_ECC_COUNT_TABLE, REG_ECC_COUNT_COEF,
+                              REG_ECC_COUNT_DUMP, REG_ECC_LOG, REG_ECC_INJECT};
 
     // counters and status against the model, when nothing moves
     task check_counters(bit overrun_zero = 1);
@@ -1051,7 +1059,7 @@ package lrp_env_pkg;
       apb.read(REG_INT_STATUS, d);
       check((d & model.int_must) == model.int_must, $sformatf("INT_STATUS %03h lacks bits %03h", d,
                                                               model.int_must));
-      check((d & ~(model.int_must | model.int_may | (overrun_zero ? 10'h0 : 10'h120))) == 0,
+      check((d & ~(model.int_must | model.int_may | (overrun_zero ? 12'h0 : 12'h120))) == 0,
             $sformatf("INT_STATUS %03h has unexpected bits (expected %03h)", d, model.int_must));
       begin
         bit [31:0] h;
@@ -1067,6 +1075,11 @@ package lrp_env_pkg;
           apb.read(health_regs[i], h);
           check(h == v, $sformatf("register 0x%03h %08h, expected %08h", health_regs[i], h, v));
         end
+      end
+      // memory protection, checked by the read monitor
+      foreach (ecc_regs[i]) begin
+        bit [31:0] e;
+        apb.read(ecc_regs[i], e);
       end
       check(vif.irq == ((d & model.regs[REG_INT_ENABLE]) != 0), $sformatf(
             "o_irq %0d with INT_STATUS %03h INT_ENABLE %03h", vif.irq, d, model.regs[REG_INT_ENABLE]));

@@ -2,14 +2,18 @@ package lrp_model_pkg;
   import lrp_pkg::*;
   import lrp_tb_common_pkg::*;
   import lrp_xyz_model_pkg::*;
+  import lrp_upset_pkg::*;
 
   // ID as the register map gives it, so a wrong value in the design's package is caught
-  localparam bit [31:0] SPEC_ID = 32'h4c52_0140;
+  localparam bit [31:0] SPEC_ID = 32'h4c52_0150;
   // cycles allowed between the last beat of an angle image and the shadow turning ready, for the rule that a
   // point closed that much later finds the image (or a later one) active
   localparam int ANGLE_DONE_SLACK = 128;
   localparam bit [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
   localparam bit [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
+  localparam bit [31:0] ECC_CFG_RESET_VALUE = 32'h0000_0603;
+  // code word bits per class: HIST, TABLE, COEF, DUMP
+  localparam int ECC_CODE_BITS[ECC_CLASSES] = '{31, 39, 27, 31};
 
   `include "lrp_code_model.svh"
 
@@ -216,8 +220,8 @@ package lrp_model_pkg;
 
     // register file
     bit [31:0] regs[bit [11:0]];
-    bit [9:0] int_must;
-    bit [9:0] int_may;
+    bit [IRQ_W-1:0] int_must;
+    bit [IRQ_W-1:0] int_may;
     bit [5:0] health_must;
     bit [5:0] health_may;
 
@@ -421,6 +425,9 @@ package lrp_model_pkg;
       regs[REG_COINC_CFG] = COINC_CFG_RESET_VALUE;
       regs[REG_CODE_CFG] = CODE_CFG_RESET_VALUE;
       regs[REG_XYZ_CFG] = 0;
+      regs[REG_ECC_CFG] = ECC_CFG_RESET_VALUE;
+      regs[REG_ECC_INJECT] = 0;
+      upset.reset_regs();
       int_must = 0;
       int_may = 0;
       health_must = 0;
@@ -502,7 +509,9 @@ package lrp_model_pkg;
         REG_INT_STATUS, REG_INT_ENABLE, REG_CNT_CLEAR, REG_HEALTH_CFG, REG_HEALTH_SAT,
         REG_HEALTH_STATUS, REG_HEALTH_CHAN, REG_TBL_ADDR, REG_TBL_DATA, REG_CAL_FAIL0,
         REG_CAL_FAIL1, REG_CAL_FAIL2, REG_HEALTH_STUCK, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_COINC_CFG,
-        REG_CNT_COINC_DROP, REG_CODE_CFG, REG_CNT_LOCAL_REJECT, REG_XYZ_CFG, REG_ANGLE_STATUS:
+        REG_CNT_COINC_DROP, REG_CODE_CFG, REG_CNT_LOCAL_REJECT, REG_XYZ_CFG, REG_ANGLE_STATUS,
+        REG_ECC_CFG, REG_ECC_STATUS, REG_ECC_COUNT_HIST, REG_ECC_COUNT_TABLE, REG_ECC_COUNT_COEF,
+        REG_ECC_COUNT_DUMP, REG_ECC_LOG, REG_ECC_INJECT:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT && a[1:0] == 0);
       endcase
@@ -513,7 +522,7 @@ package lrp_model_pkg;
         REG_ID, REG_STATUS, REG_TEMP_STATUS, REG_CAL_STATUS, REG_DESC_TAIL, REG_DROP_COUNT,
         REG_DMA_STATUS, REG_DMA_ERR_ADDR, REG_HEALTH_CHAN, REG_TBL_DATA, REG_CAL_FAIL0,
         REG_CAL_FAIL1, REG_CAL_FAIL2, REG_STUCK_MAP0, REG_STUCK_MAP1, REG_CNT_COINC_DROP,
-        REG_CNT_LOCAL_REJECT, REG_ANGLE_STATUS:
+        REG_CNT_LOCAL_REJECT, REG_ANGLE_STATUS, REG_ECC_LOG:
         return 1;
         default: return (a >= REG_CNT_ACCEPTED && a <= REG_CNT_ZOOM_OUT);
       endcase
@@ -539,7 +548,9 @@ package lrp_model_pkg;
         REG_CAL_SHOTS: return 32'h000f_ffff;
         REG_TEMP_CFG: return 32'h000f_0fff;
         REG_DMA_BASE: return 32'hffff_fff0;
-        REG_INT_ENABLE: return 32'h0000_03ff;
+        REG_INT_ENABLE: return 32'h0000_0fff;
+        REG_ECC_CFG: return 32'h0000_0f03;
+        REG_ECC_INJECT: return 32'h0000_03ff;
         REG_TBL_ADDR: return 32'h0001_07ff;
         REG_HEALTH_STUCK: return 32'h03ff_000f;
         default: return 0;
@@ -582,6 +593,8 @@ package lrp_model_pkg;
         REG_HEALTH_STUCK: return d[3:0] != 0;
         REG_COINC_CFG: return d[4:2] >= 1 && d[4:2] <= 5;
         REG_CODE_CFG: return d[10:8] != 0;
+        REG_ECC_CFG: return d[11:8] != 0;
+        REG_ECC_INJECT: return !d[0] || d[9:4] + d[1] < ECC_CODE_BITS[d[3:2]];
         default: return 1;
       endcase
     endfunction
@@ -605,8 +618,17 @@ package lrp_model_pkg;
           if (!d[0]) fact_req = 0;
         end
         REG_INT_STATUS: begin
-          int_must &= ~d[9:0];
-          int_may &= ~d[9:0];
+          ecc_irq_take(now - 2);
+          int_must &= ~d[IRQ_W-1:0];
+          int_may &= ~d[IRQ_W-1:0];
+          upset.clear_irq({d[IRQ_ECC_UE], d[IRQ_ECC_CE]}, now);
+        end
+        REG_ECC_STATUS: upset.clear_status(d[7:0], now);
+        REG_ECC_COUNT_HIST, REG_ECC_COUNT_TABLE, REG_ECC_COUNT_COEF, REG_ECC_COUNT_DUMP:
+        upset.clear_count((a - REG_ECC_COUNT_HIST) / 4, now);
+        REG_ECC_INJECT: begin
+          regs[a] = d & rw_mask(a);
+          upset.inject_write(d, now);
         end
         REG_HEALTH_STATUS: begin
           health_must &= ~d[5:0];
@@ -643,6 +665,15 @@ package lrp_model_pkg;
       end
     endfunction
 
+    // INT_STATUS bits of the reads counted by the end of cycle upto
+    function void ecc_irq_take(longint upto);
+      bit [1:0] must;
+      bit [1:0] may;
+      upset.irq_take(upto, must, may);
+      int_must[IRQ_ECC_UE:IRQ_ECC_CE] |= must;
+      int_may[IRQ_ECC_UE:IRQ_ECC_CE] |= may;
+    endfunction
+
     // predicted read; known = 0 when the value depends on timing the model does not track
     function bit apb_read(bit [11:0] a, output bit [31:0] v, output bit known);
       known = 1;
@@ -673,9 +704,13 @@ package lrp_model_pkg;
         REG_DMA_STATUS: v = {29'b0, flush_refused, !dma_idle(), halted};
         REG_DMA_ERR_ADDR: v = err_addr;
         REG_INT_STATUS: begin
+          ecc_irq_take(now - 2);
           v = int_must;
           known = (int_may == 0);
         end
+        REG_ECC_STATUS, REG_ECC_COUNT_HIST, REG_ECC_COUNT_TABLE, REG_ECC_COUNT_COEF, REG_ECC_COUNT_DUMP,
+        REG_ECC_LOG, REG_ECC_INJECT:
+        known = 0;
         REG_HEALTH_STATUS: begin
           v = health_must;
           known = (health_may == 0);
