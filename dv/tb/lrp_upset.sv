@@ -5,12 +5,15 @@ package lrp_upset_pkg;
   // API for tests
   //
   //   upset.upset_flip(cls, inst, word, mask)
-  //   upset.upset_random(cls_mask, rate, double)
+  //   upset.upset_random(cls_mask, rate, double_flip)
   //   upset.upset_stop()
   //   upset.ce[cls], upset.ue[cls]
   //   upset.flips[cls]
-  //   upset.ue_reads
-  //   upset.stored(cls, inst, word, value, state)
+  //   upset.ue_reads, upset.counted
+  //   upset.all_hist_read_cycle
+  //   upset.word_state(cls, inst, word, state, write_cycle)
+  //   upset.last_write(cls, inst, word, cycle)
+  //   upset.inj_take_cycle, upset.inj_acted
   //   upset.check_map()
   //   upset.read_count(cls, ce, ue)
   //   upset.expect_status(must, may)
@@ -47,13 +50,14 @@ package lrp_upset_pkg;
     WORD_UNCORRECTABLE
   } upset_decode_e;
 
-  // a counted read, at the port of the macro
+  // a counted read at the port of the macro, with the cycle its word was last written
   typedef struct {
     longint cycle;
     int cls;
     int inst;
     int word;
     bit ue;
+    longint write_cycle;
   } upset_read_t;
 
   // register state of the ECC registers as far as the reads decide it
@@ -79,7 +83,7 @@ package lrp_upset_pkg;
     int width;
     // flipped bits of a word since its last write
     bit [38:0] state[int];
-    bit written[int];
+    longint written[int];
     int flip_word[$];
     bit [38:0] flip_mask[$];
     // write of the cycle, waiting for its stored word
@@ -99,7 +103,12 @@ package lrp_upset_pkg;
     longint unsigned flips[ECC_CLASSES];
     longint unsigned writes[ECC_CLASSES];
     upset_read_t ue_reads[$];
+    upset_read_t counted[$];
     int unsigned errors;
+    // the latest cycle in which every histogram sub-array was read, as the histogram scrubber does
+    longint all_hist_read_cycle = -1;
+    longint hist_read_cycle = -1;
+    int hist_reads;
 
     // random flips
     lrp_rng rng;
@@ -255,6 +264,12 @@ package lrp_upset_pkg;
       if (m.cls < 0) return;
       code = value & ((39'b1 << UPSET_CODE_BITS[m.cls]) - 1);
       got = decode(m.cls, code);
+      if (m.cls == ECC_HIST) begin
+        if (cycle != hist_read_cycle) hist_reads = 0;
+        hist_read_cycle = cycle;
+        hist_reads++;
+        if (hist_reads == UPSET_INSTANCES[ECC_HIST]) all_hist_read_cycle = cycle;
+      end
       if (!m.written.exists(word)) begin
         fail($sformatf("upset: %s %0d word %0d read in cycle %0d before any write", UPSET_CLASS_NAMES[m.cls],
                        m.inst, word, cycle));
@@ -276,10 +291,12 @@ package lrp_upset_pkg;
         r.inst = m.inst;
         r.word = word;
         r.ue = (got == WORD_UNCORRECTABLE);
+        r.write_cycle = m.written.exists(word) ? m.written[word] : -1;
         if (r.ue) begin
           ue[m.cls]++;
           ue_reads.push_back(r);
         end else ce[m.cls]++;
+        counted.push_back(r);
         pending.push_back(r);
       end
     endfunction
@@ -288,7 +305,7 @@ package lrp_upset_pkg;
       upset_macro m = macros[id];
       map();
       if (m.cls < 0) return;
-      m.written[word] = 1;
+      m.written[word] = cycle;
       m.state.delete(word);
       m.write_open = 1;
       m.write_word = word;
@@ -310,6 +327,7 @@ package lrp_upset_pkg;
     function void settle(longint cycle);
       bit [1:0] cls = inj_reg[3:2];
       bit [38:0] mask = inj_mask();
+      now = cycle + 1;
       map();
       for (int q = 0; q < ECC_CLASSES; q++) begin
         for (int i = 0; i < UPSET_INSTANCES[q]; i++) begin
@@ -346,11 +364,17 @@ package lrp_upset_pkg;
       random_step();
     endfunction
 
-    function void flipped(int id, int word, bit [38:0] mask);
+    // the next flip a tap applies, recorded as applied
+    function bit next_flip(int id, output int word, output bit [38:0] mask);
       upset_macro m = macros[id];
-      bit [38:0] s = m.state.exists(word) ? m.state[word] : 39'h0;
+      bit [38:0] s;
+      if (m.flip_word.size() == 0) return 0;
+      word = m.flip_word.pop_front();
+      mask = m.flip_mask.pop_front();
+      s = m.state.exists(word) ? m.state[word] : 39'h0;
       m.state[word] = s ^ mask;
       flips[m.cls]++;
+      return 1;
     endfunction
 
     // test API
@@ -367,21 +391,21 @@ package lrp_upset_pkg;
       m.flip_mask.push_back(mask);
     endfunction
 
-    function void upset_random(bit [ECC_CLASSES-1:0] cls_mask, real rate, bit double);
+    function void upset_random(bit [ECC_CLASSES-1:0] cls_mask, real rate, bit double_flip);
       random_classes = cls_mask;
       random_rate = rate;
-      random_double = double;
+      random_double = double_flip;
     endfunction
 
     function void upset_stop();
       random_classes = 0;
     endfunction
 
-    function bit [38:0] random_mask(int cls, bit double);
+    function bit [38:0] random_mask(int cls, bit double_flip);
       int n = UPSET_CODE_BITS[cls];
       int a = rng.range(n - 1, 0);
       int b;
-      if (!double) return 39'b1 << a;
+      if (!double_flip) return 39'b1 << a;
       b = rng.range(n - 2, 0);
       if (b >= a) b++;
       return (39'b1 << a) | (39'b1 << b);
@@ -405,11 +429,22 @@ package lrp_upset_pkg;
       m.flip_mask.push_back(random_mask(q, random_double));
     endfunction
 
-    // the stored word of a macro and its flip state, for checks of the word after a rewrite
-    function bit known_state(int cls, int inst, int word, output bit [38:0] state);
-      upset_macro m = by_inst[cls][inst];
+    // flipped bits of a word and the cycle of its last write, 0 when it was never written
+    function bit word_state(int cls, int inst, int word, output bit [38:0] state, output longint write_cycle);
+      upset_macro m;
+      map();
+      m = by_inst[cls][inst];
       state = m.state.exists(word) ? m.state[word] : 39'h0;
+      write_cycle = m.written.exists(word) ? m.written[word] : -1;
       return m.written.exists(word);
+    endfunction
+
+    function bit last_write(int cls, output int inst, output int word, output longint cycle);
+      if (recent_macro[cls].size() == 0) return 0;
+      inst = macros[recent_macro[cls][$]].inst;
+      word = recent_word[cls][$];
+      cycle = macros[recent_macro[cls][$]].written[word];
+      return 1;
     endfunction
 
     // registers

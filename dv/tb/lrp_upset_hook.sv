@@ -7,7 +7,6 @@ module lrp_upset_hook (
   // writes of the cycle that ended at the last rising edge
   always @(negedge clk) begin
     #0.2;
-    upset.now = cycle;
     upset.settle(cycle - 1);
   end
 endmodule

@@ -29,33 +29,16 @@ module lrp_upset_tap #(
   endfunction
 
   // The stored word of a write is taken after the falling edge. Flips are applied half a quarter period later,
-  // after the hook has settled the writes, and so away from every edge of the macro.
-  if (BITS == 39) begin : g_wide
-    always @(posedge clk) take_edge(fakeram7_2048x39.mem[addr_in]);
+  // after the hook has settled the writes, and so away from every edge of the macro. The memory is reached by the
+  // instance name of the macro in lrp_ram_sp, because Verilator resolves upward names by instance only.
+  always @(posedge clk) take_edge(39'(u_macro.mem[addr_in]));
 
-    always @(negedge clk) begin
-      if (write_seen) upset.on_stored(id, fakeram7_2048x39.mem[write_word]);
-      #0.4;
-      while (upset.macros[id].flip_word.size() > 0) begin
-        automatic int word = upset.macros[id].flip_word.pop_front();
-        automatic logic [38:0] mask = upset.macros[id].flip_mask.pop_front();
-        fakeram7_2048x39.mem[word] = fakeram7_2048x39.mem[word] ^ mask;
-        upset.flipped(id, word, mask);
-      end
-    end
-  end else begin : g_narrow
-    always @(posedge clk) take_edge(39'(fakeram7_256x32.mem[addr_in]));
-
-    always @(negedge clk) begin
-      if (write_seen) upset.on_stored(id, 39'(fakeram7_256x32.mem[write_word]));
-      #0.4;
-      while (upset.macros[id].flip_word.size() > 0) begin
-        automatic int word = upset.macros[id].flip_word.pop_front();
-        automatic logic [38:0] mask = upset.macros[id].flip_mask.pop_front();
-        fakeram7_256x32.mem[word] = fakeram7_256x32.mem[word] ^ mask[31:0];
-        upset.flipped(id, word, mask);
-      end
-    end
+  always @(negedge clk) begin
+    int word;
+    logic [38:0] mask;
+    if (write_seen) upset.on_stored(id, 39'(u_macro.mem[write_word]));
+    #0.4;
+    while (upset.next_flip(id, word, mask)) u_macro.mem[word] = u_macro.mem[word] ^ mask[BITS-1:0];
   end
 endmodule
 
