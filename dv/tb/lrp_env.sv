@@ -168,6 +168,7 @@ package lrp_env_pkg;
     int unsigned no_angle_points = 0;
     // images left out as cancelled before any swap while a point's image was sought
     int unsigned cancelled_skips = 0;
+    int unsigned ecc_records = 0;
     longint worst_latency = 0;
     longint worst_wb_latency = 0;
     bit print_records = 0;
@@ -398,14 +399,70 @@ package lrp_env_pkg;
       angle_points++;
     endfunction
 
+    // The point an uncorrectable read belongs to: a histogram read to the latest point started on its buffer
+    // (buffers alternate from point 0 on buffer 0), a table read to the latest point started (only snapshot reads
+    // may read the table while a test counts on this), a coefficient read to the point whose start wrote the
+    // word, a dump buffer read to the point whose sweep wrote it.
+    function dv_point ecc_owner(upset_read_t r);
+      for (int i = model.points.size(); i >= 0; i--) begin
+        dv_point q = (i == model.points.size()) ? model.cur : model.points[i];
+        if (q == null) continue;
+        case (r.cls)
+          ECC_HIST: if (q.start_cycle <= r.cycle && q.num % 2 == (r.inst / 4) % 2) return q;
+          ECC_TABLE: if (q.start_cycle <= r.cycle) return q;
+          ECC_COEF: if (q.start_cycle <= r.write_cycle) return q;
+          default: if (q.close_cycle <= r.write_cycle) return q;
+        endcase
+      end
+      return null;
+    endfunction
+
+    // records that uncorrectable reads flag (spec/ecc.rst, Records), and the dump words they set bit 31 of
+    function void ecc_marks(dv_point p, output bit [65:0] hist, output bit [63:0] cal, output int dump_ue);
+      hist = 0;
+      cal = 0;
+      dump_ue = 0;
+      foreach (upset.ue_reads[i]) begin
+        upset_read_t r = upset.ue_reads[i];
+        int bank = r.inst / 8;
+        if (ecc_owner(r) != p) continue;
+        case (r.cls)
+          ECC_HIST:
+          if (bank < 8) hist[8*bank+(4*r.word+r.inst%4)/1024] = 1;
+          else begin
+            hist[63:0] = '1;
+            hist[56+bank] = 1;
+          end
+          ECC_TABLE:
+          if (r.word < 1024) cal[r.word/16] = 1;
+          else cal = '1;
+          ECC_COEF: cal[r.word] = 1;
+          default: dump_ue++;
+        endcase
+      end
+    endfunction
+
     function void check_point(dv_point p, longint wb_cycle);
+      bit [65:0] hist_ecc;
+      bit [63:0] cal_ecc;
+      int dump_ue;
+      int dump_flagged = 0;
       int bad = 0;
       int writes = p.cfg.xyz ? 2 : 1;
       check(!p.tbl_unknown, $sformatf("point %0d delivered although no table was loaded", p.num));
       if (p.cfg.xyz) angle_check(p);
       check_empty(p);
+      ecc_marks(p, hist_ecc, cal_ecc, dump_ue);
       for (int ch = 0; ch < 64; ch++) begin
         string d;
+        if (hist_ecc[ch] || cal_ecc[ch]) begin
+          byte unsigned n = mem.read8(rec_addr(p, ch) + 7);
+          check(n[4:3] == {cal_ecc[ch], hist_ecc[ch]}, $sformatf(
+                "point %0d channel %0d: HIST_ECC %0d and CAL_ECC %0d, expected %0d and %0d", p.num, ch, n[3], n[4],
+                hist_ecc[ch], cal_ecc[ch]));
+          ecc_records++;
+          continue;
+        end
         d = rec_diff(p, ch, rec_addr(p, ch));
         check(p.rec_writes[ch] == writes, $sformatf("point %0d channel %0d record written in %0d bursts",
                                                     p.num, ch, p.rec_writes[ch]));
@@ -460,6 +517,11 @@ package lrp_env_pkg;
         for (int b = 0; b < 1024; b++) begin
           bit [31:0] got = mem.read32(p.buf_addr + model.rec_area(p) + 4096 * ch + 4 * b);
           bit [31:0] exp = model.dump_word(p, ch, b);
+          if (hist_ecc[ch]) continue;
+          if (got != exp && got[31] && dump_flagged < dump_ue) begin
+            dump_flagged++;
+            continue;
+          end
           if (got != exp) begin
             dbad++;
             if (dbad <= 5)
@@ -468,6 +530,9 @@ package lrp_env_pkg;
           end
         end
         check(dbad == 0, $sformatf("point %0d dump: %0d words differ", p.num, dbad));
+        if (hist_ecc == 0)
+          check(dump_flagged == dump_ue, $sformatf("point %0d dump: %0d words with bit 31, expected %0d", p.num,
+                                                   dump_flagged, dump_ue));
         if (p.zoom) check_mask_block(p);
         dumps_checked++;
       end
