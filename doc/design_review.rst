@@ -639,6 +639,62 @@ Cartesian transform and recomputed its budgets.
        least 20 micro-rotations with 5 guard bits, which keep the error within 4 units.
      - ``make synth`` (area of lrp_xyz); ``xyz_latency``
 
+Review of the ECC plan
+----------------------
+
+A reviewer with only the requirements and the whole plan worked cases through the section on ECC and scrubbing of
+the SRAM against the rest of the plan. The code widths fit the macros, a scrub pass takes about 0.25 ms and the
+decode of a 39-bit word is about ten gate levels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 40 30 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - E1
+     - high
+     - An uncorrectable word that feeds every channel set CAL_ECC only in the record of its own channel, and the
+       reference channels 64 and 65 have none. With TRACK on, every record carried DRIFT and none an ECC flag.
+     - Such a word (table rows 64 and 65, walk words) sets CAL_ECC in every record of the point, and the point does
+       not update the drift filter. The nominal reference times of a snapshot are flops, so no coefficient word
+       feeds every channel.
+     - ``ecc_ref``
+   * - E2
+     - high
+     - A double flip in the reference peak bin of channel 64 was read as zero and moved t_ref by about 1 ns in a
+       flagged point. The drift filter (TRACK_SHIFT 4) carried 62 ps into the next, unflagged point and stayed above
+       30 ps for ten points, and a factory run would have written the error into the table.
+     - A marked reference channel has no time (one-channel estimate or REF_LOST), its point neither updates the
+       filter nor enters a factory sum, and a factory run counts a marked receive channel as a point without an
+       echo.
+     - ``ecc_ref``
+   * - E3
+     - medium
+     - In DROP mode a double flip that zeroed channel 10's echo took the support from channels 9 and 11, whose echoes
+       were dropped without a flag, in that point and through the store in the next.
+     - A marked channel supports every candidate, as an absent one does, and a record whose decision read a marked
+       channel carries HIST_ECC.
+     - ``ecc_coinc``, ``coinc_unit``
+   * - E4
+     - medium
+     - The factory offset write is a read-modify-write of the word that also holds the gain. On an uncorrectable
+       read it wrote the new offset beside the gain bits as read with fresh check bits, so a gain off by up to 9%
+       was used later without a flag.
+     - On an uncorrectable read the word is left unwritten and flagged, and the channel is set in CAL_FAIL.
+     - ``ecc_factory``
+   * - E5
+     - medium
+     - A TABLE descriptor posted in the first cycle after reset, with a fast memory, wrote the shadow copy while the
+       new table clear was still running on the same one-port macro, so either the clear zeroed loaded words or the
+       load stalled.
+     - The table takes no access until its clear has ended, and the DMA holds a TABLE descriptor at the head of the
+       ring until then.
+     - ``ecc_reset``
+
 Review of release 1.4
 ---------------------
 
