@@ -89,7 +89,7 @@ lint-sim: $(SIM_FILES) $(LINT_WAIVERS)
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) -f $(SIM_FILES)
 
 # The constant tables of rtl/ must be those their generators write.
-GEN_TABLES ?= rtl/gen/lrp_log_table.py rtl/gen/lrp_code_table.py
+GEN_TABLES ?= rtl/gen/lrp_log_table.py rtl/gen/lrp_code_table.py rtl/gen/lrp_ecc_gen.py
 
 lint-gen: $(GEN_TABLES)
 	@for generator in $(GEN_TABLES); do \

@@ -6,3 +6,5 @@
 // and the testbench, so the rtl leaves some of its constants unused
 lint_off -rule UNUSEDPARAM -file "*rtl/lrp_pkg.sv"
 
+// each width of the wrapper reads only its own code tables
+lint_off -rule UNUSEDPARAM -file "*rtl/lrp_ecc_pkg.sv"

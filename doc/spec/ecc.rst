@@ -58,10 +58,16 @@ Decode of a read code word ``{c', d'}``: the syndrome is ``s[i] = ^(d' & ROWS[i]
 * any other s (even weight, or odd weight and no column): uncorrectable, data d' as read.
 
 The inversion mask has even weight, at least 2, and is chosen by the generator so that a code word of all zeros
-and a code word of all ones both decode as uncorrectable. The generator checks, exhaustively at each width: every
-column is distinct and of odd weight; every single-bit error gives its own column as syndrome (so it is corrected to
-the written data); every double-bit error gives a nonzero syndrome that is no column (so it is uncorrectable); and
-the all-zero and all-one code words are uncorrectable. The code word of zero data is ``{INV, 0}``.
+and a code word of all ones both decode as uncorrectable. The all-zero word has the mask as syndrome, so it is
+uncorrectable at every width. With 25 data bits the all-one word cannot be made uncorrectable: its 31 columns are
+all but one of the 32 odd 6-bit columns, so its syndrome, the unused column XOR the mask, is always a column of
+the code. There the generator takes the first mask (by weight, then value) under which the all-one syndrome is
+the column of a check bit, so the all-one word decodes as corrected with its data bits as read, and is counted
+and flagged as corrected. The generator checks, exhaustively at each width: every column is distinct and of odd
+weight; every single-bit error gives its own column as syndrome (so it is corrected to the written data); every
+double-bit error gives a nonzero syndrome that is no column (so it is uncorrectable); the all-zero code word is
+uncorrectable; and the all-one code word is uncorrectable, or with 25 data bits a check bit error. The code word
+of zero data is ``{INV, 0}``.
 
 The wrapper
 -----------
