@@ -58,6 +58,26 @@ module lrp_ram_ecc
   localparam rows_t ROWS = code_rows();
   localparam logic [CHECK_W-1:0] INV = code_inv();
 
+  // bit s set when syndrome s is a column of the check matrix
+  function automatic logic [2**CHECK_W-1:0] code_columns();
+    logic [2**CHECK_W-1:0] columns;
+    logic [CHECK_W-1:0] column;
+    columns = '0;
+    for (int i = 0; i < CHECK_W; i++) begin
+      columns[2**i] = 1'b1;
+    end
+    for (int j = 0; j < WIDTH; j++) begin
+      for (int i = 0; i < CHECK_W; i++) begin
+        column[i] = ROWS[i][j];
+      end
+      columns[column] = 1'b1;
+    end
+    return columns;
+  endfunction
+
+  localparam logic [2**CHECK_W-1:0] COLUMNS = code_columns();
+  localparam logic [2**CHECK_W-1:0] UNCORRECTABLE = ~COLUMNS & ~(2 ** CHECK_W)'(1);
+
   function automatic logic [CHECK_W-1:0] check_of(input logic [WIDTH-1:0] data);
     logic [CHECK_W-1:0] check;
     for (int i = 0; i < CHECK_W; i++) begin
@@ -98,7 +118,6 @@ module lrp_ram_ecc
   logic [  WIDTH-1:0] read_data;
   logic [CHECK_W-1:0] syndrome;
   logic [  WIDTH-1:0] data_hit;
-  logic               check_hit;
   logic               corrected;
   logic               uncorrectable;
 
@@ -114,9 +133,9 @@ module lrp_ram_ecc
     end
   end
 
-  assign check_hit     = $onehot(syndrome);
-  assign corrected     = check_hit || (|data_hit);
-  assign uncorrectable = syndrome != '0 && !corrected;
+  // the flags come from tables of all syndromes rather than from data_hit, which saves the wide OR
+  assign corrected     = COLUMNS[syndrome];
+  assign uncorrectable = UNCORRECTABLE[syndrome];
 
   // held until the next read's data
   always_ff @(posedge i_clk) begin
@@ -138,7 +157,9 @@ module lrp_ram_ecc
   assert property (@(posedge i_clk) i_en && i_we |-> !$isunknown({i_wdata, i_flip}));
 
   a_one_correction :
-  assert property (@(posedge i_clk) read_2_r |-> $onehot0({data_hit, check_hit}));
+  assert property (@(posedge i_clk) read_2_r |-> $onehot0(
+      data_hit
+  ) && (data_hit == '0 || corrected));
 `endif
 
 endmodule
