@@ -1790,6 +1790,7 @@
     `include "lrp_test_coates_bins.svh"
     `include "lrp_test_ctx_pool_full.svh"
     `include "lrp_test_health.svh"
+    `include "lrp_test_ecc.svh"
     `include "lrp_test_table_hazards.svh"
     `include "lrp_test_same_cycle.svh"
     `include "lrp_test_reset_ports.svh"
@@ -1824,6 +1825,12 @@
         "code_zoom": t_code_zoom(full_name);
         "code_cal": t_code_cal();
         "reg_access": t_reg_access();
+        "ecc_single": t_ecc_single();
+        "ecc_double": t_ecc_double();
+        "ecc_inject": t_ecc_inject();
+        "ecc_table_scrub": t_ecc_table_scrub(2);
+        "ecc_table_scrub_6": t_ecc_table_scrub(6);
+        "ecc_disarmed_scrub": t_ecc_disarmed_scrub();
         "first_call": t_first_call();
         "throughput": t_throughput();
         "bank_storm": t_bank_storm();
