@@ -106,27 +106,27 @@
                bit_index, double_flip, upset.inj_acted[17:11], upset.inj_acted[28:18]);
     endtask
 
-    // the next read of the injected word, once it has come, counted once in its class
-    task ecc_inject_read(int cls, bit double_flip, int counted0, longint unsigned ce0, longint unsigned ue0,
-                         int timeout);
+    // The next read of the injected word, once it has come, counts in its class, and no other word of the class
+    // is counted. A coefficient word is read once for each candidate of its channel.
+    task ecc_inject_read(int cls, bit double_flip, int counted0, int timeout);
       int inst = upset.inj_acted[17:11];
       int word = upset.inj_acted[28:18];
       longint t0 = vif.cycle;
-      int at = -1;
-      while (at < 0 && vif.cycle < t0 + timeout) begin
+      int hits = 0;
+      while (hits == 0 && vif.cycle < t0 + timeout) begin
         cycles(1);
         for (int i = counted0; i < upset.counted.size(); i++)
-        if (upset.counted[i].cls == cls && upset.counted[i].inst == inst && upset.counted[i].word == word) at = i;
+        if (upset.counted[i].cls == cls && upset.counted[i].inst == inst && upset.counted[i].word == word) hits++;
       end
-      check(at >= 0, $sformatf("%s instance %0d word %0d not read within %0d cycles", UPSET_CLASS_NAMES[cls], inst,
-                               word, timeout));
-      if (at >= 0)
-        check(upset.counted[at].ue == double_flip, $sformatf("%s instance %0d word %0d read as %s",
-                                                             UPSET_CLASS_NAMES[cls], inst, word,
-                                                             upset.counted[at].ue ? "uncorrectable" : "corrected"));
-      check(upset.ce[cls] - ce0 == !double_flip && upset.ue[cls] - ue0 == double_flip,
-            $sformatf("%s: %0d corrected and %0d uncorrectable reads after one injection", UPSET_CLASS_NAMES[cls],
-                      upset.ce[cls] - ce0, upset.ue[cls] - ue0));
+      check(hits > 0, $sformatf("%s instance %0d word %0d not read within %0d cycles", UPSET_CLASS_NAMES[cls], inst,
+                                word, timeout));
+      for (int i = counted0; i < upset.counted.size(); i++) begin
+        upset_read_t r = upset.counted[i];
+        if (r.cls != cls) continue;
+        check(r.inst == inst && r.word == word && r.ue == double_flip, $sformatf(
+              "%s instance %0d word %0d read as %s in cycle %0d, after the injection into word %0d of instance %0d",
+              UPSET_CLASS_NAMES[cls], r.inst, r.word, r.ue ? "uncorrectable" : "corrected", r.cycle, word, inst));
+      end
       cycles(ECC_EV_LAT + 4);
       foreach (ecc_regs[i]) begin
         bit [31:0] d;
@@ -162,18 +162,14 @@
       write(REG_ECC_CFG, ecc_cfg(0, 1, 1));
       for (int double_flip = 0; double_flip < 2; double_flip++) begin
         int counted0 = upset.counted.size();
-        longint unsigned ce0 = upset.ce[ECC_HIST];
-        longint unsigned ue0 = upset.ue[ECC_HIST];
         ecc_inject_one(ECC_HIST, double_flip, 200);
-        ecc_inject_read(ECC_HIST, double_flip, counted0, ce0, ue0, ecc_pass_cycles(2048, 1));
+        ecc_inject_read(ECC_HIST, double_flip, counted0, ecc_pass_cycles(2048, 1));
         write(REG_ECC_STATUS, 32'hff);
       end
 
       // table: the first write of a load takes it, and TBL_DATA reads the word back from the shadow copy
       for (int double_flip = 0; double_flip < 2; double_flip++) begin
         int counted0 = upset.counted.size();
-        longint unsigned ce0 = upset.ce[ECC_TABLE];
-        longint unsigned ue0 = upset.ue[ECC_TABLE];
         int word;
         bit [31:0] flipped;
         t = fw.random_table();
@@ -193,7 +189,7 @@
                                                       word, d, t.w[word] ^ flipped));
         else check(d == t.w[word], $sformatf("TBL_DATA of word %0d with one flip: %08h, expected %08h", word, d,
                                              t.w[word]));
-        ecc_inject_read(ECC_TABLE, double_flip, counted0, ce0, ue0, 100);
+        ecc_inject_read(ECC_TABLE, double_flip, counted0, 100);
         write(REG_ECC_STATUS, 32'hff);
       end
       // the doubly flipped word is rewritten, so the points below read a clean table
@@ -204,8 +200,6 @@
       for (int cls = ECC_COEF; cls <= ECC_DUMP; cls++)
       for (int double_flip = 0; double_flip < 2; double_flip++) begin
         int counted0 = upset.counted.size();
-        longint unsigned ce0 = upset.ce[cls];
-        longint unsigned ue0 = upset.ue[cls];
         longint armed_at;
         write(REG_ECC_INJECT, ecc_inject_word(cls, rng.range(UPSET_CODE_BITS[cls] - 1 - double_flip, 0),
                                               double_flip));
@@ -215,7 +209,7 @@
         check(upset.inj_take_cycle >= armed_at, $sformatf("%s injection not taken by a point",
                                                           UPSET_CLASS_NAMES[cls]));
         apb.read(REG_ECC_INJECT, d);
-        ecc_inject_read(cls, double_flip, counted0, ce0, ue0, 10);
+        ecc_inject_read(cls, double_flip, counted0, 10);
         write(REG_ECC_STATUS, 32'hff);
       end
       check_counters();
@@ -298,9 +292,11 @@
 
       // Flips in the copy a load writes, made while the scrubber works through it: a write-back raced by a load
       // write must not restore the old word, so the copy reads back as the new table.
+      // the double flips are undone first, so that the points below read no uncorrectable word
+      foreach (words[i]) upset.upset_flip(ECC_TABLE, copies[i], words[i], masks[i]);
+      cycles(2);
       write(REG_ECC_CFG, ecc_cfg(1, 0, 1));
       for (int w = 0; w < TABLE_WORDS; w += 2) upset.upset_flip(ECC_TABLE, copy, w, 39'b1 << rng.range(38, 0));
-      foreach (words[i]) if (copies[i] == copy) upset.upset_flip(ECC_TABLE, copy, words[i], masks[i]);
       t = fw.random_table();
       load_table(t);
       for (int w = 0; w < TABLE_WORDS; w++) begin
