@@ -8,7 +8,7 @@ dv/tb/lrp_xyz_model.svh
 dv/tb/lrp_model.sv
 dv/tb/lrp_bfm.sv
 dv/tb/lrp_env.sv
-dv/tb/lrp_upset_tap.sv
+dv/tb/lrp_upset_mon.sv
 dv/tb/lrp_upset_hook.sv
 dv/tb/tb_top.sv
 dv/tb/lrp_pileup_mon.sv

@@ -1,4 +1,4 @@
-module lrp_upset_tap #(
+module lrp_upset_mon #(
     parameter int WORDS = 2048,
     parameter int BITS = 39,
     parameter int ADDR_W = 11
@@ -42,11 +42,11 @@ module lrp_upset_tap #(
   end
 endmodule
 
-bind fakeram7_2048x39 lrp_upset_tap #(
+bind fakeram7_2048x39 lrp_upset_mon #(
     .WORDS(2048),
     .BITS(39),
     .ADDR_W(11)
-) upset_tap (
+) u_upset_mon (
     .clk(clk),
     .ce_in(ce_in),
     .we_in(we_in),
@@ -54,11 +54,11 @@ bind fakeram7_2048x39 lrp_upset_tap #(
     .cycle(tb_top.vif.cycle)
 );
 
-bind fakeram7_256x32 lrp_upset_tap #(
+bind fakeram7_256x32 lrp_upset_mon #(
     .WORDS(256),
     .BITS(32),
     .ADDR_W(8)
-) upset_tap (
+) u_upset_mon (
     .clk(clk),
     .ce_in(ce_in),
     .we_in(we_in),
