@@ -417,7 +417,8 @@ package lrp_env_pkg;
       return null;
     endfunction
 
-    // records that uncorrectable reads flag (spec/ecc.rst, Records), and the dump words they set bit 31 of
+    // Records that uncorrectable reads flag (spec/ecc.rst, Records), and the dump words they set bit 31 of. Receive
+    // channel c is held in bank c mod 8 at slot c / 8 (spec/hist.rst).
     function void ecc_marks(dv_point p, output bit [65:0] hist, output bit [63:0] cal, output int dump_ue);
       hist = 0;
       cal = 0;
@@ -428,7 +429,7 @@ package lrp_env_pkg;
         if (ecc_owner(r) != p) continue;
         case (r.cls)
           ECC_HIST:
-          if (bank < 8) hist[8*bank+(4*r.word+r.inst%4)/1024] = 1;
+          if (bank < 8) hist[bank+8*((4*r.word+r.inst%4)/1024)] = 1;
           else begin
             hist[63:0] = '1;
             hist[56+bank] = 1;
