@@ -56,9 +56,10 @@
       // Without the histogram scrubber every histogram read belongs to a point, and without the table scrubber
       // every table read is a snapshot read, so each uncorrectable read can be mapped to its point.
       write(REG_ECC_CFG, double_flip ? ecc_cfg(0, 0, 6) : ecc_cfg(1, 1, 2));
-      post_points(points + 2, 1);
       upset.upset_random(4'b1111, double_flip ? 0.0004 : 0.004, double_flip);
+      // a TABLE descriptor waits behind every POINT descriptor posted before it
       for (int round = 0; round < 2; round++) begin
+        post_points(points / 2, 1);
         run_points(points / 2, 32, 150);
         quiesce(200000);
         load_table(fw.make_table(plant, 0, 8));
@@ -142,7 +143,6 @@
       scene_surfaces(2, 4, 3.0, 25.0);
       bring_up(frame(32, 4, 0, 1), gate_reg(24, 1023));
       ecc_begin();
-      post_points(8, 1);
 
       // refused writes
       write(REG_ECC_CFG, ecc_cfg(1, 1, 0));
@@ -197,6 +197,7 @@
 
       // coefficients at the start of a point, and dump words in the sweep of a DUMP point
       write(REG_ECC_CFG, ecc_cfg(1, 1, 6));
+      post_points(4, 1);
       for (int cls = ECC_COEF; cls <= ECC_DUMP; cls++)
       for (int double_flip = 0; double_flip < 2; double_flip++) begin
         int counted0 = upset.counted.size();
