@@ -1,32 +1,37 @@
 module lrp_dma_dump
   import lrp_pkg::*;
 (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_live_start,
-    input  logic   [       CTX_W-1:0]                 i_live_ctx,
-    input  ctx_t   [    CONTEXTS-1:0]                 i_ctx,
-    input  logic   [    CONTEXTS-1:0][AXI_ADDR_W-1:0] i_ctx_buf,
-    input  logic                                      i_halted,
-    input  logic                                      i_halt_set,
-    input  sweep_t                                    i_sweep,
-    input  bin_t   [    RX_BANKS-1:0]                 i_sweep_data,
-    input  bin_t   [REF_CHANNELS-1:0]                 i_ref_data,
-    output logic                                      o_dump_ok,
-    output logic                                      o_mask_buf,
-    output logic   [             2:0]                 o_mask_beat,
-    input  logic   [  AXI_DATA_W-1:0]                 i_masks,
-    output logic                                      o_burst_valid,
-    output logic   [  AXI_ADDR_W-1:0]                 o_burst_addr,
-    output logic   [             3:0]                 o_burst_len,
-    output logic   [       CTX_W-1:0]                 o_burst_ctx,
-    output logic                                      o_burst_end,
-    input  logic                                      i_burst_issue,
-    input  logic                                      i_streaming,
-    output logic                                      o_beat_valid,
-    output logic   [  AXI_DATA_W-1:0]                 o_beat_data,
-    input  logic                                      i_beat_pop,
-    output logic                                      o_idle
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_live_start,
+    input  logic          [       CTX_W-1:0]                 i_live_ctx,
+    input  ctx_t          [    CONTEXTS-1:0]                 i_ctx,
+    input  logic          [    CONTEXTS-1:0][AXI_ADDR_W-1:0] i_ctx_buf,
+    input  logic                                             i_halted,
+    input  logic                                             i_halt_set,
+    input  sweep_t                                           i_sweep,
+    input  bin_t          [    RX_BANKS-1:0]                 i_sweep_data,
+    input  bin_t          [REF_CHANNELS-1:0]                 i_ref_data,
+    input  logic          [    RX_BANKS-1:0]                 i_sweep_ecc,
+    input  logic          [REF_CHANNELS-1:0]                 i_ref_ecc,
+    output logic                                             o_dump_ok,
+    output logic                                             o_mask_buf,
+    output logic          [             2:0]                 o_mask_beat,
+    input  logic          [  AXI_DATA_W-1:0]                 i_masks,
+    output logic                                             o_burst_valid,
+    output logic          [  AXI_ADDR_W-1:0]                 o_burst_addr,
+    output logic          [             3:0]                 o_burst_len,
+    output logic          [       CTX_W-1:0]                 o_burst_ctx,
+    output logic                                             o_burst_end,
+    input  logic                                             i_burst_issue,
+    input  logic                                             i_streaming,
+    output logic                                             o_beat_valid,
+    output logic          [  AXI_DATA_W-1:0]                 o_beat_data,
+    input  logic                                             i_beat_pop,
+    input  ecc_inj_t                                         i_ecc_inj,
+    output ecc_ev_t                                          o_ecc_ev,
+    output ecc_inj_done_t                                    o_ecc_inj_done,
+    output logic                                             o_idle
 );
 
   localparam int unsigned SWEEP_LAT = 4;
@@ -40,7 +45,10 @@ module lrp_dma_dump
   localparam int unsigned HALVES = 2;
   localparam int unsigned RAM_DEPTH = 256;
   localparam int unsigned RAM_ADDR_W = 8;
-  localparam int unsigned BEAT_FIFO_DEPTH = 4;
+  localparam int unsigned FLAG_DEPTH = LANES * BLOCK_BEATS;
+  localparam int unsigned CODE_W = HIST_W + ecc_check_bits(HIST_W);
+  localparam int unsigned RD_LAT = ECC_READ_LAT;
+  localparam int unsigned BEAT_FIFO_DEPTH = 8;
   localparam int unsigned GATH_W = 4;
   localparam int unsigned SPACE_W = 8;
   localparam logic [DLANE_W-1:0] LAST_LANE_REF = DLANE_W'(LANES - 1);
@@ -49,7 +57,18 @@ module lrp_dma_dump
   localparam logic [CH_W-1:0] REF_PAGE0 = CH_W'(RX_CHANNELS + 1);
   localparam logic [CH_W-1:0] REF_PAGE1 = CH_W'(RX_CHANNELS + 2);
 
-  typedef logic [WORDS-1:0][HIST_W-1:0] beat_t;
+  // Reads in flight and queued beats are held to five, one per cycle of the loop from a read
+  // through the queue and the W channel back to the next read, so the reads keep pace with the bus.
+  localparam logic [2:0] BEAT_ROOM = 3'(RD_LAT + 2);
+
+  // a dump buffer word with the flag of its dump word bit 31
+  typedef struct packed {
+    logic ecc;
+    bin_t bin;
+  } dump_bin_t;
+
+  typedef logic [WORDS-1:0][HIST_W-1:0] ram_beat_t;
+  typedef dump_bin_t [WORDS-1:0] beat_t;
 
   typedef struct packed {
     logic stale;
@@ -113,6 +132,7 @@ module lrp_dma_dump
   logic in_take_r;
   sweep_t in_pos_r;
   logic [LANES-1:0][HIST_W-1:0] in_bins_r;
+  logic [LANES-1:0] in_ecc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -130,11 +150,14 @@ module lrp_dma_dump
     for (int lane = 0; lane < REF_CHANNELS; lane++) begin
       in_bins_r[RX_BANKS+lane] <= i_ref_data[lane];
     end
+    in_ecc_r <= {i_ref_ecc, i_sweep_ecc};
   end
 
   // gather groups of four bins
   logic [GROUPS-1:0][LANES-1:0][WORDS-1:0][HIST_W-1:0] gat_data_r;
   logic [GROUPS-1:0][LANES-1:0][WORDS-1:0][HIST_W-1:0] gat_data_nxt;
+  logic [GROUPS-1:0][LANES-1:0][WORDS-1:0] gat_ecc_r;
+  logic [GROUPS-1:0][LANES-1:0][WORDS-1:0] gat_ecc_nxt;
   logic [GROUPS-1:0] gat_full_r;
   logic [GROUPS-1:0] gat_full_nxt;
   logic [GROUPS-1:0][CTX_W-1:0] gat_ctx_r;
@@ -167,6 +190,9 @@ module lrp_dma_dump
   blk_meta_t [HALVES-1:0] blk_meta_r;
   blk_meta_t [HALVES-1:0] blk_meta_nxt;
 
+  // bank flags of the words in the ram halves, at the ram address
+  logic [WORDS-1:0] flag_r[HALVES][FLAG_DEPTH];
+
   // reader towards the beat queue
   logic rd_half_r;
   logic rd_half_nxt;
@@ -176,8 +202,10 @@ module lrp_dma_dump
   logic [3:0] rd_beat_nxt;
   logic [2:0] reserved_r;
   logic [2:0] reserved_nxt;
-  logic [1:0] rd_pipe_r;
-  logic [1:0] rd_pipe_half_r;
+  logic [RD_LAT-1:0] rd_pipe_r;
+  logic [RD_LAT-1:0] rd_pipe_half_r;
+  logic [RD_LAT-1:0][RAM_ADDR_W-1:0] rd_pipe_addr_r;
+  logic [RD_LAT-1:0][WORDS-1:0] rd_pipe_ecc_r;
   logic rd_go;
   logic blk_free;
   logic gen_done;
@@ -199,10 +227,11 @@ module lrp_dma_dump
 
   assign ser_go = gat_full_r[ser_r];
   assign ser_lane_last = ser_lane_r == last_lane(gat_slot_r[ser_r]);
-  assign rd_go = blk_ready_r[rd_half_r] && reserved_r != 3'(BEAT_FIFO_DEPTH);
+  assign rd_go = blk_ready_r[rd_half_r] && reserved_r != BEAT_ROOM;
 
   always_comb begin
     gat_data_nxt = gat_data_r;
+    gat_ecc_nxt = gat_ecc_r;
     gat_full_nxt = gat_full_r;
     gat_ctx_nxt = gat_ctx_r;
     gat_slot_nxt = gat_slot_r;
@@ -225,6 +254,7 @@ module lrp_dma_dump
     if (in_take_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
         gat_data_nxt[fill_r][lane][in_pos_r.bin[1:0]] = in_bins_r[lane];
+        gat_ecc_nxt[fill_r][lane][in_pos_r.bin[1:0]]  = in_ecc_r[lane];
       end
       if (in_pos_r.bin[1:0] == 2'(GROUP_BINS - 1)) begin
         gat_full_nxt[fill_r] = 1'b1;
@@ -433,7 +463,7 @@ module lrp_dma_dump
       rd_lane_r <= rd_lane_nxt;
       rd_beat_r <= rd_beat_nxt;
       reserved_r <= reserved_nxt;
-      rd_pipe_r <= {rd_pipe_r[0], rd_go};
+      rd_pipe_r <= {rd_pipe_r[RD_LAT-2:0], rd_go};
       gath_space_r <= gath_space_nxt;
       ram_space_r <= ram_space_nxt;
     end
@@ -444,23 +474,68 @@ module lrp_dma_dump
       live_ctx_r <= i_live_ctx;
     end
     gat_data_r <= gat_data_nxt;
+    gat_ecc_r <= gat_ecc_nxt;
     gat_ctx_r <= gat_ctx_nxt;
     gat_slot_r <= gat_slot_nxt;
     gat_beat_r <= gat_beat_nxt;
     gat_stale_r <= gat_stale_nxt;
     blk_meta_r <= blk_meta_nxt;
-    rd_pipe_half_r <= {rd_pipe_half_r[0], rd_half_r};
+    rd_pipe_half_r <= {rd_pipe_half_r[RD_LAT-2:0], rd_half_r};
+    rd_pipe_addr_r <= {rd_pipe_addr_r[RD_LAT-2:0], rd_lane_r, rd_beat_r};
+    rd_pipe_ecc_r <= {rd_pipe_ecc_r[RD_LAT-2:0], flag_r[rd_half_r][{rd_lane_r, rd_beat_r}]};
   end
 
-  // ram halves, one sub-array per word of a beat
-  beat_t [HALVES-1:0] ram_rdata;
-  beat_t ser_beat;
+  // ram halves, one macro per word of a beat
+  ram_beat_t [HALVES-1:0] ram_rdata;
+  logic [HALVES-1:0][WORDS-1:0] ram_ce;
+  logic [HALVES-1:0][WORDS-1:0] ram_ue;
+  logic [HALVES-1:0][WORDS-1:0] ram_rvalid;
+  ram_beat_t ser_beat;
+  logic [WORDS-1:0] ser_ecc;
+  logic [RAM_ADDR_W-1:0] wr_addr;
 
   always_comb begin
     ser_beat = '0;
+    ser_ecc  = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (ser_lane_r == DLANE_W'(lane)) begin
         ser_beat = gat_data_r[ser_r][lane];
+        ser_ecc  = gat_ecc_r[ser_r][lane];
+      end
+    end
+  end
+
+  assign wr_addr = {ser_lane_r, gat_beat_r[ser_r][3:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (ser_go) begin
+      flag_r[wr_half_r][wr_addr] <= ser_ecc;
+    end
+  end
+
+  // injection, taken by word 0 of the first beat written from the second cycle after the arming
+  ecc_inj_t inj_r;
+  logic inj_taken_r;
+  logic inj_take;
+
+  assign inj_take = inj_r.arm && inj_r.cls == ECC_DUMP && !inj_taken_r && ser_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_r <= '0;
+      inj_taken_r <= 1'b0;
+      o_ecc_inj_done <= '0;
+    end else begin
+      inj_r <= i_ecc_inj;
+      if (inj_take) begin
+        inj_taken_r <= 1'b1;
+      end else if (!inj_r.arm) begin
+        inj_taken_r <= 1'b0;
+      end
+      o_ecc_inj_done.done <= inj_take;
+      if (inj_take) begin
+        o_ecc_inj_done.inst <= ECC_INST_W'(WORDS * wr_half_r);
+        o_ecc_inj_done.word <= ECC_WORD_W'(wr_addr);
       end
     end
   end
@@ -476,19 +551,27 @@ module lrp_dma_dump
     assign rd_here  = rd_go && rd_half_r == 1'(half);
     assign ram_en   = wr_here || rd_here;
     assign ram_we   = wr_here;
-    assign ram_addr = wr_here ? {ser_lane_r, gat_beat_r[ser_r][3:0]} : {rd_lane_r, rd_beat_r};
+    assign ram_addr = wr_here ? wr_addr : {rd_lane_r, rd_beat_r};
 
     for (genvar word = 0; word < WORDS; word++) begin : g_word
-      lrp_ram_sp #(
+      logic [CODE_W-1:0] flip;
+
+      assign flip = inj_take && wr_here && word == 0 ? inj_r.mask[CODE_W-1:0] : '0;
+
+      lrp_ram_ecc #(
           .DEPTH(RAM_DEPTH),
           .WIDTH(HIST_W)
       ) u_ram (
-          .i_clk  (i_clk),
-          .i_en   (ram_en),
-          .i_we   (ram_we),
-          .i_addr (ram_addr),
-          .i_wdata(ser_beat[word]),
-          .o_rdata(ram_rdata[half][word])
+          .i_clk   (i_clk),
+          .i_en    (ram_en),
+          .i_we    (ram_we),
+          .i_addr  (ram_addr),
+          .i_wdata (ser_beat[word]),
+          .i_flip  (flip),
+          .o_rdata (ram_rdata[half][word]),
+          .o_ce    (ram_ce[half][word]),
+          .o_ue    (ram_ue[half][word]),
+          .o_rvalid(ram_rvalid[half][word])
       );
     end
 
@@ -498,13 +581,70 @@ module lrp_dma_dump
 `endif
   end
 
+  // read results: a word read as uncorrectable keeps its data bits as read and sets its flag
+  logic [WORDS-1:0] rd_ce;
+  logic [WORDS-1:0] rd_ue;
+
+  always_comb begin
+    rd_ce = '0;
+    rd_ue = '0;
+    for (int half = 0; half < HALVES; half++) begin
+      rd_ce |= ram_ce[half] & ram_rvalid[half];
+      rd_ue |= ram_ue[half] & ram_rvalid[half];
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      beat_in[word].bin = ram_rdata[rd_pipe_half_r[RD_LAT-1]][word];
+      beat_in[word].ecc = rd_pipe_ecc_r[RD_LAT-1][word] || rd_ue[word];
+    end
+  end
+
+  // read counts, handed over ECC_EV_LAT cycles after the read
+  logic [WORDS-1:0] ev_ce_r;
+  logic [WORDS-1:0] ev_ue_r;
+  logic ev_half_r;
+  logic [RAM_ADDR_W-1:0] ev_addr_r;
+  ecc_ev_t ev_sum_r;
+  ecc_ev_t ev_sum_nxt;
+
+  always_comb begin
+    ev_sum_nxt = '0;
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      ev_sum_nxt.ce += ECC_NUM_W'(ev_ce_r[word]);
+      ev_sum_nxt.ue += ECC_NUM_W'(ev_ue_r[word]);
+      if (ev_ue_r[word]) begin
+        ev_sum_nxt.ue_inst = ECC_INST_W'(WORDS * ev_half_r + word);
+      end
+    end
+    if (ev_ue_r != '0) begin
+      ev_sum_nxt.ue_word = ECC_WORD_W'(ev_addr_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_ce_r  <= '0;
+      ev_ue_r  <= '0;
+      ev_sum_r <= '0;
+      o_ecc_ev <= '0;
+    end else begin
+      ev_ce_r  <= rd_ce;
+      ev_ue_r  <= rd_ue;
+      ev_sum_r <= ev_sum_nxt;
+      o_ecc_ev <= ev_sum_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ev_half_r <= rd_pipe_half_r[RD_LAT-1];
+    ev_addr_r <= rd_pipe_addr_r[RD_LAT-1];
+  end
+
   // beat queue
-  assign beat_push = rd_pipe_r[1];
-  assign beat_in   = ram_rdata[rd_pipe_half_r[1]];
+  assign beat_push = rd_pipe_r[RD_LAT-1];
   assign beat_pop  = (i_beat_pop && !mask_stream_r) || drop_pop;
 
   lrp_fifo #(
-      .WIDTH(WORDS * HIST_W),
+      .WIDTH($bits(beat_t)),
       .DEPTH(BEAT_FIFO_DEPTH)
   ) u_beats (
       .i_clk  (i_clk),
@@ -518,12 +658,12 @@ module lrp_dma_dump
       .o_level(beat_level)
   );
 
-  // dump word: count in 9:0, residual sum in 30:16
+  // dump word: count in 9:0, residual sum in 30:16, flag in 31
   always_comb begin
     for (int word = 0; word < WORDS; word++) begin
-      bin_t bin;
-      bin = beat_out[word];
-      o_beat_data[32*word+:32] = {1'b0, bin.rsum, 6'b000000, bin.cnt};
+      o_beat_data[32*word+:32] = {
+        beat_out[word].ecc, beat_out[word].bin.rsum, 6'b000000, beat_out[word].bin.cnt
+      };
     end
     if (mask_stream_r) begin
       o_beat_data = mask_empty_r ? '0 : i_masks;
@@ -778,6 +918,23 @@ module lrp_dma_dump
 
   a_issue_held :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_burst_issue |-> o_burst_valid);
+
+  // the read pipeline and the macros agree on when read data arrives
+  a_read_data_aligned :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      beat_push |-> ram_rvalid[rd_pipe_half_r[RD_LAT-1]] == '1);
+
+  a_no_stray_read_data :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !beat_push |-> ram_rvalid == '0);
+
+  a_read_counts :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      ev_sum_r.ce + ev_sum_r.ue <= ECC_NUM_W'(WORDS) &&
+      ev_sum_r.ue_inst < ECC_INST_W'(HALVES * WORDS));
+
+  a_one_injection :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      inj_take |=> inj_taken_r && !inj_take);
 `endif
 
 endmodule

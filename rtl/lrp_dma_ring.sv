@@ -40,7 +40,9 @@ module lrp_dma_ring
     output logic                       o_tbl_load_done,
     input  logic                       i_tbl_hold,
     input  logic                       i_factory_active,
+    input  logic                       i_tbl_clear_done,
     output logic                       o_tbl_busy,
+    output logic                       o_tbl_wait,
     output logic                       o_angle_load_start,
     output logic                       o_angle_wr_valid,
     output angle_wr_t                  o_angle_wr,
@@ -122,6 +124,13 @@ module lrp_dma_ring
   logic ring_moved;
 
   assign ring_moved = base_seen_r != i_ring_base[AXI_ADDR_W-1:4] || size_seen_r != i_ring_size;
+
+  // a TABLE descriptor is not decided on before the table clear has ended, and stays at NEXT
+  logic desc_table;
+  logic tbl_held;
+
+  assign desc_table = desc_w2_r[3:0] == DESC_TYPE_TABLE;
+  assign tbl_held   = desc_valid_r && desc_table && !i_tbl_clear_done;
 
   // claim
   logic claim_pend_r;
@@ -286,7 +295,9 @@ module lrp_dma_ring
             claim_pend_nxt = 1'b0;
             o_claim_reject = 1'b1;
           end else if (desc_valid_r) begin
-            eng_nxt = ENG_EVAL;
+            if (!tbl_held) begin
+              eng_nxt = ENG_EVAL;
+            end
           end else if (i_rd_free && !i_flush_req) begin
             o_rd_req = 1'b1;
             eng_nxt  = ENG_FETCH;
@@ -295,6 +306,9 @@ module lrp_dma_ring
                      !i_clear_pend) begin
           o_rd_req = 1'b1;
           eng_nxt  = ENG_FETCH;
+        end else if (!i_halted && !ring_empty && desc_valid_r && desc_table && i_tbl_clear_done &&
+                     !i_flush_req && !i_clear_pend && !ring_moved) begin
+          eng_nxt = ENG_EVAL;
         end
       end
 
@@ -309,7 +323,9 @@ module lrp_dma_ring
       end
 
       ENG_EVAL: begin
-        if (desc_w2_r[3:0] == DESC_TYPE_TABLE) begin
+        if (desc_table && !i_tbl_clear_done) begin
+          eng_nxt = ENG_IDLE;
+        end else if (desc_table) begin
           if (desc_w0_r[3:0] != 4'd0) begin
             code = DESC_MISALIGNED;
           end else if (desc_w1_r < TABLE_MIN_BYTES) begin
@@ -581,6 +597,7 @@ module lrp_dma_ring
   assign o_claim_sel = claim_ctx_r;
   assign o_claim_buf = desc_w0_r;
   assign o_idle = !claim_pend_r && eng_r == ENG_IDLE && wbq_count_r == '0;
+  assign o_tbl_wait = tbl_held;
   assign o_tbl_room = !tbl_buf_valid_r || tbl_word_r == 2'd3;
   // a load is in progress from its start through the cycle of its done pulse, after which its shadow is ready;
   // angle loads never meet the factory run, so they do not count
@@ -634,6 +651,10 @@ module lrp_dma_ring
   a_angle_done_with_last_row :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       o_angle_load_done |-> o_angle_wr_valid && o_tbl_wr.addr == TBL_ADDR_W'(ANGLE_ROWS - 1));
+
+  a_table_not_taken_before_clear :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      eng_r == ENG_EVAL && desc_table && !i_tbl_clear_done |-> !tbl_start_nxt && next_nxt == next_r);
 
   a_angle_load_alone :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

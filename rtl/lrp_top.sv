@@ -179,6 +179,12 @@ module lrp_top
   sweep_t                                                    sweep;
   bin_t       [        RX_BANKS-1:0]                         sweep_data;
   bin_t       [    REF_CHANNELS-1:0]                         ref_data;
+  logic       [        RX_BANKS-1:0]                         hist_sweep_ecc;
+  logic       [    REF_CHANNELS-1:0]                         hist_ref_ecc;
+
+  // per-bin flags of the sweep, tied off until the histogram drives them
+  assign hist_sweep_ecc = '0;
+  assign hist_ref_ecc   = '0;
 
   // processing lanes
   lane_bin_t  [      PROC_LANES-1:0]                         lane_bin;
@@ -293,8 +299,6 @@ module lrp_top
   assign tbl_clear_done = 1'b1;
   assign ecc_ev[ECC_COEF] = '0;
   assign ecc_inj_done[ECC_COEF] = '0;
-  assign ecc_ev[ECC_DUMP] = '0;
-  assign ecc_inj_done[ECC_DUMP] = '0;
   assign ecc_cfg = '{table_scrub: 1'b1, hist_scrub: 1'b1, interval: ECC_INTERVAL_W'(6)};
   assign ecc_inj = '0;
 
@@ -583,6 +587,8 @@ module lrp_top
       .i_sweep           (sweep),
       .i_sweep_data      (sweep_data),
       .i_ref_data        (ref_data),
+      .i_sweep_ecc       (hist_sweep_ecc),
+      .i_ref_ecc         (hist_ref_ecc),
       .o_dump_ok         (dump_ok),
       .o_mask_buf        (dma_mask_buf),
       .o_mask_beat       (dma_mask_beat),
@@ -593,11 +599,15 @@ module lrp_top
       .o_tbl_load_done   (tbl_load_done),
       .i_tbl_hold        (tbl_hold),
       .i_factory_active  (factory_active),
+      .i_tbl_clear_done  (tbl_clear_done),
       .o_tbl_busy        (tbl_busy),
       .o_angle_load_start(angle_load_start),
       .o_angle_wr_valid  (angle_wr_valid),
       .o_angle_wr        (angle_wr),
       .o_angle_load_done (angle_load_done),
+      .i_ecc_inj         (ecc_inj),
+      .o_ecc_ev          (ecc_ev[ECC_DUMP]),
+      .o_ecc_inj_done    (ecc_inj_done[ECC_DUMP]),
       .o_awvalid         (awvalid),
       .i_awready         (i_awready),
       .o_awid            (o_awid),
