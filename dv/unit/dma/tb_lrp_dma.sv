@@ -91,6 +91,12 @@ module tb_lrp_dma;
   sweep_t sweep = '0;
   bin_t [RX_BANKS-1:0] sweep_data = '0;
   bin_t [REF_CHANNELS-1:0] ref_data = '0;
+  logic [RX_BANKS-1:0] sweep_ecc = '0;
+  logic [REF_CHANNELS-1:0] ref_ecc = '0;
+  logic tbl_clear_done = 1'b1;
+  ecc_inj_t ecc_inj = '0;
+  ecc_ev_t ecc_ev;
+  ecc_inj_done_t ecc_inj_done;
 
   // page masks of both buffers as the zoom unit holds them, read combinationally by beat
   logic mask_buf;
@@ -137,6 +143,8 @@ module tb_lrp_dma;
       .i_sweep           (sweep),
       .i_sweep_data      (sweep_data),
       .i_ref_data        (ref_data),
+      .i_sweep_ecc       (sweep_ecc),
+      .i_ref_ecc         (ref_ecc),
       .o_dump_ok         (dump_ok),
       .o_mask_buf        (mask_buf),
       .o_mask_beat       (mask_beat),
@@ -147,11 +155,15 @@ module tb_lrp_dma;
       .o_tbl_load_done   (tbl_load_done),
       .i_tbl_hold        (tbl_hold),
       .i_factory_active  (factory_active),
+      .i_tbl_clear_done  (tbl_clear_done),
       .o_tbl_busy        (tbl_busy),
       .o_angle_load_start(angle_load_start),
       .o_angle_wr_valid  (angle_wr_valid),
       .o_angle_wr        (angle_wr),
       .o_angle_load_done (angle_load_done),
+      .i_ecc_inj         (ecc_inj),
+      .o_ecc_ev          (ecc_ev),
+      .o_ecc_inj_done    (ecc_inj_done),
       .o_awvalid         (awvalid),
       .i_awready         (awready),
       .o_awid            (awid),
@@ -480,6 +492,23 @@ module tb_lrp_dma;
   // histograms of dump points, by point number
   typedef bin_t hist_arr_t[CHANNELS*BINS];
   hist_arr_t hists[int];
+
+  // per-bin flags of the sweep, by point number: a channel marked from some bin on, and single bins
+  typedef bit flag_arr_t[CHANNELS*BINS];
+  flag_arr_t hist_flags[int];
+  int flagged_words_checked = 0;
+
+  // the injected dump buffer word of a point, found in memory by its changed data bits and bit 31
+  typedef struct {
+    bit double;
+    int point;
+    logic [HIST_W-1:0] mask;
+    int word;
+    int inst;
+    int hits;
+  } dump_inj_t;
+
+  dump_inj_t dump_inj = '{double: 0, point: -1, mask: '0, word: 0, inst: 0, hits: 0};
   int dump_words_checked = 0;
   bit dump_hold_allowed = 0;
   int dump_ok_low_cycles = 0;
@@ -500,7 +529,17 @@ module tb_lrp_dma;
         addr = buf_addr + (long_rec ? 32'd8192 : 32'd4096) + 32'(4096 * ch) + 32'(4 * b);
         got  = mem_word(addr);
         want = dump_word(hists[point][ch*BINS+b]);
-        if (got != want) begin
+        if (hist_flags.exists(point) && hist_flags[point][ch*BINS+b]) begin
+          want[31] = 1'b1;
+          flagged_words_checked++;
+        end
+        if (got != want && dump_inj.double && dump_inj.point == point && b % 4 == dump_inj.inst % 4 &&
+            ((ch < RX_CHANNELS ? ch % 8 : ch - RX_CHANNELS + 8) * 16 + (b / 4) % 16) == dump_inj.word &&
+            got == (dump_word(
+                bin_t'(hists[point][ch*BINS+b] ^ dump_inj.mask)
+            ) | 32'h8000_0000)) begin
+          dump_inj.hits++;
+        end else if (got != want) begin
           if (bad < 4) begin
             $display("dump ch %0d bin %0d at %08x: %08x expected %08x", ch, b, addr, got, want);
           end
@@ -715,6 +754,173 @@ module tb_lrp_dma;
       end
     end
   end
+
+  // Dump buffer macros as the ECC note gives them: instance 4 half + word, a read issued in cycle t
+  // handed over in cycle t + 6, and an armed injection taken by the first write from the second
+  // cycle after the arming, the lowest instance written in that cycle.
+  localparam int unsigned DUMP_MACROS = 8;
+  localparam int unsigned DUMP_WORDS = 256;
+
+  logic [DUMP_MACROS-1:0] dram_en;
+  logic [DUMP_MACROS-1:0] dram_we;
+  logic [DUMP_MACROS-1:0][7:0] dram_addr;
+
+  for (genvar h = 0; h < 2; h++) begin : g_dram_half
+    for (genvar w = 0; w < 4; w++) begin : g_dram_word
+      assign dram_en[4*h+w]   = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_en;
+      assign dram_we[4*h+w]   = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_we;
+      assign dram_addr[4*h+w] = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_addr;
+    end
+  end
+
+  typedef struct {
+    int ce;
+    int ue;
+    int inst;
+    int word;
+  } ev_exp_t;
+
+  int dram_flips[DUMP_MACROS][DUMP_WORDS] = '{default: 0};
+  ev_exp_t ev_exp[longint];
+  longint ecc_cycle = 0;
+  bit inj_seen = 0;
+  longint inj_from = 0;
+  bit inj_taken = 0;
+  longint inj_done_at = -1;
+  int inj_done_inst = 0;
+  int inj_done_word = 0;
+  int ev_ce_seen = 0;
+  int ev_ue_seen = 0;
+  int inj_done_seen = 0;
+  int dump_reads = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_exp.delete();
+      inj_seen = 0;
+      inj_taken = 0;
+      inj_done_at = -1;
+    end else begin
+      ev_exp_t ev;
+      ev = '{ce: 0, ue: 0, inst: 0, word: 0};
+
+      // arming
+      if (ecc_inj.arm && ecc_inj.cls == ECC_DUMP) begin
+        if (!inj_seen) begin
+          inj_seen = 1;
+          inj_from = ecc_cycle + 1;
+        end
+      end else begin
+        inj_seen  = 0;
+        inj_taken = 0;
+      end
+
+      // writes: the lowest instance of the first write cycle takes an armed injection
+      for (int i = 0; i < DUMP_MACROS; i++) begin
+        if (dram_en[i] && dram_we[i]) begin
+          int weight;
+          weight = 0;
+          if (inj_seen && !inj_taken && ecc_cycle >= inj_from) begin
+            weight = $countones(ecc_inj.mask[30:0]);
+            inj_taken = 1;
+            inj_done_at = ecc_cycle + 1;
+            inj_done_inst = i;
+            inj_done_word = int'(dram_addr[i]);
+          end
+          dram_flips[i][dram_addr[i]] = weight;
+        end
+      end
+
+      // reads, counted six cycles later
+      for (int i = 0; i < DUMP_MACROS; i++) begin
+        if (dram_en[i] && !dram_we[i]) begin
+          dump_reads++;
+          if (dram_flips[i][dram_addr[i]] == 1) begin
+            ev.ce++;
+          end else if (dram_flips[i][dram_addr[i]] >= 2) begin
+            if (ev.ue == 0) begin
+              ev.inst = i;
+              ev.word = int'(dram_addr[i]);
+            end
+            ev.ue++;
+          end
+        end
+      end
+      if (ev.ce != 0 || ev.ue != 0) begin
+        ev_exp[ecc_cycle+ECC_EV_LAT] = ev;
+      end
+
+      // the event and the injection report of this cycle
+      ev = '{ce: 0, ue: 0, inst: 0, word: 0};
+      if (ev_exp.exists(ecc_cycle)) begin
+        ev = ev_exp[ecc_cycle];
+        ev_exp.delete(ecc_cycle);
+      end
+      check(
+          int'(ecc_ev.ce) == ev.ce && int'(ecc_ev.ue) == ev.ue &&
+            (ev.ue == 0 || (int'(ecc_ev.ue_inst) == ev.inst && int'(ecc_ev.ue_word) == ev.word)),
+          $sformatf(
+          "dump ECC event ce %0d ue %0d inst %0d word %0d, expected %0d %0d %0d %0d",
+          ecc_ev.ce,
+          ecc_ev.ue,
+          ecc_ev.ue_inst,
+          ecc_ev.ue_word,
+          ev.ce,
+          ev.ue,
+          ev.inst,
+          ev.word
+          ));
+      ev_ce_seen += int'(ecc_ev.ce);
+      ev_ue_seen += int'(ecc_ev.ue);
+      check(ecc_inj_done.done == (inj_done_at == ecc_cycle), $sformatf(
+            "dump injection report %0d, expected %0d", ecc_inj_done.done, inj_done_at == ecc_cycle
+            ));
+      if (inj_done_at == ecc_cycle) begin
+        inj_done_seen++;
+        check(int'(ecc_inj_done.inst) == inj_done_inst && int'(ecc_inj_done.word) == inj_done_word,
+              $sformatf(
+              "dump injection at instance %0d word %0d, expected %0d %0d",
+              ecc_inj_done.inst,
+              ecc_inj_done.word,
+              inj_done_inst,
+              inj_done_word
+              ));
+      end
+    end
+    ecc_cycle++;
+  end
+
+  // arm an injection as the register would, and disarm once it is reported
+  task automatic inject_dump(input int point, input int bit_n, input bit double,
+                             input logic [1:0] cls = ECC_DUMP);
+    ecc_inj_t inj;
+    int n;
+    inj.arm  = 1'b1;
+    inj.cls  = cls;
+    inj.mask = ECC_CODE_MAX'(1) << bit_n;
+    if (double) begin
+      inj.mask |= ECC_CODE_MAX'(1) << (bit_n + 1);
+    end
+    @(posedge i_clk);
+    ecc_inj <= inj;
+    n = 0;
+    while (!ecc_inj_done.done && n < 400) begin
+      @(posedge i_clk);
+      n++;
+    end
+    if (cls == ECC_DUMP) begin
+      check(ecc_inj_done.done, "dump injection taken");
+      dump_inj.double = double;
+      dump_inj.point  = point;
+      dump_inj.mask   = inj.mask[HIST_W-1:0];
+      dump_inj.word   = int'(ecc_inj_done.word);
+      dump_inj.inst   = int'(ecc_inj_done.inst);
+      dump_inj.hits   = 0;
+    end
+    repeat (2) @(posedge i_clk);
+    ecc_inj <= '0;
+    repeat (3) @(posedge i_clk);
+  endtask
 
   // Angle load monitor: a start pulse for every ANGLE descriptor taken, in ring order, rows 0 to 63
   // of its image in order, and the done pulse only after all 64 rows. A descriptor that fails its
@@ -1092,6 +1298,17 @@ module tb_lrp_dma;
         h[k].rsum = RSUM_W'($urandom);
       end
       hists[point_number] = h;
+      begin
+        flag_arr_t f;
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          int from;
+          from = $urandom % 8 == 0 ? $urandom_range(0, BINS - 1) : BINS;
+          for (int b = 0; b < BINS; b++) begin
+            f[ch*BINS+b] = b >= from || $urandom % 1024 == 0;
+          end
+        end
+        hist_flags[point_number] = f;
+      end
     end
     // COINC_CFG.ENABLE of the point, the same in all its records
     coinc_on = 1'($urandom);
@@ -1132,6 +1349,8 @@ module tb_lrp_dma;
     sweep_t pos;
     bin_t [RX_BANKS-1:0] data;
     bin_t [REF_CHANNELS-1:0] ref_bins;
+    logic [RX_BANKS-1:0] ecc;
+    logic [REF_CHANNELS-1:0] ref_ecc;
   } sweep_beat_t;
 
   sweep_beat_t sweep_pipe[SWEEP_PIPE];
@@ -1149,6 +1368,8 @@ module tb_lrp_dma;
     next.pos = '0;
     next.data = '0;
     next.ref_bins = '0;
+    next.ecc = '0;
+    next.ref_ecc = '0;
     if (sweep_on) begin
       bit issue;
       issue = ($urandom % 100) >= bubble_pct;
@@ -1173,16 +1394,20 @@ module tb_lrp_dma;
         if (hists.exists(sweep_point)) begin
           for (int l = 0; l < RX_BANKS; l++) begin
             next.data[l] = hists[sweep_point][(8*slot+l)*BINS+b];
+            next.ecc[l]  = hist_flags[sweep_point][(8*slot+l)*BINS+b];
           end
           if (slot == 0) begin
             for (int r = 0; r < REF_CHANNELS; r++) begin
               next.ref_bins[r] = hists[sweep_point][(RX_CHANNELS+r)*BINS+b];
+              next.ref_ecc[r]  = hist_flags[sweep_point][(RX_CHANNELS+r)*BINS+b];
             end
           end
         end else begin
           for (int l = 0; l < RX_BANKS; l++) begin
             next.data[l] = bin_t'($urandom);
           end
+          next.ecc = RX_BANKS'($urandom);
+          next.ref_ecc = REF_CHANNELS'($urandom);
         end
         sweep_pos++;
         if (sweep_pos == SLOTS * BINS) begin
@@ -1198,6 +1423,8 @@ module tb_lrp_dma;
     sweep <= sweep_pipe[SWEEP_PIPE-1].pos;
     sweep_data <= sweep_pipe[SWEEP_PIPE-1].data;
     ref_data <= sweep_pipe[SWEEP_PIPE-1].ref_bins;
+    sweep_ecc <= sweep_pipe[SWEEP_PIPE-1].ecc;
+    ref_ecc <= sweep_pipe[SWEEP_PIPE-1].ref_ecc;
     for (int k = SWEEP_PIPE - 1; k > 0; k--) begin
       sweep_pipe[k] = sweep_pipe[k-1];
     end
@@ -1374,6 +1601,7 @@ module tb_lrp_dma;
     int claimed_q[$];
     int reset_in_load;
     int reset_in_records;
+    logic [15:0] tail_held;
 
     if ($value$plusargs("stall=%d", stall_pct)) begin
       $display("stall percentage %0d", stall_pct);
@@ -1429,6 +1657,70 @@ module tb_lrp_dma;
     run_point(0, d, DESC_OK, 1);
     wait_idle("table before claim");
     check(tbl_loads == loads_before + 2, "table executed before the claim");
+
+    // table clear running: an ANGLE or POINT descriptor at the head is taken as usual, a TABLE
+    // descriptor is not, and a claim behind it waits; a flush hands a held TABLE back
+    tbl_clear_done <= 1'b0;
+    angle_desc(32'h0005_8000, 32'd256, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    publish_head();
+    wait_angle_start("angle descriptor during the table clear");
+    wait_idle("angle load during the table clear");
+    new_point_desc(d);
+    publish_head();
+    run_point(0, d, DESC_OK, 1);
+    wait_idle("point during the table clear");
+    tail_held = desc_tail;
+    table_desc(32'h0005_c000, d_tbl);
+    expect_wb(d_tbl, DESC_OK);
+    new_point_desc(d);
+    publish_head();
+    n = 0;
+    repeat (300) begin
+      @(posedge i_clk);
+      if (tbl_load_start || evt_desc_done || desc_tail != tail_held) n++;
+    end
+    check(n == 0, "TABLE descriptor not taken during the table clear");
+    check(busy, "busy with a TABLE descriptor held");
+    fork
+      run_point(0, d, DESC_OK, 1);
+      begin
+        bit early;
+        early = 0;
+        repeat (400) begin
+          @(posedge i_clk);
+          if (claim_ack || tbl_load_start) early = 1;
+        end
+        check(!early, "claim behind a held TABLE descriptor waits");
+        tbl_clear_done <= 1'b1;
+        n = 0;
+        while (!tbl_load_start) begin
+          @(posedge i_clk);
+          n++;
+          check(!claim_ack, "table load before the claim behind it");
+          if (n > 1000) $fatal(1, "held table load did not start after the clear");
+        end
+      end
+    join
+    wait_idle("TABLE descriptor held for the table clear");
+    check(tbl_loads == loads_before + 3, "held table executed after the clear");
+    tbl_clear_done <= 1'b0;
+    running <= 1'b0;
+    table_desc(32'h0005_e000, d_tbl);
+    publish_head();
+    repeat (100) @(posedge i_clk);
+    check(!tbl_active && busy, "TABLE descriptor held, busy");
+    pulse_flush();
+    @(posedge i_clk);
+    check(flush_done && !flush_refused, "flush accepted with a TABLE descriptor held");
+    check(desc_tail == head_model, "held TABLE descriptor handed back");
+    desc_fetch_idx = int'(head_model);
+    tbl_clear_done <= 1'b1;
+    running <= 1'b1;
+    repeat (100) @(posedge i_clk);
+    check(!tbl_active && !busy && tbl_loads == loads_before + 3,
+          "flushed TABLE descriptor not executed");
+    loads_before++;
 
     // short and misaligned table descriptors are not executed
     post_desc(32'h0006_0000, 32'd4287, 32'h0000_0002);
@@ -1842,6 +2134,51 @@ module tb_lrp_dma;
       check(sc < 8192 + 8192 / 4, "a point without dump is not held by the dump");
     end
     wait_idle("dump points");
+
+    // dump buffer injections: a single flip is corrected and counted, a double flip is counted as
+    // uncorrectable and sets bit 31 of its dump word with the data bits as read, and an arming of
+    // another class is not taken
+    for (int k = 0; k < 7; k++) begin
+      longint sc;
+      bit dbl;
+      int bit_n;
+      int ce_before;
+      int ue_before;
+      int done_before;
+      dbl = k % 2 == 1;
+      bit_n = k == 5 ? HIST_W : $urandom_range(0, dbl ? 29 : 30);
+      ce_before = ev_ce_seen;
+      ue_before = ev_ue_seen;
+      done_before = inj_done_seen;
+      new_dump_desc(32'h0a00_0000 + 32'(k) * 32'h0005_0000 + 32'(k % 4) * 32'h0040, d);
+      publish_head();
+      bubble_pct = 10;
+      fork
+        run_dump_point(0, d, DESC_OK, 1, 1, sc);
+        begin
+          wait (sweep_on && sweep_pos > 500 + 1100 * k);
+          inject_dump(sweep_point, bit_n, dbl, k == 6 ? ECC_HIST : ECC_DUMP);
+        end
+      join
+      wait_idle("dump point with an injection");
+      if (k == 6) begin
+        check(inj_done_seen == done_before && ev_ce_seen == ce_before && ev_ue_seen == ue_before,
+              "injection of another class not taken by the dump buffer");
+      end else begin
+        check(inj_done_seen == done_before + 1, "one dump buffer write takes the injection");
+        check(
+            ev_ce_seen == ce_before + (dbl ? 0 : 1) && ev_ue_seen == ue_before + (dbl ? 1 : 0),
+            $sformatf(
+            "injected word read once, ce %0d ue %0d", ev_ce_seen - ce_before, ev_ue_seen - ue_before
+            ));
+        check(dump_inj.hits == (dbl ? 1 : 0), $sformatf(
+              "dump word of the injection, bit %0d double %0d: %0d found", bit_n, dbl, dump_inj.hits
+              ));
+      end
+      dump_inj.double = 0;
+      dump_inj.point  = -1;
+    end
+    bubble_pct = 0;
 
     // dropped dump point (empty ring): nothing written and the sweep never held
     begin
@@ -2374,6 +2711,11 @@ module tb_lrp_dma;
     check(!halted, "not halted at the end");
 
     check(dump_words_checked >= 5 * CHANNELS * BINS, "dump words checked");
+    $display(
+        "dump words with the bank flag %0d, dump buffer reads %0d, ce %0d, ue %0d, injections %0d",
+        flagged_words_checked, dump_reads, ev_ce_seen, ev_ue_seen, inj_done_seen);
+    check(flagged_words_checked > 1000 && inj_done_seen == 6 && ev_ce_seen == 3 && ev_ue_seen == 3,
+          "bank flags and dump buffer injections");
     begin
       longint lat_max;
       lat_max = 0;
