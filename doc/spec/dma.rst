@@ -23,7 +23,8 @@ bytes, which carry the coordinates of its echoes.
    * - lrp_dma_rec
      - record buffer and record assembly, short and long records
    * - lrp_dma_dump
-     - histogram gathering, dump credit, dump bursts, mask block of a zoom point
+     - histogram gathering, dump buffer and its ECC events, dump credit, dump bursts, mask block
+       of a zoom point
 
 lrp_health watches event rates, saturation, reference loss, overrun and stuck channels per point.
 
@@ -148,6 +149,7 @@ A claim is answered in this order:
 #. The descriptor at ``NEXT`` is fetched, unless the idle look-ahead (below) already holds it.
 #. A TABLE or ANGLE descriptor is executed (Table loads, Angle table loads), or written back
    with its code when it fails its checks, ``NEXT`` advances and the claim goes back to step 1.
+   A TABLE descriptor waits for the table clear first (Table clear hold).
 #. A POINT descriptor that passes its checks is claimed: ``o_claim_ack`` without drop,
    ``NEXT`` advances, the point's records go to the buffer.
 #. Any other descriptor is taken up with its error code, ``NEXT`` advances, the point is
@@ -162,9 +164,21 @@ Idle look-ahead
 
 When no claim is pending, the ring is not halted or empty and the descriptor engine is idle,
 the DMA fetches the descriptor at ``NEXT`` once. A TABLE or ANGLE descriptor is executed at
-once, also while disarmed. Any other descriptor is kept in the DMA unused and serves the next claim
+once, also while disarmed, a TABLE descriptor only once the table clear has ended. Any other descriptor is kept in the DMA unused and serves the next claim
 without a second fetch. The kept copy is forgotten when ``NEXT`` changes, at an accepted
 RING_FLUSH, when an error is cleared, and when ``i_ring_base`` or ``i_ring_size`` change.
+
+Table clear hold
+~~~~~~~~~~~~~~~~
+
+After reset the calibration unit clears both table copies, and ``i_tbl_clear_done`` is low until
+the clear has ended (cycle 1,072). While it is low the engine does not decide on a TABLE
+descriptor. The descriptor is fetched and kept at ``NEXT`` without any check, write-back or load
+start, and a pending claim behind it waits. The engine takes it up in the first cycle in which
+``i_tbl_clear_done`` is high and checks it as Descriptor checks gives, and a waiting claim then
+continues. POINT and ANGLE descriptors are not held. A held TABLE descriptor keeps ``o_busy``
+high. It does not refuse a RING_FLUSH, and like a look-ahead copy it is forgotten by the flush,
+an error clear or a change of ``i_ring_base`` or ``i_ring_size``.
 
 Table loads
 -----------
@@ -463,8 +477,8 @@ a busy dump path with every context free holds only data of a point aborted by a
 Busy
 ----
 
-``o_busy`` is high while a claim is pending, the descriptor engine is not idle, the
-write-back queue is not empty, a write-back is in flight, a claimed point is not yet
+``o_busy`` is high while a claim is pending, the descriptor engine is not idle, a TABLE
+descriptor is held for the table clear, the write-back queue is not empty, a write-back is in flight, a claimed point is not yet
 written back, the dump path holds data, credit or a live point, or a write is in flight on AXI
 (RING_FLUSH). After a halt the dump path and the writes already issued can keep ``o_busy`` high
 for a while after every context has been released.
@@ -514,7 +528,8 @@ unchanged).
    * - 30:16
      - residual sum
    * - 31
-     - 0
+     - ECC flag: the bin's ``i_sweep_ecc`` or ``i_ref_ecc`` flag, or an uncorrectable read of the
+       word in the dump buffer
 
 Gathering
 ~~~~~~~~~
@@ -532,6 +547,66 @@ copied into the RAM at one lane per cycle. Once its last group is copied, a bloc
 out, lane by lane in the order 0 to 7 and then 64, 65, each lane of block ``n`` of slot ``s``
 as one burst of 16 beats at ``w0 + 4096 (ch + 1) + 256 n``. The RAM of a block is free for
 the block after next when its last beat has been read towards the W channel.
+
+Dump buffer
+~~~~~~~~~~~
+
+The RAM of the two blocks is the dump buffer, eight macros of 256 words of 25 data bits (the count
+and residual sum of one bin), each behind the ECC wrapper of the ECC note. Half ``h`` holds one
+block, and word ``j`` of its beats is kept in instance ``4 h + j`` of class DUMP, at word address
+``16 l + k`` for beat ``k`` of lane ``l`` (lanes 8 and 9 carry channels 64 and 65).
+
+The ECC flag of a bin does not fit into the 25 data bits, so it is kept beside the buffer in flops,
+one bit per word (1,280 bits for two halves of 160 beats), written with the word and read with it.
+The data bits of a flagged bin are stored and written out as they arrived. A read issued in cycle
+``t`` returns its data in cycle ``t + 3``. Bit 31 of the dump word is the stored flag or the
+uncorrectable flag of the read, and the data bits of an uncorrectable read are written out as
+read. The beat queue holds eight beats. The reads in flight and the queued beats are limited to
+five, one for each cycle of the loop from a read through the queue to the W channel and back to
+the next read, so the beats still leave at one per cycle.
+
+Every read of the dump buffer is counted. The four reads of a beat issued in cycle ``t`` are handed
+to lrp_regs in ``o_ecc_ev`` in cycle ``t + 6``, with the lowest instance and the word address of
+an uncorrectable one. Beats of a point aborted by a halt are read, counted and then discarded.
+
+``i_ecc_inj`` is registered once. With ARM set for class DUMP, the first beat written into the
+buffer from the cycle after the registered ARM rises, which is the second cycle after the access
+cycle of ECC_INJECT, stores word 0 of its beat, the lowest instance written, with MASK XORed into
+the code word. ``o_ecc_inj_done`` reports that instance and the word address in the next cycle.
+Every beat written counts, also one of a point aborted by a halt. No further write takes an
+injection until the registered ARM has been low for a cycle.
+
+.. list-table:: Memory protection ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_sweep_ecc``
+     - in
+     - 8
+     - ECC flag of the bin on each lane of ``i_sweep_data``, aligned with it
+   * - ``i_ref_ecc``
+     - in
+     - 2
+     - ECC flag of the bins of channels 64 and 65 on ``i_ref_data``
+   * - ``i_tbl_clear_done``
+     - in
+     - 1
+     - the table clear after reset has ended (Table clear hold)
+   * - ``i_ecc_inj``
+     - in
+     - ``ecc_inj_t``
+     - armed injection from lrp_regs
+   * - ``o_ecc_ev``
+     - out
+     - ``ecc_ev_t``
+     - dump buffer reads of cycle ``t - 6`` (register)
+   * - ``o_ecc_inj_done``
+     - out
+     - ``ecc_inj_done_t``
+     - the write of the previous cycle took the injection (register)
 
 Burst split
 ~~~~~~~~~~~
