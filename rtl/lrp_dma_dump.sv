@@ -190,9 +190,6 @@ module lrp_dma_dump
   blk_meta_t [HALVES-1:0] blk_meta_r;
   blk_meta_t [HALVES-1:0] blk_meta_nxt;
 
-  // bank flags of the words in the ram halves, at the ram address
-  logic [WORDS-1:0] flag_r[HALVES][FLAG_DEPTH];
-
   // reader towards the beat queue
   logic rd_half_r;
   logic rd_half_nxt;
@@ -205,7 +202,7 @@ module lrp_dma_dump
   logic [RD_LAT-1:0] rd_pipe_r;
   logic [RD_LAT-1:0] rd_pipe_half_r;
   logic [RD_LAT-1:0][RAM_ADDR_W-1:0] rd_pipe_addr_r;
-  logic [RD_LAT-1:0][WORDS-1:0] rd_pipe_ecc_r;
+  logic [WORDS-1:0] rd_flag_r;
   logic rd_go;
   logic blk_free;
   logic gen_done;
@@ -482,11 +479,11 @@ module lrp_dma_dump
     blk_meta_r <= blk_meta_nxt;
     rd_pipe_half_r <= {rd_pipe_half_r[RD_LAT-2:0], rd_half_r};
     rd_pipe_addr_r <= {rd_pipe_addr_r[RD_LAT-2:0], rd_lane_r, rd_beat_r};
-    rd_pipe_ecc_r <= {rd_pipe_ecc_r[RD_LAT-2:0], flag_r[rd_half_r][{rd_lane_r, rd_beat_r}]};
   end
 
   // ram halves, one macro per word of a beat
   ram_beat_t [HALVES-1:0] ram_rdata;
+  logic [HALVES-1:0][WORDS-1:0] flag_rdata;
   logic [HALVES-1:0][WORDS-1:0] ram_ce;
   logic [HALVES-1:0][WORDS-1:0] ram_ue;
   logic [HALVES-1:0][WORDS-1:0] ram_rvalid;
@@ -506,12 +503,6 @@ module lrp_dma_dump
   end
 
   assign wr_addr = {ser_lane_r, gat_beat_r[ser_r][3:0]};
-
-  always_ff @(posedge i_clk) begin
-    if (ser_go) begin
-      flag_r[wr_half_r][wr_addr] <= ser_ecc;
-    end
-  end
 
   // injection, taken by word 0 of the first beat written from the second cycle after the arming
   ecc_inj_t inj_r;
@@ -552,6 +543,19 @@ module lrp_dma_dump
     assign ram_en   = wr_here || rd_here;
     assign ram_we   = wr_here;
     assign ram_addr = wr_here ? wr_addr : {rd_lane_r, rd_beat_r};
+
+    // the flags of a beat beside its words, in flops
+    lrp_ram_sp #(
+        .DEPTH(FLAG_DEPTH),
+        .WIDTH(WORDS)
+    ) u_flags (
+        .i_clk  (i_clk),
+        .i_en   (ram_en),
+        .i_we   (ram_we),
+        .i_addr (ram_addr),
+        .i_wdata(ser_ecc),
+        .o_rdata(flag_rdata[half])
+    );
 
     for (genvar word = 0; word < WORDS; word++) begin : g_word
       logic [CODE_W-1:0] flip;
@@ -594,7 +598,7 @@ module lrp_dma_dump
     end
     for (int word = 0; word < WORDS; word++) begin
       beat_in[word].bin = ram_rdata[rd_pipe_half_r[RD_LAT-1]][word];
-      beat_in[word].ecc = rd_pipe_ecc_r[RD_LAT-1][word] || rd_ue[word];
+      beat_in[word].ecc = rd_flag_r[word] || rd_ue[word];
     end
   end
 
@@ -634,7 +638,9 @@ module lrp_dma_dump
     end
   end
 
+  // the flag array answers a cycle before the macros
   always_ff @(posedge i_clk) begin
+    rd_flag_r <= flag_rdata[rd_pipe_half_r[RD_LAT-2]];
     ev_half_r <= rd_pipe_half_r[RD_LAT-1];
     ev_addr_r <= rd_pipe_addr_r[RD_LAT-1];
   end
