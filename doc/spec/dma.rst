@@ -556,8 +556,9 @@ and residual sum of one bin), each behind the ECC wrapper of the ECC note. Half 
 block, and word ``j`` of its beats is kept in instance ``4 h + j`` of class DUMP, at word address
 ``16 l + k`` for beat ``k`` of lane ``l`` (lanes 8 and 9 carry channels 64 and 65).
 
-The ECC flag of a bin does not fit into the 25 data bits, so it is kept beside the buffer in flops,
-one bit per word (1,280 bits for two halves of 160 beats), written with the word and read with it.
+The ECC flag of a bin does not fit into the 25 data bits, so each half keeps the four flags of a
+beat beside it in a flop array of 160 words (1,280 bits in all, behind the RAM wrapper), written
+and read with the macros at the same address.
 The data bits of a flagged bin are stored and written out as they arrived. A read issued in cycle
 ``t`` returns its data in cycle ``t + 3``. Bit 31 of the dump word is the stored flag or the
 uncorrectable flag of the read, and the data bits of an uncorrectable read are written out as
