@@ -503,12 +503,21 @@ module tb_lrp_dma;
     bit double;
     int point;
     logic [HIST_W-1:0] mask;
+    logic [HIST_W-1:0] data;
     int word;
     int inst;
     int hits;
   } dump_inj_t;
 
-  dump_inj_t dump_inj = '{double: 0, point: -1, mask: '0, word: 0, inst: 0, hits: 0};
+  dump_inj_t dump_inj = '{
+      double: 0,
+      point: -1,
+      mask: '0,
+      data: '0,
+      word: 0,
+      inst: 0,
+      hits: 0
+  };
   int dump_words_checked = 0;
   bit dump_hold_allowed = 0;
   int dump_ok_low_cycles = 0;
@@ -533,7 +542,10 @@ module tb_lrp_dma;
           want[31] = 1'b1;
           flagged_words_checked++;
         end
-        if (got != want && dump_inj.double && dump_inj.point == point && b % 4 == dump_inj.inst % 4 &&
+        // The injected word is found by its place in the beat and the data written, and it may
+        // equal its expected value when the flip is in check bits only.
+        if (dump_inj.double && dump_inj.point == point && b % 4 == dump_inj.inst % 4 &&
+            hists[point][ch*BINS+b] == dump_inj.data &&
             ((ch < RX_CHANNELS ? ch % 8 : ch - RX_CHANNELS + 8) * 16 + (b / 4) % 16) == dump_inj.word &&
             got == (dump_word(
                 bin_t'(hists[point][ch*BINS+b] ^ dump_inj.mask)
@@ -764,12 +776,14 @@ module tb_lrp_dma;
   logic [DUMP_MACROS-1:0] dram_en;
   logic [DUMP_MACROS-1:0] dram_we;
   logic [DUMP_MACROS-1:0][7:0] dram_addr;
+  logic [DUMP_MACROS-1:0][HIST_W-1:0] dram_wdata;
 
   for (genvar h = 0; h < 2; h++) begin : g_dram_half
     for (genvar w = 0; w < 4; w++) begin : g_dram_word
-      assign dram_en[4*h+w]   = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_en;
-      assign dram_we[4*h+w]   = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_we;
+      assign dram_en[4*h+w] = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_en;
+      assign dram_we[4*h+w] = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_we;
       assign dram_addr[4*h+w] = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_addr;
+      assign dram_wdata[4*h+w] = u_dut.u_dump.g_half[h].g_word[w].u_ram.i_wdata;
     end
   end
 
@@ -789,6 +803,7 @@ module tb_lrp_dma;
   longint inj_done_at = -1;
   int inj_done_inst = 0;
   int inj_done_word = 0;
+  logic [HIST_W-1:0] inj_done_data = '0;
   int ev_ce_seen = 0;
   int ev_ue_seen = 0;
   int inj_done_seen = 0;
@@ -826,6 +841,7 @@ module tb_lrp_dma;
             inj_done_at = ecc_cycle + 1;
             inj_done_inst = i;
             inj_done_word = int'(dram_addr[i]);
+            inj_done_data = dram_wdata[i];
           end
           dram_flips[i][dram_addr[i]] = weight;
         end
@@ -914,6 +930,7 @@ module tb_lrp_dma;
       dump_inj.point  = point;
       dump_inj.mask   = inj.mask[HIST_W-1:0];
       dump_inj.word   = int'(ecc_inj_done.word);
+      dump_inj.data   = inj_done_data;
       dump_inj.inst   = int'(ecc_inj_done.inst);
       dump_inj.hits   = 0;
     end
