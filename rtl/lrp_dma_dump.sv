@@ -45,7 +45,8 @@ module lrp_dma_dump
   localparam int unsigned HALVES = 2;
   localparam int unsigned RAM_DEPTH = 256;
   localparam int unsigned RAM_ADDR_W = 8;
-  localparam int unsigned FLAG_DEPTH = LANES * BLOCK_BEATS;
+  localparam int unsigned RX_FLAG_DEPTH = RX_BANKS * BLOCK_BEATS;
+  localparam int unsigned REF_FLAG_DEPTH = REF_CHANNELS * BLOCK_BEATS;
   localparam int unsigned CODE_W = HIST_W + ecc_check_bits(HIST_W);
   localparam int unsigned RD_LAT = ECC_READ_LAT;
   localparam int unsigned BEAT_FIFO_DEPTH = 8;
@@ -483,7 +484,8 @@ module lrp_dma_dump
 
   // ram halves, one macro per word of a beat
   ram_beat_t [HALVES-1:0] ram_rdata;
-  logic [HALVES-1:0][WORDS-1:0] flag_rdata;
+  logic [HALVES-1:0][WORDS-1:0] rx_flag_rdata;
+  logic [HALVES-1:0][WORDS-1:0] ref_flag_rdata;
   logic [HALVES-1:0][WORDS-1:0] ram_ce;
   logic [HALVES-1:0][WORDS-1:0] ram_ue;
   logic [HALVES-1:0][WORDS-1:0] ram_rvalid;
@@ -537,24 +539,41 @@ module lrp_dma_dump
     logic [RAM_ADDR_W-1:0] ram_addr;
     logic wr_here;
     logic rd_here;
+    logic rx_flag_en;
+    logic ref_flag_en;
 
-    assign wr_here  = ser_go && wr_half_r == 1'(half);
-    assign rd_here  = rd_go && rd_half_r == 1'(half);
-    assign ram_en   = wr_here || rd_here;
-    assign ram_we   = wr_here;
+    assign wr_here = ser_go && wr_half_r == 1'(half);
+    assign rd_here = rd_go && rd_half_r == 1'(half);
+    assign ram_en = wr_here || rd_here;
+    assign ram_we = wr_here;
     assign ram_addr = wr_here ? wr_addr : {rd_lane_r, rd_beat_r};
 
-    // the flags of a beat beside its words, in flops
+    // the flags of a beat beside its words, lanes 0 to 7 and the reference lanes apart
+    assign rx_flag_en = ram_en && !ram_addr[RAM_ADDR_W-1];
+    assign ref_flag_en = ram_en && ram_addr[RAM_ADDR_W-1];
+
     lrp_ram_sp #(
-        .DEPTH(FLAG_DEPTH),
+        .DEPTH(RX_FLAG_DEPTH),
         .WIDTH(WORDS)
-    ) u_flags (
+    ) u_rx_flags (
         .i_clk  (i_clk),
-        .i_en   (ram_en),
+        .i_en   (rx_flag_en),
         .i_we   (ram_we),
-        .i_addr (ram_addr),
+        .i_addr (ram_addr[RAM_ADDR_W-2:0]),
         .i_wdata(ser_ecc),
-        .o_rdata(flag_rdata[half])
+        .o_rdata(rx_flag_rdata[half])
+    );
+
+    lrp_ram_sp #(
+        .DEPTH(REF_FLAG_DEPTH),
+        .WIDTH(WORDS)
+    ) u_ref_flags (
+        .i_clk  (i_clk),
+        .i_en   (ref_flag_en),
+        .i_we   (ram_we),
+        .i_addr (ram_addr[$clog2(REF_FLAG_DEPTH)-1:0]),
+        .i_wdata(ser_ecc),
+        .o_rdata(ref_flag_rdata[half])
     );
 
     for (genvar word = 0; word < WORDS; word++) begin : g_word
@@ -640,7 +659,8 @@ module lrp_dma_dump
 
   // the flag array answers a cycle before the macros
   always_ff @(posedge i_clk) begin
-    rd_flag_r <= flag_rdata[rd_pipe_half_r[RD_LAT-2]];
+    rd_flag_r <= rd_pipe_addr_r[RD_LAT-2][RAM_ADDR_W-1] ?
+        ref_flag_rdata[rd_pipe_half_r[RD_LAT-2]] : rx_flag_rdata[rd_pipe_half_r[RD_LAT-2]];
     ev_half_r <= rd_pipe_half_r[RD_LAT-1];
     ev_addr_r <= rd_pipe_addr_r[RD_LAT-1];
   end
