@@ -557,8 +557,8 @@ block, and word ``j`` of its beats is kept in instance ``4 h + j`` of class DUMP
 ``16 l + k`` for beat ``k`` of lane ``l`` (lanes 8 and 9 carry channels 64 and 65).
 
 The ECC flag of a bin does not fit into the 25 data bits, so each half keeps the four flags of a
-beat beside it in a flop array of 160 words (1,280 bits in all, behind the RAM wrapper), written
-and read with the macros at the same address.
+beat beside it in flops behind the RAM wrapper, 128 words for lanes 0 to 7 and 32 words for lanes 8
+and 9 (1,280 bits in all), written and read with the macros at the same address.
 The data bits of a flagged bin are stored and written out as they arrived. A read issued in cycle
 ``t`` returns its data in cycle ``t + 3``. Bit 31 of the dump word is the stored flag or the
 uncorrectable flag of the read, and the data bits of an uncorrectable read are written out as
