@@ -226,7 +226,9 @@ Neither is scrubbed: a coefficient set is rewritten at every point start and a d
 cycles, and both are written before they are read. A range calculation whose offset or gain read is uncorrectable
 uses the data bits as read and sets CAL_ECC in the record of the candidate's channel in that point. The nominal
 reference times of a snapshot are flops, so no coefficient word feeds every channel. A dump buffer read that is
-uncorrectable gives its data bits as read and sets bit 31 of its dump word.
+uncorrectable gives its data bits as read and sets bit 31 of its dump word. Bit 31 is also set for every bin that
+the sweep delivers with its ECC flag, whose read was uncorrectable or whose channel is marked in the buffer, and the
+data bits of such a bin are written out as the sweep delivered them.
 
 Records
 -------
