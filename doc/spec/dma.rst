@@ -164,9 +164,10 @@ Idle look-ahead
 
 When no claim is pending, the ring is not halted or empty and the descriptor engine is idle,
 the DMA fetches the descriptor at ``NEXT`` once. A TABLE or ANGLE descriptor is executed at
-once, also while disarmed, a TABLE descriptor only once the table clear has ended. Any other descriptor is kept in the DMA unused and serves the next claim
-without a second fetch. The kept copy is forgotten when ``NEXT`` changes, at an accepted
-RING_FLUSH, when an error is cleared, and when ``i_ring_base`` or ``i_ring_size`` change.
+once, also while disarmed, a TABLE descriptor only once the table clear has ended. Any other
+descriptor is kept in the DMA unused and serves the next claim without a second fetch. The kept
+copy is forgotten when ``NEXT`` changes, at an accepted RING_FLUSH, when an error is cleared,
+and when ``i_ring_base`` or ``i_ring_size`` change.
 
 Table clear hold
 ~~~~~~~~~~~~~~~~
@@ -478,10 +479,10 @@ Busy
 ----
 
 ``o_busy`` is high while a claim is pending, the descriptor engine is not idle, a TABLE
-descriptor is held for the table clear, the write-back queue is not empty, a write-back is in flight, a claimed point is not yet
-written back, the dump path holds data, credit or a live point, or a write is in flight on AXI
-(RING_FLUSH). After a halt the dump path and the writes already issued can keep ``o_busy`` high
-for a while after every context has been released.
+descriptor is held for the table clear, the write-back queue is not empty, a write-back is in
+flight, a claimed point is not yet written back, the dump path holds data, credit or a live
+point, or a write is in flight on AXI (RING_FLUSH). After a halt the dump path and the writes
+already issued can keep ``o_busy`` high for a while after every context has been released.
 
 Order at shared resources
 -------------------------
