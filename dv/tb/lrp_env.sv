@@ -411,7 +411,7 @@ package lrp_env_pkg;
           ECC_HIST: if (q.start_cycle <= r.cycle && q.num % 2 == (r.inst / 4) % 2) return q;
           ECC_TABLE: if (q.start_cycle <= r.cycle) return q;
           ECC_COEF: if (q.start_cycle <= r.write_cycle) return q;
-          default: if (q.close_cycle <= r.write_cycle) return q;
+          default: if (q != model.cur && q.close_cycle <= r.write_cycle) return q;
         endcase
       end
       return null;
