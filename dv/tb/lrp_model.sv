@@ -674,6 +674,15 @@ package lrp_model_pkg;
       int_may[IRQ_ECC_UE:IRQ_ECC_CE] |= may;
     endfunction
 
+    // a read of INT_STATUS sees the reads landing by now - 2, and perhaps those landing in now - 1
+    function void ecc_irq_read();
+      upset_regs_t early;
+      upset_regs_t late;
+      ecc_irq_take(now - 2);
+      upset.read_window(now, early, late);
+      int_may[IRQ_ECC_UE:IRQ_ECC_CE] |= late.irq_must | late.irq_may;
+    endfunction
+
     // predicted read; known = 0 when the value depends on timing the model does not track
     function bit apb_read(bit [11:0] a, output bit [31:0] v, output bit known);
       known = 1;
@@ -704,7 +713,7 @@ package lrp_model_pkg;
         REG_DMA_STATUS: v = {29'b0, flush_refused, !dma_idle(), halted};
         REG_DMA_ERR_ADDR: v = err_addr;
         REG_INT_STATUS: begin
-          ecc_irq_take(now - 2);
+          ecc_irq_read();
           v = int_must;
           known = (int_may == 0);
         end
