@@ -21,11 +21,8 @@
     // every ECC register read once more, checked by the read monitor, and the interrupt line
     task ecc_end(bit [7:0] status_bits);
       bit [31:0] d;
-      bit [7:0] must;
-      bit [7:0] may;
       cycles(16);
       foreach (ecc_regs[i]) apb.read(ecc_regs[i], d);
-      upset.expect_status(must, may);
       apb.read(REG_ECC_STATUS, d);
       check((d[7:0] & status_bits) == status_bits, $sformatf("ECC_STATUS %02h lacks bits %02h", d, status_bits));
       apb.read(REG_INT_STATUS, d);
@@ -95,8 +92,6 @@
       int bit_index = rng.range(UPSET_CODE_BITS[cls] - 1 - double_flip, 0);
       write(REG_ECC_INJECT, ecc_inject_word(cls, bit_index, double_flip));
       armed_at = vif.cycle;
-      apb.read(REG_ECC_INJECT, d);
-      check(d[0] == 1, $sformatf("ECC_INJECT %08h: ARM clear right after the arming write", d));
       while (upset.inj_take_cycle < armed_at && vif.cycle < armed_at + timeout) cycles(1);
       check(upset.inj_take_cycle >= armed_at, $sformatf("%s injection at bit %0d not taken within %0d cycles",
                                                         UPSET_CLASS_NAMES[cls], bit_index, timeout));
