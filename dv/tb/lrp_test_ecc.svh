@@ -162,7 +162,8 @@
         write(REG_ECC_STATUS, 32'hff);
       end
 
-      // table: the first write of a load takes it, and TBL_DATA reads the word back from the shadow copy
+      // table: the first write of a load takes it, and TBL_DATA reads the word back from the active copy, as an
+      // idle table swaps a loaded copy in at once
       for (int double_flip = 0; double_flip < 2; double_flip++) begin
         int counted0 = upset.counted.size();
         int word;
@@ -177,7 +178,7 @@
         apb.read(REG_ECC_INJECT, d);
         word = upset.inj_acted[28:18];
         flipped = 32'(upset.inj_mask());
-        write(REG_TBL_ADDR, 32'(word) | (32'b1 << 16));
+        write(REG_TBL_ADDR, word);
         apb.read(REG_TBL_DATA, d);
         if (double_flip)
           check(d == (t.w[word] ^ flipped), $sformatf("TBL_DATA of word %0d with two flips: %08h, expected %08h",
@@ -233,6 +234,7 @@
       ecc_begin();
       write(REG_ECC_CFG, ecc_cfg(1, 0, interval));
       check(upset.last_write(ECC_TABLE, copy, word, at), "no table write seen");
+      copy = 1 - copy;
 
       // single flips in both copies, each corrected by one read and a write-back
       ce0 = upset.ce[ECC_TABLE];
@@ -287,7 +289,8 @@
       foreach (ecc_regs[i]) apb.read(ecc_regs[i], d);
 
       // Flips in the copy a load writes, made while the scrubber works through it: a write-back raced by a load
-      // write must not restore the old word, so the copy reads back as the new table.
+      // write must not restore the old word, so the copy reads back as the new table. The table is idle, so the
+      // load of bring_up was swapped in at once, and the next load writes the other copy and swaps it in too.
       // the double flips are undone first, so that the points below read no uncorrectable word
       foreach (words[i]) upset.upset_flip(ECC_TABLE, copies[i], words[i], masks[i]);
       cycles(2);
@@ -295,11 +298,15 @@
       for (int w = 0; w < TABLE_WORDS; w += 2) upset.upset_flip(ECC_TABLE, copy, w, 39'b1 << rng.range(38, 0));
       t = fw.random_table();
       load_table(t);
+      begin
+        int loaded;
+        check(upset.last_write(ECC_TABLE, loaded, word, at) && loaded == copy, $sformatf(
+              "the load wrote copy %0d, expected the shadow copy %0d", loaded, copy));
+      end
       for (int w = 0; w < TABLE_WORDS; w++) begin
-        write(REG_TBL_ADDR, 32'(w) | (32'b1 << 16));
+        write(REG_TBL_ADDR, w);
         apb.read(REG_TBL_DATA, d);
-        check(d == t.w[w], $sformatf("TBL_DATA of shadow word %0d after the load: %08h, expected %08h", w, d,
-                                     t.w[w]));
+        check(d == t.w[w], $sformatf("TBL_DATA of word %0d after the load: %08h, expected %08h", w, d, t.w[w]));
       end
 
       // points over the scrubbed table
