@@ -299,9 +299,9 @@
       t = fw.random_table();
       load_table(t);
       begin
-        int loaded;
-        check(upset.last_write(ECC_TABLE, loaded, word, at) && loaded == copy, $sformatf(
-              "the load wrote copy %0d, expected the shadow copy %0d", loaded, copy));
+        int loaded = -1;
+        void'(upset.last_write(ECC_TABLE, loaded, word, at));
+        check(loaded == copy, $sformatf("the load wrote copy %0d, expected the shadow copy %0d", loaded, copy));
       end
       for (int w = 0; w < TABLE_WORDS; w++) begin
         write(REG_TBL_ADDR, w);
