@@ -211,6 +211,7 @@ module lrp_cal_range
     item_d.flags.event_err    = tag_d.pt_flags.event_err;
     item_d.flags.pileup_sat   = tag_d.meas.flags.pileup_sat;
     item_d.flags.floor_hit    = tag_d.meas.flags.floor_hit;
+    item_d.flags.hist_ecc     = tag_d.meas.flags.hist_ecc;
     item_d.flags.factory      = tag_d.factory;
     item_d.flags.zoom_short   = tag_d.zoom_short;
     item_d.bsum               = tag_d.meas.bsum;

@@ -8,6 +8,7 @@ module lrp_peak
     input  ctx_t       [          CONTEXTS-1:0] i_ctx,
     input  lane_bin_t                           i_bin,
     input  logic                                i_coarse_sat,
+    input  logic                                i_ecc,
     input  bg_res_t                             i_bg,
     output root_req_t                           o_root_req,
     input  root_res_t                           i_root_res,
@@ -94,12 +95,15 @@ module lrp_peak
   logic                   sat_base;
   logic                   floor_base;
   logic                   psat_base;
+  logic                   ecc_base;
   logic                   sat_r;
   logic                   floor_r;
   logic                   psat_r;
+  logic                   ecc_r;
   logic                   sat_next;
   logic                   floor_next;
   logic                   psat_next;
+  logic                   ecc_next;
   logic      [ CTX_W-1:0] info_ctx_r;
   logic      [SLOT_W-1:0] info_slot_r;
   ch_flags_t              info_flags_r;
@@ -109,9 +113,11 @@ module lrp_peak
   assign sat_base   = i_bin.pos.first ? 1'b0 : sat_r;
   assign floor_base = i_bin.pos.first ? 1'b0 : floor_r;
   assign psat_base  = i_bin.pos.first ? 1'b0 : psat_r;
+  assign ecc_base   = i_bin.pos.first ? 1'b0 : ecc_r;
   assign sat_next   = sat_base || i_bin.h == '1 || i_coarse_sat;
   assign floor_next = floor_base || i_bin.floor_hit;
   assign psat_next  = psat_base || i_bin.c_sat;
+  assign ecc_next   = ecc_base || i_ecc;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -120,12 +126,14 @@ module lrp_peak
       sat_r   <= 1'b0;
       floor_r <= 1'b0;
       psat_r  <= 1'b0;
+      ecc_r   <= 1'b0;
     end else if (i_bin.pos.valid) begin
       par_r   <= in_par;
       run_r   <= in_run;
       sat_r   <= sat_next;
       floor_r <= floor_next;
       psat_r  <= psat_next;
+      ecc_r   <= ecc_next;
     end
   end
 
@@ -137,6 +145,7 @@ module lrp_peak
       info_flags_r.floor_hit  <= floor_next;
       info_flags_r.pileup_sat <= psat_next;
       info_flags_r.no_block   <= 1'b0;
+      info_flags_r.hist_ecc   <= ecc_next;
     end
   end
 
@@ -598,6 +607,9 @@ module lrp_peak
 `ifndef SYNTHESIS
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_bin.pos.valid));
+
+  a_ecc_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_bin.pos.valid |-> !$isunknown(i_ecc));
 
   // held entries stay more than PULSE_WIDTH apart, so one at most is near
   a_one_near :

@@ -7,8 +7,10 @@ module lrp_pileup
     input  sweep_t                   i_sweep,
     input  bin_t                     i_bin,
     input  zinfo_t                   i_zinfo,
+    input  logic                     i_ecc,
     output lane_bin_t                o_bin,
-    output logic                     o_coarse_sat
+    output logic                     o_coarse_sat,
+    output logic                     o_ecc
 );
 
   localparam int unsigned REM_W = 21;
@@ -43,6 +45,7 @@ module lrp_pileup
     logic zoom;
     logic [PAGES-1:0] mask;
     logic coarse_sat;
+    logic ecc;
   } in_t;
 
   in_t                     in_r;
@@ -84,6 +87,7 @@ module lrp_pileup
     in_r.zoom <= in_zoom;
     in_r.mask <= in_mask;
     in_r.coarse_sat <= in_zoom && i_zinfo.coarse_sat;
+    in_r.ecc <= i_ecc;
   end
 
   // shots left before this bin, N - S
@@ -171,6 +175,7 @@ module lrp_pileup
   logic [PAGES-1:0]           sel_r;
   logic                       head_r;
   logic                       csat_r;
+  logic                       ecc_r;
 
   assign seg      = in_r.pos.bin[BIN_W-1:PAGE_OFFS_W];
   assign run_head = in_r.mask & ~(in_r.mask << 1);
@@ -187,6 +192,7 @@ module lrp_pileup
     sel_r  <= in_r.zoom ? seg_sel : PAGES'(1) << seg;
     head_r <= |(seg_sel & run_head) && in_r.pos.bin[PAGE_OFFS_W-1:0] == '0;
     csat_r <= in_r.coarse_sat;
+    ecc_r  <= in_r.ecc;
   end
 
   // segment marks, carried beside the arithmetic up to the output
@@ -195,6 +201,7 @@ module lrp_pileup
     logic run_start;
     logic unused;
     logic coarse_sat;
+    logic ecc;
   } mark_t;
 
   mark_t            mark_in;
@@ -210,6 +217,7 @@ module lrp_pileup
     mark_in.run_start  = head_r;
     mark_in.unused     = sel_r == '0;
     mark_in.coarse_sat = csat_r;
+    mark_in.ecc        = ecc_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -463,11 +471,15 @@ module lrp_pileup
     o_bin.c_sat <= sum_r.coates && !sum_r.zero && sum_r.sat;
     o_bin.floor_hit <= sum_r.floor_bin && !mark_r[BAND-1].unused;
     o_coarse_sat <= mark_r[BAND-1].coarse_sat;
+    o_ecc <= mark_r[BAND-1].ecc;
   end
 
 `ifndef SYNTHESIS
   a_sweep_valid_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_sweep.valid));
+
+  a_ecc_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_sweep.valid |-> !$isunknown(i_ecc));
 
   a_arith_aligned :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

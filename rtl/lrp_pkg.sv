@@ -351,6 +351,7 @@ package lrp_pkg;
 
   // channel flags gathered on the lanes
   typedef struct packed {
+    logic hist_ecc;
     logic pileup_sat;
     logic floor_hit;
     logic no_block;
