@@ -6,6 +6,7 @@ module lrp_ref
     input  ctx_t     [    CONTEXTS-1:0]           i_ctx,
     input  sweep_t                                i_sweep,
     input  bin_t     [REF_CHANNELS-1:0]           i_ref_data,
+    input  logic     [REF_CHANNELS-1:0]           i_ref_ecc,
     input  logic     [    EV_LANES-1:0]           i_evt_valid,
     input  logic     [    EV_LANES-1:0]           i_evt_chan,
     input  logic     [    EV_LANES-1:0][TS_W-1:0] i_evt_ts,
@@ -13,6 +14,7 @@ module lrp_ref
     input  logic     [       CTX_W-1:0]           i_shot_ctx,
     output logic                                  o_ref_valid,
     output ref_res_t                              o_ref,
+    output logic                                  o_ref_ecc,
     output logic                                  o_missing_inc,
     output logic                                  o_double_inc
 );
@@ -32,6 +34,7 @@ module lrp_ref
   logic                    in_valid_r;
   logic [       BIN_W-1:0] in_bin_r;
   bin_t [REF_CHANNELS-1:0] in_data_r;
+  logic [REF_CHANNELS-1:0] in_ecc_r;
   logic [       BIN_W-1:0] in_lo_r;
   logic [       BIN_W-1:0] in_hi_r;
   logic [       CNT_W-1:0] in_min_r;
@@ -51,6 +54,7 @@ module lrp_ref
   always_ff @(posedge i_clk) begin
     in_bin_r  <= i_sweep.bin;
     in_data_r <= i_ref_data;
+    in_ecc_r  <= i_ref_ecc;
     in_lo_r   <= i_ctx[i_sweep.ctx].cfg.ref_lo;
     in_hi_r   <= i_ctx[i_sweep.ctx].cfg.ref_hi;
     in_min_r  <= i_ctx[i_sweep.ctx].cfg.ref_min;
@@ -92,9 +96,11 @@ module lrp_ref
   logic [REF_CHANNELS-1:0]             res_valid;
   logic [REF_CHANNELS-1:0]             res_have;
   logic [REF_CHANNELS-1:0][TIME_W-1:0] res_time;
+  logic [REF_CHANNELS-1:0]             res_ecc;
 
   for (genvar ch = 0; ch < REF_CHANNELS; ch++) begin : g_chan
     logic             found_r;
+    logic             ecc_r;
     logic [CNT_W-1:0] best_cnt_r;
     logic [BIN_W-1:0] best_bin_r;
     bin_t             centre_r;
@@ -104,6 +110,7 @@ module lrp_ref
     bin_t             prev_r;
     logic             prev_inwin_r;
     logic             found;
+    logic             ecc;
     logic             need_right;
     logic             prev_inwin;
     logic             better;
@@ -111,6 +118,7 @@ module lrp_ref
 
     assign data       = in_data_r[ch];
     assign found      = found_r && !in_first;
+    assign ecc        = ecc_r && !in_first;
     assign need_right = need_right_r && !in_first;
     assign prev_inwin = prev_inwin_r && !in_first;
     assign better     = in_inwin && (!found || data.cnt > best_cnt_r);
@@ -118,10 +126,12 @@ module lrp_ref
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         found_r      <= 1'b0;
+        ecc_r        <= 1'b0;
         need_right_r <= 1'b0;
         prev_inwin_r <= 1'b0;
       end else if (in_valid_r) begin
         found_r      <= found || better;
+        ecc_r        <= ecc || in_ecc_r[ch];
         need_right_r <= better && !in_last;
         prev_inwin_r <= in_inwin;
       end
@@ -142,6 +152,9 @@ module lrp_ref
         end
       end
     end
+
+    // a channel with a flagged bin has no time in its point
+    assign res_ecc[ch] = ecc_r;
 
     // stage 1: sums
     logic                    sum_valid_r;
@@ -167,7 +180,7 @@ module lrp_ref
       side_r   <= $signed({2'b00, right_r.cnt}) - $signed({2'b00, left_r.cnt});
       rsum_r   <= SR_W'(left_r.rsum) + SR_W'(centre_r.rsum) + SR_W'(right_r.rsum);
       peak1_r  <= best_bin_r;
-      have1_r  <= found_r && best_cnt_r >= min_count;
+      have1_r  <= found_r && best_cnt_r >= min_count && !ecc_r;
     end
 
     // stage 2: moment
@@ -320,6 +333,7 @@ module lrp_ref
     o_ref.ch_time      <= res_time;
     o_ref.missing      <= missing_cnt_r[res_ctx];
     o_ref.double_pulse <= double_cnt_r[res_ctx];
+    o_ref_ecc          <= |res_ecc;
   end
 
   // monitor input stage, events of a close cycle are held for the next one; every event is tested against the
@@ -600,6 +614,13 @@ module lrp_ref
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
       {i_evt_valid, i_shot_close}
   ));
+
+  a_ecc_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) in_valid_r |-> !$isunknown(in_ecc_r));
+
+  // a marked channel gives no time
+  a_marked_without_time :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_ref_valid |-> (o_ref.have & res_ecc) == '0);
 
   a_channels_together :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) res_valid[0] == res_valid[1]);
