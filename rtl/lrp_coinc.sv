@@ -6,6 +6,9 @@ module lrp_coinc
     input  ctx_t       [        CONTEXTS-1:0] i_ctx,
     input  logic                              i_valid,
     input  cand_rec_t                         i_item,
+    input  logic                              i_ref_valid,
+    input  logic       [           CTX_W-1:0] i_ref_ctx,
+    input  logic                              i_ref_ecc,
     output logic                              o_valid,
     output coinc_rec_t                        o_item,
     output logic       [COINC_DROP_INC_W-1:0] o_drop_inc
@@ -17,6 +20,17 @@ module lrp_coinc
   localparam int PENDING_W = $clog2(COINC_SLOTS + 1);
   localparam logic [ROW_W-1:0] LAST_CHAN = ROW_W'(RX_CHANNELS - 1);
 
+  // marked reference channel of the point in each context, in place before the point's first item
+  logic [CONTEXTS-1:0] point_ecc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      point_ecc_r <= '0;
+    end else if (i_ref_valid) begin
+      point_ecc_r[i_ref_ctx] <= i_ref_ecc;
+    end
+  end
+
   // item buffer
   logic                            arrived;
   logic        [   SLOT_IDX_W-1:0] own_slot;
@@ -25,6 +39,8 @@ module lrp_coinc
   coinc_list_t                     next_list;
   logic        [      COUNT_W-1:0] own_count;
   logic        [        CTX_W-1:0] own_ctx;
+  logic                            own_mark;
+  logic                            next_mark;
   logic        [  CAND_RANK_W-1:0] step;
   logic        [COINC_RANGE_W-1:0] cand_rs;
   logic                            cand_valid;
@@ -41,13 +57,16 @@ module lrp_coinc
       .i_ctx        (i_ctx),
       .i_valid      (i_valid),
       .i_item       (i_item),
+      .i_point_ecc  (point_ecc_r),
       .o_arrived    (arrived),
       .i_own_slot   (own_slot),
       .o_own_list   (own_list),
       .o_own_count  (own_count),
       .o_own_ctx    (own_ctx),
+      .o_own_mark   (own_mark),
       .i_next_slot  (next_slot),
       .o_next_list  (next_list),
+      .o_next_mark  (next_mark),
       .i_cand_rank  (step),
       .o_cand_rs    (cand_rs),
       .o_cand_valid (cand_valid),
@@ -123,6 +142,7 @@ module lrp_coinc
   // point store: row c + 1 of the previous point is read and row c written with this point
   // when channel c starts, the rows c - 1 and c having been read before
   coinc_list_t prev_list;
+  logic        prev_mark;
   logic        prev_written;
 
   lrp_coinc_store u_store (
@@ -131,9 +151,11 @@ module lrp_coinc
       .i_write       (start),
       .i_write_row   (chan_r),
       .i_write_list  (own_list),
+      .i_write_mark  (own_mark),
       .i_read        (start),
       .i_read_row    (chan_r + 1'b1),
       .o_read_list   (prev_list),
+      .o_read_mark   (prev_mark),
       .o_read_written(prev_written)
   );
 
@@ -148,6 +170,7 @@ module lrp_coinc
   logic [  SUPPORT_W-1:0] dec_support;
   logic                   dec_pass;
   logic                   dec_enable;
+  logic                   dec_ecc;
   logic                   dec_remove;
   logic [            2:0] dec_echoes;
 
@@ -164,8 +187,11 @@ module lrp_coinc
       .i_echoes      (i_ctx[own_ctx].cfg.echoes),
       .i_has_prev    (has_prev),
       .i_own_list    (own_list),
+      .i_own_mark    (own_mark),
       .i_next_list   (next_list),
+      .i_next_mark   (next_mark),
       .i_prev_list   (prev_list),
+      .i_prev_mark   (prev_mark),
       .i_prev_written(prev_written),
       .i_cand_rs     (cand_rs),
       .i_cand_valid  (cand_valid),
@@ -181,6 +207,7 @@ module lrp_coinc
       .o_support     (dec_support),
       .o_pass        (dec_pass),
       .o_enable      (dec_enable),
+      .o_ecc         (dec_ecc),
       .o_remove      (dec_remove),
       .o_echoes      (dec_echoes)
   );
@@ -199,6 +226,7 @@ module lrp_coinc
       .i_support   (dec_support),
       .i_pass      (dec_pass),
       .i_enable    (dec_enable),
+      .i_ecc       (dec_ecc),
       .i_remove    (dec_remove),
       .i_echoes    (dec_echoes),
       .o_read_slot (read_slot),
@@ -238,6 +266,14 @@ module lrp_coinc
 
   a_point_end_in_time :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) end_wait_r |-> end_cycles_r < 7'(POINT_END_LIMIT));
+
+  a_ref_valid_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_ref_valid));
+
+  a_ref_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_ref_valid |-> !$isunknown(
+      {i_ref_ctx, i_ref_ecc}
+  ));
 
   a_issue_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown({issue, last, pending_r}));

@@ -9,6 +9,8 @@ module lrp_coinc_buf
     input  ctx_t        [     CONTEXTS-1:0] i_ctx,
     input  logic                            i_valid,
     input  cand_rec_t                       i_item,
+    // reference marked, per context
+    input  logic        [     CONTEXTS-1:0] i_point_ecc,
     // a channel is complete and readable
     output logic                            o_arrived,
     // lists of the channel being decided and of the channel after it
@@ -16,8 +18,10 @@ module lrp_coinc_buf
     output coinc_list_t                     o_own_list,
     output logic        [      COUNT_W-1:0] o_own_count,
     output logic        [        CTX_W-1:0] o_own_ctx,
+    output logic                            o_own_mark,
     input  logic        [   SLOT_IDX_W-1:0] i_next_slot,
     output coinc_list_t                     o_next_list,
+    output logic                            o_next_mark,
     // candidate of rank i_cand_rank in the own slot
     input  logic        [  CAND_RANK_W-1:0] i_cand_rank,
     output logic        [COINC_RANGE_W-1:0] o_cand_rs,
@@ -114,17 +118,20 @@ module lrp_coinc_buf
   logic       [COINC_SLOTS-1:0][CANDIDATES-1:0]                    strong_r;
   logic       [COINC_SLOTS-1:0][CANDIDATES-1:0][      INDEX_W-1:0] order_r;
   logic       [COINC_SLOTS-1:0]                                    busy_r;
+  logic       [COINC_SLOTS-1:0]                                    mark_r;
   rec_flags_t                                                      in_flags;
 
   always_comb begin
     in_flags              = in_r.flags;
     in_flags.echo_dropped = 1'b0;
     in_flags.coinc_drop   = 1'b0;
+    in_flags.hist_ecc     = in_r.flags.hist_ecc || i_point_ecc[in_r.ctx];
   end
 
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
       info_r[in_slot] <= '{in_r.ctx, in_r.chan, in_flags, in_r.bsum, in_r.ref_missing, in_r.ref_double};
+      mark_r[in_slot] <= in_r.flags.hist_ecc;
       echo_r[in_slot][index_r[INDEX_W-1:0]] <= '{in_r.time16, in_r.sig, in_r.width, in_r.range16};
       rs_r[in_slot][in_r.rank] <= in_rs;
       strong_r[in_slot][in_r.rank] <= in_strong;
@@ -174,7 +181,9 @@ module lrp_coinc_buf
   assign o_own_list    = '{valid_r[i_own_slot], rs_r[i_own_slot]};
   assign o_own_count   = count_r[i_own_slot];
   assign o_own_ctx     = info_r[i_own_slot].ctx;
+  assign o_own_mark    = mark_r[i_own_slot];
   assign o_next_list   = '{valid_r[i_next_slot], rs_r[i_next_slot]};
+  assign o_next_mark   = mark_r[i_next_slot];
   assign o_cand_rs     = rs_r[i_own_slot][i_cand_rank];
   assign o_cand_valid  = valid_r[i_own_slot][i_cand_rank];
   assign o_cand_strong = strong_r[i_own_slot][i_cand_rank];

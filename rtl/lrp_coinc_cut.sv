@@ -16,6 +16,7 @@ module lrp_coinc_cut
     input  logic       [       SUPPORT_W-1:0] i_support,
     input  logic                              i_pass,
     input  logic                              i_enable,
+    input  logic                              i_ecc,
     input  logic                              i_remove,
     input  logic       [                 2:0] i_echoes,
     // echo read from the item buffer
@@ -41,6 +42,7 @@ module lrp_coinc_cut
     logic                        echo_dropped;
     logic                        coinc_drop;
     logic                        enable;
+    logic                        hist_ecc;
     logic [COINC_DROP_INC_W-1:0] drops;
   } result_t;
 
@@ -59,6 +61,7 @@ module lrp_coinc_cut
     used = i_first ? 3'd0 : used_r;
     work = i_first ? '0 : work_r;
     work.enable = i_enable;
+    work.hist_ecc = i_ecc;
     if (!i_empty) begin
       if (i_dropped) begin
         if (reached) begin
@@ -171,6 +174,7 @@ module lrp_coinc_cut
   logic                   sel_pass_r;
   logic                   sel_echo_dropped_r;
   logic                   sel_coinc_drop_r;
+  logic                   sel_hist_ecc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -192,6 +196,7 @@ module lrp_coinc_cut
     sel_pass_r         <= out_result.pass[out_index];
     sel_echo_dropped_r <= out_result.echo_dropped;
     sel_coinc_drop_r   <= out_result.coinc_drop;
+    sel_hist_ecc_r     <= out_result.hist_ecc;
   end
 
   assign o_read_slot  = sel_slot_r;
@@ -213,6 +218,7 @@ module lrp_coinc_cut
     o_item.rec.has_echo           <= sel_echo_r;
     o_item.rec.flags.echo_dropped <= sel_echo_dropped_r;
     o_item.rec.flags.coinc_drop   <= sel_coinc_drop_r;
+    o_item.rec.flags.hist_ecc     <= i_read_rec.flags.hist_ecc || sel_hist_ecc_r;
     if (!sel_echo_r) begin
       o_item.rec.time16  <= '0;
       o_item.rec.sig     <= '0;
@@ -275,6 +281,9 @@ module lrp_coinc_cut
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid && i_last |-> $countones(
       work.keep
   ) <= int'(i_echoes));
+
+  a_ecc_enabled :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid && i_ecc |-> i_enable);
 
   a_echoes_steady :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_valid && !i_first |-> i_echoes == out_echoes_r);

@@ -8,9 +8,11 @@ module lrp_coinc_store
     input  logic                    i_write,
     input  logic        [ROW_W-1:0] i_write_row,
     input  coinc_list_t             i_write_list,
+    input  logic                    i_write_mark,
     input  logic                    i_read,
     input  logic        [ROW_W-1:0] i_read_row,
     output coinc_list_t             o_read_list,
+    output logic                    o_read_mark,
     output logic                    o_read_written
 );
 
@@ -31,6 +33,15 @@ module lrp_coinc_store
     assign read_entry[rank] = row_r[i_read_row];
   end
 
+  // channel marks, 64 x 1 bit
+  logic mark_r[RX_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      mark_r[i_write_row] <= i_write_mark;
+    end
+  end
+
   // rows written since reset
   logic [RX_CHANNELS-1:0] written_r;
 
@@ -49,9 +60,11 @@ module lrp_coinc_store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_read_written <= 1'b0;
+      o_read_mark    <= 1'b0;
       read_valid_r   <= '0;
     end else if (i_read) begin
       o_read_written <= written_r[i_read_row];
+      o_read_mark    <= written_r[i_read_row] && mark_r[i_read_row];
       for (int rank = 0; rank < CANDIDATES; rank++) begin
         read_valid_r[rank] <= written_r[i_read_row] && read_entry[rank][COINC_RANGE_W];
       end

@@ -19,11 +19,15 @@ module lrp_coinc_support
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [              2:0] i_echoes,
     input  logic                            i_has_prev,
-    // lists loaded with the first step: this channel and the next of this point, and the
-    // store row c + 1 of the previous point, which the store holds from the cycle after
+    // lists and channel marks loaded with the first step: this channel and the next of this
+    // point, and the store row c + 1 of the previous point, which the store holds from the
+    // cycle after
     input  coinc_list_t                     i_own_list,
+    input  logic                            i_own_mark,
     input  coinc_list_t                     i_next_list,
+    input  logic                            i_next_mark,
     input  coinc_list_t                     i_prev_list,
+    input  logic                            i_prev_mark,
     input  logic                            i_prev_written,
     // candidate of the step
     input  logic        [COINC_RANGE_W-1:0] i_cand_rs,
@@ -41,6 +45,7 @@ module lrp_coinc_support
     output logic        [    SUPPORT_W-1:0] o_support,
     output logic                            o_pass,
     output logic                            o_enable,
+    output logic                            o_ecc,
     output logic                            o_remove,
     output logic        [              2:0] o_echoes
 );
@@ -68,6 +73,7 @@ module lrp_coinc_support
     logic [COINC_NEED_W-1:0] need;
     logic [W16_W-1:0]        w16;
     logic                    enable;
+    logic                    has_cand;
     logic                    remove;
     logic [2:0]              echoes;
   } chan_t;
@@ -108,6 +114,7 @@ module lrp_coinc_support
     chan_in.need          = i_cfg.need;
     chan_in.w16           = {i_cfg.window, 4'b0000};
     chan_in.enable        = i_cfg.enable;
+    chan_in.has_cand      = |i_own_list.valid;
     chan_in.remove        = i_cfg.enable && i_cfg.action == COINC_DROP;
     chan_in.echoes        = i_echoes;
   end
@@ -128,6 +135,11 @@ module lrp_coinc_support
   coinc_list_t prev_mid_r;
   logic        prev_left_written_r;
   logic        prev_mid_written_r;
+  logic        cur_left_mark_r;
+  logic        cur_mid_mark_r;
+  logic        cur_right_mark_r;
+  logic        prev_left_mark_r;
+  logic        prev_mid_mark_r;
 
   always_ff @(posedge i_clk) begin
     if (i_valid && i_first) begin
@@ -136,6 +148,22 @@ module lrp_coinc_support
       cur_right_r <= i_next_list;
       prev_left_r <= prev_mid_r;
       prev_mid_r  <= i_prev_list;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_left_mark_r  <= 1'b0;
+      cur_mid_mark_r   <= 1'b0;
+      cur_right_mark_r <= 1'b0;
+      prev_left_mark_r <= 1'b0;
+      prev_mid_mark_r  <= 1'b0;
+    end else if (i_valid && i_first) begin
+      cur_left_mark_r  <= cur_mid_mark_r;
+      cur_mid_mark_r   <= i_own_mark;
+      cur_right_mark_r <= i_next_mark;
+      prev_left_mark_r <= prev_mid_mark_r;
+      prev_mid_mark_r  <= i_prev_mark;
     end
   end
 
@@ -171,6 +199,7 @@ module lrp_coinc_support
   end
 
   coinc_list_t [LISTS-1:0] lists;
+  logic        [LISTS-1:0] marks;
 
   always_comb begin
     lists[L_LEFT]       = cur_left_r;
@@ -178,6 +207,11 @@ module lrp_coinc_support
     lists[L_PREV]       = prev_mid_r;
     lists[L_PREV_LEFT]  = prev_left_r;
     lists[L_PREV_RIGHT] = i_prev_list;
+    marks[L_LEFT]       = cur_left_mark_r;
+    marks[L_RIGHT]      = cur_right_mark_r;
+    marks[L_PREV]       = prev_mid_mark_r;
+    marks[L_PREV_LEFT]  = prev_left_mark_r;
+    marks[L_PREV_RIGHT] = i_prev_mark;
   end
 
   logic                              c_valid_r;
@@ -185,6 +219,7 @@ module lrp_coinc_support
   chan_t                             c_chan_r;
   diff_t [LISTS-1:0][CANDIDATES-1:0] c_diff_r;
   logic  [LISTS-1:0][CANDIDATES-1:0] c_near_valid_r;
+  logic  [LISTS-1:0]                 c_mark_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,6 +232,7 @@ module lrp_coinc_support
   always_ff @(posedge i_clk) begin
     c_step_r <= s_step_r;
     c_chan_r <= s_chan_r;
+    c_mark_r <= marks;
     for (int list = 0; list < LISTS; list++) begin
       for (int entry = 0; entry < CANDIDATES; entry++) begin
         c_diff_r[list][entry] <= $signed(
@@ -219,6 +255,7 @@ module lrp_coinc_support
   chan_t             p_chan_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [LISTS-1:0] p_hit_r;
+  logic  [LISTS-1:0] p_mark_r;
 
   assign window_signed = $signed(DIFF_W'(c_chan_r.w16));
 
@@ -244,14 +281,17 @@ module lrp_coinc_support
     p_step_r <= c_step_r;
     p_chan_r <= c_chan_r;
     p_hit_r  <= near;
+    p_mark_r <= c_mark_r;
   end
 
-  // stage p: support and pass
+  // stage p: support and pass; a list of a marked channel counts as absent
   logic [    LISTS-1:0] support_bits;
   logic [SUPPORT_W-1:0] support;
   logic                 pass;
+  logic                 ecc;
 
-  assign support_bits = p_chan_r.free | (p_chan_r.compare & p_hit_r);
+  assign support_bits = p_chan_r.free | (p_chan_r.compare & (p_mark_r | p_hit_r));
+  assign ecc          = p_chan_r.enable && p_chan_r.has_cand && (p_chan_r.compare & p_mark_r) != '0;
 
   always_comb begin
     support = '0;
@@ -280,6 +320,7 @@ module lrp_coinc_support
     o_support <= p_chan_r.enable ? support : '0;
     o_pass    <= p_chan_r.enable && pass;
     o_enable  <= p_chan_r.enable;
+    o_ecc     <= ecc;
     o_remove  <= p_chan_r.remove;
     o_echoes  <= p_chan_r.echoes;
   end
