@@ -179,9 +179,12 @@ module lrp_top
   sweep_t                                                    sweep;
   bin_t       [        RX_BANKS-1:0]                         sweep_data;
   bin_t       [    REF_CHANNELS-1:0]                         ref_data;
+  logic       [        RX_BANKS-1:0]                         hist_sweep_ecc;
+  logic       [    REF_CHANNELS-1:0]                         hist_ref_ecc;
 
   // processing lanes
   lane_bin_t  [      PROC_LANES-1:0]                         lane_bin;
+  logic       [      PROC_LANES-1:0]                         lane_ecc;
   bg_res_t    [      PROC_LANES-1:0]                         lane_bg;
   root_req_t  [      PROC_LANES-1:0]                         lane_root_req;
   root_res_t  [      PROC_LANES-1:0]                         lane_root_res;
@@ -207,6 +210,7 @@ module lrp_top
   logic                                                      rec_pop;
   logic                                                      ref_valid;
   ref_res_t                                                  ref_res;
+  logic                                                      ref_ecc;
   logic                                                      ref_missing_inc;
   logic                                                      ref_double_inc;
 
@@ -297,6 +301,10 @@ module lrp_top
   assign ecc_inj_done[ECC_DUMP] = '0;
   assign ecc_cfg = '{table_scrub: 1'b1, hist_scrub: 1'b1, interval: ECC_INTERVAL_W'(6)};
   assign ecc_inj = '0;
+
+  // histogram bin flags, until the histogram drives them
+  assign hist_sweep_ecc = '0;
+  assign hist_ref_ecc = '0;
 
   // ingress
   lrp_ingress u_ingress (
@@ -406,8 +414,10 @@ module lrp_top
         .i_sweep     (sweep),
         .i_bin       (sweep_data[lane]),
         .i_zinfo     (sweep_info[lane]),
+        .i_ecc       (hist_sweep_ecc[lane]),
         .o_bin       (lane_bin[lane]),
-        .o_coarse_sat(lane_coarse_sat[lane])
+        .o_coarse_sat(lane_coarse_sat[lane]),
+        .o_ecc       (lane_ecc[lane])
     );
 
     lrp_bg u_bg (
@@ -432,6 +442,7 @@ module lrp_top
         .i_root_res    (lane_root_res[lane]),
         .o_reject_inc  (lane_reject_inc[lane]),
         .i_coarse_sat  (lane_coarse_sat[lane]),
+        .i_ecc         (lane_ecc[lane]),
         .o_cand_valid  (cand_valid[lane]),
         .o_cand        (cand[lane]),
         .i_win_read    (win_read[lane]),
@@ -475,6 +486,7 @@ module lrp_top
       .i_ctx        (ctx),
       .i_sweep      (sweep),
       .i_ref_data   (ref_data),
+      .i_ref_ecc    (hist_ref_ecc),
       .i_evt_valid  (ref_evt_valid),
       .i_evt_chan   (ref_evt_chan),
       .i_evt_ts     (ref_evt_ts),
@@ -482,6 +494,7 @@ module lrp_top
       .i_shot_ctx   (shot_ctx),
       .o_ref_valid  (ref_valid),
       .o_ref        (ref_res),
+      .o_ref_ecc    (ref_ecc),
       .o_missing_inc(ref_missing_inc),
       .o_double_inc (ref_double_inc)
   );
@@ -522,14 +535,17 @@ module lrp_top
 
   // coincidence filter and echo cut
   lrp_coinc u_coinc (
-      .i_clk     (i_clk),
-      .i_rst_n   (rst_n[RST_COINC]),
-      .i_ctx     (ctx),
-      .i_valid   (cal_valid),
-      .i_item    (cal_item),
-      .o_valid   (rec_valid),
-      .o_item    (rec),
-      .o_drop_inc(coinc_drop_inc)
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n[RST_COINC]),
+      .i_ctx      (ctx),
+      .i_valid    (cal_valid),
+      .i_item     (cal_item),
+      .i_ref_valid(ref_valid),
+      .i_ref_ctx  (ref_res.ctx),
+      .i_ref_ecc  (ref_ecc),
+      .o_valid    (rec_valid),
+      .o_item     (rec),
+      .o_drop_inc (coinc_drop_inc)
   );
 
   // cartesian transform
