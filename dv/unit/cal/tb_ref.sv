@@ -9,6 +9,7 @@ module tb_ref;
   ctx_t     [    CONTEXTS-1:0]           ctx;
   sweep_t                                sweep;
   bin_t     [REF_CHANNELS-1:0]           ref_data;
+  logic     [REF_CHANNELS-1:0]           ref_flag;
   logic     [    EV_LANES-1:0]           evt_valid;
   logic     [    EV_LANES-1:0]           evt_chan;
   logic     [    EV_LANES-1:0][TS_W-1:0] evt_ts;
@@ -16,6 +17,7 @@ module tb_ref;
   logic     [       CTX_W-1:0]           shot_ctx;
   logic                                  ref_valid;
   ref_res_t                              ref_res;
+  logic                                  ref_ecc;
   logic                                  missing_inc;
   logic                                  double_inc;
 
@@ -27,6 +29,7 @@ module tb_ref;
       .i_ctx        (ctx),
       .i_sweep      (sweep),
       .i_ref_data   (ref_data),
+      .i_ref_ecc    (ref_flag),
       .i_evt_valid  (evt_valid),
       .i_evt_chan   (evt_chan),
       .i_evt_ts     (evt_ts),
@@ -34,6 +37,7 @@ module tb_ref;
       .i_shot_ctx   (shot_ctx),
       .o_ref_valid  (ref_valid),
       .o_ref        (ref_res),
+      .o_ref_ecc    (ref_ecc),
       .o_missing_inc(missing_inc),
       .o_double_inc (double_inc)
   );
@@ -41,6 +45,9 @@ module tb_ref;
   int unsigned errors = 0;
   int unsigned checks = 0;
   int unsigned have_count = 0;
+  int unsigned marked_one = 0;
+  int unsigned marked_both = 0;
+  int unsigned marked_late = 0;
   int unsigned missing_total_model = 0;
   int unsigned double_total_model = 0;
   int unsigned missing_pulses = 0;
@@ -49,6 +56,7 @@ module tb_ref;
   int          ref_cycle = -1;
 
   ref_res_t    res_q                   [       $];
+  bit          ecc_q                   [       $];
   int          res_cycle_q             [       $];
 
   // events of a close cycle, carried to the next shot
@@ -134,6 +142,44 @@ module tb_ref;
     for (int b = 0; b < 1024; b++) begin
       r[b] = h[b] * $urandom_range(0, 31);
     end
+  endtask
+
+  // reference window of the point being built
+  int ctx_lo;
+  int ctx_hi;
+
+  // bin flags of a channel: none, a few uncorrectable bins read as zero, every bin of a marked
+  // channel, or the bins from an uncorrectable read to the end
+  task automatic random_flags(inout int h[1024], inout int r[1024], output bit flag[1024],
+                              output bit marked);
+    int kind;
+    int from;
+    kind = $urandom_range(0, 9);
+    marked = kind >= 6;
+    for (int b = 0; b < 1024; b++) flag[b] = 0;
+    case (kind)
+      6, 7: begin
+        repeat ($urandom_range(1, 3)) begin
+          int b;
+          b = $urandom_range(0, 2) == 0 ? $urandom_range(0, 1023) : $urandom_range(
+              ctx_lo, ctx_hi);
+          flag[b] = 1;
+          h[b] = 0;
+          r[b] = 0;
+        end
+      end
+      8: begin
+        for (int b = 0; b < 1024; b++) flag[b] = 1;
+      end
+      9: begin
+        from = $urandom_range(0, 1023);
+        h[from] = 0;
+        r[from] = 0;
+        for (int b = from; b < 1024; b++) flag[b] = 1;
+        if (from > 900) marked_late++;
+      end
+      default: ;
+    endcase
   endtask
 
   task automatic random_cfg(int c);
@@ -230,12 +276,13 @@ module tb_ref;
     end
   endtask
 
-  task automatic run_sweep(int c, input int h[2][1024], input int r[2][1024]);
+  task automatic run_sweep(int c, input int h[2][1024], input int r[2][1024], input bit flag[2][1024]);
     for (int b = 0; b < 1024; b++) begin
       while ($urandom_range(
           0, 7
       ) == 0) begin
         sweep.valid <= 1'b0;
+        ref_flag <= REF_CHANNELS'($urandom);
         @(posedge clk);
       end
       sweep.valid <= 1'b1;
@@ -245,6 +292,7 @@ module tb_ref;
       for (int ch = 0; ch < 2; ch++) begin
         ref_data[ch].cnt  <= CNT_W'(h[ch][b]);
         ref_data[ch].rsum <= RSUM_W'(r[ch][b]);
+        ref_flag[ch] <= flag[ch][b];
       end
       @(posedge clk);
     end
@@ -254,9 +302,11 @@ module tb_ref;
       sweep.slot <= 3'(1 + b % 7);
       sweep.bin <= BIN_W'(b);
       ref_data <= '1;
+      ref_flag <= REF_CHANNELS'($urandom);
       @(posedge clk);
     end
     sweep.valid <= 1'b0;
+    ref_flag <= '0;
   endtask
 
   always @(posedge clk) begin
@@ -268,6 +318,7 @@ module tb_ref;
     if (rst_n && sweep.valid && sweep.slot == '0 && sweep.bin == BIN_W'(1023)) ref_cycle = cycles;
     if (rst_n && ref_valid) begin
       res_q.push_back(ref_res);
+      ecc_q.push_back(ref_ecc);
       res_cycle_q.push_back(cycles);
     end
     if (rst_n && missing_inc) missing_pulses++;
@@ -279,6 +330,7 @@ module tb_ref;
     ctx = '0;
     sweep = '0;
     ref_data = '0;
+    ref_flag = '0;
     evt_valid = '0;
     evt_chan = '0;
     evt_ts = '0;
@@ -297,6 +349,9 @@ module tb_ref;
       int c;
       int h[2][1024];
       int r[2][1024];
+      bit flag[2][1024];
+      bit marked[2];
+      bit got_ecc;
       bit have[2];
       int unsigned t[2];
       int shots;
@@ -306,13 +361,27 @@ module tb_ref;
       random_cfg(c);
       shots = $urandom_range(8, 40);
       run_shots(c, shots, (c + 1) % CONTEXTS);
+      ctx_lo = ctx[c].cfg.ref_lo;
+      ctx_hi = ctx[c].cfg.ref_hi;
       for (int ch = 0; ch < 2; ch++) begin
         random_hist(h[ch], r[ch]);
+        random_flags(h[ch], r[ch], flag[ch], marked[ch]);
         model_time(h[ch], r[ch], ctx[c], have[ch], t[ch]);
+        // a channel with a flagged bin has no time
+        if (marked[ch]) have[ch] = 0;
       end
-      run_sweep(c, h, r);
+      if (marked[0] && marked[1]) marked_both++;
+      else if (marked[0] || marked[1]) marked_one++;
+      run_sweep(c, h, r, flag);
       while (res_q.size() == 0) @(posedge clk);
       got = res_q.pop_front();
+      got_ecc = ecc_q.pop_front();
+      checks++;
+      if (got_ecc != (marked[0] || marked[1])) begin
+        errors++;
+        $error("point %0d: all-channel ECC %0b, expected %0b (channels marked %0b%0b)", p, got_ecc,
+               marked[0] || marked[1], marked[1], marked[0]);
+      end
       got_cycle = res_cycle_q.pop_front();
       checks++;
       if (got_cycle - ref_cycle != 31) begin
@@ -346,6 +415,12 @@ module tb_ref;
     $display(
         "tb_ref: %0d checks, %0d errors, %0d points with a time on channel 64, %0d missing, %0d double",
         checks, errors, have_count, missing_total_model, double_total_model);
+    $display("tb_ref: points with one marked channel %0d, both marked %0d, marked after bin 900 %0d",
+             marked_one, marked_both, marked_late);
+    if (marked_one == 0 || marked_both == 0) begin
+      errors++;
+      $error("no point with one or with both reference channels marked");
+    end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
