@@ -19,8 +19,10 @@ module tb_peak;
   sweep_t                              sweep;
   bin_t                                sweep_bin;
   zinfo_t                              sweep_zinfo;
+  logic                                sweep_flag;
   lane_bin_t                           lane_bin;
   logic                                lane_coarse_sat;
+  logic                                lane_flag;
   bg_res_t                             lane_bg;
   root_req_t                           lane_root_req;
   root_res_t                           lane_root_res;
@@ -37,8 +39,10 @@ module tb_peak;
       .i_sweep     (sweep),
       .i_bin       (sweep_bin),
       .i_zinfo     (sweep_zinfo),
+      .i_ecc       (sweep_flag),
       .o_bin       (lane_bin),
-      .o_coarse_sat(lane_coarse_sat)
+      .o_coarse_sat(lane_coarse_sat),
+      .o_ecc       (lane_flag)
   );
 
   lrp_bg u_bg (
@@ -59,6 +63,7 @@ module tb_peak;
       .i_ctx         (ctx),
       .i_bin         (lane_bin),
       .i_coarse_sat  (lane_coarse_sat),
+      .i_ecc         (lane_flag),
       .i_bg          (lane_bg),
       .o_root_req    (lane_root_req),
       .i_root_res    (lane_root_res),
@@ -129,6 +134,8 @@ module tb_peak;
   int     cov_local_fold_level = 0;
   int     cov_local_other_run = 0;
   int     cov_local_no_level = 0;
+  int     flag_kinds[4];
+  int     flag_echo_items = 0;
   // lanes_peak_local adds the local threshold to the random channels and its own kinds
   bit     local_cases = 0;
   bit     must_seen = 0;
@@ -176,6 +183,10 @@ module tb_peak;
     int               quiet_hi;
     int               must_t;
     int               reject_need;
+    // bin flags of the histogram read, and their kind: 0 none, 1 uncorrectable bins read as
+    // zero, 2 every bin of a marked channel, 3 the bins from an uncorrectable read to the end
+    bit               flag[BINS];
+    int               flag_kind;
   } chan_t;
 
   chan_t chan_q[$];
@@ -184,6 +195,7 @@ module tb_peak;
     sweep_t pos;
     int h;
     int r;
+    bit flag;
     longint t;
   } sent_t;
 
@@ -892,6 +904,39 @@ module tb_peak;
     end
   endfunction
 
+  function automatic void clear_flags(ref chan_t ch);
+    for (int b = 0; b < BINS; b++) ch.flag[b] = 0;
+    ch.flag_kind = 0;
+  endfunction
+
+  // data of a flagged bin arrives as it was read, zero for an uncorrectable read; only the
+  // random kinds lose counts, so that the directed kinds keep the cases they are built for
+  function automatic void random_flags(ref chan_t ch);
+    int from;
+    clear_flags(ch);
+    if (urange(0, 4) != 0) return;
+    ch.flag_kind = ch.kind == 0 || ch.kind == 4 || ch.kind == 8 || ch.kind == 16 ? urange(1, 3) : 2;
+    case (ch.flag_kind)
+      1: begin
+        repeat (urange(1, 3)) begin
+          from = urange(0, BINS - 1);
+          ch.flag[from] = 1;
+          ch.h[from] = 0;
+          ch.r[from] = 0;
+        end
+      end
+      2: begin
+        for (int b = 0; b < BINS; b++) ch.flag[b] = 1;
+      end
+      default: begin
+        from = urange(0, BINS - 1);
+        ch.h[from] = 0;
+        ch.r[from] = 0;
+        for (int b = from; b < BINS; b++) ch.flag[b] = 1;
+      end
+    endcase
+  endfunction
+
   int bubble_pct = 0;
 
   // the zoom results of a channel hold for its bins, and between them and without zoom they
@@ -908,6 +953,7 @@ module tb_peak;
         sweep_bin   = bin_t'($urandom);
         sweep.bin   = BIN_W'($urandom);
         sweep_zinfo = zinfo_t'($urandom);
+        sweep_flag  = 1'($urandom);
       end
       @(negedge i_clk);
       sweep_zinfo = zinfo_t'($urandom);
@@ -924,14 +970,17 @@ module tb_peak;
       sweep.last = b == BINS - 1;
       sweep_bin.cnt = CNT_W'(ch.h[b]);
       sweep_bin.rsum = RSUM_W'(ch.r[b]);
+      sweep_flag = ch.flag[b];
       s.pos = sweep;
       s.h = ch.h[b];
       s.r = ch.r[b];
+      s.flag = ch.flag[b];
       s.t = cycle;
       sent_q.push_back(s);
     end
     @(negedge i_clk);
     sweep.valid = 1'b0;
+    sweep_flag  = 1'($urandom);
   endtask
 
   // pile-up check
@@ -1069,6 +1118,9 @@ module tb_peak;
                lane_bin.z.run_start,
                lane_bin.z.unused
                ));
+        end
+        if (lane_flag != s.flag) begin
+          fail($sformatf("bin %0d: flag %0b, expected %0b", b, lane_flag, s.flag));
         end
         if (lane_coarse_sat != (cf.zoom && ch.coarse_sat)) begin
           fail($sformatf(
@@ -1479,6 +1531,7 @@ module tb_peak;
       e.item.flags.no_block = !have;
       e.item.flags.floor_hit = floor_any;
       e.item.flags.pileup_sat = psat;
+      e.item.flags.hist_ecc = ch.flag_kind != 0;
       e.item.bsum = BSUM_W'(bmin);
       if (n != 0) begin
         bit cut;
@@ -1585,6 +1638,7 @@ module tb_peak;
         fail("item without a channel");
       end else begin
         e = exp_item_q.pop_front();
+        if (e.item.has_echo && e.item.flags.hist_ecc) flag_echo_items++;
         if (cand != e.item) begin
           fail($sformatf(
                "item chan %0d idx %0d: got has %0b last %0b rank %0d pos %0d flags %b bsum %0d wvalid %b, expected has %0b last %0b rank %0d pos %0d flags %b bsum %0d wvalid %b",
@@ -1835,6 +1889,7 @@ module tb_peak;
         ch.quiet_hi = d < 0 ? p + 1 : -2;
         ch.must_t = d < 0 ? -1 : p;
         ch.reject_need = d < 0;
+        clear_flags(ch);
         index++;
         bubble_pct = 0;
         chan_q.push_back(ch);
@@ -1858,6 +1913,7 @@ module tb_peak;
     sweep = '0;
     sweep_bin = '0;
     sweep_zinfo = '0;
+    sweep_flag = 1'b0;
     if (!$value$plusargs("channels=%d", channels)) channels = 300;
     if ($value$plusargs("test=%s", test_name)) local_cases = test_name == "lanes_peak_local";
     kinds = local_cases ? KINDS : LOCAL_KIND;
@@ -1873,6 +1929,8 @@ module tb_peak;
       if (kind >= kinds) kind = 0;
       kinds_count[kind]++;
       make_channel(ch, kind, index);
+      random_flags(ch);
+      flag_kinds[ch.flag_kind]++;
       if (ch.cfg.zoom) zoom_channels++;
       index++;
       bubble_pct = urange(0, 3) == 0 ? urange(1, 60) : 0;
@@ -1946,6 +2004,10 @@ module tb_peak;
     if (exp_reject_q.size() != 0) begin
       fail($sformatf("%0d reject counts never seen", exp_reject_q.size()));
     end
+    $display("bin flags: channels without %0d, with uncorrectable bins %0d, marked %0d, flagged to the end %0d, items with an echo and HIST_ECC %0d",
+             flag_kinds[0], flag_kinds[1], flag_kinds[2], flag_kinds[3], flag_echo_items);
+    if (channels >= 300 && (flag_kinds[1] == 0 || flag_kinds[2] == 0 || flag_kinds[3] == 0 || flag_echo_items == 0))
+      fail("a bin flag case was not reached");
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
