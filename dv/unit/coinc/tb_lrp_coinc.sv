@@ -19,6 +19,9 @@ module tb_lrp_coinc;
   ctx_t [CONTEXTS-1:0] ctx;
   logic in_valid;
   cand_rec_t in_item;
+  logic ref_valid;
+  logic [CTX_W-1:0] ref_ctx;
+  logic ref_ecc;
   logic out_valid;
   coinc_rec_t out_item;
   logic [COINC_DROP_INC_W-1:0] drop_inc;
@@ -28,10 +31,13 @@ module tb_lrp_coinc;
       .i_rst_n   (rst_n),
       .i_ctx     (ctx),
       .i_valid   (in_valid),
-      .i_item    (in_item),
-      .o_valid   (out_valid),
-      .o_item    (out_item),
-      .o_drop_inc(drop_inc)
+      .i_item     (in_item),
+      .i_ref_valid(ref_valid),
+      .i_ref_ctx  (ref_ctx),
+      .i_ref_ecc  (ref_ecc),
+      .o_valid    (out_valid),
+      .o_item     (out_item),
+      .o_drop_inc (drop_inc)
   );
 
   // points as driven: candidates of a channel in time order
@@ -50,6 +56,8 @@ module tb_lrp_coinc;
     int ref_double;
   } chan_t;
 
+  // flags.hist_ecc of an item is the mark of its channel, and ref_ecc the marked reference
+  // channel of the point, which comes with the reference result
   typedef struct {
     int id;
     int ctx;
@@ -58,6 +66,8 @@ module tb_lrp_coinc;
     bit run_first;
     bit zoom_short;
     bit burst;
+    bit ref_ecc;
+    int mark_pct;
     chan_t chan[RX_CHANNELS];
   } point_t;
 
@@ -77,6 +87,7 @@ module tb_lrp_coinc;
 
   // model state: candidate lists of the previous point, whether there is one usable
   longint prev_lists[RX_CHANNELS][$];
+  bit prev_marks[RX_CHANNELS];
   bit prev_exists;
   bit prev_short;
 
@@ -107,6 +118,13 @@ module tb_lrp_coinc;
   int cov_resets;
   int cov_full_channels;
   int longest_run;
+  int cov_mark_support;
+  int cov_mark_prev_support;
+  int cov_mark_flag;
+  int cov_mark_prev_flag;
+  int cov_mark_no_cand;
+  int cov_mark_off;
+  int cov_ref_ecc;
 
   // timing
   int arrive_cycle[int];
@@ -150,6 +168,12 @@ module tb_lrp_coinc;
     return nearest >= 0 && nearest <= w16;
   endfunction
 
+  // the same test without coverage, for the coverage of marked neighbours
+  function automatic bit in_window(longint x, longint list[$], int w16);
+    foreach (list[i]) if (distance(x, list[i]) <= w16) return 1;
+    return 0;
+  endfunction
+
   function automatic void candidate_lists(point_t p, ref longint lists[RX_CHANNELS][$]);
     for (int c = 0; c < RX_CHANNELS; c++) begin
       lists[c].delete();
@@ -159,13 +183,17 @@ module tb_lrp_coinc;
     end
   endfunction
 
-  // the filter of the specification for one point
+  // the filter of the specification for one point; a neighbour record of a channel marked in its
+  // own point counts as absent, and marks the records of a channel with a candidate
   task automatic model_point(point_t p);
     longint lists[RX_CHANNELS][$];
+    bit marks[RX_CHANNELS];
     bit has_prev;
     int w16;
 
     candidate_lists(p, lists);
+    for (int c = 0; c < RX_CHANNELS; c++) marks[c] = p.chan[c].flags.hist_ecc;
+    if (p.ref_ecc) cov_ref_ecc++;
     has_prev = !p.run_first && prev_exists && !prev_short;
     w16 = 16 * int'(p.cfg.window);
     if (!has_prev && prev_exists && prev_short && !p.run_first) cov_after_short++;
@@ -193,8 +221,24 @@ module tb_lrp_coinc;
       bit coinc_drop;
       expect_t exp;
       bit first;
+      bit marked_near;
+      bit marked_prev;
+      bit hist_ecc;
 
       ch = p.chan[c];
+      marked_near = p.cfg.space && ((c > 0 && marks[c-1]) || (c < RX_CHANNELS - 1 && marks[c+1]));
+      marked_prev = has_prev && ((p.cfg.prev && prev_marks[c]) ||
+          (p.cfg.diag && ((c > 0 && prev_marks[c-1]) || (c < RX_CHANNELS - 1 && prev_marks[c+1]))));
+      hist_ecc = marks[c] || p.ref_ecc;
+      if (p.cfg.enable && lists[c].size() > 0 && (marked_near || marked_prev)) begin
+        hist_ecc = 1;
+        if (!marks[c] && !p.ref_ecc) begin
+          cov_mark_flag++;
+          if (marked_prev && !marked_near) cov_mark_prev_flag++;
+        end
+      end
+      if (p.cfg.enable && lists[c].size() == 0 && (marked_near || marked_prev)) cov_mark_no_cand++;
+      if (!p.cfg.enable && lists[c].size() > 0 && (marked_near || marked_prev)) cov_mark_off++;
       for (int e = 0; e < ch.n; e++) by_rank[ch.rank[e]] = e;
 
       // support of every candidate that has a range
@@ -206,15 +250,19 @@ module tb_lrp_coinc;
         if (ch.dropped[e]) continue;
         x = saturate(ch.range16[e]);
         if (p.cfg.space) begin
-          if (c == 0 || supports(x, lists[c-1], w16)) support[e]++;
-          if (c == RX_CHANNELS - 1 || supports(x, lists[c+1], w16)) support[e]++;
+          if (c == 0 || marks[c-1] || supports(x, lists[c-1], w16)) support[e]++;
+          if (c == RX_CHANNELS - 1 || marks[c+1] || supports(x, lists[c+1], w16)) support[e]++;
+          if (p.cfg.enable && ((c > 0 && marks[c-1] && !in_window(x, lists[c-1], w16)) ||
+              (c < RX_CHANNELS - 1 && marks[c+1] && !in_window(x, lists[c+1], w16)))) cov_mark_support++;
         end
         if (p.cfg.prev) begin
-          if (!has_prev || supports(x, prev_lists[c], w16)) support[e]++;
+          if (!has_prev || prev_marks[c] || supports(x, prev_lists[c], w16)) support[e]++;
+          if (p.cfg.enable && has_prev && prev_marks[c] && !in_window(x, prev_lists[c], w16)) cov_mark_prev_support++;
         end
         if (p.cfg.diag) begin
-          if (!has_prev || c == 0 || supports(x, prev_lists[c-1], w16)) support[e]++;
-          if (!has_prev || c == RX_CHANNELS - 1 || supports(x, prev_lists[c+1], w16)) support[e]++;
+          if (!has_prev || c == 0 || prev_marks[c-1] || supports(x, prev_lists[c-1], w16)) support[e]++;
+          if (!has_prev || c == RX_CHANNELS - 1 || prev_marks[c+1] || supports(x, prev_lists[c+1], w16))
+            support[e]++;
         end
         pass[e] = support[e] >= int'(p.cfg.need);
         if (p.cfg.strong_min != 0 && ch.sig[e] >= int'(p.cfg.strong_min)) begin
@@ -268,6 +316,7 @@ module tb_lrp_coinc;
       exp.item.rec.flags = ch.flags;
       exp.item.rec.flags.echo_dropped = echo_dropped;
       exp.item.rec.flags.coinc_drop = coinc_drop;
+      exp.item.rec.flags.hist_ecc = hist_ecc;
       exp.item.rec.bsum = BSUM_W'(ch.bsum);
       exp.item.rec.ref_missing = 8'(ch.ref_missing);
       exp.item.rec.ref_double = 8'(ch.ref_double);
@@ -300,6 +349,7 @@ module tb_lrp_coinc;
 
     // this point is the previous one of the next point
     for (int c = 0; c < RX_CHANNELS; c++) prev_lists[c] = lists[c];
+    prev_marks = marks;
     prev_exists = 1;
     prev_short  = p.zoom_short;
   endtask
@@ -430,6 +480,7 @@ module tb_lrp_coinc;
     ch.flags = rec_flags_t'($urandom);
     ch.flags.echo_dropped = 1'b0;
     ch.flags.coinc_drop = 1'b0;
+    ch.flags.hist_ecc = $urandom_range(0, 99) < p.mark_pct;
     ch.bsum = $urandom_range(0, 2 ** BSUM_W - 1);
     ch.ref_missing = $urandom_range(0, 255);
     ch.ref_double = $urandom_range(0, 255);
@@ -451,6 +502,12 @@ module tb_lrp_coinc;
     p.run_first = run_first || $urandom_range(0, 11) == 0;
     p.zoom_short = $urandom_range(0, 11) == 0;
     p.burst = $urandom_range(0, 3) == 0;
+    p.ref_ecc = $urandom_range(0, 11) == 0;
+    case ($urandom_range(0, 3))
+      0: p.mark_pct = 50;
+      1: p.mark_pct = 10;
+      default: p.mark_pct = 0;
+    endcase
     if (p.run_first) cov_run_first++;
     if (p.zoom_short) cov_zoom_short++;
     w16 = 16 * int'(p.cfg.window);
@@ -563,6 +620,9 @@ module tb_lrp_coinc;
 
   task automatic idle_inputs();
     in_valid = 1'b0;
+    ref_valid = 1'b0;
+    ref_ctx = CTX_W'($urandom);
+    ref_ecc = 1'($urandom);
     in_item  = cand_rec_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
   endtask
 
@@ -648,6 +708,18 @@ module tb_lrp_coinc;
           cov_resets++;
           aborted = 1;
           return;
+        end
+        // the reference result of the point comes with its first item at the latest, and those of
+        // contexts without a point in flight at random
+        ref_valid = 1'b0;
+        if (sent == 0) begin
+          ref_valid = 1'b1;
+          ref_ctx = CTX_W'(p.ctx);
+          ref_ecc = p.ref_ecc;
+        end else if ($urandom_range(0, 9) == 0) begin
+          ref_ctx = CTX_W'($urandom);
+          ref_ecc = 1'($urandom);
+          ref_valid = !in_use[ref_ctx];
         end
         in_valid = 1'b1;
         send_point_id = id;
@@ -773,6 +845,10 @@ module tb_lrp_coinc;
     $display("latency: first item %0d to %0d cycles after channel c + 1, last record %0d at most after channel 63",
              first_lat_min, first_lat_max, end_lat_max);
     $display("points timed %0d", end_lat_count);
+    $display("marks: supports from a marked neighbour %0d (previous point %0d), records marked by a neighbour %0d (previous point only %0d)",
+             cov_mark_support, cov_mark_prev_support, cov_mark_flag, cov_mark_prev_flag);
+    $display("marks: marked neighbours of a channel without candidate %0d, with the filter off %0d, points with a marked reference %0d",
+             cov_mark_no_cand, cov_mark_off, cov_ref_ecc);
     $display("checks %0d, errors %0d", checks, errors);
 
     // the stimulus must have reached every case it is meant to cover
@@ -805,7 +881,9 @@ module tb_lrp_coinc;
         cov_dropped_beyond == 0 || cov_removed_beyond == 0 || cov_all_removed == 0 || cov_empty == 0 ||
         cov_run_first == 0 || cov_zoom_short == 0 || cov_after_short == 0 || cov_prev_used == 0 ||
         cov_saturated == 0 || cov_resets < RESETS || cov_full_channels == 0 || cov_end_channels == 0 ||
-        longest_run < 4 * CANDIDATES || end_lat_count == 0) begin
+        longest_run < 4 * CANDIDATES || end_lat_count == 0 || cov_mark_support == 0 ||
+        cov_mark_prev_support == 0 || cov_mark_flag == 0 || cov_mark_prev_flag == 0 || cov_mark_no_cand == 0 ||
+        cov_mark_off == 0 || cov_ref_ecc == 0) begin
       $error("stimulus missed a case it must cover");
       errors++;
     end
