@@ -39,6 +39,10 @@ holds the items of at most four channels.
    * - i_valid, i_item
      - in
      - one candidate item (``cand_rec_t``) per cycle at most
+   * - i_ref_valid, i_ref_ctx, i_ref_ecc
+     - in
+     - reference result of a point from lrp_ref: its context and whether a reference channel is marked
+       (``ref_ecc``)
    * - o_valid, o_item
      - out
      - one record item (``coinc_rec_t``) per cycle at most
@@ -57,14 +61,15 @@ with ``last`` on the channel's last item. A channel without candidates is one it
 candidate dropped by the centroid has ``dropped = 1`` and no valid time or range. ``rank`` runs from 0 for the
 strongest candidate, and the ranks of a channel are 0 to n-1 once each. The fields of the channel (flags, bsum,
 ref_missing, ref_double) are equal on all its items. ECHO_DROPPED and COINC_DROP are set by the unit, whatever the
-items carry.
+items carry. ``flags.hist_ecc`` of an item is the mark of its channel in the point (doc/spec/ecc.rst, Records).
 
 Record items leave in the same channel and point order. A channel sends each kept echo as one item with
 ``rec.has_echo = 1``, in ascending time order, or one item with ``rec.has_echo = 0`` and zero echo fields when it
 keeps none. ``rec.last`` marks the channel's last item. Every item carries the channel fields with ECHO_DROPPED and
-COINC_DROP of the echo cut. ``coinc_on`` is the point's ENABLE, and ``support`` and ``pass`` are those of the echo,
-0 with ENABLE clear and on an item without echo. ``o_drop_inc`` carries the channel's count in the cycle before its
-first item and is 0 in all other cycles, so CNT_COINC_DROP has counted a channel before its record is complete.
+COINC_DROP of the echo cut and HIST_ECC as given under Marked channels. ``coinc_on`` is the point's ENABLE, and
+``support`` and ``pass`` are those of the echo, 0 with ENABLE clear and on an item without echo. ``o_drop_inc``
+carries the channel's count in the cycle before its first item and is 0 in all other cycles, so CNT_COINC_DROP has
+counted a channel before its record is complete.
 
 Item buffer
 -----------
@@ -104,8 +109,9 @@ Point store and window
 ----------------------
 
 The point store holds one row per channel, the saturated ranges and valid bits of its eight ranks, in eight flip-flop
-arrays of 64 x 23 bits, one per rank. A written bit per row is cleared by reset, and a row not written since reset
-reads as empty. The rows of every point are written, with ENABLE set or clear.
+arrays of 64 x 23 bits, one per rank, and the channel's mark in an array of 64 bits. A written bit per row is cleared
+by reset, and a row not written since reset reads as empty and unmarked. The rows of every point are written, with
+ENABLE set or clear.
 
 When channel c starts, row c + 1 is read into the store's read register (row 0 when c is 63) and row c is written
 with the channel's list. Rows c - 1 and c were read when channels c - 2 and c - 1 started, before this point wrote
@@ -115,7 +121,8 @@ of the point before starts, after that point wrote it.
 
 The lists of the current point come from the item buffer. The list of channel c + 1 is read from its slot when c
 starts, and the list of channel c - 1 is the list that channel c - 1 loaded into the window. Every list stays in its
-window register until the last step of the channel has passed stage s.
+window register until the last step of the channel has passed stage s. The marks of the five lists move with them:
+the item buffer keeps one per slot, and the store's read register holds the mark of row c + 1 beside its list.
 
 Support pipeline
 ----------------
@@ -135,8 +142,8 @@ Support pipeline
      - ``|d| <= 16 WINDOW`` for every difference, taken as ``d <= 16 WINDOW`` and ``~d < 16 WINDOW`` so that no
        negation is needed, with the valid bit of the neighbour, and an OR per list
    * - p
-     - support as the count of lists that are enabled and either absent or hit, and pass as ``support >= NEED`` or
-       the STRONG decision
+     - support as the count of lists that are enabled and either absent, marked or hit, and pass as
+       ``support >= NEED`` or the STRONG decision, and the channel's HIST_ECC from the marks
    * - cut
      - one step of the echo cut
    * - select
@@ -144,9 +151,32 @@ Support pipeline
    * - output
      - the record item, built from the echo and channel fields of the item buffer
 
-The subtract and the compare lie in separate stages, so no stage holds two carry chains. The channel configuration
+The marks of the step's lists are taken at stage s, as the lists are, and reach stage p beside the hits. The
+subtract and the compare lie in separate stages, so no stage holds two carry chains. The channel configuration
 needed after stage s travels with each step, as the window and the configuration registers already belong to the
 next channel when its first step follows directly.
+
+Marked channels
+---------------
+
+A channel is marked in a point when its histogram read was uncorrectable or its channel mark was set
+(doc/spec/ecc.rst). A neighbour list of a marked channel counts as absent, so when it is enabled it supports every
+candidate without a compare. The current point's marks are the ``flags.hist_ecc`` of the items, and the previous
+point's marks come from the store.
+
+The records of channel c carry HIST_ECC when c is marked, when a reference channel of the point is marked, or when
+all of the following hold:
+
+* ENABLE is set in the point.
+* c has at least one candidate that the centroid did not drop (a valid entry in its list).
+* One of the enabled and present neighbour lists of c (SPACE c - 1 and c + 1, PREV c, DIAG c - 1 and c + 1 of the
+  previous point) belongs to a marked channel.
+
+The unit keeps a bit per context that is loaded with ``i_ref_ecc`` when ``i_ref_valid`` names the context. The item
+buffer ORs the bit of an item's context into HIST_ECC of the channel fields. The reference result of a point comes
+no later than its first candidate item, because the merge forwards no item of a context before its reference result,
+and the context is not used by a new point before its records have left the unit. The mark that the filter uses is
+the item's own bit, so a marked reference channel does not mark the receive channels for their neighbours.
 
 Echo cut and output
 -------------------
@@ -164,7 +194,8 @@ first, and the next channel follows in the next cycle when its result is ready. 
 Timing
 ------
 
-Measured by ``make test TEST=coinc_unit`` at seeds 1 to 5, 395 points per seed:
+Measured by ``make test TEST=coinc_unit`` at seeds 1 to 5, 395 points per seed. The marks add no stage, and seed 1
+gives the same figures with them:
 
 .. list-table::
    :header-rows: 1
@@ -184,20 +215,23 @@ The 28 cycles are those of a channel 62 and a channel 63 of eight candidates eac
 output.
 
 ``make synth SYN_TOP=lrp_coinc`` gives 64,830 cells and 18,615 registers, with a worst slack of +164.7 ps on the
-range differences and 75 ps to spare by the layout estimate. The point store holds 11,776 of the registers.
+range differences and 75 ps to spare by the layout estimate. The point store holds 11,776 of the registers. These
+figures were taken before the marks were added, which add the 64 mark bits of the store and the mark, candidate
+and reference bits of the window, the stages and the slots.
 
 Assertions
 ----------
 
-The item buffer checks the input: channels in order, one context per point, at most eight items per channel, an
-item without candidate alone in its channel, the ranks of a channel 0 to n-1 once each, and a free slot for every new
+The item buffer checks the input: channels in order, one context per point, at most eight items per channel, an item
+without candidate alone in its channel, the ranks of a channel 0 to n-1 once each, and a free slot for every new
 channel (the buffer does not overflow). The store checks that a read and a write in one cycle use different rows.
 The support pipeline checks that a channel's steps are consecutive and that a decision of a point with a previous
 point reads only rows written since reset. The cut checks the channel order and number of record items at the
 output, that a drop count is followed by the first item of a channel, that no result overwrites one not yet sent,
-that no more than ECHOES echoes are kept, and that no item and no count leave in the cycle after a reset cycle.
-lrp_coinc checks the count of complete channels and that the last record of a point leaves within 64 cycles of the
-last item of channel 63.
+that no more than ECHOES echoes are kept, that HIST_ECC from the marks comes only with ENABLE set, and that no item
+and no count leave in the cycle after a reset cycle. lrp_coinc checks the count of complete channels, that the
+reference inputs are known, and that the last record of a point leaves within 64 cycles of the last item of channel
+63.
 
 Unit test
 ---------
@@ -211,8 +245,14 @@ credit after each record with a random delay, or in the cycle of the record's la
 slots of eight channels of eight candidates are sent as fast as the credits allow. It resets the unit five times in
 the middle of a point and sends the first item of the next point in the first cycle after the reset.
 
+Half of the points have no marked channel, and the others mark one channel in ten or one in two. One point in twelve
+has a marked reference channel. The reference result of a point comes with its first item, and those of contexts
+without a point in flight come at random while items are sent.
+
 Its model applies the rules of the specification to each point and its predecessor and predicts every record item
 and the drop count of every channel. Each output item is compared field by field, the drop count against the cycle
 before the channel's first item and in total, and the last record of each point against the limit of 64 cycles. The
 test fails when the stimulus misses a case it is meant to cover, such as a support value, an edge at 16 WINDOW, a
-removal beyond the cut or a point after a ZOOM_SHORT point.
+removal beyond the cut, a point after a ZOOM_SHORT point, a support or a HIST_ECC from a marked neighbour of the
+same or of the previous point, a marked neighbour of a channel without candidate or of a point with ENABLE clear, or
+a marked reference channel.

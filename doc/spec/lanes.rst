@@ -107,7 +107,15 @@ COATES mode only. A floor bin still carries its ``c`` as computed above.
 
 The output ``o_bin`` carries ``pos``, ``h`` and ``r`` of the input unchanged together with ``z``, ``c``, ``cf``,
 ``c_sat`` and ``floor_hit``. The latency is 36 cycles in every mode: the bin presented in cycle ``t`` appears on
-``o_bin`` and ``o_coarse_sat`` in cycle ``t + 36``, and a bubble stays a bubble.
+``o_bin``, ``o_coarse_sat`` and ``o_ecc`` in cycle ``t + 36``, and a bubble stays a bubble.
+
+Bin flag
+~~~~~~~~
+
+Each bin of the sweep carries the flag of its histogram read on ``i_ecc``. The flag is 1 when the read was
+uncorrectable, in which case the bin arrives with ``h = 0`` and ``r = 0``, or when the channel is marked in the
+buffer (doc/spec/ecc.rst). The lane uses the data of a flagged bin as they arrive. lrp_pileup delays the flag with
+the bin to ``o_ecc``, and lrp_peak takes it on its input ``i_ecc`` and forms ``flags.hist_ecc`` of the channel.
 
 Zoom points
 ~~~~~~~~~~~
@@ -233,8 +241,8 @@ lrp_peak
 --------
 
 lrp_peak filters the working counts, finds local maxima, holds up to eight candidates while the channel
-streams by, and at the end of the channel emits the candidates that pass the threshold. Its input
-``i_coarse_sat`` is ``o_coarse_sat`` of the lane's lrp_pileup, aligned with ``i_bin``.
+streams by, and at the end of the channel emits the candidates that pass the threshold. Its inputs
+``i_coarse_sat`` and ``i_ecc`` are ``o_coarse_sat`` and ``o_ecc`` of the lane's lrp_pileup, aligned with ``i_bin``.
 
 Filter
 ~~~~~~
@@ -361,6 +369,8 @@ window store of the lane, and the item carries its place there.
      - some bin of the channel is a floor bin
    * - ``flags.pileup_sat``
      - some bin of the channel has ``c_sat = 1``
+   * - ``flags.hist_ecc``
+     - some bin of the channel (any bin, valid or not) carries the bin flag
    * - ``bsum``
      - ``B``
    * - ``pos``
