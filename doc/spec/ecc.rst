@@ -230,9 +230,9 @@ The record of receive channel c in point P carries HIST_ECC when
 * c is marked in P: an uncorrectable update, sweep or pick read of c's bins in the buffer of P, from P's first
   update to P's sweep;
 * a reference channel is marked in P; or
-* COINC_CFG.ENABLE = 1 in P, c has at least one candidate in its list, and one of c's enabled neighbour records
-  (SPACE: c - 1, c + 1 of P; PREV: c of the previous point; DIAG: c - 1, c + 1 of the previous point) belongs to a
-  channel that was marked in its own point.
+* COINC_CFG.ENABLE = 1 in P, c has at least one candidate in its list (one the centroid did not drop), and one of
+  c's enabled neighbour records (SPACE: c - 1, c + 1 of P; PREV: c of the previous point; DIAG: c - 1, c + 1 of the
+  previous point) belongs to a channel that was marked in its own point.
 
 It carries CAL_ECC when a snapshot read of P was uncorrectable in a word of c's rows, or of rows 64, 65 or the walk
 words, or when a range calculation of one of c's candidates in P read an uncorrectable coefficient word.
@@ -241,7 +241,9 @@ An all-channel ECC point is one with a marked reference channel or an uncorrecta
 the walk words.
 
 * Reference time: a marked reference channel has no time in its point, so the one-channel estimate applies, or
-  REF_LOST when both are marked or the other has no time either.
+  REF_LOST when both are marked or the other has no time either. lrp_ref reports a marked reference channel with the
+  point's result on ``ref_ecc``, which calibration takes as an all-channel ECC point and lrp_coinc as HIST_ECC for
+  every record of the point.
 * Drift filter: with TRACK = 1 an all-channel ECC point is handled as a REF_LOST point: ``t_use = t_ref``, the filter
   is neither used nor changed and DRIFT = 0.
 * Factory run: an all-channel ECC point is left out of every sum and count, as a REF_LOST point is, and still takes
