@@ -284,7 +284,7 @@ module lrp_coinc_support
     p_mark_r <= c_mark_r;
   end
 
-  // stage p: support and pass; a list of a marked channel counts as absent
+  // stage p: support and pass
   logic [    LISTS-1:0] support_bits;
   logic [SUPPORT_W-1:0] support;
   logic                 pass;
