@@ -913,9 +913,11 @@ module tb_peak;
   // random kinds lose counts, so that the directed kinds keep the cases they are built for
   function automatic void random_flags(ref chan_t ch);
     int from;
+    bit random_kind;
     clear_flags(ch);
-    if (urange(0, 4) != 0) return;
-    ch.flag_kind = ch.kind == 0 || ch.kind == 4 || ch.kind == 8 || ch.kind == 16 ? urange(1, 3) : 2;
+    random_kind = ch.kind == 0 || ch.kind == 4 || ch.kind == 8 || ch.kind == 16;
+    if (urange(0, random_kind ? 1 : 4) != 0) return;
+    ch.flag_kind = random_kind ? urange(1, 3) : 2;
     case (ch.flag_kind)
       1: begin
         repeat (urange(1, 3)) begin
