@@ -214,10 +214,9 @@ The 28 cycles are those of a channel 62 and a channel 63 of eight candidates eac
 63: 2 cycles to the step control, 16 steps, the stages s, c, p and cut, 4 cycles of select and 2 more to the
 output.
 
-``make synth SYN_TOP=lrp_coinc`` gives 64,830 cells and 18,615 registers, with a worst slack of +164.7 ps on the
-range differences and 75 ps to spare by the layout estimate. The point store holds 11,776 of the registers. These
-figures were taken before the marks were added, which add the 64 mark bits of the store and the mark, candidate
-and reference bits of the window, the stages and the slots.
+``make synth SYN_TOP=lrp_coinc`` gives 65,261 cells and 18,725 registers, with a worst slack of +166.2 ps on the
+range differences and 68 ps to spare by the layout estimate. The point store holds 11,840 of the registers, the
+ranges and valid bits of 64 x 8 x 23 bits and the 64 marks.
 
 Assertions
 ----------
