@@ -904,6 +904,17 @@ module tb_peak;
     end
   endfunction
 
+  // the flags draw from a generator of their own, so the channels of every seed stay those of
+  // the stimulus without flags
+  int unsigned flag_state = 1;
+
+  function automatic int flag_range(input int lo, input int hi);
+    flag_state ^= flag_state << 13;
+    flag_state ^= flag_state >> 17;
+    flag_state ^= flag_state << 5;
+    return lo + int'(flag_state % (hi - lo + 1));
+  endfunction
+
   function automatic void clear_flags(ref chan_t ch);
     for (int b = 0; b < BINS; b++) ch.flag[b] = 0;
     ch.flag_kind = 0;
@@ -916,12 +927,12 @@ module tb_peak;
     bit random_kind;
     clear_flags(ch);
     random_kind = ch.kind == 0 || ch.kind == 4 || ch.kind == 8 || ch.kind == 16;
-    if (urange(0, random_kind ? 1 : 4) != 0) return;
-    ch.flag_kind = random_kind ? urange(1, 3) : 2;
+    if (flag_range(0, random_kind ? 1 : 4) != 0) return;
+    ch.flag_kind = random_kind ? flag_range(1, 3) : 2;
     case (ch.flag_kind)
       1: begin
-        repeat (urange(1, 3)) begin
-          from = urange(0, BINS - 1);
+        repeat (flag_range(1, 3)) begin
+          from = flag_range(0, BINS - 1);
           ch.flag[from] = 1;
           ch.h[from] = 0;
           ch.r[from] = 0;
@@ -931,7 +942,7 @@ module tb_peak;
         for (int b = 0; b < BINS; b++) ch.flag[b] = 1;
       end
       default: begin
-        from = urange(0, BINS - 1);
+        from = flag_range(0, BINS - 1);
         ch.h[from] = 0;
         ch.r[from] = 0;
         for (int b = from; b < BINS; b++) ch.flag[b] = 1;
@@ -955,7 +966,7 @@ module tb_peak;
         sweep_bin   = bin_t'($urandom);
         sweep.bin   = BIN_W'($urandom);
         sweep_zinfo = zinfo_t'($urandom);
-        sweep_flag  = 1'($urandom);
+        sweep_flag  = 1'(flag_range(0, 1));
       end
       @(negedge i_clk);
       sweep_zinfo = zinfo_t'($urandom);
@@ -982,7 +993,7 @@ module tb_peak;
     end
     @(negedge i_clk);
     sweep.valid = 1'b0;
-    sweep_flag  = 1'($urandom);
+    sweep_flag  = 1'(flag_range(0, 1));
   endtask
 
   // pile-up check
@@ -1916,6 +1927,8 @@ module tb_peak;
     sweep_bin = '0;
     sweep_zinfo = '0;
     sweep_flag = 1'b0;
+    if ($value$plusargs("seed=%d", flag_state)) flag_state = flag_state * 32'h9e37_79b9 + 32'h7f4a_7c15;
+    if (flag_state == 0) flag_state = 1;
     if (!$value$plusargs("channels=%d", channels)) channels = 300;
     if ($value$plusargs("test=%s", test_name)) local_cases = test_name == "lanes_peak_local";
     kinds = local_cases ? KINDS : LOCAL_KIND;
