@@ -927,8 +927,8 @@ module tb_peak;
     bit random_kind;
     clear_flags(ch);
     random_kind = ch.kind == 0 || ch.kind == 4 || ch.kind == 8 || ch.kind == 16;
-    if (flag_range(0, random_kind ? 1 : 4) != 0) return;
-    ch.flag_kind = random_kind ? flag_range(1, 3) : 2;
+    if (random_kind ? flag_range(0, 2) == 0 : flag_range(0, 4) != 0) return;
+    ch.flag_kind = !random_kind ? 2 : flag_range(0, 1) == 0 ? 1 : 3;
     case (ch.flag_kind)
       1: begin
         repeat (flag_range(1, 3)) begin
