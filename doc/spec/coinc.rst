@@ -246,12 +246,13 @@ the middle of a point and sends the first item of the next point in the first cy
 
 Half of the points have no marked channel, and the others mark one channel in ten or one in two. One point in twelve
 has a marked reference channel. The reference result of a point comes with its first item, and those of contexts
-without a point in flight come at random while items are sent.
+without a point in flight come at random while items are sent. The marks and reference results are drawn from a
+generator of their own, so the points of a seed are otherwise those of the test without marks.
 
 Its model applies the rules of the specification to each point and its predecessor and predicts every record item
 and the drop count of every channel. Each output item is compared field by field, the drop count against the cycle
-before the channel's first item and in total, and the last record of each point against the limit of 64 cycles. The
-test fails when the stimulus misses a case it is meant to cover, such as a support value, an edge at 16 WINDOW, a
-removal beyond the cut, a point after a ZOOM_SHORT point, a support or a HIST_ECC from a marked neighbour of the
-same or of the previous point, a marked neighbour of a channel without candidate or of a point with ENABLE clear, or
-a marked reference channel.
+before the channel's first item and in total (less a count whose first item a reset cut off), and the last record of
+each point against the limit of 64 cycles. The test fails when the stimulus misses a case it is meant to cover, such
+as a support value, an edge at 16 WINDOW, a removal beyond the cut, a point after a ZOOM_SHORT point, a support or a
+HIST_ECC from a marked neighbour of the same or of the previous point, a marked neighbour of a channel without
+candidate or of a point with ENABLE clear, or a marked reference channel.

@@ -141,6 +141,17 @@ module tb_lrp_coinc;
     end
   endtask
 
+  // marks and reference results draw from a generator of their own, so the points of every seed
+  // stay those of the stimulus without marks
+  int unsigned mark_state = 1;
+
+  function automatic int mark_range(int low, int high);
+    mark_state ^= mark_state << 13;
+    mark_state ^= mark_state >> 17;
+    mark_state ^= mark_state << 5;
+    return low + int'(mark_state % (high - low + 1));
+  endfunction
+
   // a random int in [low, high], kept signed for the range arithmetic below
   function automatic int rand_int(int low, int high);
     return low + int'($urandom_range(0, high - low));
@@ -480,7 +491,7 @@ module tb_lrp_coinc;
     ch.flags = rec_flags_t'($urandom);
     ch.flags.echo_dropped = 1'b0;
     ch.flags.coinc_drop = 1'b0;
-    ch.flags.hist_ecc = $urandom_range(0, 99) < p.mark_pct;
+    ch.flags.hist_ecc = mark_range(0, 99) < p.mark_pct;
     ch.bsum = $urandom_range(0, 2 ** BSUM_W - 1);
     ch.ref_missing = $urandom_range(0, 255);
     ch.ref_double = $urandom_range(0, 255);
@@ -502,8 +513,8 @@ module tb_lrp_coinc;
     p.run_first = run_first || $urandom_range(0, 11) == 0;
     p.zoom_short = $urandom_range(0, 11) == 0;
     p.burst = $urandom_range(0, 3) == 0;
-    p.ref_ecc = $urandom_range(0, 11) == 0;
-    case ($urandom_range(0, 3))
+    p.ref_ecc = mark_range(0, 11) == 0;
+    case (mark_range(0, 3))
       0: p.mark_pct = 50;
       1: p.mark_pct = 10;
       default: p.mark_pct = 0;
@@ -533,12 +544,16 @@ module tb_lrp_coinc;
   int prev_drop_inc;
   int drop_total;
   int drop_expected_total;
+  int drops_cut;
   int items_out;
   int stall;
 
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
+      // a count whose first item a reset cut off is neither expected nor checked
+      drop_total -= prev_drop_inc;
+      drops_cut += prev_drop_inc;
       prev_drop_inc = 0;
       run_length = 0;
       stall = 0;
@@ -621,8 +636,8 @@ module tb_lrp_coinc;
   task automatic idle_inputs();
     in_valid = 1'b0;
     ref_valid = 1'b0;
-    ref_ctx = CTX_W'($urandom);
-    ref_ecc = 1'($urandom);
+    ref_ctx = CTX_W'(mark_range(0, CONTEXTS - 1));
+    ref_ecc = 1'(mark_range(0, 1));
     in_item  = cand_rec_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
   endtask
 
@@ -716,9 +731,9 @@ module tb_lrp_coinc;
           ref_valid = 1'b1;
           ref_ctx = CTX_W'(p.ctx);
           ref_ecc = p.ref_ecc;
-        end else if ($urandom_range(0, 9) == 0) begin
-          ref_ctx = CTX_W'($urandom);
-          ref_ecc = 1'($urandom);
+        end else if (mark_range(0, 9) == 0) begin
+          ref_ctx = CTX_W'(mark_range(0, CONTEXTS - 1));
+          ref_ecc = 1'(mark_range(0, 1));
           ref_valid = !in_use[ref_ctx];
         end
         in_valid = 1'b1;
@@ -779,6 +794,8 @@ module tb_lrp_coinc;
 
     errors = 0;
     checks = 0;
+    if ($value$plusargs("seed=%d", mark_state)) mark_state = mark_state * 32'h9e37_79b9 + 32'h7f4a_7c15;
+    if (mark_state == 0) mark_state = 1;
     cycle = 0;
     longest_run = 0;
     first_lat_min = 1 << 30;
@@ -787,6 +804,7 @@ module tb_lrp_coinc;
     end_lat_count = 0;
     drop_total = 0;
     drop_expected_total = 0;
+    drops_cut = 0;
     items_out = 0;
     credits = CREDITS;
     credit_delay_max = 0;
@@ -826,7 +844,8 @@ module tb_lrp_coinc;
     repeat (20) @(negedge clk);
     check("drops counted against the model", drop_total, drop_expected_total);
 
-    $display("points %0d, resets %0d, items out %0d, removed %0d", POINTS, cov_resets, items_out, drop_total);
+    $display("points %0d, resets %0d, items out %0d, removed %0d, counts cut off by a reset %0d", POINTS, cov_resets,
+             items_out, drop_total, drops_cut);
     $display("support 0..5: %0d %0d %0d %0d %0d %0d, edge at 16 WINDOW %0d, at 16 WINDOW + 1 %0d", cov_support[0],
              cov_support[1], cov_support[2], cov_support[3], cov_support[4], cov_support[5], cov_edge_hit,
              cov_edge_miss);
