@@ -195,7 +195,7 @@ module lrp_pileup
     ecc_r  <= in_r.ecc;
   end
 
-  // segment marks, carried beside the arithmetic up to the output
+  // segment marks and the bin flag, carried beside the arithmetic up to the output
   typedef struct packed {
     logic [PAGE_W-1:0] page;
     logic run_start;
