@@ -60,6 +60,7 @@ rtl/lrp_code.sv
 rtl/lrp_regs_ctx.sv
 rtl/lrp_seq.sv
 rtl/lrp_regs_cfg.sv
+rtl/lrp_regs_ecc.sv
 rtl/lrp_regs_apb.sv
 rtl/lrp_regs.sv
 rtl/lrp_top.sv

@@ -295,8 +295,6 @@ module lrp_top
   assign ecc_inj_done[ECC_COEF] = '0;
   assign ecc_ev[ECC_DUMP] = '0;
   assign ecc_inj_done[ECC_DUMP] = '0;
-  assign ecc_cfg = '{table_scrub: 1'b1, hist_scrub: 1'b1, interval: ECC_INTERVAL_W'(6)};
-  assign ecc_inj = '0;
 
   // ingress
   lrp_ingress u_ingress (
@@ -762,7 +760,11 @@ module lrp_top
       .i_evt_health        (evt_health),
       .i_angle_active_valid(angle_active_valid),
       .i_angle_shadow_ready(angle_shadow_ready),
-      .i_angle_swaps       (angle_swaps)
+      .i_angle_swaps       (angle_swaps),
+      .i_ecc_ev            (ecc_ev),
+      .i_ecc_inj_done      (ecc_inj_done),
+      .o_ecc_cfg           (ecc_cfg),
+      .o_ecc_inj           (ecc_inj)
   );
 
   // shot code port

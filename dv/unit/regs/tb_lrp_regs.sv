@@ -3,7 +3,7 @@ module tb_lrp_regs;
 
   localparam int WATCHDOG_CYCLES = 200_000;
   // ID and the reset values of COINC_CFG and CODE_CFG, from the register map of the specification
-  localparam logic [31:0] ID_VALUE = 32'h4C52_0140;
+  localparam logic [31:0] ID_VALUE = 32'h4C52_0150;
   localparam logic [31:0] COINC_CFG_RESET_VALUE = 32'h0000_1028;
   localparam logic [31:0] CODE_CFG_RESET_VALUE = 32'h0000_0700;
 
@@ -106,6 +106,10 @@ module tb_lrp_regs;
   logic [CH_W-1:0] stuck_chan;
   logic [RX_CHANNELS-1:0] stuck_map;
   logic evt_health;
+  ecc_ev_t [ECC_CLASSES-1:0] ecc_ev;
+  ecc_inj_done_t [ECC_CLASSES-1:0] ecc_inj_done;
+  ecc_cfg_t ecc_cfg;
+  ecc_inj_t ecc_inj;
 
   lrp_regs u_dut (
       .i_clk            (clk),
@@ -206,7 +210,11 @@ module tb_lrp_regs;
       .i_evt_health     (evt_health),
       .i_angle_active_valid(angle_active_valid),
       .i_angle_shadow_ready(angle_shadow_ready),
-      .i_angle_swaps    (angle_swaps)
+      .i_angle_swaps    (angle_swaps),
+      .i_ecc_ev         (ecc_ev),
+      .i_ecc_inj_done   (ecc_inj_done),
+      .o_ecc_cfg        (ecc_cfg),
+      .o_ecc_inj        (ecc_inj)
   );
 
   int checks;
@@ -225,7 +233,8 @@ module tb_lrp_regs;
     K_RW,
     K_RO,
     K_W1C,
-    K_WO
+    K_WO,
+    K_CLR
   } kind_e;
 
   typedef struct {
@@ -278,8 +287,8 @@ module tb_lrp_regs;
     add('h060, "DROP_COUNT", K_RO, 0, 0);
     add('h064, "DMA_STATUS", K_RO, 0, 0);
     add('h068, "DMA_ERR_ADDR", K_RO, 0, 0);
-    add('h070, "INT_STATUS", K_W1C, 0, 32'h3FF);
-    add('h074, "INT_ENABLE", K_RW, 0, 32'h3FF);
+    add('h070, "INT_STATUS", K_W1C, 0, 32'hFFF);
+    add('h074, "INT_ENABLE", K_RW, 0, 32'hFFF);
     add('h078, "COINC_CFG", K_RW, COINC_CFG_RESET_VALUE, 32'hFFFF_FFFF);
     add('h07C, "CNT_COINC_DROP", K_RO, 0, 0);
     for (int i = 0; i < n_counters; i++) add('h080 + 4 * i, $sformatf("CNT%0d", i), K_RO, 0, 0);
@@ -300,6 +309,14 @@ module tb_lrp_regs;
     add('h0FC, "CNT_LOCAL_REJECT", K_RO, 0, 0);
     add('h100, "XYZ_CFG", K_RW, 0, 32'h1);
     add('h104, "ANGLE_STATUS", K_RO, 0, 0);
+    add('h108, "ECC_CFG", K_RW, 32'h0000_0603, 32'h0000_0F03);
+    add('h10C, "ECC_STATUS", K_W1C, 0, 32'hFF);
+    add('h110, "ECC_COUNT_HIST", K_CLR, 0, 0);
+    add('h114, "ECC_COUNT_TABLE", K_CLR, 0, 0);
+    add('h118, "ECC_COUNT_COEF", K_CLR, 0, 0);
+    add('h11C, "ECC_COUNT_DUMP", K_CLR, 0, 0);
+    add('h120, "ECC_LOG", K_RO, 0, 0);
+    add('h124, "ECC_INJECT", K_RW, 0, 32'h3FF);
   endfunction
 
   function automatic int find(int offset);
@@ -329,6 +346,12 @@ module tb_lrp_regs;
   bit model_flush_held;
   // o_irq follows INT_STATUS & INT_ENABLE one cycle later
   bit model_irq;
+  // memory protection: ECC_STATUS, the counts, ECC_LOG and the read-only fields of ECC_INJECT
+  logic [7:0] model_ecc_status;
+  int model_ecc_ce[ECC_CLASSES];
+  int model_ecc_ue[ECC_CLASSES];
+  logic [31:0] model_ecc_log;
+  logic [31:0] model_inj_report;
   // contexts whose claim has been answered, and closed points in claim order
   bit model_claimed[CONTEXTS];
   int model_close_order[$];
@@ -402,8 +425,16 @@ module tb_lrp_regs;
       model_alpha_due = 0;
       model_angle_prev[0] = '0;
       model_angle_prev[1] = '0;
+      model_ecc_status = '0;
+      foreach (model_ecc_ce[q]) begin
+        model_ecc_ce[q] = 0;
+        model_ecc_ue[q] = 0;
+      end
+      model_ecc_log = '0;
+      model_inj_report = '0;
     end else begin
       bit flush_access;
+      model_ecc_step();
       // the request reaches the dma only with no context in use in the request cycle
       check(flush_req == (model_flush_pending && model_in_use() == 0), $sformatf(
             "flush request %b, expected %b", flush_req, model_flush_pending && model_in_use() == 0
@@ -528,8 +559,72 @@ module tb_lrp_regs;
       'h0D8: return d[3:0] != 0;
       'h078: return d[4:2] >= 1 && d[4:2] <= 5;
       'h0F8: return d[10:8] != 0;
+      'h108: return d[11:8] != 0;
+      'h124:
+      return !d[0] || (d[9:4] < code_bits(d[3:2]) && !(d[1] && d[9:4] + 1 >= code_bits(d[3:2])));
       default: return 1;
     endcase
+  endfunction
+
+  // code word bits of a class: 31 for HIST and DUMP, 39 for TABLE, 27 for COEF
+  function automatic int code_bits(logic [1:0] cls);
+    case (cls)
+      2'd1: return 39;
+      2'd2: return 27;
+      default: return 31;
+    endcase
+  endfunction
+
+  // the memory protection registers in the cycle of the posedge that calls it
+  function automatic void model_ecc_step();
+    bit write_access;
+    logic [7:0] status_before;
+    bit logged;
+    write_access  = psel && penable && pready && pwrite;
+    status_before = model_ecc_status;
+    if (write_access && paddr == 'h10C) model_ecc_status &= ~pwdata[7:0];
+    logged = 0;
+    for (int q = 0; q < ECC_CLASSES; q++) begin
+      if (write_access && paddr == 'h110 + 4 * q) begin
+        model_ecc_ce[q] = 0;
+        model_ecc_ue[q] = 0;
+      end
+      model_ecc_ce[q] += int'(ecc_ev[q].ce);
+      model_ecc_ue[q] += int'(ecc_ev[q].ue);
+      if (model_ecc_ce[q] > 65535) model_ecc_ce[q] = 65535;
+      if (model_ecc_ue[q] > 65535) model_ecc_ue[q] = 65535;
+      if (ecc_ev[q].ce != 0) model_ecc_status[2*q] = 1;
+      if (ecc_ev[q].ue != 0) model_ecc_status[2*q+1] = 1;
+      if (!logged && ecc_ev[q].ue != 0 && !status_before[2*q+1]) begin
+        logged = 1;
+        model_ecc_log = {1'b1, 5'b0, 2'(q), 1'b0, ecc_ev[q].ue_inst, 5'b0, ecc_ev[q].ue_word};
+      end
+    end
+    // an injection report of the armed class, away from writes of ECC_INJECT
+    if (ecc_inj_done[model['h124][3:2]].done && !(write_access && paddr == 'h124)) begin
+      model['h124][0] = 0;
+      model_inj_report = {
+        3'b0,
+        ecc_inj_done[model['h124][3:2]].word,
+        ecc_inj_done[model['h124][3:2]].inst,
+        1'b1,
+        10'b0
+      };
+    end
+  endfunction
+
+  // what ECC_INJECT hands the units for the register as the model holds it
+  function automatic bit ecc_inj_matches();
+    logic [ECC_CODE_MAX-1:0] mask;
+    mask = ECC_CODE_MAX'(1) << model['h124][9:4];
+    if (model['h124][1]) mask |= ECC_CODE_MAX'(2) << model['h124][9:4];
+    return ecc_inj.arm == model['h124][0] && ecc_inj.cls == model['h124][3:2]
+        && (!ecc_inj.arm || ecc_inj.mask == mask);
+  endfunction
+
+  function automatic bit ecc_cfg_matches();
+    return ecc_cfg.table_scrub == model['h108][0] && ecc_cfg.hist_scrub == model['h108][1]
+        && ecc_cfg.interval == model['h108][11:8];
   endfunction
 
   function automatic cfg_t model_cfg();
@@ -624,6 +719,7 @@ module tb_lrp_regs;
     check(last_err == expect_err, $sformatf(
           "write %h of %h: pslverr %b, expected %b", addr, data, last_err, expect_err));
     if (!expect_err && map[i].kind == K_RW) model[addr] = data & map[i].mask;
+    if (!expect_err && addr == 'h124 && data[0]) model_inj_report = '0;
     // a factory request counts only while FACTORY reads 0
     if (!expect_err && addr == 'h030 && data[0] && !access_factory_reads) model_factory_req = 1;
     // a write of 0 withdraws a request that no point start has taken
@@ -647,6 +743,7 @@ module tb_lrp_regs;
     if (i < 0) return 0;
     if (map[i].kind == K_RW) begin
       if (addr == 'h030) return model[addr] | 32'(model_factory_reads());
+      if (addr == 'h124) return model[addr] | model_inj_report;
       return model[addr];
     end
     case (addr)
@@ -685,6 +782,10 @@ module tb_lrp_regs;
       'h0E4: return cal_fail[63:32];
       'h0E8: return {30'b0, cal_fail[65:64]};
       'h104: return {16'b0, angle_swaps, 6'b0, angle_shadow_ready, angle_active_valid};
+      'h10C: return {24'b0, model_ecc_status};
+      'h110, 'h114, 'h118, 'h11C:
+      return {16'(model_ecc_ue[(addr-'h110)/4]), 16'(model_ecc_ce[(addr-'h110)/4])};
+      'h120: return model_ecc_log;
       default: return 0;
     endcase
   endfunction
@@ -746,6 +847,8 @@ module tb_lrp_regs;
     angle_active_valid = 0;
     angle_shadow_ready = 0;
     angle_swaps = 0;
+    ecc_ev = '0;
+    ecc_inj_done = '0;
   endtask
 
   task automatic do_reset();
@@ -858,6 +961,8 @@ module tb_lrp_regs;
         'h0D8:   d[3:0] = 4'($urandom_range(0, 2));
         'h078:   d[4:2] = 3'($urandom_range(0, 7));
         'h0F8:   d[10:8] = 3'($urandom_range(0, 1));
+        'h108:   d[11:8] = 4'($urandom_range(0, 2));
+        'h124:   d[9:4] = 6'($urandom_range(25, 40));
         default: ;
       endcase
     end
@@ -885,6 +990,8 @@ module tb_lrp_regs;
             "read back %s: %h, expected %h", map[i].name, d, read_expected));
       check(cfg == model_cfg(), $sformatf("configuration after %s", map[i].name));
       check(code_cfg == model_code_cfg(), $sformatf("CODE_CFG output after %s", map[i].name));
+      check(ecc_cfg_matches() && ecc_inj_matches(), $sformatf(
+            "ECC_CFG and ECC_INJECT outputs after %s", map[i].name));
     end
     check(
         target_t == model['h034][15:0] && ring_base == model['h050] && ring_size == model['h054][15:0]
@@ -956,21 +1063,23 @@ module tb_lrp_regs;
     end
     idle_inputs();
     init_done = 1;
-    reg_write('h070, 32'h3FF);
+    reg_write('h070, 32'hFFF);
   endtask
 
   // drive one event in the cycle of the next negedge
   task automatic pulse_event(int bit_index);
     case (bit_index)
-      0: evt_desc_done = 1;
-      1: evt_drop = 1;
-      2: evt_axi_err = 1;
-      3: evt_drift = 1;
-      4: ref_missing_inc = 1;
-      5: evt_health = 1;
-      6: evt_cal_done = 1;
-      7: evt_cal_err = 1;
-      8: cnt_in.overrun = 1;
+      0:  evt_desc_done = 1;
+      1:  evt_drop = 1;
+      2:  evt_axi_err = 1;
+      3:  evt_drift = 1;
+      4:  ref_missing_inc = 1;
+      5:  evt_health = 1;
+      6:  evt_cal_done = 1;
+      7:  evt_cal_err = 1;
+      8:  cnt_in.overrun = 1;
+      10: ecc_ev[$urandom_range(ECC_CLASSES-1)].ce = ECC_NUM_W'($urandom_range(1, 80));
+      11: ecc_ev[$urandom_range(ECC_CLASSES-1)].ue = ECC_NUM_W'($urandom_range(1, 80));
       default: begin
         point_close = 1;
         close_flags = 3'b010;
@@ -992,6 +1101,7 @@ module tb_lrp_regs;
     cnt_in = '0;
     point_close = 0;
     close_flags = '0;
+    ecc_ev = '0;
   endtask
 
   task automatic test_interrupts();
@@ -1011,14 +1121,14 @@ module tb_lrp_regs;
       pulse_event(b);
       @(negedge clk);
       clear_events();
-      check(u_dut.int_status_r == (10'b1 << b), $sformatf("interrupt %0d set", b));
+      check(u_dut.int_status_r == (IRQ_W'(1) << b), $sformatf("interrupt %0d set", b));
       check(!irq, "irq masked");
       reg_write('h074, 32'(1) << b);
       @(negedge clk);
       check(irq, $sformatf("irq for bit %0d", b));
       reg_read('h070, d);
       check(d == (32'(1) << b), "INT_STATUS read");
-      reg_write('h070, 32'h3FF);
+      reg_write('h070, 32'hFFF);
       @(negedge clk);
       check(u_dut.int_status_r == 0 && !irq, $sformatf("interrupt %0d cleared", b));
       reg_write('h074, 0);
@@ -1034,15 +1144,16 @@ module tb_lrp_regs;
     @(negedge clk);
     ref_valid = 0;
     check(u_dut.int_status_r[IRQ_REF_FAULT], "reference lost raises REF_FAULT");
-    reg_write('h070, 32'h3FF);
+    reg_write('h070, 32'hFFF);
     // a set and a clear in the same cycle: the bit stays set
     for (int n = 0; n < 20; n++) begin
       int b;
-      b = $urandom_range(7);
-      psel = 1;
+      b = $urandom_range(11);
+      if (b == IRQ_OVERRUN || b == IRQ_EVENT_ERR) b = IRQ_ECC_UE;
+      psel   = 1;
       pwrite = 1;
-      paddr = 'h070;
-      pwdata = 32'h3FF;
+      paddr  = 'h070;
+      pwdata = 32'hFFF;
       @(negedge clk);
       penable = 1;
       pulse_event(b);
@@ -1050,7 +1161,7 @@ module tb_lrp_regs;
       clear_events();
       psel = 0;
       penable = 0;
-      check(u_dut.int_status_r == (10'b1 << b), "set wins over clear in one cycle");
+      check(u_dut.int_status_r == (IRQ_W'(1) << b), "set wins over clear in one cycle");
       reg_write('h070, 32'(1) << b);
       check(u_dut.int_status_r == 0, "cleared afterwards");
     end
@@ -1063,7 +1174,7 @@ module tb_lrp_regs;
     repeat (3) @(negedge clk);
     cnt_in.overrun = 0;
     check(u_dut.int_status_r[IRQ_OVERRUN], "overrun raised");
-    reg_write('h070, 32'h3FF);
+    reg_write('h070, 32'hFFF);
     cnt_in.overrun = 1;
     @(negedge clk);
     cnt_in.overrun = 0;
@@ -1481,7 +1592,7 @@ module tb_lrp_regs;
     started_point(1, 1, "second run ends when R equals SHOTS");
     reg_read('h030, d);
     check(d == read_expected && !d[0], "FACTORY reads 0 after the second run");
-    reg_write('h070, 32'h3FF);
+    reg_write('h070, 32'hFFF);
   endtask
 
   // a run of one point, and a request in the cycle after its start, which must not count
@@ -1567,7 +1678,7 @@ module tb_lrp_regs;
     started_point(1, 1, "the run ends as planned");
     reg_read('h030, d);
     check(d == read_expected && !d[0], "FACTORY reads 0 after the run");
-    reg_write('h070, 32'h3FF);
+    reg_write('h070, 32'hFFF);
   endtask
 
   // start a point, free its context in the next cycle
@@ -2388,6 +2499,205 @@ module tb_lrp_regs;
     ctx_release = 0;
   endtask
 
+  // random ecc events at every negedge while set
+  bit ecc_random = 0;
+  always @(negedge clk) begin
+    if (ecc_random) begin
+      for (int q = 0; q < ECC_CLASSES; q++) begin
+        ecc_ev[q].ce = $urandom_range(3) == 0 ? ECC_NUM_W'($urandom_range(80)) : '0;
+        ecc_ev[q].ue = $urandom_range(5) == 0 ? ECC_NUM_W'($urandom_range(1, 3)) : '0;
+        ecc_ev[q].ue_inst = ECC_INST_W'($urandom());
+        ecc_ev[q].ue_word = ECC_WORD_W'($urandom());
+      end
+    end
+  end
+
+  // events of one cycle, at the next negedge
+  task automatic ecc_event(int cls, int ce, int ue, int inst = 0, int word = 0);
+    ecc_ev[cls].ce = ECC_NUM_W'(ce);
+    ecc_ev[cls].ue = ECC_NUM_W'(ue);
+    ecc_ev[cls].ue_inst = ECC_INST_W'(inst);
+    ecc_ev[cls].ue_word = ECC_WORD_W'(word);
+  endtask
+
+  task automatic expect_ecc(int addr, logic [31:0] value, string what);
+    logic [31:0] d;
+    reg_read(addr, d);
+    check(d == value && d == read_expected, $sformatf(
+          "%s: %h, expected %h (model %h)", what, d, value, read_expected));
+  endtask
+
+  task automatic test_ecc();
+    logic [31:0] d;
+    idle_inputs();
+    init_done = 1;
+
+    // configuration and its refused writes
+    check(ecc_cfg.table_scrub && ecc_cfg.hist_scrub && ecc_cfg.interval == 6,
+          "ECC_CFG output at its reset value");
+    reg_write('h108, 32'h0000_0F00);
+    check(!ecc_cfg.table_scrub && !ecc_cfg.hist_scrub && ecc_cfg.interval == 15,
+          "ECC_CFG output after a write");
+    reg_write('h108, 32'h0000_0003);
+    check(last_err, "ECC_CFG with INTERVAL 0 refused");
+    expect_ecc('h108, 32'h0000_0F00, "ECC_CFG kept after a refused write");
+    reg_write('h108, 32'hFFFF_F1FE);
+    expect_ecc('h108, 32'h0000_0102, "ECC_CFG fields");
+    check(ecc_cfg_matches(), "ECC_CFG output");
+    reg_write('h120, 32'h8000_0000);
+    check(last_err, "ECC_LOG write refused");
+
+    // counts, status and log of one cycle, seen by a read whose setup cycle is the next
+    reg_write('h10C, 32'hFF);
+    for (int q = 0; q < ECC_CLASSES; q++) reg_write('h110 + 4 * q, 0);
+    @(negedge clk);
+    ecc_event(2, 3, 0);
+    ecc_event(1, 0, 2, 7, 1071);
+    ecc_event(3, 0, 1, 5, 200);
+    @(negedge clk);
+    ecc_ev = '0;
+    expect_ecc('h10C, 32'h0000_0098, "ECC_STATUS after one cycle");
+    expect_ecc('h118, 32'h0000_0003, "ECC_COUNT_COEF after one cycle");
+    expect_ecc('h114, 32'h0002_0000, "ECC_COUNT_TABLE after one cycle");
+    expect_ecc('h11C, 32'h0001_0000, "ECC_COUNT_DUMP after one cycle");
+    expect_ecc('h110, 32'h0000_0000, "ECC_COUNT_HIST untouched");
+    expect_ecc('h120, 32'h8107_042F, "ECC_LOG takes the lowest class");
+    check(u_dut.int_status_r[IRQ_ECC_CE] && u_dut.int_status_r[IRQ_ECC_UE], "ECC interrupt bits");
+
+    // a class whose UE bit is set does not load the log, a clear one does
+    @(negedge clk);
+    ecc_event(1, 0, 1, 1, 1);
+    ecc_event(2, 0, 1, 66, 63);
+    @(negedge clk);
+    ecc_ev = '0;
+    expect_ecc('h120, 32'h8242_003F, "ECC_LOG from COEF while TABLE is flagged");
+    @(negedge clk);
+    ecc_event(3, 0, 1, 9, 9);
+    @(negedge clk);
+    ecc_ev = '0;
+    expect_ecc('h120, 32'h8242_003F, "ECC_LOG kept while DUMP is flagged");
+    reg_write('h10C, 32'h0000_0080);
+    expect_ecc('h10C, 32'h0000_0038, "ECC_STATUS after clearing DUMP UE");
+    expect_ecc('h120, 32'h8242_003F, "ECC_LOG kept by a status clear");
+    @(negedge clk);
+    ecc_event(0, 0, 2, 79, 2047);
+    ecc_event(3, 0, 1, 4, 3);
+    @(negedge clk);
+    ecc_ev = '0;
+    expect_ecc('h120, 32'h804F_07FF, "ECC_LOG from HIST before DUMP");
+
+    // a clear by write keeps the increment of its access cycle, and a W1C loses to an event
+    psel   = 1;
+    pwrite = 1;
+    paddr  = 'h118;
+    pwdata = 32'hFFFF_FFFF;
+    @(negedge clk);
+    penable = 1;
+    ecc_event(2, 5, 1);
+    @(negedge clk);
+    ecc_ev = '0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    expect_ecc('h118, 32'h0001_0005, "ECC_COUNT_COEF cleared with the increment kept");
+    psel   = 1;
+    pwrite = 1;
+    paddr  = 'h10C;
+    pwdata = 32'hFF;
+    @(negedge clk);
+    penable = 1;
+    ecc_event(0, 1, 0);
+    @(negedge clk);
+    ecc_ev = '0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    expect_ecc('h10C, 32'h0000_0001, "ECC_STATUS set wins over the clear");
+
+    // saturation at 16 bits
+    reg_write('h114, 0);
+    @(negedge clk);
+    repeat (530) begin
+      ecc_event(1, 127, 126);
+      @(negedge clk);
+    end
+    ecc_ev = '0;
+    expect_ecc('h114, 32'hFFFF_FFFF, "ECC_COUNT_TABLE saturated");
+    reg_write('h114, 32'h1234_5678);
+    expect_ecc('h114, 32'h0000_0000, "ECC_COUNT_TABLE cleared");
+
+    // random events against the model, with clears, reads and writes between them
+    ecc_random = 1;
+    for (int n = 0; n < 400; n++) begin
+      int a;
+      a = 'h108 + 4 * $urandom_range(7);
+      if ($urandom_range(2) == 0) begin
+        reg_write(a, $urandom_range(1) ? $urandom() : 32'(1) << $urandom_range(7));
+      end
+      reg_read(a, d);
+      check(d == read_expected, $sformatf(
+            "random events: %h reads %h, expected %h", a, d, read_expected));
+    end
+    ecc_random = 0;
+    ecc_ev = '0;
+    @(negedge clk);
+    for (int q = 0; q < ECC_CLASSES; q++) begin
+      reg_read('h110 + 4 * q, d);
+      check(d == read_expected, $sformatf("count %0d after random events", q));
+    end
+    reg_write('h124, 0);
+
+    // injection: arming, the mask, refused writes and the report of the class
+    for (int n = 0; n < 60; n++) begin
+      logic [1:0] cls;
+      int bit_index;
+      bit double;
+      logic [ECC_CODE_MAX-1:0] mask;
+      cls = 2'($urandom_range(3));
+      double = $urandom_range(1);
+      bit_index = $urandom_range(code_bits(cls) - 1 - int'(double));
+      reg_write('h124, {22'b0, 6'(bit_index), cls, double, 1'b1});
+      check(!last_err, "legal arming accepted");
+      mask = ECC_CODE_MAX'(1) << bit_index;
+      if (double) mask |= ECC_CODE_MAX'(1) << (bit_index + 1);
+      check(ecc_inj.arm && ecc_inj.cls == cls && ecc_inj.mask == mask, $sformatf(
+            "ecc_inj for class %0d bit %0d double %0b", cls, bit_index, double));
+      expect_ecc('h124, {22'b0, 6'(bit_index), cls, double, 1'b1}, "ECC_INJECT armed");
+      // a report of another class is not this one
+      @(negedge clk);
+      ecc_inj_done[cls+1'b1] = '{done: 1'b1, inst: 7'd3, word: 11'd3};
+      @(negedge clk);
+      ecc_inj_done = '0;
+      check(ecc_inj.arm, "armed after a report of another class");
+      // the report of the class, read in the next cycle
+      ecc_inj_done[cls] = '{done: 1'b1, inst: ECC_INST_W'(n), word: ECC_WORD_W'(17 * n)};
+      @(negedge clk);
+      ecc_inj_done = '0;
+      expect_ecc('h124, {3'b0, 11'(17 * n), 7'(n), 1'b1, 6'(bit_index), cls, double, 1'b0},
+                 "ECC_INJECT after the report");
+      check(!ecc_inj.arm, "ecc_inj disarmed by the report");
+      // refused: past the code word, and a double error at its last bit
+      reg_write('h124, {22'b0, 6'(code_bits(cls)), cls, 1'b0, 1'b1});
+      check(last_err, "arming past the code word refused");
+      reg_write('h124, {22'b0, 6'(code_bits(cls) - 1), cls, 1'b1, 1'b1});
+      check(last_err, "double arming at the last bit refused");
+      expect_ecc('h124, {3'b0, 11'(17 * n), 7'(n), 1'b1, 6'(bit_index), cls, double, 1'b0},
+                 "ECC_INJECT kept by refused writes");
+      // withdrawal keeps the report, and any BIT is accepted with ARM = 0
+      reg_write('h124, {22'b0, 6'h3F, cls, 1'b1, 1'b0});
+      check(!last_err && !ecc_inj.arm, "withdrawal accepted");
+      expect_ecc('h124, {3'b0, 11'(17 * n), 7'(n), 1'b1, 6'h3F, cls, 1'b1, 1'b0},
+                 "ECC_INJECT after a withdrawal");
+    end
+    reg_write('h124, 32'h0000_0001);
+    expect_ecc('h124, 32'h0000_0001, "an arming clears the report");
+    reg_write('h124, 0);
+    do_reset();
+    expect_ecc('h124, 0, "ECC_INJECT after reset");
+    expect_ecc('h120, 0, "ECC_LOG after reset");
+    init_done = 1;
+  endtask
+
   task automatic test_first_point();
     idle_inputs();
     init_done = 1;
@@ -2436,6 +2746,7 @@ module tb_lrp_regs;
     test_xyz_cfg();
     test_scan_angle();
     test_first_point();
+    test_ecc();
     test_flush();
     check(starts_first > 20 && starts_later > 20, $sformatf(
           "point starts with the first-point mark %0d, without %0d", starts_first, starts_later));
