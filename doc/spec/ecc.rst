@@ -159,6 +159,9 @@ If the write is issued in cycle w, ECC_INJECT reads ARM = 0, ACTED = 1 and the i
 cycle w + 4 at the latest. lrp_regs drives ``ecc_inj_t`` (lrp_pkg) from its register; each unit registers it once,
 so a unit sees the arming of cycle t in cycle t + 2, and reports a write that took it with ``ecc_inj_done_t``
 in cycle w + 1. A unit takes no second injection before its registered copy of ARM has been low for one cycle.
+A write of ECC_INJECT with ARM = 1 clears ACTED, INSTANCE and WORD. A write with ARM = 0 withdraws the injection
+and keeps them, and a report of the class that arrives after the withdrawal (from a write in the two cycles before
+the units see it) still loads them.
 
 Histogram
 ---------

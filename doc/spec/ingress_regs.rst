@@ -7,8 +7,8 @@ ten bank FIFOs of lrp_hist. In a zoom point it also tracks the phases of the ope
 through the page masks held by lrp_zoom. lrp_regs holds the APB register file, the shadowed configuration, the pool
 of four point contexts, the sweep sequencer, the counters and the interrupt. The APB port and the registers outside
 the point configuration are in lrp_regs_apb, the shadowed configuration in lrp_regs_cfg, the factory run and sweep
-sequencing in lrp_seq, which contains the context pool lrp_regs_ctx, and the counters in lrp_regs_count. The
-interrupt logic is in lrp_regs itself.
+sequencing in lrp_seq, which contains the context pool lrp_regs_ctx, the counters in lrp_regs_count and the
+memory protection registers in lrp_regs_ecc. The interrupt logic is in lrp_regs itself.
 
 Cycle numbering
 ---------------
@@ -361,7 +361,7 @@ value ends with PSLVERR high and has no effect.
    * - 0x000
      - ID
      - RO
-     - 0x4C520140
+     - 0x4C520150
      -
    * - 0x004
      - CTRL
@@ -495,12 +495,12 @@ value ends with PSLVERR high and has no effect.
    * - 0x070
      - INT_STATUS
      - W1C
-     - bits 0..9 (0)
+     - bits 0..11 (0)
      -
    * - 0x074
      - INT_ENABLE
      - RW
-     - bits 0..9 (0)
+     - bits 0..11 (0)
      -
    * - 0x078
      - COINC_CFG
@@ -589,6 +589,33 @@ value ends with PSLVERR high and has no effect.
      - ACTIVE_VALID [0] ``i_angle_active_valid``; SHADOW_READY [1] ``i_angle_shadow_ready``; SWAPS [15:8]
        ``i_angle_swaps``
      -
+   * - 0x108
+     - ECC_CFG
+     - RW
+     - TABLE_SCRUB [0] (1); HIST_SCRUB [1] (1); INTERVAL [11:8] (6), drives ``o_ecc_cfg`` directly
+     - INTERVAL = 0
+   * - 0x10C
+     - ECC_STATUS
+     - W1C
+     - corrected [2q] and uncorrectable [2q+1] of class q (0), set by ``i_ecc_ev[q]``
+     -
+   * - 0x110..0x11C
+     - ECC_COUNT_HIST, _TABLE, _COEF, _DUMP
+     - RW
+     - corrected reads [15:0] and uncorrectable reads [31:16] of class q (0), 16 bits saturating; a write of any
+       value clears both
+     -
+   * - 0x120
+     - ECC_LOG
+     - RO
+     - WORD [10:0], INSTANCE [22:16], CLASS [25:24], VALID [31] (0)
+     -
+   * - 0x124
+     - ECC_INJECT
+     - RW
+     - ARM [0], DOUBLE [1], CLASS [3:2], BIT [9:4] (0), drive ``o_ecc_inj``; ACTED [10], INSTANCE [17:11], WORD
+       [28:18] (0), read only
+     - ARM = 1 with BIT >= n, or with DOUBLE = 1 and BIT + 1 >= n (n = 31, 39, 27, 31 for class 0 to 3)
 
 DMA_BASE and DMA_SIZE are locked unless ARM = 0, ``i_running`` is low, ``i_dma_busy`` is low and no context is in
 use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started, in the cycle
@@ -700,6 +727,28 @@ access cycle has no event for that bit. ``o_irq`` is a register, high in the cyc
    * - 9
      - EVENT_ERR
      - ``i_point_close`` with any ``i_close_flags`` bit set
+   * - 10
+     - ECC_CE
+     - any ``i_ecc_ev[q].ce`` nonzero
+   * - 11
+     - ECC_UE
+     - any ``i_ecc_ev[q].ue`` nonzero
+
+Memory protection registers
+---------------------------
+
+Each unit that holds macros of class q hands ``i_ecc_ev[q]`` to lrp_regs, already registered, and lrp_regs applies
+it at the end of the cycle it arrives in. The two counts of the class add ``ce`` and ``ue`` and stop at 0xFFFF. A
+write to an ECC_COUNT register leaves it holding the increment of its access cycle. An event sets its ECC_STATUS
+bit, and wins over a W1C of that bit in the same cycle. ECC_LOG is loaded from ``ue_inst`` and ``ue_word`` of the
+lowest class whose ``ue`` is nonzero and whose ECC_STATUS uncorrectable bit was clear before the cycle, and VALID
+is set with it.
+
+``o_ecc_inj`` is a register: ARM and CLASS as written, and a mask of bit BIT, with bit BIT + 1 when DOUBLE is set.
+``i_ecc_inj_done[q]`` with q equal to CLASS clears ARM and loads ACTED, INSTANCE and WORD at the end of its cycle.
+A write with ARM = 1 clears ACTED, INSTANCE and WORD, and wins over a report in its access cycle, which belongs to
+the previous arming. A write with ARM = 0 withdraws the injection and keeps the report fields, and a report that
+arrives after the withdrawal is still recorded.
 
 Counter clear
 -------------
