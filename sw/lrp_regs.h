@@ -64,8 +64,16 @@
 #define LRP_CNT_LOCAL_REJECT        0x0FCu
 #define LRP_XYZ_CFG                 0x100u
 #define LRP_ANGLE_STATUS            0x104u
+#define LRP_ECC_CFG                 0x108u
+#define LRP_ECC_STATUS              0x10Cu
+#define LRP_ECC_COUNT_HIST          0x110u
+#define LRP_ECC_COUNT_TABLE         0x114u
+#define LRP_ECC_COUNT_COEF          0x118u
+#define LRP_ECC_COUNT_DUMP          0x11Cu
+#define LRP_ECC_LOG                 0x120u
+#define LRP_ECC_INJECT              0x124u
 
-#define LRP_ID_VALUE                0x4C520140u
+#define LRP_ID_VALUE                0x4C520150u
 
 /* CTRL */
 #define LRP_CTRL_ARM_SHIFT          0u
@@ -232,6 +240,60 @@
 #define LRP_ANGLE_STATUS_SWAPS_SHIFT        8u
 #define LRP_ANGLE_STATUS_SWAPS_MASK         0x0000FF00u
 
+/* memory protection classes, the code of each in ECC_STATUS, ECC_LOG and ECC_INJECT */
+#define LRP_ECC_CLASS_HIST               0u
+#define LRP_ECC_CLASS_TABLE              1u
+#define LRP_ECC_CLASS_COEF               2u
+#define LRP_ECC_CLASS_DUMP               3u
+#define LRP_ECC_CLASSES                  4u
+#define LRP_ECC_CODE_BITS_HIST           31u
+#define LRP_ECC_CODE_BITS_TABLE          39u
+#define LRP_ECC_CODE_BITS_COEF           27u
+#define LRP_ECC_CODE_BITS_DUMP           31u
+
+/* ECC_CFG (not shadowed) */
+#define LRP_ECC_CFG_TABLE_SCRUB_SHIFT    0u
+#define LRP_ECC_CFG_TABLE_SCRUB_MASK     0x00000001u
+#define LRP_ECC_CFG_HIST_SCRUB_SHIFT     1u
+#define LRP_ECC_CFG_HIST_SCRUB_MASK      0x00000002u
+#define LRP_ECC_CFG_INTERVAL_SHIFT       8u
+#define LRP_ECC_CFG_INTERVAL_MASK        0x00000F00u
+#define LRP_ECC_CFG_RESET                0x00000603u
+
+/* ECC_STATUS (write 1 to clear): corrected and uncorrectable bit of class q */
+#define LRP_ECC_STATUS_CE(q)             (1u << (2u * (q)))
+#define LRP_ECC_STATUS_UE(q)             (1u << (2u * (q) + 1u))
+#define LRP_ECC_STATUS_ALL               0x000000FFu
+
+/* ECC_COUNT_HIST to ECC_COUNT_DUMP: 16 bits saturating each, a write of any value clears both */
+#define LRP_ECC_COUNT(q)                 (LRP_ECC_COUNT_HIST + 4u * (q))
+#define LRP_ECC_COUNT_CE_SHIFT           0u
+#define LRP_ECC_COUNT_CE_MASK            0x0000FFFFu
+#define LRP_ECC_COUNT_UE_SHIFT           16u
+#define LRP_ECC_COUNT_UE_MASK            0xFFFF0000u
+
+/* ECC_LOG */
+#define LRP_ECC_LOG_WORD_SHIFT           0u
+#define LRP_ECC_LOG_WORD_MASK            0x000007FFu
+#define LRP_ECC_LOG_INSTANCE_SHIFT       16u
+#define LRP_ECC_LOG_INSTANCE_MASK        0x007F0000u
+#define LRP_ECC_LOG_CLASS_SHIFT          24u
+#define LRP_ECC_LOG_CLASS_MASK           0x03000000u
+#define LRP_ECC_LOG_VALID                (1u << 31)
+
+/* ECC_INJECT: ACTED, INSTANCE and WORD are read only */
+#define LRP_ECC_INJECT_ARM               (1u << 0)
+#define LRP_ECC_INJECT_DOUBLE            (1u << 1)
+#define LRP_ECC_INJECT_CLASS_SHIFT       2u
+#define LRP_ECC_INJECT_CLASS_MASK        0x0000000Cu
+#define LRP_ECC_INJECT_BIT_SHIFT         4u
+#define LRP_ECC_INJECT_BIT_MASK          0x000003F0u
+#define LRP_ECC_INJECT_ACTED             (1u << 10)
+#define LRP_ECC_INJECT_INSTANCE_SHIFT    11u
+#define LRP_ECC_INJECT_INSTANCE_MASK     0x0003F800u
+#define LRP_ECC_INJECT_WORD_SHIFT        18u
+#define LRP_ECC_INJECT_WORD_MASK         0x1FFC0000u
+
 /* point record */
 #define LRP_REC_BYTES                    64u
 #define LRP_REC_FLAG_REF_LOST            (1u << 0)
@@ -321,7 +383,9 @@
 #define LRP_IRQ_CAL_ERR             (1u << 7)
 #define LRP_IRQ_OVERRUN             (1u << 8)
 #define LRP_IRQ_EVENT_ERR           (1u << 9)
-#define LRP_IRQ_ALL                 0x000003FFu
+#define LRP_IRQ_ECC_CE              (1u << 10)
+#define LRP_IRQ_ECC_UE              (1u << 11)
+#define LRP_IRQ_ALL                 0x00000FFFu
 
 /* CNT_CLEAR */
 #define LRP_CNT_CLEAR_ALL           0x00000001u
