@@ -4,7 +4,7 @@ package lrp_model_pkg;
   import lrp_xyz_model_pkg::*;
 
   // ID as the register map gives it, so a wrong value in the design's package is caught
-  localparam bit [31:0] SPEC_ID = 32'h4c52_0140;
+  localparam bit [31:0] SPEC_ID = 32'h4c52_0150;
   // cycles allowed between the last beat of an angle image and the shadow turning ready, for the rule that a
   // point closed that much later finds the image (or a later one) active
   localparam int ANGLE_DONE_SLACK = 128;
@@ -539,7 +539,7 @@ package lrp_model_pkg;
         REG_CAL_SHOTS: return 32'h000f_ffff;
         REG_TEMP_CFG: return 32'h000f_0fff;
         REG_DMA_BASE: return 32'hffff_fff0;
-        REG_INT_ENABLE: return 32'h0000_03ff;
+        REG_INT_ENABLE: return 32'h0000_0fff;
         REG_TBL_ADDR: return 32'h0001_07ff;
         REG_HEALTH_STUCK: return 32'h03ff_000f;
         default: return 0;
