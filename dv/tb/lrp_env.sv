@@ -401,8 +401,9 @@ package lrp_env_pkg;
 
     // The point an uncorrectable read belongs to: a histogram read to the latest point started on its buffer
     // (buffers alternate from point 0 on buffer 0), a table read to the latest point started (only snapshot reads
-    // may read the table while a test counts on this), a coefficient read to the point whose start wrote the
-    // word, a dump buffer read to the point whose sweep wrote it.
+    // may read the table while a test counts on this), a coefficient read to the latest point closed before it
+    // (its range calculations end before the next point closes), a dump buffer read to the point whose sweep
+    // wrote it.
     function dv_point ecc_owner(upset_read_t r);
       for (int i = model.points.size(); i >= 0; i--) begin
         dv_point q = (i == model.points.size()) ? model.cur : model.points[i];
@@ -410,7 +411,7 @@ package lrp_env_pkg;
         case (r.cls)
           ECC_HIST: if (q.start_cycle <= r.cycle && q.num % 2 == (r.inst / 4) % 2) return q;
           ECC_TABLE: if (q.start_cycle <= r.cycle) return q;
-          ECC_COEF: if (q.start_cycle <= r.write_cycle) return q;
+          ECC_COEF: if (q != model.cur && q.close_cycle <= r.cycle) return q;
           default: if (q != model.cur && q.close_cycle <= r.write_cycle) return q;
         endcase
       end
