@@ -188,7 +188,9 @@
         ecc_inject_read(ECC_TABLE, double_flip, counted0, 100);
         write(REG_ECC_STATUS, 32'hff);
       end
-      // the doubly flipped word is rewritten, so the points below read a clean table
+      // Two loads rewrite both copies, so that the points below and the table scrubber read no uncorrectable
+      // word (a scrub read that finds one would count as a snapshot read of a point).
+      load_table(fw.make_table(plant, 0, 8));
       load_table(fw.make_table(plant, 0, 8));
 
       // coefficients at the start of a point, and dump words in the sweep of a DUMP point
