@@ -22,15 +22,33 @@ module lrp_hist
     output sweep_t o_sweep,
     output bin_t [RX_BANKS-1:0] o_sweep_data,
     output bin_t [REF_CHANNELS-1:0] o_ref_data,
+    output logic [RX_BANKS-1:0] o_sweep_ecc,
+    output logic [REF_CHANNELS-1:0] o_ref_ecc,
     input logic i_coarse_valid,
     input logic [CTX_W-1:0] i_coarse_ctx,
     input logic i_coarse_buf,
     input logic i_pick_done,
     output pick_pos_t o_pick_pos,
-    output bin_t [RX_BANKS-1:0] o_pick_data
+    output bin_t [RX_BANKS-1:0] o_pick_data,
+    input logic i_arm,
+    input logic i_running,
+    input logic i_ctx_busy,
+    // the table scrub enable of the configuration is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ecc_cfg_t i_ecc_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ecc_inj_t i_ecc_inj,
+    output ecc_ev_t o_ecc_ev,
+    output ecc_inj_done_t o_ecc_inj_done
 );
 
   localparam int INIT_ADDR_W = $clog2(CLEAR_CYCLES);
+  localparam int HIST_CODE_W = HIST_W + ecc_check_bits(HIST_W);
+  localparam int SUB_INDEX_W = $clog2(BUFFERS * SUBARRAYS);
+  localparam int SUB_COUNT_W = SUB_INDEX_W + 1;
+  localparam int RX_BANK_W = $clog2(RX_BANKS);
+  localparam int SCRUB_TIMER_W = 1 << ECC_INTERVAL_W;
+  localparam int MARK_SLOTS = SLOTS;
 
   typedef enum logic [2:0] {
     BUF_INIT = 3'd0,
@@ -100,11 +118,21 @@ module lrp_hist
   logic [BANKS-1:0] fence_retire;
   logic [BANKS-1:0] fence_coarse;
   logic [BANKS-1:0] fence_retire_buf;
-  // idle flags serve the formal harness only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [BANKS-1:0] bank_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
   bin_t [BANKS-1:0] bank_data;
+  logic [BANKS-1:0] bank_sweep_ue;
+  logic [BANKS-1:0] bank_write;
+  logic [BANKS-1:0] bank_flip_take;
+  logic [BANKS-1:0][SUB_INDEX_W-1:0] bank_flip_sub;
+  logic [BANKS-1:0][ECC_WORD_W-1:0] bank_flip_word;
+  logic [BANKS-1:0][SUB_COUNT_W-1:0] bank_ce_count;
+  logic [BANKS-1:0][SUB_COUNT_W-1:0] bank_ue_count;
+  logic [BANKS-1:0][SUB_INDEX_W-1:0] bank_ue_sub;
+  logic [BANKS-1:0][ECC_WORD_W-1:0] bank_ue_word;
+  logic [BANKS-1:0][BUFFERS-1:0][MARK_SLOTS-1:0] bank_mark;
+  logic scrub_read;
+  logic [ECC_WORD_W-1:0] scrub_addr_r;
+  logic [HIST_CODE_W-1:0] flip_mask;
   // the reference banks have no pick sweep
   /* verilator lint_off UNUSEDSIGNAL */
   bin_t [BANKS-1:0] pick_bank_data;
@@ -112,9 +140,12 @@ module lrp_hist
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     localparam bit IS_REF = bank >= REF_BANK0;
+    localparam int BANK_SLOTS = IS_REF ? 1 : SLOTS;
+
+    logic [BUFFERS-1:0][BANK_SLOTS-1:0] mark;
 
     lrp_hist_bank #(
-        .SLOTS_P    (IS_REF ? 1 : SLOTS),
+        .SLOTS_P    (BANK_SLOTS),
         .BINS_P     (BINS),
         .FIFO_DEPTH (BANK_FIFO_DEPTH),
         .INIT_ADDR_W(INIT_ADDR_W),
@@ -133,18 +164,35 @@ module lrp_hist
         .i_sweep_slot  (sweep_slot),
         .i_sweep_bin   (sweep_bin),
         .o_sweep_data  (bank_data[bank]),
+        .o_sweep_ue    (bank_sweep_ue[bank]),
         .i_pick_read   (IS_REF ? 1'b0 : pick_read_r),
         .i_pick_buf    (pick_buf_r),
         .i_pick_slot   (pick_slot_r),
         .i_pick_bin    (BIN_W'(pick_bin_r)),
         .i_pick_done   (IS_REF ? 1'b0 : i_pick_done),
         .o_pick_data   (pick_bank_data[bank]),
+        .i_scrub_read  (scrub_read),
+        .i_scrub_addr  (scrub_addr_r),
+        .i_flip_take   (bank_flip_take[bank]),
+        .i_flip_mask   (flip_mask),
+        .o_write_any   (bank_write[bank]),
+        .o_flip_sub    (bank_flip_sub[bank]),
+        .o_flip_word   (bank_flip_word[bank]),
+        .o_ce_count    (bank_ce_count[bank]),
+        .o_ue_count    (bank_ue_count[bank]),
+        .o_ue_sub      (bank_ue_sub[bank]),
+        .o_ue_word     (bank_ue_word[bank]),
+        .o_mark        (mark),
         .o_fence_retire(fence_retire[bank]),
         .o_fence_coarse(fence_coarse[bank]),
         .o_fence_buf   (fence_retire_buf[bank]),
         .o_sat         (o_sat_events[bank]),
         .o_idle        (bank_idle[bank])
     );
+
+    for (genvar b = 0; b < BUFFERS; b++) begin : g_mark
+      assign bank_mark[bank][b] = MARK_SLOTS'(mark[b]);
+    end
   end
 
   assign o_sweep_data = bank_data[RX_BANKS-1:0];
@@ -214,6 +262,9 @@ module lrp_hist
   logic [SLOT_W-1:0] pick_d2_slot_r;
   logic [PICK_BIN_W-1:0] pick_d2_bin_r;
   logic pick_d2_last;
+  logic pick_d3_r;
+  logic [SLOT_W-1:0] pick_d3_slot_r;
+  logic [PICK_BIN_W-1:0] pick_d3_bin_r;
   pick_pos_t pick_pos_r;
 
   assign coarse_seen = coarse_seen_r | fence_coarse[RX_BANKS-1:0];
@@ -258,7 +309,7 @@ module lrp_hist
     end
   end
 
-  // read, clear two cycles later, data one cycle after that, never pausing
+  // read, clear two cycles later, data two cycles after that, never pausing
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_read_r <= 1'b0;
@@ -266,6 +317,7 @@ module lrp_hist
       pick_bin_r  <= '0;
       pick_d1_r   <= 1'b0;
       pick_d2_r   <= 1'b0;
+      pick_d3_r   <= 1'b0;
       pick_pos_r  <= '0;
     end else begin
       if (coarse_all) begin
@@ -285,15 +337,16 @@ module lrp_hist
       end
       pick_d1_r  <= pick_read_r;
       pick_d2_r  <= pick_d1_r;
+      pick_d3_r  <= pick_d2_r;
       pick_pos_r <= '0;
-      if (pick_d2_r) begin
+      if (pick_d3_r) begin
         pick_pos_r.valid   <= 1'b1;
         pick_pos_r.ctx     <= pick_ctx_r;
         pick_pos_r.buf_sel <= pick_buf_r;
-        pick_pos_r.slot    <= pick_d2_slot_r;
-        pick_pos_r.bin     <= pick_d2_bin_r;
-        pick_pos_r.first   <= pick_d2_bin_r == '0;
-        pick_pos_r.last    <= pick_d2_bin_r == PICK_LAST_BIN;
+        pick_pos_r.slot    <= pick_d3_slot_r;
+        pick_pos_r.bin     <= pick_d3_bin_r;
+        pick_pos_r.first   <= pick_d3_bin_r == '0;
+        pick_pos_r.last    <= pick_d3_bin_r == PICK_LAST_BIN;
       end
     end
   end
@@ -303,6 +356,8 @@ module lrp_hist
     pick_d1_bin_r  <= pick_bin_r;
     pick_d2_slot_r <= pick_d1_slot_r;
     pick_d2_bin_r  <= pick_d1_bin_r;
+    pick_d3_slot_r <= pick_d2_slot_r;
+    pick_d3_bin_r  <= pick_d2_bin_r;
   end
 
   assign o_pick_pos = pick_pos_r;
@@ -379,6 +434,191 @@ module lrp_hist
 
     assign o_buf_free[b] = buf_state_r[b] == BUF_FREE;
   end
+
+  // channel marks per buffer: receive channel 8 slot + bank, reference channel 64 + j
+  logic [BUFFERS-1:0][CHANNELS-1:0] mark_r;
+  logic [BUFFERS-1:0][CHANNELS-1:0] mark_set;
+  logic [CHANNELS-1:0] mark_clear;
+  logic [RX_BANKS-1:0] sweep_mark;
+  logic [REF_CHANNELS-1:0] ref_mark;
+
+  always_comb begin
+    mark_set = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int bank = 0; bank < RX_BANKS; bank++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          mark_set[b][slot*RX_BANKS+bank] = bank_mark[bank][b][slot];
+        end
+      end
+      for (int ref_index = 0; ref_index < REF_CHANNELS; ref_index++) begin
+        mark_set[b][RX_CHANNELS+ref_index] = bank_mark[REF_BANK0+ref_index][b][0];
+      end
+    end
+
+    // an uncorrectable sweep read marks its channel for the bins after it
+    if (o_sweep.valid) begin
+      for (int bank = 0; bank < RX_BANKS; bank++) begin
+        if (bank_sweep_ue[bank]) begin
+          mark_set[sweep_buf][{1'b0, o_sweep.slot, RX_BANK_W'(bank)}] = 1'b1;
+        end
+      end
+      if (o_sweep.slot == '0) begin
+        for (int ref_index = 0; ref_index < REF_CHANNELS; ref_index++) begin
+          if (bank_sweep_ue[REF_BANK0+ref_index]) begin
+            mark_set[sweep_buf][RX_CHANNELS+ref_index] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // the last bin of a channel takes its mark with it
+    mark_clear = '0;
+    if (o_sweep.valid && o_sweep.last) begin
+      for (int bank = 0; bank < RX_BANKS; bank++) begin
+        mark_clear[{1'b0, o_sweep.slot, RX_BANK_W'(bank)}] = 1'b1;
+      end
+      if (o_sweep.slot == '0) begin
+        mark_clear[CHANNELS-1:RX_CHANNELS] = '1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (b == int'(sweep_buf)) begin
+          mark_r[b] <= (mark_r[b] | mark_set[b]) & ~mark_clear;
+        end else begin
+          mark_r[b] <= mark_r[b] | mark_set[b];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < RX_BANKS; bank++) begin
+      sweep_mark[bank] = mark_r[sweep_buf][{1'b0, o_sweep.slot, RX_BANK_W'(bank)}];
+    end
+    for (int ref_index = 0; ref_index < REF_CHANNELS; ref_index++) begin
+      ref_mark[ref_index] = mark_r[sweep_buf][RX_CHANNELS+ref_index] && o_sweep.slot == '0;
+    end
+  end
+
+  assign o_sweep_ecc = o_sweep.valid ? bank_sweep_ue[RX_BANKS-1:0] | sweep_mark : '0;
+  assign o_ref_ecc   = o_sweep.valid ? bank_sweep_ue[BANKS-1:REF_BANK0] | ref_mark : '0;
+
+  // histogram scrubber
+  logic [SCRUB_TIMER_W-2:0] scrub_timer_r;
+  logic [SCRUB_TIMER_W-2:0] tick_mask;
+  logic scrub_tick;
+  logic hist_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_timer_r <= '0;
+    end else begin
+      scrub_timer_r <= scrub_timer_r + 1'b1;
+    end
+  end
+
+  assign tick_mask = ~({(SCRUB_TIMER_W - 1) {1'b1}} << i_ecc_cfg.interval);
+  assign scrub_tick = (scrub_timer_r & tick_mask) == '0;
+  assign hist_idle = !i_arm && !i_running && !i_ctx_busy && &bank_idle && !o_sweep_busy &&
+      pick_state_r == PICK_IDLE && init_done_r;
+  assign scrub_read = i_ecc_cfg.hist_scrub && scrub_tick && hist_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_addr_r <= '0;
+    end else if (scrub_read) begin
+      scrub_addr_r <= scrub_addr_r + 1'b1;
+    end
+  end
+
+  // read counts: banks count their sub-arrays, then the banks are summed and the first
+  // uncorrectable read is the lowest bank's
+  ecc_ev_t ev_sum;
+  ecc_ev_t ev_sum_r;
+  ecc_ev_t ev_r;
+
+  always_comb begin
+    ev_sum = '0;
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      ev_sum.ce = ev_sum.ce + ECC_NUM_W'(bank_ce_count[bank]);
+      ev_sum.ue = ev_sum.ue + ECC_NUM_W'(bank_ue_count[bank]);
+    end
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (bank_ue_count[bank] != '0) begin
+        ev_sum.ue_inst = ECC_INST_W'(bank * BUFFERS * SUBARRAYS) + ECC_INST_W'(bank_ue_sub[bank]);
+        ev_sum.ue_word = bank_ue_word[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_sum_r <= '0;
+      ev_r     <= '0;
+    end else begin
+      ev_sum_r <= ev_sum;
+      ev_r     <= ev_sum_r;
+    end
+  end
+
+  assign o_ecc_ev = ev_r;
+
+  // injection: the first write from the cycle the registered arming shows, lowest instance
+  ecc_inj_t inj_r;
+  logic inj_taken_r;
+  logic inj_open;
+  logic [BANK_W-1:0] flip_bank;
+  ecc_inj_done_t inj_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_r <= '0;
+    end else begin
+      inj_r <= i_ecc_inj;
+    end
+  end
+
+  assign inj_open  = inj_r.arm && inj_r.cls == ECC_HIST && !inj_taken_r;
+  assign flip_mask = inj_r.mask[HIST_CODE_W-1:0];
+
+  always_comb begin
+    flip_bank = '0;
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (bank_write[bank]) begin
+        flip_bank = BANK_W'(bank);
+      end
+    end
+    bank_flip_take = '0;
+    bank_flip_take[flip_bank] = inj_open && bank_write != '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_taken_r <= 1'b0;
+      inj_done_r  <= '0;
+    end else begin
+      if (!inj_r.arm) begin
+        inj_taken_r <= 1'b0;
+      end else if (bank_flip_take != '0) begin
+        inj_taken_r <= 1'b1;
+      end
+      inj_done_r <= '0;
+      if (bank_flip_take != '0) begin
+        inj_done_r.done <= 1'b1;
+        inj_done_r.inst <= ECC_INST_W'(flip_bank) * ECC_INST_W'(BUFFERS * SUBARRAYS) +
+            ECC_INST_W'(bank_flip_sub[flip_bank]);
+        inj_done_r.word <= bank_flip_word[flip_bank];
+      end
+    end
+  end
+
+  assign o_ecc_inj_done = inj_done_r;
 
 `ifndef SYNTHESIS
   // an update after the fence of its buffer in the same bank
@@ -526,6 +766,45 @@ module lrp_hist
   a_pick_beside_sweep :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       pick_read_r && sweep_read |-> sweep_buf != pick_buf_r);
+
+  // ecc
+  logic swept_last_r;
+  logic swept_buf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swept_last_r <= 1'b0;
+      swept_buf_r  <= 1'b0;
+    end else begin
+      swept_last_r <= o_sweep.valid && o_sweep.last && o_sweep.slot == SLOT_W'(SLOTS - 1);
+      swept_buf_r  <= sweep_buf;
+    end
+  end
+
+  a_marks_cleared_by_sweep :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      swept_last_r |-> mark_r[swept_buf_r] == '0);
+
+  a_no_scrub_while_armed :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_arm |-> !scrub_read);
+
+  a_scrub_interval_legal :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      scrub_read |-> i_ecc_cfg.interval != '0);
+
+  a_one_injection :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $onehot0(
+      bank_flip_take
+  ) && (bank_flip_take & ~bank_write) == '0);
+
+  a_injection_taken_once :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      bank_flip_take != '0 |=> inj_taken_r);
+
+  a_ecc_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {scrub_read, bank_flip_take, o_ecc_ev.ce, o_ecc_ev.ue, o_ecc_inj_done.done}
+  ));
 
   a_pick_controls_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(

@@ -40,7 +40,7 @@ module lrp_hist_sweep
   assign allowed  = active_r && (bin_r != '0 || i_chan_credit) && (!dump_r || i_dump_ok);
   assign last_bin = slot_r == LAST_SLOT && bin_r == LAST_BIN;
 
-  // read stage and the two stages behind it
+  // slot issue stage and the two stages behind it
   logic                read_r;
   logic   [SLOT_W-1:0] read_slot_r;
   logic   [ BIN_W-1:0] read_bin_r;
@@ -121,11 +121,13 @@ module lrp_hist_sweep
     d2_bin_r    <= d1_bin_r;
   end
 
-  assign o_read       = read_r;
-  assign o_read_ref   = read_r && read_slot_r == '0;
+  // The read is issued in the decision cycle, a cycle ahead of the slot issue, so that the decode
+  // stage of the sub-arrays keeps the bin on o_sweep four cycles after the decision.
+  assign o_read       = allowed;
+  assign o_read_ref   = allowed && slot_r == '0;
   assign o_buf        = buf_r;
-  assign o_slot       = read_slot_r;
-  assign o_bin        = read_bin_r;
+  assign o_slot       = slot_r;
+  assign o_bin        = bin_r;
   assign o_slot_issue = read_r && read_bin_r == '0;
   assign o_busy       = busy_r;
   assign o_done       = d2_last;
@@ -142,6 +144,9 @@ module lrp_hist_sweep
 
   a_issue_only_while_busy :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) read_r |-> busy_r);
+
+  a_read_while_active :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) allowed |-> busy_r && !i_start);
 
   a_done_ends_busy :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) d2_last |-> busy_r && !active_r);
