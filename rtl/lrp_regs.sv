@@ -25,6 +25,7 @@ module lrp_regs
     output ctx_t      [        CONTEXTS-1:0]                         o_ctx,
     output logic                                                     o_ctx_free,
     output logic      [           CTX_W-1:0]                         o_ctx_next,
+    output logic                                                     o_ctx_busy,
     input  logic                                                     i_point_start,
     input  logic      [           CTX_W-1:0]                         i_point_ctx,
     input  logic                                                     i_point_buf,
@@ -260,6 +261,8 @@ module lrp_regs
       .o_factory_start  (o_factory_start),
       .o_factory_pending(factory_pending)
   );
+
+  assign o_ctx_busy = ctx_in_use != '0;
 
   // counters
   lrp_regs_count #(

@@ -179,6 +179,9 @@ module lrp_top
   sweep_t                                                    sweep;
   bin_t       [        RX_BANKS-1:0]                         sweep_data;
   bin_t       [    REF_CHANNELS-1:0]                         ref_data;
+  logic       [        RX_BANKS-1:0]                         hist_sweep_ecc;
+  logic       [    REF_CHANNELS-1:0]                         hist_ref_ecc;
+  logic                                                      ctx_busy;
 
   // processing lanes
   lane_bin_t  [      PROC_LANES-1:0]                         lane_bin;
@@ -286,8 +289,6 @@ module lrp_top
   logic                                                      tbl_clear_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ecc_ev[ECC_HIST] = '0;
-  assign ecc_inj_done[ECC_HIST] = '0;
   assign ecc_ev[ECC_TABLE] = '0;
   assign ecc_inj_done[ECC_TABLE] = '0;
   assign tbl_clear_done = 1'b1;
@@ -374,7 +375,16 @@ module lrp_top
       .i_coarse_buf  (coarse_buf),
       .i_pick_done   (pick_done),
       .o_pick_pos    (pick_pos),
-      .o_pick_data   (pick_data)
+      .o_pick_data   (pick_data),
+      .o_sweep_ecc   (hist_sweep_ecc),
+      .o_ref_ecc     (hist_ref_ecc),
+      .i_arm         (arm),
+      .i_running     (running),
+      .i_ctx_busy    (ctx_busy),
+      .i_ecc_cfg     (ecc_cfg),
+      .i_ecc_inj     (ecc_inj),
+      .o_ecc_ev      (ecc_ev[ECC_HIST]),
+      .o_ecc_inj_done(ecc_inj_done[ECC_HIST])
   );
 
   // page masks and pickers
@@ -685,6 +695,7 @@ module lrp_top
       .o_ctx               (ctx),
       .o_ctx_free          (ctx_free),
       .o_ctx_next          (ctx_next),
+      .o_ctx_busy          (ctx_busy),
       .i_point_start       (point_start),
       .i_point_ctx         (point_ctx),
       .i_point_buf         (point_buf),
