@@ -1,5 +1,6 @@
 rtl/lrp_pkg.sv
 rtl/lrp_ram_sp.sv
+rtl/lrp_ram_ecc.sv
 rtl/model/fakeram7_2048x39.sv
 rtl/model/fakeram7_256x32.sv
 rtl/lrp_hist_fifo.sv

@@ -38,6 +38,13 @@ module tb_lrp_hist;
   logic pick_done;
   pick_pos_t pick_pos;
   bin_t [RX_BANKS-1:0] pick_data;
+  logic [RX_BANKS-1:0] sweep_ecc;
+  logic [REF_CHANNELS-1:0] ref_ecc;
+  logic ctx_busy;
+  ecc_cfg_t ecc_cfg;
+  ecc_inj_t ecc_inj;
+  ecc_ev_t ecc_ev;
+  ecc_inj_done_t ecc_inj_done;
 
   lrp_hist u_dut (
       .i_clk         (clk),
@@ -66,7 +73,16 @@ module tb_lrp_hist;
       .i_coarse_buf  (coarse_buf),
       .i_pick_done   (pick_done),
       .o_pick_pos    (pick_pos),
-      .o_pick_data   (pick_data)
+      .o_pick_data   (pick_data),
+      .o_sweep_ecc   (sweep_ecc),
+      .o_ref_ecc     (ref_ecc),
+      .i_arm         (1'b0),
+      .i_running     (1'b0),
+      .i_ctx_busy    (ctx_busy),
+      .i_ecc_cfg     (ecc_cfg),
+      .i_ecc_inj     (ecc_inj),
+      .o_ecc_ev      (ecc_ev),
+      .o_ecc_inj_done(ecc_inj_done)
   );
 
   // ------------------------------------------------------------------
@@ -97,7 +113,16 @@ module tb_lrp_hist;
     int   slot;
     int   bin;
     bin_t data[BANKS];
+    bit   ue[BANKS];
   } sbin_t;
+
+  // reads of one cycle as the ecc event of that cycle
+  typedef struct {
+    int ce;
+    int ue;
+    int inst;
+    int word;
+  } ev_m_t;
 
   bin_t mem_m[BANKS][BUFFERS][SLOTS][BINS];
   upd_t fifo_m[BANKS][$];
@@ -108,6 +133,22 @@ module tb_lrp_hist;
   stage_t st2_m[BANKS];
   stage_t st3_m[BANKS];
   stage_t st4_m[BANKS];
+  stage_t st5_m[BANKS];
+
+  // flipped bits of stored words, by instance and word, and channel marks by buffer
+  int flip_m[int];
+  bit mark_m[BUFFERS][CHANNELS];
+  ev_m_t ev_m[int];
+  int scrub_addr_m;
+  bit scrub_write_m;
+  int scrub_write_addr_m;
+  bit pick_busy_m;
+  bit inj_armed_m;
+  bit inj_taken_m;
+  bit [ECC_CODE_MAX-1:0] inj_mask_m;
+  bit inj_done_m;
+  int inj_inst_m;
+  int inj_word_m;
 
   int cycle_after_reset;
   bit fence_seen_m[BUFFERS][BANKS];
@@ -137,10 +178,11 @@ module tb_lrp_hist;
   sbin_t prd_m;
   sbin_t pd1_m;
   sbin_t pd2_m;
+  sbin_t pd3_m;
   sbin_t pout_m;
 
   // coverage of the model
-  int cov_fwd[5];
+  int cov_fwd[6];
   int cov_wait;
   int cov_sat_full;
   int cov_sat_part;
@@ -154,6 +196,15 @@ module tb_lrp_hist;
   int cov_pick_beside_sweep;
   int cov_held;
   int cov_close_in_pick;
+  int cov_inj[3];
+  int cov_ce;
+  int cov_upd_ue;
+  int cov_sweep_ue;
+  int cov_pick_ue;
+  int cov_scrub_reads;
+  int cov_scrub_flips;
+  int cov_flagged_bins;
+  int ev_checks;
 
   int checks;
   int bin_checks;
@@ -173,6 +224,7 @@ module tb_lrp_hist;
       st2_m[bank] = '{default: 0};
       st3_m[bank] = '{default: 0};
       st4_m[bank] = '{default: 0};
+      st5_m[bank] = '{default: 0};
       for (int b = 0; b < BUFFERS; b++) begin
         fence_seen_m[b][bank] = 0;
         for (int s = 0; s < SLOTS; s++) begin
@@ -200,7 +252,53 @@ module tb_lrp_hist;
     prd_m = '{default: 0};
     pd1_m = '{default: 0};
     pd2_m = '{default: 0};
+    pd3_m = '{default: 0};
     pout_m = '{default: 0};
+    flip_m.delete();
+    mark_m = '{default: 0};
+    ev_m.delete();
+    scrub_addr_m = 0;
+    scrub_write_m = 0;
+    pick_busy_m = 0;
+    inj_taken_m = 0;
+    inj_done_m = 0;
+  endfunction
+
+  // instance and word of a bin, doc/spec/ecc.rst
+  function automatic int inst_of(int bank, int b, int bin);
+    return 8 * bank + 4 * b + bin % 4;
+  endfunction
+
+  function automatic int word_of(int slot, int bin);
+    return (1024 * slot + bin) / 4;
+  endfunction
+
+  function automatic int key_of(int inst, int word);
+    return inst * 2048 + word;
+  endfunction
+
+  function automatic int channel_of(int bank, int slot);
+    return bank >= REF_BANK0 ? RX_CHANNELS + bank - REF_BANK0 : 8 * slot + bank;
+  endfunction
+
+  // a read issued in cycle t: its event is due in cycle t + ECC_EV_LAT; returns the flips
+  function automatic int read_word(int t, int inst, int word);
+    int flips;
+    flips = 0;
+    if (flip_m.exists(key_of(inst, word))) flips = flip_m[key_of(inst, word)];
+    if (flips == 0) return 0;
+    if (!ev_m.exists(t + ECC_EV_LAT)) ev_m[t+ECC_EV_LAT] = '{0, 0, 0, 0};
+    if (flips == 1) begin
+      ev_m[t+ECC_EV_LAT].ce++;
+      cov_ce++;
+    end else begin
+      if (ev_m[t+ECC_EV_LAT].ue == 0 || inst < ev_m[t+ECC_EV_LAT].inst) begin
+        ev_m[t+ECC_EV_LAT].inst = inst;
+        ev_m[t+ECC_EV_LAT].word = word;
+      end
+      ev_m[t+ECC_EV_LAT].ue++;
+    end
+    return flips;
   endfunction
 
   // saturating add of one entry, returns the saturated hits
@@ -244,7 +342,7 @@ module tb_lrp_hist;
     bit retire;
     stage_t issued;
     upd_t h;
-    retire = st4_m[bank].valid && st4_m[bank].fence;
+    retire = st5_m[bank].valid && st5_m[bank].fence;
     issue  = 0;
     issued = '{default: 0};
     if (head_valid_m[bank]) begin
@@ -263,12 +361,24 @@ module tb_lrp_hist;
       end else if (same_bin(st4_m[bank], bank, h)) begin
         issue = 1;
         cov_fwd[4]++;
-      end else if (same_sub(st4_m[bank], h)) begin
+      end else if (same_bin(st5_m[bank], bank, h)) begin
+        issue = 1;
+        cov_fwd[5]++;
+      end else if (same_sub(st5_m[bank], h)) begin
         issue = 0;
         cov_wait++;
       end else begin
+        int slot;
         issue = 1;
         cov_fwd[0]++;
+        slot = slot_of(bank, h);
+        if (read_word(
+                cycle_after_reset, inst_of(bank, h.buf_sel, int'(h.bin)), word_of(slot, int'(h.bin))
+            ) == 2) begin
+          mem_m[bank][h.buf_sel][slot][h.bin] = '0;
+          mark_m[h.buf_sel][channel_of(bank, slot)] = 1;
+          cov_upd_ue++;
+        end
       end
       if (issue) begin
         issued.valid = 1;
@@ -283,6 +393,7 @@ module tb_lrp_hist;
     // a bank holds behind its coarse fence until the pick is done
     pop = fifo_m[bank].size() > 0 && (!head_valid_m[bank] || issue) && !hold_m[bank];
     if (bank < RX_BANKS && hold_m[bank] && fifo_m[bank].size() > 0) cov_held++;
+    st5_m[bank] = st4_m[bank];
     st4_m[bank] = st3_m[bank];
     st3_m[bank] = st2_m[bank];
     st2_m[bank] = st1_m[bank];
@@ -324,10 +435,10 @@ module tb_lrp_hist;
                fifo_level[bank], fifo_m[bank].size());
       end
       if (!ok(
-              sat_events[bank], st4_m[bank].valid && !st4_m[bank].fence ? st4_m[bank].sat : 0
+              sat_events[bank], st5_m[bank].valid && !st5_m[bank].fence ? st5_m[bank].sat : 0
           ) && errors < 30) begin
         $error("cycle %0d: sat_events[%0d] got %0d expected %0d", cycle_after_reset, bank,
-               sat_events[bank], st4_m[bank].sat);
+               sat_events[bank], st5_m[bank].sat);
       end
     end
     check("fence_done", fence_done, fence_done_m);
@@ -355,10 +466,44 @@ module tb_lrp_hist;
         end
         if (bank < REF_BANK0 || out_m.slot == 0) bin_checks++;
       end
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bit got_flag;
+        bit exp_flag;
+        got_flag = bank < REF_BANK0 ? sweep_ecc[bank] : ref_ecc[bank-REF_BANK0];
+        exp_flag = (bank < REF_BANK0 || out_m.slot == 0) &&
+            (out_m.ue[bank] || mark_m[sbuf_m][channel_of(bank, out_m.slot)]);
+        if (!ok(got_flag, exp_flag) && errors < 30) begin
+          $error("cycle %0d: ecc flag of bank %0d slot %0d bin %0d got %0d expected %0d",
+                 cycle_after_reset, bank, out_m.slot, out_m.bin, got_flag, exp_flag);
+        end
+        if (exp_flag) cov_flagged_bins++;
+      end
     end else begin
       check("sweep idle", sweep, '0);
       check("sweep_data idle", sweep_data, '0);
       check("ref_data idle", ref_data, '0);
+      check("sweep_ecc idle", sweep_ecc, '0);
+      check("ref_ecc idle", ref_ecc, '0);
+    end
+
+    // ecc events and injection
+    begin
+      ev_m_t exp_ev;
+      exp_ev = '{0, 0, 0, 0};
+      if (ev_m.exists(cycle_after_reset)) exp_ev = ev_m[cycle_after_reset];
+      check("ecc_ev.ce", ecc_ev.ce, exp_ev.ce);
+      check("ecc_ev.ue", ecc_ev.ue, exp_ev.ue);
+      if (exp_ev.ue != 0) begin
+        check("ecc_ev.ue_inst", ecc_ev.ue_inst, exp_ev.inst);
+        check("ecc_ev.ue_word", ecc_ev.ue_word, exp_ev.word);
+      end
+      if (exp_ev.ce != 0 || exp_ev.ue != 0) ev_checks++;
+      ev_m.delete(cycle_after_reset);
+    end
+    check("ecc_inj_done.done", ecc_inj_done.done, inj_done_m);
+    if (inj_done_m) begin
+      check("ecc_inj_done.inst", ecc_inj_done.inst, inj_inst_m);
+      check("ecc_inj_done.word", ecc_inj_done.word, inj_word_m);
     end
     check("pick_pos.valid", pick_pos.valid, pout_m.valid);
     if (pout_m.valid) begin
@@ -383,6 +528,103 @@ module tb_lrp_hist;
     end
   endtask
 
+  // the writes of the present cycle clear the flips of their words, and the first of them
+  // takes an armed injection; the scrubber reads when the histogram is idle
+  function automatic void write_word(int inst, int word, ref int first_inst, ref int first_word);
+    flip_m.delete(key_of(inst, word));
+    if (first_inst < 0 || inst < first_inst) begin
+      first_inst = inst;
+      first_word = word;
+    end
+  endfunction
+
+  function automatic int depth_of(int bank);
+    return bank >= REF_BANK0 ? BINS / 4 : SLOTS * BINS / 4;
+  endfunction
+
+  // a sub-array word holds bin 4 word + sub of the slots laid end to end
+  function automatic void zero_word(int bank, int b, int sub, int word);
+    int index;
+    index = 4 * word + sub;
+    mem_m[bank][b][index/BINS][index%BINS] = '0;
+  endfunction
+
+  task automatic ecc_step();
+    int first_inst;
+    int first_word;
+    bit idle;
+    int x;
+    x = cycle_after_reset;
+    first_inst = -1;
+    first_word = 0;
+
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (st5_m[bank].valid && !st5_m[bank].fence) begin
+        write_word(inst_of(bank, st5_m[bank].buf_sel, st5_m[bank].bin), word_of(
+                   st5_m[bank].slot, st5_m[bank].bin), first_inst, first_word);
+      end
+      if (d2_m.valid && (bank < REF_BANK0 || d2_m.slot == 0)) begin
+        write_word(inst_of(bank, sbuf_m, d2_m.bin), word_of(
+                   bank < REF_BANK0 ? d2_m.slot : 0, d2_m.bin), first_inst, first_word);
+      end
+      if (pd2_m.valid && bank < RX_BANKS) begin
+        write_word(inst_of(bank, pick_buf_m, pd2_m.bin), word_of(pd2_m.slot, pd2_m.bin), first_inst,
+                   first_word);
+      end
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int sub = 0; sub < SUBARRAYS; sub++) begin
+          if (scrub_write_m) begin
+            write_word(8 * bank + 4 * b + sub, scrub_write_addr_m % depth_of(bank), first_inst,
+                       first_word);
+            zero_word(bank, b, sub, scrub_write_addr_m % depth_of(bank));
+          end
+          if (x < CLEAR_CYCLES && x < depth_of(bank)) begin
+            write_word(8 * bank + 4 * b + sub, x, first_inst, first_word);
+          end
+        end
+      end
+    end
+
+    inj_done_m = 0;
+    if (!inj_armed_m) inj_taken_m = 0;
+    if (inj_armed_m && !inj_taken_m && first_inst >= 0) begin
+      inj_taken_m = 1;
+      inj_done_m = 1;
+      inj_inst_m = first_inst;
+      inj_word_m = first_word;
+      flip_m[key_of(first_inst, first_word)] = $countones(inj_mask_m);
+      if (scrub_write_m) cov_inj[2]++;
+      else if (first_inst < 80 && x >= CLEAR_CYCLES) cov_inj[$countones(inj_mask_m)-1]++;
+    end
+    inj_armed_m = ecc_inj.arm && ecc_inj.cls == ECC_HIST;
+    inj_mask_m = ecc_inj.mask;
+
+    // scrub read of every sub-array, written with zero next cycle
+    idle = ecc_cfg.hist_scrub && (x & ((1 << ecc_cfg.interval) - 1)) == 0 && !ctx_busy &&
+        !busy_m && !pick_busy_m && x >= CLEAR_CYCLES;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (fifo_m[bank].size() != 0 || head_valid_m[bank] || st1_m[bank].valid ||
+          st2_m[bank].valid || st3_m[bank].valid || st4_m[bank].valid || st5_m[bank].valid) begin
+        idle = 0;
+      end
+    end
+    scrub_write_m = idle;
+    if (idle) begin
+      scrub_write_addr_m = scrub_addr_m;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int index = 0; index < BUFFERS * SUBARRAYS; index++) begin
+          if (read_word(x, 8 * bank + index, scrub_addr_m % depth_of(bank)) != 0) begin
+            cov_scrub_flips++;
+          end
+        end
+      end
+      scrub_addr_m = (scrub_addr_m + 1) % 2048;
+      cov_scrub_reads++;
+    end
+    if (coarse_valid) pick_busy_m = 1;
+    if (pick_done) pick_busy_m = 0;
+  endtask
+
   // advance the whole model by the inputs of the present cycle
   task automatic model_step();
     bit retire[BANKS];
@@ -397,7 +639,9 @@ module tb_lrp_hist;
     bit busy_now;
     sbin_t next_rd;
 
-    busy_now   = busy_m;
+    busy_now = busy_m;
+
+    ecc_step();
 
     // pushes seen by the ownership states
     entry_push = '{default: 0};
@@ -415,8 +659,8 @@ module tb_lrp_hist;
 
     // banks
     for (int bank = 0; bank < BANKS; bank++) begin
-      retire_buf[bank] = st4_m[bank].buf_sel;
-      retire_coarse[bank] = st4_m[bank].coarse;
+      retire_buf[bank] = st5_m[bank].buf_sel;
+      retire_coarse[bank] = st5_m[bank].coarse;
       retire[bank] = bank_step(bank, upd_valid[bank], upd[bank]);
     end
 
@@ -469,10 +713,23 @@ module tb_lrp_hist;
       for (int bank = 0; bank < RX_BANKS; bank++) begin
         prd_m.data[bank] = mem_m[bank][pick_buf_m][prd_m.slot][prd_m.bin];
         mem_m[bank][pick_buf_m][prd_m.slot][prd_m.bin] = '0;
+        if (read_word(
+                cycle_after_reset,
+                inst_of(
+                    bank, pick_buf_m, prd_m.bin
+                ),
+                word_of(
+                    prd_m.slot, prd_m.bin)
+            ) == 2) begin
+          prd_m.data[bank] = '0;
+          mark_m[pick_buf_m][channel_of(bank, prd_m.slot)] = 1;
+          cov_pick_ue++;
+        end
       end
       if (rd_m.valid) cov_pick_beside_sweep++;
     end
-    pout_m = pd2_m;
+    pout_m = pd3_m;
+    pd3_m  = pd2_m;
     pd2_m  = pd1_m;
     pd1_m  = prd_m;
     prd_m  = next_prd;
@@ -507,9 +764,22 @@ module tb_lrp_hist;
     // the read captures the bins and the clear empties them
     if (rd_m.valid) begin
       for (int bank = 0; bank < BANKS; bank++) begin
+        rd_m.ue[bank] = 0;
         if (bank < REF_BANK0 || rd_m.slot == 0) begin
           rd_m.data[bank] = mem_m[bank][sbuf_m][bank<REF_BANK0?rd_m.slot : 0][rd_m.bin];
           mem_m[bank][sbuf_m][bank<REF_BANK0?rd_m.slot : 0][rd_m.bin] = '0;
+          if (read_word(
+                  cycle_after_reset - 1,
+                  inst_of(
+                      bank, sbuf_m, rd_m.bin
+                  ),
+                  word_of(
+                      bank < REF_BANK0 ? rd_m.slot : 0, rd_m.bin)
+              ) == 2) begin
+            rd_m.data[bank] = '0;
+            rd_m.ue[bank]   = 1;
+            cov_sweep_ue++;
+          end
         end else begin
           rd_m.data[bank] = '0;
         end
@@ -531,6 +801,17 @@ module tb_lrp_hist;
         if (d2_m.valid && d2_m.slot == SLOTS - 1 && d2_m.bin == BINS - 1) own_m[b] = M_FREE;
         default: ;
       endcase
+    end
+
+    if (out_m.valid) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if ((bank < REF_BANK0 || out_m.slot == 0) && out_m.ue[bank]) begin
+          mark_m[sbuf_m][channel_of(bank, out_m.slot)] = 1;
+        end
+        if (out_m.bin == BINS - 1 && (bank < REF_BANK0 || out_m.slot == 0)) begin
+          mark_m[sbuf_m][channel_of(bank, out_m.slot)] = 0;
+        end
+      end
     end
 
     if (d2_m.valid && d2_m.slot == SLOTS - 1 && d2_m.bin == BINS - 1) busy_m = 0;
@@ -646,6 +927,36 @@ module tb_lrp_hist;
     sweep_dump = 1'b0;
     chan_credit = 1'b0;
     dump_ok = 1'b0;
+    ctx_busy = 1'b1;
+    ecc_inj = '0;
+  endtask
+
+  // injections through the write port of the wrapper, one at a time
+  int inj_wait;
+  bit inj_enable;
+
+  task automatic drive_injection();
+    if (ecc_inj.arm) begin
+      if (ecc_inj_done.done) begin
+        ecc_inj  = '0;
+        inj_wait = $urandom_range(1, 400);
+      end
+    end else if (inj_enable && inj_wait > 0) begin
+      inj_wait--;
+    end else if (inj_enable) begin
+      int bit_index;
+      ecc_inj.arm  = 1'b1;
+      ecc_inj.cls  = ECC_HIST;
+      ecc_inj.mask = '0;
+      if ($urandom_range(0, 1) == 0) begin
+        bit_index = $urandom_range(0, HIST_W + 5);
+        ecc_inj.mask[bit_index] = 1'b1;
+      end else begin
+        bit_index = $urandom_range(0, HIST_W + 4);
+        ecc_inj.mask[bit_index] = 1'b1;
+        ecc_inj.mask[bit_index+1] = 1'b1;
+      end
+    end
   endtask
 
   task automatic drive_cycle();
@@ -659,6 +970,7 @@ module tb_lrp_hist;
     sweep_buf = 1'b0;
     sweep_ctx = CTX_W'($urandom);
     sweep_dump = 1'b0;
+    drive_injection();
 
     // credit with long low stretches and dump pacing
     if (credit_low_left > 0) begin
@@ -833,6 +1145,9 @@ module tb_lrp_hist;
         start_delay = $urandom_range(0, 30);
       end
     end
+
+    // contexts stand-in: in use from the opening of a point until its buffer is free again
+    ctx_busy = pstate != P_IDLE || buf_free != 2'b11 || pick_running || closed_q.size() > 0;
   endtask
 
   // ------------------------------------------------------------------
@@ -853,6 +1168,8 @@ module tb_lrp_hist;
     closed_q.delete();
     start_delay = 0;
     credit_low_left = 0;
+    inj_wait = $urandom_range(1, 400);
+    inj_armed_m = 0;
   endtask
 
   int cycles;
@@ -878,6 +1195,21 @@ module tb_lrp_hist;
     cov_credit_stall = 0;
     cov_dump_stall = 0;
     cov_resets = 0;
+    cov_inj = '{default: 0};
+    cov_ce = 0;
+    cov_upd_ue = 0;
+    cov_sweep_ue = 0;
+    cov_pick_ue = 0;
+    cov_scrub_reads = 0;
+    cov_scrub_flips = 0;
+    cov_flagged_bins = 0;
+    ev_checks = 0;
+    inj_enable = 1;
+    ecc_cfg = '{
+        table_scrub: 1'b0,
+        hist_scrub: 1'b1,
+        interval: ECC_INTERVAL_W'($urandom_range(1, 3))
+    };
     points_opened = 0;
     points_swept = 0;
     target_points = 10;
@@ -923,10 +1255,38 @@ module tb_lrp_hist;
       end
     end
 
+    // scrub pass: at INTERVAL 1 the scrubber writes every other cycle, so an injection lands on a
+    // scrub write, and the next pass reads the flipped word back
+    if (errors == 0) begin
+      ecc_cfg.interval = ECC_INTERVAL_W'(1);
+      for (int pass = 0; pass < 2; pass++) begin
+        inj_enable = 0;
+        ecc_inj = '0;
+        ecc_inj.arm = 1'b1;
+        ecc_inj.cls = ECC_HIST;
+        ecc_inj.mask[pass*7] = 1'b1;
+        if (pass == 1) ecc_inj.mask[pass*7+1] = 1'b1;
+        for (int n = 0; n < 4200; n++) begin
+          check_outputs();
+          if (ecc_inj.arm && ecc_inj_done.done) ecc_inj = '0;
+          model_step();
+          @(negedge clk);
+          cycles++;
+        end
+      end
+    end
+
     $display("cycles %0d, checks %0d, swept bin checks %0d, picked bin checks %0d, errors %0d",
              cycles, checks, bin_checks, pick_bin_checks, errors);
-    $display("issue: read %0d, forwarded at distance 1/2/3/4: %0d/%0d/%0d/%0d, sub-array waits %0d",
-             cov_fwd[0], cov_fwd[1], cov_fwd[2], cov_fwd[3], cov_fwd[4], cov_wait);
+    $display(
+        "ecc: injections single/double/on a scrub write %0d/%0d/%0d, corrected reads %0d, uncorrectable update/sweep/pick reads %0d/%0d/%0d",
+        cov_inj[0], cov_inj[1], cov_inj[2], cov_ce, cov_upd_ue, cov_sweep_ue, cov_pick_ue);
+    $display(
+        "ecc: scrub reads %0d, of flipped words %0d, flagged swept bins %0d, cycles with events checked %0d",
+        cov_scrub_reads, cov_scrub_flips, cov_flagged_bins, ev_checks);
+    $display(
+        "issue: read %0d, forwarded at distance 1/2/3/4/5: %0d/%0d/%0d/%0d/%0d, sub-array waits %0d",
+        cov_fwd[0], cov_fwd[1], cov_fwd[2], cov_fwd[3], cov_fwd[4], cov_fwd[5], cov_wait);
     $display("saturation: fully saturated entries %0d, partly saturated %0d", cov_sat_full,
              cov_sat_part);
     $display(
@@ -937,7 +1297,10 @@ module tb_lrp_hist;
         cov_picks, cov_pick_beside_sweep, cov_held, cov_close_in_pick);
 
     // the stimulus must have reached every case it is meant to cover
-    if (cov_fwd[1] == 0 || cov_fwd[2] == 0 || cov_fwd[3] == 0 || cov_fwd[4] == 0 || cov_wait == 0 ||
+    if (cov_fwd[1] == 0 || cov_fwd[2] == 0 || cov_fwd[3] == 0 || cov_fwd[4] == 0 ||
+        cov_fwd[5] == 0 || cov_wait == 0 || cov_inj[0] == 0 || cov_inj[1] == 0 || cov_inj[2] < 2 ||
+        cov_ce == 0 || cov_upd_ue == 0 || cov_sweep_ue == 0 || cov_scrub_reads < 4096 || cov_scrub_flips < 2 ||
+        cov_flagged_bins == 0 ||
         cov_sat_full == 0 ||
         cov_sat_part == 0 || cov_sweeps[0] < 2 || cov_sweeps[1] < 2 || cov_credit_stall == 0 ||
         cov_dump_stall == 0 || cov_resets == 0 || cov_picks < 4 || cov_pick_beside_sweep == 0 ||
