@@ -1,4 +1,5 @@
 rtl/lrp_pkg.sv
+rtl/lrp_ecc_pkg.sv
 rtl/lrp_ram_sp.sv
 rtl/lrp_ram_ecc.sv
 rtl/model/fakeram7_2048x39.sv
