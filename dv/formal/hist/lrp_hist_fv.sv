@@ -1,23 +1,24 @@
 module lrp_hist_fv
   import lrp_pkg::*;
+  import lrp_ecc_pkg::*;
 #(
     parameter int FV_BANKS = 2,
     parameter int FV_BINS = 16,
     parameter int FV_FIFO_DEPTH = BANK_FIFO_DEPTH,
     parameter int FV_RES_BITS = RES_W
 ) (
-    input logic                               i_clk,
-    input logic [EV_LANES-1:0]                i_event_valid,
-    input logic [EV_LANES-1:0][   BANK_W-1:0] i_event_chan,
-    input logic [EV_LANES-1:0][    BIN_W-1:0] i_event_bin,
-    input logic [EV_LANES-1:0][    RES_W-1:0] i_event_res,
-    input logic                               i_event_buf,
-    input logic                               i_fence,
-    input logic                               i_fence_buf,
-    input logic                               i_check,
-    input logic                               i_track_buf,
-    input logic [   BIN_W-1:0]                i_track_bin,
-    input bin_t [ FV_BANKS-1:0]               i_preset
+    input logic                            i_clk,
+    input logic [EV_LANES-1:0]             i_event_valid,
+    input logic [EV_LANES-1:0][BANK_W-1:0] i_event_chan,
+    input logic [EV_LANES-1:0][ BIN_W-1:0] i_event_bin,
+    input logic [EV_LANES-1:0][ RES_W-1:0] i_event_res,
+    input logic                            i_event_buf,
+    input logic                            i_fence,
+    input logic                            i_fence_buf,
+    input logic                            i_check,
+    input logic                            i_track_buf,
+    input logic [   BIN_W-1:0]             i_track_bin,
+    input bin_t [FV_BANKS-1:0]             i_preset
 );
 
   localparam int BANK_BITS = $clog2(FV_BANKS);
@@ -28,13 +29,13 @@ module lrp_hist_fv
   localparam int ENTRY_COUNT_W = $clog2(EV_LANES + 1);
   localparam int QUEUE_DEPTH = FV_FIFO_DEPTH + 1;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int FLIGHT = 4;
-  localparam int STAGES = 6;
-  localparam int FWD_SEEN = 4;
+  localparam int FLIGHT = 5;
+  localparam int STAGES = 8;
+  localparam int FWD_SEEN = 5;
 
   // An idle bank has issued and written every entry pushed this long ago. Each sub-array wait is
   // spent on the write of an entry issued earlier, so there are no more waits than entries.
-  localparam int DRAIN_CYCLES = 2 * QUEUE_DEPTH + 6;
+  localparam int DRAIN_CYCLES = 2 * QUEUE_DEPTH + 7;
   localparam int QUIET_W = $clog2(DRAIN_CYCLES + 1);
 
   if (FV_BANKS < 2 || FV_BANKS > RX_BANKS || (FV_BANKS & (FV_BANKS - 1)) != 0 ||
@@ -44,15 +45,27 @@ module lrp_hist_fv
 
 `ifndef FORMAL
   int failures = 0;
-  int covered[12] = '{default: 0};
+  int covered[14] = '{default: 0};
 `endif
 
-  // reset cycles, then running; the simulator needs a second one to sample known values
+  // reset cycles, then running; the simulator needs four, so that the read pipelines of the ECC
+  // wrappers, which have no reset, hold known values
 `ifdef FORMAL
   localparam int RESET_CYCLES = 1;
 `else
-  localparam int RESET_CYCLES = 2;
+  localparam int RESET_CYCLES = 4;
 `endif
+
+  localparam int CHECK_W = ecc_check_bits(HIST_W);
+
+  // check bits of a bin word, from the code tables
+  function automatic logic [CHECK_W-1:0] check_of(bin_t data);
+    logic [CHECK_W-1:0] check;
+    for (int i = 0; i < CHECK_W; i++) begin
+      check[i] = ^(data & ECC_ROWS_25[i]) ^ ECC_INV_25[i];
+    end
+    return check;
+  endfunction
 
   typedef struct packed {
     bin_t value;
@@ -135,16 +148,19 @@ module lrp_hist_fv
   bin_t [FV_BANKS-1:0] sweep_data;
   logic [FV_BANKS-1:0] fence_retire;
   logic [FV_BANKS-1:0][HITS_W-1:0] sat;
+  logic [FV_BANKS-1:0][$clog2(BUFFERS * SUBARRAYS):0] ce_count;
+  logic [FV_BANKS-1:0][$clog2(BUFFERS * SUBARRAYS):0] ue_count;
 
   // read-back of the tracked bin through the sweep port, in every bank at once like the sweep
   logic check_start;
   logic check_rd_r;
   logic check_d1_r;
   logic check_d2_r;
+  logic check_d3_r;
   logic window;
   logic sweeping;
 
-  assign window = check_rd_r || check_d1_r;
+  assign window = check_rd_r || check_d1_r || check_d2_r;
   assign check_start = i_check && rst_n_r && !init_r && &idle && !window;
   assign sweeping = check_start || window;
 
@@ -153,10 +169,12 @@ module lrp_hist_fv
       check_rd_r <= 1'b0;
       check_d1_r <= 1'b0;
       check_d2_r <= 1'b0;
+      check_d3_r <= 1'b0;
     end else begin
       check_rd_r <= check_start;
       check_d1_r <= check_rd_r;
       check_d2_r <= check_d1_r;
+      check_d3_r <= check_d2_r;
     end
   end
 
@@ -230,7 +248,7 @@ module lrp_hist_fv
       end
     end
     fence_push = i_fence && push_open && room_for_fence;
-    accepted = events_fit ? event_on : '0;
+    accepted   = events_fit ? event_on : '0;
     for (int k = 0; k < FV_BANKS; k++) begin
       if (fence_push) begin
         push_valid[k] = EV_LANES'(1);
@@ -264,6 +282,20 @@ module lrp_hist_fv
         .i_sweep_slot  ('0),
         .i_sweep_bin   (BIN_W'(track_bin_r)),
         .o_sweep_data  (sweep_data[k]),
+        .o_sweep_ue    (),
+        .o_pick_data   (),
+        .i_scrub_read  (1'b0),
+        .i_scrub_addr  ('0),
+        .i_flip_take   (1'b0),
+        .i_flip_mask   ('0),
+        .o_write_any   (),
+        .o_flip_sub    (),
+        .o_flip_word   (),
+        .o_ce_count    (ce_count[k]),
+        .o_ue_count    (ue_count[k]),
+        .o_ue_sub      (),
+        .o_ue_word     (),
+        .o_mark        (),
         .o_fence_retire(fence_retire[k]),
         .o_fence_buf   (),
         .o_sat         (sat[k]),
@@ -328,7 +360,7 @@ module lrp_hist_fv
       quiet_r <= '0;
     end else begin
       for (int k = 0; k < FV_BANKS; k++) begin
-        fences_pushed_r[k] <= fences_pushed_r[k] + COUNT_W'(fence_push);
+        fences_pushed_r[k]  <= fences_pushed_r[k] + COUNT_W'(fence_push);
         fences_retired_r[k] <= fences_retired_r[k] + COUNT_W'(fence_retire[k]);
       end
       if (|push_valid) begin
@@ -455,7 +487,7 @@ module lrp_hist_fv
       end
     end
 
-    // updates issued in the last six cycles: 1 to 4 are in flight, 4 to 6 feed forwarding
+    // updates issued in the last eight cycles: 1 to 5 are in flight, 5 to 8 feed forwarding
     logic [STAGES:1] stage_update_r;
     logic [STAGES:1] stage_valid_r;
     bin_t [STAGES:1] stage_old_r;
@@ -471,7 +503,7 @@ module lrp_hist_fv
         sat_seen_r <= '0;
       end else begin
         stage_update_r <= {stage_update_r[STAGES-1:1], head_issue};
-        stage_valid_r <= {stage_valid_r[STAGES-1:1], head_tracked};
+        stage_valid_r  <= {stage_valid_r[STAGES-1:1], head_tracked};
         if (stage_valid_r[FLIGHT]) begin
           sat_seen_r <= sat_seen_r + COUNT_W'(sat[k]);
         end
@@ -496,12 +528,31 @@ module lrp_hist_fv
 
     for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
       for (genvar bin = 0; bin < FV_BINS; bin++) begin : g_bin
-        assign held_bins[b][bin] =
-            g_bank[k].u_bank.g_buf[b].g_sub[bin%SUBARRAYS].u_ram.g_flop.mem_r[bin/SUBARRAYS];
+        assign held_bins[b][bin] = g_bank[k].u_bank.g_buf[b].g_sub[bin%SUBARRAYS].u_ram.u_ram.
+            g_flop.mem_r[bin/SUBARRAYS][HIST_W-1:0];
       end
     end
 
     assign held = held_bins[track_buf_r][track_bin_r];
+
+    // every word of the bank holds a code word, so that a read with one flipped bit is corrected
+    logic [BUFFERS-1:0][SUBARRAYS-1:0][SUB_DEPTH-1:0] codeword_bits;
+    logic codewords_ok;
+
+    for (genvar b = 0; b < BUFFERS; b++) begin : g_code_buf
+      for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_code_sub
+        for (genvar w = 0; w < SUB_DEPTH; w++) begin : g_code_word
+          logic [HIST_W+CHECK_W-1:0] word;
+
+          assign word = g_bank[k].u_bank.g_buf[b].g_sub[sub].u_ram.u_ram.g_flop.mem_r[w];
+          assign codeword_bits[b][sub][w] = word[HIST_W+CHECK_W-1:HIST_W] == check_of(
+              word[HIST_W-1:0]
+          );
+        end
+      end
+    end
+
+    assign codewords_ok = &codeword_bits;
 
     // with no update of the bin in flight the RAM holds the issued value, else the newest update
     // in flight computes it
@@ -521,9 +572,10 @@ module lrp_hist_fv
     end
 
     assign written_ok = in_flight || window || held == issued_r;
-    assign forward_ok[4] = !stage_valid_r[4] || g_bank[k].u_bank.s4_data_r == stage_new_r[4];
     assign forward_ok[5] = !stage_valid_r[5] || g_bank[k].u_bank.s5_data_r == stage_new_r[5];
     assign forward_ok[6] = !stage_valid_r[6] || g_bank[k].u_bank.s6_data_r == stage_new_r[6];
+    assign forward_ok[7] = !stage_valid_r[7] || g_bank[k].u_bank.s7_data_r == stage_new_r[7];
+    assign forward_ok[8] = !stage_valid_r[8] || g_bank[k].u_bank.s8_data_r == stage_new_r[8];
 
     // The fifo holds the queued entries behind the issue register, stored ones first, and its
     // pointers agree. With these and the stage checks below the properties are inductive.
@@ -584,7 +636,8 @@ module lrp_hist_fv
       fences_held = COUNT_W'(g_bank[k].u_bank.s1_valid_r && g_bank[k].u_bank.s1_fence_r) +
           COUNT_W'(g_bank[k].u_bank.s2_valid_r && g_bank[k].u_bank.s2_fence_r) +
           COUNT_W'(g_bank[k].u_bank.s3_valid_r && g_bank[k].u_bank.s3_fence_r) +
-          COUNT_W'(g_bank[k].u_bank.s4_fence_r);
+          COUNT_W'(g_bank[k].u_bank.s4_valid_r && g_bank[k].u_bank.s4_fence_r) +
+          COUNT_W'(g_bank[k].u_bank.s5_fence_r);
       for (int j = 0; j < QUEUE_DEPTH; j++) begin
         if (QUEUE_W'(j) < queue_count_r && queue_r[j].entry.fence) begin
           fences_held = fences_held + 1'b1;
@@ -608,15 +661,19 @@ module lrp_hist_fv
     assign stage_tracked[3] = g_bank[k].u_bank.s3_valid_r && !g_bank[k].u_bank.s3_fence_r &&
         g_bank[k].u_bank.s3_buf_r == track_buf_r &&
         {g_bank[k].u_bank.s3_addr_r, g_bank[k].u_bank.s3_sub_r} == track_bin_r;
-    assign stage_tracked[4] = g_bank[k].u_bank.s4_write_r &&
+    assign stage_tracked[4] = g_bank[k].u_bank.s4_valid_r && !g_bank[k].u_bank.s4_fence_r &&
         g_bank[k].u_bank.s4_buf_r == track_buf_r &&
         {g_bank[k].u_bank.s4_addr_r, g_bank[k].u_bank.s4_sub_r} == track_bin_r;
+    assign stage_tracked[5] = g_bank[k].u_bank.s5_write_r &&
+        g_bank[k].u_bank.s5_buf_r == track_buf_r &&
+        {g_bank[k].u_bank.s5_addr_r, g_bank[k].u_bank.s5_sub_r} == track_bin_r;
 
     assign stages_ok = stage_valid_r[FLIGHT:1] == stage_tracked &&
         stage_update_r[1] == (g_bank[k].u_bank.s1_valid_r && !g_bank[k].u_bank.s1_fence_r) &&
         stage_update_r[2] == (g_bank[k].u_bank.s2_valid_r && !g_bank[k].u_bank.s2_fence_r) &&
         stage_update_r[3] == (g_bank[k].u_bank.s3_valid_r && !g_bank[k].u_bank.s3_fence_r) &&
-        stage_update_r[4] == g_bank[k].u_bank.s4_write_r &&
+        stage_update_r[4] == (g_bank[k].u_bank.s4_valid_r && !g_bank[k].u_bank.s4_fence_r) &&
+        stage_update_r[5] == g_bank[k].u_bank.s5_write_r &&
         (stage_valid_r & ~stage_update_r) == '0;
 
     assign direct_match[0] = g_bank[k].u_bank.s1_valid_r && !g_bank[k].u_bank.s1_fence_r &&
@@ -631,21 +688,25 @@ module lrp_hist_fv
         g_bank[k].u_bank.s3_buf_r == g_bank[k].u_bank.head_r.buf_sel &&
         g_bank[k].u_bank.s3_sub_r == g_bank[k].u_bank.head_sub &&
         g_bank[k].u_bank.s3_addr_r == g_bank[k].u_bank.head_addr;
-    assign direct_match[3] = g_bank[k].u_bank.s4_write_r &&
+    assign direct_match[3] = g_bank[k].u_bank.s4_valid_r && !g_bank[k].u_bank.s4_fence_r &&
         g_bank[k].u_bank.s4_buf_r == g_bank[k].u_bank.head_r.buf_sel &&
         g_bank[k].u_bank.s4_sub_r == g_bank[k].u_bank.head_sub &&
         g_bank[k].u_bank.s4_addr_r == g_bank[k].u_bank.head_addr;
+    assign direct_match[4] = g_bank[k].u_bank.s5_write_r &&
+        g_bank[k].u_bank.s5_buf_r == g_bank[k].u_bank.head_r.buf_sel &&
+        g_bank[k].u_bank.s5_sub_r == g_bank[k].u_bank.head_sub &&
+        g_bank[k].u_bank.s5_addr_r == g_bank[k].u_bank.head_addr;
 
     assign head_ok = !g_bank[k].u_bank.head_valid_r ||
         (g_bank[k].u_bank.head_match_r == direct_match &&
         g_bank[k].u_bank.head_read_r == (!g_bank[k].u_bank.head_r.fence && direct_match == '0) &&
         g_bank[k].u_bank.head_wait_r == (g_bank[k].u_bank.head_read_r &&
-        g_bank[k].u_bank.s4_write_r &&
-        g_bank[k].u_bank.s4_buf_r == g_bank[k].u_bank.head_r.buf_sel &&
-        g_bank[k].u_bank.s4_sub_r == g_bank[k].u_bank.head_sub));
+        g_bank[k].u_bank.s5_write_r &&
+        g_bank[k].u_bank.s5_buf_r == g_bank[k].u_bank.head_r.buf_sel &&
+        g_bank[k].u_bank.s5_sub_r == g_bank[k].u_bank.head_sub));
 
     // each update of the tracked bin starts from the one issued before it, and forwards from it
-    // when that one is at most four cycles older
+    // when that one is at most five cycles older
     logic [STAGES-1:1] older_ok;
     logic forward_sel_ok;
 
@@ -653,6 +714,7 @@ module lrp_hist_fv
       logic found;
       logic [FLIGHT-1:0] expected_s1;
       logic [FLIGHT-1:0] expected_s2;
+      logic [FLIGHT-1:0] expected_s3;
       for (int j = 1; j < STAGES; j++) begin
         older_ok[j] = 1'b1;
         found = 1'b0;
@@ -675,15 +737,22 @@ module lrp_hist_fv
           expected_s2 = FLIGHT'(1) << (older - 3);
         end
       end
+      expected_s3 = '0;
+      for (int older = FLIGHT + 3; older >= 4; older--) begin
+        if (stage_valid_r[older]) begin
+          expected_s3 = FLIGHT'(1) << (older - 4);
+        end
+      end
       forward_sel_ok = (!stage_valid_r[1] || g_bank[k].u_bank.s1_fwd_r == expected_s1) &&
-          (!stage_valid_r[2] || g_bank[k].u_bank.s2_fwd_r == expected_s2);
+          (!stage_valid_r[2] || g_bank[k].u_bank.s2_fwd_r == expected_s2) &&
+          (!stage_valid_r[3] || g_bank[k].u_bank.s3_fwd_r == expected_s3);
     end
 
-    // how the update of the tracked bin in stage 3 was served: forwarded at distance 1 to 4, or
+    // how the update of the tracked bin in stage 4 was served: forwarded at distance 1 to 5, or
     // issued after a sub-array wait
     logic [FWD_SEEN-1:0] result_fwd_r;
     logic waited_r;
-    logic [3:1] stage_waited_r;
+    logic [4:1] stage_waited_r;
 
     always_ff @(posedge i_clk) begin
       if (!rst_n_r) begin
@@ -691,9 +760,9 @@ module lrp_hist_fv
         stage_waited_r <= '0;
       end else begin
         waited_r <= g_bank[k].u_bank.head_valid_r && g_bank[k].u_bank.head_wait_r;
-        stage_waited_r <= {stage_waited_r[2:1], head_tracked && waited_r};
+        stage_waited_r <= {stage_waited_r[3:1], head_tracked && waited_r};
       end
-      result_fwd_r <= g_bank[k].u_bank.s2_fwd_r;
+      result_fwd_r <= g_bank[k].u_bank.s3_fwd_r;
     end
   end
 
@@ -704,7 +773,7 @@ module lrp_hist_fv
 
   always_comb begin
     four_one_bank = 1'b0;
-    merged_four = 1'b0;
+    merged_four   = 1'b0;
     for (int k = 0; k < FV_BANKS; k++) begin
       if (push_valid[k] == '1 && !fence_push) begin
         four_one_bank = 1'b1;
@@ -730,10 +799,10 @@ module lrp_hist_fv
 
   for (genvar k = 0; k < FV_BANKS; k++) begin : g_cover
     assign bank_fifo_full[k] = level[k] == LEVEL_W'(FV_FIFO_DEPTH);
-    assign bank_forward[k] = g_ghost[k].stage_valid_r[3] ? g_ghost[k].result_fwd_r : '0;
-    assign bank_wait[k] = g_ghost[k].stage_valid_r[3] && g_ghost[k].stage_waited_r[3];
+    assign bank_forward[k] = g_ghost[k].stage_valid_r[4] ? g_ghost[k].result_fwd_r : '0;
+    assign bank_wait[k] = g_ghost[k].stage_valid_r[4] && g_ghost[k].stage_waited_r[4];
     assign bank_held_saturated[k] = ram_check && !window && idle[k] && g_ghost[k].sat_seen_r != '0;
-    assign bank_read_updated[k] = check_d2_r && expect_r[k].cnt != '0 &&
+    assign bank_read_updated[k] = check_d3_r && expect_r[k].cnt != '0 &&
         expect_r[k].cnt != preset_r[k].cnt;
   end
 
@@ -757,7 +826,7 @@ module lrp_hist_fv
         g_ghost[k].held == shadow_r[k]);
 
     p_value :
-    assert property (@(posedge i_clk) !rst_n_r || !check_d2_r || sweep_data[k] == expect_r[k]);
+    assert property (@(posedge i_clk) !rst_n_r || !check_d3_r || sweep_data[k] == expect_r[k]);
 
     p_saturated :
     assert property (@(posedge i_clk) !rst_n_r || !idle[k] ||
@@ -769,6 +838,12 @@ module lrp_hist_fv
 
     p_sat_range :
     assert property (@(posedge i_clk) !rst_n_r || sat[k] <= HITS_W'(EV_LANES));
+
+    p_corrected :
+    assert property (@(posedge i_clk) !ram_check || ue_count[k] == '0);
+
+    p_codewords :
+    assert property (@(posedge i_clk) !ram_check || g_ghost[k].codewords_ok);
 
     // steps from the push to the write
     p_queue_level :
@@ -787,16 +862,16 @@ module lrp_hist_fv
         &g_ghost[k].chain_ok && sat_expect_r[k] == g_ghost[k].sat_pending));
 
     p_stage :
-    assert property (@(posedge i_clk) !rst_n_r || g_ghost[k].stage_update_r[3] ==
-        (g_bank[k].u_bank.s3_valid_r && !g_bank[k].u_bank.s3_fence_r));
+    assert property (@(posedge i_clk) !rst_n_r || g_ghost[k].stage_update_r[4] ==
+        (g_bank[k].u_bank.s4_valid_r && !g_bank[k].u_bank.s4_fence_r));
 
     p_old :
-    assert property (@(posedge i_clk) !rst_n_r || !g_ghost[k].stage_valid_r[3] ||
-        {g_bank[k].u_bank.old_cnt, g_bank[k].u_bank.old_rsum} == g_ghost[k].stage_old_r[3]);
+    assert property (@(posedge i_clk) !rst_n_r || !g_ghost[k].stage_valid_r[4] ||
+        {g_bank[k].u_bank.old_cnt, g_bank[k].u_bank.old_rsum} == g_ghost[k].stage_old_r[4]);
 
     p_result :
-    assert property (@(posedge i_clk) !rst_n_r || !g_ghost[k].stage_valid_r[3] ||
-        g_bank[k].u_bank.updated == g_ghost[k].stage_new_r[3]);
+    assert property (@(posedge i_clk) !rst_n_r || !g_ghost[k].stage_valid_r[4] ||
+        g_bank[k].u_bank.updated == g_ghost[k].stage_new_r[4]);
 
     p_forward :
     assert property (@(posedge i_clk) !rst_n_r || &g_ghost[k].forward_ok);
@@ -842,6 +917,12 @@ module lrp_hist_fv
   c_result_forward_4 :
   cover property (@(posedge i_clk) rst_n_r && cover_forward[3]);
 
+  c_result_forward_5 :
+  cover property (@(posedge i_clk) rst_n_r && cover_forward[4]);
+
+  c_corrected_read :
+  cover property (@(posedge i_clk) rst_n_r && ce_count != '0);
+
   c_result_wait :
   cover property (@(posedge i_clk) rst_n_r && cover_wait);
 
@@ -877,8 +958,10 @@ module lrp_hist_fv
       for (int lane = 0; lane < EV_LANES; lane++) begin
         if (accepted[lane]) begin
           every_r[event_bank[lane][BANK_BITS-1:0]][i_event_buf][event_bin[lane][BIN_BITS-1:0]] =
-              add_hit(every_r[event_bank[lane][BANK_BITS-1:0]][i_event_buf]
-              [event_bin[lane][BIN_BITS-1:0]], event_res[lane]);
+              add_hit(
+            every_r[event_bank[lane][BANK_BITS-1:0]][i_event_buf][event_bin[lane][BIN_BITS-1:0]],
+            event_res[lane]
+          );
         end
       end
       if (check_start) begin
@@ -904,7 +987,7 @@ module lrp_hist_fv
 
     p_value :
     assert property (@(posedge i_clk) disable iff (!rst_n_r)
-        check_d2_r |-> sweep_data[k] == expect_r[k])
+        check_d3_r |-> sweep_data[k] == expect_r[k])
     else failures++;
 
     p_saturated :
@@ -923,6 +1006,14 @@ module lrp_hist_fv
 
     p_sat_range :
     assert property (@(posedge i_clk) disable iff (!rst_n_r) sat[k] <= HITS_W'(EV_LANES))
+    else failures++;
+
+    p_corrected :
+    assert property (@(posedge i_clk) disable iff (!rst_n_r) ram_check |-> ue_count[k] == '0)
+    else failures++;
+
+    p_codewords :
+    assert property (@(posedge i_clk) disable iff (!rst_n_r) ram_check |-> g_ghost[k].codewords_ok)
     else failures++;
 
     p_queue_level :
@@ -947,18 +1038,18 @@ module lrp_hist_fv
 
     p_stage :
     assert property (@(posedge i_clk) disable iff (!rst_n_r)
-        g_ghost[k].stage_update_r[3] ==
-        (g_bank[k].u_bank.s3_valid_r && !g_bank[k].u_bank.s3_fence_r))
+        g_ghost[k].stage_update_r[4] ==
+        (g_bank[k].u_bank.s4_valid_r && !g_bank[k].u_bank.s4_fence_r))
     else failures++;
 
     p_old :
-    assert property (@(posedge i_clk) disable iff (!rst_n_r) g_ghost[k].stage_valid_r[3] |->
-        {g_bank[k].u_bank.old_cnt, g_bank[k].u_bank.old_rsum} == g_ghost[k].stage_old_r[3])
+    assert property (@(posedge i_clk) disable iff (!rst_n_r) g_ghost[k].stage_valid_r[4] |->
+        {g_bank[k].u_bank.old_cnt, g_bank[k].u_bank.old_rsum} == g_ghost[k].stage_old_r[4])
     else failures++;
 
     p_result :
-    assert property (@(posedge i_clk) disable iff (!rst_n_r) g_ghost[k].stage_valid_r[3] |->
-        g_bank[k].u_bank.updated == g_ghost[k].stage_new_r[3])
+    assert property (@(posedge i_clk) disable iff (!rst_n_r) g_ghost[k].stage_valid_r[4] |->
+        g_bank[k].u_bank.updated == g_ghost[k].stage_new_r[4])
     else failures++;
 
     p_forward :
@@ -1012,6 +1103,12 @@ module lrp_hist_fv
 
   c_result_forward_4 :
   cover property (@(posedge i_clk) rst_n_r && cover_forward[3]) covered[4]++;
+
+  c_result_forward_5 :
+  cover property (@(posedge i_clk) rst_n_r && cover_forward[4]) covered[12]++;
+
+  c_corrected_read :
+  cover property (@(posedge i_clk) rst_n_r && ce_count != '0) covered[13]++;
 
   c_result_wait :
   cover property (@(posedge i_clk) rst_n_r && cover_wait) covered[5]++;

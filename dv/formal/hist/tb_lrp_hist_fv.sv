@@ -74,7 +74,7 @@ module tb_lrp_hist_fv;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      if (u_fv.check_d2_r) begin
+      if (u_fv.check_d3_r) begin
         for (int k = 0; k < FV_BANKS; k++) begin
           checks++;
           if (u_fv.expect_r[k].cnt == '1) saturated_checks++;
@@ -91,9 +91,9 @@ module tb_lrp_hist_fv;
       end
       for (int lane = 0; lane < EV_LANES; lane++) begin
         event_valid[lane] = $urandom_range(0, 99) < rate;
-        event_chan[lane] = BANK_W'($urandom);
-        event_bin[lane] = BIN_W'($urandom);
-        event_res[lane] = RES_W'($urandom);
+        event_chan[lane]  = BANK_W'($urandom);
+        event_bin[lane]   = BIN_W'($urandom);
+        event_res[lane]   = RES_W'($urandom);
         // the tracked bin and its sub-array neighbours often, so that updates forward and wait
         if ($urandom_range(0, 1) == 0) begin
           event_bin[lane] = BIN_W'((hot_bin + 4 * $urandom_range(0, 1)) % FV_BINS);
@@ -108,13 +108,16 @@ module tb_lrp_hist_fv;
     $display("read-back checks %0d (saturated %0d, other counts above 1 %0d), idle bank checks %0d",
              checks, saturated_checks, busy_checks, held_checks);
     $display("failed assertions %0d", u_fv.failures);
-    $display("covers: fifo full %0d, result after forwarding at distance 1/2/3/4 %0d/%0d/%0d/%0d",
-             u_fv.covered[0], u_fv.covered[1], u_fv.covered[2], u_fv.covered[3], u_fv.covered[4]);
+    $display(
+        "covers: fifo full %0d, result after forwarding at distance 1/2/3/4/5 %0d/%0d/%0d/%0d/%0d",
+        u_fv.covered[0], u_fv.covered[1], u_fv.covered[2], u_fv.covered[3], u_fv.covered[4],
+        u_fv.covered[12]);
     $display("covers: result after a wait %0d, idle with saturated hits %0d, updated read-back %0d",
              u_fv.covered[5], u_fv.covered[6], u_fv.covered[7]);
     $display("covers: four entries to one bank %0d, both banks %0d, four hits merged %0d",
              u_fv.covered[8], u_fv.covered[9], u_fv.covered[10]);
-    $display("covers: read-back while a bank is busy %0d", u_fv.covered[11]);
+    $display("covers: read-back while a bank is busy %0d, corrected read %0d", u_fv.covered[11],
+             u_fv.covered[13]);
     missed = 0;
     foreach (u_fv.covered[i]) begin
       if (u_fv.covered[i] == 0) missed++;
