@@ -191,7 +191,11 @@ module lrp_hist
     );
 
     for (genvar b = 0; b < BUFFERS; b++) begin : g_mark
-      assign bank_mark[bank][b] = MARK_SLOTS'(mark[b]);
+      if (IS_REF) begin : g_ref
+        assign bank_mark[bank][b] = {{(MARK_SLOTS - 1) {1'b0}}, mark[b]};
+      end else begin : g_rx
+        assign bank_mark[bank][b] = mark[b];
+      end
     end
   end
 

@@ -85,9 +85,17 @@ module lrp_hist_bank
   // mark of a slot, the only one in a reference bank
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [MARK_W-1:0] mark_of(input logic [SLOT_W-1:0] slot);
-    return SLOTS_P > 1 ? MARK_W'(slot) : '0;
+    return SLOTS_P > 1 ? slot[MARK_W-1:0] : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // word address on the ECC ports
+  function automatic logic [ECC_WORD_W-1:0] word_out(input addr_t addr);
+    logic [ECC_WORD_W-1:0] word;
+    word = '0;
+    word[ADDR_W-1:0] = addr;
+    return word;
+  endfunction
 
   // entry fifo
   logic fifo_pop;
@@ -826,7 +834,7 @@ module lrp_hist_bank
 
   assign o_write_any = ram_write != '0;
   assign o_flip_sub  = first_write;
-  assign o_flip_word = ECC_WORD_W'(ram_write_addr[first_write[SUB_INDEX_W-1]][first_write[1:0]]);
+  assign o_flip_word = word_out(ram_write_addr[first_write[SUB_INDEX_W-1]][first_write[1:0]]);
 
   // read events: corrected and uncorrectable counts, and the first uncorrectable sub-array with
   // the word its read addressed, whichever reader issued it
@@ -861,14 +869,14 @@ module lrp_hist_bank
   always_comb begin
     first_ue_word = '0;
     if (s3_valid_r && s3_read_r && s3_buf_r == first_buf && s3_sub_r == first_sub) begin
-      first_ue_word = ECC_WORD_W'(s3_addr_r);
+      first_ue_word = word_out(s3_addr_r);
     end else if (sweep_d3_valid_r && sweep_d3_buf_r == first_buf && sweep_d3_sub_r == first_sub)
         begin
-      first_ue_word = ECC_WORD_W'(sweep_d3_addr_r);
+      first_ue_word = word_out(sweep_d3_addr_r);
     end else if (pick_d3_valid && pick_d3_buf == first_buf && pick_d3_sub == first_sub) begin
-      first_ue_word = ECC_WORD_W'(pick_d3_addr);
+      first_ue_word = word_out(pick_d3_addr);
     end else if (scrub_d3_r) begin
-      first_ue_word = ECC_WORD_W'(scrub_d3_addr_r);
+      first_ue_word = word_out(scrub_d3_addr_r);
     end
   end
 

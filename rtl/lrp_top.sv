@@ -179,8 +179,11 @@ module lrp_top
   sweep_t                                                    sweep;
   bin_t       [        RX_BANKS-1:0]                         sweep_data;
   bin_t       [    REF_CHANNELS-1:0]                         ref_data;
+  // the ecc flags of the swept bins wait for their readers in the lanes, reference and dump path
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [        RX_BANKS-1:0]                         hist_sweep_ecc;
   logic       [    REF_CHANNELS-1:0]                         hist_ref_ecc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                      ctx_busy;
 
   // processing lanes
