@@ -7,18 +7,19 @@ module lrp_hist_fv
     parameter int FV_FIFO_DEPTH = BANK_FIFO_DEPTH,
     parameter int FV_RES_BITS = RES_W
 ) (
-    input logic                            i_clk,
-    input logic [EV_LANES-1:0]             i_event_valid,
-    input logic [EV_LANES-1:0][BANK_W-1:0] i_event_chan,
-    input logic [EV_LANES-1:0][ BIN_W-1:0] i_event_bin,
-    input logic [EV_LANES-1:0][ RES_W-1:0] i_event_res,
-    input logic                            i_event_buf,
-    input logic                            i_fence,
-    input logic                            i_fence_buf,
-    input logic                            i_check,
-    input logic                            i_track_buf,
-    input logic [   BIN_W-1:0]             i_track_bin,
-    input bin_t [FV_BANKS-1:0]             i_preset
+    input logic                                                 i_clk,
+    input logic [                     EV_LANES-1:0]             i_event_valid,
+    input logic [                     EV_LANES-1:0][BANK_W-1:0] i_event_chan,
+    input logic [                     EV_LANES-1:0][ BIN_W-1:0] i_event_bin,
+    input logic [                     EV_LANES-1:0][ RES_W-1:0] i_event_res,
+    input logic                                                 i_event_buf,
+    input logic                                                 i_fence,
+    input logic                                                 i_fence_buf,
+    input logic                                                 i_check,
+    input logic                                                 i_track_buf,
+    input logic [                        BIN_W-1:0]             i_track_bin,
+    input bin_t [                     FV_BANKS-1:0]             i_preset,
+    input logic [HIST_W+ecc_check_bits(HIST_W)-1:0]             i_read_flip
 );
 
   localparam int BANK_BITS = $clog2(FV_BANKS);
@@ -44,6 +45,11 @@ module lrp_hist_fv
   end
 
 `ifndef FORMAL
+  // simulation flips in the stand-in of lrp_ram_sp itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_flip;
+  assign unused_flip = ^i_read_flip;
+  /* verilator lint_on UNUSEDSIGNAL */
   int failures = 0;
   int covered[14] = '{default: 0};
 `endif
@@ -819,6 +825,10 @@ module lrp_hist_fv
   assign cover_read_updated = |bank_read_updated;
 
 `ifdef FORMAL
+  // at most one bit of a read is flipped, read by the stand-in of lrp_ram_sp
+  f_one_flip :
+  assume property (@(posedge i_clk) (i_read_flip & (i_read_flip - 1'b1)) == '0);
+
   for (genvar k = 0; k < FV_BANKS; k++) begin : g_prop
     // an idle bank holds the shadow, reads it back and has reported the saturated hits
     p_held :

@@ -1,6 +1,5 @@
 // Stands in for rtl/lrp_ram_sp.sv in the proof and in hist_fv_sim, with the same ports and
-// timing. Every read may come back with one bit flipped, and the ECC wrapper around it must
-// correct the bit.
+// timing. Every read may come back with one bit flipped, which the ECC wrapper must correct.
 module lrp_ram_sp #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32
@@ -17,9 +16,10 @@ module lrp_ram_sp #(
   logic [WIDTH-1:0] read_flip;
 
 `ifdef FORMAL
-  // left undriven here, the proof script makes it a free input in every cycle
-  f_one_flip :
-  assume property (@(posedge i_clk) (read_flip & (read_flip - 1'b1)) == '0);
+  // The proof gives one free mask per cycle to every read of that cycle. A variable left
+  // undriven here would become a constant x, free anew at every use, so the mask comes from the
+  // harness.
+  assign read_flip = WIDTH'(lrp_hist_fv.i_read_flip);
 `else
   always_ff @(posedge i_clk) begin
     read_flip <= '0;

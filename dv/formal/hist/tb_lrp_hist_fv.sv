@@ -38,7 +38,8 @@ module tb_lrp_hist_fv;
       .i_check      (check),
       .i_track_buf  (track_buf),
       .i_track_bin  (track_bin),
-      .i_preset     (preset)
+      .i_preset     (preset),
+      .i_read_flip  ('0)
   );
 
   int checks;
