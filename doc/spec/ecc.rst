@@ -174,17 +174,20 @@ uncorrectable gives a bin of zero count and zero residual and marks the channel 
 and cleared as the processing sweep of that buffer passes each channel, so each mark belongs to the point that was
 accumulated in the buffer and is then swept. The sweep reads every word of the processing buffer (every slot, every
 bin, the bins outside the gates and unused zoom pages included) and clears it with a write, so every word of both
-buffers is read, corrected and rewritten in every point.
+buffers is read, corrected and rewritten in every point. Every swept bin goes to the lanes and the dump path with an
+ecc flag, 1 when its own read was uncorrectable or its channel is marked in the swept buffer. The mark is cleared in
+the cycle that puts out the channel's last bin, and the clear wins over a set in that cycle.
 
 The histogram scrubber runs while HIST_SCRUB = 1 and the histogram is idle: CTRL.ARM = 0, ingress in IDLE, no
-context in use, every bank pipeline empty, no sweep or pick sweep running and the initial clear ended. It keeps an
-address A (0 after reset, not reset by disarming). In each cycle in which the scrub timer ticks, it reads word
-``A mod depth`` of every sub-array of both buffers of every bank (80 reads), writes the code word of zero to each of
-them in the next cycle, and steps A to ``(A + 1) mod 2048``. The scrub timer is a free-running counter from reset
-that ticks when its low ECC_CFG.INTERVAL bits are zero, every 2^INTERVAL cycles. A pass takes ``2048 * 2^INTERVAL``
-cycles, 131,072 cycles or 0.246 ms at the reset INTERVAL of 6. The scrubber issues no read from the cycle after the
-access cycle of a CTRL write with ARM = 1; the write-back of a read in that access cycle is still issued in the next
-cycle. Every word it leaves holds zero, so it may stop anywhere in its pass.
+context in use, every bank pipeline empty, no sweep or pick sweep running (a pick from its coarse marker to its end)
+and the initial clear ended. It keeps an address A (0 after reset, not reset by disarming). In each cycle in which
+the scrub timer ticks, it reads word ``A mod depth`` of every sub-array of both buffers of every bank (80 reads),
+writes the code word of zero to each of them in the next cycle, and steps A to ``(A + 1) mod 2048``. The scrub timer
+is a free-running counter from reset that ticks when its low ECC_CFG.INTERVAL bits are zero, every 2^INTERVAL
+cycles. A pass takes ``2048 * 2^INTERVAL`` cycles, 131,072 cycles or 0.246 ms at the reset INTERVAL of 6. The
+scrubber issues no read from the cycle after the access cycle of a CTRL write with ARM = 1; the write-back of a read
+in that access cycle is still issued in the next cycle. Every word it leaves holds zero, so it may stop anywhere in
+its pass.
 
 Table
 -----
