@@ -515,6 +515,8 @@ registers inside ``lrp_hist_bank`` and ``lrp_hist_fifo`` by name.
        the results held in stages 5 to 8 for forwarding
    * - p_codewords
      - after the initial clear every word of both banks holds the code word of its data bits
+   * - p_read_back_alone
+     - while a read-back runs, the tracked bin has no entry queued or in flight
    * - p_written
      - with no update of the tracked bin in flight its RAM word holds the value after the issued entries; else the
        newest update in flight computes it

@@ -578,6 +578,19 @@ module lrp_hist_fv
     end
 
     assign written_ok = in_flight || window || held == issued_r;
+
+    // a read-back starts with the banks idle and holds off the tracked buffer, so the tracked bin has
+    // no entry queued or in flight while it runs
+    logic tracked_queued;
+
+    always_comb begin
+      tracked_queued = 1'b0;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (QUEUE_W'(j) < queue_count_r && queue_r[j].tracked) begin
+          tracked_queued = 1'b1;
+        end
+      end
+    end
     assign forward_ok[5] = !stage_valid_r[5] || g_bank[k].u_bank.s5_data_r == stage_new_r[5];
     assign forward_ok[6] = !stage_valid_r[6] || g_bank[k].u_bank.s6_data_r == stage_new_r[6];
     assign forward_ok[7] = !stage_valid_r[7] || g_bank[k].u_bank.s7_data_r == stage_new_r[7];
@@ -855,6 +868,10 @@ module lrp_hist_fv
     p_codewords :
     assert property (@(posedge i_clk) !ram_check || g_ghost[k].codewords_ok);
 
+    p_read_back_alone :
+    assert property (@(posedge i_clk) !rst_n_r || !window ||
+        (!g_ghost[k].in_flight && !g_ghost[k].tracked_queued));
+
     // steps from the push to the write
     p_queue_level :
     assert property (@(posedge i_clk) !rst_n_r || g_ghost[k].queue_count_r ==
@@ -1024,6 +1041,11 @@ module lrp_hist_fv
 
     p_codewords :
     assert property (@(posedge i_clk) disable iff (!rst_n_r) ram_check |-> g_ghost[k].codewords_ok)
+    else failures++;
+
+    p_read_back_alone :
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
+        window |-> !g_ghost[k].in_flight && !g_ghost[k].tracked_queued)
     else failures++;
 
     p_queue_level :
