@@ -1,44 +1,49 @@
 module lrp_cal_snap
   import lrp_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  ctx_t [         CONTEXTS-1:0]               i_ctx,
-    input  logic                                       i_point_start,
-    input  logic [            CTX_W-1:0]               i_point_ctx,
-    input  logic                                       i_start_bank,
-    input  logic [                  1:0]               i_bank_new,
-    input  logic                                       i_hold,
-    output logic                                       o_idle,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  ctx_t [         CONTEXTS-1:0]                  i_ctx,
+    input  logic                                          i_point_start,
+    input  logic [            CTX_W-1:0]                  i_point_ctx,
+    input  logic                                          i_start_bank,
+    input  logic [                  1:0]                  i_bank_new,
+    input  logic                                          i_hold,
+    input  logic                                          i_clear_done,
+    output logic                                          o_idle,
     // table loads
-    input  logic                                       i_load_start,
-    output logic                                       o_load_hold,
+    input  logic                                          i_load_start,
+    output logic                                          o_load_hold,
     // table reads
-    output logic                                       o_rd,
-    output logic                                       o_rd_bank,
-    output logic [       TBL_ADDR_W-1:0]               o_rd_addr,
-    input  logic [                 31:0]               i_rdata,
+    output logic                                          o_rd,
+    output logic                                          o_rd_bank,
+    output logic [       TBL_ADDR_W-1:0]                  o_rd_addr,
+    input  logic [                 31:0]                  i_rdata,
+    input  logic                                          i_rdata_ue,
     // coefficient set writes
-    output logic                                       o_coef_we,
-    output logic [            CTX_W-1:0]               o_coef_ctx,
-    output logic [             CH_W-1:0]               o_coef_addr,
-    output logic [OFFS_I_W+GDEV_I_W-1:0]               o_coef_data,
-    output logic                                       o_walk_we,
-    output logic [            CTX_W-1:0]               o_walk_ctx,
-    output logic [                  3:0]               o_walk_addr,
-    output logic [                 31:0]               o_walk_data,
+    output logic                                          o_coef_we,
+    output logic [            CTX_W-1:0]                  o_coef_ctx,
+    output logic [             CH_W-1:0]                  o_coef_addr,
+    output logic [OFFS_I_W+GDEV_I_W-1:0]                  o_coef_data,
+    output logic                                          o_walk_we,
+    output logic [            CTX_W-1:0]                  o_walk_ctx,
+    output logic [                  3:0]                  o_walk_addr,
+    output logic [                 31:0]                  o_walk_data,
     // point values
-    output logic [         CONTEXTS-1:0]               o_ready,
-    output logic [         CONTEXTS-1:0]               o_clamped,
-    output logic [         CONTEXTS-1:0]               o_new_epoch,
-    output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom64,
-    output logic [         CONTEXTS-1:0][OFFS_I_W-1:0] o_nom65
+    output logic [         CONTEXTS-1:0]                  o_ready,
+    output logic [         CONTEXTS-1:0]                  o_clamped,
+    output logic [         CONTEXTS-1:0]                  o_new_epoch,
+    output logic [         CONTEXTS-1:0][RX_CHANNELS-1:0] o_ecc_chan,
+    output logic [         CONTEXTS-1:0]                  o_ecc_all,
+    output logic [         CONTEXTS-1:0][   OFFS_I_W-1:0] o_nom64,
+    output logic [         CONTEXTS-1:0][   OFFS_I_W-1:0] o_nom65
 );
 
   localparam int ROW_STEPS = 2 * CHANNELS;
   localparam int WALK_WORDS = WALK_ENTRIES / 2;
   localparam int STEPS = ROW_STEPS + WALK_WORDS;
   localparam int STEP_W = $clog2(STEPS + 1);
+  localparam int RX_CH_W = $clog2(RX_CHANNELS);
   localparam int D_W = TEMP_W + 1;
   localparam int W_W = 8;
   localparam int W_SLICE = 2;
@@ -99,7 +104,7 @@ module lrp_cal_snap
   logic                     last_step;
 
   assign last_step = step_r == STEP_W'(STEPS - 1);
-  assign queue_pop = state_r == SNAP_IDLE && !queue_empty && !i_hold;
+  assign queue_pop = state_r == SNAP_IDLE && !queue_empty && !i_hold && i_clear_done;
 
   always_comb begin
     state_nxt = state_r;
@@ -144,7 +149,7 @@ module lrp_cal_snap
         step_r <= step_r + 1'b1;
       end
       if (state_r == SNAP_READ) begin
-        drain_r <= 4'd6;
+        drain_r <= 4'd7;
       end else if (drain_r != '0) begin
         drain_r <= drain_r - 1'b1;
       end
@@ -283,29 +288,54 @@ module lrp_cal_snap
     end
   end
 
-  // read data returns two cycles later
-  logic [1:0]             rd_valid_r;
-  logic [1:0][STEP_W-1:0] rd_step_r;
+  // read data returns three cycles later
+  logic [2:0]             rd_valid_r;
+  logic [2:0][STEP_W-1:0] rd_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= '0;
     end else begin
-      rd_valid_r <= {rd_valid_r[0], o_rd};
+      rd_valid_r <= {rd_valid_r[1:0], o_rd};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rd_step_r <= {rd_step_r[0], step_r};
+    rd_step_r <= {rd_step_r[1:0], step_r};
   end
 
   logic              data_valid;
   logic [STEP_W-1:0] data_step;
   logic              data_walk;
+  logic [  CH_W-1:0] data_chan;
 
-  assign data_valid = rd_valid_r[1];
-  assign data_step  = rd_step_r[1];
+  assign data_valid = rd_valid_r[2];
+  assign data_step  = rd_step_r[2];
   assign data_walk  = data_step >= STEP_W'(ROW_STEPS);
+  assign data_chan  = CH_W'(data_step >> 1);
+
+  // uncorrectable reads: a receive channel's rows mark that channel, the reference rows and walk words the point
+  logic [CONTEXTS-1:0][RX_CHANNELS-1:0] ecc_chan_r;
+  logic [CONTEXTS-1:0]                  ecc_all_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_chan_r <= '0;
+      ecc_all_r  <= '0;
+    end else if (state_r == SNAP_SETUP) begin
+      ecc_chan_r[ctx_r] <= '0;
+      ecc_all_r[ctx_r]  <= 1'b0;
+    end else if (data_valid && i_rdata_ue) begin
+      if (data_walk || data_chan >= CH_W'(RX_CHANNELS)) begin
+        ecc_all_r[ctx_r] <= 1'b1;
+      end else begin
+        ecc_chan_r[ctx_r][data_chan[RX_CH_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_ecc_chan = ecc_chan_r;
+  assign o_ecc_all  = ecc_all_r;
 
   // walk words go straight to the set
   always_ff @(posedge i_clk) begin
@@ -346,7 +376,7 @@ module lrp_cal_snap
   end
 
   always_ff @(posedge i_clk) begin
-    int1_chan_r <= CH_W'(data_step >> 1);
+    int1_chan_r <= data_chan;
     int1_off_diff_r <= $signed(
         {i_rdata[15], i_rdata[15:0]}
     ) - $signed(
@@ -490,6 +520,9 @@ module lrp_cal_snap
 
   a_start_known :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(i_point_start));
+
+  a_no_read_during_clear :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_rd |-> i_clear_done);
 
   a_level_small :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) queue_level <= 3'(CONTEXTS));
