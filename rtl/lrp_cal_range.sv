@@ -5,35 +5,38 @@ module lrp_cal_range
     localparam int COEF_W  = OFFS_I_W + GDEV_I_W,
     localparam int RX_CH_W = $clog2(RX_CHANNELS)
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  ctx_t        [CONTEXTS-1:0]             i_ctx,
-    input  logic                                   i_meas_valid,
-    input  echo_meas_t                             i_meas,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  ctx_t        [CONTEXTS-1:0]                  i_ctx,
+    input  logic                                        i_meas_valid,
+    input  echo_meas_t                                  i_meas,
     // point values
-    input  logic        [CONTEXTS-1:0]             i_ref_ready,
-    input  logic        [CONTEXTS-1:0][TREF_W-1:0] i_t_use,
-    input  logic        [CONTEXTS-1:0]             i_lost,
-    input  logic        [CONTEXTS-1:0]             i_fault,
-    input  logic        [CONTEXTS-1:0]             i_drift,
-    input  logic        [CONTEXTS-1:0][       7:0] i_missing,
-    input  logic        [CONTEXTS-1:0][       7:0] i_double,
-    input  logic        [CONTEXTS-1:0]             i_snap_ready,
-    input  logic        [CONTEXTS-1:0]             i_clamped,
+    input  logic        [CONTEXTS-1:0]                  i_ref_ready,
+    input  logic        [CONTEXTS-1:0][     TREF_W-1:0] i_t_use,
+    input  logic        [CONTEXTS-1:0]                  i_lost,
+    input  logic        [CONTEXTS-1:0]                  i_fault,
+    input  logic        [CONTEXTS-1:0]                  i_drift,
+    input  logic        [CONTEXTS-1:0][            7:0] i_missing,
+    input  logic        [CONTEXTS-1:0][            7:0] i_double,
+    input  logic        [CONTEXTS-1:0]                  i_snap_ready,
+    input  logic        [CONTEXTS-1:0]                  i_clamped,
+    input  logic        [CONTEXTS-1:0][RX_CHANNELS-1:0] i_ecc_chan,
+    input  logic        [CONTEXTS-1:0]                  i_ecc_all,
     // coefficient set reads
-    output logic                                   o_rd,
-    output logic        [   CTX_W-1:0]             o_rd_ctx,
-    output logic        [ RX_CH_W-1:0]             o_rd_chan,
-    output logic        [         3:0]             o_rd_even,
-    output logic        [         3:0]             o_rd_odd,
-    input  logic        [  COEF_W-1:0]             i_coef,
-    input  logic        [  WALK_W-1:0]             i_walk_even,
-    input  logic        [  WALK_W-1:0]             i_walk_odd,
+    output logic                                        o_rd,
+    output logic        [   CTX_W-1:0]                  o_rd_ctx,
+    output logic        [ RX_CH_W-1:0]                  o_rd_chan,
+    output logic        [         3:0]                  o_rd_even,
+    output logic        [         3:0]                  o_rd_odd,
+    input  logic        [  COEF_W-1:0]                  i_coef,
+    input  logic        [  WALK_W-1:0]                  i_walk_even,
+    input  logic        [  WALK_W-1:0]                  i_walk_odd,
+    input  logic                                        i_coef_ue,
     // record items
-    output logic                                   o_rec_valid,
-    output cand_rec_t                              o_rec,
+    output logic                                        o_rec_valid,
+    output cand_rec_t                                   o_rec,
     // gain * (time16 - t_use) - walk in 1/16 LSB, for factory runs
-    output logic signed [        31:0]             o_uncal
+    output logic signed [        31:0]                  o_uncal
 );
 
   localparam int U_W = SIG_W + 4;
@@ -55,7 +58,7 @@ module lrp_cal_range
   localparam int HALF = X_W / 2;
   localparam int LOW_W = HALF + 3;
   localparam int DIV_LAT = U_W;
-  localparam int LATENCY = 1 + DIV_LAT + 9;
+  localparam int LATENCY = 1 + DIV_LAT + 10;
 
   typedef logic signed [DT_W-1:0] dt_t;
   typedef logic signed [2*SLICE_W+1:0] slice_prod_t;
@@ -162,17 +165,14 @@ module lrp_cal_range
 
   assign tag_d = tag_t'(div_tag);
 
-  // stage d: walk index, table reads, point values; every WALK_SHIFT gives its own index and read addresses,
-  // so the shift only selects, and the walk weight follows from the quotient later
+  // stage d: walk index and table reads, only for an echo that is measured; every WALK_SHIFT gives its own index and read addresses, so the
+  // shift only selects, and the walk weight follows from the quotient later
   localparam int SHIFTS = 8;
 
-  logic  [SHIFTS-1:0]            last_of;
-  logic  [SHIFTS-1:0][IDX_W-1:0] idx_of;
-  logic  [SHIFTS-1:0][      3:0] even_of;
-  logic                          walk_last;
-  logic  [ IDX_W-1:0]            walk_idx;
-  logic  [ CTX_W-1:0]            ctx_d;
-  item_t                         item_d;
+  logic [SHIFTS-1:0]            last_of;
+  logic [SHIFTS-1:0][IDX_W-1:0] idx_of;
+  logic [SHIFTS-1:0][      3:0] even_of;
+  logic [ CTX_W-1:0]            ctx_d;
 
   always_comb begin
     for (int k = 0; k < SHIFTS; k++) begin
@@ -183,46 +183,73 @@ module lrp_cal_range
   end
 
   assign ctx_d     = tag_d.meas.ctx;
-  assign walk_last = last_of[tag_d.walk_shift];
-  assign walk_idx  = idx_of[tag_d.walk_shift];
 
-  assign o_rd      = div_valid;
+  assign o_rd      = div_valid && tag_d.meas.has_echo && !tag_d.meas.dropped;
   assign o_rd_ctx  = ctx_d;
   assign o_rd_chan = RX_CH_W'(tag_d.meas.chan);
   assign o_rd_even = even_of[tag_d.walk_shift];
-  assign o_rd_odd  = 4'(walk_idx >> 1);
+  assign o_rd_odd  = 4'(idx_of[tag_d.walk_shift] >> 1);
+
+  // stage e: the item waits a cycle for the coefficient decode; point values are taken here
+  logic                valid_e_r;
+  logic  [    U_W-1:0] quo_e_r;
+  tag_t                tag_e_r;
+  logic                walk_last;
+  logic                walk_odd;
+  logic  [  CTX_W-1:0] ctx_e;
+  logic  [RX_CH_W-1:0] chan_e;
+  item_t               item_d;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_e_r <= 1'b0;
+    end else begin
+      valid_e_r <= div_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    quo_e_r <= div_quo;
+    tag_e_r <= tag_d;
+  end
+
+  assign ctx_e     = tag_e_r.meas.ctx;
+  assign chan_e    = RX_CH_W'(tag_e_r.meas.chan);
+  assign walk_last = (quo_e_r >> tag_e_r.walk_shift) >= U_W'(WALK_ENTRIES - 1);
+  assign walk_odd  = walk_last || quo_e_r[5'(tag_e_r.walk_shift)];
 
   always_comb begin
-    item_d.ctx                = ctx_d;
-    item_d.chan               = tag_d.meas.chan;
-    item_d.last               = tag_d.meas.last;
-    item_d.has_echo           = tag_d.meas.has_echo;
-    item_d.dropped            = tag_d.meas.dropped;
-    item_d.rank               = tag_d.meas.rank;
+    item_d.ctx                = ctx_e;
+    item_d.chan               = tag_e_r.meas.chan;
+    item_d.last               = tag_e_r.meas.last;
+    item_d.has_echo           = tag_e_r.meas.has_echo;
+    item_d.dropped            = tag_e_r.meas.dropped;
+    item_d.rank               = tag_e_r.meas.rank;
     item_d.flags              = '0;
-    item_d.flags.ref_lost     = i_lost[ctx_d];
-    item_d.flags.ref_fault    = i_fault[ctx_d];
-    item_d.flags.temp_clamped = i_clamped[ctx_d];
-    item_d.flags.drift        = i_drift[ctx_d];
-    item_d.flags.saturated    = tag_d.meas.flags.saturated;
-    item_d.flags.no_block     = tag_d.meas.flags.no_block;
-    item_d.flags.tag_err      = tag_d.pt_flags.tag_err;
-    item_d.flags.marker_err   = tag_d.pt_flags.marker_err;
-    item_d.flags.event_err    = tag_d.pt_flags.event_err;
-    item_d.flags.pileup_sat   = tag_d.meas.flags.pileup_sat;
-    item_d.flags.floor_hit    = tag_d.meas.flags.floor_hit;
-    item_d.flags.factory      = tag_d.factory;
-    item_d.flags.zoom_short   = tag_d.zoom_short;
-    item_d.bsum               = tag_d.meas.bsum;
-    item_d.ref_missing        = i_missing[ctx_d];
-    item_d.ref_double         = i_double[ctx_d];
-    item_d.time16             = tag_d.meas.time16;
-    item_d.sig                = tag_d.meas.sig;
-    item_d.width              = tag_d.meas.width;
+    item_d.flags.ref_lost     = i_lost[ctx_e];
+    item_d.flags.ref_fault    = i_fault[ctx_e];
+    item_d.flags.temp_clamped = i_clamped[ctx_e];
+    item_d.flags.drift        = i_drift[ctx_e];
+    item_d.flags.saturated    = tag_e_r.meas.flags.saturated;
+    item_d.flags.no_block     = tag_e_r.meas.flags.no_block;
+    item_d.flags.tag_err      = tag_e_r.pt_flags.tag_err;
+    item_d.flags.marker_err   = tag_e_r.pt_flags.marker_err;
+    item_d.flags.event_err    = tag_e_r.pt_flags.event_err;
+    item_d.flags.pileup_sat   = tag_e_r.meas.flags.pileup_sat;
+    item_d.flags.floor_hit    = tag_e_r.meas.flags.floor_hit;
+    item_d.flags.factory      = tag_e_r.factory;
+    item_d.flags.zoom_short   = tag_e_r.zoom_short;
+    item_d.flags.cal_ecc      = i_ecc_all[ctx_e] || i_ecc_chan[ctx_e][chan_e];
+    item_d.bsum               = tag_e_r.meas.bsum;
+    item_d.ref_missing        = i_missing[ctx_e];
+    item_d.ref_double         = i_double[ctx_e];
+    item_d.time16             = tag_e_r.meas.time16;
+    item_d.sig                = tag_e_r.meas.sig;
+    item_d.width              = tag_e_r.meas.width;
   end
 
   // item fields to the output
-  localparam int TAIL = LATENCY - 2 - DIV_LAT;
+  localparam int TAIL = LATENCY - 3 - DIV_LAT;
 
   logic  [TAIL:1] valid_r;
   item_t [TAIL:1] item_r;
@@ -231,7 +258,7 @@ module lrp_cal_range
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[TAIL-1:1], div_valid};
+      valid_r <= {valid_r[TAIL-1:1], valid_e_r};
     end
   end
 
@@ -252,17 +279,17 @@ module lrp_cal_range
   logic        [           2:0] walk_shift1_r;
   logic                         zoom1_r;
 
-  assign t_use_d = i_t_use[ctx_d];
+  assign t_use_d = i_t_use[ctx_e];
 
   always_ff @(posedge i_clk) begin
-    dt_lo1_r      <= {1'b0, tag_d.meas.time16[DT_LO_W-1:0]} - {1'b0, t_use_d[DT_LO_W-1:0]};
-    time_hi1_r    <= $signed({2'b00, tag_d.meas.time16[TIME_W-1:DT_LO_W]});
+    dt_lo1_r      <= {1'b0, tag_e_r.meas.time16[DT_LO_W-1:0]} - {1'b0, t_use_d[DT_LO_W-1:0]};
+    time_hi1_r    <= $signed({2'b00, tag_e_r.meas.time16[TIME_W-1:DT_LO_W]});
     t_use_hi1_r   <= $signed({t_use_d[TREF_W-1], t_use_d[TREF_W-1:DT_LO_W]});
-    zoom1_r       <= tag_d.zoom;
-    quo1_r        <= div_quo;
+    zoom1_r       <= tag_e_r.zoom;
+    quo1_r        <= quo_e_r;
     walk_last1_r  <= walk_last;
-    walk_odd1_r   <= walk_idx[0];
-    walk_shift1_r <= tag_d.walk_shift;
+    walk_odd1_r   <= walk_odd;
+    walk_shift1_r <= tag_e_r.walk_shift;
   end
 
   // stage 2: time difference of the high bits with the borrow, saturated to 21 bits, or to 22 bits in a zoom
@@ -320,6 +347,7 @@ module lrp_cal_range
   (* keep *)logic        [SLICES-1:0]                          dt_sign3_r;
   (* keep *)logic        [SLICES-1:0][SLICES-1:0][SLICE_W-1:0] gain_slice3_r;
   dt_t                                               dt3_r;
+  logic                                              ue3_r;
   off_t                                              off3_r;
   logic signed [WALK_W-1:0]                          wlo3_r;
   wd_t                                               wdiff3_r;
@@ -334,6 +362,7 @@ module lrp_cal_range
       dt_sign3_r[i] <= dt2_r[DT_W-1];
     end
     dt3_r <= dt2_r;
+    ue3_r <= i_coef_ue;
     off3_r <= off_i;
     wlo3_r <= walk_lo;
     wdiff3_r <= odd_entry - even_entry;
@@ -343,6 +372,7 @@ module lrp_cal_range
   // stage 4: nine slice products, walk product in four 2-bit slices of the weight, the top one signed
   slice_prod_t [  SLICES-1:0][SLICES-1:0] prod4_r;
   dt_t                                    dt4_r;
+  logic                                   ue4_r;
   off_t                                   off4_r;
   logic signed [  WALK_W-1:0]             wlo4_r;
   wpart_t      [W_SLICES-1:0]             wpart4_r;
@@ -355,6 +385,7 @@ module lrp_cal_range
       end
     end
     dt4_r  <= dt3_r;
+    ue4_r  <= ue3_r;
     off4_r <= off3_r;
     wlo4_r <= wlo3_r;
     for (int k = 0; k < W_SLICES; k++) begin
@@ -366,6 +397,7 @@ module lrp_cal_range
   // stage 5: products of equal weight 2^(7 k) added, walk slice products added in pairs
   wsum_t       [2*SLICES-2:0] wsum5_r;
   dt_t                        dt5_r;
+  logic                       ue5_r;
   off_t                       off5_r;
   logic signed [  WALK_W-1:0] wlo5_r;
   wpair_t      [         1:0] wpair5_r;
@@ -377,6 +409,7 @@ module lrp_cal_range
     wsum5_r[3] <= SUM_W'(prod4_r[1][2]) + SUM_W'(prod4_r[2][1]);
     wsum5_r[4] <= SUM_W'(prod4_r[2][2]);
     dt5_r      <= dt4_r;
+    ue5_r      <= ue4_r;
     off5_r     <= off4_r;
     wlo5_r     <= wlo4_r;
     for (int k = 0; k < 2; k++) begin
@@ -390,6 +423,7 @@ module lrp_cal_range
   x_t                       low6_r;
   x_t                       hb6_r;
   off_t                     off6_r;
+  logic                     ue6_r;
   logic signed [WALK_W-1:0] wlo6_r;
   wi_t                      wstep6_r;
   wp_t                      wprod5;
@@ -403,6 +437,7 @@ module lrp_cal_range
         {dt5_r, ROUND_HALF[INTERP_EXTRA-1:0]}
     ));
     off6_r <= off5_r;
+    ue6_r <= ue5_r;
     wlo6_r <= wlo5_r;
     wstep6_r <= WI_W'((WP_W + INTERP_EXTRA)'(wprod5) <<< INTERP_EXTRA >>> WW_W);
   end
@@ -424,6 +459,7 @@ module lrp_cal_range
   low_t  uncal_low7_r;
   half_t common_high7_r;
   half_t offset_high7_r;
+  logic  ue7_r;
 
   assign gain_term   = hb6_r;
   assign floor_term  = low6_r >>> GDEV_SHIFT;
@@ -442,15 +478,18 @@ module lrp_cal_range
     common_high7_r <= gain_term[X_W-1:HALF] + floor_term[X_W-1:HALF] - base_term[X_W-1:HALF]
         - step_term[X_W-1:HALF];
     offset_high7_r <= offset_term[X_W-1:HALF];
+    ue7_r <= ue6_r;
   end
 
   // stage 8: high halves with the carries of the low ones
-  x_t x8_r;
-  x_t uncal8_r;
+  x_t   x8_r;
+  x_t   uncal8_r;
+  logic ue8_r;
 
   always_ff @(posedge i_clk) begin
     x8_r <= {common_high7_r - offset_high7_r + half_t'(x_low7_r >>> HALF), x_low7_r[HALF-1:0]};
     uncal8_r <= {common_high7_r + half_t'(uncal_low7_r >>> HALF), uncal_low7_r[HALF-1:0]};
+    ue8_r <= ue7_r;
   end
 
   // stage 9: 1/16 LSB, the rounding half is already in
@@ -469,21 +508,22 @@ module lrp_cal_range
   end
 
   always_ff @(posedge i_clk) begin
-    o_rec.ctx         <= item_r[TAIL].ctx;
-    o_rec.chan        <= item_r[TAIL].chan;
-    o_rec.last        <= item_r[TAIL].last;
-    o_rec.has_echo    <= item_r[TAIL].has_echo;
-    o_rec.dropped     <= item_r[TAIL].dropped;
-    o_rec.rank        <= item_r[TAIL].rank;
-    o_rec.flags       <= item_r[TAIL].flags;
-    o_rec.bsum        <= item_r[TAIL].bsum;
+    o_rec.ctx <= item_r[TAIL].ctx;
+    o_rec.chan <= item_r[TAIL].chan;
+    o_rec.last <= item_r[TAIL].last;
+    o_rec.has_echo <= item_r[TAIL].has_echo;
+    o_rec.dropped <= item_r[TAIL].dropped;
+    o_rec.rank <= item_r[TAIL].rank;
+    o_rec.flags <= item_r[TAIL].flags;
+    o_rec.flags.cal_ecc <= item_r[TAIL].flags.cal_ecc || (ue8_r && item_r[TAIL].has_echo && !item_r[TAIL].dropped);
+    o_rec.bsum <= item_r[TAIL].bsum;
     o_rec.ref_missing <= item_r[TAIL].ref_missing;
-    o_rec.ref_double  <= item_r[TAIL].ref_double;
-    o_rec.time16      <= item_r[TAIL].time16;
-    o_rec.sig         <= item_r[TAIL].sig;
-    o_rec.width       <= item_r[TAIL].width;
-    o_rec.range16     <= item_r[TAIL].has_echo && !item_r[TAIL].dropped ? range_rounded : '0;
-    o_uncal           <= uncal_rounded;
+    o_rec.ref_double <= item_r[TAIL].ref_double;
+    o_rec.time16 <= item_r[TAIL].time16;
+    o_rec.sig <= item_r[TAIL].sig;
+    o_rec.width <= item_r[TAIL].width;
+    o_rec.range16 <= item_r[TAIL].has_echo && !item_r[TAIL].dropped ? range_rounded : '0;
+    o_uncal <= uncal_rounded;
   end
 
 `ifndef SYNTHESIS
