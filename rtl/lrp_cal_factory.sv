@@ -14,6 +14,8 @@ module lrp_cal_factory
     input  logic                         i_ref_valid,
     input  ref_res_t                     i_ref,
     input  logic        [  CONTEXTS-1:0] i_lost,
+    input  logic                         i_ecc_point,
+    input  logic        [  CONTEXTS-1:0] i_ecc_ctx,
     input  logic                         i_rec_valid,
     input  cand_rec_t                    i_rec,
     input  logic signed [          31:0] i_uncal,
@@ -29,6 +31,7 @@ module lrp_cal_factory
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [          31:0] i_tbl_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         i_tbl_ue,
     // run status
     output logic                         o_busy,
     output logic                         o_done,
@@ -44,6 +47,7 @@ module lrp_cal_factory
   localparam int RX_CH_W = $clog2(RX_CHANNELS);
   localparam int BKPT_W = 4;
   localparam int D_W = TEMP_W + 2;
+  localparam logic [1:0] RMW_WRITE = 2'd3;
 
   typedef enum logic [2:0] {
     FAC_IDLE = 3'd0,
@@ -68,6 +72,7 @@ module lrp_cal_factory
   logic                      run_start;
   logic                      run_end;
   logic                      commit_valid_r;
+  logic                      tbl_rmw_ue;
 
   // run start at the first factory point
   logic                      start_r;
@@ -87,8 +92,12 @@ module lrp_cal_factory
 
   assign run_start = state_r == FAC_IDLE && start_r && i_ctx[start_ctx_r].factory;
 
-  // strongest echo of each channel per point, among the ECHOES best-ranked candidates as without the filter
+  // strongest echo of each channel per point, among the ECHOES best-ranked candidates as without the filter; a
+  // channel with an ECC flag on any of its items counts as one without an echo, and an all-channel ECC point
+  // adds to no sum
   logic               rec_take;
+  logic               rec_ecc;
+  logic               chan_ecc_r;
   logic               ranked;
   logic               better;
   logic               best_valid_r;
@@ -97,7 +106,9 @@ module lrp_cal_factory
   logic [RX_CH_W-1:0] commit_chan_r;
   logic [VALUE_W-1:0] commit_value_r;
 
-  assign rec_take = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory && !i_lost[i_rec.ctx];
+  assign rec_take = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory && !i_lost[i_rec.ctx]
+      && !i_ecc_ctx[i_rec.ctx];
+  assign rec_ecc = i_rec.flags.hist_ecc || i_rec.flags.cal_ecc;
   assign ranked = i_rec.rank < i_ctx[i_rec.ctx].cfg.echoes && i_rec.rank < CAND_RANK_W'(MAX_ECHOES);
   assign better = i_rec.has_echo && !i_rec.dropped && ranked && (!best_valid_r || i_rec.sig > best_sig_r);
   assign run_end  = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory_last && i_rec.last
@@ -106,9 +117,15 @@ module lrp_cal_factory
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       best_valid_r   <= 1'b0;
+      chan_ecc_r     <= 1'b0;
       commit_valid_r <= 1'b0;
     end else begin
-      commit_valid_r <= rec_take && i_rec.last && (better || best_valid_r);
+      commit_valid_r <= rec_take && i_rec.last && (better || best_valid_r) && !chan_ecc_r && !rec_ecc;
+      if (run_start || (rec_take && i_rec.last)) begin
+        chan_ecc_r <= 1'b0;
+      end else if (rec_take && rec_ecc) begin
+        chan_ecc_r <= 1'b1;
+      end
       if (run_start || (rec_take && i_rec.last)) begin
         best_valid_r <= 1'b0;
       end else if (rec_take && better) begin
@@ -142,6 +159,7 @@ module lrp_cal_factory
   // reference results are taken into registers first
   logic                                ref_take_r;
   logic [REF_CHANNELS-1:0]             ref_have_r;
+  logic                                ref_ecc_r;
   logic [REF_CHANNELS-1:0][TIME_W-1:0] ref_time_r;
   logic [      TEMP_W-1:0]             ref_temp_r;
   logic [      TEMP_W-1:0]             ref_base_r;
@@ -157,6 +175,7 @@ module lrp_cal_factory
 
   always_ff @(posedge i_clk) begin
     ref_have_r  <= i_ref.have;
+    ref_ecc_r   <= i_ecc_point;
     ref_time_r  <= i_ref.ch_time;
     ref_temp_r  <= i_ctx[i_ref.ctx].temp;
     ref_base_r  <= i_ctx[i_ref.ctx].cfg.t_base;
@@ -188,7 +207,7 @@ module lrp_cal_factory
   end
 
   always_ff @(posedge i_clk) begin
-    bkpt2_have_r  <= ref_have_r != '0;
+    bkpt2_have_r  <= ref_have_r != '0 && !ref_ecc_r;
     bkpt2_delta_r <= temp_delta;
     bkpt2_half_r  <= (D_W'(1) << ref_shift_r) >> 1;
     bkpt2_shift_r <= ref_shift_r;
@@ -327,7 +346,7 @@ module lrp_cal_factory
       ref_carry_r <= '0;
     end else begin
       for (int j = 0; j < REF_CHANNELS; j++) begin
-        ref_carry_r[j] <= ref_take_r && ref_have_r[j] && ref_lo[j][SUM_LO_W];
+        ref_carry_r[j] <= ref_take_r && ref_have_r[j] && !ref_ecc_r && ref_lo[j][SUM_LO_W];
       end
     end
   end
@@ -356,7 +375,7 @@ module lrp_cal_factory
         rx_sum_r[write_chan_r][SUM_W-1:2*PART_W] <= top_part_r;
       end
       for (int j = 0; j < REF_CHANNELS; j++) begin
-        if (ref_take_r && ref_have_r[j]) begin
+        if (ref_take_r && ref_have_r[j] && !ref_ecc_r) begin
           ref_sum_r[j][SUM_LO_W-1:0] <= ref_lo[j][SUM_LO_W-1:0];
           ref_count_r[j]             <= ref_count_r[j] + 1'b1;
         end
@@ -414,7 +433,7 @@ module lrp_cal_factory
         end
       end
       FAC_WRITE: begin
-        if (chan_r == CH_W'(CHANNELS - 1) && (chan_fail || phase_r == 2'd2)) begin
+        if (chan_r == CH_W'(CHANNELS - 1) && (chan_fail || phase_r == RMW_WRITE)) begin
           state_nxt = FAC_FINISH;
         end
       end
@@ -446,7 +465,7 @@ module lrp_cal_factory
       end else if (state_r == FAC_DIVIDE) begin
         chan_r <= chan_r + 1'b1;
       end else if (state_r == FAC_WRITE) begin
-        if (chan_fail || phase_r == 2'd2) begin
+        if (chan_fail || phase_r == RMW_WRITE) begin
           chan_r  <= chan_r + 1'b1;
           phase_r <= '0;
         end else begin
@@ -569,6 +588,8 @@ module lrp_cal_factory
       fail_r <= '1;
     end else if (pick3_valid_r) begin
       fail_r[pick3_chan_r] <= pick3_count_r == '0 || {pick3_count_r, 1'b0} < {1'b0, points_r};
+    end else if (tbl_rmw_ue) begin
+      fail_r[chan_r] <= 1'b1;
     end
   end
 
@@ -640,10 +661,11 @@ module lrp_cal_factory
     end
   end
 
-  // read, then write back with the new offset
+  // read, then write back with the new offset, unless the read was uncorrectable
+  assign tbl_rmw_ue  = state_r == FAC_WRITE && !chan_fail && phase_r == RMW_WRITE && i_tbl_ue;
   assign o_hold      = state_r == FAC_WRITE || (state_r == FAC_WAIT_SNAP && i_snap_idle);
   assign o_tbl_rd    = state_r == FAC_WRITE && !chan_fail && phase_r == 2'd0;
-  assign o_tbl_wr    = state_r == FAC_WRITE && !chan_fail && phase_r == 2'd2;
+  assign o_tbl_wr    = state_r == FAC_WRITE && !chan_fail && phase_r == RMW_WRITE && !i_tbl_ue;
   assign o_tbl_addr  = {chan_r, run_k_r};
   assign o_tbl_wdata = {i_tbl_rdata[31:16], chan_offset};
 

@@ -8,6 +8,7 @@ module lrp_cal_track
     input  ctx_t     [CONTEXTS-1:0]               i_ctx,
     input  logic                                  i_ref_valid,
     input  ref_res_t                              i_ref,
+    input  logic                                  i_ecc_point,
     input  logic     [CONTEXTS-1:0][OFFS_I_W-1:0] i_nom64,
     input  logic     [CONTEXTS-1:0][OFFS_I_W-1:0] i_nom65,
     input  logic     [CONTEXTS-1:0]               i_new_epoch,
@@ -16,6 +17,7 @@ module lrp_cal_track
     output logic     [CONTEXTS-1:0]               o_ready,
     output logic     [CONTEXTS-1:0][  TREF_W-1:0] o_t_use,
     output logic     [CONTEXTS-1:0]               o_lost,
+    output logic     [CONTEXTS-1:0]               o_ecc_point,
     output logic     [CONTEXTS-1:0]               o_fault,
     output logic     [CONTEXTS-1:0]               o_drift_flag,
     output logic     [CONTEXTS-1:0][         7:0] o_missing,
@@ -52,6 +54,7 @@ module lrp_cal_track
   logic [TIME_W-1:0] t64_1_r;
   logic [TIME_W-1:0] t65_1_r;
   logic [TIME_W-1:0] lone1_r;
+  logic              ecc1_r;
   logic [       7:0] missing1_r;
   logic [       7:0] double1_r;
   nom_t              nom_have1_r;
@@ -67,6 +70,7 @@ module lrp_cal_track
     t64_1_r <= i_ref.ch_time[0];
     t65_1_r <= i_ref.ch_time[1];
     lone1_r <= i_ref.have[0] ? i_ref.ch_time[0] : i_ref.ch_time[1];
+    ecc1_r <= i_ecc_point;
     missing1_r <= i_ref.missing;
     double1_r <= i_ref.double_pulse;
     nom_have1_r <= NOM_W'($signed(i_ref.have[0] ? i_nom64[i_ref.ctx] : i_nom65[i_ref.ctx]));
@@ -86,6 +90,7 @@ module lrp_cal_track
   logic [  TIME_W:0] pair2_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TIME_W-1:0] lone2_r;
+  logic              ecc2_r;
   nom_t              gap2_r;
   nom_t              nom_sum2_r;
   logic [       7:0] missing2_r;
@@ -100,6 +105,7 @@ module lrp_cal_track
     have2_r    <= have1_r;
     pair2_r    <= {1'b0, t64_1_r} + {1'b0, t65_1_r};
     lone2_r    <= lone1_r;
+    ecc2_r     <= ecc1_r;
     gap2_r     <= nom_other1_r - nom_have1_r;
     nom_sum2_r <= nom_have1_r + nom_other1_r;
     missing2_r <= missing1_r;
@@ -115,6 +121,7 @@ module lrp_cal_track
   tref_t             t_ref3_r;
   tref_t             t_nom3_r;
   logic              lost3_r;
+  logic              ecc3_r;
   logic  [      7:0] missing3_r;
   logic  [      7:0] double3_r;
   logic              track3_r;
@@ -131,6 +138,7 @@ module lrp_cal_track
     endcase
     t_nom3_r   <= TREF_W'(nom_sum2_r >>> 5);
     lost3_r    <= have2_r == 2'b00;
+    ecc3_r     <= ecc2_r;
     missing3_r <= missing2_r;
     double3_r  <= double2_r;
     track3_r   <= track2_r;
@@ -147,6 +155,7 @@ module lrp_cal_track
   logic              track4_r;
   logic              new4_r;
   logic              lost4_r;
+  logic              ecc4_r;
   logic  [      7:0] missing4_r;
   logic  [      7:0] double4_r;
   logic  [      3:0] shift4_r;
@@ -160,20 +169,22 @@ module lrp_cal_track
     track4_r   <= track3_r;
     new4_r     <= new3_r;
     lost4_r    <= lost3_r;
+    ecc4_r     <= ecc3_r;
     missing4_r <= missing3_r;
     double4_r  <= double3_r;
     shift4_r   <= shift3_r;
     margin4_r  <= margin3_r;
   end
 
-  // a table epoch change since the filter's last update, gathered over the points that left the filter alone
+  // a table epoch change since the filter's last update, gathered over the points that left the filter alone,
+  // which are those without a reference and the all-channel ECC points
   logic epoch_moved_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_moved_r <= 1'b0;
     end else if (valid_r[4]) begin
-      epoch_moved_r <= track4_r && lost4_r && (epoch_moved_r || new4_r);
+      epoch_moved_r <= track4_r && (lost4_r || ecc4_r) && (epoch_moved_r || new4_r);
     end
   end
 
@@ -187,6 +198,7 @@ module lrp_cal_track
   tref_t             t_ref5_r;
   tref_t             t_nom5_r;
   logic              lost5_r;
+  logic              ecc5_r;
   logic  [      7:0] missing5_r;
   logic  [      7:0] double5_r;
   logic  [      3:0] shift5_r;
@@ -210,12 +222,13 @@ module lrp_cal_track
     step_hi5_r      <= dev_scaled4[F_W-1:LO_W] - filt_r[F_W-1:LO_W];
     step_hi_less5_r <= dev_scaled4[F_W-1:LO_W] + ~filt_r[F_W-1:LO_W];
     seed5_r         <= !filt_valid_r || epoch_moved_r || new4_r;
-    use5_r          <= track4_r && !lost4_r;
+    use5_r          <= track4_r && !lost4_r && !ecc4_r;
     ctx5_r          <= ctx4_r;
     dev5_r          <= dev4_r;
     t_ref5_r        <= t_ref4_r;
     t_nom5_r        <= t_nom4_r;
     lost5_r         <= lost4_r;
+    ecc5_r          <= ecc4_r;
     missing5_r      <= missing4_r;
     double5_r       <= double4_r;
     shift5_r        <= shift4_r;
@@ -233,6 +246,7 @@ module lrp_cal_track
   tref_t             t_nom6_r;
   logic              use6_r;
   logic              lost6_r;
+  logic              ecc6_r;
   logic  [      7:0] missing6_r;
   logic  [      7:0] double6_r;
   logic  [     15:0] margin6_r;
@@ -246,6 +260,7 @@ module lrp_cal_track
     t_nom6_r   <= t_nom5_r;
     use6_r     <= use5_r;
     lost6_r    <= lost5_r;
+    ecc6_r     <= ecc5_r;
     missing6_r <= missing5_r;
     double6_r  <= double5_r;
     margin6_r  <= margin5_r;
@@ -307,6 +322,7 @@ module lrp_cal_track
   tref_t             t_nom7_r;
   logic              use7_r;
   logic              lost7_r;
+  logic              ecc7_r;
   logic  [      7:0] missing7_r;
   logic  [      7:0] double7_r;
   logic  [     15:0] margin7_r;
@@ -317,6 +333,7 @@ module lrp_cal_track
     t_nom7_r   <= t_nom6_r;
     use7_r     <= use6_r;
     lost7_r    <= lost6_r;
+    ecc7_r     <= ecc6_r;
     missing7_r <= missing6_r;
     double7_r  <= double6_r;
     margin7_r  <= margin6_r;
@@ -329,6 +346,7 @@ module lrp_cal_track
   tref_t             t_nom8_r;
   logic              use8_r;
   logic              lost8_r;
+  logic              ecc8_r;
   logic  [      7:0] missing8_r;
   logic  [      7:0] double8_r;
   logic  [     15:0] margin8_r;
@@ -343,6 +361,7 @@ module lrp_cal_track
     t_nom8_r   <= t_nom7_r;
     use8_r     <= use7_r;
     lost8_r    <= lost7_r;
+    ecc8_r     <= ecc7_r;
     missing8_r <= missing7_r;
     double8_r  <= double7_r;
     margin8_r  <= margin7_r;
@@ -353,6 +372,7 @@ module lrp_cal_track
   tref_t             t_use9_r;
   logic              drift9_r;
   logic              lost9_r;
+  logic              ecc9_r;
   logic  [      7:0] missing9_r;
   logic  [      7:0] double9_r;
   dev_t              margin8;
@@ -364,6 +384,7 @@ module lrp_cal_track
     t_use9_r   <= use8_r ? t_nom8_r + dev8_r : t_ref8_r;
     drift9_r   <= use8_r && (DEV_W'(dev8_r) > margin8 || DEV_W'(dev8_r) < -margin8);
     lost9_r    <= lost8_r;
+    ecc9_r     <= ecc8_r;
     missing9_r <= missing8_r;
     double9_r  <= double8_r;
   end
@@ -392,6 +413,7 @@ module lrp_cal_track
       if (valid_r[9] && int'(ctx9_r) == c) begin
         o_t_use[c]      <= t_use9_r;
         o_lost[c]       <= lost9_r;
+        o_ecc_point[c]  <= ecc9_r;
         o_fault[c]      <= missing9_r != '0 || double9_r != '0;
         o_drift_flag[c] <= drift9_r;
         o_missing[c]    <= missing9_r;
@@ -408,6 +430,9 @@ module lrp_cal_track
 
   a_results_spaced :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) i_ref_valid |-> valid_r == '0);
+
+  a_ecc_point_not_tracked :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) valid_r[5] && ecc5_r |-> !use5_r);
 
   a_times_without_zoom :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
