@@ -111,188 +111,183 @@ module lrp_top
   assign o_code_rsp_valid = code_rsp_valid & port_en[PORT_CODE];
 
   // configuration and contexts
-  logic                                                      arm;
-  cfg_t                                                      cfg;
-  code_cfg_t                                                 code_cfg;
-  ctx_t       [        CONTEXTS-1:0]                         ctx;
-  logic                                                      ctx_free;
-  logic       [           CTX_W-1:0]                         ctx_next;
+  logic                                                         arm;
+  cfg_t                                                         cfg;
+  code_cfg_t                                                    code_cfg;
+  ctx_t          [        CONTEXTS-1:0]                         ctx;
+  logic                                                         ctx_free;
+  logic          [           CTX_W-1:0]                         ctx_next;
 
   // point sequencing
-  logic                                                      point_start;
-  logic       [           CTX_W-1:0]                         point_ctx;
-  logic                                                      point_buf;
-  logic                                                      point_close;
-  logic       [           CTX_W-1:0]                         close_ctx;
-  pt_flags_t                                                 close_flags;
-  logic                                                      synced;
-  logic                                                      running;
-  cnt_inc_t                                                  cnt_inc;
+  logic                                                         point_start;
+  logic          [           CTX_W-1:0]                         point_ctx;
+  logic                                                         point_buf;
+  logic                                                         point_close;
+  logic          [           CTX_W-1:0]                         close_ctx;
+  pt_flags_t                                                    close_flags;
+  logic                                                         synced;
+  logic                                                         running;
+  cnt_inc_t                                                     cnt_inc;
 
   // ingress to histogram
-  logic       [           BANKS-1:0][          EV_LANES-1:0] upd_valid;
-  upd_t       [           BANKS-1:0][          EV_LANES-1:0] upd;
-  logic       [           BANKS-1:0][           LEVEL_W-1:0] fifo_level;
-  logic                                                      init_done;
-  logic       [         BUFFERS-1:0]                         buf_free;
-  logic                                                      fence_done;
-  logic                                                      fence_buf;
-  logic       [           BANKS-1:0][            HITS_W-1:0] sat_events;
+  logic          [           BANKS-1:0][          EV_LANES-1:0] upd_valid;
+  upd_t          [           BANKS-1:0][          EV_LANES-1:0] upd;
+  logic          [           BANKS-1:0][           LEVEL_W-1:0] fifo_level;
+  logic                                                         init_done;
+  logic          [         BUFFERS-1:0]                         buf_free;
+  logic                                                         fence_done;
+  logic                                                         fence_buf;
+  logic          [           BANKS-1:0][            HITS_W-1:0] sat_events;
 
   // accepted events for the monitors
-  logic       [        EV_LANES-1:0]                         acc_valid;
-  logic       [        EV_LANES-1:0][              CH_W-1:0] acc_chan;
-  logic       [        EV_LANES-1:0]                         ref_evt_valid;
-  logic       [        EV_LANES-1:0]                         ref_evt_chan;
-  logic       [        EV_LANES-1:0][              TS_W-1:0] ref_evt_ts;
-  logic                                                      shot_close;
-  logic       [           CTX_W-1:0]                         shot_ctx;
+  logic          [        EV_LANES-1:0]                         acc_valid;
+  logic          [        EV_LANES-1:0][              CH_W-1:0] acc_chan;
+  logic          [        EV_LANES-1:0]                         ref_evt_valid;
+  logic          [        EV_LANES-1:0]                         ref_evt_chan;
+  logic          [        EV_LANES-1:0][              TS_W-1:0] ref_evt_ts;
+  logic                                                         shot_close;
+  logic          [           CTX_W-1:0]                         shot_ctx;
 
   // zoom points
-  logic                                                      coarse_valid;
-  logic       [           CTX_W-1:0]                         coarse_ctx;
-  logic                                                      coarse_buf;
-  logic                                                      pick_done;
-  pick_pos_t                                                 pick_pos;
-  bin_t       [        RX_BANKS-1:0]                         pick_data;
-  logic       [        EV_LANES-1:0]                         mask_buf;
-  logic       [        EV_LANES-1:0][                   5:0] mask_chan;
-  logic       [        EV_LANES-1:0][             PAGES-1:0] ing_mask;
-  logic       [         SHOTS_W-1:0]                         close_n_fine;
-  logic                                                      close_short;
-  logic                                                      guard;
-  logic       [           CTX_W-1:0]                         guard_ctx;
-  zinfo_t     [      PROC_LANES-1:0]                         sweep_info;
-  logic       [      PROC_LANES-1:0]                         lane_coarse_sat;
-  logic                                                      dma_mask_buf;
-  logic       [                 2:0]                         dma_mask_beat;
-  logic       [      AXI_DATA_W-1:0]                         dma_masks;
+  logic                                                         coarse_valid;
+  logic          [           CTX_W-1:0]                         coarse_ctx;
+  logic                                                         coarse_buf;
+  logic                                                         pick_done;
+  pick_pos_t                                                    pick_pos;
+  bin_t          [        RX_BANKS-1:0]                         pick_data;
+  logic          [        EV_LANES-1:0]                         mask_buf;
+  logic          [        EV_LANES-1:0][                   5:0] mask_chan;
+  logic          [        EV_LANES-1:0][             PAGES-1:0] ing_mask;
+  logic          [         SHOTS_W-1:0]                         close_n_fine;
+  logic                                                         close_short;
+  logic                                                         guard;
+  logic          [           CTX_W-1:0]                         guard_ctx;
+  zinfo_t        [      PROC_LANES-1:0]                         sweep_info;
+  logic          [      PROC_LANES-1:0]                         lane_coarse_sat;
+  logic                                                         dma_mask_buf;
+  logic          [                 2:0]                         dma_mask_beat;
+  logic          [      AXI_DATA_W-1:0]                         dma_masks;
 
   // sweep
-  logic                                                      sweep_start;
-  logic                                                      sweep_buf;
-  logic       [           CTX_W-1:0]                         sweep_ctx;
-  logic                                                      sweep_busy;
-  logic                                                      chan_credit;
-  logic                                                      slot_issue;
-  logic                                                      dump_ok;
-  sweep_t                                                    sweep;
-  bin_t       [        RX_BANKS-1:0]                         sweep_data;
-  bin_t       [    REF_CHANNELS-1:0]                         ref_data;
+  logic                                                         sweep_start;
+  logic                                                         sweep_buf;
+  logic          [           CTX_W-1:0]                         sweep_ctx;
+  logic                                                         sweep_busy;
+  logic                                                         chan_credit;
+  logic                                                         slot_issue;
+  logic                                                         dump_ok;
+  sweep_t                                                       sweep;
+  bin_t          [        RX_BANKS-1:0]                         sweep_data;
+  bin_t          [    REF_CHANNELS-1:0]                         ref_data;
 
   // processing lanes
-  lane_bin_t  [      PROC_LANES-1:0]                         lane_bin;
-  bg_res_t    [      PROC_LANES-1:0]                         lane_bg;
-  root_req_t  [      PROC_LANES-1:0]                         lane_root_req;
-  root_res_t  [      PROC_LANES-1:0]                         lane_root_res;
-  logic       [      PROC_LANES-1:0][LOCAL_REJECT_INC_W-1:0] lane_reject_inc;
-  logic       [      PROC_LANES-1:0]                         cand_valid;
-  echo_item_t [      PROC_LANES-1:0]                         cand;
-  logic       [      PROC_LANES-1:0]                         win_read;
-  win_ptr_t   [      PROC_LANES-1:0]                         win_read_ptr;
-  echo_win_t  [      PROC_LANES-1:0]                         win_data;
+  lane_bin_t     [      PROC_LANES-1:0]                         lane_bin;
+  bg_res_t       [      PROC_LANES-1:0]                         lane_bg;
+  root_req_t     [      PROC_LANES-1:0]                         lane_root_req;
+  root_res_t     [      PROC_LANES-1:0]                         lane_root_res;
+  logic          [      PROC_LANES-1:0][LOCAL_REJECT_INC_W-1:0] lane_reject_inc;
+  logic          [      PROC_LANES-1:0]                         cand_valid;
+  echo_item_t    [      PROC_LANES-1:0]                         cand;
+  logic          [      PROC_LANES-1:0]                         win_read;
+  win_ptr_t      [      PROC_LANES-1:0]                         win_read_ptr;
+  echo_win_t     [      PROC_LANES-1:0]                         win_data;
 
   // shared back end
-  logic                                                      merged_valid;
-  echo_cand_t                                                merged;
-  logic                                                      meas_valid;
-  echo_meas_t                                                meas;
-  logic                                                      cal_valid;
-  cand_rec_t                                                 cal_item;
-  logic                                                      rec_valid;
-  coinc_rec_t                                                rec;
-  logic                                                      xyz_valid;
-  xyz_rec_t                                                  xyz_rec;
-  logic       [COINC_DROP_INC_W-1:0]                         coinc_drop_inc;
-  logic                                                      rec_pop;
-  logic                                                      ref_valid;
-  ref_res_t                                                  ref_res;
-  logic                                                      ref_missing_inc;
-  logic                                                      ref_double_inc;
+  logic                                                         merged_valid;
+  echo_cand_t                                                   merged;
+  logic                                                         meas_valid;
+  echo_meas_t                                                   meas;
+  logic                                                         cal_valid;
+  cand_rec_t                                                    cal_item;
+  logic                                                         rec_valid;
+  coinc_rec_t                                                   rec;
+  logic                                                         xyz_valid;
+  xyz_rec_t                                                     xyz_rec;
+  logic          [COINC_DROP_INC_W-1:0]                         coinc_drop_inc;
+  logic                                                         rec_pop;
+  logic                                                         ref_valid;
+  ref_res_t                                                     ref_res;
+  logic                                                         ref_missing_inc;
+  logic                                                         ref_double_inc;
 
   // dma control
-  logic       [      AXI_ADDR_W-1:0]                         ring_base;
-  logic       [                15:0]                         ring_size;
-  logic       [                15:0]                         desc_head;
-  logic       [                15:0]                         desc_tail;
-  logic                                                      flush_req;
-  logic                                                      flush_done;
-  logic                                                      flush_refused;
-  logic                                                      err_clear;
-  logic                                                      dma_halted;
-  logic                                                      dma_busy;
-  logic       [      AXI_ADDR_W-1:0]                         dma_err_addr;
-  logic                                                      drop_inc;
-  logic                                                      evt_desc_done;
-  logic                                                      evt_drop;
-  logic                                                      evt_axi_err;
-  logic                                                      claim_req;
-  logic       [           CTX_W-1:0]                         claim_ctx;
-  logic                                                      claim_ack;
-  logic                                                      claim_drop;
-  logic                                                      ctx_release;
-  logic       [           CTX_W-1:0]                         release_ctx;
+  logic          [      AXI_ADDR_W-1:0]                         ring_base;
+  logic          [                15:0]                         ring_size;
+  logic          [                15:0]                         desc_head;
+  logic          [                15:0]                         desc_tail;
+  logic                                                         flush_req;
+  logic                                                         flush_done;
+  logic                                                         flush_refused;
+  logic                                                         err_clear;
+  logic                                                         dma_halted;
+  logic                                                         dma_busy;
+  logic          [      AXI_ADDR_W-1:0]                         dma_err_addr;
+  logic                                                         drop_inc;
+  logic                                                         evt_desc_done;
+  logic                                                         evt_drop;
+  logic                                                         evt_axi_err;
+  logic                                                         claim_req;
+  logic          [           CTX_W-1:0]                         claim_ctx;
+  logic                                                         claim_ack;
+  logic                                                         claim_drop;
+  logic                                                         ctx_release;
+  logic          [           CTX_W-1:0]                         release_ctx;
 
   // calibration table and control
-  logic                                                      tbl_load_start;
-  logic                                                      tbl_wr_valid;
-  tbl_wr_t                                                   tbl_wr;
-  logic                                                      tbl_load_done;
-  logic                                                      tbl_rd_req;
-  logic       [      TBL_ADDR_W-1:0]                         tbl_rd_addr;
-  logic                                                      tbl_rd_shadow;
-  logic                                                      tbl_rd_valid;
-  logic       [                31:0]                         tbl_rd_data;
-  logic                                                      factory_start;
-  logic       [                15:0]                         target_t;
-  logic                                                      shadow_ready;
-  logic                                                      factory_busy;
-  logic                                                      evt_cal_done;
-  logic                                                      evt_cal_err;
-  logic       [        CHANNELS-1:0]                         cal_fail;
-  logic                                                      evt_drift;
-  logic                                                      factory_active;
-  logic                                                      tbl_hold;
-  logic                                                      tbl_busy;
+  logic                                                         tbl_load_start;
+  logic                                                         tbl_wr_valid;
+  tbl_wr_t                                                      tbl_wr;
+  logic                                                         tbl_load_done;
+  logic                                                         tbl_rd_req;
+  logic          [      TBL_ADDR_W-1:0]                         tbl_rd_addr;
+  logic                                                         tbl_rd_shadow;
+  logic                                                         tbl_rd_valid;
+  logic          [                31:0]                         tbl_rd_data;
+  logic                                                         factory_start;
+  logic          [                15:0]                         target_t;
+  logic                                                         shadow_ready;
+  logic                                                         factory_busy;
+  logic                                                         evt_cal_done;
+  logic                                                         evt_cal_err;
+  logic          [        CHANNELS-1:0]                         cal_fail;
+  logic                                                         evt_drift;
+  logic                                                         factory_active;
+  logic                                                         tbl_hold;
+  logic                                                         tbl_busy;
 
   // angle table
-  logic                                                      angle_load_start;
-  logic                                                      angle_wr_valid;
-  angle_wr_t                                                 angle_wr;
-  logic                                                      angle_load_done;
-  logic                                                      angle_active_valid;
-  logic                                                      angle_shadow_ready;
-  logic       [         SWAPS_W-1:0]                         angle_swaps;
+  logic                                                         angle_load_start;
+  logic                                                         angle_wr_valid;
+  angle_wr_t                                                    angle_wr;
+  logic                                                         angle_load_done;
+  logic                                                         angle_active_valid;
+  logic                                                         angle_shadow_ready;
+  logic          [         SWAPS_W-1:0]                         angle_swaps;
 
   // health
-  logic       [                15:0]                         rate_hi;
-  logic       [                15:0]                         rate_lo;
-  logic       [                15:0]                         sat_thr;
-  logic       [         STUCK_W-1:0]                         stuck_thr;
-  logic       [           CNT_W-1:0]                         stuck_min;
-  logic       [        HEALTH_W-1:0]                         health_status;
-  logic       [        HEALTH_W-1:0]                         health_clear;
-  logic       [            CH_W-1:0]                         health_chan;
-  logic       [            CH_W-1:0]                         stuck_chan;
-  logic       [     RX_CHANNELS-1:0]                         stuck_map;
-  logic                                                      evt_health;
+  logic          [                15:0]                         rate_hi;
+  logic          [                15:0]                         rate_lo;
+  logic          [                15:0]                         sat_thr;
+  logic          [         STUCK_W-1:0]                         stuck_thr;
+  logic          [           CNT_W-1:0]                         stuck_min;
+  logic          [        HEALTH_W-1:0]                         health_status;
+  logic          [        HEALTH_W-1:0]                         health_clear;
+  logic          [            CH_W-1:0]                         health_chan;
+  logic          [            CH_W-1:0]                         stuck_chan;
+  logic          [     RX_CHANNELS-1:0]                         stuck_map;
+  logic                                                         evt_health;
 
   // memory protection
   /* verilator lint_off UNUSEDSIGNAL */
-  ecc_cfg_t                                                  ecc_cfg;
-  ecc_inj_t                                                  ecc_inj;
-  ecc_ev_t        [     ECC_CLASSES-1:0]                     ecc_ev;
-  ecc_inj_done_t  [     ECC_CLASSES-1:0]                     ecc_inj_done;
-  logic                                                      tbl_clear_done;
+  ecc_cfg_t                                                     ecc_cfg;
+  ecc_inj_t                                                     ecc_inj;
+  ecc_ev_t       [     ECC_CLASSES-1:0]                         ecc_ev;
+  ecc_inj_done_t [     ECC_CLASSES-1:0]                         ecc_inj_done;
+  logic                                                         tbl_clear_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ecc_ev[ECC_HIST] = '0;
   assign ecc_inj_done[ECC_HIST] = '0;
-  assign ecc_ev[ECC_TABLE] = '0;
-  assign ecc_inj_done[ECC_TABLE] = '0;
-  assign tbl_clear_done = 1'b1;
-  assign ecc_ev[ECC_COEF] = '0;
-  assign ecc_inj_done[ECC_COEF] = '0;
   assign ecc_ev[ECC_DUMP] = '0;
   assign ecc_inj_done[ECC_DUMP] = '0;
   assign ecc_cfg = '{table_scrub: 1'b1, hist_scrub: 1'b1, interval: ECC_INTERVAL_W'(6)};
@@ -488,36 +483,44 @@ module lrp_top
 
   // calibration
   lrp_cal u_cal (
-      .i_clk           (i_clk),
-      .i_rst_n         (rst_n[RST_CAL]),
-      .i_ctx           (ctx),
-      .i_point_start   (point_start),
-      .i_point_ctx     (point_ctx),
-      .i_running       (running),
-      .i_ref_valid     (ref_valid),
-      .i_ref           (ref_res),
-      .i_meas_valid    (meas_valid),
-      .i_meas          (meas),
-      .o_rec_valid     (cal_valid),
-      .o_rec           (cal_item),
-      .i_tbl_load_start(tbl_load_start),
-      .i_tbl_wr_valid  (tbl_wr_valid),
-      .i_tbl_wr        (tbl_wr),
-      .i_tbl_load_done (tbl_load_done),
-      .o_tbl_hold      (tbl_hold),
-      .i_tbl_rd_req    (tbl_rd_req),
-      .i_tbl_rd_addr   (tbl_rd_addr),
-      .i_tbl_rd_shadow (tbl_rd_shadow),
-      .o_tbl_rd_valid  (tbl_rd_valid),
-      .o_tbl_rd_data   (tbl_rd_data),
-      .i_factory_start (factory_start),
-      .i_target_t      (target_t),
-      .o_shadow_ready  (shadow_ready),
-      .o_factory_busy  (factory_busy),
-      .o_cal_done      (evt_cal_done),
-      .o_cal_err       (evt_cal_err),
-      .o_cal_fail      (cal_fail),
-      .o_drift         (evt_drift)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n[RST_CAL]),
+      .i_ctx               (ctx),
+      .i_point_start       (point_start),
+      .i_point_ctx         (point_ctx),
+      .i_running           (running),
+      .i_ref_valid         (ref_valid),
+      .i_ref               (ref_res),
+      .i_ref_ecc           (1'b0),
+      .i_meas_valid        (meas_valid),
+      .i_meas              (meas),
+      .o_rec_valid         (cal_valid),
+      .o_rec               (cal_item),
+      .i_tbl_load_start    (tbl_load_start),
+      .i_tbl_wr_valid      (tbl_wr_valid),
+      .i_tbl_wr            (tbl_wr),
+      .i_tbl_load_done     (tbl_load_done),
+      .o_tbl_hold          (tbl_hold),
+      .i_tbl_rd_req        (tbl_rd_req),
+      .i_tbl_rd_addr       (tbl_rd_addr),
+      .i_tbl_rd_shadow     (tbl_rd_shadow),
+      .o_tbl_rd_valid      (tbl_rd_valid),
+      .o_tbl_rd_data       (tbl_rd_data),
+      .i_factory_start     (factory_start),
+      .i_target_t          (target_t),
+      .o_shadow_ready      (shadow_ready),
+      .o_factory_busy      (factory_busy),
+      .o_cal_done          (evt_cal_done),
+      .o_cal_err           (evt_cal_err),
+      .o_cal_fail          (cal_fail),
+      .o_drift             (evt_drift),
+      .i_ecc_cfg           (ecc_cfg),
+      .i_ecc_inj           (ecc_inj),
+      .o_ecc_ev_table      (ecc_ev[ECC_TABLE]),
+      .o_ecc_inj_done_table(ecc_inj_done[ECC_TABLE]),
+      .o_ecc_ev_coef       (ecc_ev[ECC_COEF]),
+      .o_ecc_inj_done_coef (ecc_inj_done[ECC_COEF]),
+      .o_tbl_clear_done    (tbl_clear_done)
   );
 
   // coincidence filter and echo cut
