@@ -5,69 +5,85 @@ module tb_cal;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int SNAP_CYCLES = 160;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  ctx_t       [  CONTEXTS-1:0] ctx;
-  logic                        point_start;
-  logic       [     CTX_W-1:0] point_ctx;
-  logic                        running;
-  logic                        ref_valid;
-  ref_res_t                    ref_res;
-  logic                        meas_valid;
-  echo_meas_t                  meas;
-  logic                        rec_valid;
-  cand_rec_t                   rec;
-  logic                        tbl_load_start;
-  logic                        tbl_wr_valid;
-  tbl_wr_t                     tbl_wr;
-  logic                        tbl_load_done;
-  logic                        tbl_rd_req;
-  logic       [TBL_ADDR_W-1:0] tbl_rd_addr;
-  logic                        tbl_rd_shadow;
-  logic                        tbl_rd_valid;
-  logic       [          31:0] tbl_rd_data;
-  logic                        shadow_ready;
-  logic                        factory_busy;
-  logic                        cal_done;
-  logic                        cal_err;
-  logic       [  CHANNELS-1:0] cal_fail;
-  logic                        drift_pulse;
-  logic                        tbl_hold;
-  logic                        factory_start;
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  ctx_t          [  CONTEXTS-1:0] ctx;
+  logic                           point_start;
+  logic          [     CTX_W-1:0] point_ctx;
+  logic                           running;
+  logic                           ref_valid;
+  ref_res_t                       ref_res;
+  logic                           meas_valid;
+  echo_meas_t                     meas;
+  logic                           rec_valid;
+  cand_rec_t                      rec;
+  logic                           tbl_load_start;
+  logic                           tbl_wr_valid;
+  tbl_wr_t                        tbl_wr;
+  logic                           tbl_load_done;
+  logic                           tbl_rd_req;
+  logic          [TBL_ADDR_W-1:0] tbl_rd_addr;
+  logic                           tbl_rd_shadow;
+  logic                           tbl_rd_valid;
+  logic          [          31:0] tbl_rd_data;
+  logic                           shadow_ready;
+  logic                           factory_busy;
+  logic                           cal_done;
+  logic                           cal_err;
+  logic          [  CHANNELS-1:0] cal_fail;
+  logic                           drift_pulse;
+  logic                           tbl_hold;
+  logic                           factory_start;
+  logic                           ref_ecc;
+  ecc_cfg_t                       ecc_cfg;
+  ecc_inj_t                       ecc_inj;
+  ecc_ev_t                        ev_table;
+  ecc_ev_t                        ev_coef;
+  ecc_inj_done_t                  inj_done_table;
+  ecc_inj_done_t                  inj_done_coef;
+  logic                           clear_done;
 
   always #1 clk = !clk;
 
   lrp_cal dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_ctx           (ctx),
-      .i_point_start   (point_start),
-      .i_point_ctx     (point_ctx),
-      .i_running       (running),
-      .i_ref_valid     (ref_valid),
-      .i_ref           (ref_res),
-      .i_meas_valid    (meas_valid),
-      .i_meas          (meas),
-      .o_rec_valid     (rec_valid),
-      .o_rec           (rec),
-      .i_tbl_load_start(tbl_load_start),
-      .i_tbl_wr_valid  (tbl_wr_valid),
-      .i_tbl_wr        (tbl_wr),
-      .i_tbl_load_done (tbl_load_done),
-      .o_tbl_hold      (tbl_hold),
-      .i_tbl_rd_req    (tbl_rd_req),
-      .i_tbl_rd_addr   (tbl_rd_addr),
-      .i_tbl_rd_shadow (tbl_rd_shadow),
-      .o_tbl_rd_valid  (tbl_rd_valid),
-      .o_tbl_rd_data   (tbl_rd_data),
-      .i_factory_start (factory_start),
-      .i_target_t      (tgt),
-      .o_shadow_ready  (shadow_ready),
-      .o_factory_busy  (factory_busy),
-      .o_cal_done      (cal_done),
-      .o_cal_err       (cal_err),
-      .o_cal_fail      (cal_fail),
-      .o_drift         (drift_pulse)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_ctx               (ctx),
+      .i_point_start       (point_start),
+      .i_point_ctx         (point_ctx),
+      .i_running           (running),
+      .i_ref_valid         (ref_valid),
+      .i_ref               (ref_res),
+      .i_ref_ecc           (ref_ecc),
+      .i_meas_valid        (meas_valid),
+      .i_meas              (meas),
+      .o_rec_valid         (rec_valid),
+      .o_rec               (rec),
+      .i_tbl_load_start    (tbl_load_start),
+      .i_tbl_wr_valid      (tbl_wr_valid),
+      .i_tbl_wr            (tbl_wr),
+      .i_tbl_load_done     (tbl_load_done),
+      .o_tbl_hold          (tbl_hold),
+      .i_tbl_rd_req        (tbl_rd_req),
+      .i_tbl_rd_addr       (tbl_rd_addr),
+      .i_tbl_rd_shadow     (tbl_rd_shadow),
+      .o_tbl_rd_valid      (tbl_rd_valid),
+      .o_tbl_rd_data       (tbl_rd_data),
+      .i_factory_start     (factory_start),
+      .i_target_t          (tgt),
+      .o_shadow_ready      (shadow_ready),
+      .o_factory_busy      (factory_busy),
+      .o_cal_done          (cal_done),
+      .o_cal_err           (cal_err),
+      .o_cal_fail          (cal_fail),
+      .o_drift             (drift_pulse),
+      .i_ecc_cfg           (ecc_cfg),
+      .i_ecc_inj           (ecc_inj),
+      .o_ecc_ev_table      (ev_table),
+      .o_ecc_inj_done_table(inj_done_table),
+      .o_ecc_ev_coef       (ev_coef),
+      .o_ecc_inj_done_coef (inj_done_coef),
+      .o_tbl_clear_done    (clear_done)
   );
 
   int unsigned        errors = 0;
@@ -367,6 +383,49 @@ module tb_cal;
     tbl_load_done <= 1'b0;
     ready = 1;
     loaded[1-active] = 1;
+  endtask
+
+  // table clear: both copies read as zero from cycle 1,072, and a read-back asked for during the clear waits
+  task automatic check_clear();
+    int n;
+    int rb_cycle;
+    n = 0;
+    rb_cycle = 0;
+    tbl_rd_req <= 1'b0;
+    forever begin
+      @(negedge clk);
+      n++;
+      if (clear_done) break;
+      if (n == 100) begin
+        tbl_rd_req <= 1'b1;
+        tbl_rd_addr <= TBL_ADDR_W'(TBL_WORDS - 1);
+        tbl_rd_shadow <= 1'b1;
+      end else begin
+        tbl_rd_req <= 1'b0;
+      end
+      if (tbl_rd_valid && rb_cycle == 0) rb_cycle = n;
+    end
+    checks++;
+    if (n != TBL_WORDS) begin
+      errors++;
+      $error("table clear ended in cycle %0d, expected %0d", n, TBL_WORDS);
+    end
+    while (!tbl_rd_valid) begin
+      @(negedge clk);
+      n++;
+    end
+    checks++;
+    if (rb_cycle != 0 || n < TBL_WORDS + 4 || tbl_rd_data !== '0) begin
+      errors++;
+      $error("read-back during the clear: data %h in cycle %0d", tbl_rd_data,
+             rb_cycle != 0 ? rb_cycle : n);
+    end
+    @(posedge clk);
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < TBL_WORDS; w++) table_model[b][w] = '0;
+      loaded[b] = 1;
+    end
+    read_back(20);
   endtask
 
   task automatic read_back(int n);
@@ -825,9 +884,13 @@ module tb_cal;
     tbl_rd_addr = '0;
     tbl_rd_shadow = 1'b0;
     factory_start = 1'b0;
+    ref_ecc = 1'b0;
+    ecc_cfg = '{table_scrub: 1'b0, hist_scrub: 1'b0, interval: ECC_INTERVAL_W'(6)};
+    ecc_inj = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    check_clear();
 
     // first table swaps in at once while idle
     load_table();
