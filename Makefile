@@ -437,7 +437,7 @@ coverage-rank:
 # Each task gets its own work folder with -d, and so its own status database:
 # with a common prefix the tasks of one proof shared one database, and a task
 # that started while another wrote to it once ended in a crash after its proof.
-FORMAL_SBY ?= dv/formal/hist/hist.sby dv/formal/code/code.sby
+FORMAL_SBY ?= dv/formal/hist/hist.sby dv/formal/code/code.sby dv/formal/table/table.sby
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
 

@@ -434,6 +434,10 @@ module lrp_cal_table
       p_wb_not_over_newer : assert (!wb_over_newer);
       p_flight_sees_newer : assert (!flight_newer);
       p_pend_not_newer : assert (!pend_newer);
+      p_scrub_one_stage :
+      assert ($countones(scrub_flight_r) <= 1 && !(scrub_flight_r != '0 && scrub_wb_pend_r));
+      p_scrub_word_in_table : assert (scrub_word_r < TBL_ADDR_W'(WORDS));
+      p_scrub_after_clear : assert (!clearing || (!scrub_wb_pend_r && scrub_flight_r == '0));
     end
   end
 `endif
