@@ -86,82 +86,107 @@ module tb_cal;
       .o_tbl_clear_done    (clear_done)
   );
 
-  int unsigned        errors = 0;
-  int unsigned        checks = 0;
-  int unsigned        echo_checks = 0;
-  int unsigned        drift_points = 0;
-  int unsigned        drift_pulses = 0;
-  int unsigned        clamped_points = 0;
-  int unsigned        lost_points = 0;
-  int unsigned        lone_points = 0;
-  int unsigned        zoom_points = 0;
-  int unsigned        short_points = 0;
-  int unsigned        zoom_echoes = 0;
-  int unsigned        zoom_wide = 0;
-  int unsigned        dt_sat              [       2] = '{0, 0};
-  int                 cycles = 0;
-  int                 load_words = 0;
-  int                 held_loads = 0;
+  int unsigned                    errors = 0;
+  int unsigned                    checks = 0;
+  int unsigned                    echo_checks = 0;
+  int unsigned                    drift_points = 0;
+  int unsigned                    drift_pulses = 0;
+  int unsigned                    clamped_points = 0;
+  int unsigned                    lost_points = 0;
+  int unsigned                    lone_points = 0;
+  int unsigned                    zoom_points = 0;
+  int unsigned                    short_points = 0;
+  int unsigned                    zoom_echoes = 0;
+  int unsigned                    zoom_wide = 0;
+  int unsigned                    dt_sat              [       2] = '{0, 0};
+  int                             cycles = 0;
+  int                             load_words = 0;
+  int                             held_loads = 0;
 
   // table model: two copies, index of the active one, shadow ready
-  logic        [31:0] table_model         [       2]           [   TBL_WORDS];
-  int                 active = 0;
-  bit                 ready = 0;
-  bit                 loaded              [       2] = '{0, 0};
+  logic        [            31:0] table_model         [       2]           [   TBL_WORDS];
+  int                             active = 0;
+  bit                             ready = 0;
+  bit                             loaded              [       2] = '{0, 0};
 
   // snapshot model per context
-  longint             snap_off            [CONTEXTS]           [    CHANNELS];
-  longint             snap_gain           [CONTEXTS]           [    CHANNELS];
-  longint             snap_walk           [CONTEXTS]           [WALK_ENTRIES];
-  bit                 snap_clamped        [CONTEXTS];
+  longint                         snap_off            [CONTEXTS]           [    CHANNELS];
+  longint                         snap_gain           [CONTEXTS]           [    CHANNELS];
+  longint                         snap_walk           [CONTEXTS]           [WALK_ENTRIES];
+  bit                             snap_clamped        [CONTEXTS];
 
   // point results per context
-  longint             pt_t_use            [CONTEXTS];
-  bit                 pt_lost             [CONTEXTS];
-  bit                 pt_fault            [CONTEXTS];
-  bit                 pt_drift            [CONTEXTS];
-  int                 pt_missing          [CONTEXTS];
-  int                 pt_double           [CONTEXTS];
+  longint                         pt_t_use            [CONTEXTS];
+  bit                             pt_lost             [CONTEXTS];
+  bit                             pt_fault            [CONTEXTS];
+  bit                             pt_drift            [CONTEXTS];
+  int                             pt_missing          [CONTEXTS];
+  int                             pt_double           [CONTEXTS];
 
   // drift filter model, with the table epoch of every set and of the filter's last update
-  longint             filt = 0;
-  bit                 filt_valid = 0;
-  int                 tbl_epoch = 0;
-  int                 snap_epoch          [CONTEXTS];
-  int                 filt_epoch = 0;
-  int                 epoch_restarts = 0;
-  int                 force_have = -1;
+  longint                         filt = 0;
+  bit                             filt_valid = 0;
+  int                             tbl_epoch = 0;
+  int                             snap_epoch          [CONTEXTS];
+  int                             filt_epoch = 0;
+  int                             epoch_restarts = 0;
+  int                             force_have = -1;
   // kind of the next points: -1 random, 0 without zoom, 1 zoom, 2 ZOOM_SHORT
-  int                 force_zoom = -1;
-  bit                 low_nominal = 0;
-  bit                 tail_point = 0;
+  int                             force_zoom = -1;
+  bit                             low_nominal = 0;
+  bit                             tail_point = 0;
 
-  cand_rec_t          expect_q            [       $];
+  cand_rec_t                      expect_q            [       $];
+
+  // memory protection model: words of each copy that read as uncorrectable, injections to take in the next
+  // load, the snapshot's channel marks, coefficient words with a double flip, and the events seen
+  bit                             tbl_ue              [       2]           [   TBL_WORDS];
+  logic        [ECC_CODE_MAX-1:0] load_inj            [int];
+  bit                             snap_ecc_chan       [CONTEXTS]           [ RX_CHANNELS];
+  bit                             snap_ecc_all        [CONTEXTS];
+  bit                             coef_ue             [CONTEXTS]           [ RX_CHANNELS];
+  bit                             pt_ecc              [CONTEXTS];
+  bit                             ref_ecc_next = 0;
+  longint                         ev_table_ce = 0;
+  longint                         ev_table_ue = 0;
+  longint                         ev_coef_ce = 0;
+  longint                         ev_coef_ue = 0;
+  longint                         coef_ue_reads = 0;
+  int                             last_ev_cycle = 0;
+  int                             last_req_cycle = 0;
+  int                             ecc_points = 0;
+  int                             ecc_channels = 0;
+  int                             scrub_cancels = 0;
+  int                             e4_chan = -1;
+  int                             force_k = -1;
+  int                             fac_ref_ecc_p = -1;
+  bit                             e4_pending = 0;
+  bit                             load_slow = 0;
 
   // factory run model
-  longint             last_uncal;
-  ref_res_t           last_ref;
-  logic        [15:0] tgt = '0;
-  int                 factory_written = 0;
-  bit                 factory_on = 0;
-  bit                 fixed_temp = 0;
-  int                 fixed_base;
-  int                 fixed_shift;
-  int                 fixed_value;
-  bit                 factory_last = 0;
-  bit                 factory_first = 0;
-  longint             fac_sum             [CHANNELS];
-  int                 fac_count           [CHANNELS];
-  int                 fac_points;
-  bit                 best_valid;
-  int                 best_sig;
-  longint             best_value;
-  int                 done_pulses = 0;
-  int                 err_pulses = 0;
-  int                 fac_ranked_out = 0;
-  int                 fac_dropped_out = 0;
-  int                 fac_ties = 0;
-  int                 fac_eight = 0;
+  longint                         last_uncal;
+  ref_res_t                       last_ref;
+  logic        [            15:0] tgt = '0;
+  int                             factory_written = 0;
+  bit                             factory_on = 0;
+  bit                             fixed_temp = 0;
+  int                             fixed_base;
+  int                             fixed_shift;
+  int                             fixed_value;
+  bit                             factory_last = 0;
+  bit                             factory_first = 0;
+  longint                         fac_sum             [CHANNELS];
+  int                             fac_count           [CHANNELS];
+  int                             fac_points;
+  bit                             best_valid;
+  int                             best_sig;
+  longint                         best_value;
+  int                             done_pulses = 0;
+  int                             err_pulses = 0;
+  int                             fac_ranked_out = 0;
+  int                             fac_dropped_out = 0;
+  int                             fac_ties = 0;
+  int                             fac_eight = 0;
 
   function automatic longint sext16(logic [15:0] v);
     return longint'($signed(v));
@@ -178,6 +203,12 @@ module tb_cal;
     longint top;
     int k;
     longint w;
+    snap_ecc_all[c] = 0;
+    for (int ch = 0; ch < RX_CHANNELS; ch++) begin
+      snap_ecc_chan[c][ch] = 0;
+      coef_ue[c][ch] = 0;
+    end
+    for (int i = 0; i < WALK_ENTRIES / 2; i++) if (tbl_ue[active][TBL_ROWS+i]) snap_ecc_all[c] = 1;
     s   = ctx[c].cfg.t_shift;
     d   = longint'(ctx[c].temp) - longint'(ctx[c].cfg.t_base);
     top = 15 << s;
@@ -203,6 +234,10 @@ module tb_cal;
           asr(16 * (sext16(hi_word[15:0]) - sext16(lo_word[15:0])) * w, s);
       snap_gain[c][ch] = 16 * sext16(lo_word[31:16]) +
           asr(16 * (sext16(hi_word[31:16]) - sext16(lo_word[31:16])) * w, s);
+      if (tbl_ue[active][ch*16+k] || tbl_ue[active][ch*16+(k<15?k+1 : 15)]) begin
+        if (ch < RX_CHANNELS) snap_ecc_chan[c][ch] = 1;
+        else snap_ecc_all[c] = 1;
+      end
     end
     for (int j = 0; j < WALK_ENTRIES; j++) begin
       logic [31:0] word;
@@ -230,10 +265,13 @@ module tb_cal;
     if (r.have == 2'b01 || r.have == 2'b10) lone_points++;
     track_on = ctx[c].cfg.track && !ctx[c].factory;
     pt_drift[c] = 0;
+    // an all-channel ECC point leaves the filter alone, as a point without a reference does
+    pt_ecc[c] = snap_ecc_all[c] || ref_ecc_next;
+    if (pt_ecc[c]) ecc_points++;
     if (!track_on) begin
       filt_valid = 0;
       t_use = t_ref;
-    end else if (r.have == 2'b00) begin
+    end else if (r.have == 2'b00 || pt_ecc[c]) begin
       t_use = t_ref;
     end else begin
       // the filter follows the deviation from the nominal of the point's own set
@@ -284,6 +322,11 @@ module tb_cal;
     e.flags.floor_hit = m.flags.floor_hit;
     e.flags.factory = ctx[c].factory;
     e.flags.zoom_short = ctx[c].zoom_short;
+    e.flags.cal_ecc = snap_ecc_all[c] || snap_ecc_chan[c][m.chan];
+    if (m.has_echo && !m.dropped && coef_ue[c][m.chan]) begin
+      e.flags.cal_ecc = 1;
+      coef_ue_reads++;
+    end
     e.bsum = m.bsum;
     e.ref_missing = 8'(pt_missing[c]);
     e.ref_double = 8'(pt_double[c]);
@@ -354,6 +397,7 @@ module tb_cal;
   task automatic load_table();
     logic [31:0] image[TBL_WORDS];
     random_image(image);
+    if (load_inj.exists(0)) ecc_inj <= '{arm: 1'b1, cls: ECC_TABLE, mask: load_inj[0]};
     tbl_load_start <= 1'b1;
     load_words = 0;
     @(posedge clk);
@@ -364,12 +408,17 @@ module tb_cal;
     if (tbl_hold) held_loads++;
     while (tbl_hold) @(posedge clk);
     for (int i = 0; i < TBL_WORDS; i++) begin
+      tbl_ue[1-active][i] = load_inj.exists(i) && $countones(load_inj[i]) == 2;
+      // a slow load leaves three cycles of four free
       while ($urandom_range(
           0, 3
-      ) == 0) begin
+      ) < (load_slow ? 3 : 1)) begin
         tbl_wr_valid <= 1'b0;
         @(posedge clk);
       end
+      // an injection is armed with the write ahead of its word, since the table registers the arming
+      if (load_inj.exists(i + 1)) ecc_inj <= '{arm: 1'b1, cls: ECC_TABLE, mask: load_inj[i+1]};
+      else if (load_inj.exists(i - 1)) ecc_inj <= '0;
       tbl_wr_valid <= 1'b1;
       tbl_wr.addr  <= TBL_ADDR_W'(i);
       tbl_wr.data  <= image[i];
@@ -379,6 +428,8 @@ module tb_cal;
     end
     tbl_wr_valid  <= 1'b0;
     tbl_load_done <= 1'b1;
+    ecc_inj       <= '0;
+    load_inj.delete();
     @(posedge clk);
     tbl_load_done <= 1'b0;
     ready = 1;
@@ -547,8 +598,10 @@ module tb_cal;
     r.double_pulse = 8'($urandom_range(0, 2) == 0 ? $urandom_range(0, 255) : 0);
     ref_valid <= 1'b1;
     ref_res   <= r;
+    ref_ecc   <= ref_ecc_next;
     @(posedge clk);
     ref_valid <= 1'b0;
+    ref_ecc   <= 1'b0;
     model_reference(r);
     last_ref = r;
   endtask
@@ -563,6 +616,8 @@ module tb_cal;
       int n;
       int ranks[$];
       int strongest_out;
+      bit chan_ecc;
+      chan_ecc = 0;
       n = $urandom_range(0, 1) == 0 ? $urandom_range(0, CANDIDATES) : $urandom_range(0, 3);
       if (ctx[c].zoom_short) n = 0;
       if (n == CANDIDATES) fac_eight++;
@@ -593,6 +648,7 @@ module tb_cal;
           m.width = WIDTH_W'($urandom_range(0, 4000));
         end
         e = model_item(m);
+        chan_ecc = chan_ecc || e.flags.cal_ecc || e.flags.hist_ecc;
         eligible = m.has_echo && !m.dropped && int'(m.rank) < echoes;
         if (!lost && m.has_echo && !eligible && (m.dropped || int'(m.sig) > strongest_out)) begin
           if (m.dropped) fac_dropped_out++;
@@ -617,7 +673,8 @@ module tb_cal;
       end
       // a candidate beyond ECHOES stronger than the channel's echo, which the sum must not take
       if (best_valid && strongest_out > best_sig) fac_ranked_out++;
-      if (best_valid) begin
+      if (best_valid && chan_ecc) ecc_channels++;
+      if (best_valid && !chan_ecc) begin
         fac_sum[ch] += best_value;
         fac_count[ch]++;
       end
@@ -634,7 +691,7 @@ module tb_cal;
     longint target;
     base = $urandom_range(0, 1000);
     shift = $urandom_range(1, 6);
-    k = $urandom_range(0, 15);
+    k = force_k >= 0 ? force_k : $urandom_range(0, 15);
     target = $urandom_range(0, 2000);
     tgt = 16'(target);
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -668,9 +725,11 @@ module tb_cal;
       factory_first = 0;
       factory_last  = 0;
       repeat (SNAP_CYCLES) @(posedge clk);
+      ref_ecc_next = p == fac_ref_ecc_p;
       send_reference(c, first_p + p);
+      ref_ecc_next = 0;
       r = last_ref;
-      if (r.have != 0) begin
+      if (r.have != 0 && !pt_ecc[c]) begin
         fac_points++;
         for (int j = 0; j < 2; j++) begin
           if (r.have[j]) begin
@@ -688,7 +747,9 @@ module tb_cal;
         send_reference((c + 1) % CONTEXTS, first_p + p + 1);
         force_have = -1;
       end
-      send_factory_items(c, r.have == 0);
+      // the offset word of channel e4_chan takes a double flip from a scrub write-back before the results
+      if (e4_pending && p == points - 1) scrub_double_flip(e4_chan * 16 + k);
+      send_factory_items(c, r.have == 0 || pt_ecc[c]);
     end
     // results
     for (int n = 0; n < 3000 && done_pulses + err_pulses == 0; n++) @(posedge clk);
@@ -703,7 +764,7 @@ module tb_cal;
     end else begin
       logic [CHANNELS-1:0] fail;
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        fail[ch] = fac_count[ch] == 0 || 2 * fac_count[ch] < fac_points;
+        fail[ch] = fac_count[ch] == 0 || 2 * fac_count[ch] < fac_points || (e4_pending && ch == e4_chan);
         if (!fail[ch]) begin
           longint mean;
           longint off;
@@ -739,6 +800,237 @@ module tb_cal;
       end
       @(posedge clk);
     end
+  endtask
+
+
+  // ECC checks
+  localparam logic [ECC_CODE_MAX-1:0] TABLE_SINGLE = ECC_CODE_MAX'(1) << 3;
+  // a double flip of two check bits leaves the data bits as written
+  localparam logic [ECC_CODE_MAX-1:0] TABLE_DOUBLE = ECC_CODE_MAX'(3) << 32;
+  localparam logic [ECC_CODE_MAX-1:0] COEF_DOUBLE = ECC_CODE_MAX'(3) << OFFS_I_W;
+
+  // the next table write after the arming takes the flip; it must be a scrub write-back of the word
+  task automatic scrub_double_flip(int word);
+    int n;
+    ecc_cfg <= '{table_scrub: 1'b1, hist_scrub: 1'b0, interval: '0};
+    ecc_inj <= '{arm: 1'b1, cls: ECC_TABLE, mask: TABLE_DOUBLE};
+    n = 0;
+    while (!inj_done_table.done && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    ecc_inj <= '0;
+    ecc_cfg <= '{table_scrub: 1'b0, hist_scrub: 1'b0, interval: '0};
+    checks++;
+    if (!inj_done_table.done || int'(inj_done_table.inst) != active || int'(inj_done_table.word) != word) begin
+      errors++;
+      $error("scrub write-back injection: done %0d copy %0d word %0d, expected copy %0d word %0d",
+             inj_done_table.done, inj_done_table.inst, inj_done_table.word, active, word);
+    end
+    tbl_ue[active][word] = 1;
+    repeat (8) @(posedge clk);
+  endtask
+
+  // one read-back, returning the cycle of its request and the table events of its read
+  task automatic read_word(input int addr, input bit shadow, output logic [31:0] data,
+                           output int ce, output int ue, output int ev_delay);
+    longint ce_before;
+    longint ue_before;
+    int req_cycle;
+    ce_before = ev_table_ce;
+    ue_before = ev_table_ue;
+    tbl_rd_req <= 1'b1;
+    tbl_rd_addr <= TBL_ADDR_W'(addr);
+    tbl_rd_shadow <= shadow;
+    @(posedge clk);
+    req_cycle = cycles;
+    tbl_rd_req <= 1'b0;
+    while (!tbl_rd_valid) @(posedge clk);
+    data = tbl_rd_data;
+    repeat (8) @(posedge clk);
+    ce = int'(ev_table_ce - ce_before);
+    ue = int'(ev_table_ue - ue_before);
+    ev_delay = last_ev_cycle - last_req_cycle;
+  endtask
+
+  task automatic expect_word(int addr, bit shadow, int want_ce, int want_ue, string what);
+    logic [31:0] data;
+    int ce;
+    int ue;
+    int delay;
+    read_word(addr, shadow, data, ce, ue, delay);
+    checks++;
+    if (data !== table_model[shadow?1-active : active][addr] || ce != want_ce || ue != want_ue
+        || (ce + ue != 0 && delay != 1 + ECC_EV_LAT)) begin
+      errors++;
+      $error(
+          "%s: word %0d shadow %0d data %h ce %0d ue %0d event %0d cycles after the request, expected %h ce %0d ue %0d %0d cycles",
+          what, addr, shadow, data, ce, ue, delay, table_model[shadow?1-active : active][addr],
+          want_ce, want_ue, 1 + ECC_EV_LAT);
+    end
+  endtask
+
+  // points run one after another, each with its items after its reference
+  task automatic run_points(int first_p, int n);
+    for (int p = 0; p < n; p++) begin
+      int c;
+      c = (first_p + p) % CONTEXTS;
+      start_point(c, first_p + p);
+      repeat (SNAP_CYCLES) @(posedge clk);
+      send_reference(c, first_p + p);
+      repeat (10) @(posedge clk);
+      send_items(c);
+      repeat (40) @(posedge clk);
+    end
+  endtask
+
+  task automatic ecc_checks(int first_p);
+    int copy;
+    int delay;
+    logic [31:0] data;
+    int ce;
+    int ue;
+    longint ce_before;
+
+    // a corrected word reads as written, counts once per read, and is rewritten by the scrubber
+    load_inj[0]   = TABLE_SINGLE;
+    load_inj[500] = TABLE_DOUBLE;
+    load_table();
+    copy = 1 - active;
+    expect_word(0, 1, 1, 0, "single flip before the scrub");
+    expect_word(500, 1, 0, 1, "double flip before the scrub");
+    expect_word(1, 1, 0, 0, "clean word");
+    ce_before = ev_table_ce;
+    ecc_cfg <= '{table_scrub: 1'b1, hist_scrub: 1'b0, interval: ECC_INTERVAL_W'(1)};
+    // two passes of both copies at one read every four cycles at most
+    repeat (4 * 4 * TBL_WORDS + 200) @(posedge clk);
+    ecc_cfg <= '{table_scrub: 1'b0, hist_scrub: 1'b0, interval: ECC_INTERVAL_W'(1)};
+    repeat (10) @(posedge clk);
+    checks++;
+    if (ev_table_ce - ce_before != 1) begin
+      errors++;
+      $error("scrub passes counted %0d corrected reads, expected 1", ev_table_ce - ce_before);
+    end
+    expect_word(0, 1, 0, 0, "single flip after the scrub");
+    expect_word(500, 1, 0, 1, "double flip after the scrub");
+
+    // a load into the copy under the scrubber: the scrubber waits at the end of the other copy, the copy
+    // takes an image with many flipped words, and a slow load writes a new image from just behind the
+    // scrubber at about its pace; no write-back may put old data over a new word
+    copy = 1 - active;
+    ecc_cfg <= '{table_scrub: 1'b1, hist_scrub: 1'b0, interval: '0};
+    while (!(dut.u_table.scrub_copy_r != copy[0] && dut.u_table.scrub_word_r >= TBL_WORDS - 4))
+      @(posedge clk);
+    ecc_cfg <= '{table_scrub: 1'b0, hist_scrub: 1'b0, interval: '0};
+    fork
+      load_table();
+      begin
+        while (!tbl_load_done) begin
+          ecc_inj <= '{arm: !ecc_inj.arm, cls: ECC_TABLE, mask: TABLE_SINGLE};
+          @(posedge clk);
+        end
+        ecc_inj <= '0;
+      end
+    join
+    ecc_cfg <= '{table_scrub: 1'b1, hist_scrub: 1'b0, interval: '0};
+    while (!(dut.u_table.scrub_copy_r == copy[0] && dut.u_table.scrub_word_r >= 3)) @(posedge clk);
+    load_slow = 1;
+    load_table();
+    load_slow = 0;
+    repeat (20) @(posedge clk);
+    ecc_cfg <= '{table_scrub: 1'b0, hist_scrub: 1'b0, interval: '0};
+    repeat (20) @(posedge clk);
+    ce_before = ev_table_ce;
+    for (int w = 0; w < TBL_WORDS; w++) begin
+      read_word(w, 1, data, ce, ue, delay);
+      checks++;
+      if (data !== table_model[1-active][w] || ce != 0 || ue != 0) begin
+        errors++;
+        $error("word %0d after a load under the scrubber: %h ce %0d ue %0d, expected %h", w, data,
+               ce, ue, table_model[1-active][w]);
+      end
+    end
+    checks++;
+    if (scrub_cancels == 0) begin
+      errors++;
+      $error("no scrub write-back was cancelled by the load");
+    end
+
+    // an uncorrectable coefficient read flags the echoes of its channel, counted in the coefficient class
+    ecc_inj <= '{arm: 1'b1, cls: ECC_COEF, mask: COEF_DOUBLE};
+    start_point(first_p % CONTEXTS, first_p);
+    while (!inj_done_coef.done) @(posedge clk);
+    ecc_inj <= '0;
+    checks++;
+    if (int'(inj_done_coef.inst) != 2 * (first_p % CONTEXTS) || inj_done_coef.word != '0) begin
+      errors++;
+      $error("coefficient injection in set %0d word %0d, expected set %0d word 0",
+             inj_done_coef.inst, inj_done_coef.word, 2 * (first_p % CONTEXTS));
+    end
+    coef_ue[first_p%CONTEXTS][0] = 1;
+    repeat (SNAP_CYCLES) @(posedge clk);
+    send_reference(first_p % CONTEXTS, first_p);
+    repeat (10) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      echo_meas_t m;
+      m = '0;
+      m.ctx = CTX_W'(first_p % CONTEXTS);
+      m.chan = '0;
+      m.last = i == 3;
+      m.has_echo = !ctx[first_p%CONTEXTS].zoom_short;
+      m.rank = CAND_RANK_W'(i);
+      m.time16 = echo_time(first_p % CONTEXTS, pt_t_use[first_p%CONTEXTS] + 1000 * i);
+      m.sig = SIG_W'(100 + i);
+      meas_valid <= 1'b1;
+      meas <= m;
+      expect_q.push_back(model_item(m));
+      @(posedge clk);
+    end
+    meas_valid <= 1'b0;
+    send_items(first_p % CONTEXTS);
+    repeat (60) @(posedge clk);
+
+    // every row of channel 12 uncorrectable: its records carry CAL_ECC and a factory run fails it
+    running <= 1'b1;
+    for (int k = 0; k < BREAKPOINTS; k += 3) load_inj[12*16+k] = TABLE_DOUBLE;
+    load_table();
+    run_points(first_p + 1, 4);
+    force_k = 6;
+    factory_run(first_p + 5, 4, 0);
+    force_k = -1;
+    checks++;
+    if (!cal_fail[12]) begin
+      errors++;
+      $error("channel 12 with uncorrectable rows did not fail the factory run");
+    end
+
+    // a marked reference channel in one point of a run leaves that point out of N and the sums
+    ref_ecc_next = 1;
+    run_points(first_p + 9, 1);
+    ref_ecc_next  = 0;
+    fac_ref_ecc_p = 2;
+    factory_run(first_p + 10, 5, 0);
+    fac_ref_ecc_p = -1;
+
+    // a walk word uncorrectable: every point is an all-channel ECC point
+    load_inj[TBL_ROWS+5] = TABLE_DOUBLE;
+    load_table();
+    run_points(first_p + 20, 4);
+
+    // the factory read of an offset word that became uncorrectable after the run's snapshots
+    e4_chan = 7;
+    force_k = 3;
+    load_inj[e4_chan*16+force_k] = TABLE_SINGLE;
+    load_table();
+    e4_pending = 1;
+    factory_run(first_p + 30, 3, 0);
+    e4_pending = 0;
+    force_k = -1;
+    expect_word(e4_chan * 16 + 3, 0, 0, 1, "offset word left by the factory");
+
+    // a clean table again
+    load_table();
+    run_points(first_p + 40, 2);
   endtask
 
   // three starts queue their snapshots on one copy, a fourth start swaps in a new table, and the next load
@@ -843,6 +1135,17 @@ module tb_cal;
       $finish;
     end
     if (rst_n && drift_pulse) drift_pulses++;
+    if (rst_n) begin
+      ev_table_ce += longint'(ev_table.ce);
+      ev_table_ue += longint'(ev_table.ue);
+      ev_coef_ce += longint'(ev_coef.ce);
+      ev_coef_ue += longint'(ev_coef.ue);
+      if (ev_table.ce != 0 || ev_table.ue != 0) last_ev_cycle = cycles;
+      if (tbl_rd_req) last_req_cycle = cycles;
+      if (dut.u_table.scrub_wb_pend_r && dut.u_table.scrub_copy_written
+          || dut.u_table.scrub_result && dut.u_table.ram_ce[dut.u_table.scrub_copy_r] && dut.u_table.scrub_cancel)
+        scrub_cancels++;
+    end
     if (rst_n && cal_done) done_pulses++;
     if (rst_n && cal_err) err_pulses++;
     if (rst_n && rec_valid) begin
@@ -995,6 +1298,19 @@ module tb_cal;
     end
     saturation_points(POINTS + 40);
     repeat (60) @(posedge clk);
+    ecc_checks(POINTS + 100);
+    checks++;
+    if (ev_coef_ue != coef_ue_reads || ev_coef_ce != 0 || coef_ue_reads == 0) begin
+      errors++;
+      $error("coefficient events: %0d uncorrectable, %0d corrected, expected %0d and 0",
+             ev_coef_ue, ev_coef_ce, coef_ue_reads);
+    end
+    checks++;
+    if (ecc_points == 0 || ecc_channels == 0) begin
+      errors++;
+      $error("ECC cases not reached: %0d all-channel points, %0d factory channels with a flag",
+             ecc_points, ecc_channels);
+    end
     checks++;
     if (fac_ranked_out == 0 || fac_dropped_out == 0 || fac_ties == 0 || fac_eight == 0) begin
       errors++;
@@ -1027,6 +1343,9 @@ module tb_cal;
     $display(
         "tb_cal: %0d zoom points (%0d ZOOM_SHORT), %0d zoom echoes, %0d beyond 2^20, %0d and %0d saturated without and with zoom",
         zoom_points, short_points, zoom_echoes, zoom_wide, dt_sat[0], dt_sat[1]);
+    $display(
+        "tb_cal: table events %0d corrected %0d uncorrectable, coefficient events %0d uncorrectable, %0d all-channel ECC points, %0d flagged factory channels, %0d scrub write-backs cancelled",
+        ev_table_ce, ev_table_ue, ev_coef_ue, ecc_points, ecc_channels, scrub_cancels);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
