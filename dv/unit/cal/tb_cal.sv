@@ -86,107 +86,114 @@ module tb_cal;
       .o_tbl_clear_done    (clear_done)
   );
 
-  int unsigned                    errors = 0;
-  int unsigned                    checks = 0;
-  int unsigned                    echo_checks = 0;
-  int unsigned                    drift_points = 0;
-  int unsigned                    drift_pulses = 0;
-  int unsigned                    clamped_points = 0;
-  int unsigned                    lost_points = 0;
-  int unsigned                    lone_points = 0;
-  int unsigned                    zoom_points = 0;
-  int unsigned                    short_points = 0;
-  int unsigned                    zoom_echoes = 0;
-  int unsigned                    zoom_wide = 0;
-  int unsigned                    dt_sat              [       2] = '{0, 0};
-  int                             cycles = 0;
-  int                             load_words = 0;
-  int                             held_loads = 0;
+  int unsigned        errors = 0;
+  int unsigned        checks = 0;
+  int unsigned        echo_checks = 0;
+  int unsigned        drift_points = 0;
+  int unsigned        drift_pulses = 0;
+  int unsigned        clamped_points = 0;
+  int unsigned        lost_points = 0;
+  int unsigned        lone_points = 0;
+  int unsigned        zoom_points = 0;
+  int unsigned        short_points = 0;
+  int unsigned        zoom_echoes = 0;
+  int unsigned        zoom_wide = 0;
+  int unsigned        dt_sat             [       2] = '{0, 0};
+  int                 cycles = 0;
+  int                 load_words = 0;
+  int                 held_loads = 0;
 
   // table model: two copies, index of the active one, shadow ready
-  logic        [            31:0] table_model         [       2]           [   TBL_WORDS];
-  int                             active = 0;
-  bit                             ready = 0;
-  bit                             loaded              [       2] = '{0, 0};
+  logic        [31:0] table_model        [       2]           [   TBL_WORDS];
+  int                 active = 0;
+  bit                 ready = 0;
+  bit                 loaded             [       2] = '{0, 0};
 
   // snapshot model per context
-  longint                         snap_off            [CONTEXTS]           [    CHANNELS];
-  longint                         snap_gain           [CONTEXTS]           [    CHANNELS];
-  longint                         snap_walk           [CONTEXTS]           [WALK_ENTRIES];
-  bit                             snap_clamped        [CONTEXTS];
+  longint             snap_off           [CONTEXTS]           [    CHANNELS];
+  longint             snap_gain          [CONTEXTS]           [    CHANNELS];
+  longint             snap_walk          [CONTEXTS]           [WALK_ENTRIES];
+  bit                 snap_clamped       [CONTEXTS];
 
   // point results per context
-  longint                         pt_t_use            [CONTEXTS];
-  bit                             pt_lost             [CONTEXTS];
-  bit                             pt_fault            [CONTEXTS];
-  bit                             pt_drift            [CONTEXTS];
-  int                             pt_missing          [CONTEXTS];
-  int                             pt_double           [CONTEXTS];
+  longint             pt_t_use           [CONTEXTS];
+  bit                 pt_lost            [CONTEXTS];
+  bit                 pt_fault           [CONTEXTS];
+  bit                 pt_drift           [CONTEXTS];
+  int                 pt_missing         [CONTEXTS];
+  int                 pt_double          [CONTEXTS];
 
   // drift filter model, with the table epoch of every set and of the filter's last update
-  longint                         filt = 0;
-  bit                             filt_valid = 0;
-  int                             tbl_epoch = 0;
-  int                             snap_epoch          [CONTEXTS];
-  int                             filt_epoch = 0;
-  int                             epoch_restarts = 0;
-  int                             force_have = -1;
+  longint             filt = 0;
+  bit                 filt_valid = 0;
+  int                 tbl_epoch = 0;
+  int                 snap_epoch         [CONTEXTS];
+  int                 filt_epoch = 0;
+  int                 epoch_restarts = 0;
+  int                 force_have = -1;
   // kind of the next points: -1 random, 0 without zoom, 1 zoom, 2 ZOOM_SHORT
-  int                             force_zoom = -1;
-  bit                             low_nominal = 0;
-  bit                             tail_point = 0;
+  int                 force_zoom = -1;
+  bit                 low_nominal = 0;
+  bit                 tail_point = 0;
 
-  cand_rec_t                      expect_q            [       $];
+  cand_rec_t          expect_q           [       $];
+
+  localparam logic [ECC_CODE_MAX-1:0] TABLE_SINGLE = ECC_CODE_MAX'(1) << 3;
+  // a double flip of two check bits leaves the data bits as written
+  localparam logic [ECC_CODE_MAX-1:0] TABLE_DOUBLE = ECC_CODE_MAX'(3) << 32;
+  localparam logic [ECC_CODE_MAX-1:0] COEF_DOUBLE = ECC_CODE_MAX'(3) << OFFS_I_W;
 
   // memory protection model: words of each copy that read as uncorrectable, injections to take in the next
   // load, the snapshot's channel marks, coefficient words with a double flip, and the events seen
-  bit                             tbl_ue              [       2]           [   TBL_WORDS];
-  logic        [ECC_CODE_MAX-1:0] load_inj            [int];
-  bit                             snap_ecc_chan       [CONTEXTS]           [ RX_CHANNELS];
-  bit                             snap_ecc_all        [CONTEXTS];
-  bit                             coef_ue             [CONTEXTS]           [ RX_CHANNELS];
-  bit                             pt_ecc              [CONTEXTS];
-  bit                             ref_ecc_next = 0;
-  longint                         ev_table_ce = 0;
-  longint                         ev_table_ue = 0;
-  longint                         ev_coef_ce = 0;
-  longint                         ev_coef_ue = 0;
-  longint                         coef_ue_reads = 0;
-  int                             last_ev_cycle = 0;
-  int                             last_req_cycle = 0;
-  int                             ecc_points = 0;
-  int                             ecc_channels = 0;
-  int                             scrub_cancels = 0;
-  int                             e4_chan = -1;
-  int                             force_k = -1;
-  int                             fac_ref_ecc_p = -1;
-  bit                             e4_pending = 0;
-  bit                             load_slow = 0;
+  bit                          tbl_ue              [       2] [  TBL_WORDS];
+  logic     [ECC_CODE_MAX-1:0] load_inj            [int];
+  bit                          snap_ecc_chan       [CONTEXTS] [RX_CHANNELS];
+  bit                          snap_ecc_all        [CONTEXTS];
+  bit                          coef_ue             [CONTEXTS] [RX_CHANNELS];
+  bit                          pt_ecc              [CONTEXTS];
+  bit                          ref_ecc_next = 0;
+  longint                      ev_table_ce = 0;
+  longint                      ev_table_ue = 0;
+  longint                      ev_coef_ce = 0;
+  longint                      ev_coef_ue = 0;
+  longint                      coef_ue_reads = 0;
+  int                          last_ev_cycle = 0;
+  int                          last_req_cycle = 0;
+  int                          ecc_points = 0;
+  int                          ecc_channels = 0;
+  int                          scrub_cancels = 0;
+  int                          e4_chan = -1;
+  int                          force_k = -1;
+  int                          fac_ref_ecc_p = -1;
+  bit                          e4_pending = 0;
+  bit                          load_slow = 0;
+  int                          echo_chan = -1;
+  bit                          coef_inj_run = 0;
 
   // factory run model
-  longint                         last_uncal;
-  ref_res_t                       last_ref;
-  logic        [            15:0] tgt = '0;
-  int                             factory_written = 0;
-  bit                             factory_on = 0;
-  bit                             fixed_temp = 0;
-  int                             fixed_base;
-  int                             fixed_shift;
-  int                             fixed_value;
-  bit                             factory_last = 0;
-  bit                             factory_first = 0;
-  longint                         fac_sum             [CHANNELS];
-  int                             fac_count           [CHANNELS];
-  int                             fac_points;
-  bit                             best_valid;
-  int                             best_sig;
-  longint                         best_value;
-  int                             done_pulses = 0;
-  int                             err_pulses = 0;
-  int                             fac_ranked_out = 0;
-  int                             fac_dropped_out = 0;
-  int                             fac_ties = 0;
-  int                             fac_eight = 0;
+  longint                      last_uncal;
+  ref_res_t                    last_ref;
+  logic     [            15:0] tgt = '0;
+  int                          factory_written = 0;
+  bit                          factory_on = 0;
+  bit                          fixed_temp = 0;
+  int                          fixed_base;
+  int                          fixed_shift;
+  int                          fixed_value;
+  bit                          factory_last = 0;
+  bit                          factory_first = 0;
+  longint                      fac_sum             [CHANNELS];
+  int                          fac_count           [CHANNELS];
+  int                          fac_points;
+  bit                          best_valid;
+  int                          best_sig;
+  longint                      best_value;
+  int                          done_pulses = 0;
+  int                          err_pulses = 0;
+  int                          fac_ranked_out = 0;
+  int                          fac_dropped_out = 0;
+  int                          fac_ties = 0;
+  int                          fac_eight = 0;
 
   function automatic longint sext16(logic [15:0] v);
     return longint'($signed(v));
@@ -620,6 +627,8 @@ module tb_cal;
       chan_ecc = 0;
       n = $urandom_range(0, 1) == 0 ? $urandom_range(0, CANDIDATES) : $urandom_range(0, 3);
       if (ctx[c].zoom_short) n = 0;
+      // a chosen channel has an echo in every point that can have one
+      if (ch == echo_chan && n == 0 && !ctx[c].zoom_short) n = 1;
       if (n == CANDIDATES) fac_eight++;
       for (int i = 0; i < n; i++) ranks.push_back(i);
       ranks.shuffle();
@@ -635,7 +644,7 @@ module tb_cal;
         m.last = i == (n == 0 ? 1 : n) - 1;
         m.has_echo = n != 0;
         m.rank = n == 0 ? '0 : CAND_RANK_W'(ranks[i]);
-        m.dropped = m.has_echo && $urandom_range(0, 7) == 0;
+        m.dropped = m.has_echo && $urandom_range(0, 7) == 0 && ch != echo_chan;
         m.bsum = BSUM_W'($urandom());
         if (m.has_echo && !m.dropped) begin
           m.time16 = echo_time(
@@ -717,8 +726,14 @@ module tb_cal;
       fixed_shift  = shift;
       fixed_value  = temp;
       // the second point of every run is a ZOOM_SHORT point, which counts in N without an echo
-      force_zoom   = p == 1 ? 2 : -1;
+      force_zoom   = p == 1 ? 2 : echo_chan >= 0 ? 0 : -1;
+      if (coef_inj_run) ecc_inj <= '{arm: 1'b1, cls: ECC_COEF, mask: COEF_DOUBLE};
       start_point(c, first_p + p);
+      if (coef_inj_run) begin
+        while (!inj_done_coef.done) @(posedge clk);
+        ecc_inj <= '0;
+        coef_ue[c][0] = 1;
+      end
       force_zoom    = -1;
       fixed_temp    = 0;
       factory_on    = 0;
@@ -764,7 +779,16 @@ module tb_cal;
     end else begin
       logic [CHANNELS-1:0] fail;
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        fail[ch] = fac_count[ch] == 0 || 2 * fac_count[ch] < fac_points || (e4_pending && ch == e4_chan);
+        fail[ch] = fac_count[ch] == 0 || 2 * fac_count[ch] < fac_points;
+        if (e4_pending && ch == e4_chan) begin
+          checks++;
+          if (fail[ch]) begin
+            errors++;
+            $error("channel %0d of the late double flip fails on its counts already (%0d of %0d)",
+                   ch, fac_count[ch], fac_points);
+          end
+          fail[ch] = 1;
+        end
         if (!fail[ch]) begin
           longint mean;
           longint off;
@@ -804,10 +828,6 @@ module tb_cal;
 
 
   // ECC checks
-  localparam logic [ECC_CODE_MAX-1:0] TABLE_SINGLE = ECC_CODE_MAX'(1) << 3;
-  // a double flip of two check bits leaves the data bits as written
-  localparam logic [ECC_CODE_MAX-1:0] TABLE_DOUBLE = ECC_CODE_MAX'(3) << 32;
-  localparam logic [ECC_CODE_MAX-1:0] COEF_DOUBLE = ECC_CODE_MAX'(3) << OFFS_I_W;
 
   // the next table write after the arming takes the flip; it must be a scrub write-back of the word
   task automatic scrub_double_flip(int word);
@@ -995,13 +1015,27 @@ module tb_cal;
     for (int k = 0; k < BREAKPOINTS; k += 3) load_inj[12*16+k] = TABLE_DOUBLE;
     load_table();
     run_points(first_p + 1, 4);
-    force_k = 6;
+    force_k   = 6;
+    echo_chan = 12;
     factory_run(first_p + 5, 4, 0);
-    force_k = -1;
+    echo_chan = -1;
+    force_k   = -1;
     checks++;
     if (!cal_fail[12]) begin
       errors++;
       $error("channel 12 with uncorrectable rows did not fail the factory run");
+    end
+
+    // an uncorrectable coefficient read of channel 0 in every point of a run: channel 0 counts no echo
+    echo_chan = 0;
+    coef_inj_run = 1;
+    factory_run(first_p + 50, 4, 0);
+    coef_inj_run = 0;
+    echo_chan = -1;
+    checks++;
+    if (!cal_fail[0]) begin
+      errors++;
+      $error("channel 0 with uncorrectable coefficient reads did not fail the factory run");
     end
 
     // a marked reference channel in one point of a run leaves that point out of N and the sums
@@ -1023,7 +1057,9 @@ module tb_cal;
     load_inj[e4_chan*16+force_k] = TABLE_SINGLE;
     load_table();
     e4_pending = 1;
+    echo_chan  = e4_chan;
     factory_run(first_p + 30, 3, 0);
+    echo_chan = -1;
     e4_pending = 0;
     force_k = -1;
     expect_word(e4_chan * 16 + 3, 0, 0, 1, "offset word left by the factory");
