@@ -59,8 +59,9 @@ The table image is 1,072 words of 32 bits. Word 16 ch + k holds ``{gain_dev[15:0
 signed, in 1/16 LSB. The gain is 1 + g * 2^-19 with g signed. Rows 64 and 65 hold the nominal reference times as their
 offsets; their gains are not used.
 
-Two copies of the table are kept in two one-port RAMs (``lrp_ram_sp``, 2048 x 32). One is active, the other is the
-shadow. Swapping exchanges their roles, it copies nothing.
+Two copies of the table are kept in two one-port RAMs, each an ECC wrapper instance of 32 data bits (``lrp_ram_ecc``,
+2048 words, instance = physical copy). One is active, the other is the shadow. Swapping exchanges their roles, it
+copies nothing.
 
 =====================  ================================================================================
 event                  action
@@ -75,22 +76,36 @@ idle swap              if SHADOW_READY while ``i_running`` is low, no snapshot i
 =====================  ================================================================================
 
 SHADOW_READY is ``o_shadow_ready``. After a swap the shadow holds the previously active table. At reset the active
-copy is RAM 0, SHADOW_READY is 0, and the table contents are undefined until loaded.
+copy is RAM 0 and SHADOW_READY is 0.
+
+After reset the table clear writes zero to word w of both copies in cycle w (0 to 1,071), and ``o_tbl_clear_done``
+rises in cycle 1,072. No load, factory access, snapshot read or read-back reaches a copy before then. A point start
+during the clear is queued, and its snapshot starts when the clear has ended. Until the first load both copies read
+as zero offsets, gain deviations and walk entries.
+
+The table scrubber follows doc/spec/ecc.rst (Table) on physical copies. It issues no read while one of its reads is
+still in flight (the three cycles up to its decode) or a write-back is pending, so at most one word is under scrub.
+TABLE_SCRUB = 0 stops new scrub reads, and a write-back that is already pending is still issued or cancelled.
+``dv/formal/table/table.sby`` proves, at eight words per copy with free loads, factory accesses, snapshots,
+read-backs, scrub settings and injections, that a scrub write-back never lands on a word that a load or the factory
+wrote after its scrub read. The same property is a concurrent assertion of lrp_cal_table.
 
 Read-back
 ---------
 
 ``i_tbl_rd_req`` (one cycle) asks for word ``i_tbl_rd_addr`` of the active (``i_tbl_rd_shadow`` = 0) or the shadow
 copy, resolved when the read reaches the RAM. The read reaches the RAM in the cycle after the request unless that
-copy is busy with a table write or a snapshot read, which take precedence. ``o_tbl_rd_valid`` pulses with
-``o_tbl_rd_data`` 3 cycles after the read reaches the RAM, so 4 cycles after the request when the copy is free. Only
+copy is busy with the table clear, a table write or a snapshot read, which take precedence. ``o_tbl_rd_valid`` pulses
+with ``o_tbl_rd_data`` 4 cycles after the read reaches the RAM, so 5 cycles after the request when the copy is free.
+The data is corrected, and an uncorrectable word is returned as read and only counted. Only
 one read may be outstanding. A word address of 1,072 or more returns undefined data.
 
 Coefficient snapshot
 --------------------
 
 At every point start the context's coefficient set is filled from the copy that is active after any swap of that
-cycle. The set is complete 159 cycles after the point start cycle, long before the point's reference result or
+cycle. The set is complete 160 cycles after the point start cycle (or after the end of the table clear), long before
+the point's reference result or
 records can arrive. Point starts that come while a snapshot runs are queued (up to four) and served in order, each
 reading the copy that was active after its own start. A later start can swap that copy into the shadow, which a
 table load then rewrites. At ``i_tbl_load_start`` the number of snapshots queued or running is therefore taken into a
@@ -147,6 +162,9 @@ point of a factory run. Points are handled in sweep order.
 
 * TRACK = 0, or a point of a factory run (its context's FACTORY bit): t_use = t_ref. DRIFT = 0.
 * TRACK = 1 and REF_LOST: t_use = t_ref (the nominal), the filter is neither used nor changed, DRIFT = 0.
+* TRACK = 1 in an all-channel ECC point (the snapshot's all-channel bit, or ``i_ref_ecc`` with the reference result
+  for a marked reference channel): handled as a REF_LOST point, with t_use = t_ref. The point's REF_LOST flag is
+  that of its reference result.
 * TRACK = 1 with a reference: if the filter is not valid, f := 4096 e and it becomes valid; otherwise
   f := f + ((4096 e - f) >>> TRACK_SHIFT) (arithmetic shift, floor, a TRACK_SHIFT above 12 used as 12).
   Then d = (f + 2048) >>> 12, t_use = t_nom + d and DRIFT = \|d\| > TRACK_MARGIN. A point with DRIFT pulses
@@ -161,7 +179,8 @@ snapshot or has entered a new epoch since that snapshot began. This is exact bec
 a copy keeps its epoch from a point's start until the point's snapshot reads it. A load into it waits for the
 snapshot and a factory group waits for the queue to empty. A count of epochs would instead alias after enough swaps
 between two points, for example while disarmed. The filter keeps a flag of an epoch change seen in the points that
-left it alone (tracked points with REF_LOST) and restarts when the flag or the point's own bit is set.
+left it alone (tracked points with REF_LOST and tracked all-channel ECC points) and restarts when the flag or the
+point's own bit is set.
 
 The register holds f + 2048, so d is its upper bits and needs no add. The path has nine stages: capture, sums,
 reference time, deviation, step, scaled step with the low half of the update, the high half, rounding, and t_use
@@ -195,10 +214,11 @@ shifted by the constant 7. X is summed in halves of 16 bits over two stages, the
 Candidate items
 ---------------
 
-lrp_cal emits one ``cand_rec_t`` item per ``echo_meas_t`` item, in the same order, 30 cycles after it, so the
+lrp_cal emits one ``cand_rec_t`` item per ``echo_meas_t`` item, in the same order, 31 cycles after it, so the
 items of a channel keep their time order. Every candidate is calibrated, up to eight per channel and 512 per point,
 and the unit takes one item per cycle without a stall. The record fields and flags of the point are taken when the
-item leaves the signal-per-shot divider, 21 cycles after it arrives.
+item leaves the signal-per-shot divider and has waited one cycle for the decode of its coefficient read, 22 cycles
+after it arrives. Only an item with ``has_echo`` that was not dropped reads its channel's offset and gain.
 
 =============  ===================================================================================
 field          value
@@ -234,7 +254,14 @@ FLOOR_HIT       item's channel flags
 FACTORY         context factory bit
 ZOOM_SHORT      context ``zoom_short`` bit
 COINC_DROP      0, set by lrp_coinc
+HIST_ECC        item's channel flags
+CAL_ECC         the snapshot's mark of the item's channel or of the point, or an uncorrectable offset or gain
+                read of the item itself
 ==============  ====================================================================
+
+Each snapshot keeps, for its context, a mark per receive channel and an all-channel bit, both cleared when the
+snapshot starts. An uncorrectable read of a word of rows 0 to 63 marks that word's channel, and one of rows 64 or 65
+or of a walk word sets the all-channel bit. The data bits as read are used in every case.
 
 A ZOOM_SHORT point has N_f = 0, and none of its items has an echo, which an assertion checks. The quotient of its
 division by zero is therefore never used.
@@ -263,16 +290,18 @@ that the first point of a run starts while no run is in progress and that no run
 =====================  ==========================================================================================
 quantity               rule
 =====================  ==========================================================================================
-N                      number of factory points with a reference (REF_LOST points are left out)
-receive channel sum    per point with a reference, the strongest echo of the channel adds
+N                      number of factory points with a reference (REF_LOST points and all-channel ECC points are
+                       left out)
+receive channel sum    per point counted in N, unless an item of the channel carries HIST_ECC or CAL_ECC, the
+                       strongest echo of the channel adds
                        v = floor((16 dt + floor(g_i dt / 2^19) - walk_i + 8) / 16), the range of the echo without
                        its offset in 1/16 LSB, and its count is incremented; the echo is taken among the
                        candidates with rank < ECHOES (ECHOES of the point's context) that were not dropped, the
                        largest sig, the first in time order on a tie
-row 64 and 65 sums     per point with a reference, t64 (t65) adds to row 64 (65) when that channel has a time
+row 64 and 65 sums     per point counted in N, t64 (t65) adds to row 64 (65) when that channel has a time
 breakpoint k           per factory point, k = 0 if d < 0, else min(15, (d + 2^S / 2) >> S) with d = temp - T_BASE,
                        S = T_SHIFT (above 8 used as 8, 2^S / 2 is 0 for S = 0); every point of the run must give
-                       the k of its first point, REF_LOST points included
+                       the k of its first point, REF_LOST and all-channel ECC points included
 failed channel         count = 0, or 2 count < N
 =====================  ==========================================================================================
 
@@ -290,4 +319,6 @@ clears SHADOW_READY if it takes the shadow, and its snapshot, which runs after t
 active. A table load must not write while such a deferred swap waits, which an assertion checks. lrp_dma refuses a TABLE
 descriptor with CAL_BUSY while CAL_CTRL.FACTORY reads 1, so no load starts during a run, and lrp_seq begins a run
 only at a point start with no load in progress (``o_tbl_busy`` of lrp_dma), so none is running either. The group takes
-3 cycles per written channel. Read-back requests wait while the group uses the active copy.
+4 cycles per written channel: the read, two cycles for the decode, and the write. If the read is uncorrectable the
+word is left unwritten and the channel's bit is set in ``o_cal_fail``. Read-back requests wait while the group uses
+the active copy.
