@@ -18,11 +18,12 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top lrp_cal_table_fv lrp_pkg.sv lrp_ram_sp.sv lrp_ram_ecc.sv lrp_cal_table.sv lrp_cal_table_fv.sv
+read_slang -DFORMAL -DSYNTHESIS --top lrp_cal_table_fv lrp_pkg.sv lrp_ecc_pkg.sv lrp_ram_sp.sv lrp_ram_ecc.sv lrp_cal_table.sv lrp_cal_table_fv.sv
 prep -top lrp_cal_table_fv
 
 [files]
 rtl/lrp_pkg.sv
+rtl/lrp_ecc_pkg.sv
 rtl/lrp_ram_sp.sv
 rtl/lrp_ram_ecc.sv
 rtl/lrp_cal_table.sv

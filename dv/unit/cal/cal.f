@@ -1,5 +1,7 @@
 rtl/lrp_pkg.sv
+rtl/lrp_ecc_pkg.sv
 rtl/lrp_ram_sp.sv
+rtl/lrp_ram_ecc.sv
 rtl/lrp_fifo.sv
 rtl/lrp_div.sv
 rtl/lrp_cal_table.sv
