@@ -712,6 +712,16 @@ module lrp_cal_factory
       pick1_valid_r |-> !add_valid_r && !mid_valid_r && !high_valid_r && !write_valid_r
       && !ref_take_r && ref_carry_r == '0);
 
+  a_write_after_its_decode :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == FAC_WRITE && phase_r == RMW_WRITE && !chan_fail |-> $past(
+      o_tbl_rd, ECC_READ_LAT
+  ));
+
+  a_flagged_channel_not_committed :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      rec_take && i_rec.last && (rec_ecc || chan_ecc_r) |=> !commit_valid_r);
+
   a_results_before_write :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) state_r == FAC_WRITE |-> mean_valid_r == '0);
 `endif

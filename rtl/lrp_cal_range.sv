@@ -541,6 +541,9 @@ module lrp_cal_range
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) valid1_r && tag1_r.zoom_short |->
       !tag1_r.meas.has_echo && tag1_r.zoom);
 
+  a_coefficients_with_their_item :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) o_rd |-> ##ECC_READ_LAT valid_r[2]);
+
   // An item in the cycle of a one-cycle reset is dropped, and the disable condition reads the reset
   // after the clock edge and misses that cycle, so the antecedent takes the sampled reset.
   a_latency :
