@@ -159,6 +159,8 @@ module tb_cal;
   longint                      coef_ue_reads = 0;
   int                          last_ev_cycle = 0;
   int                          last_req_cycle = 0;
+  int                          last_ue_inst = -1;
+  int                          last_ue_word = -1;
   int                          ecc_points = 0;
   int                          ecc_channels = 0;
   int                          scrub_cancels = 0;
@@ -881,7 +883,8 @@ module tb_cal;
     read_word(addr, shadow, data, ce, ue, delay);
     checks++;
     if (data !== table_model[shadow?1-active : active][addr] || ce != want_ce || ue != want_ue
-        || (ce + ue != 0 && delay != 1 + ECC_EV_LAT)) begin
+        || (ce + ue != 0 && delay != 1 + ECC_EV_LAT)
+        || (ue != 0 && (last_ue_inst != (shadow ? 1 - active : active) || last_ue_word != addr))) begin
       errors++;
       $error(
           "%s: word %0d shadow %0d data %h ce %0d ue %0d event %0d cycles after the request, expected %h ce %0d ue %0d %0d cycles",
@@ -1177,6 +1180,10 @@ module tb_cal;
       ev_coef_ce += longint'(ev_coef.ce);
       ev_coef_ue += longint'(ev_coef.ue);
       if (ev_table.ce != 0 || ev_table.ue != 0) last_ev_cycle = cycles;
+      if (ev_table.ue != 0) begin
+        last_ue_inst = int'(ev_table.ue_inst);
+        last_ue_word = int'(ev_table.ue_word);
+      end
       if (tbl_rd_req) last_req_cycle = cycles;
       if (dut.u_table.scrub_wb_pend_r && dut.u_table.scrub_copy_written
           || dut.u_table.scrub_result && dut.u_table.ram_ce[dut.u_table.scrub_copy_r] && dut.u_table.scrub_cancel)
