@@ -68,6 +68,7 @@ module lrp_cal_factory
   logic       [    CH_W-1:0] chan_r;
   logic       [    CH_W-1:0] result_count_r;
   logic       [         1:0] phase_r;
+  logic       [         1:0] phase_nxt;
   logic       [         2:0] drain_r;
   logic                      run_start;
   logic                      run_end;
@@ -386,18 +387,24 @@ module lrp_cal_factory
     end
   end
 
-  logic [15:0] offset_r    [CHANNELS];
+  logic [    15:0] offset_r       [CHANNELS];
 
-  // fail bit and offset of the channel being written
-  logic        chan_fail;
-  logic [15:0] chan_offset;
+  // Fail bit and offset of the channel being written. The fail bit is registered as the channel steps, so
+  // the channel select stays off the path through the table's write port into the macro.
+  logic [CH_W-1:0] chan_nxt;
+  logic            next_fail;
+  logic            chan_fail_r;
+  logic [    15:0] chan_offset;
+  logic [    15:0] write_offset_r;
 
   always_comb begin
-    chan_fail   = 1'b0;
+    next_fail   = 1'b0;
     chan_offset = '0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (int'(chan_nxt) == ch) begin
+        next_fail = fail_r[ch];
+      end
       if (int'(chan_r) == ch) begin
-        chan_fail   = fail_r[ch];
         chan_offset = offset_r[ch];
       end
     end
@@ -433,7 +440,7 @@ module lrp_cal_factory
         end
       end
       FAC_WRITE: begin
-        if (chan_r == CH_W'(CHANNELS - 1) && (chan_fail || phase_r == RMW_WRITE)) begin
+        if (chan_r == CH_W'(CHANNELS - 1) && (chan_fail_r || phase_r == RMW_WRITE)) begin
           state_nxt = FAC_FINISH;
         end
       end
@@ -448,10 +455,11 @@ module lrp_cal_factory
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= FAC_IDLE;
-      chan_r  <= '0;
-      phase_r <= '0;
-      drain_r <= '0;
+      state_r     <= FAC_IDLE;
+      chan_r      <= '0;
+      chan_fail_r <= 1'b0;
+      phase_r     <= '0;
+      drain_r     <= '0;
     end else begin
       state_r <= state_nxt;
       if (state_r == FAC_ACCUM && run_end) begin
@@ -459,19 +467,21 @@ module lrp_cal_factory
       end else if (drain_r != '0) begin
         drain_r <= drain_r - 1'b1;
       end
-      if (state_r != state_nxt) begin
-        chan_r  <= '0;
-        phase_r <= '0;
-      end else if (state_r == FAC_DIVIDE) begin
-        chan_r <= chan_r + 1'b1;
-      end else if (state_r == FAC_WRITE) begin
-        if (chan_fail || phase_r == RMW_WRITE) begin
-          chan_r  <= chan_r + 1'b1;
-          phase_r <= '0;
-        end else begin
-          phase_r <= phase_r + 1'b1;
-        end
-      end
+      chan_r      <= chan_nxt;
+      chan_fail_r <= next_fail;
+      phase_r     <= phase_nxt;
+    end
+  end
+
+  always_comb begin
+    chan_nxt  = chan_r;
+    phase_nxt = '0;
+    if (state_r != state_nxt) begin
+      chan_nxt = '0;
+    end else if (state_r == FAC_DIVIDE || (state_r == FAC_WRITE && (chan_fail_r || phase_r == RMW_WRITE))) begin
+      chan_nxt = chan_r + 1'b1;
+    end else if (state_r == FAC_WRITE) begin
+      phase_nxt = phase_r + 1'b1;
     end
   end
 
@@ -661,13 +671,33 @@ module lrp_cal_factory
     end
   end
 
-  // read, then write back with the new offset, unless the read was uncorrectable
-  assign tbl_rmw_ue  = state_r == FAC_WRITE && !chan_fail && phase_r == RMW_WRITE && i_tbl_ue;
-  assign o_hold      = state_r == FAC_WRITE || (state_r == FAC_WAIT_SNAP && i_snap_idle);
-  assign o_tbl_rd    = state_r == FAC_WRITE && !chan_fail && phase_r == 2'd0;
-  assign o_tbl_wr    = state_r == FAC_WRITE && !chan_fail && phase_r == RMW_WRITE && !i_tbl_ue;
-  assign o_tbl_addr  = {chan_r, run_k_r};
-  assign o_tbl_wdata = {i_tbl_rdata[31:16], chan_offset};
+  // read, then write back with the new offset; the table drops the write when the read was uncorrectable
+  assign tbl_rmw_ue = state_r == FAC_WRITE && !chan_fail_r && phase_r == RMW_WRITE && i_tbl_ue;
+  assign o_hold     = state_r == FAC_WRITE || (state_r == FAC_WAIT_SNAP && i_snap_idle);
+
+  // the table accesses come from registers, loaded from the next state, as they steer the table's write data
+  logic tbl_rd_r;
+  logic tbl_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_rd_r <= 1'b0;
+      tbl_wr_r <= 1'b0;
+    end else begin
+      tbl_rd_r <= state_nxt == FAC_WRITE && !next_fail && phase_nxt == 2'd0;
+      tbl_wr_r <= state_nxt == FAC_WRITE && !next_fail && phase_nxt == RMW_WRITE;
+    end
+  end
+
+  assign o_tbl_rd = tbl_rd_r;
+  assign o_tbl_wr = tbl_wr_r;
+  assign o_tbl_addr = {chan_r, run_k_r};
+  assign o_tbl_wdata = {i_tbl_rdata[31:16], write_offset_r};
+
+  // the offset waits in a register during the read, so the channel select stays off the path to the macro
+  always_ff @(posedge i_clk) begin
+    write_offset_r <= chan_offset;
+  end
 
   // status
   always_ff @(posedge i_clk) begin
@@ -712,9 +742,14 @@ module lrp_cal_factory
       pick1_valid_r |-> !add_valid_r && !mid_valid_r && !high_valid_r && !write_valid_r
       && !ref_take_r && ref_carry_r == '0);
 
+  a_access_registers :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      tbl_rd_r == (state_r == FAC_WRITE && !chan_fail_r && phase_r == 2'd0)
+      && tbl_wr_r == (state_r == FAC_WRITE && !chan_fail_r && phase_r == RMW_WRITE));
+
   a_write_after_its_decode :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      state_r == FAC_WRITE && phase_r == RMW_WRITE && !chan_fail |-> $past(
+      state_r == FAC_WRITE && phase_r == RMW_WRITE && !chan_fail_r |-> $past(
       o_tbl_rd, ECC_READ_LAT
   ));
 

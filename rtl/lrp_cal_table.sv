@@ -92,22 +92,31 @@ module lrp_cal_table
   assign o_shadow_ready = shadow_ready_r;
   assign o_start_bank   = active_r ^ flip_pend_r ^ swap_at_start;
 
+  // A factory write is issued three cycles after its read, so it meets that read's decode, and is dropped
+  // when the read was uncorrectable. The table drops it rather than the factory, which keeps the decode off the
+  // select of the write data.
+  logic fac_write;
+
+  assign fac_write = i_fac_wr && !o_fac_ue;
+
   // a copy enters a new table epoch when it becomes active or takes factory results
   for (genvar b = 0; b < 2; b++) begin : g_new
-    assign o_bank_new[b] = (flip && (b != 0) != active_r) || (i_fac_wr && (b != 0) == active_r);
+    assign o_bank_new[b] = (flip && (b != 0) != active_r) || (fac_write && (b != 0) == active_r);
   end
 
   // table clear after reset, word w of both copies in cycle w
-  logic [TBL_ADDR_W:0] clear_addr_r;
-  logic                clearing;
-
-  assign clearing = clear_addr_r < (TBL_ADDR_W + 1)'(WORDS);
+  logic [TBL_ADDR_W-1:0] clear_addr_r;
+  logic                  clearing;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_addr_r <= '0;
+      clearing     <= 1'b1;
     end else if (clearing) begin
       clear_addr_r <= clear_addr_r + 1'b1;
+      if (clear_addr_r == TBL_ADDR_W'(WORDS - 1)) begin
+        clearing <= 1'b0;
+      end
     end
   end
 
@@ -163,7 +172,7 @@ module lrp_cal_table
     assign snap_rd = i_snap_rd && (b != 0) == i_snap_bank;
     assign rb_hit[b]      = rb_pend_r && !clearing && (b != 0) == rb_bank && !load_wr && !fac_use && !snap_rd;
     assign busy = clearing || load_wr || fac_use || snap_rd || rb_hit[b];
-    assign load_fac_wr[b] = load_wr || (fac_use && i_fac_wr);
+    assign load_fac_wr[b] = load_wr || (fac_use && fac_write);
     assign scrub_rd[b] = scrub_want && (b != 0) == scrub_copy_r && !busy;
     assign scrub_wb[b] = scrub_wb_pend_r && (b != 0) == scrub_copy_r && !busy;
 
@@ -171,7 +180,7 @@ module lrp_cal_table
       ram_en[b] = busy || scrub_rd[b] || scrub_wb[b];
       ram_we[b] = clearing || load_fac_wr[b] || scrub_wb[b];
       if (clearing) begin
-        ram_addr[b]  = TBL_ADDR_W'(clear_addr_r);
+        ram_addr[b]  = clear_addr_r;
         ram_wdata[b] = '0;
       end else if (load_wr) begin
         ram_addr[b]  = i_wr.addr;
