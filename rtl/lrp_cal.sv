@@ -34,10 +34,10 @@ module lrp_cal
     output logic                           o_drift,
     input  ecc_cfg_t                       i_ecc_cfg,
     input  ecc_inj_t                       i_ecc_inj,
-    output ecc_ev_t                        o_ecc_ev_table,
-    output ecc_inj_done_t                  o_ecc_inj_done_table,
-    output ecc_ev_t                        o_ecc_ev_coef,
-    output ecc_inj_done_t                  o_ecc_inj_done_coef,
+    output ecc_ev_t                        o_tbl_ecc_ev,
+    output ecc_inj_done_t                  o_tbl_inj_done,
+    output ecc_ev_t                        o_coef_ecc_ev,
+    output ecc_inj_done_t                  o_coef_inj_done,
     output logic                           o_tbl_clear_done
 );
 
@@ -98,8 +98,8 @@ module lrp_cal
       .o_rb_data     (o_tbl_rd_data),
       .i_ecc_cfg     (i_ecc_cfg),
       .i_ecc_inj     (i_ecc_inj),
-      .o_ecc_ev      (o_ecc_ev_table),
-      .o_ecc_inj_done(o_ecc_inj_done_table),
+      .o_ecc_ev      (o_tbl_ecc_ev),
+      .o_ecc_inj_done(o_tbl_inj_done),
       .o_clear_done  (clear_done)
   );
 
@@ -189,8 +189,8 @@ module lrp_cal
       .o_walk_odd    (walk_odd),
       .o_coef_ue     (coef_ue),
       .i_ecc_inj     (i_ecc_inj),
-      .o_ecc_ev      (o_ecc_ev_coef),
-      .o_ecc_inj_done(o_ecc_inj_done_coef)
+      .o_ecc_ev      (o_coef_ecc_ev),
+      .o_ecc_inj_done(o_coef_inj_done)
   );
 
   // reference time and drift filter

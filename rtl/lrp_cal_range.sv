@@ -237,6 +237,7 @@ module lrp_cal_range
     item_d.flags.event_err    = tag_e_r.pt_flags.event_err;
     item_d.flags.pileup_sat   = tag_e_r.meas.flags.pileup_sat;
     item_d.flags.floor_hit    = tag_e_r.meas.flags.floor_hit;
+    item_d.flags.hist_ecc     = tag_e_r.meas.flags.hist_ecc;
     item_d.flags.factory      = tag_e_r.factory;
     item_d.flags.zoom_short   = tag_e_r.zoom_short;
     item_d.flags.cal_ecc      = i_ecc_all[ctx_e] || i_ecc_chan[ctx_e][chan_e];
