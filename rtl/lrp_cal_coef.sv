@@ -66,9 +66,14 @@ module lrp_cal_coef
       end else if (inj_take) begin
         inj_taken_r <= 1'b1;
       end
-      o_ecc_inj_done.done <= inj_take;
-      o_ecc_inj_done.inst <= ECC_INST_W'({i_coef_ctx, 1'b0});
-      o_ecc_inj_done.word <= ECC_WORD_W'(i_coef_addr);
+      o_ecc_inj_done <= '0;
+      if (inj_take) begin
+        o_ecc_inj_done <= '{
+            done: 1'b1,
+            inst: ECC_INST_W'({i_coef_ctx, 1'b0}),
+            word: ECC_WORD_W'(i_coef_addr)
+        };
+      end
     end
   end
 
@@ -200,7 +205,7 @@ module lrp_cal_coef
     ev_now.ce      = '0;
     ev_now.ue      = '0;
     ev_now.ue_inst = '0;
-    ev_now.ue_word = ECC_WORD_W'(chan_r[ECC_READ_LAT-1]);
+    ev_now.ue_word = read_ue != '0 ? ECC_WORD_W'(chan_r[ECC_READ_LAT-1]) : '0;
     for (int m = MACROS - 1; m >= 0; m--) begin
       ev_now.ce = ev_now.ce + ECC_NUM_W'(read_ce[m]);
       ev_now.ue = ev_now.ue + ECC_NUM_W'(read_ue[m]);
@@ -221,6 +226,11 @@ module lrp_cal_coef
   assign o_ecc_ev = ev_r[EV_REGS-1];
 
 `ifndef SYNTHESIS
+  a_events_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {o_ecc_ev, o_ecc_inj_done}
+  ));
+
   a_one_set_read :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) $countones(
       macro_rvalid

@@ -332,9 +332,10 @@ module lrp_cal_table
       end else if (inj_take) begin
         inj_taken_r <= 1'b1;
       end
-      o_ecc_inj_done.done <= inj_take;
-      o_ecc_inj_done.inst <= ECC_INST_W'(inj_copy);
-      o_ecc_inj_done.word <= ram_addr[inj_copy];
+      o_ecc_inj_done <= '0;
+      if (inj_take) begin
+        o_ecc_inj_done <= '{done: 1'b1, inst: ECC_INST_W'(inj_copy), word: ram_addr[inj_copy]};
+      end
     end
   end
 
@@ -356,8 +357,12 @@ module lrp_cal_table
     read_ue        = ram_rvalid & ram_ue;
     ev_now.ce      = ECC_NUM_W'(read_ce[0]) + ECC_NUM_W'(read_ce[1]);
     ev_now.ue      = ECC_NUM_W'(read_ue[0]) + ECC_NUM_W'(read_ue[1]);
-    ev_now.ue_inst = ECC_INST_W'(!read_ue[0]);
-    ev_now.ue_word = word_r[ECC_READ_LAT-1][!read_ue[0]];
+    ev_now.ue_inst = '0;
+    ev_now.ue_word = '0;
+    if (read_ue != '0) begin
+      ev_now.ue_inst = ECC_INST_W'(!read_ue[0]);
+      ev_now.ue_word = word_r[ECC_READ_LAT-1][!read_ue[0]];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -493,6 +498,11 @@ module lrp_cal_table
 
   a_scrub_pending_not_newer :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !pend_newer);
+
+  a_events_known :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !$isunknown(
+      {o_ecc_ev, o_ecc_inj_done}
+  ));
 
   a_one_injection :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) !(ram_flip[0] != '0 && ram_flip[1] != '0));
