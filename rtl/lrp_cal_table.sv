@@ -180,22 +180,29 @@ module lrp_cal_table
       ram_en[b] = busy || scrub_rd[b] || scrub_wb[b];
       ram_we[b] = clearing || load_fac_wr[b] || scrub_wb[b];
       if (clearing) begin
-        ram_addr[b]  = clear_addr_r;
+        ram_addr[b] = clear_addr_r;
+      end else if (load_wr) begin
+        ram_addr[b] = i_wr.addr;
+      end else if (fac_use) begin
+        ram_addr[b] = i_fac_addr;
+      end else if (snap_rd) begin
+        ram_addr[b] = i_snap_addr;
+      end else if (rb_hit[b]) begin
+        ram_addr[b] = rb_addr_r;
+      end else begin
+        ram_addr[b] = scrub_word_r;
+      end
+    end
+
+    // write data selected by the writers alone, since the encoder follows it
+    always_comb begin
+      if (clearing) begin
         ram_wdata[b] = '0;
       end else if (load_wr) begin
-        ram_addr[b]  = i_wr.addr;
         ram_wdata[b] = i_wr.data;
       end else if (fac_use) begin
-        ram_addr[b]  = i_fac_addr;
         ram_wdata[b] = i_fac_wdata;
-      end else if (snap_rd) begin
-        ram_addr[b]  = i_snap_addr;
-        ram_wdata[b] = '0;
-      end else if (rb_hit[b]) begin
-        ram_addr[b]  = rb_addr_r;
-        ram_wdata[b] = '0;
       end else begin
-        ram_addr[b]  = scrub_word_r;
         ram_wdata[b] = scrub_wb_data_r;
       end
     end
