@@ -105,12 +105,11 @@ Coefficient snapshot
 
 At every point start the context's coefficient set is filled from the copy that is active after any swap of that
 cycle. The set is complete 160 cycles after the point start cycle (or after the end of the table clear), long before
-the point's reference result or
-records can arrive. Point starts that come while a snapshot runs are queued (up to four) and served in order, each
-reading the copy that was active after its own start. A later start can swap that copy into the shadow, which a
-table load then rewrites. At ``i_tbl_load_start`` the number of snapshots queued or running is therefore taken into a
-count, which falls as each of them ends, and ``o_tbl_hold`` is high while it is nonzero. lrp_dma requests no image
-burst while ``o_tbl_hold`` is high. Snapshots that start after the load start need no wait, because a load clears
+the point's reference result or records can arrive. Point starts that come while a snapshot runs are queued (up to
+four) and served in order, each reading the copy that was active after its own start. A later start can swap that
+copy into the shadow, which a table load then rewrites. At ``i_tbl_load_start`` the number of snapshots queued or
+running is therefore taken into a count, which falls as each of them ends, and ``o_tbl_hold`` is high while it is
+nonzero. lrp_dma requests no image burst while ``o_tbl_hold`` is high. Snapshots that start after the load start need no wait, because a load clears
 SHADOW_READY and so blocks every swap until it is done. An assertion checks that no table word is written while
 ``o_tbl_hold`` is high.
 The temperature code, T_BASE and T_SHIFT are those of the context. A T_SHIFT above 8 is used as 8.
