@@ -283,20 +283,11 @@ module lrp_top
   logic                                                      evt_health;
 
   // memory protection
-  /* verilator lint_off UNUSEDSIGNAL */
   ecc_cfg_t                                                  ecc_cfg;
   ecc_inj_t                                                  ecc_inj;
   ecc_ev_t        [     ECC_CLASSES-1:0]                     ecc_ev;
   ecc_inj_done_t  [     ECC_CLASSES-1:0]                     ecc_inj_done;
   logic                                                      tbl_clear_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ecc_ev[ECC_TABLE] = '0;
-  assign ecc_inj_done[ECC_TABLE] = '0;
-  assign tbl_clear_done = 1'b1;
-  assign ecc_ev[ECC_COEF] = '0;
-  assign ecc_inj_done[ECC_COEF] = '0;
-
 
   // ingress
   lrp_ingress u_ingress (
@@ -510,6 +501,7 @@ module lrp_top
       .i_running       (running),
       .i_ref_valid     (ref_valid),
       .i_ref           (ref_res),
+      .i_ref_ecc       (ref_ecc),
       .i_meas_valid    (meas_valid),
       .i_meas          (meas),
       .o_rec_valid     (cal_valid),
@@ -531,7 +523,14 @@ module lrp_top
       .o_cal_done      (evt_cal_done),
       .o_cal_err       (evt_cal_err),
       .o_cal_fail      (cal_fail),
-      .o_drift         (evt_drift)
+      .o_drift         (evt_drift),
+      .i_ecc_cfg       (ecc_cfg),
+      .i_ecc_inj       (ecc_inj),
+      .o_tbl_ecc_ev    (ecc_ev[ECC_TABLE]),
+      .o_tbl_inj_done  (ecc_inj_done[ECC_TABLE]),
+      .o_coef_ecc_ev   (ecc_ev[ECC_COEF]),
+      .o_coef_inj_done (ecc_inj_done[ECC_COEF]),
+      .o_tbl_clear_done(tbl_clear_done)
   );
 
   // coincidence filter and echo cut
