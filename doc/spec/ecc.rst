@@ -128,7 +128,7 @@ Classes and instances
      - ``4 half + word``, 0 to 7
      - buffer word, 0 to 255
 
-Receive channel c lives in bank ``c / 8`` at slot ``c mod 8``, and reference channel 64 + j in bank 8 + j at slot
+Receive channel c lives in bank ``c mod 8`` at slot ``c / 8``, and reference channel 64 + j in bank 8 + j at slot
 0. Bin b of slot s of a buffer is word ``(1024 s + b) / 4`` of sub-array ``b mod 4`` (a zoom point addresses its
 buffer with the same rule, the time bin in place of b).
 
