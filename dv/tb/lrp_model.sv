@@ -145,6 +145,15 @@ package lrp_model_pkg;
     int angle_index = -2;
     bit [7:0] angle_swaps;
 
+    // memory protection: channels marked in this point, receive channels with an uncorrectable snapshot word, an
+    // uncorrectable snapshot word of rows 64 and 65 or the walk, an all-channel ECC point, and the record flags
+    bit [65:0] ecc_marked;
+    bit [63:0] ecc_cal;
+    bit ecc_cal_all;
+    bit ecc_all;
+    bit [63:0] hist_ecc;
+    bit [63:0] cal_ecc;
+
     function new(int num);
       this.num = num;
       foreach (h[ch, b]) begin
@@ -211,6 +220,12 @@ package lrp_model_pkg;
     bit started;
   endclass
 
+  typedef struct {
+    lrp_table tbl;
+    int word;
+    longint cycle;
+  } ecc_table_ue_t;
+
   class lrp_model;
     tb_memory mem;
 
@@ -237,6 +252,12 @@ package lrp_model_pkg;
     longint unsigned local_rejects;
     // the point processed last, whose lists the next point reads
     dv_point coinc_last;
+
+    // Uncorrectable words that a test plants: the channels marked in a point, by point number, set before the
+    // point closes, and the table words, each with the table it was planted in and the cycle. A table word stays
+    // uncorrectable in its copy until a load rewrites the copy, which gives the model a new table.
+    bit [65:0] ecc_hist_plan[int];
+    ecc_table_ue_t ecc_table_ue[$];
 
     // ring
     int tail;
@@ -447,6 +468,8 @@ package lrp_model_pkg;
       coinc_drops = 0;
       local_rejects = 0;
       coinc_last = null;
+      ecc_hist_plan.delete();
+      ecc_table_ue.delete();
       tail = 0;
       halted = 0;
       flush_refused = 0;
@@ -2060,7 +2083,7 @@ package lrp_model_pkg;
         end
         p.have_ref[i] = 0;
         p.ref_time[i] = 0;
-        if (bestv >= p.cfg.ref_min && bestv >= 1) begin
+        if (bestv >= p.cfg.ref_min && bestv >= 1 && !p.ecc_marked[ch]) begin
           longint hh = 0;
           longint sd = 0;
           longint sr = 0;
@@ -2099,7 +2122,7 @@ package lrp_model_pkg;
       p.drift = 0;
       p.t_use = p.t_ref;
       if (!p.cfg.track || p.factory) track_valid = 0;
-      else if (!p.ref_lost) begin
+      else if (!p.ref_lost && !p.ecc_all) begin
         longint e = longint'(p.t_ref) - p.t_nom;
         longint d;
         if (p.tbl != track_tbl) begin
@@ -2343,18 +2366,18 @@ package lrp_model_pkg;
             if (ch + s < 0 || ch + s > 63) begin
               n++;
               note("coinc_absent_edge");
-            end else n += supports(p.cands[ch+s], e, c.coinc_window, "space");
+            end else n += ecc_supports(p, ch + s, e, c.coinc_window, "space");
           end
         if (c.coinc_prev) begin
           if (!p.has_prev) n++;
-          else n += supports(prev.cands[ch], e, c.coinc_window, "prev");
+          else n += ecc_supports(prev, ch, e, c.coinc_window, "prev");
         end
         if (c.coinc_diag)
           for (int s = -1; s <= 1; s += 2) begin
             if (ch + s < 0 || ch + s > 63 || !p.has_prev) begin
               n++;
               if (p.has_prev) note("coinc_diag_absent_edge");
-            end else n += supports(prev.cands[ch+s], e, c.coinc_window, "diag");
+            end else n += ecc_supports(prev, ch + s, e, c.coinc_window, "diag");
           end
         e.support = n;
         e.pass = (n >= c.coinc_need) || (c.coinc_strong != 0 && e.sig >= c.coinc_strong);
@@ -2485,10 +2508,12 @@ package lrp_model_pkg;
       p.rec[ch][12] = (p.ref_missing > 255) ? 255 : p.ref_missing;
       p.rec[ch][13] = (p.ref_double > 255) ? 255 : p.ref_double;
       if (p.zoom) put(p, ch, 14, 2, p.n_fine);
+      ecc_flags(p, ch);
     endfunction
 
     function void process(dv_point p);
       if (p.tbl == null) return;
+      ecc_point(p);
       p.temp_clamped = temp_clamped(p);
       reference(p);
       for (int ch = 0; ch < 64; ch++) channel(p, ch);
@@ -2519,14 +2544,14 @@ package lrp_model_pkg;
       if (fact_first) fact_k = k;
       else if (k != fact_k) fact_k_changed = 1;
       fact_first = 0;
-      if (!p.ref_lost) begin
+      if (!p.ref_lost && !p.ecc_all) begin
         fact_n++;
         for (int ch = 0; ch < 64; ch++) begin
           int best = -1;
           foreach (p.echoes[ch][i])
           if (!p.echoes[ch][i].dropped && (best < 0 || p.echoes[ch][i].sig > p.echoes[ch][best].sig))
             best = i;
-          if (best >= 0) begin
+          if (best >= 0 && !p.hist_ecc[ch] && !p.cal_ecc[ch]) begin
             dv_echo e = p.echoes[ch][best];
             longint off4;
             longint g4;
@@ -2573,11 +2598,111 @@ package lrp_model_pkg;
         fact_err = 1;
         return;
       end
+      ecc_factory_fail();
       // a group that writes no offset leaves the table, and so its epoch, as it was
-      if (fact_fail != '1) active = active.copy();
+      if (fact_fail != '1) active = ecc_table_copy(active);
       for (int ch = 0; ch < 66; ch++)
       if (!fact_fail[ch]) active.w[16*ch+fact_k][15:0] = fact_offset[ch][15:0];
       int_must[IRQ_CAL_DONE] = 1;
+    endfunction
+
+    // memory protection
+
+    // the test's plan for the point
+    function void ecc_point(dv_point p);
+      p.ecc_marked = ecc_hist_plan.exists(p.num) ? ecc_hist_plan[p.num] : '0;
+      p.ecc_cal = 0;
+      p.ecc_cal_all = 0;
+      p.hist_ecc = 0;
+      p.cal_ecc = 0;
+      foreach (ecc_table_ue[i])
+      if (ecc_table_ue[i].tbl == p.tbl && ecc_table_ue[i].cycle < p.start_cycle &&
+          ecc_snapshot_reads(p, ecc_table_ue[i].word)) begin
+        if (ecc_table_ue[i].word >= 16 * 64) p.ecc_cal_all = 1;
+        else p.ecc_cal[ecc_table_ue[i].word/16] = 1;
+      end
+      p.ecc_all = p.ecc_cal_all || p.ecc_marked[65:64] != 0;
+      if (p.ecc_marked[65:64] != 0) note("ecc_reference_marked");
+      if (p.ecc_all) note("ecc_all_channel_point");
+    endfunction
+
+    // a neighbour record of a channel marked in its own point is absent and supports every candidate
+    function bit ecc_supports(dv_point q, int nb, dv_echo e, int window, string kind);
+      if (q.ecc_marked[nb]) begin
+        note({"ecc_coinc_", kind, "_marked"});
+        return 1;
+      end
+      return supports(q.cands[nb], e, window, kind);
+    endfunction
+
+    // HIST_ECC: the channel or a reference channel marked, or with the filter on a candidate list and an enabled
+    // neighbour record of a marked channel
+    function bit ecc_hist_flag(dv_point p, int ch);
+      dv_cfg_t c = p.cfg;
+      dv_point prev = coinc_last;
+      if (p.ecc_marked[ch] || p.ecc_marked[65:64] != 0) return 1;
+      if (!c.coinc_en || p.cands[ch].size() == 0) return 0;
+      if (c.coinc_space)
+        for (int s = -1; s <= 1; s += 2) if (ch + s >= 0 && ch + s <= 63 && p.ecc_marked[ch+s]) return 1;
+      if (!p.has_prev || prev == null) return 0;
+      if (c.coinc_prev && prev.ecc_marked[ch]) return 1;
+      if (c.coinc_diag)
+        for (int s = -1; s <= 1; s += 2) if (ch + s >= 0 && ch + s <= 63 && prev.ecc_marked[ch+s]) return 1;
+      return 0;
+    endfunction
+
+    // bits 3 and 4 of byte 7
+    function void ecc_flags(dv_point p, int ch);
+      p.hist_ecc[ch] = ecc_hist_flag(p, ch);
+      p.cal_ecc[ch] = p.ecc_cal[ch] || p.ecc_cal_all;
+      p.rec[ch][7][3] = p.hist_ecc[ch];
+      p.rec[ch][7][4] = p.cal_ecc[ch];
+      if (p.hist_ecc[ch] && !p.ecc_marked[ch] && p.ecc_marked[65:64] == 0) note("ecc_hist_from_neighbour");
+    endfunction
+
+    function void ecc_table_upset(lrp_table t, int word);
+      ecc_table_ue_t u;
+      u.tbl = t;
+      u.word = word;
+      u.cycle = now;
+      ecc_table_ue.push_back(u);
+    endfunction
+
+    function bit ecc_table_word_ue(lrp_table t, int word);
+      foreach (ecc_table_ue[i]) if (ecc_table_ue[i].tbl == t && ecc_table_ue[i].word == word) return 1;
+      return 0;
+    endfunction
+
+    // row k of the snapshot table, whose rows k and min(k + 1, 15) of every channel and the walk words it reads
+    function int ecc_snapshot_row(dv_point p);
+      int sh = (p.cfg.t_shift > 8) ? 8 : p.cfg.t_shift;
+      int d = p.temp - p.cfg.t_base;
+      if (d < 0) return 0;
+      if (d >= 15 << sh) return 15;
+      return d >> sh;
+    endfunction
+
+    function bit ecc_snapshot_reads(dv_point p, int word);
+      int k = ecc_snapshot_row(p);
+      if (word >= 1056) return 1;
+      return word % 16 == k || word % 16 == ((k < 15) ? k + 1 : 15);
+    endfunction
+
+    // a factory write whose read is uncorrectable leaves its word and fails its channel
+    function void ecc_factory_fail();
+      if (fact_k_changed) return;
+      for (int ch = 0; ch < 66; ch++)
+      if (ecc_table_word_ue(active, 16 * ch + fact_k)) begin
+        fact_fail[ch] = 1;
+        note("ecc_factory_word_kept");
+      end
+    endfunction
+
+    // the group writes the copy in place, so its uncorrectable words stay
+    function lrp_table ecc_table_copy(lrp_table t);
+      lrp_table c = t.copy();
+      foreach (ecc_table_ue[i]) if (ecc_table_ue[i].tbl == t) ecc_table_ue[i].tbl = c;
+      return c;
     endfunction
 
     // expected dump word of one bin
