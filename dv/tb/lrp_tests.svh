@@ -1805,6 +1805,7 @@
     `include "lrp_test_xyz.svh"
     `include "lrp_test_xyz_swap.svh"
     `include "lrp_test_xyz_factory.svh"
+    `include "lrp_test_ecc_cal.svh"
 
     // dispatch
 
@@ -1917,6 +1918,12 @@
         "xyz_swap": t_xyz_swap();
         "xyz_reset": t_xyz_reset();
         "xyz_factory_code": t_xyz_factory_code();
+        "ecc_ref": t_ecc_ref();
+        "ecc_coinc": t_ecc_coinc();
+        "ecc_factory": t_ecc_factory();
+        "ecc_reset": t_ecc_reset();
+        "ecc_throughput": t_ecc_throughput();
+        "ecc_latency": t_ecc_latency();
         default: fail($sformatf("unknown test %s", name));
       endcase
       finish();
