@@ -9,19 +9,20 @@
     localparam int ECC_EMPTY_BIN = 5;
     localparam bit [31:0] ECC_CFG_RESET = 32'h0000_0603;
 
-    // injector
+    // injector, until the upset injector is in the testbench
 
     task ecc_flip(int cls, int inst, int word, bit [ECC_CODE_MAX-1:0] mask);
       fail($sformatf("no upset injector in the testbench: flip class %0d instance %0d word %0d", cls, inst, word));
     endtask
 
-    function bit [ECC_CODE_MAX-1:0] ecc_peek(int cls, int inst, int word);
-      fail($sformatf("no upset injector in the testbench: read class %0d instance %0d word %0d", cls, inst, word));
+    function bit [ECC_CODE_MAX-1:0] ecc_state(int cls, int inst, int word, output longint write_cycle);
+      fail($sformatf("no upset injector in the testbench: state of class %0d instance %0d word %0d", cls, inst, word));
+      write_cycle = -1;
       return '0;
     endfunction
 
-    function bit ecc_decodes_ue(int cls, bit [ECC_CODE_MAX-1:0] code);
-      fail($sformatf("no upset injector in the testbench: decode class %0d", cls));
+    function bit ecc_read_ue(int cls, int inst, int word, longint from);
+      fail($sformatf("no upset injector in the testbench: reads of class %0d instance %0d word %0d", cls, inst, word));
       return 0;
     endfunction
 
@@ -71,16 +72,15 @@
 
     // table words
 
-    // The copy that holds the active table: after reset the table clear leaves zeros, and each load writes the
-    // shadow copy, so the data bits of a word tell the copies apart when they hold different values.
+    // The copy that holds the active table. The table clear writes both copies in one cycle, a load writes the
+    // shadow copy, which a later point start makes active, and the factory group writes the active copy, so away
+    // from a pending swap the active copy is the one written last.
     function int ecc_active_copy(int word);
-      bit [ECC_CODE_MAX-1:0] c0 = ecc_peek(ECC_TABLE, 0, word);
-      bit [ECC_CODE_MAX-1:0] c1 = ecc_peek(ECC_TABLE, 1, word);
-      bit hit0 = c0[31:0] == model.active.w[word];
-      bit hit1 = c1[31:0] == model.active.w[word];
-      check(hit0 != hit1, $sformatf("ecc: table word %0d does not tell the copies apart (%08h, %08h, active %08h)",
-                                    word, c0[31:0], c1[31:0], model.active.w[word]));
-      return hit1 ? 1 : 0;
+      longint written[2];
+      for (int c = 0; c < 2; c++) void'(ecc_state(ECC_TABLE, c, word, written[c]));
+      check(written[0] != written[1], $sformatf("ecc: both table copies of word %0d written in cycle %0d", word,
+                                                written[0]));
+      return (written[1] > written[0]) ? 1 : 0;
     endfunction
 
     // a double flip in two check bits of a word of the active copy
@@ -106,6 +106,27 @@
       return n;
     endfunction
 
+    // Records written that differ from the model's, which knows the planted words. The scoreboard checks only
+    // the flags of a record whose channel an uncorrectable read marks, so the tests compare every byte here.
+    function int ecc_records_off(dv_point p);
+      int n = 0;
+      for (int ch = 0; ch < 64; ch++) begin
+        bit same = 1;
+        for (int b = 0; b < 64; b++) if (ecc_rec8(p, ch, b) != p.rec[ch][b]) same = 0;
+        if (!same) begin
+          n++;
+          if (n <= 3) fail(sb.rec_diff(p, ch, p.buf_addr + model.rec_bytes(p) * ch));
+        end
+      end
+      return n;
+    endfunction
+
+    // The table scrubber would read a planted table word in a point that never uses it, and the scoreboard maps a
+    // table read to the latest point started, so the tests that plant table words turn the scrubber off.
+    task ecc_table_scrub_off();
+      write(REG_ECC_CFG, ECC_CFG_RESET & ~32'h1);
+    endtask
+
     task ecc_wait_mid(longint m0, int index, int shots);
       wait_markers(m0 + 1 + index * shots + shots / 2);
     endtask
@@ -125,6 +146,7 @@
       reset();
       scene_surfaces(1, 2, 4.0, 12.0);
       bring_up(frame(shots, 4), gate_reg(ECC_GATE_LO, 1023));
+      ecc_table_scrub_off();
       write(REG_TRACK_CFG, 48);
       write(REG_CAL_CTRL, 32'h0000_0302 | (2 << 4));
 
@@ -170,6 +192,7 @@
         bit hist = (i == 2 || i == 4);
         bit cal = p.ecc_cal_all;
         byte unsigned flags = ecc_rec8(p, 0, 4);
+        check(ecc_records_off(p) == 0, $sformatf("ecc_ref: point %0d has records other than the model's", i));
         check(ecc_records_with(p, hist, cal) == 64, $sformatf(
               "ecc_ref: point %0d has %0d of 64 records with HIST_ECC %0d and CAL_ECC %0d", i,
               ecc_records_with(p, hist, cal), hist, cal));
@@ -222,6 +245,7 @@
         plant.ambient_per_ns[ch] = 0.001;
       end
       bring_up(frame(shots, 4), gate_reg(ECC_GATE_LO, 1023));
+      ecc_table_scrub_off();
       temp.code = 6 * 256;
       write(REG_CAL_TARGET, 1600);
       write(REG_CAL_SHOTS, 6 * shots);
@@ -259,6 +283,8 @@
       for (int i = 0; i < 6 && i < model.points.size(); i++) begin
         bit hist = (i == 1 || i == 3);
         bit cal = (i == 5);
+        check(ecc_records_off(model.points[i]) == 0, $sformatf("ecc_ref: factory point %0d has records other than the model's",
+                                                              i));
         check(ecc_records_with(model.points[i], hist, cal) == 64, $sformatf(
               "ecc_ref: factory point %0d has %0d of 64 records with HIST_ECC %0d and CAL_ECC %0d", i,
               ecc_records_with(model.points[i], hist, cal), hist, cal));
@@ -277,6 +303,7 @@
                                                      sb.points_checked - points0));
       for (int i = first_later; i < model.points.size(); i++) begin
         dv_point p = model.points[i];
+        check(ecc_records_off(p) == 0, $sformatf("ecc_ref: later point %0d has records other than the model's", i));
         check(ecc_records_with(p, 0, 0) == 64, $sformatf("ecc_ref: later point %0d has %0d of 64 unflagged records",
                                                          i, ecc_records_with(p, 0, 0)));
         for (int ch = 0; ch < 64; ch++) begin
@@ -348,6 +375,7 @@
         dv_point p = model.points[i];
         dv_point q = new p;
         int chans[$];
+        check(ecc_records_off(p) == 0, $sformatf("ecc_coinc: point %0d has records other than the model's", i));
         clean.process(q);
         if (marks.exists(i)) chans = marks[i];
         foreach (chans[j])
@@ -386,8 +414,11 @@
       int word;
       int copy;
       bit [ECC_CODE_MAX-1:0] mask;
-      bit [ECC_CODE_MAX-1:0] stored;
-      bit [ECC_CODE_MAX-1:0] kept;
+      bit [ECC_CODE_MAX-1:0] state;
+      longint written;
+      longint kept_since;
+      longint readback;
+      bit [31:0] stored;
       bit [31:0] d;
       longint m0;
       max_cycles = 1500000;
@@ -400,59 +431,61 @@
         plant.ambient_per_ns[c] = 0.001;
       end
       bring_up(frame(shots, 4), gate_reg(ECC_GATE_LO, 1023));
+      ecc_table_scrub_off();
       temp.code = 6 * 256;
       write(REG_CAL_TARGET, 1600);
       write(REG_CAL_SHOTS, 4 * shots);
       write(REG_INT_ENABLE, (1 << IRQ_CAL_DONE) | (1 << IRQ_CAL_ERR));
       write(REG_CAL_CTRL, 32'h0000_0341);
-      post_points(5);
+      post_points(6);
       m0 = stream.sent_markers;
       arm();
       sync_shot();
-      plant_shots(4 * shots);
+      plant_shots(5 * shots);
 
-      // two gain bits of the target word, flipped after the last point's snapshot
+      // Two check bits of the gain word of the target row, flipped after the snapshot of the run's last point, so
+      // that only the factory read and the snapshot of point 4, which starts before the group, read it.
       ecc_wait_mid(m0, 3, shots);
       ch = rng.range(63, 0);
       k = model.fact_k;
       word = 16 * ch + k;
       copy = ecc_active_copy(word);
-      mask = ECC_CODE_MAX'(3) << (16 + rng.range(14, 0));
-      stored = ecc_peek(ECC_TABLE, copy, word);
+      mask = ecc_check_pair(ECC_TABLE_DATA_BITS, rng.range(5, 0));
+      stored = model.active.w[word];
+      void'(ecc_state(ECC_TABLE, copy, word, written));
       ecc_flip(ECC_TABLE, copy, word, mask);
       model.ecc_table_upset(model.active, word);
-      wait_markers(m0 + 1 + 3 * shots + 1);
+      wait_markers(m0 + 1 + 4 * shots + 1);
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
       check_counters();
-      check(sb.points_checked == 4, $sformatf("ecc_factory: %0d points delivered, expected 4", sb.points_checked));
+      check(sb.points_checked == 5, $sformatf("ecc_factory: %0d points delivered, expected 5", sb.points_checked));
+      if (model.points.size() == 5) begin
+        dv_point p = model.points[4];
+        check(ecc_records_off(p) == 0, "ecc_factory: point 4 has records other than the model's");
+        for (int c = 0; c < 64; c++) begin
+          byte unsigned b = ecc_rec8(p, c, 7);
+          check(b[4] == (c == ch) && !b[3], $sformatf("ecc_factory: point 4 channel %0d HIST_ECC %0d CAL_ECC %0d", c,
+                                                      b[3], b[4]));
+        end
+      end
       check(model.int_must[IRQ_CAL_DONE], "ecc_factory: the factory run never ended");
       check(model.fact_k == k, $sformatf("ecc_factory: breakpoint %0d, expected %0d", model.fact_k, k));
       check(model.fact_cnt[ch] > 0 && 2 * model.fact_cnt[ch] >= model.fact_n, $sformatf(
             "ecc_factory: channel %0d fails on its count (%0d of %0d), so the word rule is not what fails it", ch,
             model.fact_cnt[ch], model.fact_n));
 
-      // the word left as it was, with its flips
-      kept = ecc_peek(ECC_TABLE, copy, word);
-      check(kept == (stored ^ mask), $sformatf("ecc_factory: copy %0d word %0d holds %010h, expected %010h", copy,
-                                                word, kept, stored ^ mask));
-      check(ecc_decodes_ue(ECC_TABLE, kept), $sformatf("ecc_factory: copy %0d word %0d does not decode uncorrectable",
-                                                      copy, word));
-      for (int c = 0; c < 66; c++) begin
-        bit [31:0] exp = model.active.w[16*c+k];
-        if (c == ch) exp = exp ^ mask[31:0];
-        write(REG_TBL_ADDR, 16 * c + k);
-        apb.read(REG_TBL_DATA, d);
-        check(d == exp, $sformatf("ecc_factory: TBL_DATA word %0d (channel %0d): %08h, expected %08h", 16 * c + k, c, d,
-                                  exp));
-      end
-      for (int i = 0; i < 3; i++) begin
-        bit [31:0] v;
-        bit known;
-        void'(model.apb_read(12'(REG_CAL_FAIL0 + 4 * i), v, known));
-        expect_reg(12'(REG_CAL_FAIL0 + 4 * i), v, '1, "after the run");
-      end
+      // the word left as it was, with its flips, and read back as uncorrectable
+      state = ecc_state(ECC_TABLE, copy, word, kept_since);
+      check(state == mask && kept_since == written, $sformatf(
+            "ecc_factory: copy %0d word %0d flipped %010h since cycle %0d, expected %010h since cycle %0d", copy, word,
+            state, kept_since, mask, written));
+      check(model.active.w[word] == stored, $sformatf("ecc_factory: model writes word %0d", word));
+      readback = vif.cycle;
+      factory_results("after a run with an uncorrectable target word");
+      check(ecc_read_ue(ECC_TABLE, copy, word, readback), $sformatf(
+            "ecc_factory: the read-back of copy %0d word %0d did not decode as uncorrectable", copy, word));
       apb.read(12'(REG_CAL_FAIL0 + 4 * (ch / 32)), d);
       check(d[ch%32], $sformatf("ecc_factory: CAL_FAIL lacks channel %0d", ch));
       expect_reg(REG_ECC_LOG, (32'd1 << 31) | (32'(ECC_TABLE) << 24) | (32'(copy) << 16) | 32'(word), '1,
@@ -559,10 +592,11 @@
       expect_reg(REG_ECC_STATUS, 0, '1, "a scrub pass after the reset");
       expect_reg(REG_ECC_LOG, 0, '1, "a scrub pass after the reset");
       for (int i = 0; i < hist_words.size(); i += 2) begin
-        bit [ECC_CODE_MAX-1:0] w = ecc_peek(ECC_HIST, hist_words[i], hist_words[i+1]);
-        bit [ECC_CODE_MAX-1:0] nb = ecc_peek(ECC_HIST, hist_words[i], hist_words[i+1] ^ 1);
-        check(w == nb, $sformatf("ecc_reset: histogram instance %0d word %0d holds %08h, its neighbour %08h",
-                                 hist_words[i], hist_words[i+1], w, nb));
+        longint written;
+        bit [ECC_CODE_MAX-1:0] state = ecc_state(ECC_HIST, hist_words[i], hist_words[i+1], written);
+        check(state == 0 && written >= out_of_reset_cycle, $sformatf(
+              "ecc_reset: histogram instance %0d word %0d flipped %010h, last written in cycle %0d, reset left in %0d",
+              hist_words[i], hist_words[i+1], state, written, out_of_reset_cycle));
       end
     endtask
 
