@@ -603,7 +603,6 @@
     // an injection armed while no write of its class comes, then a reset
     task ecc_reset_mid_injection(int cls);
       bit [31:0] v = 32'h1 | 32'h2 | (32'(cls) << 2);
-      bit [31:0] d;
       write(REG_ECC_INJECT, v);
       expect_reg(REG_ECC_INJECT, v, 32'h0000_07ff, "armed");
       cycles(rng.range(400, 20));
@@ -614,6 +613,9 @@
       run_points(2, 32);
       quiesce(200000);
       check_counters();
+      foreach (model.points[i])
+      check(ecc_records_off(model.points[i]) == 0, $sformatf(
+            "ecc_reset: point %0d after the reset with class %0d armed has records other than the model's", i, cls));
       expect_reg(12'(REG_ECC_COUNT_HIST + 4 * cls), 0, '1, "after points following the disarming reset");
       expect_reg(REG_ECC_INJECT, 0, '1, "after points following the disarming reset");
     endtask
