@@ -627,6 +627,8 @@
                              REG_ECC_COUNT_COEF, REG_ECC_COUNT_DUMP, REG_ECC_LOG, REG_ECC_INJECT};
       foreach (regs[i]) begin
         int id;
+        longint a;
+        longint c0;
         apb_done_t done;
         bit [31:0] d;
         bit [31:0] exp = (regs[i] == REG_ECC_CFG) ? ECC_CFG_RESET : 0;
@@ -640,12 +642,19 @@
         check(d != exp || regs[i] == REG_ECC_COUNT_HIST || regs[i] == REG_ECC_COUNT_COEF ||
               regs[i] == REG_ECC_COUNT_DUMP, $sformatf("ecc_reset: register 0x%03h %08h before the reset already at its reset value",
                                                        regs[i], d));
-        id = apb_at(0, regs[i], 0, 0);
-        reset();
+        // the pin falls in cycle a, and the read waits for cycle 0
+        a = vif.cycle + 3;
+        c0 = a + 20 + RESET_LATENCY;
+        id = apb_at(0, regs[i], 0, c0);
+        while (vif.cycle < a - 1) @(posedge vif.clk);
+        reset_begin(20);
+        reset_end();
+        check(out_of_reset_cycle == c0, $sformatf("ecc_reset: out of reset in cycle a + %0d, expected a + %0d",
+                                                  out_of_reset_cycle - a, c0 - a));
         apb_wait(id, done);
-        check(done.cycle == out_of_reset_cycle + 1 && !done.err && done.rdata == exp, $sformatf(
+        check(done.cycle == c0 + 1 && !done.err && done.rdata == exp, $sformatf(
               "ecc_reset: 0x%03h set up in cycle 0: access in cycle %0d, %08h PSLVERR %0d, expected %08h", regs[i],
-              done.cycle - out_of_reset_cycle, done.rdata, done.err, exp));
+              done.cycle - c0, done.rdata, done.err, exp));
         wait_init();
       end
     endtask
