@@ -2635,13 +2635,15 @@ package lrp_model_pkg;
       return supports(q.cands[nb], e, window, kind);
     endfunction
 
-    // HIST_ECC: the channel or a reference channel marked, or with the filter on a candidate list and an enabled
-    // neighbour record of a marked channel
+    // HIST_ECC: the channel or a reference channel marked, or with the filter on a candidate the centroid kept and
+    // an enabled neighbour record of a marked channel
     function bit ecc_hist_flag(dv_point p, int ch);
       dv_cfg_t c = p.cfg;
       dv_point prev = coinc_last;
+      bit listed = 0;
       if (p.ecc_marked[ch] || p.ecc_marked[65:64] != 0) return 1;
-      if (!c.coinc_en || p.cands[ch].size() == 0) return 0;
+      foreach (p.cands[ch][i]) if (!p.cands[ch][i].dropped) listed = 1;
+      if (!c.coinc_en || !listed) return 0;
       if (c.coinc_space)
         for (int s = -1; s <= 1; s += 2) if (ch + s >= 0 && ch + s <= 63 && p.ecc_marked[ch+s]) return 1;
       if (!p.has_prev || prev == null) return 0;
