@@ -131,6 +131,84 @@
       wait_markers(m0 + 1 + index * shots + shots / 2);
     endtask
 
+    // the model's record rules on cases worked from the specification
+
+    function void ecc_model_cases();
+      int unsigned saved[string] = model.stat;
+      dv_point p0 = new(0);
+      dv_point p1 = new(1);
+      dv_point r = new(2);
+      lrp_table zero = new();
+      bit track_valid = model.track_valid;
+      longint track_f = model.track_f;
+      lrp_table track_tbl = model.track_tbl;
+      dv_point coinc_last = model.coinc_last;
+      longint drops = model.coinc_drops;
+      byte unsigned b;
+
+      // Channel 5 has no support of its own. Channel 4 marked in point 1 and channel 5 marked in point 0 are
+      // absent and give it two, so it passes NEED 2 and carries HIST_ECC, as channel 4 does. Channel 3 beside the
+      // marked channel has only a candidate the centroid dropped, and channel 6 no marked neighbour.
+      p0.cfg = model.decode_cfg();
+      p0.cfg.coinc_en = 1;
+      p0.cfg.coinc_drop = 1;
+      p0.cfg.coinc_need = 2;
+      p0.cfg.coinc_space = 1;
+      p0.cfg.coinc_prev = 1;
+      p0.cfg.coinc_diag = 0;
+      p0.cfg.coinc_window = 4;
+      p0.cfg.coinc_strong = 0;
+      p0.cfg.echoes = 2;
+      p1.cfg = p0.cfg;
+      p0.ecc_marked[5] = 1;
+      p0.cands[5].push_back(coinc_cand(0, 9000, 9, 400));
+      p1.ecc_marked[4] = 1;
+      p1.cands[3].push_back(coinc_cand(0, 0, 0, 300, 1));
+      p1.cands[4].push_back(coinc_cand(0, 5000, 9, 300));
+      p1.cands[5].push_back(coinc_cand(0, 1000, 9, 100));
+      p1.cands[6].push_back(coinc_cand(0, 7000, 9, 200));
+      model.coinc_last = p0;
+      model.coinc(p1);
+      check(p1.cands[5][0].support == 2 && p1.cands[5][0].pass && !p1.cands[5][0].removed, $sformatf(
+            "ecc model case: channel 5 support %0d pass %0d, expected 2 and 1", p1.cands[5][0].support,
+            p1.cands[5][0].pass));
+      check(p1.cands[6][0].support == 0 && p1.cands[6][0].removed, "ecc model case: channel 6 should be removed");
+      for (int ch = 3; ch <= 6; ch++) begin
+        b = p1.rec[ch][7];
+        check(b[3] == (ch == 4 || ch == 5) && !b[4], $sformatf("ecc model case: channel %0d HIST_ECC %0d CAL_ECC %0d",
+                                                              ch, b[3], b[4]));
+      end
+
+      // A marked channel 64 leaves channel 65 alone, and the point leaves the drift filter as it was.
+      r.cfg = model.decode_cfg();
+      r.cfg.track = 1;
+      r.cfg.ref_lo = 0;
+      r.cfg.ref_hi = 100;
+      r.cfg.ref_min = 1;
+      foreach (zero.w[i]) zero.w[i] = 0;
+      r.tbl = zero;
+      r.h[64][10] = 5;
+      r.h[65][20] = 5;
+      r.ecc_marked[64] = 1;
+      r.ecc_all = 1;
+      model.track_valid = 1;
+      model.track_f = 4096 * 7;
+      model.track_tbl = zero;
+      model.reference(r);
+      check(!r.have_ref[0] && r.have_ref[1] && !r.ref_lost && r.t_ref == r.ref_time[1], $sformatf(
+            "ecc model case: reference have %0d%0d lost %0d t_ref %0d, expected channel 65 alone at %0d",
+            r.have_ref[0], r.have_ref[1], r.ref_lost, r.t_ref, r.ref_time[1]));
+      check(r.t_use == r.t_ref && !r.drift && model.track_f == 4096 * 7 && model.track_valid,
+            "ecc model case: an all-channel ECC point moved the drift filter");
+
+      model.track_valid = track_valid;
+      model.track_f = track_f;
+      model.track_tbl = track_tbl;
+      model.coinc_last = coinc_last;
+      model.coinc_drops = drops;
+      model.stat = saved;
+    endfunction
+
     // reference and table upsets under TRACK
 
     task ecc_ref_track();
@@ -324,6 +402,7 @@
 
     task t_ecc_ref();
       max_cycles = 4000000;
+      ecc_model_cases();
       ecc_ref_track();
       ecc_ref_factory();
     endtask
@@ -344,6 +423,7 @@
       marks[3] = '{30};
       marks[5] = '{45, 46};
       marks[6] = '{0, 20};
+      ecc_model_cases();
       reset();
       coinc_bring_up(shots, 4);
       post_points(n + 2);
