@@ -14,6 +14,8 @@ module lrp_cal_factory
     input  logic                         i_ref_valid,
     input  ref_res_t                     i_ref,
     input  logic        [  CONTEXTS-1:0] i_lost,
+    input  logic                         i_ecc_point,
+    input  logic        [  CONTEXTS-1:0] i_ecc_ctx,
     input  logic                         i_rec_valid,
     input  cand_rec_t                    i_rec,
     input  logic signed [          31:0] i_uncal,
@@ -29,6 +31,7 @@ module lrp_cal_factory
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [          31:0] i_tbl_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         i_tbl_ue,
     // run status
     output logic                         o_busy,
     output logic                         o_done,
@@ -44,6 +47,7 @@ module lrp_cal_factory
   localparam int RX_CH_W = $clog2(RX_CHANNELS);
   localparam int BKPT_W = 4;
   localparam int D_W = TEMP_W + 2;
+  localparam logic [1:0] RMW_WRITE = 2'd3;
 
   typedef enum logic [2:0] {
     FAC_IDLE = 3'd0,
@@ -64,10 +68,12 @@ module lrp_cal_factory
   logic       [    CH_W-1:0] chan_r;
   logic       [    CH_W-1:0] result_count_r;
   logic       [         1:0] phase_r;
+  logic       [         1:0] phase_nxt;
   logic       [         2:0] drain_r;
   logic                      run_start;
   logic                      run_end;
   logic                      commit_valid_r;
+  logic                      tbl_rmw_ue;
 
   // run start at the first factory point
   logic                      start_r;
@@ -87,8 +93,12 @@ module lrp_cal_factory
 
   assign run_start = state_r == FAC_IDLE && start_r && i_ctx[start_ctx_r].factory;
 
-  // strongest echo of each channel per point, among the ECHOES best-ranked candidates as without the filter
+  // strongest echo of each channel per point, among the ECHOES best-ranked candidates as without the filter; a
+  // channel with an ECC flag on any of its items counts as one without an echo, and an all-channel ECC point
+  // adds to no sum
   logic               rec_take;
+  logic               rec_ecc;
+  logic               chan_ecc_r;
   logic               ranked;
   logic               better;
   logic               best_valid_r;
@@ -97,7 +107,9 @@ module lrp_cal_factory
   logic [RX_CH_W-1:0] commit_chan_r;
   logic [VALUE_W-1:0] commit_value_r;
 
-  assign rec_take = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory && !i_lost[i_rec.ctx];
+  assign rec_take = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory && !i_lost[i_rec.ctx]
+      && !i_ecc_ctx[i_rec.ctx];
+  assign rec_ecc = i_rec.flags.hist_ecc || i_rec.flags.cal_ecc;
   assign ranked = i_rec.rank < i_ctx[i_rec.ctx].cfg.echoes && i_rec.rank < CAND_RANK_W'(MAX_ECHOES);
   assign better = i_rec.has_echo && !i_rec.dropped && ranked && (!best_valid_r || i_rec.sig > best_sig_r);
   assign run_end  = i_rec_valid && state_r == FAC_ACCUM && i_ctx[i_rec.ctx].factory_last && i_rec.last
@@ -106,9 +118,15 @@ module lrp_cal_factory
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       best_valid_r   <= 1'b0;
+      chan_ecc_r     <= 1'b0;
       commit_valid_r <= 1'b0;
     end else begin
-      commit_valid_r <= rec_take && i_rec.last && (better || best_valid_r);
+      commit_valid_r <= rec_take && i_rec.last && (better || best_valid_r) && !chan_ecc_r && !rec_ecc;
+      if (run_start || (rec_take && i_rec.last)) begin
+        chan_ecc_r <= 1'b0;
+      end else if (rec_take && rec_ecc) begin
+        chan_ecc_r <= 1'b1;
+      end
       if (run_start || (rec_take && i_rec.last)) begin
         best_valid_r <= 1'b0;
       end else if (rec_take && better) begin
@@ -142,6 +160,7 @@ module lrp_cal_factory
   // reference results are taken into registers first
   logic                                ref_take_r;
   logic [REF_CHANNELS-1:0]             ref_have_r;
+  logic                                ref_ecc_r;
   logic [REF_CHANNELS-1:0][TIME_W-1:0] ref_time_r;
   logic [      TEMP_W-1:0]             ref_temp_r;
   logic [      TEMP_W-1:0]             ref_base_r;
@@ -157,6 +176,7 @@ module lrp_cal_factory
 
   always_ff @(posedge i_clk) begin
     ref_have_r  <= i_ref.have;
+    ref_ecc_r   <= i_ecc_point;
     ref_time_r  <= i_ref.ch_time;
     ref_temp_r  <= i_ctx[i_ref.ctx].temp;
     ref_base_r  <= i_ctx[i_ref.ctx].cfg.t_base;
@@ -188,7 +208,7 @@ module lrp_cal_factory
   end
 
   always_ff @(posedge i_clk) begin
-    bkpt2_have_r  <= ref_have_r != '0;
+    bkpt2_have_r  <= ref_have_r != '0 && !ref_ecc_r;
     bkpt2_delta_r <= temp_delta;
     bkpt2_half_r  <= (D_W'(1) << ref_shift_r) >> 1;
     bkpt2_shift_r <= ref_shift_r;
@@ -327,7 +347,7 @@ module lrp_cal_factory
       ref_carry_r <= '0;
     end else begin
       for (int j = 0; j < REF_CHANNELS; j++) begin
-        ref_carry_r[j] <= ref_take_r && ref_have_r[j] && ref_lo[j][SUM_LO_W];
+        ref_carry_r[j] <= ref_take_r && ref_have_r[j] && !ref_ecc_r && ref_lo[j][SUM_LO_W];
       end
     end
   end
@@ -356,7 +376,7 @@ module lrp_cal_factory
         rx_sum_r[write_chan_r][SUM_W-1:2*PART_W] <= top_part_r;
       end
       for (int j = 0; j < REF_CHANNELS; j++) begin
-        if (ref_take_r && ref_have_r[j]) begin
+        if (ref_take_r && ref_have_r[j] && !ref_ecc_r) begin
           ref_sum_r[j][SUM_LO_W-1:0] <= ref_lo[j][SUM_LO_W-1:0];
           ref_count_r[j]             <= ref_count_r[j] + 1'b1;
         end
@@ -367,18 +387,24 @@ module lrp_cal_factory
     end
   end
 
-  logic [15:0] offset_r    [CHANNELS];
+  logic [    15:0] offset_r       [CHANNELS];
 
-  // fail bit and offset of the channel being written
-  logic        chan_fail;
-  logic [15:0] chan_offset;
+  // Fail bit and offset of the channel being written. The fail bit is registered as the channel steps, so
+  // the channel select stays off the path through the table's write port into the macro.
+  logic [CH_W-1:0] chan_nxt;
+  logic            next_fail;
+  logic            chan_fail_r;
+  logic [    15:0] chan_offset;
+  logic [    15:0] write_offset_r;
 
   always_comb begin
-    chan_fail   = 1'b0;
+    next_fail   = 1'b0;
     chan_offset = '0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (int'(chan_nxt) == ch) begin
+        next_fail = fail_r[ch];
+      end
       if (int'(chan_r) == ch) begin
-        chan_fail   = fail_r[ch];
         chan_offset = offset_r[ch];
       end
     end
@@ -414,7 +440,7 @@ module lrp_cal_factory
         end
       end
       FAC_WRITE: begin
-        if (chan_r == CH_W'(CHANNELS - 1) && (chan_fail || phase_r == 2'd2)) begin
+        if (chan_r == CH_W'(CHANNELS - 1) && (chan_fail_r || phase_r == RMW_WRITE)) begin
           state_nxt = FAC_FINISH;
         end
       end
@@ -429,10 +455,11 @@ module lrp_cal_factory
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= FAC_IDLE;
-      chan_r  <= '0;
-      phase_r <= '0;
-      drain_r <= '0;
+      state_r     <= FAC_IDLE;
+      chan_r      <= '0;
+      chan_fail_r <= 1'b0;
+      phase_r     <= '0;
+      drain_r     <= '0;
     end else begin
       state_r <= state_nxt;
       if (state_r == FAC_ACCUM && run_end) begin
@@ -440,19 +467,21 @@ module lrp_cal_factory
       end else if (drain_r != '0) begin
         drain_r <= drain_r - 1'b1;
       end
-      if (state_r != state_nxt) begin
-        chan_r  <= '0;
-        phase_r <= '0;
-      end else if (state_r == FAC_DIVIDE) begin
-        chan_r <= chan_r + 1'b1;
-      end else if (state_r == FAC_WRITE) begin
-        if (chan_fail || phase_r == 2'd2) begin
-          chan_r  <= chan_r + 1'b1;
-          phase_r <= '0;
-        end else begin
-          phase_r <= phase_r + 1'b1;
-        end
-      end
+      chan_r      <= chan_nxt;
+      chan_fail_r <= next_fail;
+      phase_r     <= phase_nxt;
+    end
+  end
+
+  always_comb begin
+    chan_nxt  = chan_r;
+    phase_nxt = '0;
+    if (state_r != state_nxt) begin
+      chan_nxt = '0;
+    end else if (state_r == FAC_DIVIDE || (state_r == FAC_WRITE && (chan_fail_r || phase_r == RMW_WRITE))) begin
+      chan_nxt = chan_r + 1'b1;
+    end else if (state_r == FAC_WRITE) begin
+      phase_nxt = phase_r + 1'b1;
     end
   end
 
@@ -569,6 +598,8 @@ module lrp_cal_factory
       fail_r <= '1;
     end else if (pick3_valid_r) begin
       fail_r[pick3_chan_r] <= pick3_count_r == '0 || {pick3_count_r, 1'b0} < {1'b0, points_r};
+    end else if (tbl_rmw_ue) begin
+      fail_r[chan_r] <= 1'b1;
     end
   end
 
@@ -640,12 +671,33 @@ module lrp_cal_factory
     end
   end
 
-  // read, then write back with the new offset
-  assign o_hold      = state_r == FAC_WRITE || (state_r == FAC_WAIT_SNAP && i_snap_idle);
-  assign o_tbl_rd    = state_r == FAC_WRITE && !chan_fail && phase_r == 2'd0;
-  assign o_tbl_wr    = state_r == FAC_WRITE && !chan_fail && phase_r == 2'd2;
-  assign o_tbl_addr  = {chan_r, run_k_r};
-  assign o_tbl_wdata = {i_tbl_rdata[31:16], chan_offset};
+  // read, then write back with the new offset; the table drops the write when the read was uncorrectable
+  assign tbl_rmw_ue = state_r == FAC_WRITE && !chan_fail_r && phase_r == RMW_WRITE && i_tbl_ue;
+  assign o_hold     = state_r == FAC_WRITE || (state_r == FAC_WAIT_SNAP && i_snap_idle);
+
+  // the table accesses come from registers, loaded from the next state, as they steer the table's write data
+  logic tbl_rd_r;
+  logic tbl_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_rd_r <= 1'b0;
+      tbl_wr_r <= 1'b0;
+    end else begin
+      tbl_rd_r <= state_nxt == FAC_WRITE && !next_fail && phase_nxt == 2'd0;
+      tbl_wr_r <= state_nxt == FAC_WRITE && !next_fail && phase_nxt == RMW_WRITE;
+    end
+  end
+
+  assign o_tbl_rd = tbl_rd_r;
+  assign o_tbl_wr = tbl_wr_r;
+  assign o_tbl_addr = {chan_r, run_k_r};
+  assign o_tbl_wdata = {i_tbl_rdata[31:16], write_offset_r};
+
+  // the offset waits in a register during the read, so the channel select stays off the path to the macro
+  always_ff @(posedge i_clk) begin
+    write_offset_r <= chan_offset;
+  end
 
   // status
   always_ff @(posedge i_clk) begin
@@ -689,6 +741,21 @@ module lrp_cal_factory
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       pick1_valid_r |-> !add_valid_r && !mid_valid_r && !high_valid_r && !write_valid_r
       && !ref_take_r && ref_carry_r == '0);
+
+  a_access_registers :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      tbl_rd_r == (state_r == FAC_WRITE && !chan_fail_r && phase_r == 2'd0)
+      && tbl_wr_r == (state_r == FAC_WRITE && !chan_fail_r && phase_r == RMW_WRITE));
+
+  a_write_after_its_decode :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      state_r == FAC_WRITE && phase_r == RMW_WRITE && !chan_fail_r |-> $past(
+      o_tbl_rd, ECC_READ_LAT
+  ));
+
+  a_flagged_channel_not_committed :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      rec_take && i_rec.last && (rec_ecc || chan_ecc_r) |=> !commit_valid_r);
 
   a_results_before_write :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1) state_r == FAC_WRITE |-> mean_valid_r == '0);

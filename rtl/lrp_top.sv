@@ -181,6 +181,7 @@ module lrp_top
   bin_t       [    REF_CHANNELS-1:0]                         ref_data;
   logic       [        RX_BANKS-1:0]                         hist_sweep_ecc;
   logic       [    REF_CHANNELS-1:0]                         hist_ref_ecc;
+  logic                                                      ctx_busy;
 
   // processing lanes
   lane_bin_t  [      PROC_LANES-1:0]                         lane_bin;
@@ -282,25 +283,11 @@ module lrp_top
   logic                                                      evt_health;
 
   // memory protection
-  /* verilator lint_off UNUSEDSIGNAL */
   ecc_cfg_t                                                  ecc_cfg;
   ecc_inj_t                                                  ecc_inj;
   ecc_ev_t        [     ECC_CLASSES-1:0]                     ecc_ev;
   ecc_inj_done_t  [     ECC_CLASSES-1:0]                     ecc_inj_done;
   logic                                                      tbl_clear_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ecc_ev[ECC_HIST] = '0;
-  assign ecc_inj_done[ECC_HIST] = '0;
-  assign ecc_ev[ECC_TABLE] = '0;
-  assign ecc_inj_done[ECC_TABLE] = '0;
-  assign tbl_clear_done = 1'b1;
-  assign ecc_ev[ECC_COEF] = '0;
-  assign ecc_inj_done[ECC_COEF] = '0;
-
-  // histogram bin flags, until the histogram drives them
-  assign hist_sweep_ecc = '0;
-  assign hist_ref_ecc = '0;
 
   // ingress
   lrp_ingress u_ingress (
@@ -378,7 +365,16 @@ module lrp_top
       .i_coarse_buf  (coarse_buf),
       .i_pick_done   (pick_done),
       .o_pick_pos    (pick_pos),
-      .o_pick_data   (pick_data)
+      .o_pick_data   (pick_data),
+      .o_sweep_ecc   (hist_sweep_ecc),
+      .o_ref_ecc     (hist_ref_ecc),
+      .i_arm         (arm),
+      .i_running     (running),
+      .i_ctx_busy    (ctx_busy),
+      .i_ecc_cfg     (ecc_cfg),
+      .i_ecc_inj     (ecc_inj),
+      .o_ecc_ev      (ecc_ev[ECC_HIST]),
+      .o_ecc_inj_done(ecc_inj_done[ECC_HIST])
   );
 
   // page masks and pickers
@@ -505,6 +501,7 @@ module lrp_top
       .i_running       (running),
       .i_ref_valid     (ref_valid),
       .i_ref           (ref_res),
+      .i_ref_ecc       (ref_ecc),
       .i_meas_valid    (meas_valid),
       .i_meas          (meas),
       .o_rec_valid     (cal_valid),
@@ -526,7 +523,14 @@ module lrp_top
       .o_cal_done      (evt_cal_done),
       .o_cal_err       (evt_cal_err),
       .o_cal_fail      (cal_fail),
-      .o_drift         (evt_drift)
+      .o_drift         (evt_drift),
+      .i_ecc_cfg       (ecc_cfg),
+      .i_ecc_inj       (ecc_inj),
+      .o_tbl_ecc_ev    (ecc_ev[ECC_TABLE]),
+      .o_tbl_inj_done  (ecc_inj_done[ECC_TABLE]),
+      .o_coef_ecc_ev   (ecc_ev[ECC_COEF]),
+      .o_coef_inj_done (ecc_inj_done[ECC_COEF]),
+      .o_tbl_clear_done(tbl_clear_done)
   );
 
   // coincidence filter and echo cut
@@ -703,6 +707,7 @@ module lrp_top
       .o_ctx               (ctx),
       .o_ctx_free          (ctx_free),
       .o_ctx_next          (ctx_next),
+      .o_ctx_busy          (ctx_busy),
       .i_point_start       (point_start),
       .i_point_ctx         (point_ctx),
       .i_point_buf         (point_buf),

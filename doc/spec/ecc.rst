@@ -177,17 +177,20 @@ uncorrectable gives a bin of zero count and zero residual and marks the channel 
 and cleared as the processing sweep of that buffer passes each channel, so each mark belongs to the point that was
 accumulated in the buffer and is then swept. The sweep reads every word of the processing buffer (every slot, every
 bin, the bins outside the gates and unused zoom pages included) and clears it with a write, so every word of both
-buffers is read, corrected and rewritten in every point.
+buffers is read, corrected and rewritten in every point. Every swept bin goes to the lanes and the dump path with an
+ecc flag, 1 when its own read was uncorrectable or its channel is marked in the swept buffer. The mark is cleared in
+the cycle that puts out the channel's last bin, and the clear wins over a set in that cycle.
 
 The histogram scrubber runs while HIST_SCRUB = 1 and the histogram is idle: CTRL.ARM = 0, ingress in IDLE, no
-context in use, every bank pipeline empty, no sweep or pick sweep running and the initial clear ended. It keeps an
-address A (0 after reset, not reset by disarming). In each cycle in which the scrub timer ticks, it reads word
-``A mod depth`` of every sub-array of both buffers of every bank (80 reads), writes the code word of zero to each of
-them in the next cycle, and steps A to ``(A + 1) mod 2048``. The scrub timer is a free-running counter from reset
-that ticks when its low ECC_CFG.INTERVAL bits are zero, every 2^INTERVAL cycles. A pass takes ``2048 * 2^INTERVAL``
-cycles, 131,072 cycles or 0.246 ms at the reset INTERVAL of 6. The scrubber issues no read from the cycle after the
-access cycle of a CTRL write with ARM = 1; the write-back of a read in that access cycle is still issued in the next
-cycle. Every word it leaves holds zero, so it may stop anywhere in its pass.
+context in use, every bank pipeline empty, no sweep or pick sweep running (a pick from its coarse marker to its end)
+and the initial clear ended. It keeps an address A (0 after reset, not reset by disarming). In each cycle in which
+the scrub timer ticks, it reads word ``A mod depth`` of every sub-array of both buffers of every bank (80 reads),
+writes the code word of zero to each of them in the next cycle, and steps A to ``(A + 1) mod 2048``. The scrub timer
+is a free-running counter from reset that ticks when its low ECC_CFG.INTERVAL bits are zero, every 2^INTERVAL
+cycles. A pass takes ``2048 * 2^INTERVAL`` cycles, 131,072 cycles or 0.246 ms at the reset INTERVAL of 6. The
+scrubber issues no read from the cycle after the access cycle of a CTRL write with ARM = 1; the write-back of a read
+in that access cycle is still issued in the next cycle. Every word it leaves holds zero, so it may stop anywhere in
+its pass.
 
 Table
 -----
@@ -211,8 +214,11 @@ readback read, and clears the flag. So it never delays another access. With the 
   write-back cancels the write-back, and the position does not step, so the next scrub read reads the same word
   again. After an issued write-back the position steps.
 
-The scrubber works on physical copies, so a swap does not disturb it. A pass takes 2,144 ticks, 137,216 cycles or
-0.257 ms at INTERVAL = 6, when the table is otherwise idle.
+The scrubber issues no read while its previous read is still in flight (cycles t + 1 to t + 3), so at most one word is
+under scrub, and ticks during the table clear set no due flag. TABLE_SCRUB = 0 stops new scrub reads, while a
+write-back that is already pending is still issued or cancelled by the rule above. The scrubber works on physical
+copies, so a swap does not disturb it. A pass takes 2,144 ticks, 137,216 cycles or 0.257 ms at INTERVAL = 6, when
+the table is otherwise idle.
 
 Snapshot reads. A snapshot read that is uncorrectable uses the data bits as read. If the word belongs to rows 0 to 63
 (``16 ch + k``), every record of channel ch in that point carries CAL_ECC. If it belongs to rows 64 or 65 or is a walk
