@@ -2700,10 +2700,17 @@ package lrp_model_pkg;
       end
     endfunction
 
-    // the group writes the copy in place, so its uncorrectable words stay
+    // The group writes the copy in place, so its uncorrectable words stay in the new table too. Points that
+    // started before the group keep the old table and its words.
     function lrp_table ecc_table_copy(lrp_table t);
       lrp_table c = t.copy();
-      foreach (ecc_table_ue[i]) if (ecc_table_ue[i].tbl == t) ecc_table_ue[i].tbl = c;
+      int n = ecc_table_ue.size();
+      for (int i = 0; i < n; i++)
+      if (ecc_table_ue[i].tbl == t) begin
+        ecc_table_ue_t u = ecc_table_ue[i];
+        u.tbl = c;
+        ecc_table_ue.push_back(u);
+      end
       return c;
     endfunction
 
