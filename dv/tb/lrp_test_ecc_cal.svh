@@ -355,6 +355,11 @@
       write(REG_CTRL, 0);
       wait_stream_idle();
       quiesce();
+      // the results are written after the last point's items, which may be after the ring is idle
+      begin
+        longint t0 = vif.cycle;
+        while ((model.fact_pending || model.fact_busy) && vif.cycle - t0 < 200000) cycles(32);
+      end
       check(model.int_must[IRQ_CAL_DONE], "ecc_ref: the factory run never ended");
       check(model.fact_n == 3, $sformatf("ecc_ref: model factory run counts %0d points, expected 3", model.fact_n));
       factory_results("after a factory run with ECC points");
