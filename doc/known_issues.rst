@@ -41,6 +41,17 @@ Failing tests and missed targets
        CI does not catch a regression of it at that seed. The other seven interference parts pass at seeds 1 to 5,
        ``code_interferer_dark_256``, ``_sun_256`` and ``_coded_dark_32`` among them, which failed at one seed each
        in release 1.4.
+   * - ``ecc_ref``, ``ecc_coinc``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput``, ``ecc_latency``
+     - Marked ``known``. They plant their upsets through the upset injector of the testbench, which is not yet in
+       this tree, so each of them fails at its first flip. In a trial tree of this branch with the injector added,
+       ``ecc_ref``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput`` and ``ecc_latency`` passed at seed 1 and
+       ``ecc_factory`` at seed 2. ``ecc_coinc`` failed at seed 1. Double flips were planted in bin 5, below the
+       gate, of channel 10 in point 2, 30 in point 3, 45 and 46 in point 5 and 0 and 20 in point 6, and the
+       injector saw each of them read as uncorrectable by the sweep of its point. The records of channels 10 (point
+       2) and 20 (point 6) carry no HIST_ECC, and the candidates of channels 9 and 11 in point 2 were removed
+       instead of being supported by channel 10. In point 5 channel 47, beside channel 46, lacks HIST_ECC, and
+       channels 52 and 54, with no marked neighbour, carry it. The record rules mark a channel for an
+       uncorrectable sweep read of any of its bins, the bins outside the gates included.
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
        macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
