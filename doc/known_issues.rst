@@ -44,8 +44,8 @@ Failing tests and missed targets
    * - ``ecc_ref``, ``ecc_coinc``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput``, ``ecc_latency``
      - Marked ``known``. They plant their upsets through the upset injector of the testbench, which is not yet in
        this tree, so each of them fails at its first flip. In a trial tree of this branch with the injector added,
-       ``ecc_ref``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput`` and ``ecc_latency`` passed at seed 1 and
-       ``ecc_factory`` at seed 2. ``ecc_coinc`` failed at seed 1. Double flips were planted in bin 5, below the
+       ``ecc_ref``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput`` and ``ecc_latency`` passed at seeds 1 and 2
+       and were not run at seed 3. ``ecc_coinc`` failed at seed 1. Double flips were planted in bin 5, below the
        gate, of channel 10 in point 2, 30 in point 3, 45 and 46 in point 5 and 0 and 20 in point 6, and the
        injector saw each of them read as uncorrectable by the sweep of its point. The records of channels 10 (point
        2) and 20 (point 6) carry no HIST_ECC, and the candidates of channels 9 and 11 in point 2 were removed
