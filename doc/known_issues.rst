@@ -18,6 +18,13 @@ Failing tests and missed targets
    * - Later work of the requirements
      - ECC with scrubbing on histogram and table SRAM is not built. The spare bits of the histogram macros are tied
        off for ECC.
+   * - Histogram proof, task ``prove`` of ``dv/formal/hist/hist.sby``
+     - Undecided, so ``make formal`` fails. With the ECC wrappers, the sixth pipeline stage and a free flipped bit
+       on every read, the base case over 6 cycles passed in about 20 s, and the induction step over 6 cycles with
+       Bitwuzla had not ended when the task's limit of 3,600 s was reached; Boolector gave no status. An earlier
+       induction run found two counterexamples, a read flip that reached the decode unbounded and an update of
+       the tracked bin inside a read-back, which the harness and the property ``p_read_back_alone`` now exclude.
+       The cover task passes at 20 cycles, and ``hist_fv_sim`` checks every property in simulation.
    * - CI CPU time
      - The aim is at most 9,000 CPU seconds (user and system) for ``make ci`` on a clean clone, so that the run
        stays well within CI's limit of 120 minutes on a machine of two cores. The best figure is 10,162 CPU s, in
