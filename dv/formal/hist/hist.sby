@@ -1,21 +1,22 @@
 # run from the repository root, the files are named from there
 # two banks of one slot of 16 bins with 4-entry fifos, fed by the four event lanes through the merge,
 # behind the ECC wrappers with one bit of every read flipped freely
-# prove: k-induction over 6 cycles, every assertion, no bound; the first of the two solvers to finish decides
+# bmc: every assertion in the first 11 cycles from reset, a bounded check only; the first events are
+# taken in cycle 5, so the bound ends before their writes in stage 5 and says nothing of forwarding
 # cover: every cover point from reset within 20 cycles
+# hist_prove.sby holds the unbounded induction, which did not end within 3,600 s
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 6
+bmc: mode bmc
+bmc: depth 11
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: smtbmc bitwuzla
-prove: smtbmc boolector
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
