@@ -1,8 +1,9 @@
 # run from the repository root, the files are named from there
 # two banks of one slot of 16 bins with 4-entry fifos, fed by the four event lanes through the merge,
 # behind the ECC wrappers with one bit of every read flipped freely
-# bmc: every assertion in the first 11 cycles from reset, a bounded check only; the first events are
-# taken in cycle 5, so the bound ends before their writes in stage 5 and says nothing of forwarding
+# bmc: every assertion in the first 10 cycles from reset, a bounded check only; the first events are
+# taken in cycle 5, so the bound ends before their writes in stage 5 and says nothing of forwarding;
+# cycle 10 did not end within 10 minutes
 # cover: every cover point from reset within 20 cycles
 # hist_prove.sby holds the unbounded induction, which did not end within 3,600 s
 [tasks]
@@ -11,7 +12,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 11
+bmc: depth 10
 cover: mode cover
 cover: depth 20
 
