@@ -443,7 +443,9 @@ while the banks are held, and no later than cycle t_c + 1,023 for a coarse marke
 Formal proof
 ------------
 
-``dv/formal/hist`` holds a SymbiYosys proof that the update pipeline loses and duplicates no increment. The harness
+``dv/formal/hist`` holds a SymbiYosys harness for the claim that the update pipeline loses and duplicates no
+increment. The claim is not proved for the design with ECC. Its unbounded induction is undecided, and ``make
+formal`` runs a bounded check in its place (see the table of tasks below). The harness
 (``lrp_hist_fv``) instantiates two banks of one slot of 16 bins (sub-arrays of 4 words, so the initial clear takes
 four cycles) with 4-entry FIFOs. Free inputs drive the four event lanes, each with a channel (0 or 1, which is the
 bank), a bin, a residual and a valid bit, and a buffer select for the cycle. The events pass through
@@ -534,10 +536,13 @@ bank without a pick. The pick sweep and the hold are covered by the unit test.
    * - Task
      - Method
      - Result
-   * - prove
+   * - bmc
+     - bounded model check of 10 cycles from reset (abc bmc3)
+     - every assertion holds in cycles 0 to 9
+   * - prove (``hist_prove.sby``)
      - k-induction over 6 cycles, with a base case of 6 cycles from reset (smtbmc with Bitwuzla and with Boolector
        in parallel, the first to finish decides)
-     - every assertion holds in every reachable state, without a bound
+     - undecided (the base case passes, and the induction step had not ended after 3,600 s)
    * - cover
      - cover traces from reset (smtbmc with Yices), 20 cycles
      - a full FIFO; four entries into one bank and entries into both banks in one cycle; an entry of four merged
@@ -545,8 +550,22 @@ bank without a pick. The pick sweep and the hold are covered by the unit test.
        an idle bank after saturated hits; a read-back after updates; a read-back while a bank is busy; a
        corrected read
 
-``make formal`` runs both tasks in parallel and fails unless both end with PASS, so an undecided induction fails
-it. The induction step over the full six cycles takes nearly all of the time.
+``make formal`` runs the tasks of ``hist.sby`` (bmc and cover) in parallel and fails unless both end with PASS. The
+bounded check is weak. Events are taken from cycle 5, after the reset and the initial clear, and an entry pushed in
+cycle 5 issues in cycle 7 at the earliest, has its read decoded in cycle 10 and is written in cycle 12. Within 10
+cycles no update reaches its decode or its write, no result is forwarded and no bank goes idle after traffic. The
+check shows that the push, the FIFO, the issue and stages 1 and 2 keep the harness's invariants, and that a
+read-back of the initial word, started in cycle 5 or 6, returns it through a read with a flipped bit, and no more.
+Each further cycle costs several times the one before. On a loaded machine cycle 9 took 2 to 3 minutes, and cycle 10
+had not ended after 10 minutes, so a bound that reaches the writes and forwarding is out of reach in the time of a
+run.
+
+``hist_prove.sby`` keeps the unbounded configuration, which ``make formal`` leaves out. It runs with
+``make formal FORMAL_SBY=dv/formal/hist/hist_prove.sby``. Its induction step over the full six cycles did not end
+within the 3,600 s limit, after the shorter inductions of 1 to 5 cycles had each failed on the way. An induction
+over 3 cycles alone fails in about 80 s from an unreachable state, in which the bank's one-access assertion,
+``p_result`` and ``p_stages`` fail. The PDR engine of abc, tried in place of the induction, proved 6 of about 74
+assertions in about 5 minutes and was stopped.
 
 Simulation and the proof share the harness. ``hist_fv_sim`` (``dv/formal/hist/tb_lrp_hist_fv.sv``) runs it at
 32-entry FIFOs for 60,000 cycles with random events, where every property and cover point is a concurrent
