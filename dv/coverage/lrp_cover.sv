@@ -1200,3 +1200,60 @@ bind lrp_xyz lrp_cover_xyz u_cover (
     .shadow_ready(o_shadow_ready),
     .swaps       (o_swaps)
 );
+
+module lrp_cover_ecc
+  import lrp_pkg::*;
+(
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input ecc_ev_t       [ECC_CLASSES-1:0] ev,
+    input ecc_inj_done_t [ECC_CLASSES-1:0] inj_done
+);
+
+  // corrected reads by class
+  c_ecc_hist_corrected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_HIST].ce != '0);
+
+  c_ecc_table_corrected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_TABLE].ce != '0);
+
+  c_ecc_coef_corrected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_COEF].ce != '0);
+
+  c_ecc_dump_corrected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_DUMP].ce != '0);
+
+  // uncorrectable reads by class
+  c_ecc_hist_uncorrectable :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_HIST].ue != '0);
+
+  c_ecc_table_uncorrectable :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_TABLE].ue != '0);
+
+  c_ecc_coef_uncorrectable :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_COEF].ue != '0);
+
+  c_ecc_dump_uncorrectable :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev[ECC_DUMP].ue != '0);
+
+  // writes that took an injection, by class
+  c_ecc_hist_injected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) inj_done[ECC_HIST].done);
+
+  c_ecc_table_injected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) inj_done[ECC_TABLE].done);
+
+  c_ecc_coef_injected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) inj_done[ECC_COEF].done);
+
+  c_ecc_dump_injected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) inj_done[ECC_DUMP].done);
+
+endmodule
+
+bind lrp_regs_ecc lrp_cover_ecc u_cover (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .ev      (i_ev),
+    .inj_done(i_inj_done)
+);
