@@ -60,6 +60,7 @@ TESTS = [
     (r"lrp_log\.sv", "lrp_log"),
     (r"lrp_fifo\.sv", "lrp_fifo"),
     (r"lrp_ram_sp\.sv", "lrp_ram_sp"),
+    (r"lrp_ram_ecc\.sv", "lrp_ram_ecc"),
 ]
 EXCLUDED = {"lrp_pkg.sv", "lrp_top.sv"}
 
