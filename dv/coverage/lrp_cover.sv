@@ -22,9 +22,10 @@ module lrp_cover_hist_bank #(
     input logic                  issue_fence,
     input logic [ HITS_BITS-1:0] issue_hits,
     input logic                  head_waits,
-    input logic                  stage2_update,
-    input logic [ DISTANCES-1:0] stage2_forward,
-    input logic                  stage3_update,
+    input logic                  select_update,
+    input logic [ DISTANCES-1:0] select_forward,
+    input logic                  select_corrected,
+    input logic                  add_update,
     input logic                  near_full,
     input logic [ HITS_BITS-1:0] fit,
     input logic [ HITS_BITS-1:0] saturated
@@ -42,24 +43,44 @@ module lrp_cover_hist_bank #(
   // saturation reached part way through a merged group
   c_saturation_in_group :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage3_update && near_full && fit != '0 && saturated != '0);
+      add_update && near_full && fit != '0 && saturated != '0);
 
   // forwarding, by distance in cycles
   c_forward_distance_1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage2_update && stage2_forward == DISTANCES'(1));
+      select_update && select_forward == DISTANCES'(1));
 
   c_forward_distance_2 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage2_update && stage2_forward == DISTANCES'(2));
+      select_update && select_forward == DISTANCES'(2));
 
   c_forward_distance_3 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage2_update && stage2_forward == DISTANCES'(4));
+      select_update && select_forward == DISTANCES'(4));
 
   c_forward_distance_4 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage2_update && stage2_forward == DISTANCES'(8));
+      select_update && select_forward == DISTANCES'(8));
+
+  c_forward_distance_5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_update && select_forward == DISTANCES'(16));
+
+  // Bit d - 1 of the history marks an update d cycles ahead whose old value was a corrected read, so
+  // the point is an update that takes a corrected value by forwarding rather than from the RAM.
+  logic [DISTANCES-1:0] corrected_ahead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corrected_ahead_r <= '0;
+    end else begin
+      corrected_ahead_r <= {corrected_ahead_r[DISTANCES-2:0], select_corrected};
+    end
+  end
+
+  c_forward_over_corrected_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_update && (select_forward & corrected_ahead_r) != '0);
 
   // sub-array busy with a write
   c_subarray_wait :
@@ -75,6 +96,23 @@ module lrp_cover_hist_sweep (
 
   c_sweep_held_by_credit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) held_by_credit);
+
+endmodule
+
+module lrp_cover_hist_scrub #(
+    parameter int WORD_BITS = 11
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 arm,
+    input logic                 scrub_on,
+    input logic [WORD_BITS-1:0] scrub_word
+);
+
+  // arming with the scrubber part way through its pass
+  c_arm_in_hist_scrub_pass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      arm && !$past(arm) && scrub_on && scrub_word != '0);
 
 endmodule
 
@@ -445,7 +483,7 @@ endmodule
 bind lrp_hist_bank lrp_cover_hist_bank #(
     .LEVEL_BITS($bits(fifo_level)),
     .HITS_BITS ($bits(fit)),
-    .DISTANCES ($bits(s2_fwd_r))
+    .DISTANCES ($bits(s3_fwd_r))
 ) u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -454,9 +492,10 @@ bind lrp_hist_bank lrp_cover_hist_bank #(
     .issue_fence   (head_r.fence),
     .issue_hits    (head_r.hits),
     .head_waits    (head_valid_r && head_wait_r),
-    .stage2_update (s2_valid_r && !s2_fence_r),
-    .stage2_forward(s2_fwd_r),
-    .stage3_update (s3_valid_r && !s3_fence_r),
+    .select_update   (s3_valid_r && !s3_fence_r),
+    .select_forward  (s3_fwd_r),
+    .select_corrected(s3_valid_r && !s3_fence_r && s3_read_r && ram_ce[s3_buf_r][s3_sub_r]),
+    .add_update      (s4_valid_r && !s4_fence_r),
     .near_full     (near_full),
     .fit           (fit),
     .saturated     (saturated)
@@ -466,6 +505,16 @@ bind lrp_hist_sweep lrp_cover_hist_sweep u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .held_by_credit(active_r && bin_r == '0 && !i_chan_credit)
+);
+
+bind lrp_hist lrp_cover_hist_scrub #(
+    .WORD_BITS($bits(scrub_addr_r))
+) u_cover_scrub (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .arm       (i_arm),
+    .scrub_on  (i_ecc_cfg.hist_scrub),
+    .scrub_word(scrub_addr_r)
 );
 
 bind lrp_seq lrp_cover_seq #(
