@@ -198,11 +198,16 @@ endmodule
 module lrp_cover_cal_table (
     input logic i_clk,
     input logic i_rst_n,
-    input logic swap_at_start
+    input logic swap_at_start,
+    input logic scrub_cancelled
 );
 
   c_table_swap_at_point_start :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) swap_at_start);
+
+  // write-back of a corrected scrub read dropped for a load or factory write to its copy
+  c_table_scrub_writeback_cancelled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) scrub_cancelled);
 
 endmodule
 
@@ -555,9 +560,11 @@ bind lrp_cal_snap lrp_cover_cal_snap u_cover (
 );
 
 bind lrp_cal_table lrp_cover_cal_table u_cover (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .swap_at_start(swap_at_start)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .swap_at_start  (swap_at_start),
+    .scrub_cancelled((scrub_result && ram_ce[scrub_copy_r] && scrub_cancel) ||
+                     (scrub_wb_pend_r && scrub_copy_written))
 );
 
 bind lrp_cal_factory lrp_cover_cal_factory u_cover (
