@@ -144,7 +144,7 @@ Cover point                        Unit                  Hits     Condition
 ``c_forward_distance_1``           ``lrp_hist_bank``     23033    old value forwarded from the update one cycle ahead
 ``c_forward_distance_2``           ``lrp_hist_bank``     10201    forwarded from two cycles ahead
 ``c_forward_distance_3``           ``lrp_hist_bank``     5555     forwarded from three cycles ahead
-``c_forward_distance_4``           ``lrp_hist_bank``     1139     forwarded from four cycles ahead (stage 4 write)
+``c_forward_distance_4``           ``lrp_hist_bank``     1139     forwarded from four cycles ahead
 ``c_subarray_wait``                ``lrp_hist_bank``     447060   the head waits a cycle for a write to its sub-array
 ``c_sweep_held_by_credit``         ``lrp_hist_sweep``    352127   sweep held at a slot start for channel credit
 ``c_zoom_coarse_marker``           ``lrp_hist``          29       coarse marker of a zoom point
@@ -267,9 +267,10 @@ run, so a shifted line is never excluded by accident.
 ================================= ==================================================================================
 Lines                             Reason
 ================================= ==================================================================================
-``lrp_cal_snap.sv:128-129``       ``default`` item: all four values of the 2-bit ``snap_state_e`` are named states
-``lrp_dma_ring.sv:417-418``       ``default`` item: all four values of the 2-bit ``eng_e`` are named states
-``lrp_hist.sv:256``               ``default`` item: all four values of the 2-bit ``pick_state_e`` are named states
+``lrp_cal_snap.sv:133-134``       ``default`` item: the snapshot state is reset and only assigned named states, so
+                                  values 5 to 7 never occur
+``lrp_dma_ring.sv:433-434``       ``default`` item: all four values of the 2-bit ``eng_e`` are named states
+``lrp_hist.sv:311``               ``default`` item: all four values of the 2-bit ``pick_state_e`` are named states
 ``lrp_ingress_frame.sv:141-142``  ``default`` item: the frame state is reset and only assigned named states, so
                                   value 3 never occurs
 ``lrp_peak_post.sv:257``          ``default`` item: the post state is reset and only assigned named states, so
