@@ -144,7 +144,7 @@ Cover point                        Unit                  Hits     Condition
 ``c_forward_distance_1``           ``lrp_hist_bank``     23033    old value forwarded from the update one cycle ahead
 ``c_forward_distance_2``           ``lrp_hist_bank``     10201    forwarded from two cycles ahead
 ``c_forward_distance_3``           ``lrp_hist_bank``     5555     forwarded from three cycles ahead
-``c_forward_distance_4``           ``lrp_hist_bank``     1139     forwarded from four cycles ahead (stage 4 write)
+``c_forward_distance_4``           ``lrp_hist_bank``     1139     forwarded from four cycles ahead
 ``c_subarray_wait``                ``lrp_hist_bank``     447060   the head waits a cycle for a write to its sub-array
 ``c_sweep_held_by_credit``         ``lrp_hist_sweep``    352127   sweep held at a slot start for channel credit
 ``c_zoom_coarse_marker``           ``lrp_hist``          29       coarse marker of a zoom point
@@ -250,12 +250,55 @@ Cover point                        Unit                  Hits     Condition
 
 Every cover point is hit. In the coverage files of all 98 top-level tests of the first run of ``make ci`` on this
 release, some points were reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``,
-``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_h1642    snapshots`` by ``table_snapshot_race``,
-``c_table_load_in_factory_run`` by ``factory_atomic``, ``13570   ite_at_credit_bound`` by ``win_store_stress``,
-``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift65971   by ``track_drift`` and
-``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_p1       one reaches SPAN 1, 2, 4 and 5, and ``code_reset``
+``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_hold_two_snapshots`` by ``table_snapshot_race``,
+``c_table_load_in_factory_run`` by ``factory_atomic``, ``c_win_write_at_credit_bound`` by ``win_store_stress``,
+``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift_flag`` by ``track_drift`` and
+``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_port`` alone reaches SPAN 1, 2, 4 and 5, and ``code_reset``
 alone reaches ``c_code_request_at_first_ready`` and ``c_code_fired_late``. ``c_local_neighbour_other_run`` is
 reached by ``code_zoom`` and ``xyz_factory_code``.
+
+Points of release 1.5
+---------------------
+
+The memory protection adds 16 points. The twelve class points are bound into ``lrp_regs_ecc`` and read its event
+and injection inputs, so a point of a class is hit when any unit of that class reports a corrected read, an
+uncorrectable read or a write that took an injection. ``c_forward_over_corrected_read`` keeps a history of the
+updates whose old value was a corrected read, one bit for each of the five forwarding distances, and is hit by an
+update that takes such a value by forwarding, so that the corrected value reaches the add without a second read.
+``c_forward_distance_5`` covers the distance that the longer update pipeline adds.
+
+The hits below are those of single runs under coverage at seed 1 of the ECC tests ``ecc_inject``, ``ecc_single``,
+``ecc_double``, ``ecc_table_scrub``, ``ecc_table_scrub_6`` and ``ecc_disarmed_scrub``, and of ``first_call``, ``bank_storm``,
+``bank_storm_one_bank``, ``ctx_pool_full``, ``factory_atomic``, ``stuck_all_channels``, ``table_snapshot_race`` and
+``zoom_short``. They are not the figures of a whole ``make coverage``, which was not run on this release, and
+``ecc_ref``, ``ecc_coinc``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput`` and
+``ecc_latency`` did not run under coverage.
+
+===================================== ===================== ======== ===================================================
+Cover point                           Unit                  Hits     Condition
+===================================== ===================== ======== ===================================================
+``c_forward_distance_5``              ``lrp_hist_bank``     14       forwarded from five cycles ahead
+``c_forward_over_corrected_read``     ``lrp_hist_bank``     0        an update forwarded a value whose read was corrected
+``c_arm_in_hist_scrub_pass``          ``lrp_hist``          17       CTRL.ARM set with the histogram scrubber in mid-pass
+``c_table_scrub_writeback_cancelled`` ``lrp_cal_table``     1        a scrub write-back cancelled by a load or factory write
+``c_ecc_hist_corrected``              ``lrp_regs_ecc``      405      corrected read of a histogram sub-array
+``c_ecc_table_corrected``             ``lrp_regs_ecc``      454      corrected read of a table copy
+``c_ecc_coef_corrected``              ``lrp_regs_ecc``      1513     corrected read of a coefficient macro
+``c_ecc_dump_corrected``              ``lrp_regs_ecc``      133      corrected read of a dump buffer macro
+``c_ecc_hist_uncorrectable``          ``lrp_regs_ecc``      36       uncorrectable read of a histogram sub-array
+``c_ecc_table_uncorrectable``         ``lrp_regs_ecc``      22       uncorrectable read of a table copy
+``c_ecc_coef_uncorrectable``          ``lrp_regs_ecc``      212      uncorrectable read of a coefficient macro
+``c_ecc_dump_uncorrectable``          ``lrp_regs_ecc``      10       uncorrectable read of a dump buffer macro
+``c_ecc_hist_injected``               ``lrp_regs_ecc``      2        a histogram write took an injection
+``c_ecc_table_injected``              ``lrp_regs_ecc``      2        a table write took an injection
+``c_ecc_coef_injected``               ``lrp_regs_ecc``      2        a coefficient write took an injection
+``c_ecc_dump_injected``               ``lrp_regs_ecc``      2        a dump buffer write took an injection
+===================================== ===================== ======== ===================================================
+
+The twelve class points are all hit by ``ecc_inject``. ``ecc_single`` hits the four corrected-read points again and
+``ecc_double`` the four uncorrectable-read points. ``ecc_table_scrub_6`` alone reaches a cancelled table write-back.
+Every run but ``ecc_double``, ``ecc_table_scrub`` and ``ecc_table_scrub_6`` hits ``c_arm_in_hist_scrub_pass``. No
+run hit ``c_forward_over_corrected_read``.
 
 Exclusions
 ----------
@@ -267,9 +310,10 @@ run, so a shifted line is never excluded by accident.
 ================================= ==================================================================================
 Lines                             Reason
 ================================= ==================================================================================
-``lrp_cal_snap.sv:128-129``       ``default`` item: all four values of the 2-bit ``snap_state_e`` are named states
-``lrp_dma_ring.sv:417-418``       ``default`` item: all four values of the 2-bit ``eng_e`` are named states
-``lrp_hist.sv:256``               ``default`` item: all four values of the 2-bit ``pick_state_e`` are named states
+``lrp_cal_snap.sv:133-134``       ``default`` item: the snapshot state is reset and only assigned named states, so
+                                  values 5 to 7 never occur
+``lrp_dma_ring.sv:433-434``       ``default`` item: all four values of the 2-bit ``eng_e`` are named states
+``lrp_hist.sv:311``               ``default`` item: all four values of the 2-bit ``pick_state_e`` are named states
 ``lrp_ingress_frame.sv:141-142``  ``default`` item: the frame state is reset and only assigned named states, so
                                   value 3 never occurs
 ``lrp_peak_post.sv:257``          ``default`` item: the post state is reset and only assigned named states, so
