@@ -539,8 +539,6 @@ module lrp_dma_dump
     logic [RAM_ADDR_W-1:0] ram_addr;
     logic wr_here;
     logic rd_here;
-    logic rx_flag_en;
-    logic ref_flag_en;
 
     assign wr_here = ser_go && wr_half_r == 1'(half);
     assign rd_here = rd_go && rd_half_r == 1'(half);
@@ -548,33 +546,61 @@ module lrp_dma_dump
     assign ram_we = wr_here;
     assign ram_addr = wr_here ? wr_addr : {rd_lane_r, rd_beat_r};
 
-    // the flags of a beat beside its words, lanes 0 to 7 and the reference lanes apart
-    assign rx_flag_en = ram_en && !ram_addr[RAM_ADDR_W-1];
-    assign ref_flag_en = ram_en && ram_addr[RAM_ADDR_W-1];
+    // The flags of a beat sit beside its words, lanes 0 to 7 and the reference lanes apart. Each array has a
+    // read port of its own, addressed from registers, and a second register stage, so its data meets the words
+    // as a single-port array would give it while the write address mux stays off the read path.
+    logic [RAM_ADDR_W-1:0] rd_addr;
+    logic rx_flag_we;
+    logic ref_flag_we;
+    logic rx_flag_re;
+    logic ref_flag_re;
+    logic rx_flag_read_r;
+    logic ref_flag_read_r;
+    logic [WORDS-1:0] rx_flag_data;
+    logic [WORDS-1:0] ref_flag_data;
 
-    lrp_ram_sp #(
+    assign rd_addr = {rd_lane_r, rd_beat_r};
+    assign rx_flag_we = wr_here && !wr_addr[RAM_ADDR_W-1];
+    assign ref_flag_we = wr_here && wr_addr[RAM_ADDR_W-1];
+    assign rx_flag_re = rd_here && !rd_addr[RAM_ADDR_W-1];
+    assign ref_flag_re = rd_here && rd_addr[RAM_ADDR_W-1];
+
+    lrp_ram_2p #(
         .DEPTH(RX_FLAG_DEPTH),
         .WIDTH(WORDS)
     ) u_rx_flags (
         .i_clk  (i_clk),
-        .i_en   (rx_flag_en),
-        .i_we   (ram_we),
-        .i_addr (ram_addr[RAM_ADDR_W-2:0]),
+        .i_we   (rx_flag_we),
+        .i_waddr(wr_addr[RAM_ADDR_W-2:0]),
         .i_wdata(ser_ecc),
-        .o_rdata(rx_flag_rdata[half])
+        .i_re   (rx_flag_re),
+        .i_raddr(rd_addr[RAM_ADDR_W-2:0]),
+        .o_rdata(rx_flag_data)
     );
 
-    lrp_ram_sp #(
+    lrp_ram_2p #(
         .DEPTH(REF_FLAG_DEPTH),
         .WIDTH(WORDS)
     ) u_ref_flags (
         .i_clk  (i_clk),
-        .i_en   (ref_flag_en),
-        .i_we   (ram_we),
-        .i_addr (ram_addr[$clog2(REF_FLAG_DEPTH)-1:0]),
+        .i_we   (ref_flag_we),
+        .i_waddr(wr_addr[$clog2(REF_FLAG_DEPTH)-1:0]),
         .i_wdata(ser_ecc),
-        .o_rdata(ref_flag_rdata[half])
+        .i_re   (ref_flag_re),
+        .i_raddr(rd_addr[$clog2(REF_FLAG_DEPTH)-1:0]),
+        .o_rdata(ref_flag_data)
     );
+
+    always_ff @(posedge i_clk) begin
+      rx_flag_read_r  <= rx_flag_re;
+      ref_flag_read_r <= ref_flag_re;
+      if (rx_flag_read_r) begin
+        rx_flag_rdata[half] <= rx_flag_data;
+      end
+      if (ref_flag_read_r) begin
+        ref_flag_rdata[half] <= ref_flag_data;
+      end
+    end
 
     for (genvar word = 0; word < WORDS; word++) begin : g_word
       logic [CODE_W-1:0] flip;

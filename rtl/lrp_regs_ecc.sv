@@ -157,7 +157,8 @@ module lrp_regs_ecc
     end
   end
 
-  // counts; a write keeps only the increment of its access cycle
+  // counts; a write keeps only the increment of its access cycle, selected after the add so that the
+  // address decode of the write does not lead into it
   logic [ECC_CLASSES-1:0][COUNT_W-1:0] ce_count_nxt;
   logic [ECC_CLASSES-1:0][COUNT_W-1:0] ue_count_nxt;
   logic [ECC_CLASSES-1:0] count_clear;
@@ -172,8 +173,8 @@ module lrp_regs_ecc
   always_comb begin
     for (int q = 0; q < ECC_CLASSES; q++) begin
       count_clear[q]  = i_write && i_addr == REG_ECC_COUNT_HIST + APB_ADDR_W'(4 * q);
-      ce_count_nxt[q] = count_add(count_clear[q] ? '0 : ce_count_r[q], i_ev[q].ce);
-      ue_count_nxt[q] = count_add(count_clear[q] ? '0 : ue_count_r[q], i_ev[q].ue);
+      ce_count_nxt[q] = count_clear[q] ? COUNT_W'(i_ev[q].ce) : count_add(ce_count_r[q], i_ev[q].ce);
+      ue_count_nxt[q] = count_clear[q] ? COUNT_W'(i_ev[q].ue) : count_add(ue_count_r[q], i_ev[q].ue);
     end
   end
 
