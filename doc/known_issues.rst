@@ -15,9 +15,17 @@ Failing tests and missed targets
 
    * - Item
      - Reason
-   * - Later work of the requirements
-     - ECC with scrubbing on histogram and table SRAM is not built. The spare bits of the histogram macros are tied
-       off for ECC.
+   * - ECC closure not finished
+     - Release 1.5 builds ECC with scrubbing on every SRAM macro, and its unit and top-level tests pass, but its
+       closure is not complete. The update pipeline proof is undecided (next row). No mutant row drawn on the new
+       lines has been run in ``make ci`` yet beyond those in the table, and the whole-design synthesis had negative
+       slack on the first netlist (row Whole-design synthesis). The CI CPU time is over its aim.
+   * - Cover point ``c_forward_over_corrected_read``
+     - Not hit, listed in ``dv/coverage/known.txt``. It needs an update whose old value was read corrected and a
+       second update of the same bin within the five cycles of forwarding. ``ecc_single`` flips words that were
+       just written, but at seed 1 no second update followed closely enough. A scene with single flips under a
+       burst of hits into few bins (as ``bank_storm_one_bank``) would reach it. The unit tests are not run under
+       coverage.
    * - Histogram proof, ``dv/formal/hist/hist_prove.sby``
      - Undecided, so the update pipeline behind the ECC wrappers is not proved, and ``make formal`` runs a bounded
        check of 10 cycles (task ``bmc`` of ``hist.sby``) in its place. With the sixth pipeline stage and a free
@@ -54,17 +62,6 @@ Failing tests and missed targets
        CI does not catch a regression of it at that seed. The other seven interference parts pass at seeds 1 to 5,
        ``code_interferer_dark_256``, ``_sun_256`` and ``_coded_dark_32`` among them, which failed at one seed each
        in release 1.4.
-   * - ``ecc_ref``, ``ecc_coinc``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput``, ``ecc_latency``
-     - Marked ``known``. They plant their upsets through the upset injector of the testbench, which is not yet in
-       this tree, so each of them fails at its first flip. In a trial tree of this branch with the injector added,
-       ``ecc_ref``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput`` and ``ecc_latency`` passed at seeds 1 and 2
-       and were not run at seed 3. ``ecc_coinc`` failed at seed 1. Double flips were planted in bin 5, below the
-       gate, of channel 10 in point 2, 30 in point 3, 45 and 46 in point 5 and 0 and 20 in point 6, and the
-       injector saw each of them read as uncorrectable by the sweep of its point. The records of channels 10 (point
-       2) and 20 (point 6) carry no HIST_ECC, and the candidates of channels 9 and 11 in point 2 were removed
-       instead of being supported by channel 10. In point 5 channel 47, beside channel 46, lacks HIST_ECC, and
-       channels 52 and 54, with no marked neighbour, carry it. The record rules mark a channel for an
-       uncorrectable sweep read of any of its bins, the bins outside the gates included.
    * - Whole-design layout
      - ``make pnr PNR_UNITS=lrp_top`` did not finish. One attempt was made, on the netlist of 635,187 cells and 98
        macros before the latest merge: floorplan (835,551 um2 core at 40% utilization), macro placement, global
