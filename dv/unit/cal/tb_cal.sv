@@ -1166,6 +1166,113 @@ module tb_cal;
     meas_valid <= 1'b0;
   endtask
 
+  // event model: error weight of every stored word from the flips written at the macro ports, and the
+  // events the reads of the last ECC_EV_LAT cycles should give
+  localparam int TABLE_DEPTH = 2 ** TBL_ADDR_W;
+  localparam int COEF_DEPTH = 256;
+  localparam int COEF_MACROS = 2 * CONTEXTS;
+
+  logic    [            1:0] table_en;
+  logic    [            1:0] table_we;
+  int                        table_addr          [          2];
+  int                        table_flips         [          2];
+  logic    [COEF_MACROS-1:0] coef_en;
+  logic    [COEF_MACROS-1:0] coef_we;
+  int                        coef_addr           [COEF_MACROS];
+  int                        coef_flips          [COEF_MACROS];
+  int                        table_weight        [          2] [TABLE_DEPTH];
+  int                        coef_weight         [COEF_MACROS] [ COEF_DEPTH];
+  ecc_ev_t [ ECC_EV_LAT-1:0] table_want;
+  ecc_ev_t [ ECC_EV_LAT-1:0] coef_want;
+  longint                    ev_cycle_checks = 0;
+  longint                    table_ue_cycles = 0;
+  longint                    coef_ue_cycles = 0;
+  longint                    copy1_ce_cycles = 0;
+
+  for (genvar b = 0; b < 2; b++) begin : g_table_port
+    assign table_en[b]    = dut.u_table.g_copy[b].u_ram.i_en;
+    assign table_we[b]    = dut.u_table.g_copy[b].u_ram.i_we;
+    assign table_addr[b]  = int'(dut.u_table.g_copy[b].u_ram.i_addr);
+    assign table_flips[b] = $countones(dut.u_table.g_copy[b].u_ram.i_flip);
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_coef_port
+    assign coef_en[2*c]      = dut.u_coef.g_set[c].u_offset.i_en;
+    assign coef_we[2*c]      = dut.u_coef.g_set[c].u_offset.i_we;
+    assign coef_addr[2*c]    = int'(dut.u_coef.g_set[c].u_offset.i_addr);
+    assign coef_flips[2*c]   = $countones(dut.u_coef.g_set[c].u_offset.i_flip);
+    assign coef_en[2*c+1]    = dut.u_coef.g_set[c].u_gain.i_en;
+    assign coef_we[2*c+1]    = dut.u_coef.g_set[c].u_gain.i_we;
+    assign coef_addr[2*c+1]  = int'(dut.u_coef.g_set[c].u_gain.i_addr);
+    assign coef_flips[2*c+1] = $countones(dut.u_coef.g_set[c].u_gain.i_flip);
+  end
+
+  initial begin
+    foreach (table_weight[b, w]) table_weight[b][w] = 0;
+    foreach (coef_weight[m, w]) coef_weight[m][w] = 0;
+  end
+
+  // one read: one corrected flip is counted as corrected, two as uncorrectable, and the lowest instance
+  // with an uncorrectable read gives the instance and word
+  function automatic void count_read(inout ecc_ev_t ev, input int weight, input int inst,
+                                     input int word);
+    if (weight == 1) ev.ce = ev.ce + 1'b1;
+    if (weight >= 2) begin
+      if (ev.ue == 0) begin
+        ev.ue_inst = ECC_INST_W'(inst);
+        ev.ue_word = ECC_WORD_W'(word);
+      end
+      ev.ue = ev.ue + 1'b1;
+    end
+  endfunction
+
+  // every cycle both events must equal the model, zero instance and word included when no read of the
+  // cycle was uncorrectable
+  always @(posedge clk) begin
+    ecc_ev_t table_now;
+    ecc_ev_t coef_now;
+
+    table_now = '0;
+    coef_now  = '0;
+    if (!rst_n) begin
+      table_want <= '0;
+      coef_want  <= '0;
+    end else begin
+      ev_cycle_checks++;
+      if (ev_table !== table_want[ECC_EV_LAT-1] || ev_coef !== coef_want[ECC_EV_LAT-1]) begin
+        errors++;
+        if (errors < 20) begin
+          $error(
+              "events: table ce %0d ue %0d inst %0d word %0d, coefficients ce %0d ue %0d inst %0d word %0d; expected %0d %0d %0d %0d and %0d %0d %0d %0d",
+              ev_table.ce, ev_table.ue, ev_table.ue_inst, ev_table.ue_word, ev_coef.ce, ev_coef.ue,
+              ev_coef.ue_inst, ev_coef.ue_word, table_want[ECC_EV_LAT-1].ce,
+              table_want[ECC_EV_LAT-1].ue, table_want[ECC_EV_LAT-1].ue_inst,
+              table_want[ECC_EV_LAT-1].ue_word, coef_want[ECC_EV_LAT-1].ce,
+              coef_want[ECC_EV_LAT-1].ue, coef_want[ECC_EV_LAT-1].ue_inst,
+              coef_want[ECC_EV_LAT-1].ue_word);
+        end
+      end
+
+      for (int b = 0; b < 2; b++) begin
+        if (table_en[b] && table_we[b]) table_weight[b][table_addr[b]] = table_flips[b];
+        else if (table_en[b])
+          count_read(table_now, table_weight[b][table_addr[b]], b, table_addr[b]);
+      end
+      for (int m = 0; m < COEF_MACROS; m++) begin
+        if (coef_en[m] && coef_we[m]) coef_weight[m][coef_addr[m]] = coef_flips[m];
+        else if (coef_en[m]) count_read(coef_now, coef_weight[m][coef_addr[m]], m, coef_addr[m]);
+      end
+      if (table_now.ue != 0) table_ue_cycles++;
+      if (coef_now.ue != 0) coef_ue_cycles++;
+      if (table_en[1] && !table_we[1] && table_weight[1][table_addr[1]] == 1
+          && !(table_en[0] && !table_we[0] && table_weight[0][table_addr[0]] == 1))
+        copy1_ce_cycles++;
+
+      table_want <= {table_want[ECC_EV_LAT-2:0], table_now};
+      coef_want  <= {coef_want[ECC_EV_LAT-2:0], coef_now};
+    end
+  end
+
   // checker
   always @(posedge clk) begin
     cycles++;
@@ -1349,6 +1456,13 @@ module tb_cal;
              ev_coef_ue, ev_coef_ce, coef_ue_reads);
     end
     checks++;
+    if (table_ue_cycles == 0 || coef_ue_cycles == 0 || copy1_ce_cycles == 0) begin
+      errors++;
+      $error(
+          "event cases not reached: %0d and %0d cycles with an uncorrectable table and coefficient read, %0d with a corrected read of copy 1 alone",
+          table_ue_cycles, coef_ue_cycles, copy1_ce_cycles);
+    end
+    checks++;
     if (ecc_points == 0 || ecc_channels == 0) begin
       errors++;
       $error("ECC cases not reached: %0d all-channel points, %0d factory channels with a flag",
@@ -1389,6 +1503,9 @@ module tb_cal;
     $display(
         "tb_cal: table events %0d corrected %0d uncorrectable, coefficient events %0d uncorrectable, %0d all-channel ECC points, %0d flagged factory channels, %0d scrub write-backs cancelled",
         ev_table_ce, ev_table_ue, ev_coef_ue, ecc_points, ecc_channels, scrub_cancels);
+    $display(
+        "tb_cal: %0d cycles of events compared, %0d and %0d with an uncorrectable table and coefficient read, %0d with a corrected read of copy 1 alone",
+        ev_cycle_checks, table_ue_cycles, coef_ue_cycles, copy1_ce_cycles);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
