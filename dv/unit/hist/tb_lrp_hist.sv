@@ -204,8 +204,12 @@ module tb_lrp_hist;
   int cov_scrub_reads;
   int cov_scrub_flips;
   int cov_flagged_bins;
+  int cov_ref_odd_ue;
+  int cov_ref_scrub_ue;
+  int cov_ref_flagged;
   int ev_checks;
 
+  int cycles;
   int checks;
   int bin_checks;
   int pick_bin_checks;
@@ -378,6 +382,7 @@ module tb_lrp_hist;
           mem_m[bank][h.buf_sel][slot][h.bin] = '0;
           mark_m[h.buf_sel][channel_of(bank, slot)] = 1;
           cov_upd_ue++;
+          if (bank >= REF_BANK0 && h.slot[0]) cov_ref_odd_ue++;
         end
       end
       if (issue) begin
@@ -477,6 +482,7 @@ module tb_lrp_hist;
                  cycle_after_reset, bank, out_m.slot, out_m.bin, got_flag, exp_flag);
         end
         if (exp_flag) cov_flagged_bins++;
+        if (exp_flag && bank >= REF_BANK0) cov_ref_flagged++;
       end
     end else begin
       check("sweep idle", sweep, '0);
@@ -620,6 +626,12 @@ module tb_lrp_hist;
       end
       scrub_addr_m = (scrub_addr_m + 1) % 2048;
       cov_scrub_reads++;
+      if (ev_m.exists(x + ECC_EV_LAT)) begin
+        ev_m_t ev;
+        ev = ev_m[x+ECC_EV_LAT];
+        if (ev.ue != 0 && ev.word != 0 && (ev.inst == 8 * REF_BANK0 || ev.inst == 8 * REF_BANK0 + 8))
+          cov_ref_scrub_ue++;
+      end
     end
     if (coarse_valid) pick_busy_m = 1;
     if (pick_done) pick_busy_m = 0;
@@ -1151,6 +1163,138 @@ module tb_lrp_hist;
   endtask
 
   // ------------------------------------------------------------------
+  // reference bank point
+  // ------------------------------------------------------------------
+
+  // pushes and a sweep start set before a directed cycle last that cycle only
+  task automatic directed_cycle();
+    check_outputs();
+    if (ecc_inj.arm && ecc_inj_done.done) ecc_inj = '0;
+    model_step();
+    @(negedge clk);
+    cycles++;
+    upd_valid   = '0;
+    upd         = '0;
+    sweep_start = 1'b0;
+  endtask
+
+  task automatic directed_wait(int count);
+    repeat (count) directed_cycle();
+  endtask
+
+  task automatic ref_update(int bank, int slot, int bin);
+    upd[bank][0] = '0;
+    upd[bank][0].buf_sel = 1'b0;
+    upd[bank][0].slot = SLOT_W'(slot);
+    upd[bank][0].bin = BIN_W'(bin);
+    upd[bank][0].hits = HITS_W'($urandom_range(1, EV_LANES));
+    for (int lane = 0; lane < EV_LANES; lane++)
+      upd[bank][0].res[lane] = RES_W'($urandom_range(0, 31));
+    upd_valid[bank][0] = 1'b1;
+    directed_cycle();
+  endtask
+
+  // the write of a lone update is the only write of its cycle, so a double-bit injection armed
+  // ahead of it lands in the reference bank
+  task automatic ref_update_flipped(int bank, int slot, int bin);
+    int bit_index;
+    int count;
+    int key;
+    ecc_inj = '0;
+    ecc_inj.arm = 1'b1;
+    ecc_inj.cls = ECC_HIST;
+    bit_index = $urandom_range(0, HIST_W + 4);
+    ecc_inj.mask[bit_index] = 1'b1;
+    ecc_inj.mask[bit_index+1] = 1'b1;
+    directed_wait(3);
+    ref_update(bank, slot, bin);
+    count = 0;
+    while (ecc_inj.arm && count < 100) begin
+      directed_cycle();
+      count++;
+    end
+    key = key_of(inst_of(bank, 0, bin), word_of(0, bin));
+    if (!flip_m.exists(key) || flip_m[key] != 2) begin
+      $error("injection missed bank %0d bin %0d", bank, bin);
+      errors++;
+    end
+    directed_wait(10);
+  endtask
+
+  // buffer 0 takes reference updates only: an uncorrectable update read from an odd push slot,
+  // which the bank ignores, then a flipped word of sub-array 0; the point is halted after its close,
+  // so the scrubber reads that word before the sweep
+  task automatic ref_bank_point();
+    int bank;
+    int bin_read;
+    int bin_scrub;
+    int count;
+    bank = REF_BANK0 + $urandom_range(0, 1);
+    bin_read = $urandom_range(0, BINS - 1);
+    bin_scrub = 4 * $urandom_range(1, BINS / 4 - 1);
+    if (bin_scrub / 4 == bin_read / 4) bin_scrub = 4 * (bin_scrub / 4 % (BINS / 4 - 1) + 1);
+    upd_valid = '0;
+    upd = '0;
+    coarse_valid = 1'b0;
+    pick_done = 1'b0;
+    sweep_start = 1'b0;
+    sweep_dump = 1'b0;
+    chan_credit = 1'b1;
+    dump_ok = 1'b1;
+    ctx_busy = 1'b1;
+    ecc_inj = '0;
+    directed_wait(8);
+
+    // uncorrectable update read
+    ref_update_flipped(bank, $urandom_range(0, SLOTS - 1), bin_read);
+    ref_update(bank, 2 * $urandom_range(0, SLOTS / 2 - 1) + 1, bin_read);
+    directed_wait(10);
+
+    // word for the scrubber
+    ref_update_flipped(bank, $urandom_range(0, SLOTS - 1), bin_scrub);
+
+    // close
+    for (int b = 0; b < BANKS; b++) begin
+      upd_valid[b][0] = 1'b1;
+      upd[b][0] = '0;
+      upd[b][0].fence = 1'b1;
+      upd[b][0].buf_sel = 1'b0;
+    end
+    directed_cycle();
+    count = 0;
+    while (own_m[0] != M_CLOSED && count < 100) begin
+      directed_cycle();
+      count++;
+    end
+
+    // a halt may free the context of a closed point ahead of its sweep, and the scrubber then runs
+    ctx_busy = 1'b0;
+    count = 0;
+    while (cov_ref_scrub_ue == 0 && count < 5000) begin
+      directed_cycle();
+      count++;
+    end
+    directed_wait(2 * ECC_EV_LAT);
+    ctx_busy = 1'b1;
+    directed_wait(4);
+
+    // sweep
+    sweep_start = 1'b1;
+    sweep_buf   = 1'b0;
+    directed_cycle();
+    count = 0;
+    while (own_m[0] != M_FREE && count < 20000) begin
+      directed_cycle();
+      count++;
+    end
+    directed_wait(10);
+    if (own_m[0] != M_FREE) begin
+      $error("reference bank point not swept");
+      errors++;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // run
   // ------------------------------------------------------------------
 
@@ -1172,7 +1316,6 @@ module tb_lrp_hist;
     inj_armed_m = 0;
   endtask
 
-  int cycles;
   int last_progress;
   int progress_mark;
 
@@ -1203,6 +1346,9 @@ module tb_lrp_hist;
     cov_scrub_reads = 0;
     cov_scrub_flips = 0;
     cov_flagged_bins = 0;
+    cov_ref_odd_ue = 0;
+    cov_ref_scrub_ue = 0;
+    cov_ref_flagged = 0;
     ev_checks = 0;
     inj_enable = 1;
     ecc_cfg = '{
@@ -1274,6 +1420,7 @@ module tb_lrp_hist;
           cycles++;
         end
       end
+      ref_bank_point();
     end
 
     $display("cycles %0d, checks %0d, swept bin checks %0d, picked bin checks %0d, errors %0d",
@@ -1284,6 +1431,9 @@ module tb_lrp_hist;
     $display(
         "ecc: scrub reads %0d, of flipped words %0d, flagged swept bins %0d, cycles with events checked %0d",
         cov_scrub_reads, cov_scrub_flips, cov_flagged_bins, ev_checks);
+    $display(
+        "ecc: reference banks: uncorrectable reads from odd slots %0d, scrub reads logged %0d, flagged bins %0d",
+        cov_ref_odd_ue, cov_ref_scrub_ue, cov_ref_flagged);
     $display(
         "issue: read %0d, forwarded at distance 1/2/3/4/5: %0d/%0d/%0d/%0d/%0d, sub-array waits %0d",
         cov_fwd[0], cov_fwd[1], cov_fwd[2], cov_fwd[3], cov_fwd[4], cov_fwd[5], cov_wait);
@@ -1300,7 +1450,7 @@ module tb_lrp_hist;
     if (cov_fwd[1] == 0 || cov_fwd[2] == 0 || cov_fwd[3] == 0 || cov_fwd[4] == 0 ||
         cov_fwd[5] == 0 || cov_wait == 0 || cov_inj[0] == 0 || cov_inj[1] == 0 || cov_inj[2] < 2 ||
         cov_ce == 0 || cov_upd_ue == 0 || cov_sweep_ue == 0 || cov_scrub_reads < 4096 || cov_scrub_flips < 2 ||
-        cov_flagged_bins == 0 ||
+        cov_flagged_bins == 0 || cov_ref_odd_ue == 0 || cov_ref_scrub_ue == 0 || cov_ref_flagged == 0 ||
         cov_sat_full == 0 ||
         cov_sat_part == 0 || cov_sweeps[0] < 2 || cov_sweeps[1] < 2 || cov_credit_stall == 0 ||
         cov_dump_stall == 0 || cov_resets == 0 || cov_picks < 4 || cov_pick_beside_sweep == 0 ||
