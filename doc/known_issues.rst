@@ -437,11 +437,49 @@ Cartesian transform
   NO_ANGLE is seen only as 0 there. Its second check of the coordinates uses the model's own transform function,
   so it finds a wrong α or table, not a wrong transform.
 
+Memory protection
+~~~~~~~~~~~~~~~~~
+
+* With 25 data bits the code word of all ones cannot decode as uncorrectable. A Hsiao code of 6 check bits uses 31
+  of the 32 odd 6-bit columns, the XOR of all 32 is zero, so the syndrome of the all-one word is the unused column
+  XOR the inversion mask, which for every mask of even weight is a column in use. The generator takes the mask
+  that makes the all-one word a check-bit error, so a histogram or dump macro that reads all ones gives words
+  counted as corrected with every data bit set (full bins), not flagged ones. The all-zero word is uncorrectable at
+  every width, and the all-one word at 21 and 32 data bits. Seven check bits in the 32 bits of the smaller macro
+  would allow both and were not tried.
+* The upset injector copies the check matrices from ``doc/spec/ecc_codes.rst`` into the testbench by hand, so a
+  change of the generator must be carried there. It checks every write of every macro against its own encoder.
+* ``ecc_double`` runs with both scrubbers off, TRACK = 0 and the coincidence filter off, and maps an uncorrectable
+  read to a point by its buffer (histogram), by the snapshot that read it (table) or by the latest closed point
+  (coefficients). Flagged records are checked for their flags only; every other record is compared whole.
+  ``ecc_ref`` checks the mean range bias of the later points over all 64 channels, not each channel (21.8 ps at
+  seed 2 against the limit of 30 ps). ``ecc_reset`` cannot write DESC_HEAD in the first cycle after reset, since
+  DMA_SIZE is 0 there and the write is refused; it writes DMA_BASE, DMA_SIZE and DESC_HEAD from cycle 0, the last
+  in cycle 5, and it allows the load 20,000 cycles, a figure the specification does not give. In the race part
+  of ``ecc_table_scrub`` nothing counts how many write-backs a load write cancelled; the table is read back after
+  the load. ``cal_cal`` reached two cancels at seed 1.
+* ``ecc_single``, ``ecc_double``, ``ecc_inject``, both ``ecc_table_scrub`` tests and ``ecc_disarmed_scrub`` were run
+  at seeds 2 and 3 before the last timing change of ``lrp_dma_dump`` and ``lrp_regs_ecc``, and at seed 1 after it.
+* A channel whose record carries CAL_ECC from its own coefficient or table word still supports its neighbours in
+  the coincidence filter by its range, which was computed from the word as read. Only histogram marks count as
+  absent neighbours, as the plan has it.
+* The proof of the update pipeline uses one flip mask per cycle, shared by every read in that cycle, where the
+  simulation draws one per sub-array.
+* ``hist_unit`` reaches an uncorrectable scrub read of a reference bank only by lowering its context-busy input
+  with a closed buffer not yet swept, as after a ring halt with histogram data held. Whether the top level reaches
+  that state with the scrubber on was not checked.
+* A TABLE descriptor held during the table clear keeps DMA_BUSY high, and a ring flush in that time hands it back
+  rather than being refused (``doc/spec/dma.rst``).
+* In the netlist of ``lrp_hist_bank`` a path without a register runs from ``i_init`` to the injection report of
+  the bank, its worst path at the slow corner, padded with hold buffers; the unit meets timing by +136.6 ps.
+
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth`` (831 s), ``make gls`` (first_call, 1,482 s on two threads) and ``make gls-reset`` were run on
-  the netlist of release 1.4.1 and pass. No zoom test, no test of the coincidence filter, of shot coding, the local threshold or
+* ``make equiv-synth`` (735 s on three threads), ``make gls`` (first_call, 1,145 s on three threads) and ``make
+  gls-reset`` were run on the netlist of release 1.5 before its last timing change in ``lrp_dma_dump`` and
+  ``lrp_regs_ecc`` and pass; the equivalence also takes an x of the injection flag of ``lrp_dma_dump`` as
+  don't-care. They were not run again on the final netlist. No zoom test, no test of the coincidence filter, of shot coding, the local threshold or
   the transform runs on the netlist. ``first_call`` leaves the code port idle and the transform off, and
   ``reset_x`` checks only the code port's two handshake outputs.
 

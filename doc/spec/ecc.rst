@@ -146,7 +146,8 @@ A read issued in cycle t is counted, sets its ECC_STATUS bit, may load ECC_LOG a
 ECC_UE at the end of cycle t + ECC_EV_LAT (ECC_EV_LAT = 6), so an APB read whose setup cycle is t + 7 or later sees
 it. Each unit that holds macros of a class hands lrp_regs one ``ecc_ev_t`` per cycle (lrp_pkg): the number of
 corrected reads, the number of uncorrectable reads, and the instance and word of the first uncorrectable read of the
-cycle, first meaning the lowest instance. Among classes, the lowest class code is first.
+cycle, first meaning the lowest instance, or zero instance and word in a cycle without one. Among classes, the
+lowest class code is first.
 
 Injection
 ---------
