@@ -106,6 +106,7 @@ module lrp_cal_coef
         .WIDTH(OFFS_I_W)
     ) u_offset (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
         .i_en    (coef_wr || rd),
         .i_we    (coef_wr),
         .i_addr  (coef_addr),
@@ -122,6 +123,7 @@ module lrp_cal_coef
         .WIDTH(GDEV_I_W)
     ) u_gain (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
         .i_en    (coef_wr || rd),
         .i_we    (coef_wr),
         .i_addr  (coef_addr),

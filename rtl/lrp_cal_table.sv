@@ -212,6 +212,7 @@ module lrp_cal_table
         .WIDTH(DATA_W)
     ) u_ram (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
         .i_en    (ram_en[b]),
         .i_we    (ram_we[b]),
         .i_addr  (ram_addr[b][RAM_ADDR_W-1:0]),

@@ -6,6 +6,7 @@ module lrp_ram_ecc
     parameter int WIDTH = 25
 ) (
     input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     input  logic                                   i_en,
     input  logic                                   i_we,
     input  logic [              $clog2(DEPTH)-1:0] i_addr,
@@ -108,10 +109,18 @@ module lrp_ram_ecc
   logic read_1_r;
   logic read_2_r;
 
+  // The read pipeline is reset, so that no read valid of the power-up state or of a read cut off by a reset
+  // reaches a counter after the reset.
   always_ff @(posedge i_clk) begin
-    read_1_r <= i_en && !i_we;
-    read_2_r <= read_1_r;
-    o_rvalid <= read_2_r;
+    if (!i_rst_n) begin
+      read_1_r <= 1'b0;
+      read_2_r <= 1'b0;
+      o_rvalid <= 1'b0;
+    end else begin
+      read_1_r <= i_en && !i_we;
+      read_2_r <= read_1_r;
+      o_rvalid <= read_2_r;
+    end
   end
 
   // decode
@@ -141,8 +150,16 @@ module lrp_ram_ecc
   always_ff @(posedge i_clk) begin
     if (read_2_r) begin
       o_rdata <= read_data ^ data_hit;
-      o_ce    <= corrected;
-      o_ue    <= uncorrectable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ce <= 1'b0;
+      o_ue <= 1'b0;
+    end else if (read_2_r) begin
+      o_ce <= corrected;
+      o_ue <= uncorrectable;
     end
   end
 

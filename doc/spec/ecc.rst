@@ -83,9 +83,9 @@ The wrapper
    * - DEPTH, WIDTH
      - parameter
      - words, and data bits k (25, 21 or 32); the check bits r follow from k (``ecc_check_bits(k)`` in lrp_pkg)
-   * - i_clk
+   * - i_clk, i_rst_n
      - in
-     - clock
+     - clock, and the unit's synchronous reset, which clears the read pipeline's valid bits and the flags
    * - i_en, i_we, i_addr, i_wdata
      - in
      - one access per cycle, as on lrp_ram_sp; a write stores the code word of i_wdata

@@ -29,6 +29,7 @@ module tb_lrp_ram_ecc_harness
     longint due;
   } read_t;
 
+  logic                rst_n;
   logic                en;
   logic                we;
   logic   [ADDR_W-1:0] addr;
@@ -56,6 +57,7 @@ module tb_lrp_ram_ecc_harness
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk   (clk),
+      .i_rst_n (rst_n),
       .i_en    (en),
       .i_we    (we),
       .i_addr  (addr),
@@ -214,10 +216,13 @@ module tb_lrp_ram_ecc_harness
   initial begin
     int case_count;
     data_t data;
-    done = 1'b0;
-    en   = 1'b0;
-    flip = '0;
-    repeat (4) @(posedge clk);
+    done  = 1'b0;
+    rst_n = 1'b0;
+    en    = 1'b0;
+    flip  = '0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
 
     // every single and double error, through the write and through the array
     for (int pass = 0; pass < 2; pass++) begin
