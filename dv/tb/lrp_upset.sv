@@ -262,6 +262,9 @@ package lrp_upset_pkg;
       bit [38:0] code;
       map();
       if (m.cls < 0) return;
+      // before the first reset reaches the logic a unit may read from its power-up state, and that read is
+      // cut off by the reset
+      if (cycle < longint'(RESET_LATENCY)) return;
       code = value & ((39'b1 << UPSET_CODE_BITS[m.cls]) - 1);
       got = decode(m.cls, code);
       if (m.cls == ECC_HIST) begin
