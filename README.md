@@ -9,12 +9,15 @@ neighbouring channels and the previous point, and can flag or remove echoes with
 front end's request for a pseudo-random fire delay of every shot, which spreads another lidar firing at the same
 rate over up to 256 ns, and a local threshold keeps that spread floor from passing as echoes. The Cartesian
 transform turns every reported echo into x, y and z from its range, a table of two angles per channel and the scan
-angle of its point, sampled from the encoder, and writes them into 128-byte records. The specification is
-`doc/interface.rst`.
+angle of its point, sampled from the encoder, and writes them into 128-byte records. Every SRAM macro holds its
+words under a SECDED code: a single-bit error is corrected wherever it is read, a double-bit error is detected and
+flags the records it touches (HIST_ECC, CAL_ECC), and scrubbers rewrite the histogram buffers while the block is
+disarmed and the calibration table in free cycles. The specification is `doc/interface.rst`.
 
-This is release 1.4.1 (see Change history). Every feature of the requirements up to the angle tables and the
-Cartesian transform is built and tested at the top level. The last item of the later work (ECC) is not started. The known-issues list gives the targets the release misses, among them a whole-design layout, and the
-sign-off steps that were not run.
+This is release 1.5 (see Change history). Every feature of the requirements, the later work included, is built and
+tested at the top level. The closure of ECC is not complete: the proof of the update pipeline behind the ECC
+wrappers is undecided and runs as a bounded check, and the known-issues list gives this and the other targets the
+release misses, among them a whole-design layout, and the sign-off steps that were not run.
 
 ```
  4 event lanes --+                     +-- 8 receive banks -- 8 processing lanes -- merge -- interp -- cal -- coinc -- xyz -- dma -- AXI4
@@ -187,6 +190,14 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | transform unit against the bit-exact model, quadrant edges, ±90 degrees, r from 0 and negative to beyond the saturation, swaps and resets | 248,317 checks, none wrong (seeds 2 and 3 alike); the model within 0.74 of 1/16 LSB of the double-precision value | every coordinate exact | `make test TEST=xyz_unit` |
 | throughput with the transform on | ready on 99.998% of cycles, every event accumulated or counted | 99.5% | `make test TEST=xyz_throughput` |
 | record latency with the transform on, 32 shots and four echoes | 16.66 us from the last marker, 20.76 us from the last fire in zoom points | 25 us | `make test TEST=xyz_latency` |
+| single-bit upsets in every class (histogram words in use, table, coefficient and dump words), flips at random words and times | records equal to the model's bit for bit, every count, status bit and interrupt exact; at seed 1 325, 401, 1,683 and 132 corrected reads of HIST, TABLE, COEF and DUMP; passes at seeds 1 to 3 | records unchanged, counts exact | `make test TEST=ecc_single SEED=n` |
+| double-bit upsets in histogram, table, coefficient and dump words | only the records and dump words the specification names flagged (181, 232 and 342 records at seeds 1 to 3), every other record equal to the model's, counts, log and interrupt exact | as the specification names | `make test TEST=ecc_double SEED=n` |
+| ECC_INJECT in every class, single and double | the write the specification names takes it, ACTED, INSTANCE and WORD as predicted, the next read of the word counted; seeds 1 to 3 | exact | `make test TEST=ecc_inject SEED=n` |
+| table scrubber | single flips in idle table words corrected and rewritten within one pass at INTERVAL 2 and at the reset INTERVAL of 6 (137,216 cycles per pass), double flips logged and left, a load raced by scrub write-backs read back whole; seeds 1 to 3 | within one pass, no newer word overwritten | `make test TEST=ecc_table_scrub`, `ecc_table_scrub_6` |
+| histogram scrubber while disarmed | 80 flips in idle buffers give 80 corrected reads and clean words, and no scrub read follows the access cycle of the ARM write in mid-pass; seeds 1 to 3 | every flip corrected, stop at ARM | `make test TEST=ecc_disarmed_scrub SEED=n` |
+| reference peaks, all-channel table words and a factory run with double flips (E1, E2) | later points unflagged, their mean range bias -5.22 ps over 256 echoes at seed 1; table rows unchanged by a flagged factory point | within 30 ps | `make test TEST=ecc_ref` |
+| double flips inside a wall under DROP (E3) | 30 records with HIST_ECC at seed 1, exactly those that differ from the run without flips | only the named records differ | `make test TEST=ecc_coinc` |
+| throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
 | line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,626 of 6,667), 98.5% of branches (2,549 of 2,589), 108 of 108 cover points, from 70 tests; the 28 tests ranked out add no point at seed 1 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | wall and CPU time of the CI run on a clean clone | 1,414 s on 8 cores, 10,162 CPU s (user and system) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
 | whole design at the slow corner, 1.876 ns | 870,544 cells, 236,932 registers (release 1.4: 905,818 and 247,777); netlist slack +42.9 ps (release 1.4: +55.2 ps), none of the 200 worst endpoints failing, the worst path in a lane's `lrp_peak_post`; met by the layout estimate (+15 ps) | no negative slack | `make synth` |
@@ -206,32 +217,33 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros. The rows of `lrp_hist_bank`, `lrp_ref` and `lrp_health` were run on release 1.1, the
-rows of `lrp_bg` and `lrp_peak` on release 1.3.1, the row of `lrp_xyz` on release 1.4.1 (94,911 cells and
-13,685.5 um2 on release 1.4, with its side queue in flops), the rows of `lrp_dma`, `lrp_regs`, `lrp_ingress`,
-`lrp_reset`, `lrp_zoom` and `lrp_code` on release 1.4, and every other row, whose RTL no later release changed, on
-release 1.2. Release 1.4.1 changed only the simulation assertions of `lrp_bg`, `lrp_code`, `lrp_dma`, `lrp_health`,
-`lrp_interp`, `lrp_cal`, `lrp_peak`, `lrp_regs` and the sequencer, which synthesis does not read, so their rows stand.
+area includes the macros. The rows of `lrp_hist_bank`, `lrp_cal`, `lrp_dma`, `lrp_regs`, `lrp_coinc`, `lrp_ref`,
+`lrp_peak`, `lrp_pileup`, `lrp_merge`, `lrp_interp` and `lrp_xyz` were run on release 1.5 before its last timing
+change (the dump flag arrays of `lrp_dma` and the count clear of `lrp_regs` were changed after it, and those two
+units were not laid out again); release 1.4.1 had setup slacks at WC of +197.5 ps (`lrp_hist_bank`), +486.4 ps
+(`lrp_cal`), +358.1 ps (`lrp_dma`) and +610.2 ps (`lrp_regs`). The row of `lrp_health` was run on release 1.1, the
+row of `lrp_bg` on release 1.3.1 and the rows of `lrp_ingress`, `lrp_reset`, `lrp_zoom` and `lrp_code` on release
+1.4; no later release changed their RTL or the types they use.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `lrp_pileup` | 9,095 | 0 | 1,378.6 | 42.7 | 561.8 | 46.4 | 1,237.6 | 18.3 | 0 | 9,794 of 9,794 | proved |
+| `lrp_pileup` | 9,151 | 0 | 1,393.1 | 42.8 | 556.9 | 48.4 | 1,236.7 | 19.8 | 0 | 9,852 of 9,852 | proved |
 | `lrp_bg` | 8,494 | 0 | 1,199.3 | 43.6 | 620.6 | 45.9 | 1,234.5 | 20.0 | 0 | 9,160 of 9,160 | proved |
-| `lrp_peak` | 39,879 | 0 | 5,701.6 | 43.8 | 611.5 | 54.9 | 875.3 | 24.4 | 0 | 41,827 of 41,827 | proved, x as don't-care |
-| `lrp_hist_bank` | 14,652 | 8 | 28,996.0 | 40.7 | 197.5 | 47.7 | 905.5 | 24.1 | 0 | 15,119 of 15,119 | proved, x as don't-care |
-| `lrp_cal` | 70,557 | 10 | 20,032.0 | 41.7 | 486.4 | 41.5 | 1,029.3 | 11.5 | 0 | 73,399 of 73,399 | proved, x as don't-care |
-| `lrp_dma` | 40,662 | 8 | 8,539.9 | 44.8 | 358.1 | 64.5 | 964.5 | 19.8 | 0 | 42,025 of 42,025 | proved, unique case as don't-care |
+| `lrp_peak` | 41,602 | 0 | 5,734.9 | 43.9 | 614.1 | 50.9 | 866.5 | 20.7 | 0 | 43,551 of 43,551 | proved, x as don't-care |
+| `lrp_hist_bank` | 17,968 | 8 | 29,449.0 | 40.7 | 136.6 | 51.3 | 661.0 | 21.9 | 0 | 18,535 of 18,535 | proved, x as don't-care |
+| `lrp_cal` | 76,300 | 10 | 20,877.9 | 41.7 | 276.7 | 39.9 | 913.7 | 15.9 | 0 | 79,236 of 79,236 | proved, x as don't-care |
+| `lrp_dma` | 51,395 | 8 | 10,032.9 | 44.6 | 267.9 | 54.8 | 912.7 | 23.6 | 0 | 52,854 of 52,854 | proved, unique case and x as don't-care |
 | `lrp_ingress` | 11,021 | 0 | 1,345.6 | 47.4 | 475.4 | 32.0 | 980.8 | 16.1 | 0 | 11,560 of 11,560 | proved |
-| `lrp_regs` | 13,934 | 0 | 1,774.4 | 47.2 | 610.2 | 35.6 | 950.0 | 22.8 | 0 | 14,504 of 14,504 | proved, x as don't-care |
-| `lrp_merge` | 38,487 | 0 | 5,119.4 | 47.3 | 773.7 | 40.0 | 1,251.0 | 14.3 | 0 | 41,543 of 41,543 | proved, x as don't-care |
-| `lrp_interp` | 50,130 | 0 | 7,873.5 | 42.8 | 659.3 | 41.9 | 1,285.4 | 14.6 | 0 | 54,248 of 54,248 | proved |
-| `lrp_ref` | 11,823 | 0 | 1,786.8 | 43.2 | 735.2 | 45.8 | 1,141.4 | 19.7 | 0 | 12,719 of 12,719 | proved |
+| `lrp_regs` | 15,759 | 0 | 1,994.3 | 47.8 | 492.2 | 32.4 | 859.1 | 20.9 | 0 | 16,581 of 16,581 | proved, x as don't-care |
+| `lrp_merge` | 38,684 | 0 | 5,146.4 | 46.8 | 801.6 | 38.6 | 1,202.7 | 14.2 | 0 | 41,748 of 41,748 | proved, x as don't-care |
+| `lrp_interp` | 50,326 | 0 | 7,863.6 | 42.9 | 660.9 | 46.9 | 1,283.1 | 17.6 | 0 | 54,445 of 54,445 | proved |
+| `lrp_ref` | 11,918 | 0 | 1,792.1 | 43.3 | 718.6 | 47.1 | 1,155.1 | 16.7 | 0 | 12,817 of 12,817 | proved |
 | `lrp_health` | 13,350 | 0 | 1,777.0 | 43.4 | 805.7 | 41.6 | 986.8 | 18.4 | 0 | 13,938 of 13,938 | proved |
 | `lrp_reset` | 127 | 0 | 17.5 | 52.4 | 1,334.4 | 23.5 | 1,420.1 | 27.4 | 0 | 129 of 129 | proved |
 | `lrp_zoom` | 59,629 | 0 | 8,126.5 | 42.1 | 250.8 | 56.2 | 777.6 | 21.2 | 0 | 64,335 of 64,335 | proved |
-| `lrp_coinc` | 72,081 | 0 | 10,458.4 | 42.7 | 556.5 | 55.1 | 1,187.3 | 22.8 | 0 | 73,228 of 73,228 | proved |
+| `lrp_coinc` | 72,719 | 0 | 10,529.7 | 42.9 | 524.7 | 45.8 | 1,193.0 | 17.8 | 0 | 73,871 of 73,871 | proved |
 | `lrp_code` | 1,778 | 0 | 191.5 | 42.0 | 1,070.2 | 30.7 | 1,384.1 | 26.5 | 0 | 1,803 of 1,803 | proved |
-| `lrp_xyz` | 53,105 | 3 | 8,127.9 | 43.5 | 442.5 | 45.8 | 1,064.7 | 17.0 | 0 | 56,816 of 56,816 | proved |
+| `lrp_xyz` | 52,857 | 3 | 8,115.3 | 43.4 | 467.1 | 48.5 | 1,055.3 | 17.8 | 0 | 56,570 of 56,570 | proved |
 
 ## Change history
 
@@ -242,6 +254,7 @@ release 1.2. Release 1.4.1 changed only the simulation assertions of `lrp_bg`, `
 | 1.2 | coincidence filtering (`lrp_coinc`, COINC_CFG, CNT_COINC_DROP, COINC_DROP and the support and pass bits of TIME in the records); every candidate over the threshold, up to eight, measured and calibrated with its rank, and the ECHOES cut made after the filter; ID 0x4C520102; records of a point complete about 150 cycles later in every point, because a channel held by the filter keeps a record credit; the whole-design netlist meets the clock after timing fixes in `lrp_cal`, `lrp_interp`, `lrp_peak`, `lrp_pileup`, `lrp_bg`, `lrp_merge` and `lrp_seq`; `lrp_ingress`, `lrp_regs` and `lrp_interp` split into modules of their own; a snapshot of the coefficients takes 159 cycles from the point start instead of 158, and a factory run ends 4 cycles later |
 | 1.3 | shot coding (`lrp_code`, the code port, CODE_CFG) and the local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT); `lrp_bg` keeps the block sums of each channel and serves one root per candidate, `lrp_peak` carries each candidate's block, and `lrp_peak_post` ranks the candidates among those that pass; ID 0x4C520103; a channel with LOCAL set leaves its lane 33 cycles later; a fourth group of port enables for the code port; the proof of the code unit in `make formal` and the check of the generated tables in `make lint` |
 | 1.3.1 | the shot code takes every delay once in each epoch of 2^SPAN tags, d(T) = π_n(π_n(x) xor a) xor b with π_1 to π_8 generated from LFSRs and a and b from π_8(π_8(e) xor SEED), at the same port latency; the local level is the largest local sum of the entry's own block and the blocks beside it, where a block with at least 16 valid bins counts, its sum scaled to 64 bins, formed in `lrp_bg` and selected per entry in request order in `lrp_peak_post` instead of eight parallel copies; ID 0x4C520131; the interference tests split into eight parts by light, shot count and interferer; one job pool across the stages of `make ci` |
+| 1.5 | ECC with scrubbing: a Hsiao SECDED code (25, 21 and 32 data bits, check matrices from the generator `rtl/gen/lrp_ecc_gen.py`, checked in `make lint`) on all 98 SRAM macros behind the new wrapper `lrp_ram_ecc`, whose read latency is three cycles; the update pipeline one stage longer with forwarding over five updates, marks per buffer and channel, the histogram scrubber while disarmed, the table clear after reset (the table reads as zeros until the first load) and the table scrubber; HIST_ECC and CAL_ECC in byte 7 of the records, bit 31 of a dump word; a marked reference channel without a time, all-channel ECC points kept out of the drift filter and the factory sums, a factory write left out on an uncorrectable read, marked channels as absent neighbours in the coincidence filter; TABLE descriptors held during the table clear; ECC_CFG, ECC_STATUS, ECC_COUNT_*, ECC_LOG, ECC_INJECT, interrupt causes ECC_CE and ECC_UE; ID 0x4C520150; a snapshot takes 160 cycles, records pass calibration one cycle later, TBL_DATA answers one cycle later, the pick ends two cycles later; the upset injector of the testbench and twelve ECC tests; the table scrub proof in `make formal`, and the histogram proof as a bounded check |
 | 1.4.1 | the side queue of `lrp_xyz` in three register-file macros behind the new wrapper `lrp_ram_2p` (a delay line instead of three flop FIFOs; 53,105 cells in layout instead of 94,911), with no change at the ports or registers, so the ID stays 0x4C520140; every random draw of the top-level testbench from a generator of its own component, so a seed gives one scene in both simulators and a change of design timing moves no other draw, and a scene digest in every top-level test; the scenes of `code_zoom` and `track_drift` made robust, and both back in coverage; known failures named by seed (`known:1,5`); 23 assertions over several cycles made right across a one-cycle reset, and one-cycle resets in `xyz_reset` and `reset_midtraffic`; `xyz_factory_code`; in `make ci` the top-level tests run once, under coverage, the testbench is built without coverage points, and the run gives its CPU time |
 | 1.4 | the Cartesian transform (`lrp_xyz`, `lrp_cordic`, the port `i_scan_angle`, XYZ_CFG, ANGLE_STATUS, the ANGLE descriptor, long records of 128 bytes with NO_ANGLE in FLAGS bit 15, the dump behind 8 KB of records); α sampled at the marker before the first accumulating shot and at the close into the point context, the guard marker signalled by ingress; records pass the transform in 60 cycles in every point; a reset leaf for `lrp_xyz`; ID 0x4C520140; timing fixes in `lrp_zoom_pick` and `lrp_code` (register copies against fanout) after the larger design moved their paths; the counter assertion of `lrp_regs_count` made safe across a one-cycle reset |
 
