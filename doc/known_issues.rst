@@ -17,9 +17,18 @@ Failing tests and missed targets
      - Reason
    * - ECC closure not finished
      - Release 1.5 builds ECC with scrubbing on every SRAM macro, and its unit and top-level tests pass, but its
-       closure is not complete. The update pipeline proof is undecided (next row). No mutant row drawn on the new
-       lines has been run in ``make ci`` yet beyond those in the table, and the whole-design synthesis had negative
-       slack on the first netlist (row Whole-design synthesis). The CI CPU time is over its aim.
+       closure is not complete: the proof of the update pipeline is undecided (row below), one cover point is not
+       hit (row below), one mutant row on the new lines is waived (next row), ``make equiv-synth`` and ``make gls``
+       were run on the first netlist of the release and not on the final one, and the CI CPU time is over its aim.
+   * - Mutant row 127 waived
+     - Row 127 (``lrp_hist.sv``, ``slot < SLOTS`` made ``slot <= SLOTS`` in the loop that gathers the channel marks)
+       survives ``hist_unit`` and is equivalent by reading: the extra pass writes the marks of slot 8, at indices
+       past the 66 channels or at 64 and 65, which the reference loop below overwrites in the same block. Its
+       proof of all of ``lrp_hist`` with the 80 ECC wrappers had not finished partitioning after 15 minutes and
+       was stopped. The table allows two waived rows and had them in rows 111 and 112. Row 112 is now proved
+       equivalent in every run of ``make mutants`` (about 1,000 s of one job), with the mutant time limit raised
+       from 600 s to 1,500 s, so that rows 111 and 127 are the two waived rows. The plan of this release asked for
+       no new waived row; that is not met until the proof of row 127 finishes.
    * - Cover point ``c_forward_over_corrected_read``
      - Not hit, listed in ``dv/coverage/known.txt``. It needs an update whose old value was read corrected and a
        second update of the same bin within the five cycles of forwarding. ``ecc_single`` flips words that were

@@ -200,14 +200,15 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
 | line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,626 of 6,667), 98.5% of branches (2,549 of 2,589), 108 of 108 cover points, from 70 tests; the 28 tests ranked out add no point at seed 1 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | wall and CPU time of the CI run on a clean clone | 1,414 s on 8 cores, 10,162 CPU s (user and system) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
-| whole design at the slow corner, 1.876 ns | 870,544 cells, 236,932 registers (release 1.4: 905,818 and 247,777); netlist slack +42.9 ps (release 1.4: +55.2 ps), none of the 200 worst endpoints failing, the worst path in a lane's `lrp_peak_post`; met by the layout estimate (+15 ps) | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (831 s on three threads on a loaded machine) | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes in 1,482 s on two threads on a loaded machine | passes | `make gls` |
+| whole design at the slow corner, 1.876 ns | 922,502 cells, 245,785 registers (release 1.4.1: 870,544 and 236,932); netlist slack +36.3 ps (release 1.4.1: +42.9 ps), none of the 200 worst endpoints failing, the worst path in a lane's `lrp_bg`; met by the layout estimate (+8 ps). The first netlist of release 1.5 had -234.7 ps (the dump flag arrays of `lrp_dma_dump` and the count clear of `lrp_regs_ecc`), fixed before this run | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (735 s on three threads), on the first netlist of release 1.5, before the two timing fixes; not run on the final netlist | equivalent | `make equiv-synth` |
+| first_call on the synthesized netlist, from unknown values | passes in 1,145 s on three threads, on the first netlist of release 1.5; not run on the final netlist | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
-| proof of the update pipeline, two banks of 16 bins fed through the merge | holds without a bound (k-induction over 6 cycles), 12 of 12 cover points reached | no lost or duplicated increment | `make formal` |
+| proof of the update pipeline, two banks of 16 bins fed through the merge, behind the ECC wrappers with a free flipped bit on every read | undecided: the induction over 6 cycles had not ended after 3,600 s (`dv/formal/hist/hist_prove.sby`, not in `make formal`); `make formal` runs a bounded check of 10 cycles, which passes (259 s) and ends before the first update is written, and every cover point is reached within 20 cycles | no lost or duplicated increment | `make formal` |
+| proof that a table scrub write-back never overwrites a newer word, 8 words per copy with free loads, factory accesses, snapshots, read-backs and injections | holds without a bound (k-induction over 8 cycles), every cover point reached | holds | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
 | planted faults | 42 killed, 6 equivalent, 2 waived of 50 (thirteen rows drawn over the lines changed since release 1.3.1; 111 and 112 waived as equivalent by construction, whose proofs now pass with the side queue in macros but take about 640 CPU s each, over the mutant time limit of 600 s; four rows retired because their lines moved) | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +197.5 ps (`lrp_hist_bank`, WC, release 1.1), worst hold slack +11.5 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
+| layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +136.6 ps (`lrp_hist_bank`, WC, release 1.5), worst hold slack +14.2 ps (`lrp_merge`, BC, release 1.5) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 17 of 17 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
