@@ -308,7 +308,7 @@ include tools/pnr.mk
 # (dv/mutants/prove.sh) holds, and the run repeats that proof.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_DIR ?= $(BUILD)/mutants
-MUTANT_TIMEOUT ?= 1500
+MUTANT_TIMEOUT ?= 2400
 MUTANTS ?=
 
 .PHONY: mutants mutants-jobs mutants-report

@@ -26,8 +26,9 @@ Failing tests and missed targets
        past the 66 channels or at 64 and 65, which the reference loop below overwrites in the same block. Its
        proof of all of ``lrp_hist`` with the 80 ECC wrappers had not finished partitioning after 15 minutes and
        was stopped. The table allows two waived rows and had them in rows 111 and 112. Row 112 is now proved
-       equivalent in every run of ``make mutants`` (about 1,000 s of one job), with the mutant time limit raised
-       from 600 s to 1,500 s, so that rows 111 and 127 are the two waived rows. The plan of this release asked for
+       equivalent in every run of ``make mutants`` (1,113 s of wall time and 703 s of process time in one job of
+       the last CI run), with the mutant time limit raised from 600 s to 2,400 s, so that rows 111 and 127 are the
+       two waived rows. The plan of this release asked for
        no new waived row; that is not met until the proof of row 127 finishes.
    * - Cover point ``c_forward_over_corrected_read``
      - Not hit, listed in ``dv/coverage/known.txt``. It needs an update whose old value was read corrected and a
