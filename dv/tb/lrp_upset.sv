@@ -341,6 +341,12 @@ package lrp_upset_pkg;
           m = by_inst[q][i];
           if (!m.write_open) continue;
           m.write_open = 0;
+          // a write from the power-up state, before the first reset reaches the logic, stores no known word
+          if (cycle < longint'(RESET_LATENCY)) begin
+            m.written.delete(m.write_word);
+            m.state.delete(m.write_word);
+            continue;
+          end
           take = inj_armed && q == cls && cycle >= inj_arm_cycle + 2;
           spare = m.write_value >> UPSET_CODE_BITS[q];
           check(spare == 0, $sformatf("upset: %s %0d word %0d written in cycle %0d with spare bits %h",
