@@ -262,9 +262,9 @@ package lrp_upset_pkg;
       bit [38:0] code;
       map();
       if (m.cls < 0) return;
-      // before the first reset reaches the logic a unit may read from its power-up state, and that read is
-      // cut off by the reset
-      if (cycle < longint'(RESET_LATENCY)) return;
+      // up to the cycle in which the first reset reaches the logic a unit may read from its power-up state, and
+      // the reset cuts that read off
+      if (cycle <= longint'(RESET_LATENCY)) return;
       code = value & ((39'b1 << UPSET_CODE_BITS[m.cls]) - 1);
       got = decode(m.cls, code);
       if (m.cls == ECC_HIST) begin
@@ -341,8 +341,8 @@ package lrp_upset_pkg;
           m = by_inst[q][i];
           if (!m.write_open) continue;
           m.write_open = 0;
-          // a write from the power-up state, before the first reset reaches the logic, stores no known word
-          if (cycle < longint'(RESET_LATENCY)) begin
+          // a write from the power-up state, up to the cycle the first reset reaches the logic, stores no known word
+          if (cycle <= longint'(RESET_LATENCY)) begin
             m.written.delete(m.write_word);
             m.state.delete(m.write_word);
             continue;
