@@ -157,8 +157,7 @@ module lrp_regs_ecc
     end
   end
 
-  // counts; a write keeps only the increment of its access cycle, selected after the add so that the
-  // address decode of the write does not lead into it
+  // counts; a write keeps only the increment of its access cycle, selected after the add
   logic [ECC_CLASSES-1:0][COUNT_W-1:0] ce_count_nxt;
   logic [ECC_CLASSES-1:0][COUNT_W-1:0] ue_count_nxt;
   logic [ECC_CLASSES-1:0] count_clear;
