@@ -51,16 +51,18 @@ Failing tests and missed targets
        ``p_read_back_alone`` now exclude. The cover task passes at 20 cycles.
    * - CI CPU time
      - The aim is at most 9,000 CPU seconds (user and system) for ``make ci`` on a clean clone, so that the run
-       stays well within CI's limit of 120 minutes on a machine of two cores. The best figure is 10,162 CPU s, in
-       1,414 s of wall time on an idle machine of 8 cores (``.ci/run``, the last run of this release), against about
-       12,400 CPU s for release 1.4. Two attempts were made. The first ran each top-level test once, under
-       coverage, with the testbench built without coverage points and the simulator compiling on the threads of
-       its job; with ``code_zoom``, ``track_drift`` and ``xyz_factory_code`` added to coverage it took 14,486 CPU s
-       on a machine that other runs also loaded. The second ran in the simulator the 28 tests that add no
-       coverage point at seed 1 and took 10,162 CPU s. The rest is 3,930 s of 70 coverage runs, 3,617 s of 61
-       simulator runs (each compiles the testbench for about 15 s), 1,122 s of mutant rows with six proofs, 886 s
-       of proof tasks and 601 s of lint, elab and the coverage build. On two cores the run would take about 85
-       minutes. The ECC work will add to it. Nothing was dropped.
+       stays well within CI's limit of 120 minutes on a machine of two cores. Release 1.4.1 took 10,162 CPU s in
+       1,414 s on 8 cores after two attempts. The last run of ``.ci/run`` on a clean clone before this release took
+       about 21,000 CPU s and about 55 minutes on 8 cores, so on two cores it would not end within 120 minutes. That
+       run failed on three ``*_rinit`` tests under coverage (the upset monitor checked macro accesses of the
+       power-up state) and on five mutant rows whose lines had moved; both were fixed after it, and the run was not
+       repeated. The ECC work more than doubled it: every top-level test now carries the upset
+       monitor, which follows every access of the 98 macro models in testbench code and decodes every word, the
+       design simulates 98 decoders, and twelve ECC tests were added (``ecc_ref`` alone runs about 15 minutes under
+       coverage). The 61 simulator runs took 8,505 CPU s (3,617 s before), the 81 coverage runs 8,691 s (3,930 s),
+       the mutant rows 1,631 s with the proof of row 112, the proof tasks 940 s and lint, elab and the coverage
+       build 929 s. No attempt at the aim was made in this release. Running the monitor's full checks only in the
+       ECC tests would be the first step. Nothing was dropped.
    * - ``code_interferer_coded_dark_256``
      - Marked ``known:1,5``. It fails at seeds 1 and 5 and passes at seeds 2 to 4, each time by more false channels
        than the limit allows in one run with a coded interferer at K = 5.0625: 2 of 24 lit channels at seed 1 (the

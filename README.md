@@ -58,22 +58,23 @@ digest that each top-level test prints shows. The verdicts of every stage are ch
 stage or a missing verdict fails the run, and each target still runs alone as a pool of its own jobs. The run ends
 with its wall time, the CPU time (user and system) of everything it started, and the cores it had.
 
-The last run of `.ci/run` on a clean clone with an empty HOME passed on an idle machine of 8 cores. Its figures,
-with the seconds counted from the start of the pool:
+The last run of `.ci/run` on a clean clone with an empty HOME before this release ran on an idle machine of 8 cores
+and failed on three `*_rinit` tests under coverage, whose upset monitor checked macro accesses of the power-up
+state, and on five mutant rows whose lines had moved; both were fixed after it and the run was not repeated. Its
+figures, with the seconds counted from the start of the pool:
 
 | stage | wall time | CPU time |
 |---|---|---|
-| lint, elab, coverage build and job lists, side by side | 126 s | 601 s |
-| pool of 199 jobs, 8 at a time | 1,284 s | 9,557 s |
-| formal jobs (4 proof tasks) ended | 534 s into the pool | 886 s |
-| coverage jobs (70 tests) ended | 1,247 s into the pool | 3,930 s |
-| test jobs (61 tests in the simulator, 67 verdicts from coverage) ended | 1,276 s into the pool | 3,617 s |
-| mutant jobs (64 simulations, 6 proofs) ended | 1,284 s into the pool | 1,122 s |
-| whole run | 1,414 s | 10,162 s |
+| lint, elab, coverage build and job lists, side by side | 211 s | 929 s |
+| pool of 211 jobs, 8 at a time | about 55 minutes | about 20,000 s |
+| formal jobs (6 proof tasks) | | 940 s |
+| coverage jobs (82 tests) | | 8,691 s and `ecc_ref`, still running when the figures were taken |
+| test jobs (62 tests and unit tests in the simulator) | | 8,505 s |
+| mutant jobs (61 jobs, the proof of row 112 among them) | | 1,631 s |
 
-The aim of 9,000 CPU seconds, which keeps the run within CI's limit on a machine of two cores, is missed (known
-issues). The run before it, with every top-level test under coverage, took 2,550 s and 14,486 CPU seconds on a
-machine that other runs also loaded.
+The aim of 9,000 CPU seconds, which keeps the run within CI's limit on a machine of two cores, is missed by more
+than twice (known issues): the upset monitor in every top-level test and the 98 decoders about doubled the
+simulation time. Release 1.4.1 took 1,414 s and 10,162 CPU seconds.
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -199,7 +200,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | double flips inside a wall under DROP (E3) | 30 records with HIST_ECC at seed 1, exactly those that differ from the run without flips | only the named records differ | `make test TEST=ecc_coinc` |
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
 | line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,626 of 6,667), 98.5% of branches (2,549 of 2,589), 108 of 108 cover points, from 70 tests; the 28 tests ranked out add no point at seed 1 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
-| wall and CPU time of the CI run on a clean clone | 1,414 s on 8 cores, 10,162 CPU s (user and system) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
+| wall and CPU time of the CI run on a clean clone | about 55 minutes on 8 cores and about 21,000 CPU s (user and system) in the last run before release, which failed on three `*_rinit` tests under coverage and five mutant rows whose lines had moved, both fixed after it (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
 | whole design at the slow corner, 1.876 ns | 922,502 cells, 245,785 registers (release 1.4.1: 870,544 and 236,932); netlist slack +36.3 ps (release 1.4.1: +42.9 ps), none of the 200 worst endpoints failing, the worst path in a lane's `lrp_bg`; met by the layout estimate (+8 ps). The first netlist of release 1.5 had -234.7 ps (the dump flag arrays of `lrp_dma_dump` and the count clear of `lrp_regs_ecc`), fixed before this run | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (735 s on three threads), on the first netlist of release 1.5, before the two timing fixes; not run on the final netlist | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 1,145 s on three threads, on the first netlist of release 1.5; not run on the final netlist | passes | `make gls` |
@@ -207,7 +208,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | proof of the update pipeline, two banks of 16 bins fed through the merge, behind the ECC wrappers with a free flipped bit on every read | undecided: the induction over 6 cycles had not ended after 3,600 s (`dv/formal/hist/hist_prove.sby`, not in `make formal`); `make formal` runs a bounded check of 10 cycles, which passes (259 s) and ends before the first update is written, and every cover point is reached within 20 cycles | no lost or duplicated increment | `make formal` |
 | proof that a table scrub write-back never overwrites a newer word, 8 words per copy with free loads, factory accesses, snapshots, read-backs and injections | holds without a bound (k-induction over 8 cycles), every cover point reached | holds | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
-| planted faults | 42 killed, 6 equivalent, 2 waived of 50 (thirteen rows drawn over the lines changed since release 1.3.1; 111 and 112 waived as equivalent by construction, whose proofs now pass with the side queue in macros but take about 640 CPU s each, over the mutant time limit of 600 s; four rows retired because their lines moved) | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 40 killed, 7 equivalent, 2 waived of 49 in the last CI run before release (row 134 ran in an earlier run, its line having moved in between). Seventeen rows were drawn over the lines changed since release 1.4.1, five of them (125 and 129 to 133) retired when the reset port of the ECC wrapper moved their lines after they had been killed or proved; thirteen older rows retired because the ECC work moved their lines; row 112 is now proved within the mutant time limit, raised to 2,400 s; 111 and 127 waived as equivalent by construction and by reading | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +136.6 ps (`lrp_hist_bank`, WC, release 1.5), worst hold slack +14.2 ps (`lrp_merge`, BC, release 1.5) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 17 of 17 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
