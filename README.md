@@ -199,7 +199,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | reference peaks, all-channel table words and a factory run with double flips (E1, E2) | later points unflagged, their mean range bias -5.22 ps over 256 echoes at seed 1; table rows unchanged by a flagged factory point | within 30 ps | `make test TEST=ecc_ref` |
 | double flips inside a wall under DROP (E3) | 30 records with HIST_ECC at seed 1, exactly those that differ from the run without flips | only the named records differ | `make test TEST=ecc_coinc` |
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
-| line and branch coverage of `rtl/`, top-level tests | 99.4% of lines (6,626 of 6,667), 98.5% of branches (2,549 of 2,589), 108 of 108 cover points, from 70 tests; the 28 tests ranked out add no point at seed 1 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
+| line and branch coverage of `rtl/`, top-level tests | 98.6% of lines (7,289 of 7,396), 97.0% of branches (2,744 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from the 79 tests that passed under coverage in the last CI run before release; the three `*_rinit` tests that failed there (fixed since) are variants of tests that passed, with random register values at power-up (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | wall and CPU time of the CI run on a clean clone | about 55 minutes on 8 cores and about 21,000 CPU s (user and system) in the last run before release, which failed on three `*_rinit` tests under coverage and five mutant rows whose lines had moved, both fixed after it (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
 | whole design at the slow corner, 1.876 ns | 922,502 cells, 245,785 registers (release 1.4.1: 870,544 and 236,932); netlist slack +36.3 ps (release 1.4.1: +42.9 ps), none of the 200 worst endpoints failing, the worst path in a lane's `lrp_bg`; met by the layout estimate (+8 ps). The first netlist of release 1.5 had -234.7 ps (the dump flag arrays of `lrp_dma_dump` and the count clear of `lrp_regs_ecc`), fixed before this run | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (735 s on three threads), on the first netlist of release 1.5, before the two timing fixes; not run on the final netlist | equivalent | `make equiv-synth` |
