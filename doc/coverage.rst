@@ -49,48 +49,49 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone at seed 1, on the 70
-top-level tests of ``dv/tests.txt`` expected to pass at seed 1 and not in ``COV_SKIP``. ``cal_accuracy``,
-``cal_temp_sweep`` and ``code_cal`` run 306 and 406 points of 256 shots, and 16 factory runs with 50 such points,
-which take long under coverage; ``factory`` and ``temp_corners`` run the same calibration logic, and
-``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the local threshold. Four
-interference parts are left out as in release 1.4. The 28 tests of ``COV_RANKED_OUT`` add no point at seed 1:
-``make coverage-rank`` on the coverage files of all 98 tests of the run before (the first ``make ci`` of this
-release) put 26 other tests first, and the merge of those 26 alone gave exactly the figures of all 98. Every test
-left out runs in the simulator in the test stage. The coverage runs shared one pool of eight jobs with the other
-stages (``make ci``).
+The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone before release 1.5, at
+seed 1, merged from the 79 of its 82 coverage runs that passed. The three that failed were ``first_call_rinit``,
+``reset_midtraffic_rinit`` and ``reset_ports_rinit``, whose upset monitor checked macro accesses of the power-up
+state; they pass under coverage since the fix, and the run was not repeated. The twelve ECC tests are among the
+runs. ``cal_accuracy``, ``cal_temp_sweep`` and ``code_cal`` run 306 and 406 points of 256 shots, and 16 factory
+runs with 50 such points, which take long under coverage; ``factory`` and ``temp_corners`` run the same
+calibration logic, and ``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the
+local threshold. Four interference parts are left out as in release 1.4. The 28 tests of ``COV_RANKED_OUT`` were
+ranked out on release 1.4.1 (``make coverage-rank``), and the ranking was not repeated for release 1.5. Every
+test left out runs in the simulator in the test stage. The coverage runs shared one pool of eight jobs with the
+other stages (``make ci``).
 
 ============================ ================= =================
 File                         Lines             Branches
 ============================ ================= =================
 ``lrp_bg.sv``                201/209 96.2%     66/68 97.1%
-``lrp_cal_coef.sv``          6/6 100.0%        2/2 100.0%
-``lrp_cal_factory.sv``       281/282 99.6%     118/121 97.5%
-``lrp_cal_range.sv``         145/145 100.0%    24/25 96.0%
-``lrp_cal_snap.sv``          179/179 100.0%    66/66 100.0%
-``lrp_cal_table.sv``         47/47 100.0%      29/29 100.0%
-``lrp_cal_track.sv``         161/161 100.0%    37/38 97.4%
+``lrp_cal_coef.sv``          48/48 100.0%      17/17 100.0%
+``lrp_cal_factory.sv``       294/302 97.4%     118/127 92.9%
+``lrp_cal_range.sv``         158/162 97.5%     21/27 77.8%
+``lrp_cal_snap.sv``          191/191 100.0%    71/72 98.6%
+``lrp_cal_table.sv``         152/152 100.0%    72/73 98.6%
+``lrp_cal_track.sv``         171/171 100.0%    37/38 97.4%
 ``lrp_code.sv``              570/578 98.6%     525/533 98.5%
-``lrp_coinc.sv``             34/34 100.0%      19/19 100.0%
-``lrp_coinc_buf.sv``         77/77 100.0%      34/34 100.0%
-``lrp_coinc_cut.sv``         108/108 100.0%    50/50 100.0%
-``lrp_coinc_store.sv``       21/21 100.0%      10/10 100.0%
-``lrp_coinc_support.sv``     103/103 100.0%    19/19 100.0%
+``lrp_coinc.sv``             39/39 100.0%      22/22 100.0%
+``lrp_coinc_buf.sv``         75/79 94.9%       32/34 94.1%
+``lrp_coinc_cut.sv``         111/111 100.0%    50/50 100.0%
+``lrp_coinc_store.sv``       26/26 100.0%      12/12 100.0%
+``lrp_coinc_support.sv``     125/125 100.0%    22/22 100.0%
 ``lrp_cordic.sv``            51/55 92.7%       18/20 90.0%
 ``lrp_div.sv``               13/13 100.0%      4/4 100.0%
 ``lrp_dma.sv``               104/105 99.0%     37/38 97.4%
 ``lrp_dma_axi.sv``           174/174 100.0%    37/38 97.4%
-``lrp_dma_dump.sv``          315/322 97.8%     116/123 94.3%
+``lrp_dma_dump.sv``          375/386 97.2%     134/144 93.1%
 ``lrp_dma_rec.sv``           126/126 100.0%    34/34 100.0%
-``lrp_dma_ring.sv``          299/300 99.7%     87/91 95.6%
+``lrp_dma_ring.sv``          305/306 99.7%     90/95 94.7%
 ``lrp_fifo.sv``              12/12 100.0%      8/8 100.0%
 ``lrp_health.sv``            185/185 100.0%    53/55 96.4%
-``lrp_hist.sv``              168/168 100.0%    83/83 100.0%
-``lrp_hist_bank.sv``         183/183 100.0%    72/72 100.0%
+``lrp_hist.sv``              265/270 98.1%     122/125 97.6%
+``lrp_hist_bank.sv``         301/302 99.7%     104/106 98.1%
 ``lrp_hist_fifo.sv``         47/47 100.0%      16/16 100.0%
 ``lrp_hist_sweep.sv``        53/53 100.0%      15/15 100.0%
 ``lrp_ingress.sv``           29/29 100.0%      4/4 100.0%
-``lrp_ingress_check.sv``     174/175 99.4%     39/40 97.5%
+``lrp_ingress_check.sv``     174/175 99.4%     38/40 95.0%
 ``lrp_ingress_frame.sv``     120/122 98.4%     55/56 98.2%
 ``lrp_ingress_lookup.sv``    98/98 100.0%      19/19 100.0%
 ``lrp_ingress_merge.sv``     36/36 100.0%      8/8 100.0%
@@ -104,29 +105,29 @@ File                         Lines             Branches
 ``lrp_interp_width.sv``      98/98 100.0%      26/26 100.0%
 ``lrp_log.sv``               101/101 100.0%    72/72 100.0%
 ``lrp_merge.sv``             78/78 100.0%      27/27 100.0%
-``lrp_peak.sv``              240/240 100.0%    87/87 100.0%
+``lrp_peak.sv``              244/244 100.0%    89/89 100.0%
 ``lrp_peak_post.sv``         254/254 100.0%    84/84 100.0%
-``lrp_pileup.sv``            185/185 100.0%    40/40 100.0%
-``lrp_ram_2p.sv``            17/17 100.0%      4/4 100.0%
+``lrp_pileup.sv``            189/189 100.0%    38/40 95.0%
+``lrp_ram_2p.sv``            22/22 100.0%      9/10 90.0%
+``lrp_ram_ecc.sv``           29/59 49.2%       7/13 53.8%
 ``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
-``lrp_ref.sv``               237/237 100.0%    91/94 96.8%
-``lrp_regs.sv``              29/29 100.0%      9/9 100.0%
+``lrp_ref.sv``               237/241 98.3%     89/94 94.7%
+``lrp_regs.sv``              31/31 100.0%      9/9 100.0%
 ``lrp_regs_apb.sv``          231/231 100.0%    76/76 100.0%
 ``lrp_regs_cfg.sv``          113/113 100.0%    37/37 100.0%
 ``lrp_regs_count.sv``        55/55 100.0%      10/10 100.0%
 ``lrp_regs_ctx.sv``          69/69 100.0%      30/30 100.0%
+``lrp_regs_ecc.sv``          114/117 97.4%     31/37 83.8%
 ``lrp_seq.sv``               56/56 100.0%      28/28 100.0%
 ``lrp_sqrt.sv``              12/12 100.0%      4/4 100.0%
 ``lrp_top.sv``               9/9 100.0%        2/2 100.0%
-``lrp_xyz.sv``               136/139 97.8%     46/46 100.0%
+``lrp_xyz.sv``               132/139 95.0%     44/46 95.7%
 ``lrp_zoom.sv``              47/47 100.0%      19/19 100.0%
-``lrp_zoom_pick.sv``         153/153 100.0%    63/63 100.0%
-total                        6626/6667 99.4%   2549/2589 98.5%
+``lrp_zoom_pick.sv``         153/153 100.0%    62/63 98.4%
+total                        7289/7396 98.6%   2744/2829 97.0%
 ============================ ================= =================
 
-The lines changed since release 1.4 (``changed.py`` against ``fdcba34``) in the same run: 29 of 29 lines and 6 of
-6 branches, in ``lrp_ram_2p.sv``, the side queue of ``lrp_xyz.sv`` and the reset history registers of the
-assertions of ``lrp_bg.sv``, ``lrp_code.sv`` and ``lrp_peak_post.sv``.
+The coverage of the lines changed since release 1.4.1 (``changed.py``) was not measured for release 1.5.
 
 Cover points
 ------------
@@ -138,20 +139,20 @@ compare the 11-bit time bin of the merged result.
 ================================== ===================== ======== ==========================================================
 Cover point                        Unit                  Hits     Condition
 ================================== ===================== ======== ==========================================================
-``c_bank_fifo_28``                 ``lrp_hist_bank``     1327     bank FIFO holds 28 entries or more
+``c_bank_fifo_28``                 ``lrp_hist_bank``     1552     bank FIFO holds 28 entries or more
 ``c_merge_4_hits``                 ``lrp_hist_bank``     3949     an update with four same-bin hits issues
 ``c_saturation_in_group``          ``lrp_hist_bank``     4        a merged group fills the bin part way through
-``c_forward_distance_1``           ``lrp_hist_bank``     23033    old value forwarded from the update one cycle ahead
-``c_forward_distance_2``           ``lrp_hist_bank``     10201    forwarded from two cycles ahead
-``c_forward_distance_3``           ``lrp_hist_bank``     5555     forwarded from three cycles ahead
-``c_forward_distance_4``           ``lrp_hist_bank``     1139     forwarded from four cycles ahead
-``c_subarray_wait``                ``lrp_hist_bank``     447060   the head waits a cycle for a write to its sub-array
-``c_sweep_held_by_credit``         ``lrp_hist_sweep``    352127   sweep held at a slot start for channel credit
+``c_forward_distance_1``           ``lrp_hist_bank``     23046    old value forwarded from the update one cycle ahead
+``c_forward_distance_2``           ``lrp_hist_bank``     10255    forwarded from two cycles ahead
+``c_forward_distance_3``           ``lrp_hist_bank``     5604     forwarded from three cycles ahead
+``c_forward_distance_4``           ``lrp_hist_bank``     1185     forwarded from four cycles ahead
+``c_subarray_wait``                ``lrp_hist_bank``     570770   the head waits a cycle for a write to its sub-array
+``c_sweep_held_by_credit``         ``lrp_hist_sweep``    362020   sweep held at a slot start for channel credit
 ``c_zoom_coarse_marker``           ``lrp_hist``          29       coarse marker of a zoom point
 ``c_coarse_fence_all_banks``       ``lrp_hist``          29       coarse fence has left all eight receive banks
-``c_coarse_fences_apart``          ``lrp_hist``          11       the same, the fences leaving in different cycles
-``c_pick_beside_sweep``            ``lrp_hist``          861      pick read beside a processing sweep of the other buffer
-``c_pick_beside_dump_sweep``       ``lrp_hist``          861      the same, beside a DUMP sweep
+``c_coarse_fences_apart``          ``lrp_hist``          13       the same, the fences leaving in different cycles
+``c_pick_beside_sweep``            ``lrp_hist``          867      pick read beside a processing sweep of the other buffer
+``c_pick_beside_dump_sweep``       ``lrp_hist``          867      the same, beside a DUMP sweep
 ``c_guard_after_one_shot``         ``lrp_ingress``       24       guard marker after exactly one guard shot
 ``c_guard_after_several_shots``    ``lrp_ingress``       2        guard marker after three guard shots or more
 ``c_zoom_short_close``             ``lrp_ingress``       3        a zoom point closes without a fine shot (ZOOM_SHORT)
@@ -166,42 +167,42 @@ Cover point                        Unit                  Hits     Condition
 ``c_candidate_at_coarse_bin_63``   ``lrp_zoom_pick``     22       candidate at coarse bin 63 placed without a page above
 ``c_run_start_in_sweep``           ``lrp_peak``          3416     used segment above segment 0 starts a run
 ``c_segment_continues``            ``lrp_peak``          3774     used segment above segment 0 continues its predecessor
-``c_context_pool_full``            ``lrp_seq``           1642     all four contexts in use
+``c_context_pool_full``            ``lrp_seq``           1659     all four contexts in use
 ``c_ring_empty_drop``              ``lrp_dma_ring``      7        point dropped because the ring is empty
-``c_table_descriptor_done``        ``lrp_dma_ring``      131      TABLE descriptor executed to the end
+``c_table_descriptor_done``        ``lrp_dma_ring``      149      TABLE descriptor executed to the end
 ``c_ring_flush_accepted``          ``lrp_dma``           10       RING_FLUSH accepted
 ``c_ring_flush_refused``           ``lrp_dma``           32       RING_FLUSH refused
 ``c_axi_error_halt``               ``lrp_dma``           5        AXI error response halts the DMA
-``c_table_load_held``              ``lrp_dma``           30       a table load starts with snapshots queued
-``c_table_hold_two_snapshots``     ``lrp_dma``           38       a table load held for 170 cycles or more
+``c_table_load_held``              ``lrp_dma``           31       a table load starts with snapshots queued
+``c_table_hold_two_snapshots``     ``lrp_dma``           40       a table load held for 170 cycles or more
 ``c_table_load_in_factory_run``    ``lrp_dma``           13570    a factory run is requested during a load
-``c_ref_lost_point``               ``lrp_ref``           14       point with both reference channels lost
-``c_one_ref_lost``                 ``lrp_ref``           3        point with one reference channel lost
+``c_ref_lost_point``               ``lrp_ref``           17       point with both reference channels lost
+``c_one_ref_lost``                 ``lrp_ref``           5        point with one reference channel lost
 ``c_temp_clamped_low``             ``lrp_cal_snap``      8        temperature below the table, clamped
-``c_temp_clamped_high``            ``lrp_cal_snap``      70       temperature above the table, clamped
-``c_table_swap_at_point_start``    ``lrp_cal_table``     32       shadow table swapped in at a point start
-``c_factory_run_done``             ``lrp_cal_factory``   8        factory run completed without error
-``c_drift_flag``                   ``lrp_cal``           4        reference drift beyond the margin
+``c_temp_clamped_high``            ``lrp_cal_snap``      79       temperature above the table, clamped
+``c_table_swap_at_point_start``    ``lrp_cal_table``     33       shadow table swapped in at a point start
+``c_factory_run_done``             ``lrp_cal_factory``   10       factory run completed without error
+``c_drift_flag``                   ``lrp_cal``           10       reference drift beyond the margin
 ``c_echo_at_bin_0``                ``lrp_merge``         2638     echo reported at time bin 0
-``c_echo_at_bin_1023``             ``lrp_merge``         29       echo reported at time bin 1,023
+``c_echo_at_bin_1023``             ``lrp_merge``         35       echo reported at time bin 1,023
 ``c_echo_above_bin_1023``          ``lrp_merge``         3057     echo reported above time bin 1,023
-``c_four_of_four_echoes``          ``lrp_coinc_cut``     17919    ECHOES=4 and four echoes kept by the echo cut
-``c_win_write_at_credit_bound``    ``lrp_win_owner_mon`` 220      window write 54 cycles after its bank's release
+``c_four_of_four_echoes``          ``lrp_coinc_cut``     21600    ECHOES=4 and four echoes kept by the echo cut
+``c_win_write_at_credit_bound``    ``lrp_win_owner_mon`` 207      window write 54 cycles after its bank's release
 ``c_stuck_enter``                  ``lrp_health``        38       a channel enters the stuck map
 ``c_stuck_leave``                  ``lrp_health``        21       a channel leaves the stuck map
-``c_stuck_map_full``               ``lrp_health``        65971    all 64 receive channels in the stuck map
+``c_stuck_map_full``               ``lrp_health``        65970    all 64 receive channels in the stuck map
 ``c_stuck_thr_moves_map``          ``lrp_health``        4        a new STUCK_POINTS changes the map at once
 ``c_stuck_status_set``             ``lrp_health``        14       HEALTH_STATUS.STUCK goes from 0 to 1
-``c_coinc_diff_at_window``         ``lrp_coinc_support`` 235      a range difference exactly at 16 WINDOW
-``c_coinc_space_support``          ``lrp_coinc_support`` 4021     support from a channel beside
-``c_coinc_prev_support``           ``lrp_coinc_support`` 3059     support from the same channel of the previous point
-``c_coinc_diag_support``           ``lrp_coinc_support`` 2164     support from a channel beside in the previous point
-``c_coinc_edge_absent``            ``lrp_coinc_support`` 691      an enabled neighbour beyond channel 0 or 63
-``c_coinc_no_previous_point``      ``lrp_coinc_support`` 5104     an enabled neighbour of a point without previous point
+``c_coinc_diff_at_window``         ``lrp_coinc_support`` 236      a range difference exactly at 16 WINDOW
+``c_coinc_space_support``          ``lrp_coinc_support`` 4810     support from a channel beside
+``c_coinc_prev_support``           ``lrp_coinc_support`` 3665     support from the same channel of the previous point
+``c_coinc_diag_support``           ``lrp_coinc_support`` 2819     support from a channel beside in the previous point
+``c_coinc_edge_absent``            ``lrp_coinc_support`` 819      an enabled neighbour beyond channel 0 or 63
+``c_coinc_no_previous_point``      ``lrp_coinc_support`` 5728     an enabled neighbour of a point without previous point
 ``c_coinc_flag``                   ``lrp_coinc_cut``     1152     a channel judged in FLAG mode
-``c_coinc_drop``                   ``lrp_coinc_cut``     3154     a channel judged in DROP mode
+``c_coinc_drop``                   ``lrp_coinc_cut``     3666     a channel judged in DROP mode
 ``c_coinc_all_removed``            ``lrp_coinc_cut``     308      every candidate of a channel removed
-``c_coinc_lower_rank_kept``        ``lrp_coinc_cut``     404      a candidate kept after a better-ranked one was removed
+``c_coinc_lower_rank_kept``        ``lrp_coinc_cut``     446      a candidate kept after a better-ranked one was removed
 ``c_code_span_1``                  ``lrp_code``          788      an answer with ENABLE set and SPAN 1
 ``c_code_span_2``                  ``lrp_code``          256      the same at SPAN 2
 ``c_code_span_3``                  ``lrp_code``          705      the same at SPAN 3
@@ -235,8 +236,8 @@ Cover point                        Unit                  Hits     Condition
 ``c_xyz_eps_quadrant_2``           ``lrp_xyz``           1976     an echo with ε in quadrant 2 of the quadrant step
 ``c_xyz_eps_quadrant_3``           ``lrp_xyz``           1987     an echo with ε in quadrant 3 of the quadrant step
 ``c_xyz_az_quadrant_0``            ``lrp_xyz``           2766     an echo with az in quadrant 0
-``c_xyz_az_quadrant_1``            ``lrp_xyz``           2026     an echo with az in quadrant 1
-``c_xyz_az_quadrant_2``            ``lrp_xyz``           1793     an echo with az in quadrant 2
+``c_xyz_az_quadrant_1``            ``lrp_xyz``           2022     an echo with az in quadrant 1
+``c_xyz_az_quadrant_2``            ``lrp_xyz``           1797     an echo with az in quadrant 2
 ``c_xyz_az_quadrant_3``            ``lrp_xyz``           2487     an echo with az in quadrant 3
 ``c_xyz_no_angle``                 ``lrp_xyz``           1088     an item of a point with ENABLE set carries NO_ANGLE
 ``c_xyz_swap``                     ``lrp_xyz``           13       the copies swap at the first item of a point
@@ -250,10 +251,10 @@ Cover point                        Unit                  Hits     Condition
 
 Every cover point is hit. In the coverage files of all 98 top-level tests of the first run of ``make ci`` on this
 release, some points were reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``,
-``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_hold_two_snapshots`` by ``table_snapshot_race``,
-``c_table_load_in_factory_run`` by ``factory_atomic``, ``c_win_write_at_credit_bound`` by ``win_store_stress``,
-``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift_flag`` by ``track_drift`` and
-``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_port`` alone reaches SPAN 1, 2, 4 and 5, and ``code_reset``
+``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_h1659    snapshots`` by ``table_snapshot_race``,
+``c_table_load_in_factory_run`` by ``factory_atomic``, ``13570   ite_at_credit_bound`` by ``win_store_stress``,
+``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift65970   by ``track_drift`` and
+``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_p1       one reaches SPAN 1, 2, 4 and 5, and ``code_reset``
 alone reaches ``c_code_request_at_first_ready`` and ``c_code_fired_late``. ``c_local_neighbour_other_run`` is
 reached by ``code_zoom`` and ``xyz_factory_code``.
 
@@ -265,7 +266,7 @@ and injection inputs, so a point of a class is hit when any unit of that class r
 uncorrectable read or a write that took an injection. ``c_forward_over_corrected_read`` keeps a history of the
 updates whose old value was a corrected read, one bit for each of the five forwarding distances, and is hit by an
 update that takes such a value by forwarding, so that the corrected value reaches the add without a second read.
-``c_forward_distance_5`` covers the distance that the longer update pipeline adds.
+``c_forward_distance_5`` covers the distance that the lon899     te pipeline adds.
 
 The hits below are those of single runs under coverage at seed 1 of the ECC tests ``ecc_inject``, ``ecc_single``,
 ``ecc_double``, ``ecc_table_scrub``, ``ecc_table_scrub_6`` and ``ecc_disarmed_scrub``, and of ``first_call``, ``bank_storm``,
@@ -277,22 +278,22 @@ The hits below are those of single runs under coverage at seed 1 of the ECC test
 ===================================== ===================== ======== ===================================================
 Cover point                           Unit                  Hits     Condition
 ===================================== ===================== ======== ===================================================
-``c_forward_distance_5``              ``lrp_hist_bank``     14       forwarded from five cycles ahead
+``c_forward_distance_5``              ``lrp_hist_bank``  899         forwarded from five cycles ahead
 ``c_forward_over_corrected_read``     ``lrp_hist_bank``     0        an update forwarded a value whose read was corrected
-``c_arm_in_hist_scrub_pass``          ``lrp_hist``          17       CTRL.ARM set with the histogram scrubber in mid-pass
-``c_table_scrub_writeback_cancelled`` ``lrp_cal_table``     1        a scrub write-back cancelled by a load or factory write
-``c_ecc_hist_corrected``              ``lrp_regs_ecc``      405      corrected read of a histogram sub-array
-``c_ecc_table_corrected``             ``lrp_regs_ecc``      454      corrected read of a table copy
-``c_ecc_coef_corrected``              ``lrp_regs_ecc``      1513     corrected read of a coefficient macro
-``c_ecc_dump_corrected``              ``lrp_regs_ecc``      133      corrected read of a dump buffer macro
-``c_ecc_hist_uncorrectable``          ``lrp_regs_ecc``      36       uncorrectable read of a histogram sub-array
-``c_ecc_table_uncorrectable``         ``lrp_regs_ecc``      22       uncorrectable read of a table copy
-``c_ecc_coef_uncorrectable``          ``lrp_regs_ecc``      212      uncorrectable read of a coefficient macro
-``c_ecc_dump_uncorrectable``          ``lrp_regs_ecc``      10       uncorrectable read of a dump buffer macro
-``c_ecc_hist_injected``               ``lrp_regs_ecc``      2        a histogram write took an injection
-``c_ecc_table_injected``              ``lrp_regs_ecc``      2        a table write took an injection
-``c_ecc_coef_injected``               ``lrp_regs_ecc``      2        a coefficient write took an injection
-``c_ecc_dump_injected``               ``lrp_regs_ecc``      2        a dump buffer write took an injection
+``c_arm_in_hist_scrub_pass``          ``lrp_hist``       147         CTRL.ARM set with the histogram scrubber in mid-pass
+``c_table_scrub_writeback_cancelled`` ``lrp_cal_table``  1           a scrub write-back cancelled by a load or factory write
+``c_ecc_hist_corrected``              ``lrp_regs_ecc``   605         corrected read of a histogram sub-array
+``c_ecc_table_corrected``             ``lrp_regs_ecc``   614         corrected read of a table copy
+``c_ecc_coef_corrected``              ``lrp_regs_ecc``   1674        corrected read of a coefficient macro
+``c_ecc_dump_corrected``              ``lrp_regs_ecc``   133         corrected read of a dump buffer macro
+``c_ecc_hist_uncorrectable``          ``lrp_regs_ecc``   45          uncorrectable read of a histogram sub-array
+``c_ecc_table_uncorrectable``         ``lrp_regs_ecc``   37          uncorrectable read of a table copy
+``c_ecc_coef_uncorrectable``          ``lrp_regs_ecc``   212         uncorrectable read of a coefficient macro
+``c_ecc_dump_uncorrectable``          ``lrp_regs_ecc``   10          uncorrectable read of a dump buffer macro
+``c_ecc_hist_injected``               ``lrp_regs_ecc``   2           a histogram write took an injection
+``c_ecc_table_injected``              ``lrp_regs_ecc``   2           a table write took an injection
+``c_ecc_coef_injected``               ``lrp_regs_ecc``   2           a coefficient write took an injection
+``c_ecc_dump_injected``               ``lrp_regs_ecc``   2           a dump buffer write took an injection
 ===================================== ===================== ======== ===================================================
 
 The twelve class points are all hit by ``ecc_inject``. ``ecc_single`` hits the four corrected-read points again and
