@@ -357,10 +357,11 @@ Backpressure
 cycle t:
 
 * the block out of reset and the initial clear complete;
-* for every bank b, the bank FIFO occupancy at the start of cycle t plus the entries of bank b still inside ingress
-  is at most 27. Every event transferred in cycle a whose channel (0 to 65, before any check or merge) maps to bank
-  b counts from cycle a up to the cycle before its push. The entries pushed into bank b in cycle t count, and a
-  fence counts in the three cycles before its push, a coarse fence only in the eight receive banks;
+* for every bank b, the bank FIFO occupancy at the start of cycle t (the entry held at the head until it is taken
+  not counted) plus the entries of bank b still inside ingress is at most 27. Every event transferred in cycle a
+  whose channel (0 to 65, before any check or merge) maps to bank b counts from cycle a up to the cycle before its
+  push. The entries pushed into bank b in cycle t count, and a fence counts in the three cycles before its push, a
+  coarse fence only in the eight receive banks;
 * no marker that closed a point or ended the COARSE phase of a zoom point was accepted in cycle t, because a fence
   needs a cycle of its own;
 * ingress is not start-blocked. It is start-blocked when ARM(t) = 1, no start is possible, and either it is in SYNC
@@ -394,9 +395,9 @@ points in every point. For a marker that closes a point in cycle t, a fence entr
 cycle t+4 and the updates of the events of cycle t follow in cycle t+5, so the fence lies between the last updates of
 the closing point and the first of the next. For the coarse marker of a zoom point in cycle t, a coarse fence is
 pushed into each of the eight receive bank FIFOs in cycle t+4, and the updates of the events of cycle t follow in
-cycle t+5. A bank takes one entry per cycle from its FIFO. An entry pushed into an
-empty FIFO of an idle bank is taken two cycles later. The bank skips a cycle when the entry at the head must read the
-sub-array (bin bits [1:0], same buffer) that the entry taken four cycles earlier writes in that cycle, unless the
+cycle t+5. A bank takes one entry per cycle from its FIFO. An entry pushed into an empty FIFO of an idle bank is
+taken two cycles later. The bank skips a cycle when the entry at the head must read the
+sub-array (bin bits [1:0], same buffer) that the entry taken five cycles earlier writes in that cycle, unless the
 head entry's bin is still in the bank's pipeline, in which case it takes the pipeline value and never waits.
 
 The sweep of a closed point starts when its fence has left every bank, the previous sweep has ended and the DMA has
@@ -1265,8 +1266,8 @@ lowest class and then the lowest instance. VALID is set with it and cleared only
 
 The histogram scrubber runs while the histogram is idle and disarmed; it reads every word and writes zero, one word
 per sub-array every 2^INTERVAL cycles, 0.246 ms per pass at INTERVAL = 6, and stops from the cycle after the access
-cycle of a CTRL write with ARM = 1. The table scrubber reads one word every 2^INTERVAL cycles in a cycle with no
-other table access, writes a corrected word back in a later free cycle unless its copy was written meanwhile, and
+cycle of a CTRL write with ARM = 1. The table scrubber reads one word every 2^INTERVAL cycles, and at most one
+every four cycles, in a cycle with no other table access, writes a corrected word back in a later free cycle unless its copy was written meanwhile, and
 takes 0.257 ms per pass at INTERVAL = 6.
 
 DMA and the descriptor ring
@@ -1683,11 +1684,13 @@ Health monitor
 ~~~~~~~~~~~~~~
 
 The monitor counts, per point and in 16 bits saturating, the accumulated events of each receive channel and the
-saturated hits of the point (every hit counted in CNT_SATURATED, reference channels included). At the point close the channel counts are compared with RATE_HI and RATE_LO as they
-stand in the cycle after the close. The saturated count is compared with SAT_THR when the point's fence has left
-every bank, because a bank reports a saturated hit only when it writes the bin. Both comparisons use exactly the
-events and hits of the point. In a zoom point the count of a receive channel takes every event of rules 8 to 13
-(accumulated, guard or out), so it covers every shot of the point as in a point without zoom.
+saturated hits of the point (every hit counted in CNT_SATURATED, reference channels included). At the point close
+the channel counts are compared with RATE_HI and RATE_LO as they stand two cycles after the closing marker is
+accepted, so a write whose access cycle is the cycle after the marker or earlier applies to that point. The
+saturated count is compared with SAT_THR when the point's fence has left every bank, because a bank reports a
+saturated hit only when it writes the bin. Both comparisons use exactly the events and hits of the point. In a
+zoom point the count of a receive channel takes every event of rules 8 to 13 (accumulated, guard or out), so it
+covers every shot of the point as in a point without zoom.
 
 .. table:: HEALTH_STATUS
 

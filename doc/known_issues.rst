@@ -272,6 +272,10 @@ Verification
   then, while the design checks as each channel's sweep ends. A write to HEALTH_STUCK between a close and the end
   of that point's sweep would make the model disagree with a correct design, so ``health`` and
   ``stuck_all_channels`` write it away from that window.
+* The top-level model compares the rate counts of a point with RATE_HI and RATE_LO as they stand at the closing
+  marker, while the design takes them two cycles later. A write to HEALTH_CFG in the cycle of the marker or the
+  cycle after it would make the model disagree with a correct design, so ``health`` writes it between points and
+  no test writes it in that window.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
 * The mutation table (``make mutants``) has 50 standing rows, 25 in control logic and 25 in data paths: 42 are killed,

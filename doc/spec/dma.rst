@@ -704,7 +704,7 @@ events in the current point, and one 16-bit saturating count of saturated events
      - meaning
      - closes
    * - ``i_point_close``
-     - marker that closes a point accepted by ingress
+     - close of a point, two cycles after ingress accepts its closing marker
      - the channel counts
    * - ``i_fence_done``
      - close fence of a point retired from every bank (lrp_hist ``o_fence_done``)
@@ -715,9 +715,9 @@ its channel; up to four lanes may name the same channel. In a zoom point ingress
 guard and out events on ``i_acc_valid``, so the count takes every event of rules 8 to 13 and
 covers every shot of the point. The monitor treats them like accepted events. An accepted event presented in the
 same cycle as ``i_point_close`` counts towards the next point. At ``i_point_close`` every
-channel count is compared, in parallel, with the thresholds as they stand in the close cycle
-(the thresholds are registered on entry), and the counts restart from the inputs of the close
-cycle.
+channel count is compared, in parallel, with ``i_rate_hi`` and ``i_rate_lo`` as they stand in
+the cycle of ``i_point_close`` (the thresholds are registered on entry), and the counts restart
+from the inputs of that cycle.
 
 The saturated count adds the sum of ``i_sat_events`` over all ten banks. A bank reports a
 saturated hit when it writes the bin, which can be many cycles after the event was accepted,

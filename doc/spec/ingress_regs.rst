@@ -272,7 +272,8 @@ all of the following held in cycle t:
   acceptance cycle up to the cycle before its push cycle (t+4, or t+5 after a closing or coarse marker), the push
   slots of bank b valid in cycle t, and one for every fence of bank b in the three cycles before its push. A coarse
   fence counts in the receive banks only. The 27 leaves room for four updates and a fence accepted in cycle t+1.
-  ``i_fifo_level`` must count an entry pushed in cycle p from cycle p+1 on;
+  ``i_fifo_level`` must count an entry pushed in cycle p from cycle p+1 until it leaves the FIFO for the bank's
+  issue register;
 * no marker closing a point and no coarse marker was accepted in cycle t (the fence needs a cycle of its own, so
   ready is low for one cycle after each);
 * not start-blocked. Ingress is start-blocked when ``i_arm`` is high, no start is possible, and either the state
