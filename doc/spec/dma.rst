@@ -42,7 +42,8 @@ Firmware owns ``DESC_HEAD``. The hardware owns ``DESC_TAIL`` and every descripto
 tail up to ``DESC_HEAD - 1``. Inside that range the DMA keeps a second index, the fetch
 index ``NEXT``, which marks the oldest descriptor not yet taken up by a claim or a table
 load. Descriptors between the tail and ``NEXT`` have been taken up and wait for their
-write-back. All indices advance by one and wrap from ``SIZE - 1`` to 0. The ring counts as
+write-back. All indices advance by one and wrap from ``SIZE - 1`` to 0, and an index at or
+above a new, smaller ``SIZE`` counts on and wraps from 65,535 to 0. The ring counts as
 empty for a claim when ``NEXT == DESC_HEAD`` or ``SIZE == 0``.
 
 .. list-table:: Descriptor (16 bytes, little-endian words)
@@ -167,7 +168,8 @@ the DMA fetches the descriptor at ``NEXT`` once. A TABLE or ANGLE descriptor is 
 once, also while disarmed, a TABLE descriptor only once the table clear has ended. Any other
 descriptor is kept in the DMA unused and serves the next claim without a second fetch. The kept
 copy is forgotten when ``NEXT`` changes, at an accepted RING_FLUSH, when an error is cleared,
-and when ``i_ring_base`` or ``i_ring_size`` change.
+and when ``i_ring_base`` or ``i_ring_size`` change. A fetch already under way at that change
+completes and its copy is kept.
 
 Table clear hold
 ~~~~~~~~~~~~~~~~
