@@ -18,8 +18,16 @@ Failing tests and missed targets
    * - ECC closure not finished
      - Release 1.5 builds ECC with scrubbing on every SRAM macro, and its unit and top-level tests pass, but its
        closure is not complete: the proof of the update pipeline is undecided (row below), one cover point is not
-       hit (row below), one mutant row on the new lines is waived (next row), ``make equiv-synth`` and ``make gls``
-       were run on the first netlist of the release and not on the final one, and the CI CPU time is over its aim.
+       hit (row below), one mutant row on the new lines is waived (row below), ``make equiv-synth`` and ``make gls``
+       were run on the first netlist of the release and not on the final one, the final RTL misses the clock
+       in synthesis (next row), and the CI CPU time is over its aim.
+   * - Whole-design netlist timing
+     - ``make synth`` on the RTL as it stands misses the clock at 95 of its 200 worst endpoints (the figure and the
+       commit are in the ``make synth`` row of the README). Every one is an input of the walk tables in
+       ``lrp_cal_coef``, reached from the work register of the range divider in ``lrp_cal``. The RTL before the
+       reset of the ECC wrapper's read pipeline (commit d14e9d1) met the clock in the same flow with +36.3 ps. The
+       path has not been fixed in the RTL, and ``make equiv-synth`` and ``make gls`` have not been run on a netlist
+       of this RTL.
    * - Mutant row 127 waived
      - Row 127 (``lrp_hist.sv``, ``slot < SLOTS`` made ``slot <= SLOTS`` in the loop that gathers the channel marks)
        survives ``hist_unit`` and is equivalent by reading: the extra pass writes the marks of slot 8, at indices
@@ -126,15 +134,10 @@ Design
 * The stage budget of the plan (one 16x16 multiply or one 32-bit add per stage) does not hold in this synthesis
   flow: an 8x16 multiply fed from registers already misses 1.876 ns by its netlist timing. Every multiply is
   therefore split into slices of about eight bits, combined in the next stage.
-* The whole-design netlist meets the clock with +55.2 ps and the layout estimate with 1 ps to spare
-  (``make synth``). The figure moves by tens of picoseconds from change to change, because the synthesis maps the
-  flat netlist anew, so a change anywhere can bring a path of an unchanged unit over the clock. With the transform
-  the design first missed by 200.6 ps (the micro-rotations), then by 33.9 ps (the gain products of Z) and 21.2 ps
-  (the cross products of a zoom picker), and after those fixes by 26.5 ps in ``lrp_code``, which had not changed.
-  Each path was fixed in the RTL. Earlier, the revised local level missed by 121 ps and 41 ps, and both paths
-  were split.
-* The design is large (905,818 cells after synthesis, ``make synth``). The window stores of the eight lanes hold 41,216 bits in
-  flops, because each field array stays within the 4,096 bits that may be built from flops.
+* The worst slack of the whole-design netlist moves by tens of picoseconds from change to change, because the
+  synthesis maps the flat netlist anew, so a change anywhere can bring a path of an unchanged unit over the clock.
+* The design is large (the ``make synth`` row of the README gives its size). The window stores of the eight lanes
+  hold 41,216 bits in flops, because each field array stays within the 4,096 bits that may be built from flops.
 * A bank of a lane's window store is written again only after the merge has given back the channel credit of
   the channel before. A testbench checker bound into every lane (``dv/tb/lrp_win_owner_mon.sv``) asserts in every
   top-level test that no window write goes into a bank of which the merge still holds an item, and

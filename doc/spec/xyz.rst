@@ -209,7 +209,7 @@ about 4,300 with their rests and direction copies. With the side queue in three 
 unit had 87,259 cells, 23,125 registers and 12,931 um2.
 
 Paths with multiplies lose 100 to 150 ps in the synthesis of the whole design against the unit alone. There no
-endpoint of lrp_xyz is among the 200 worst, the 200th of which has a slack of +150.8 ps.
+endpoint of lrp_xyz is among the 200 worst.
 
 Assertions
 ----------
