@@ -266,40 +266,36 @@ and injection inputs, so a point of a class is hit when any unit of that class r
 uncorrectable read or a write that took an injection. ``c_forward_over_corrected_read`` keeps a history of the
 updates whose old value was a corrected read, one bit for each of the five forwarding distances, and is hit by an
 update that takes such a value by forwarding, so that the corrected value reaches the add without a second read.
-``c_forward_distance_5`` covers the distance that the lon899     te pipeline adds.
+``c_forward_distance_5`` covers the distance that the longer update pipeline adds.
 
-The hits below are those of single runs under coverage at seed 1 of the ECC tests ``ecc_inject``, ``ecc_single``,
-``ecc_double``, ``ecc_table_scrub``, ``ecc_table_scrub_6`` and ``ecc_disarmed_scrub``, and of ``first_call``, ``bank_storm``,
-``bank_storm_one_bank``, ``ctx_pool_full``, ``factory_atomic``, ``stuck_all_channels``, ``table_snapshot_race`` and
-``zoom_short``. They are not the figures of a whole ``make coverage``, which was not run on this release, and
-``ecc_ref``, ``ecc_coinc``, ``ecc_factory``, ``ecc_reset``, ``ecc_throughput`` and
-``ecc_latency`` did not run under coverage.
+The hits below are those of the merged coverage of the CI run given under Results, in which the twelve ECC tests
+ran under coverage.
 
 ===================================== ===================== ======== ===================================================
 Cover point                           Unit                  Hits     Condition
 ===================================== ===================== ======== ===================================================
-``c_forward_distance_5``              ``lrp_hist_bank``  899         forwarded from five cycles ahead
+``c_forward_distance_5``              ``lrp_hist_bank``     899      forwarded from five cycles ahead
 ``c_forward_over_corrected_read``     ``lrp_hist_bank``     0        an update forwarded a value whose read was corrected
-``c_arm_in_hist_scrub_pass``          ``lrp_hist``       147         CTRL.ARM set with the histogram scrubber in mid-pass
-``c_table_scrub_writeback_cancelled`` ``lrp_cal_table``  1           a scrub write-back cancelled by a load or factory write
-``c_ecc_hist_corrected``              ``lrp_regs_ecc``   605         corrected read of a histogram sub-array
-``c_ecc_table_corrected``             ``lrp_regs_ecc``   614         corrected read of a table copy
-``c_ecc_coef_corrected``              ``lrp_regs_ecc``   1674        corrected read of a coefficient macro
-``c_ecc_dump_corrected``              ``lrp_regs_ecc``   133         corrected read of a dump buffer macro
-``c_ecc_hist_uncorrectable``          ``lrp_regs_ecc``   45          uncorrectable read of a histogram sub-array
-``c_ecc_table_uncorrectable``         ``lrp_regs_ecc``   37          uncorrectable read of a table copy
-``c_ecc_coef_uncorrectable``          ``lrp_regs_ecc``   212         uncorrectable read of a coefficient macro
-``c_ecc_dump_uncorrectable``          ``lrp_regs_ecc``   10          uncorrectable read of a dump buffer macro
-``c_ecc_hist_injected``               ``lrp_regs_ecc``   2           a histogram write took an injection
-``c_ecc_table_injected``              ``lrp_regs_ecc``   2           a table write took an injection
-``c_ecc_coef_injected``               ``lrp_regs_ecc``   2           a coefficient write took an injection
-``c_ecc_dump_injected``               ``lrp_regs_ecc``   2           a dump buffer write took an injection
+``c_arm_in_hist_scrub_pass``          ``lrp_hist``          147      CTRL.ARM set with the histogram scrubber in mid-pass
+``c_table_scrub_writeback_cancelled`` ``lrp_cal_table``     1        a scrub write-back cancelled by a load or factory write
+``c_ecc_hist_corrected``              ``lrp_regs_ecc``      605      corrected read of a histogram sub-array
+``c_ecc_table_corrected``             ``lrp_regs_ecc``      614      corrected read of a table copy
+``c_ecc_coef_corrected``              ``lrp_regs_ecc``      1674     corrected read of a coefficient macro
+``c_ecc_dump_corrected``              ``lrp_regs_ecc``      133      corrected read of a dump buffer macro
+``c_ecc_hist_uncorrectable``          ``lrp_regs_ecc``      45       uncorrectable read of a histogram sub-array
+``c_ecc_table_uncorrectable``         ``lrp_regs_ecc``      37       uncorrectable read of a table copy
+``c_ecc_coef_uncorrectable``          ``lrp_regs_ecc``      212      uncorrectable read of a coefficient macro
+``c_ecc_dump_uncorrectable``          ``lrp_regs_ecc``      10       uncorrectable read of a dump buffer macro
+``c_ecc_hist_injected``               ``lrp_regs_ecc``      2        a histogram write took an injection
+``c_ecc_table_injected``              ``lrp_regs_ecc``      2        a table write took an injection
+``c_ecc_coef_injected``               ``lrp_regs_ecc``      2        a coefficient write took an injection
+``c_ecc_dump_injected``               ``lrp_regs_ecc``      2        a dump buffer write took an injection
 ===================================== ===================== ======== ===================================================
 
-The twelve class points are all hit by ``ecc_inject``. ``ecc_single`` hits the four corrected-read points again and
-``ecc_double`` the four uncorrectable-read points. ``ecc_table_scrub_6`` alone reaches a cancelled table write-back.
-Every run but ``ecc_double``, ``ecc_table_scrub`` and ``ecc_table_scrub_6`` hits ``c_arm_in_hist_scrub_pass``. No
-run hit ``c_forward_over_corrected_read``.
+In single runs under coverage at seed 1, the twelve class points are all hit by ``ecc_inject``, ``ecc_single``
+hits the four corrected-read points again and ``ecc_double`` the four uncorrectable-read points.
+``ecc_table_scrub_6`` alone reaches a cancelled table write-back. Every run but ``ecc_double``, ``ecc_table_scrub``
+and ``ecc_table_scrub_6`` hits ``c_arm_in_hist_scrub_pass``. No run hit ``c_forward_over_corrected_read``.
 
 Exclusions
 ----------
