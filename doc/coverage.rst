@@ -251,10 +251,10 @@ Cover point                        Unit                  Hits     Condition
 
 Every cover point is hit. In the coverage files of all 98 top-level tests of the first run of ``make ci`` on this
 release, some points were reached by one test only: ``c_bank_fifo_28`` by ``bank_storm_one_bank``,
-``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_h1659    snapshots`` by ``table_snapshot_race``,
-``c_table_load_in_factory_run`` by ``factory_atomic``, ``13570   ite_at_credit_bound`` by ``win_store_stress``,
-``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift65970   by ``track_drift`` and
-``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_p1       one reaches SPAN 1, 2, 4 and 5, and ``code_reset``
+``c_context_pool_full`` by ``ctx_pool_full``, ``c_table_hold_two_snapshots`` by ``table_snapshot_race``,
+``c_table_load_in_factory_run`` by ``factory_atomic``, ``c_win_write_at_credit_bound`` by ``win_store_stress``,
+``c_stuck_map_full`` by ``stuck_all_channels``, ``c_drift_flag`` by ``track_drift`` and
+``c_zoom_short_guard_closes`` by ``zoom_short``. ``code_port`` alone reaches SPAN 1, 2, 4 and 5, and ``code_reset``
 alone reaches ``c_code_request_at_first_ready`` and ``c_code_fired_late``. ``c_local_neighbour_other_run`` is
 reached by ``code_zoom`` and ``xyz_factory_code``.
 

@@ -357,11 +357,11 @@ Backpressure
 cycle t:
 
 * the block out of reset and the initial clear complete;
-* for every bank b, the bank FIFO occupancy at the start of cycle t (the entry held at the head until it is taken
-  not counted) plus the entries of bank b still inside ingress is at most 27. Every event transferred in cycle a
-  whose channel (0 to 65, before any check or merge) maps to bank b counts from cycle a up to the cycle before its
-  push. The entries pushed into bank b in cycle t count, and a fence counts in the three cycles before its push, a
-  coarse fence only in the eight receive banks;
+* for every bank b, the bank FIFO occupancy at the start of cycle t (the entry held at the head until it is taken is
+  not counted) plus the entries of bank b still inside ingress is at most 27. Every event transferred in cycle a whose
+  channel (0 to 65, before any check or merge) maps to bank b counts from cycle a up to the cycle before its push. The
+  entries pushed into bank b in cycle t count, and a fence counts in the three cycles before its push, a coarse fence
+  only in the eight receive banks;
 * no marker that closed a point or ended the COARSE phase of a zoom point was accepted in cycle t, because a fence
   needs a cycle of its own;
 * ingress is not start-blocked. It is start-blocked when ARM(t) = 1, no start is possible, and either it is in SYNC
@@ -390,15 +390,15 @@ effect in transfer order, so the final value of a bin equals the sequential appl
 order, lane order within a cycle.
 
 Each bank has a FIFO of 32 entries. The updates of one cycle for one bank are pushed in the lane order of their first
-events, and the events of cycle t are pushed in cycle t+4, after a stage that looks up the page masks of zoom
-points in every point. For a marker that closes a point in cycle t, a fence entry is pushed into every bank FIFO in
-cycle t+4 and the updates of the events of cycle t follow in cycle t+5, so the fence lies between the last updates of
-the closing point and the first of the next. For the coarse marker of a zoom point in cycle t, a coarse fence is
-pushed into each of the eight receive bank FIFOs in cycle t+4, and the updates of the events of cycle t follow in
-cycle t+5. A bank takes one entry per cycle from its FIFO. An entry pushed into an empty FIFO of an idle bank is
-taken two cycles later. The bank skips a cycle when the entry at the head must read the
-sub-array (bin bits [1:0], same buffer) that the entry taken five cycles earlier writes in that cycle, unless the
-head entry's bin is still in the bank's pipeline, in which case it takes the pipeline value and never waits.
+events, and the events of cycle t are pushed in cycle t+4, after a stage that looks up the page masks of zoom points
+in every point. For a marker that closes a point in cycle t, a fence entry is pushed into every bank FIFO in cycle t+4
+and the updates of the events of cycle t follow in cycle t+5, so the fence lies between the last updates of the
+closing point and the first of the next. For the coarse marker of a zoom point in cycle t, a coarse fence is pushed
+into each of the eight receive bank FIFOs in cycle t+4, and the updates of the events of cycle t follow in cycle t+5.
+A bank takes one entry per cycle from its FIFO. An entry pushed into an empty FIFO of an idle bank is taken two cycles
+later. The bank skips a cycle when the entry at the head must read the sub-array (bin bits [1:0], same buffer) that
+the entry taken five cycles earlier writes in that cycle, unless the head entry's bin is still in the bank's pipeline,
+in which case it takes the pipeline value and never waits.
 
 The sweep of a closed point starts when its fence has left every bank, the previous sweep has ended and the DMA has
 answered the point's claim (Ring and claims). In a zoom point the close fence leaves the receive banks only after the
@@ -1266,9 +1266,9 @@ lowest class and then the lowest instance. VALID is set with it and cleared only
 
 The histogram scrubber runs while the histogram is idle and disarmed; it reads every word and writes zero, one word
 per sub-array every 2^INTERVAL cycles, 0.246 ms per pass at INTERVAL = 6, and stops from the cycle after the access
-cycle of a CTRL write with ARM = 1. The table scrubber reads one word every 2^INTERVAL cycles, and at most one
-every four cycles, in a cycle with no other table access, writes a corrected word back in a later free cycle unless its copy was written meanwhile, and
-takes 0.257 ms per pass at INTERVAL = 6.
+cycle of a CTRL write with ARM = 1. The table scrubber reads one word every 2^INTERVAL cycles, and at most one every
+four cycles, in a cycle with no other table access. It writes a corrected word back in a later free cycle unless its
+copy was written meanwhile, and takes 0.257 ms per pass at INTERVAL = 6.
 
 DMA and the descriptor ring
 ---------------------------
@@ -1342,7 +1342,7 @@ it is written. A TABLE or ANGLE descriptor also executes when no claim is waitin
 descriptor posted behind unused POINT descriptors waits until points have taken them, and while disarmed firmware
 can hand those back with a ring flush first. The DMA may read the next POINT descriptor ahead of its claim, and it
 keeps that copy until it is used, the ring is flushed, an error is cleared or DMA_BASE or DMA_SIZE change (a read
-under way at that change is kept, see Registers).
+under way at that change is kept, Registers).
 
 Point buffer
 ~~~~~~~~~~~~
@@ -1599,18 +1599,18 @@ ECC_INJECT     ARM = 1 with BIT >= n, or with DOUBLE = 1 and BIT + 1 >= n, n the
                HIST and DUMP, 39 for TABLE, 27 for COEF)
 =============  ================================================================================================
 
-With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless ARM = 0, ingress is
-in IDLE, no context is in use and DMA_BUSY is 0 in the setup cycle of the write. Writing them does not move
-DESC_HEAD or DESC_TAIL, and an index at or above a new, smaller DMA_SIZE counts on to 65,535 before it wraps to 0.
-Descriptors still posted when DMA_BASE changes are read from the new base at the same indices. With the ring not
-empty, the descriptor at DESC_TAIL is read as soon as the write has taken effect, so it must be in place at the new
-base before the write. A descriptor read that starts in the setup cycle of the write is not dropped, and the next claim takes that
-copy of the old ring and writes it back to the new one. Firmware therefore changes DMA_BASE and DMA_SIZE with the
-ring empty. To bring both indices below a smaller size, it then places a descriptor that is neither TABLE nor ANGLE
-at DMA_BASE + 16 DESC_TAIL, which the DMA reads as soon as DESC_HEAD differs from DESC_TAIL, writes DESC_HEAD and
-requests RING_FLUSH until FLUSH_REFUSED reads 0. DMA_BUSY is high while a claim is pending, a descriptor is read,
-executed or waits for its write-back, a point holds a descriptor, the DMA holds histogram data or an AXI write of the
-DMA is in flight.
+With DMA_SIZE = 0 every write of DESC_HEAD is refused. DMA_BASE and DMA_SIZE are locked unless, in the setup cycle of
+the write, ARM = 0, ingress is in IDLE, no context is in use and DMA_BUSY is 0. Writing them does not move DESC_HEAD
+or DESC_TAIL, and an index at or above a new, smaller DMA_SIZE counts on to 65,535 before it wraps to 0. Descriptors
+still posted when DMA_BASE changes are read from the new base at the same indices. With the ring not empty, the
+descriptor at DESC_TAIL is read as soon as the write has taken effect, so it must be in place at the new base before
+the write. A descriptor read that starts in the setup cycle of the write is not dropped, and the next claim takes that
+copy of the old ring and writes it back to the new one. Firmware therefore changes DMA_BASE and DMA_SIZE with the ring
+empty. To bring both indices below a smaller size, it then places a descriptor that is neither TABLE nor ANGLE at
+DMA_BASE + 16 DESC_TAIL, because the DMA reads it as soon as DESC_HEAD differs from DESC_TAIL. It then writes
+DESC_HEAD and requests RING_FLUSH until FLUSH_REFUSED reads 0. DMA_BUSY is high while a claim is pending, a descriptor
+is read, executed or waits for its write-back, a point holds a descriptor, the DMA holds histogram data or an AXI
+write of the DMA is in flight.
 
 CAL_CTRL.FACTORY reads 1 from the write that requests a run until FACTORY_BUSY falls at its end. A write of
 FACTORY = 0 withdraws a request whose first point has not started, and FACTORY then reads 0. Once that point has

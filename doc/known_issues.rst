@@ -19,15 +19,14 @@ Failing tests and missed targets
      - Release 1.5 builds ECC with scrubbing on every SRAM macro, and its unit and top-level tests pass, but its
        closure is not complete: the proof of the update pipeline is undecided (row below), one cover point is not
        hit (row below), one mutant row on the new lines is waived (row below), ``make equiv-synth`` and ``make gls``
-       were run on the first netlist of the release and not on the final one, the final RTL misses the clock
-       in synthesis (next row), and the CI CPU time is over its aim.
+       were run on the first netlist of the release and not on the final one, the RTL misses the clock in
+       synthesis (next row), and the CI CPU time is over its aim.
    * - Whole-design netlist timing
      - ``make synth`` on the RTL as it stands misses the clock at 95 of its 200 worst endpoints (the figure and the
        commit are in the ``make synth`` row of the README). Every one is an input of the walk tables in
        ``lrp_cal_coef``, reached from the work register of the range divider in ``lrp_cal``. The RTL before the
-       reset of the ECC wrapper's read pipeline (commit d14e9d1) met the clock in the same flow with +36.3 ps. The
-       path has not been fixed in the RTL, and ``make equiv-synth`` and ``make gls`` have not been run on a netlist
-       of this RTL.
+       reset of the ECC wrapper's read pipeline (commit d14e9d1) met the clock in the same flow. The path has not
+       been fixed in the RTL.
    * - Mutant row 127 waived
      - Row 127 (``lrp_hist.sv``, ``slot < SLOTS`` made ``slot <= SLOTS`` in the loop that gathers the channel marks)
        survives ``hist_unit`` and is equivalent by reading: the extra pass writes the marks of slot 8, at indices
@@ -157,8 +156,7 @@ Design
   and writes it back to the new one. This needs descriptors posted and a write of DESC_HEAD, DMA_SIZE or DMA_BASE
   in the access just before. A smaller DMA_SIZE leaves DESC_TAIL where it was, and the DMA reads the descriptor
   there, outside the new ring, as soon as DESC_HEAD is written, so a stale TABLE or ANGLE descriptor there would be
-  executed. The specification gives the order of writes that avoids both (Registers). Both were seen in a unit
-  bench of ``lrp_dma`` with the register lock modelled after ``lrp_regs``; no test moves the ring with
+  executed. The specification gives the order of writes that avoids both (Registers). No test moves the ring with
   descriptors posted.
 * After a halt, a ring flush waits until the DMA has discarded the histogram data of an aborted DUMP point and
   every write already on the bus has its B response (``dma_unit``, ``flush_after_halt``). ERR_CLEAR still waits
@@ -284,9 +282,9 @@ Verification
   of that point's sweep would make the model disagree with a correct design, so ``health`` and
   ``stuck_all_channels`` write it away from that window.
 * The top-level model compares the rate counts of a point with RATE_HI and RATE_LO as they stand at the closing
-  marker, while the design takes them two cycles later. A write to HEALTH_CFG in the cycle of the marker or the
-  cycle after it would make the model disagree with a correct design, so ``health`` writes it between points and
-  no test writes it in that window.
+  marker, while the design takes them two cycles later. A write to HEALTH_CFG whose access cycle is the cycle of
+  the marker or the next would make the model disagree with a correct design, so ``health`` writes it only between
+  points.
 * ``win_store_stress`` runs with the AXI write channels stalled for hundreds to thousands of cycles. It prints
   CNT_OVERRUN without checking it, because the model does not predict overrun, and it runs no DUMP point.
 * The mutation table (``make mutants``) has 50 standing rows, 25 in control logic and 25 in data paths: 42 are killed,

@@ -218,9 +218,9 @@ readback read, and clears the flag. So it never delays another access. With the 
 The scrubber issues no read while its previous read is still in flight (cycles t + 1 to t + 3), so at most one word is
 under scrub, and ticks during the table clear set no due flag. TABLE_SCRUB = 0 stops new scrub reads, while a
 write-back that is already pending is still issued or cancelled by the rule above. The scrubber works on physical
-copies, so a swap does not disturb it. A pass takes 2,144 reads when the table is otherwise idle, one a tick at
-INTERVAL 2 or more (137,216 cycles or 0.257 ms at INTERVAL = 6) and one every four cycles at INTERVAL = 1 (8,576
-cycles).
+copies, so a swap does not disturb it. A pass is 2,144 reads. With the table otherwise idle it reads one a
+tick at INTERVAL 2 or more (137,216 cycles or 0.257 ms at INTERVAL = 6) and one every four cycles at INTERVAL = 1
+(8,576 cycles).
 
 Snapshot reads. A snapshot read that is uncorrectable uses the data bits as read. If the word belongs to rows 0 to 63
 (``16 ch + k``), every record of channel ch in that point carries CAL_ECC. If it belongs to rows 64 or 65 or is a walk

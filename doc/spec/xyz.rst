@@ -208,8 +208,8 @@ The layout estimate meets the clock with 117 ps to spare. The table copies hold 
 about 4,300 with their rests and direction copies. With the side queue in three flop FIFOs of 11,584 registers the
 unit had 87,259 cells, 23,125 registers and 12,931 um2.
 
-Paths with multiplies lose 100 to 150 ps in the synthesis of the whole design against the unit alone. There no
-endpoint of lrp_xyz is among the 200 worst.
+Paths with multiplies lose 100 to 150 ps in the synthesis of the whole design against the unit alone. In the whole
+design no endpoint of lrp_xyz is among the 200 worst.
 
 Assertions
 ----------

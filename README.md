@@ -202,7 +202,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
 | line and branch coverage of `rtl/`, top-level tests | 98.6% of lines (7,289 of 7,396), 97.0% of branches (2,744 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from the 79 tests that passed under coverage in the last CI run before release; the three `*_rinit` tests that failed there (fixed since) are variants of tests that passed, with random register values at power-up (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | wall and CPU time of the CI run on a clean clone | about 55 minutes on 8 cores and about 21,000 CPU s (user and system) in the last run before release, which failed on three `*_rinit` tests under coverage and five mutant rows whose lines had moved, both fixed after it (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
-| whole design at the slow corner, 1.876 ns | 912,978 cells, 245,791 registers, 372,013 um2 (release 1.4.1: 870,544 cells, 236,932 registers); worst netlist slack -31.7 ps, 95 of the 200 worst endpoints failing, all of them inputs of the walk tables in `lrp_cal_coef` reached from the range divider of `lrp_cal`; the layout estimate met with 3 ps to spare. Measured on the RTL of commit 4d8f537, the last to change `rtl/` | no negative slack | `make synth` |
+| whole design at the slow corner, 1.876 ns | 912,978 cells, 245,791 registers, 372,013 um2 (release 1.4.1: 870,544 cells, 236,932 registers); worst netlist slack -31.7 ps, 95 of the 200 worst endpoints failing, all of them inputs of the walk tables in `lrp_cal_coef` reached from the range divider of `lrp_cal`; the layout estimate met with 3 ps to spare. Measured on the RTL of commit 4d8f537 | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (735 s on three threads), on the first netlist of release 1.5, before the two timing fixes; not run on the final netlist | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 1,145 s on three threads, on the first netlist of release 1.5; not run on the final netlist | passes | `make gls` |
 | control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
@@ -219,15 +219,14 @@ The known-issues list says what these figures do not cover.
 ### Layout of the units
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
-`pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the
-area includes the macros. The rows of `lrp_hist_bank`, `lrp_cal`, `lrp_dma`, `lrp_regs`, `lrp_coinc`, `lrp_ref`,
-`lrp_peak`, `lrp_pileup`, `lrp_merge`, `lrp_interp` and `lrp_xyz` were run on release 1.5 before its last timing
-change (the dump flag arrays of `lrp_dma` and the count clear of `lrp_regs` were changed after it, and those two
-units were not laid out again) and before the reset of the ECC wrapper's read pipeline, which changed
-`lrp_hist_bank`, `lrp_cal` and `lrp_dma` once more and was not laid out either; release 1.4.1 had setup slacks at
-WC of +197.5 ps (`lrp_hist_bank`), +486.4 ps (`lrp_cal`), +358.1 ps (`lrp_dma`) and +610.2 ps (`lrp_regs`). The row of `lrp_health` was run on release 1.1, the
-row of `lrp_bg` on release 1.3.1 and the rows of `lrp_ingress`, `lrp_reset`, `lrp_zoom` and `lrp_code` on release
-1.4; no later release changed their RTL or the types they use.
+`pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the area
+includes the macros. The rows of `lrp_hist_bank`, `lrp_cal`, `lrp_dma`, `lrp_regs`, `lrp_coinc`, `lrp_ref`,
+`lrp_peak`, `lrp_pileup`, `lrp_merge`, `lrp_interp` and `lrp_xyz` were run on release 1.5 before its last three RTL
+changes (the dump flag arrays of `lrp_dma`, the count clear of `lrp_regs`, and the reset of the ECC wrapper's read
+pipeline in `lrp_hist_bank`, `lrp_cal` and `lrp_dma`), which were not laid out again; release 1.4.1 had setup slacks
+at WC of +197.5 ps (`lrp_hist_bank`), +486.4 ps (`lrp_cal`), +358.1 ps (`lrp_dma`) and +610.2 ps (`lrp_regs`). The row
+of `lrp_health` was run on release 1.1, the row of `lrp_bg` on release 1.3.1 and the rows of `lrp_ingress`,
+`lrp_reset`, `lrp_zoom` and `lrp_code` on release 1.4; no later release changed their RTL or the types they use.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
