@@ -49,31 +49,28 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of the coverage stage of the last ``.ci/run`` on a clean clone before release 1.5, at
-seed 1, merged from the 79 of its 82 coverage runs that passed. The three that failed were ``first_call_rinit``,
-``reset_midtraffic_rinit`` and ``reset_ports_rinit``, whose upset monitor checked macro accesses of the power-up
-state; they pass under coverage since the fix, and the run was not repeated. The twelve ECC tests are among the
-runs. ``cal_accuracy``, ``cal_temp_sweep`` and ``code_cal`` run 306 and 406 points of 256 shots, and 16 factory
-runs with 50 such points, which take long under coverage; ``factory`` and ``temp_corners`` run the same
-calibration logic, and ``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the
-local threshold. Four interference parts are left out as in release 1.4. The 28 tests of ``COV_RANKED_OUT`` were
-ranked out on release 1.4.1 (``make coverage-rank``), and the ranking was not repeated for release 1.5. Every
-test left out runs in the simulator in the test stage. The coverage runs shared one pool of eight jobs with the
-other stages (``make ci``).
+The figures below are those of the coverage stage of a ``.ci/run`` on a clean clone of release 1.5 (commit 0932be2),
+at seed 1, merged from its 82 coverage runs, all of which passed. The twelve ECC tests are among the runs.
+``cal_accuracy``, ``cal_temp_sweep`` and ``code_cal`` run 306 and 406 points of 256 shots, and 16 factory runs with 50
+such points, which take long under coverage; ``factory`` and ``temp_corners`` run the same calibration logic, and
+``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the local threshold. Four
+interference parts are left out as in release 1.4. The 28 tests of ``COV_RANKED_OUT`` were ranked out on release 1.4.1
+(``make coverage-rank``), and the ranking was not repeated for release 1.5. Every test left out runs in the simulator
+in the test stage. The coverage runs shared one pool of eight jobs with the other stages (``make ci``).
 
 ============================ ================= =================
 File                         Lines             Branches
 ============================ ================= =================
 ``lrp_bg.sv``                201/209 96.2%     66/68 97.1%
 ``lrp_cal_coef.sv``          48/48 100.0%      17/17 100.0%
-``lrp_cal_factory.sv``       294/302 97.4%     118/127 92.9%
-``lrp_cal_range.sv``         158/162 97.5%     21/27 77.8%
-``lrp_cal_snap.sv``          191/191 100.0%    71/72 98.6%
-``lrp_cal_table.sv``         152/152 100.0%    72/73 98.6%
+``lrp_cal_factory.sv``       300/302 99.3%     123/127 96.9%
+``lrp_cal_range.sv``         162/162 100.0%    26/27 96.3%
+``lrp_cal_snap.sv``          191/191 100.0%    72/72 100.0%
+``lrp_cal_table.sv``         152/152 100.0%    73/73 100.0%
 ``lrp_cal_track.sv``         171/171 100.0%    37/38 97.4%
 ``lrp_code.sv``              570/578 98.6%     525/533 98.5%
 ``lrp_coinc.sv``             39/39 100.0%      22/22 100.0%
-``lrp_coinc_buf.sv``         75/79 94.9%       32/34 94.1%
+``lrp_coinc_buf.sv``         79/79 100.0%      34/34 100.0%
 ``lrp_coinc_cut.sv``         111/111 100.0%    50/50 100.0%
 ``lrp_coinc_store.sv``       26/26 100.0%      12/12 100.0%
 ``lrp_coinc_support.sv``     125/125 100.0%    22/22 100.0%
@@ -81,17 +78,17 @@ File                         Lines             Branches
 ``lrp_div.sv``               13/13 100.0%      4/4 100.0%
 ``lrp_dma.sv``               104/105 99.0%     37/38 97.4%
 ``lrp_dma_axi.sv``           174/174 100.0%    37/38 97.4%
-``lrp_dma_dump.sv``          375/386 97.2%     134/144 93.1%
+``lrp_dma_dump.sv``          379/386 98.2%     137/144 95.1%
 ``lrp_dma_rec.sv``           126/126 100.0%    34/34 100.0%
 ``lrp_dma_ring.sv``          305/306 99.7%     90/95 94.7%
 ``lrp_fifo.sv``              12/12 100.0%      8/8 100.0%
 ``lrp_health.sv``            185/185 100.0%    53/55 96.4%
-``lrp_hist.sv``              265/270 98.1%     122/125 97.6%
-``lrp_hist_bank.sv``         301/302 99.7%     104/106 98.1%
+``lrp_hist.sv``              270/270 100.0%    125/125 100.0%
+``lrp_hist_bank.sv``         302/302 100.0%    106/106 100.0%
 ``lrp_hist_fifo.sv``         47/47 100.0%      16/16 100.0%
 ``lrp_hist_sweep.sv``        53/53 100.0%      15/15 100.0%
 ``lrp_ingress.sv``           29/29 100.0%      4/4 100.0%
-``lrp_ingress_check.sv``     174/175 99.4%     38/40 95.0%
+``lrp_ingress_check.sv``     174/175 99.4%     39/40 97.5%
 ``lrp_ingress_frame.sv``     120/122 98.4%     55/56 98.2%
 ``lrp_ingress_lookup.sv``    98/98 100.0%      19/19 100.0%
 ``lrp_ingress_merge.sv``     36/36 100.0%      8/8 100.0%
@@ -107,11 +104,11 @@ File                         Lines             Branches
 ``lrp_merge.sv``             78/78 100.0%      27/27 100.0%
 ``lrp_peak.sv``              244/244 100.0%    89/89 100.0%
 ``lrp_peak_post.sv``         254/254 100.0%    84/84 100.0%
-``lrp_pileup.sv``            189/189 100.0%    38/40 95.0%
+``lrp_pileup.sv``            189/189 100.0%    40/40 100.0%
 ``lrp_ram_2p.sv``            22/22 100.0%      9/10 90.0%
 ``lrp_ram_ecc.sv``           29/59 49.2%       7/13 53.8%
 ``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
-``lrp_ref.sv``               237/241 98.3%     89/94 94.7%
+``lrp_ref.sv``               241/241 100.0%    91/94 96.8%
 ``lrp_regs.sv``              31/31 100.0%      9/9 100.0%
 ``lrp_regs_apb.sv``          231/231 100.0%    76/76 100.0%
 ``lrp_regs_cfg.sv``          113/113 100.0%    37/37 100.0%
@@ -121,10 +118,10 @@ File                         Lines             Branches
 ``lrp_seq.sv``               56/56 100.0%      28/28 100.0%
 ``lrp_sqrt.sv``              12/12 100.0%      4/4 100.0%
 ``lrp_top.sv``               9/9 100.0%        2/2 100.0%
-``lrp_xyz.sv``               132/139 95.0%     44/46 95.7%
+``lrp_xyz.sv``               136/139 97.8%     46/46 100.0%
 ``lrp_zoom.sv``              47/47 100.0%      19/19 100.0%
-``lrp_zoom_pick.sv``         153/153 100.0%    62/63 98.4%
-total                        7289/7396 98.6%   2744/2829 97.0%
+``lrp_zoom_pick.sv``         153/153 100.0%    63/63 100.0%
+total                        7321/7396 99.0%   2774/2829 98.1%
 ============================ ================= =================
 
 The coverage of the lines changed since release 1.4.1 (``changed.py``) was not measured for release 1.5.
@@ -146,7 +143,7 @@ Cover point                        Unit                  Hits     Condition
 ``c_forward_distance_2``           ``lrp_hist_bank``     10255    forwarded from two cycles ahead
 ``c_forward_distance_3``           ``lrp_hist_bank``     5604     forwarded from three cycles ahead
 ``c_forward_distance_4``           ``lrp_hist_bank``     1185     forwarded from four cycles ahead
-``c_subarray_wait``                ``lrp_hist_bank``     570770   the head waits a cycle for a write to its sub-array
+``c_subarray_wait``                ``lrp_hist_bank``     579611   the head waits a cycle for a write to its sub-array
 ``c_sweep_held_by_credit``         ``lrp_hist_sweep``    362020   sweep held at a slot start for channel credit
 ``c_zoom_coarse_marker``           ``lrp_hist``          29       coarse marker of a zoom point
 ``c_coarse_fence_all_banks``       ``lrp_hist``          29       coarse fence has left all eight receive banks
@@ -169,7 +166,7 @@ Cover point                        Unit                  Hits     Condition
 ``c_segment_continues``            ``lrp_peak``          3774     used segment above segment 0 continues its predecessor
 ``c_context_pool_full``            ``lrp_seq``           1659     all four contexts in use
 ``c_ring_empty_drop``              ``lrp_dma_ring``      7        point dropped because the ring is empty
-``c_table_descriptor_done``        ``lrp_dma_ring``      149      TABLE descriptor executed to the end
+``c_table_descriptor_done``        ``lrp_dma_ring``      158      TABLE descriptor executed to the end
 ``c_ring_flush_accepted``          ``lrp_dma``           10       RING_FLUSH accepted
 ``c_ring_flush_refused``           ``lrp_dma``           32       RING_FLUSH refused
 ``c_axi_error_halt``               ``lrp_dma``           5        AXI error response halts the DMA
@@ -179,14 +176,14 @@ Cover point                        Unit                  Hits     Condition
 ``c_ref_lost_point``               ``lrp_ref``           17       point with both reference channels lost
 ``c_one_ref_lost``                 ``lrp_ref``           5        point with one reference channel lost
 ``c_temp_clamped_low``             ``lrp_cal_snap``      8        temperature below the table, clamped
-``c_temp_clamped_high``            ``lrp_cal_snap``      79       temperature above the table, clamped
+``c_temp_clamped_high``            ``lrp_cal_snap``      82       temperature above the table, clamped
 ``c_table_swap_at_point_start``    ``lrp_cal_table``     33       shadow table swapped in at a point start
 ``c_factory_run_done``             ``lrp_cal_factory``   10       factory run completed without error
 ``c_drift_flag``                   ``lrp_cal``           10       reference drift beyond the margin
 ``c_echo_at_bin_0``                ``lrp_merge``         2638     echo reported at time bin 0
-``c_echo_at_bin_1023``             ``lrp_merge``         35       echo reported at time bin 1,023
+``c_echo_at_bin_1023``             ``lrp_merge``         37       echo reported at time bin 1,023
 ``c_echo_above_bin_1023``          ``lrp_merge``         3057     echo reported above time bin 1,023
-``c_four_of_four_echoes``          ``lrp_coinc_cut``     21600    ECHOES=4 and four echoes kept by the echo cut
+``c_four_of_four_echoes``          ``lrp_coinc_cut``     22386    ECHOES=4 and four echoes kept by the echo cut
 ``c_win_write_at_credit_bound``    ``lrp_win_owner_mon`` 207      window write 54 cycles after its bank's release
 ``c_stuck_enter``                  ``lrp_health``        38       a channel enters the stuck map
 ``c_stuck_leave``                  ``lrp_health``        21       a channel leaves the stuck map
@@ -276,7 +273,7 @@ Cover point                           Unit                  Hits     Condition
 ===================================== ===================== ======== ===================================================
 ``c_forward_distance_5``              ``lrp_hist_bank``     899      forwarded from five cycles ahead
 ``c_forward_over_corrected_read``     ``lrp_hist_bank``     0        an update forwarded a value whose read was corrected
-``c_arm_in_hist_scrub_pass``          ``lrp_hist``          147      CTRL.ARM set with the histogram scrubber in mid-pass
+``c_arm_in_hist_scrub_pass``          ``lrp_hist``          155      CTRL.ARM set with the histogram scrubber in mid-pass
 ``c_table_scrub_writeback_cancelled`` ``lrp_cal_table``     1        a scrub write-back cancelled by a load or factory write
 ``c_ecc_hist_corrected``              ``lrp_regs_ecc``      605      corrected read of a histogram sub-array
 ``c_ecc_table_corrected``             ``lrp_regs_ecc``      614      corrected read of a table copy

@@ -57,19 +57,14 @@ Failing tests and missed targets
        decode unbounded and an update of the tracked bin inside a read-back, which the harness and the property
        ``p_read_back_alone`` now exclude. The cover task passes at 20 cycles.
    * - CI CPU time
-     - The aim is at most 9,000 CPU seconds (user and system) for ``make ci`` on a clean clone, so that the run
-       stays well within CI's limit of 120 minutes on a machine of two cores. Release 1.4.1 took 10,162 CPU s in
-       1,414 s on 8 cores after two attempts. The last run of ``.ci/run`` on a clean clone before this release took
-       about 21,000 CPU s and about 55 minutes on 8 cores, so on two cores it would not end within 120 minutes. That
-       run failed on three ``*_rinit`` tests under coverage (the upset monitor checked macro accesses of the
-       power-up state) and on five mutant rows whose lines had moved; both were fixed after it, and the run was not
-       repeated. The ECC work more than doubled it: every top-level test now carries the upset
-       monitor, which follows every access of the 98 macro models in testbench code and decodes every word, the
-       design simulates 98 decoders, and twelve ECC tests were added (``ecc_ref`` alone runs about 15 minutes under
-       coverage). The 61 simulator runs took 8,505 CPU s (3,617 s before), the 81 coverage runs 8,691 s (3,930 s),
-       the mutant rows 1,631 s with the proof of row 112, the proof tasks 940 s and lint, elab and the coverage
-       build 929 s. No attempt at the aim was made in this release. Running the monitor's full checks only in the
-       ECC tests would be the first step. Nothing was dropped.
+     - The aim is at most 9,000 CPU seconds (user and system) for ``make ci`` on a clean clone, so that the run stays
+       well within CI's limit of 120 minutes on a machine of two cores. A run of ``.ci/run`` on a clean clone of
+       commit 0932be2 took 11,071 CPU s in 1,695 s on 8 cores (the figures of its stages are in the README), so on two
+       cores it would need at least about 92 minutes. Release 1.4.1 took 10,162 CPU s. The upset monitor, which
+       follows every access of the 98 macro models in testbench code and decodes every word in every top-level test,
+       the 98 decoders of the design and the twelve ECC tests added the difference. No attempt at the aim was made in
+       this release. Running the monitor's full checks only in the ECC tests would be the first step. Nothing was
+       dropped.
    * - ``code_interferer_coded_dark_256``
      - Marked ``known:1,5``. It fails at seeds 1 and 5 and passes at seeds 2 to 4, each time by more false channels
        than the limit allows in one run with a coded interferer at K = 5.0625: 2 of 24 lit channels at seed 1 (the

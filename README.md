@@ -59,23 +59,20 @@ digest that each top-level test prints shows. The verdicts of every stage are ch
 stage or a missing verdict fails the run, and each target still runs alone as a pool of its own jobs. The run ends
 with its wall time, the CPU time (user and system) of everything it started, and the cores it had.
 
-The last run of `.ci/run` on a clean clone with an empty HOME before this release ran on an idle machine of 8 cores
-and failed on three `*_rinit` tests under coverage, whose upset monitor checked macro accesses of the power-up
-state, and on five mutant rows whose lines had moved; both were fixed after it and the run was not repeated. Its
-figures, with the seconds counted from the start of the pool:
+A run of `.ci/run` on a clean clone of commit 0932be2 with an empty HOME, on a machine of 8 cores that two synthesis
+runs shared for its first minutes, passed with these figures, the seconds counted from the start of the pool:
 
 | stage | wall time | CPU time |
 |---|---|---|
-| lint, elab, coverage build and job lists, side by side | 211 s | 929 s |
-| pool of 211 jobs, 8 at a time | about 55 minutes | about 20,000 s |
-| formal jobs (6 proof tasks) | | 940 s |
-| coverage jobs (82 tests) | | 8,691 s and `ecc_ref`, still running when the figures were taken |
-| test jobs (62 tests and unit tests in the simulator) | | 8,505 s |
-| mutant jobs (61 jobs, the proof of row 112 among them) | | 1,631 s |
+| lint, elab, coverage build and job lists, side by side | 127 s | 535 s |
+| pool of 211 jobs, 8 at a time | 1,565 s | 10,530 s |
+| formal jobs (6 proof tasks) | 396 s | 521 s |
+| coverage jobs (82 tests) | 1,565 s | 4,998 s |
+| test jobs (62 tests and unit tests in the simulator) | 1,377 s | 4,075 s |
+| mutant jobs (61 jobs, the proof of row 112 among them, 656 s) | 1,379 s | 936 s |
 
-The aim of 9,000 CPU seconds, which keeps the run within CI's limit on a machine of two cores, is missed by more
-than twice (known issues): the upset monitor in every top-level test and the 98 decoders about doubled the
-simulation time. Release 1.4.1 took 1,414 s and 10,162 CPU seconds.
+The whole run took 1,695 s and 11,071 CPU seconds, which misses the aim of 9,000 CPU seconds that keeps the run within
+CI's limit on a machine of two cores (known issues). Release 1.4.1 took 1,414 s and 10,162 CPU seconds.
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
 `make pnr` lays out the design unit by unit on ASAP7 with OpenROAD-flow-scripts, checks each layout and proves
@@ -200,8 +197,8 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | reference peaks, all-channel table words and a factory run with double flips (E1, E2) | later points unflagged, their mean range bias -5.22 ps over 256 echoes at seed 1; table rows unchanged by a flagged factory point | within 30 ps | `make test TEST=ecc_ref` |
 | double flips inside a wall under DROP (E3) | 30 records with HIST_ECC at seed 1, exactly those that differ from the run without flips | only the named records differ | `make test TEST=ecc_coinc` |
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
-| line and branch coverage of `rtl/`, top-level tests | 98.6% of lines (7,289 of 7,396), 97.0% of branches (2,744 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from the 79 tests that passed under coverage in the last CI run before release; the three `*_rinit` tests that failed there (fixed since) are variants of tests that passed, with random register values at power-up (`doc/coverage.rst`) | 90% and every point | `make coverage` |
-| wall and CPU time of the CI run on a clean clone | about 55 minutes on 8 cores and about 21,000 CPU s (user and system) in the last run before release, which failed on three `*_rinit` tests under coverage and five mutant rows whose lines had moved, both fixed after it (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
+| line and branch coverage of `rtl/`, top-level tests | 99.0% of lines (7,321 of 7,396), 98.1% of branches (2,774 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from all 82 coverage runs of a CI run on a clean clone of commit 0932be2 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
+| wall and CPU time of the CI run on a clean clone | 1,695 s on 8 cores and 11,071 CPU s (user and system) on a clean clone of commit 0932be2, two synthesis runs sharing the machine for its first minutes (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
 | whole design at the slow corner, 1.876 ns | 912,978 cells, 245,791 registers, 372,013 um2 (release 1.4.1: 870,544 cells, 236,932 registers); worst netlist slack -31.7 ps, 95 of the 200 worst endpoints failing, all of them inputs of the walk tables in `lrp_cal_coef` reached from the range divider of `lrp_cal`; the layout estimate met with 3 ps to spare. Measured on the RTL of commit 4d8f537 | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (735 s on three threads), on the first netlist of release 1.5, before the two timing fixes; not run on the final netlist | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 1,145 s on three threads, on the first netlist of release 1.5; not run on the final netlist | passes | `make gls` |
