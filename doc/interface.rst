@@ -1341,8 +1341,8 @@ A dropped point increments DROP_COUNT and raises IRQ_DROP. It is still swept and
 it is written. A TABLE or ANGLE descriptor also executes when no claim is waiting, at once and whatever ARM is. A TABLE
 descriptor posted behind unused POINT descriptors waits until points have taken them, and while disarmed firmware
 can hand those back with a ring flush first. The DMA may read the next POINT descriptor ahead of its claim, and it
-keeps that copy until it is used, the ring is flushed, an error is cleared or DMA_BASE or DMA_SIZE change (a read
-under way at that change is kept, Registers).
+keeps that copy until it is used, the ring is flushed, an error is cleared or DMA_BASE or DMA_SIZE is written
+(Registers).
 
 Point buffer
 ~~~~~~~~~~~~
@@ -1604,13 +1604,13 @@ the write, ARM = 0, ingress is in IDLE, no context is in use and DMA_BUSY is 0. 
 or DESC_TAIL, and an index at or above a new, smaller DMA_SIZE counts on to 65,535 before it wraps to 0. Descriptors
 still posted when DMA_BASE changes are read from the new base at the same indices. With the ring not empty, the
 descriptor at DESC_TAIL is read as soon as the write has taken effect, so it must be in place at the new base before
-the write. A descriptor read that starts in the setup cycle of the write is not dropped, and the next claim takes that
-copy of the old ring and writes it back to the new one. Firmware therefore changes DMA_BASE and DMA_SIZE with the ring
-empty. To bring both indices below a smaller size, it then places a descriptor that is neither TABLE nor ANGLE at
-DMA_BASE + 16 DESC_TAIL, because the DMA reads it as soon as DESC_HEAD differs from DESC_TAIL. It then writes
-DESC_HEAD and requests RING_FLUSH until FLUSH_REFUSED reads 0. DMA_BUSY is high while a claim is pending, a descriptor
-is read, executed or waits for its write-back, a point holds a descriptor, the DMA holds histogram data or an AXI
-write of the DMA is in flight.
+the write. An accepted write, even of an unchanged value, drops the descriptor the DMA holds. A descriptor read under
+way at the write ends on the bus, its data is discarded and the descriptor is read again, so every descriptor is taken
+as it stands in memory after the write. To bring both indices below a smaller size, firmware writes DMA_SIZE with the
+ring empty. It then places a descriptor that is neither TABLE nor ANGLE at DMA_BASE + 16 DESC_TAIL, because the DMA
+reads it as soon as DESC_HEAD differs from DESC_TAIL, writes DESC_HEAD and requests RING_FLUSH until FLUSH_REFUSED
+reads 0. DMA_BUSY is high while a claim is pending, a descriptor is read, executed or waits for its write-back, a
+point holds a descriptor, the DMA holds histogram data or an AXI write of the DMA is in flight.
 
 CAL_CTRL.FACTORY reads 1 from the write that requests a run until FACTORY_BUSY falls at its end. A write of
 FACTORY = 0 withdraws a request whose first point has not started, and FACTORY then reads 0. Once that point has
@@ -1849,8 +1849,8 @@ CTRL.ARM             a write and a closing marker        the write counts from t
                                                          starts
 DESC_HEAD            a write and a claim                 the claim uses the value before the write
 DMA_BASE, DMA_SIZE   a write and DMA activity            the write is refused with PSLVERR (locked) when DMA_BUSY
-                                                         is 1 in its setup cycle, and a descriptor read that
-                                                         starts in that cycle is kept (Registers)
+                                                         is 1 in its setup cycle, and a descriptor read under way
+                                                         when it is accepted is read again (Registers)
 CAL_CTRL.FACTORY     a write of 1 and the end of a run   the write has no effect, because FACTORY still reads 1
 CAL_CTRL.FACTORY     a write of 0 and the start of the   the start wins, so a write whose access cycle is the point
                      run's first point                   start cycle does not withdraw the request, and the run

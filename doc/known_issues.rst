@@ -146,13 +146,9 @@ Design
   CAL_BUSY, so firmware must post it again after the run (``table_during_factory``).
 * ``lrp_dma``: a ring flush requested during a look-ahead descriptor read is refused, so firmware has to retry.
   A table load that has finished but not been written back when the ring halts is loaded again after ERR_CLEAR.
-* ``lrp_dma``: the lock of DMA_BASE and DMA_SIZE is decided in the setup cycle of the write, and a descriptor read
-  that starts in that cycle is not dropped when the ring moves, so the next claim takes a descriptor of the old ring
-  and writes it back to the new one. This needs descriptors posted and a write of DESC_HEAD, DMA_SIZE or DMA_BASE
-  in the access just before. A smaller DMA_SIZE leaves DESC_TAIL where it was, and the DMA reads the descriptor
-  there, outside the new ring, as soon as DESC_HEAD is written, so a stale TABLE or ANGLE descriptor there would be
-  executed. The specification gives the order of writes that avoids both (Registers). No test moves the ring with
-  descriptors posted.
+* ``lrp_dma``: a smaller DMA_SIZE leaves DESC_TAIL where it was, and the DMA reads the descriptor there, outside
+  the new ring, as soon as DESC_HEAD is written, so a stale TABLE or ANGLE descriptor there would be executed. The
+  specification gives the order of writes that avoids it (Registers).
 * After a halt, a ring flush waits until the DMA has discarded the histogram data of an aborted DUMP point and
   every write already on the bus has its B response (``dma_unit``, ``flush_after_halt``). ERR_CLEAR still waits
   only for write-backs and reads, so the halt can end while bursts of aborted points are on the bus, and the

@@ -6,6 +6,7 @@ module lrp_dma_ring
     input  ctx_t      [  CONTEXTS-1:0] i_ctx,
     input  logic      [AXI_ADDR_W-1:0] i_ring_base,
     input  logic      [          15:0] i_ring_size,
+    input  logic                       i_ring_write,
     input  logic      [          15:0] i_desc_head,
     output logic      [          15:0] o_desc_tail,
     input  logic                       i_claim_req,
@@ -119,11 +120,8 @@ module lrp_dma_ring
   logic [31:0] desc_w0_nxt;
   logic [31:0] desc_w1_nxt;
   logic [31:0] desc_w2_nxt;
-  logic [AXI_ADDR_W-1:4] base_seen_r;
-  logic [15:0] size_seen_r;
-  logic ring_moved;
-
-  assign ring_moved = base_seen_r != i_ring_base[AXI_ADDR_W-1:4] || size_seen_r != i_ring_size;
+  logic fetch_stale_r;
+  logic fetch_stale_nxt;
 
   // a TABLE descriptor is not decided on before the table clear has ended, and stays at NEXT
   logic desc_table;
@@ -288,7 +286,10 @@ module lrp_dma_ring
     // descriptor engine
     case (eng_r)
       ENG_IDLE: begin
-        if (claim_pend_r) begin
+        // nothing starts in the cycle DMA_BASE or DMA_SIZE is written
+        if (i_ring_write) begin
+          eng_nxt = ENG_IDLE;
+        end else if (claim_pend_r) begin
           if (i_halted || ring_empty) begin
             ack_nxt = 1'b1;
             drop_nxt = 1'b1;
@@ -307,23 +308,30 @@ module lrp_dma_ring
           o_rd_req = 1'b1;
           eng_nxt  = ENG_FETCH;
         end else if (!i_halted && !ring_empty && desc_valid_r && desc_table && i_tbl_clear_done &&
-                     !i_flush_req && !i_clear_pend && !ring_moved) begin
+                     !i_flush_req && !i_clear_pend) begin
           eng_nxt = ENG_EVAL;
         end
       end
 
       ENG_FETCH: begin
+        // a read of the old ring finishes on the bus and is dropped, so the slot is read again from the new one
         if (i_r_fire && !i_r_error) begin
-          desc_valid_nxt = 1'b1;
-          desc_w0_nxt = i_rdata[31:0];
-          desc_w1_nxt = i_rdata[63:32];
-          desc_w2_nxt = i_rdata[95:64];
-          eng_nxt = ENG_EVAL;
+          if (fetch_stale_r || i_ring_write) begin
+            eng_nxt = ENG_IDLE;
+          end else begin
+            desc_valid_nxt = 1'b1;
+            desc_w0_nxt = i_rdata[31:0];
+            desc_w1_nxt = i_rdata[63:32];
+            desc_w2_nxt = i_rdata[95:64];
+            eng_nxt = ENG_EVAL;
+          end
         end
       end
 
       ENG_EVAL: begin
-        if (desc_table && !i_tbl_clear_done) begin
+        if (i_ring_write) begin
+          eng_nxt = ENG_IDLE;
+        end else if (desc_table && !i_tbl_clear_done) begin
           eng_nxt = ENG_IDLE;
         end else if (desc_table) begin
           if (desc_w0_r[3:0] != 4'd0) begin
@@ -489,7 +497,7 @@ module lrp_dma_ring
       desc_valid_nxt = 1'b0;
     end
 
-    if (ring_moved) begin
+    if (i_ring_write) begin
       desc_valid_nxt = 1'b0;
     end
 
@@ -504,6 +512,8 @@ module lrp_dma_ring
       wbq_count_nxt = '0;
       wbq_ready_nxt = '0;
     end
+
+    fetch_stale_nxt = (fetch_stale_r || i_ring_write) && eng_nxt == ENG_FETCH;
   end
 
   // control state
@@ -512,8 +522,7 @@ module lrp_dma_ring
       tail_r <= '0;
       next_r <= '0;
       desc_valid_r <= 1'b0;
-      base_seen_r <= '0;
-      size_seen_r <= '0;
+      fetch_stale_r <= 1'b0;
       claim_pend_r <= 1'b0;
       claim_ctx_r <= '0;
       o_claim_ack <= 1'b0;
@@ -539,8 +548,7 @@ module lrp_dma_ring
       tail_r <= tail_nxt;
       next_r <= next_nxt;
       desc_valid_r <= desc_valid_nxt;
-      base_seen_r <= i_ring_base[AXI_ADDR_W-1:4];
-      size_seen_r <= i_ring_size;
+      fetch_stale_r <= fetch_stale_nxt;
       claim_pend_r <= claim_pend_nxt;
       claim_ctx_r <= claim_ctx_nxt;
       o_claim_ack <= ack_nxt;
@@ -655,6 +663,10 @@ module lrp_dma_ring
   a_table_not_taken_before_clear :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       eng_r == ENG_EVAL && desc_table && !i_tbl_clear_done |-> !tbl_start_nxt && next_nxt == next_r);
+
+  a_ring_write_when_quiet :
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
+      i_ring_write |-> eng_r != ENG_TABLE && wbq_count_r == '0 && !claim_pend_r);
 
   a_angle_load_alone :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)

@@ -56,6 +56,7 @@ module lrp_regs
     input  logic          [           CTX_W-1:0]                         i_release_ctx,
     output logic          [      AXI_ADDR_W-1:0]                         o_ring_base,
     output logic          [                15:0]                         o_ring_size,
+    output logic                                                         o_ring_write,
     output logic          [                15:0]                         o_desc_head,
     input  logic          [                15:0]                         i_desc_tail,
     output logic                                                         o_flush_req,
@@ -144,6 +145,9 @@ module lrp_regs
   assign sub_hit         = cfg_hit || ecc_hit;
   assign sub_rdata       = cfg_rdata | ecc_rdata;
   assign sub_illegal     = cfg_illegal || ecc_illegal;
+
+  // the cycle in which DMA_BASE or DMA_SIZE takes a new value, so the DMA can drop what it read of the old ring
+  assign o_ring_write = write && (i_paddr == REG_DMA_BASE || i_paddr == REG_DMA_SIZE);
 
   // apb port and the registers outside the point configuration
   lrp_regs_apb #(

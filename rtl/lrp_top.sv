@@ -218,6 +218,7 @@ module lrp_top
   // dma control
   logic       [      AXI_ADDR_W-1:0]                         ring_base;
   logic       [                15:0]                         ring_size;
+  logic                                                      ring_write;
   logic       [                15:0]                         desc_head;
   logic       [                15:0]                         desc_tail;
   logic                                                      flush_req;
@@ -574,6 +575,7 @@ module lrp_top
       .i_running         (running),
       .i_ring_base       (ring_base),
       .i_ring_size       (ring_size),
+      .i_ring_write      (ring_write),
       .i_desc_head       (desc_head),
       .o_desc_tail       (desc_tail),
       .i_flush_req       (flush_req),
@@ -738,6 +740,7 @@ module lrp_top
       .i_release_ctx       (release_ctx),
       .o_ring_base         (ring_base),
       .o_ring_size         (ring_size),
+      .o_ring_write        (ring_write),
       .o_desc_head         (desc_head),
       .i_desc_tail         (desc_tail),
       .o_flush_req         (flush_req),

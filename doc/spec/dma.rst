@@ -168,8 +168,13 @@ the DMA fetches the descriptor at ``NEXT`` once. A TABLE or ANGLE descriptor is 
 once, also while disarmed, a TABLE descriptor only once the table clear has ended. Any other
 descriptor is kept in the DMA unused and serves the next claim without a second fetch. The kept
 copy is forgotten when ``NEXT`` changes, at an accepted RING_FLUSH, when an error is cleared,
-and when ``i_ring_base`` or ``i_ring_size`` change. A fetch already under way at that change
-completes and its copy is kept.
+and when ``i_ring_write`` is high.
+
+``i_ring_write`` is high in the cycle in which DMA_BASE or DMA_SIZE takes a written value, even
+an unchanged one. In that cycle the engine starts no fetch and no evaluation, and an evaluation
+under way ends without effect. A fetch under way is marked stale. Its R beat is taken from the
+bus and dropped, and the engine then fetches the descriptor at ``NEXT`` again from the new base.
+The register lock keeps the pulse away from table loads, pending claims and queued write-backs.
 
 Table clear hold
 ~~~~~~~~~~~~~~~~
@@ -181,7 +186,7 @@ start, and a pending claim behind it waits. The engine takes it up in the first 
 ``i_tbl_clear_done`` is high and checks it as Descriptor checks gives, and a waiting claim then
 continues. POINT and ANGLE descriptors are not held. A held TABLE descriptor keeps ``o_busy``
 high. It does not refuse a RING_FLUSH, and like a look-ahead copy it is forgotten by the flush,
-an error clear or a change of ``i_ring_base`` or ``i_ring_size``.
+an error clear or ``i_ring_write``.
 
 Table loads
 -----------

@@ -5,6 +5,7 @@ module tb_lrp_dma;
 
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam logic [31:0] RING_BASE = 32'h0001_0000;
+  localparam logic [31:0] RING_BASE_MOVED = 32'h0002_0000;
   localparam int unsigned RING_SIZE = 8;
   localparam int unsigned TBL_WORDS_N = TBL_WORDS;
 
@@ -18,6 +19,7 @@ module tb_lrp_dma;
   logic running = 1'b1;
   logic [31:0] ring_base = RING_BASE;
   logic [15:0] ring_size = 16'(RING_SIZE);
+  logic ring_write = 1'b0;
   logic [15:0] desc_head = '0;
   logic flush_req = 1'b0;
   logic err_clear = 1'b0;
@@ -118,6 +120,7 @@ module tb_lrp_dma;
       .i_running         (running),
       .i_ring_base       (ring_base),
       .i_ring_size       (ring_size),
+      .i_ring_write      (ring_write),
       .i_desc_head       (desc_head),
       .o_desc_tail       (desc_tail),
       .i_flush_req       (flush_req),
@@ -272,6 +275,7 @@ module tb_lrp_dma;
   typedef struct {
     logic [31:0] addr;
     int len;
+    longint at;
   } burst_t;
 
   burst_t aw_q[$];
@@ -431,6 +435,13 @@ module tb_lrp_dma;
   int rd_outstanding = 0;
   int ar_count = 0;
   bit r_hold = 0;
+  // cycles from the AR handshake to the first R beat of the burst, at least
+  int r_latency = 1;
+  longint r_fire_log[$];
+
+  function automatic bit r_due();
+    return r_beat != 0 || cycle + 1 >= ar_q[0].at + longint'(r_latency);
+  endfunction
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -448,6 +459,7 @@ module tb_lrp_dma;
         check(arlen < 16, "ar burst at most 16 beats");
         burst.addr = araddr;
         burst.len  = int'(arlen) + 1;
+        burst.at   = cycle;
         ar_q.push_back(burst);
         ar_log.push_back(burst);
         rd_outstanding++;
@@ -456,13 +468,14 @@ module tb_lrp_dma;
       end
       if (rvalid && rready) begin
         rvalid <= 1'b0;
+        r_fire_log.push_back(cycle);
         r_beat++;
         if (r_beat == ar_q[0].len) begin
           void'(ar_q.pop_front());
           rd_outstanding--;
           r_beat = 0;
         end
-      end else if (!rvalid && ar_q.size() != 0 && !r_hold && !stall()) begin
+      end else if (!rvalid && ar_q.size() != 0 && !r_hold && r_due() && !stall()) begin
         logic [31:0] beat_addr;
         beat_addr = ar_q[0].addr + 32'(16 * r_beat);
         rvalid <= 1'b1;
@@ -997,13 +1010,15 @@ module tb_lrp_dma;
   // descriptor set-up
   logic [15:0] head_model = '0;
 
-  task automatic post_desc(input logic [31:0] w0, input logic [31:0] w1, input logic [31:0] w2);
-    logic [31:0] daddr;
-    daddr = ring_base + 32'(16 * int'(head_model));
-    mem_wr_word(daddr, w0);
-    mem_wr_word(daddr + 4, w1);
-    mem_wr_word(daddr + 8, w2);
+  task automatic put_desc(input logic [31:0] daddr, input logic [31:0] desc[3]);
+    mem_wr_word(daddr, desc[0]);
+    mem_wr_word(daddr + 4, desc[1]);
+    mem_wr_word(daddr + 8, desc[2]);
     mem_wr_word(daddr + 12, 32'hdead_beef);
+  endtask
+
+  task automatic post_desc(input logic [31:0] w0, input logic [31:0] w1, input logic [31:0] w2);
+    put_desc(ring_base + 32'(16 * int'(head_model)), '{w0, w1, w2});
     head_model = 16'((int'(head_model) + 1) % int'(ring_size));
   endtask
 
@@ -1510,11 +1525,15 @@ module tb_lrp_dma;
   logic [31:0] no_desc[3] = '{0, 0, 0};
   int buf_next = 32'h0010_0000;
 
-  task automatic new_point_desc(output logic [31:0] desc[3]);
+  task automatic point_words(output logic [31:0] desc[3]);
     desc[0] = buf_next;
     desc[1] = 32'd4096 + ($urandom % 3) * 32'd64;
     desc[2] = 32'h0000_0001 | (32'($urandom) & 32'hffff_fff0);
     buf_next += 32'h2000;
+  endtask
+
+  task automatic new_point_desc(output logic [31:0] desc[3]);
+    point_words(desc);
     post_desc(desc[0], desc[1], desc[2]);
   endtask
 
@@ -1601,6 +1620,187 @@ module tb_lrp_dma;
     err_clear <= 1'b1;
     @(posedge i_clk);
     err_clear <= 1'b0;
+  endtask
+
+  // A write of DMA_BASE or DMA_SIZE as the register block makes it: the strobe in the cycle that
+  // starts at this edge, and the new value from the next edge on. Only a race case writes while busy.
+  longint strobe_cycle = -1;
+
+  task automatic write_ring(input logic [31:0] base, input logic [15:0] size, input bit race = 0);
+    ring_write <= 1'b1;
+    @(posedge i_clk);
+    strobe_cycle = cycle;
+    check(race || !busy, "DMA_BASE and DMA_SIZE written only while the DMA is idle");
+    ring_write <= 1'b0;
+    ring_base  <= base;
+    ring_size  <= size;
+  endtask
+
+  task automatic wait_ar(input string what);
+    int n;
+    n = 0;
+    do begin
+      @(posedge i_clk);
+      n++;
+      if (n > 1000) $fatal(1, {"no descriptor read: ", what});
+    end while (!(arvalid && arready));
+  endtask
+
+  task automatic check_reads(input string what, input logic [31:0] want[$]);
+    check(ar_log.size() == want.size(), $sformatf(
+          "%s: %0d descriptor reads, expected %0d", what, ar_log.size(), want.size()));
+    foreach (want[k]) begin
+      if (k < ar_log.size()) begin
+        check(ar_log[k].addr == want[k] && ar_log[k].len == 1, $sformatf(
+              "%s: read %0d at %08x, %0d beats, expected %08x", what, k, ar_log[k].addr, ar_log[k].len,
+              want[k]));
+      end
+    end
+  endtask
+
+  function automatic bit buffer_untouched(input logic [31:0] addr);
+    for (int k = 0; k < 4096 / 16; k++) begin
+      if (mem.exists(addr[31:4] + 28'(k))) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic check_old_slot(input string what, input logic [31:0] daddr, input logic [31:0] desc[3]);
+    check(
+        mem_word(daddr) == desc[0] && mem_word(daddr + 4) == desc[1] && mem_word(daddr + 8) == desc[2] &&
+          mem_word(daddr + 12) == 32'hdead_beef,
+        $sformatf("%s: slot of the old ring at %08x not written back", what, daddr));
+    check(buffer_untouched(desc[0]), $sformatf(
+          "%s: no record in %08x, the buffer of the old ring's descriptor", what, desc[0]));
+  endtask
+
+  // Slot NEXT holds one point descriptor in the old ring and another in the new one, and the ring
+  // moves while the old slot is read. A strobe_at of 0 puts the strobe in the cycle that would
+  // request the read, a strobe_at of k in the k-th cycle after the AR, which is that of the R beat
+  // for k = r_latency.
+  task automatic ring_move(input int strobe_at);
+    logic [31:0] from;
+    logic [31:0] to;
+    logic [31:0] d_old[3];
+    logic [31:0] d_new[3];
+    int slot;
+    string what;
+    from = ring_base;
+    to = from == RING_BASE ? RING_BASE_MOVED : RING_BASE;
+    slot = int'(head_model);
+    what = $sformatf("ring moved from %08x to %08x, strobe at %0d", from, to, strobe_at);
+    point_words(d_old);
+    point_words(d_new);
+    put_desc(from + 32'(16 * slot), d_old);
+    put_desc(to + 32'(16 * slot), d_new);
+    head_model = 16'((slot + 1) % int'(ring_size));
+    ar_log.delete();
+    r_fire_log.delete();
+
+    if (strobe_at == 0) begin
+      @(posedge i_clk);
+      desc_head <= head_model;
+      write_ring(to, ring_size, 1);
+    end else begin
+      publish_head();
+      wait_ar(what);
+      repeat (strobe_at - 1) @(posedge i_clk);
+      write_ring(to, ring_size, 1);
+    end
+
+    run_point(0, d_new, DESC_OK, 1);
+    wait_idle(what);
+
+    if (strobe_at == 0) begin
+      check_reads(what, '{to + 32'(16 * slot)});
+      if (ar_log.size() != 0) check(ar_log[0].at > strobe_cycle, {what, ": read after the strobe"});
+    end else begin
+      check_reads(what, '{from + 32'(16 * slot), to + 32'(16 * slot)});
+      if (ar_log.size() == 2 && r_fire_log.size() == 2) begin
+        check(ar_log[0].at < strobe_cycle && ar_log[1].at > r_fire_log[0], {
+              what, ": the strobe after the first AR, the second AR after the first R beat"});
+        check(strobe_at == r_latency ? r_fire_log[0] == strobe_cycle : r_fire_log[0] > strobe_cycle, {
+              what, ": R beat of the old slot in the cycle intended"});
+      end
+    end
+    check_old_slot(what, from + 32'(16 * slot), d_old);
+  endtask
+
+  // a descriptor read ahead and held while the DMA is idle is dropped by the move
+  task automatic ring_move_held();
+    logic [31:0] from;
+    logic [31:0] to;
+    logic [31:0] d_old[3];
+    logic [31:0] d_new[3];
+    int slot;
+    int n;
+    string what;
+    from = ring_base;
+    to = from == RING_BASE ? RING_BASE_MOVED : RING_BASE;
+    slot = int'(head_model);
+    what = $sformatf("ring moved from %08x to %08x, descriptor held", from, to);
+    point_words(d_old);
+    point_words(d_new);
+    put_desc(from + 32'(16 * slot), d_old);
+    put_desc(to + 32'(16 * slot), d_new);
+    head_model = 16'((slot + 1) % int'(ring_size));
+    ar_log.delete();
+    r_fire_log.delete();
+
+    publish_head();
+    n = 0;
+    do begin
+      @(posedge i_clk);
+      n++;
+    end while ((r_fire_log.size() == 0 || busy) && n < 1000);
+    repeat (20) @(posedge i_clk);
+    check(ar_log.size() == 1 && r_fire_log.size() == 1 && !busy, {what, ": read ahead, then idle"});
+    write_ring(to, ring_size);
+
+    run_point(0, d_new, DESC_OK, 1);
+    wait_idle(what);
+    check_reads(what, '{from + 32'(16 * slot), to + 32'(16 * slot)});
+    if (ar_log.size() == 2) check(ar_log[1].at > strobe_cycle, {what, ": read again after the strobe"});
+    check_old_slot(what, from + 32'(16 * slot), d_old);
+  endtask
+
+  // DMA_SIZE written with its own value while NEXT is read, and the descriptor at NEXT changed once
+  // the R beat of that read has gone: the slot is read again from the same base
+  task automatic ring_size_rewrite();
+    logic [31:0] base;
+    logic [31:0] d_old[3];
+    logic [31:0] d_new[3];
+    int slot;
+    int n;
+    string what;
+    base = ring_base;
+    slot = int'(head_model);
+    what = $sformatf("DMA_SIZE rewritten with %0d during a read", ring_size);
+    point_words(d_old);
+    point_words(d_new);
+    put_desc(base + 32'(16 * slot), d_old);
+    head_model = 16'((slot + 1) % int'(ring_size));
+    ar_log.delete();
+    r_fire_log.delete();
+
+    publish_head();
+    wait_ar(what);
+    write_ring(base, ring_size, 1);
+    n = 0;
+    while (!(rvalid && rready) && n < 1000) begin
+      @(posedge i_clk);
+      n++;
+    end
+    put_desc(base + 32'(16 * slot), d_new);
+
+    run_point(0, d_new, DESC_OK, 1);
+    wait_idle(what);
+    check_reads(what, '{base + 32'(16 * slot), base + 32'(16 * slot)});
+    if (ar_log.size() == 2 && r_fire_log.size() == 2) begin
+      check(ar_log[0].at < strobe_cycle && strobe_cycle < r_fire_log[0] && ar_log[1].at > r_fire_log[0],
+            {what, ": strobe between the first AR and its R beat"});
+    end
+    check(buffer_untouched(d_old[0]), {what, ": no record in the buffer of the descriptor read first"});
   endtask
 
   initial begin
@@ -2062,7 +2262,7 @@ module tb_lrp_dma;
 
     // ring size 0: no descriptor is read and every claim drops
     new_point_desc(d);
-    ring_size <= 16'd0;
+    write_ring(ring_base, 16'd0);
     publish_head();
     n = ar_count;
     for (int p = 0; p < 3; p++) begin
@@ -2071,7 +2271,7 @@ module tb_lrp_dma;
     wait_idle("ring off");
     check(ar_count == n, "no read while the ring is off");
     check(int'(desc_tail) == desc_fetch_idx, "tail unchanged while the ring is off");
-    ring_size <= 16'(RING_SIZE);
+    write_ring(ring_base, 16'(RING_SIZE));
     run_point(0, d, DESC_OK, 1);
     wait_idle("ring on again");
 
@@ -2721,6 +2921,19 @@ module tb_lrp_dma;
           reset_in_load,
           reset_in_records
           ));
+
+    // ring moves against a descriptor read, with reads of fixed latency
+    begin
+      int stall_saved;
+      stall_saved = stall_pct;
+      stall_pct = 0;
+      r_latency = 4;
+      for (int k = 0; k <= r_latency; k++) ring_move(k);
+      ring_move_held();
+      ring_size_rewrite();
+      r_latency = 1;
+      stall_pct = stall_saved;
+    end
 
     check(drop_count == exp_drops, $sformatf("drops %0d, expected %0d", drop_count, exp_drops));
     check(wb_q.size() == 0, "every write-back seen");

@@ -62,6 +62,7 @@ module tb_lrp_regs;
   logic [CTX_W-1:0] release_ctx;
   logic [AXI_ADDR_W-1:0] ring_base;
   logic [15:0] ring_size;
+  logic ring_write;
   logic [15:0] desc_head;
   logic [15:0] desc_tail;
   logic flush_req;
@@ -163,6 +164,7 @@ module tb_lrp_regs;
       .i_release_ctx    (release_ctx),
       .o_ring_base      (ring_base),
       .o_ring_size      (ring_size),
+      .o_ring_write     (ring_write),
       .o_desc_head      (desc_head),
       .i_desc_tail      (desc_tail),
       .o_flush_req      (flush_req),
@@ -528,6 +530,18 @@ module tb_lrp_regs;
   // inputs change at negedge, so the posedge sees the whole cycle
   always @(posedge clk) model_step();
 
+  // ring strobe in the access cycle of a DMA_BASE or DMA_SIZE write that the model accepts
+  bit ring_write_ok;
+  int ring_writes;
+
+  always @(posedge clk) begin
+    bit want;
+    want = rst_n === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+        ring_write_ok && (paddr == APB_ADDR_W'('h050) || paddr == APB_ADDR_W'('h054));
+    check(ring_write === want, $sformatf("o_ring_write %b at %h, expected %b", ring_write, paddr, want));
+    if (ring_write === 1'b1) ring_writes++;
+  end
+
   // a new scan angle every cycle, unless a directed test holds it
   bit scan_random = 1;
   always @(negedge clk) if (scan_random) scan_angle = ANGLE_W'($urandom());
@@ -715,7 +729,9 @@ module tb_lrp_regs;
     bit expect_err;
     i = find(addr);
     expect_err = i < 0 || map[i].kind == K_RO || (map[i].kind == K_RW && !legal(addr, data));
+    ring_write_ok = !expect_err;
     apb(1, addr, data);
+    ring_write_ok = 0;
     check(last_err == expect_err, $sformatf(
           "write %h of %h: pslverr %b, expected %b", addr, data, last_err, expect_err));
     if (!expect_err && map[i].kind == K_RW) model[addr] = data & map[i].mask;
@@ -2698,6 +2714,87 @@ module tb_lrp_regs;
     init_done = 1;
   endtask
 
+  task automatic write_counted(input int addr, input logic [31:0] data, input int strobes, input string what);
+    int seen;
+    seen = ring_writes;
+    reg_write(addr, data);
+    check(ring_writes - seen == strobes, $sformatf(
+          "%s: ring strobe high for %0d cycles, expected %0d", what, ring_writes - seen, strobes));
+  endtask
+
+  task automatic test_ring_write();
+    int c;
+    int seen;
+    logic [31:0] d;
+    idle_inputs();
+    init_done = 1;
+    reg_write('h004, 0);
+
+    // accepted, also with the value held
+    write_counted('h050, 32'h0004_0000, 1, "DMA_BASE");
+    write_counted('h054, 32'h0000_0020, 1, "DMA_SIZE");
+    write_counted('h050, 32'h0004_0000, 1, "DMA_BASE with its own value");
+    write_counted('h054, 32'h0000_0020, 1, "DMA_SIZE with its own value");
+    write_counted('h054, 32'h0000_0000, 1, "DMA_SIZE of 0");
+    write_counted('h054, 32'h0000_0008, 1, "DMA_SIZE of 8");
+
+    // refused
+    write_counted('h054, 32'h0000_0001, 0, "DMA_SIZE of 1");
+    dma_busy = 1;
+    write_counted('h050, 32'h0005_0000, 0, "DMA_BASE while the DMA is busy");
+    write_counted('h054, 32'h0000_0010, 0, "DMA_SIZE while the DMA is busy");
+    dma_busy = 0;
+    running = 1;
+    write_counted('h050, 32'h0005_0000, 0, "DMA_BASE while running");
+    write_counted('h054, 32'h0000_0010, 0, "DMA_SIZE while running");
+    running = 0;
+    reg_write('h004, 1);
+    write_counted('h050, 32'h0005_0000, 0, "DMA_BASE while armed");
+    write_counted('h054, 32'h0000_0010, 0, "DMA_SIZE while armed");
+    reg_write('h004, 0);
+    start_point(0, c);
+    write_counted('h050, 32'h0005_0000, 0, "DMA_BASE with a context in use");
+    write_counted('h054, 32'h0000_0010, 0, "DMA_SIZE with a context in use");
+    ctx_release = 1;
+    release_ctx = CTX_W'(c);
+    @(negedge clk);
+    ctx_release = 0;
+
+    // other registers, and reads
+    write_counted('h058, 32'h0000_0003, 0, "DESC_HEAD");
+    write_counted('h074, 32'h0000_0155, 0, "INT_ENABLE");
+    write_counted('h004, 32'h0000_0000, 0, "CTRL");
+    write_counted('h05C, 32'h0000_0001, 0, "DESC_TAIL");
+    seen = ring_writes;
+    reg_read('h050, d);
+    check(d == read_expected, "DMA_BASE read back");
+    reg_read('h054, d);
+    check(d == read_expected, "DMA_SIZE read back");
+    check(ring_writes == seen, "no ring strobe for reads");
+
+    // the lock is taken in the setup cycle, so DMA_BUSY in the access cycle alone does not count
+    dma_busy = 1;
+    fork
+      write_counted('h054, 32'h0000_0010, 0, "DMA_SIZE with DMA_BUSY falling in the access cycle");
+      begin
+        @(negedge clk);
+        dma_busy = 0;
+      end
+    join
+    fork
+      write_counted('h050, 32'h0006_0000, 1, "DMA_BASE with DMA_BUSY rising in the access cycle");
+      begin
+        @(negedge clk);
+        dma_busy = 1;
+      end
+    join
+    dma_busy = 0;
+    reg_read('h050, d);
+    check(d == 32'h0006_0000 && d == read_expected, "DMA_BASE taken with DMA_BUSY rising in the access cycle");
+    reg_read('h054, d);
+    check(d == 32'h0000_0008 && d == read_expected, "DMA_SIZE kept with DMA_BUSY falling in the access cycle");
+  endtask
+
   task automatic test_first_point();
     idle_inputs();
     init_done = 1;
@@ -2723,6 +2820,8 @@ module tb_lrp_regs;
     errors = 0;
     points_started = 0;
     alpha_checks = 0;
+    ring_write_ok = 0;
+    ring_writes = 0;
     build_map();
     test_temp_reset();
     test_reset_values();
@@ -2748,6 +2847,7 @@ module tb_lrp_regs;
     test_first_point();
     test_ecc();
     test_flush();
+    test_ring_write();
     check(starts_first > 20 && starts_later > 20, $sformatf(
           "point starts with the first-point mark %0d, without %0d", starts_first, starts_later));
     if (errors == 0 && checks > 0) begin
