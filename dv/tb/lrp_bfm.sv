@@ -467,7 +467,8 @@ package lrp_bfm_pkg;
     virtual lrp_tb_if vif;
     tb_memory mem;
 
-    // stalls in percent per channel and response latency
+    // Stalls in percent per channel and response latency. The first R beat of a burst is presented r_lat + 1
+    // cycles after its AR handshake at the earliest, r_lat drawn from r_lat_min to r_lat_max.
     int unsigned aw_stall = 0;
     int unsigned w_stall = 0;
     int unsigned b_stall = 0;
@@ -481,6 +482,9 @@ package lrp_bfm_pkg;
     int unsigned freeze_len = 0;
     // readies low and no new B or R beat before this cycle, so a test can place handshakes
     longint hold_until = 0;
+    // With r_data_at_ar set, the data of a read burst is taken from memory at its AR handshake, as a memory that
+    // serves the read at once would, and a later write to memory does not reach its beats.
+    bit r_data_at_ar = 0;
 
     // error ranges
     bit [31:0] err_lo[$];
@@ -509,6 +513,7 @@ package lrp_bfm_pkg;
     int r_beat;
     longint r_due;
     bit r_first;
+    bit [127:0] r_data[$];
 
     axi_wburst_t wdone[$];
     axi_rburst_t rdone[$];
@@ -540,6 +545,7 @@ package lrp_bfm_pkg;
       r_outstanding = 0;
       r_beat = 0;
       r_first = 1;
+      r_data.delete();
       p_b = 0;
       p_r = 0;
       wdone.delete();
@@ -616,6 +622,8 @@ package lrp_bfm_pkg;
         check_attr("ar", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
                    vif.arprot);
         arq.push_back(x);
+        if (r_data_at_ar)
+          for (int i = 0; i < x.len; i++) r_data.push_back(mem.read16(x.addr + 16 * i));
         r_outstanding++;
         check(r_outstanding <= 1, $sformatf("axi: %0d read bursts outstanding", r_outstanding));
         s.addr = x.addr;
@@ -638,6 +646,7 @@ package lrp_bfm_pkg;
           r_outstanding--;
           r_beat = 0;
           r_first = 1;
+          r_data.delete();
         end
       end
       // complete write bursts whose beats are all in
@@ -666,6 +675,13 @@ package lrp_bfm_pkg;
         wdone.push_back(d);
         void'(awq.pop_front());
       end
+    endfunction
+
+    // first R beat of every burst exactly cycles (1 or more) after its AR handshake, while no freeze or hold is set
+    function void fixed_read_latency(int unsigned cycles);
+      r_stall = 0;
+      r_lat_min = cycles - 1;
+      r_lat_max = cycles - 1;
     endfunction
 
     function bit roll(int unsigned pct);
@@ -709,7 +725,7 @@ package lrp_bfm_pkg;
       vif.rid <= 0;
       if (p_r) begin
         bit [31:0] a = arq[0].addr + 16 * r_beat;
-        vif.rdata <= mem.read16(a);
+        vif.rdata <= r_data_at_ar ? r_data[r_beat] : mem.read16(a);
         vif.rresp <= is_err(arq[0].addr, arq[0].len) ? err_resp : 2'b00;
         vif.rlast <= (r_beat == arq[0].len - 1);
       end else begin

@@ -792,7 +792,10 @@ package lrp_env_pkg;
           $display("apb cycle %0d %s 0x%03h %08h err %0d markers %0d", d.cycle, d.write ? "write" : "read",
                    d.addr, d.write ? d.wdata : d.rdata, d.err, stream.sent_markers);
         if (d.write) begin
-          bit exp = model.apb_write(d.addr, d.wdata);
+          bit exp;
+          // a ring register write refused while a descriptor may be read ahead changes nothing
+          if (d.err && model.locked_by_read_ahead(d.addr, d.cycle - 1)) exp = 1;
+          else exp = model.apb_write(d.addr, d.wdata);
           check(d.err == exp, $sformatf("apb write 0x%03h = %08h: PSLVERR %0d, expected %0d", d.addr,
                                         d.wdata, d.err, exp));
         end else begin
@@ -829,6 +832,7 @@ package lrp_env_pkg;
       end
       while (axi.rdone.size() > 0) begin
         axi_rburst_t s = axi.rdone.pop_front();
+        if (s.len == 1) model.desc_read_done(s.last_cycle);
         model.angle_read(s.addr, s.len, s.resp);
         // the load starts once its descriptor is read, although the image may wait for snapshots
         foreach (model.table_descs[i])

@@ -272,6 +272,11 @@ package lrp_model_pkg;
     dv_wb wb_q[$];
     dv_point points[$];
     dv_point claim_q[$];
+    // A descriptor read ahead of its claim keeps DMA_BUSY high, and with it the lock of DMA_BASE and DMA_SIZE,
+    // over cycles the model does not time. From the DESC_HEAD write that leaves a descriptor at the tail until two
+    // cycles after the R beat of the next descriptor read, such a write may be refused as well as taken.
+    bit read_ahead_open;
+    longint read_ahead_end;
 
     // table
     lrp_table active;
@@ -479,6 +484,8 @@ package lrp_model_pkg;
       ecc_table_ue.delete();
       tail = 0;
       halted = 0;
+      read_ahead_open = 0;
+      read_ahead_end = -1;
       flush_refused = 0;
       err_addr = 0;
       err_addr_valid = 0;
@@ -667,6 +674,7 @@ package lrp_model_pkg;
         REG_DESC_HEAD: begin
           regs[a] = d & rw_mask(a);
           dma_kick();
+          if (!halted && tail != regs[REG_DESC_HEAD][15:0]) read_ahead_open = 1;
         end
         default: regs[a] = d & rw_mask(a);
       endcase
@@ -1277,6 +1285,17 @@ package lrp_model_pkg;
 
     function bit [31:0] desc_word(int idx, int k);
       return mem.read32(regs[REG_DMA_BASE] + 16 * idx + 4 * k);
+    endfunction
+
+    // the R beat of a descriptor read, seen at the ports
+    function void desc_read_done(longint cycle);
+      read_ahead_open = 0;
+      read_ahead_end = cycle + 2;
+    endfunction
+
+    // a refusal of a ring register write with this setup cycle that a read ahead can explain
+    function bit locked_by_read_ahead(bit [11:0] a, longint setup);
+      return (a == REG_DMA_BASE || a == REG_DMA_SIZE) && (read_ahead_open || setup <= read_ahead_end);
     endfunction
 
     // table and angle descriptors at the head run when no point waits for a claim

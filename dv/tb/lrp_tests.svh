@@ -1807,6 +1807,7 @@
     `include "lrp_test_xyz_swap.svh"
     `include "lrp_test_xyz_factory.svh"
     `include "lrp_test_ecc_cal.svh"
+    `include "lrp_test_ring_move.svh"
 
     // dispatch
 
@@ -1858,6 +1859,7 @@
         "track_drift": t_track_drift();
         "factory": t_factory();
         "dump_late_desc": t_dump_late_desc();
+        "ring_move_fetch": t_ring_move_fetch();
         "bright_sun": t_bright_sun();
         "flush_during_table": t_flush_during_table();
         "factory_ref_lost": t_factory_ref_lost();
