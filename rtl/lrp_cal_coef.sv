@@ -137,29 +137,54 @@ module lrp_cal_coef
 
     assign coef_ue[c] = macro_ue[KINDS*c] || macro_ue[KINDS*c+1];
 
-    lrp_ram_sp #(
+    // The walk tables keep their write and read addresses apart. The read address comes straight from the range
+    // divider, and a shared address would put the divider in the write decode of every table flop.
+    logic              walk_read;
+    logic              walk_read_r;
+    logic [WALK_W-1:0] even_word;
+    logic [WALK_W-1:0] odd_word;
+    logic [WALK_W-1:0] even_word_r;
+    logic [WALK_W-1:0] odd_word_r;
+
+    assign walk_read = rd && !walk_wr;
+
+    lrp_ram_2p #(
         .DEPTH(WALK_WORDS),
         .WIDTH(WALK_W)
     ) u_walk_even (
         .i_clk  (i_clk),
-        .i_en   (walk_wr || rd),
         .i_we   (walk_wr),
-        .i_addr (walk_wr ? i_walk_addr : i_rd_even),
+        .i_waddr(i_walk_addr),
         .i_wdata(i_walk_data[WALK_W-1:0]),
-        .o_rdata(even_rdata[c])
+        .i_re   (walk_read),
+        .i_raddr(i_rd_even),
+        .o_rdata(even_word)
     );
 
-    lrp_ram_sp #(
+    lrp_ram_2p #(
         .DEPTH(WALK_WORDS),
         .WIDTH(WALK_W)
     ) u_walk_odd (
         .i_clk  (i_clk),
-        .i_en   (walk_wr || rd),
         .i_we   (walk_wr),
-        .i_addr (walk_wr ? i_walk_addr : i_rd_odd),
+        .i_waddr(i_walk_addr),
         .i_wdata(i_walk_data[2*WALK_W-1:WALK_W]),
-        .o_rdata(odd_rdata[c])
+        .i_re   (walk_read),
+        .i_raddr(i_rd_odd),
+        .o_rdata(odd_word)
     );
+
+    // second read stage, loaded only in the cycle after a read
+    always_ff @(posedge i_clk) begin
+      walk_read_r <= walk_read;
+      if (walk_read_r) begin
+        even_word_r <= even_word;
+        odd_word_r  <= odd_word;
+      end
+    end
+
+    assign even_rdata[c] = even_word_r;
+    assign odd_rdata[c]  = odd_word_r;
 
 `ifndef SYNTHESIS
     a_no_read_during_write :

@@ -1,6 +1,7 @@
 rtl/lrp_pkg.sv
 rtl/lrp_ecc_pkg.sv
 rtl/lrp_ram_sp.sv
+rtl/lrp_ram_2p.sv
 rtl/lrp_ram_ecc.sv
 rtl/lrp_fifo.sv
 rtl/lrp_div.sv
