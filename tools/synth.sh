@@ -115,4 +115,13 @@ units=$(( $(wc -l < "$out_dir/units.txt") - 3 ))
   echo "estimate       $estimate"
 } > "$out_dir/summary.txt"
 cat "$out_dir/summary.txt"
+
+# the clock target of the whole design, asked for by SYN_REQUIRE_MET=1
+if [[ ${SYN_REQUIRE_MET:-0} == 1 ]]; then
+  [[ $wns =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "worst slack '$wns' is not a number"
+  if awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }'; then
+    fail "worst netlist slack of $wns ps is negative"
+  fi
+  [[ $estimate == *"is met with"* ]] || fail "the layout estimate does not meet the clock: ${estimate:-no estimate}"
+fi
 echo PASS > "$out_dir/result"
