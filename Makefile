@@ -51,7 +51,8 @@ help:
 	@echo "  elab         synthesis reads $(SYN_FILES): no latch, loop, undriven or multiply driven net"
 	@echo "  check-tools  every tool the targets call is on PATH"
 	@echo "  clean        remove $(BUILD)/"
-	@echo "  synth        synthesis of SYN_TOP=$(SYN_TOP) at the slow corner, reports in $(BUILD)/synth/"
+	@echo "  synth        synthesis of SYN_TOP=$(SYN_TOP) at the slow corner, reports in $(BUILD)/synth/;"
+	@echo "               fails on negative slack or a layout estimate that misses the clock"
 	@echo "  pnr          layout of each unit of PNR_UNITS to GDS, its checks and equivalence, in $(PNR_DIR)/"
 	@echo "  mutants      each fault of $(MUTANT_TABLE) on a copy of rtl/ against its test, or MUTANTS=\"ids\""
 	@echo "  coverage     line and branch coverage of rtl/ and the cover points, top-level tests at SEED"
@@ -286,7 +287,7 @@ SYN_KEEP ?= lrp_pileup lrp_bg lrp_peak lrp_merge lrp_interp lrp_cal lrp_hist_ban
 
 synth: $(SYN_FILES) $(SYN_SDC)
 	@[[ -n "$(FLOW_HOME)" || "$(origin SYN_PLATFORM)" != file ]] || { echo "FLOW_HOME is not set" >&2; exit 1; }
-	@SYN_KEEP='$(SYN_KEEP)' $(call syn_run,$(SYN_TOP),$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(BUILD)/synth/$(SYN_TOP),$(SYN_TIMEOUT),$(SYN_THREADS),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
+	@SYN_KEEP='$(SYN_KEEP)' SYN_REQUIRE_MET=1 $(call syn_run,$(SYN_TOP),$(TOP),$(SYN_FILES),$(SYN_SEARCH),$(SYN_SDC),$(SYN_RESET),$(BUILD)/synth/$(SYN_TOP),$(SYN_TIMEOUT),$(SYN_THREADS),$(SYN_MEMORY_MAX_BITS),$(SYN_DONT_USE),$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS))
 
 # layout
 # Synthesis, place and route under OpenROAD-flow-scripts with pnr/config.mk and
