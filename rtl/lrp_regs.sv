@@ -146,8 +146,16 @@ module lrp_regs
   assign sub_rdata       = cfg_rdata | ecc_rdata;
   assign sub_illegal     = cfg_illegal || ecc_illegal;
 
-  // the cycle in which DMA_BASE or DMA_SIZE takes a new value, so the DMA can drop what it read of the old ring
-  assign o_ring_write = write && (i_paddr == REG_DMA_BASE || i_paddr == REG_DMA_SIZE);
+  // The DMA drops what it read of the old ring in the cycle in which DMA_BASE or DMA_SIZE takes a written value,
+  // the access cycle of an accepted write. The strobe is formed from registers, to keep the APB inputs out of the
+  // ring engine.
+  logic ring_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    ring_addr_r <= i_pwrite && (i_paddr == REG_DMA_BASE || i_paddr == REG_DMA_SIZE);
+  end
+
+  assign o_ring_write = ring_addr_r && o_pready && !o_pslverr;
 
   // apb port and the registers outside the point configuration
   lrp_regs_apb #(

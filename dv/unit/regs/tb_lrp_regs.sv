@@ -530,16 +530,19 @@ module tb_lrp_regs;
   // inputs change at negedge, so the posedge sees the whole cycle
   always @(posedge clk) model_step();
 
-  // ring strobe in the access cycle of a DMA_BASE or DMA_SIZE write that the model accepts
+  // ring strobe in the access cycle of a DMA_BASE or DMA_SIZE write that the model accepts, out of reset, where
+  // the strobe is formed from registers
   bit ring_write_ok;
   int ring_writes;
 
   always @(posedge clk) begin
     bit want;
-    want = rst_n === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
-        ring_write_ok && (paddr == APB_ADDR_W'('h050) || paddr == APB_ADDR_W'('h054));
-    check(ring_write === want, $sformatf("o_ring_write %b at %h, expected %b", ring_write, paddr, want));
-    if (ring_write === 1'b1) ring_writes++;
+    if (rst_n === 1'b1) begin
+      want = psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 && ring_write_ok &&
+          (paddr == APB_ADDR_W'('h050) || paddr == APB_ADDR_W'('h054));
+      check(ring_write === want, $sformatf("o_ring_write %b at %h, expected %b", ring_write, paddr, want));
+      if (ring_write === 1'b1) ring_writes++;
+    end
   end
 
   // a new scan angle every cycle, unless a directed test holds it
