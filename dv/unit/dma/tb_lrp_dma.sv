@@ -279,6 +279,7 @@ module tb_lrp_dma;
   } burst_t;
 
   burst_t aw_q[$];
+  burst_t aw_log[$];
   // write bursts by start address and length, kept until the point using them is checked
   int aw_seen[logic [31:0]];
   longint last_item_cycle[CONTEXTS];
@@ -317,6 +318,8 @@ module tb_lrp_dma;
         check((awaddr[11:4] + awlen) < 256, "aw burst crosses 4 KB");
         burst.addr = awaddr;
         burst.len = int'(awlen) + 1;
+        burst.at = cycle;
+        aw_log.push_back(burst);
         aw_seen[awaddr] = int'(awlen) + 1;
         dump_order(awaddr, int'(awlen) + 1);
         aw_q.push_back(burst);
@@ -745,11 +748,14 @@ module tb_lrp_dma;
   logic [31:0] tbl_image[TBL_WORDS_N];
   int tbl_idx = 0;
   int tbl_loads = 0;
+  int tbl_starts = 0;
+  int tbl_words_written = 0;
   bit tbl_active = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       if (tbl_load_start) begin
+        tbl_starts++;
         check(!tbl_active, "table load start once");
         tbl_active = 1;
         tbl_idx = 0;
@@ -771,6 +777,7 @@ module tb_lrp_dma;
               tbl_image[tbl_idx]
               ));
         tbl_idx++;
+        tbl_words_written++;
       end
       if (tbl_load_done) begin
         check(tbl_active && tbl_idx == TBL_WORDS_N, "table load done after 1072 words");
@@ -778,6 +785,15 @@ module tb_lrp_dma;
         tbl_loads++;
       end
     end
+  end
+
+  // first cycle of the latest end of the table clear
+  longint clear_end_cycle = -1;
+  logic clear_done_q = 1'b1;
+
+  always @(posedge i_clk) begin
+    if (tbl_clear_done && !clear_done_q) clear_end_cycle = cycle;
+    clear_done_q <= tbl_clear_done;
   end
 
   // Dump buffer macros as the ECC note gives them: instance 4 half + word, a read issued in cycle t
@@ -1801,6 +1817,140 @@ module tb_lrp_dma;
             {what, ": strobe between the first AR and its R beat"});
     end
     check(buffer_untouched(d_old[0]), {what, ": no record in the buffer of the descriptor read first"});
+  endtask
+
+  function automatic int load_events();
+    return tbl_starts + tbl_words_written + angle_starts + angle_rows_written;
+  endfunction
+
+  // old ring: a TABLE or ANGLE descriptor at slot with a valid image, new ring: a point descriptor
+  task automatic put_moved_load(input bit angle, input logic [31:0] image, input logic [31:0] from,
+                                input logic [31:0] to, input int slot, output logic [31:0] d_old[3],
+                                output logic [31:0] d_new[3]);
+    int words;
+    words = angle ? ANGLE_ROWS : TBL_WORDS_N;
+    for (int k = 0; k < words; k++) mem_wr_word(image + 32'(4 * k), $urandom);
+    d_old = '{image, 32'(4 * words), {28'($urandom), angle ? DESC_TYPE_ANGLE : DESC_TYPE_TABLE}};
+    point_words(d_new);
+    put_desc(from + 32'(16 * slot), d_old);
+    put_desc(to + 32'(16 * slot), d_new);
+    head_model = 16'((slot + 1) % int'(ring_size));
+    ar_log.delete();
+    r_fire_log.delete();
+    aw_log.delete();
+  endtask
+
+  // The old descriptor is dropped without effect: no load, no read of its image, the slot read again
+  // from the new ring, and one write-back, that of the point at the slot of the new ring.
+  task automatic check_moved_load(input string what, input logic [31:0] from, input logic [31:0] to,
+                                  input int slot, input logic [31:0] d_old[3], input int events);
+    int writes;
+    check(load_events() == events, $sformatf(
+          "%s: %0d table or angle load starts and rows, expected none", what, load_events() - events));
+    check_reads(what, '{from + 32'(16 * slot), to + 32'(16 * slot)});
+    foreach (ar_log[k]) begin
+      check(ar_log[k].addr < d_old[0] || ar_log[k].addr >= d_old[0] + d_old[1], $sformatf(
+            "%s: read at %08x in the image of the old descriptor", what, ar_log[k].addr));
+    end
+    writes = 0;
+    foreach (aw_log[k]) begin
+      if (aw_log[k].len == 1) begin
+        writes++;
+        check(aw_log[k].addr == to + 32'(16 * slot), $sformatf(
+              "%s: descriptor write at %08x, expected only %08x", what, aw_log[k].addr, to + 32'(16 * slot)));
+      end
+    end
+    check(writes == 1, $sformatf("%s: %0d descriptor writes, expected 1", what, writes));
+    for (int k = 0; k < 4; k++) begin
+      check(mem_word(to + 32'(16 * slot + 4 * k)) == last_exp.w[k], $sformatf(
+            "%s: word %0d at %08x is %08x, expected %08x of the point", what, k, to + 32'(16 * slot + 4 * k),
+            mem_word(to + 32'(16 * slot + 4 * k)), last_exp.w[k]));
+    end
+    check(
+        mem_word(from + 32'(16 * slot)) == d_old[0] && mem_word(from + 32'(16 * slot) + 4) == d_old[1] &&
+          mem_word(from + 32'(16 * slot) + 8) == d_old[2] && mem_word(from + 32'(16 * slot) + 12) == 32'hdead_beef,
+        $sformatf("%s: slot of the old ring at %08x not written back", what, from + 32'(16 * slot)));
+  endtask
+
+  // The ring moves in the cycle of the R beat of the old slot (strobe_at = r_latency) or one cycle
+  // before it, which the engine must treat alike.
+  task automatic ring_move_load(input bit angle, input int strobe_at, input logic [31:0] image);
+    logic [31:0] from;
+    logic [31:0] to;
+    logic [31:0] d_old[3];
+    logic [31:0] d_new[3];
+    int slot;
+    int events;
+    string what;
+    from = ring_base;
+    to = from == RING_BASE ? RING_BASE_MOVED : RING_BASE;
+    slot = int'(head_model);
+    what = $sformatf("%s descriptor, ring moved from %08x to %08x, strobe at %0d", angle ? "ANGLE" : "TABLE",
+                     from, to, strobe_at);
+    put_moved_load(angle, image, from, to, slot, d_old, d_new);
+    events = load_events();
+
+    publish_head();
+    wait_ar(what);
+    repeat (strobe_at - 1) @(posedge i_clk);
+    write_ring(to, ring_size, 1);
+
+    run_point(0, d_new, DESC_OK, 1);
+    wait_idle(what);
+
+    if (ar_log.size() != 0 && r_fire_log.size() != 0) begin
+      $display("%s: AR in cycle %0d, strobe in %0d, R beat in %0d", what, ar_log[0].at, strobe_cycle,
+               r_fire_log[0]);
+      check(ar_log[0].at < strobe_cycle && r_fire_log[0] == strobe_cycle + longint'(r_latency - strobe_at),
+            {what, ": strobe in the cycle intended"});
+    end else begin
+      check(0, {what, ": no read of the old slot"});
+    end
+    if (ar_log.size() >= 2) check(ar_log[1].at > r_fire_log[0], {what, ": the second AR after the first R beat"});
+    check_moved_load(what, from, to, slot, d_old, events);
+  endtask
+
+  // A TABLE descriptor of the old ring is held for the table clear, and the ring moves in the cycle
+  // the clear ends, the first in which the engine would take the descriptor up.
+  task automatic ring_move_clear_end(input logic [31:0] image);
+    logic [31:0] from;
+    logic [31:0] to;
+    logic [31:0] d_old[3];
+    logic [31:0] d_new[3];
+    int slot;
+    int events;
+    int n;
+    string what;
+    from = ring_base;
+    to = from == RING_BASE ? RING_BASE_MOVED : RING_BASE;
+    slot = int'(head_model);
+    what = $sformatf("TABLE descriptor held for the clear, ring moved from %08x to %08x", from, to);
+    put_moved_load(0, image, from, to, slot, d_old, d_new);
+    events = load_events();
+
+    tbl_clear_done <= 1'b0;
+    publish_head();
+    n = 0;
+    do begin
+      @(posedge i_clk);
+      n++;
+    end while (r_fire_log.size() == 0 && n < 1000);
+    repeat (20) @(posedge i_clk);
+    check(ar_log.size() == 1 && r_fire_log.size() == 1 && u_dut.u_ring.o_tbl_wait && load_events() == events,
+          {what, ": descriptor read and held"});
+    tbl_clear_done <= 1'b1;
+    write_ring(to, ring_size, 1);
+
+    run_point(0, d_new, DESC_OK, 1);
+    wait_idle(what);
+
+    if (ar_log.size() != 0) begin
+      $display("%s: AR in cycle %0d, end of the clear in %0d, strobe in %0d", what, ar_log[0].at,
+               clear_end_cycle, strobe_cycle);
+    end
+    check(clear_end_cycle == strobe_cycle, {what, ": strobe in the cycle the clear ends"});
+    if (ar_log.size() >= 2) check(ar_log[1].at > strobe_cycle, {what, ": the second AR after the strobe"});
+    check_moved_load(what, from, to, slot, d_old, events);
   endtask
 
   initial begin
@@ -2931,6 +3081,10 @@ module tb_lrp_dma;
       for (int k = 0; k <= r_latency; k++) ring_move(k);
       ring_move_held();
       ring_size_rewrite();
+      for (int k = 0; k < 4; k++) begin
+        ring_move_load(k >= 2, r_latency - k % 2, 32'h0d00_0000 + 32'(k) * 32'h2000);
+      end
+      ring_move_clear_end(32'h0d00_8000);
       r_latency = 1;
       stall_pct = stall_saved;
     end
