@@ -604,8 +604,14 @@ def main():
             if want <= 0:
                 continue
             items = [c for c in pool if c["class"] == klass and (c["file"], c["line"]) not in taken]
+            # a draw over changed lines takes every line of a class that has fewer than wanted
+            if len(items) < want and args.changed_since:
+                print(f"only {len(items)} {klass} lines changed, all of them drawn")
+                want = len(items)
             if len(items) < want:
                 sys.exit(f"only {len(items)} {klass} lines left to draw from")
+            if want == 0:
+                continue
             added.extend(shuf(items, want, source))
 
     new_rows = []
