@@ -18,15 +18,7 @@ Failing tests and missed targets
    * - ECC closure not finished
      - Release 1.5 builds ECC with scrubbing on every SRAM macro, and its unit and top-level tests pass, but its
        closure is not complete: the proof of the update pipeline is undecided (row below), one cover point is not
-       hit (row below), one mutant row on the new lines is waived (row below), ``make equiv-synth`` and ``make gls``
-       were run on the first netlist of the release and not on the final one, the RTL misses the clock in
-       synthesis (next row), and the CI CPU time is over its aim.
-   * - Whole-design netlist timing
-     - ``make synth`` on the RTL as it stands misses the clock at 95 of its 200 worst endpoints (the figure and the
-       commit are in the ``make synth`` row of the README). Every one is an input of the walk tables in
-       ``lrp_cal_coef``, reached from the work register of the range divider in ``lrp_cal``. The RTL before the
-       reset of the ECC wrapper's read pipeline (commit d14e9d1) met the clock in the same flow. The path has not
-       been fixed in the RTL.
+       hit (row below), one mutant row on the new lines is waived (row below), and the CI CPU time is over its aim.
    * - Mutant row 127 waived
      - Row 127 (``lrp_hist.sv``, ``slot < SLOTS`` made ``slot <= SLOTS`` in the loop that gathers the channel marks)
        survives ``hist_unit`` and is equivalent by reading: the extra pass writes the marks of slot 8, at indices
@@ -487,23 +479,21 @@ Memory protection
 * A TABLE descriptor held during the table clear keeps DMA_BUSY high, and a ring flush in that time hands it back
   rather than being refused (``doc/spec/dma.rst``).
 * In the netlist of ``lrp_hist_bank`` a path without a register runs from ``i_init`` to the injection report of
-  the bank, its worst path at the slow corner, padded with hold buffers; the unit meets timing by +136.6 ps.
+  the bank. In the unit's layout it is the worst setup path at the fast corner, and it meets the clock.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-* ``make equiv-synth`` (735 s on three threads), ``make gls`` (first_call, 1,145 s on three threads) and ``make
-  gls-reset`` were run on the netlist of release 1.5 before its last timing change in ``lrp_dma_dump`` and
-  ``lrp_regs_ecc`` and pass; the equivalence also takes an x of the injection flag of ``lrp_dma_dump`` as
-  don't-care. They were not run again on the final netlist. No zoom test, no test of the coincidence filter, of shot coding, the local threshold or
-  the transform runs on the netlist. ``first_call`` leaves the code port idle and the transform off, and
-  ``reset_x`` checks only the code port's two handshake outputs.
+* ``make equiv-synth``, ``make gls`` (first_call) and ``make gls-reset`` were run on the netlist of the
+  ``make synth`` row of the README and pass. No zoom test, no test of the coincidence filter, of shot coding, the
+  local threshold or the transform runs on the netlist. ``first_call`` leaves the code port idle and the transform off,
+  and ``reset_x`` checks only the code port's two handshake outputs.
 
 * The equivalence check (``make equiv-synth``) proves the whole netlist in one run. It treats an unknown value of
   the RTL as one the netlist may replace by any value, because the RTL holds one ``unique case`` (the context
   state in ``lrp_dma``) and two sources of x (a constant and an index that can pass the end of its array).
   Registers are matched by function, not one to one, and the proof is one way, so every power-up state of the
-  netlist behaves as some power-up state of the RTL. The 98 macro instances are compared at their pins. The same
+  netlist behaves as some power-up state of the RTL. The 101 macro instances are compared at their pins. The same
   script found a netlist of ``lrp_health`` alone with one AND gate changed to an OR not equivalent, and that was
   the only planted fault it was tried on.
 * The gate-level simulations run the cell models without their timing, so they check function from unknown

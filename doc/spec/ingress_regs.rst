@@ -619,13 +619,18 @@ value ends with PSLVERR high and has no effect.
      - ARM = 1 with BIT >= n, or with DOUBLE = 1 and BIT + 1 >= n (n = 31, 39, 27, 31 for class 0 to 3)
 
 DMA_BASE and DMA_SIZE are locked unless, in the setup cycle of the write, ARM = 0, ``i_running`` and ``i_dma_busy``
-are low and no context is in use. CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are
-being started, in the cycle after its first point starts (which covers a run of one point until lrp_cal raises
-``i_factory_busy``) and while ``i_factory_busy`` is high. ``o_factory_reads`` carries this value for the CAL_BUSY
-check of lrp_dma. Writing FACTORY = 1 while it reads 1 has no further effect. Writing FACTORY = 0 withdraws a request
-that no point start has taken yet. A point start in the access cycle of that write takes the request first, and the
-run goes on. FACTORY_ERR is set by ``i_evt_cal_err`` and cleared when the next run starts. STATUS.FACTORY_BUSY and
-CAL_STATUS.FACTORY_BUSY are ``i_factory_busy``.
+are low and no context is in use. ``o_ring_write`` is high in the access cycle of an accepted write of either
+register, the cycle whose end gives the register its value, and tells lrp_dma to drop what it read of the old ring.
+It is formed from the address compared in the setup cycle and the registered PREADY and PSLVERR, so no APB input
+reaches lrp_dma in the same cycle.
+
+CAL_CTRL.FACTORY reads 1 while a factory run is requested, while its points are being started, in the cycle after its
+first point starts (which covers a run of one point until lrp_cal raises ``i_factory_busy``) and while
+``i_factory_busy`` is high. ``o_factory_reads`` carries this value for the CAL_BUSY check of lrp_dma. Writing
+FACTORY = 1 while it reads 1 has no further effect. Writing FACTORY = 0 withdraws a request that no point start has taken yet.
+A point start in the access cycle of that write takes the request first, and the run goes on. FACTORY_ERR is set by
+``i_evt_cal_err`` and cleared when the next run starts. STATUS.FACTORY_BUSY and CAL_STATUS.FACTORY_BUSY are
+``i_factory_busy``.
 
 The counters at 0x080..0x0B8 are ACCEPTED, TAG_ERR, CHAN_ERR, TDC_ERR, GATED, DISARMED, SATURATED, MARKER_ERR,
 MARKER_DISARMED, OVERRUN, POINTS, REF_MISSING, REF_DOUBLE, ZOOM_GUARD and ZOOM_OUT, in this order. They count the

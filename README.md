@@ -199,15 +199,15 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines (7,321 of 7,396), 98.1% of branches (2,774 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from all 82 coverage runs of a CI run on a clean clone of commit 0932be2 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | wall and CPU time of the CI run on a clean clone | 1,695 s on 8 cores and 11,071 CPU s (user and system) on a clean clone of commit 0932be2, two synthesis runs sharing the machine for its first minutes (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
-| whole design at the slow corner, 1.876 ns | 912,978 cells, 245,791 registers, 372,013 um2 (release 1.4.1: 870,544 cells, 236,932 registers); worst netlist slack -31.7 ps, 95 of the 200 worst endpoints failing, all of them inputs of the walk tables in `lrp_cal_coef` reached from the range divider of `lrp_cal`; the layout estimate met with 3 ps to spare. Measured on the RTL of commit 4d8f537 | no negative slack | `make synth` |
-| synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (735 s on three threads), on the first netlist of release 1.5, before the two timing fixes; not run on the final netlist | equivalent | `make equiv-synth` |
-| first_call on the synthesized netlist, from unknown values | passes in 1,145 s on three threads, on the first netlist of release 1.5; not run on the final netlist | passes | `make gls` |
-| control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
+| whole design at the slow corner, 1.876 ns | 921,237 cells, 245,742 registers, 372,175 um2 (release 1.4.1: 870,544 cells, 236,932 registers); worst netlist slack +12.0 ps, no endpoint failing, the worst path inside `lrp_peak`; the layout estimate met with 2 ps to spare. Measured on the RTL of commit dc32486 | no negative slack | `make synth` |
+| synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (309 s on three threads), on the netlist of the `make synth` row (commit dc32486) | equivalent | `make equiv-synth` |
+| first_call on the synthesized netlist, from unknown values | passes in 556 s on three threads, on the netlist of the `make synth` row (commit dc32486) | passes | `make gls` |
+| control outputs after a reset from unknown values | all twelve known in each of 3,000 cycles after a reset of 20 cycles and after one of a single cycle, low in reset where the port table says so, on the netlist of the `make synth` row and on the RTL | known in every cycle | `make gls-reset`, `make test TEST=reset_x` |
 | proof of the update pipeline, two banks of 16 bins fed through the merge, behind the ECC wrappers with a free flipped bit on every read | undecided: the induction over 6 cycles had not ended after 3,600 s (`dv/formal/hist/hist_prove.sby`, not in `make formal`); `make formal` runs a bounded check of 10 cycles, which passes (259 s) and ends before the first update is written, and every cover point is reached within 20 cycles | no lost or duplicated increment | `make formal` |
 | proof that a table scrub write-back never overwrites a newer word, 8 words per copy with free loads, factory accesses, snapshots, read-backs and injections | holds without a bound (k-induction over 8 cycles), every cover point reached | holds | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
 | planted faults | 40 killed, 7 equivalent, 2 waived of 49 in the last CI run before release (row 134 ran in an earlier run, its line having moved in between). Seventeen rows were drawn over the lines changed since release 1.4.1, five of them (125 and 129 to 133) retired when the reset port of the ECC wrapper moved their lines after they had been killed or proved; thirteen older rows retired because the ECC work moved their lines; row 112 is now proved within the mutant time limit, raised to 2,400 s; 111 and 127 waived as equivalent by construction and by reading | each caught or proved equivalent, at most two waived | `make mutants` |
-| layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +136.6 ps (`lrp_hist_bank`, WC, release 1.5), worst hold slack +14.2 ps (`lrp_merge`, BC, release 1.5) | no negative slack, no violation | `make pnr` |
+| layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +235.2 ps (`lrp_hist_bank`, WC), worst hold slack +13.8 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 17 of 17 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
 
@@ -217,24 +217,23 @@ The known-issues list says what these figures do not cover.
 
 Each unit is laid out alone on ASAP7 at 40% core utilization and checked at 1.876 ns (`make pnr`, described in
 `pnr/README.rst`). Slacks are the worst of each corner in picoseconds. Cells exclude fill and tap cells, and the area
-includes the macros. The rows of `lrp_hist_bank`, `lrp_cal`, `lrp_dma`, `lrp_regs`, `lrp_coinc`, `lrp_ref`,
-`lrp_peak`, `lrp_pileup`, `lrp_merge`, `lrp_interp` and `lrp_xyz` were run on release 1.5 before its last three RTL
-changes (the dump flag arrays of `lrp_dma`, the count clear of `lrp_regs`, and the reset of the ECC wrapper's read
-pipeline in `lrp_hist_bank`, `lrp_cal` and `lrp_dma`), which were not laid out again; release 1.4.1 had setup slacks
-at WC of +197.5 ps (`lrp_hist_bank`), +486.4 ps (`lrp_cal`), +358.1 ps (`lrp_dma`) and +610.2 ps (`lrp_regs`). The row
-of `lrp_health` was run on release 1.1, the row of `lrp_bg` on release 1.3.1 and the rows of `lrp_ingress`,
-`lrp_reset`, `lrp_zoom` and `lrp_code` on release 1.4; no later release changed their RTL or the types they use.
+includes the macros. The rows of `lrp_hist_bank`, `lrp_cal`, `lrp_dma` and `lrp_regs` were measured on the RTL of
+commit dc32486, `lrp_hist_bank` from a checkout of b27b82a and `lrp_cal` from one of 8ac648e, which hold the same RTL
+of these two units. The rows of `lrp_coinc`, `lrp_ref`, `lrp_peak`, `lrp_pileup`, `lrp_merge`, `lrp_interp` and
+`lrp_xyz` were run on release 1.5, the row of `lrp_health` on release 1.1, the row of `lrp_bg` on release 1.3.1 and
+the rows of `lrp_ingress`, `lrp_reset`, `lrp_zoom` and `lrp_code` on release 1.4; no later change touched their RTL
+or the types they use.
 
 | unit | cells | macros | area (um2) | utilization (%) | setup WC | hold WC | setup BC | hold BC | router violations | routed nets | equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `lrp_pileup` | 9,151 | 0 | 1,393.1 | 42.8 | 556.9 | 48.4 | 1,236.7 | 19.8 | 0 | 9,852 of 9,852 | proved |
 | `lrp_bg` | 8,494 | 0 | 1,199.3 | 43.6 | 620.6 | 45.9 | 1,234.5 | 20.0 | 0 | 9,160 of 9,160 | proved |
 | `lrp_peak` | 41,602 | 0 | 5,734.9 | 43.9 | 614.1 | 50.9 | 866.5 | 20.7 | 0 | 43,551 of 43,551 | proved, x as don't-care |
-| `lrp_hist_bank` | 17,968 | 8 | 29,449.0 | 40.7 | 136.6 | 51.3 | 661.0 | 21.9 | 0 | 18,535 of 18,535 | proved, x as don't-care |
-| `lrp_cal` | 76,300 | 10 | 20,877.9 | 41.7 | 276.7 | 39.9 | 913.7 | 15.9 | 0 | 79,236 of 79,236 | proved, x as don't-care |
-| `lrp_dma` | 51,395 | 8 | 10,032.9 | 44.6 | 267.9 | 54.8 | 912.7 | 23.6 | 0 | 52,854 of 52,854 | proved, unique case and x as don't-care |
+| `lrp_hist_bank` | 17,551 | 8 | 29,406.5 | 40.6 | 235.2 | 51.0 | 715.5 | 16.9 | 0 | 18,118 of 18,118 | proved, x as don't-care |
+| `lrp_cal` | 76,696 | 10 | 20,882.0 | 41.8 | 263.0 | 40.6 | 913.9 | 13.8 | 0 | 79,632 of 79,632 | proved, x as don't-care |
+| `lrp_dma` | 51,011 | 8 | 9,965.7 | 44.5 | 296.9 | 55.9 | 933.3 | 17.2 | 0 | 52,471 of 52,471 | proved, unique case and x as don't-care |
 | `lrp_ingress` | 11,021 | 0 | 1,345.6 | 47.4 | 475.4 | 32.0 | 980.8 | 16.1 | 0 | 11,560 of 11,560 | proved |
-| `lrp_regs` | 15,759 | 0 | 1,994.3 | 47.8 | 492.2 | 32.4 | 859.1 | 20.9 | 0 | 16,581 of 16,581 | proved, x as don't-care |
+| `lrp_regs` | 15,621 | 0 | 1,978.1 | 47.7 | 642.8 | 31.4 | 965.8 | 22.1 | 0 | 16,443 of 16,443 | proved, x as don't-care |
 | `lrp_merge` | 38,684 | 0 | 5,146.4 | 46.8 | 801.6 | 38.6 | 1,202.7 | 14.2 | 0 | 41,748 of 41,748 | proved, x as don't-care |
 | `lrp_interp` | 50,326 | 0 | 7,863.6 | 42.9 | 660.9 | 46.9 | 1,283.1 | 17.6 | 0 | 54,445 of 54,445 | proved |
 | `lrp_ref` | 11,918 | 0 | 1,792.1 | 43.3 | 718.6 | 47.1 | 1,155.1 | 16.7 | 0 | 12,817 of 12,817 | proved |
@@ -255,6 +254,7 @@ of `lrp_health` was run on release 1.1, the row of `lrp_bg` on release 1.3.1 and
 | 1.3 | shot coding (`lrp_code`, the code port, CODE_CFG) and the local threshold (DET_CFG.LOCAL, CNT_LOCAL_REJECT); `lrp_bg` keeps the block sums of each channel and serves one root per candidate, `lrp_peak` carries each candidate's block, and `lrp_peak_post` ranks the candidates among those that pass; ID 0x4C520103; a channel with LOCAL set leaves its lane 33 cycles later; a fourth group of port enables for the code port; the proof of the code unit in `make formal` and the check of the generated tables in `make lint` |
 | 1.3.1 | the shot code takes every delay once in each epoch of 2^SPAN tags, d(T) = π_n(π_n(x) xor a) xor b with π_1 to π_8 generated from LFSRs and a and b from π_8(π_8(e) xor SEED), at the same port latency; the local level is the largest local sum of the entry's own block and the blocks beside it, where a block with at least 16 valid bins counts, its sum scaled to 64 bins, formed in `lrp_bg` and selected per entry in request order in `lrp_peak_post` instead of eight parallel copies; ID 0x4C520131; the interference tests split into eight parts by light, shot count and interferer; one job pool across the stages of `make ci` |
 | 1.5 | ECC with scrubbing: a Hsiao SECDED code (25, 21 and 32 data bits, check matrices from the generator `rtl/gen/lrp_ecc_gen.py`, checked in `make lint`) on all 98 SRAM macros behind the new wrapper `lrp_ram_ecc`, whose read latency is three cycles; the update pipeline one stage longer with forwarding over five updates, marks per buffer and channel, the histogram scrubber while disarmed, the table clear after reset (the table reads as zeros until the first load) and the table scrubber; HIST_ECC and CAL_ECC in byte 7 of the records, bit 31 of a dump word; a marked reference channel without a time, all-channel ECC points kept out of the drift filter and the factory sums, a factory write left out on an uncorrectable read, marked channels as absent neighbours in the coincidence filter; TABLE descriptors held during the table clear; ECC_CFG, ECC_STATUS, ECC_COUNT_*, ECC_LOG, ECC_INJECT, interrupt causes ECC_CE and ECC_UE; ID 0x4C520150; a snapshot takes 160 cycles, records pass calibration one cycle later, TBL_DATA answers one cycle later, the pick ends two cycles later; the upset injector of the testbench and twelve ECC tests; the table scrub proof in `make formal`, and the histogram proof as a bounded check |
+| 1.5.1 | an accepted write of DMA_BASE or DMA_SIZE drops the descriptor the DMA holds and any descriptor read under way, which is read again, so no descriptor of the old ring is taken up or written back into the new one (a strobe from `lrp_regs` to `lrp_dma`); the walk tables of `lrp_cal_coef` written and read at separate addresses, so that the whole-design netlist meets the clock; `make synth` fails on negative slack or a missed layout estimate; the test `ring_move_fetch`; no change at the ports or registers, so the ID stays 0x4C520150 |
 | 1.4.1 | the side queue of `lrp_xyz` in three register-file macros behind the new wrapper `lrp_ram_2p` (a delay line instead of three flop FIFOs; 53,105 cells in layout instead of 94,911), with no change at the ports or registers, so the ID stays 0x4C520140; every random draw of the top-level testbench from a generator of its own component, so a seed gives one scene in both simulators and a change of design timing moves no other draw, and a scene digest in every top-level test; the scenes of `code_zoom` and `track_drift` made robust, and both back in coverage; known failures named by seed (`known:1,5`); 23 assertions over several cycles made right across a one-cycle reset, and one-cycle resets in `xyz_reset` and `reset_midtraffic`; `xyz_factory_code`; in `make ci` the top-level tests run once, under coverage, the testbench is built without coverage points, and the run gives its CPU time |
 | 1.4 | the Cartesian transform (`lrp_xyz`, `lrp_cordic`, the port `i_scan_angle`, XYZ_CFG, ANGLE_STATUS, the ANGLE descriptor, long records of 128 bytes with NO_ANGLE in FLAGS bit 15, the dump behind 8 KB of records); α sampled at the marker before the first accumulating shot and at the close into the point context, the guard marker signalled by ingress; records pass the transform in 60 cycles in every point; a reset leaf for `lrp_xyz`; ID 0x4C520140; timing fixes in `lrp_zoom_pick` and `lrp_code` (register copies against fanout) after the larger design moved their paths; the counter assertion of `lrp_regs_count` made safe across a one-cycle reset |
 
