@@ -796,6 +796,13 @@ module tb_lrp_dma;
     clear_done_q <= tbl_clear_done;
   end
 
+  // whether the last ring write met the engine evaluating a descriptor (state 2 of its engine)
+  bit evaluated_at_strobe;
+
+  always @(posedge i_clk) begin
+    if (ring_write) evaluated_at_strobe = int'(u_dut.u_ring.eng_r) == 2;
+  end
+
   // Dump buffer macros as the ECC note gives them: instance 4 half + word, a read issued in cycle t
   // handed over in cycle t + 6, and an armed injection taken by the first write from the second
   // cycle after the arming, the lowest instance written in that cycle.
@@ -1911,8 +1918,9 @@ module tb_lrp_dma;
   endtask
 
   // A TABLE descriptor of the old ring is held for the table clear, and the ring moves in the cycle
-  // the clear ends, the first in which the engine would take the descriptor up.
-  task automatic ring_move_clear_end(input logic [31:0] image);
+  // the clear ends, the first in which the engine would take the descriptor up (lag 0), or in the
+  // cycle after, while the engine evaluates it (lag 1).
+  task automatic ring_move_clear_end(input int lag, input logic [31:0] image);
     logic [31:0] from;
     logic [31:0] to;
     logic [31:0] d_old[3];
@@ -1924,7 +1932,8 @@ module tb_lrp_dma;
     from = ring_base;
     to = from == RING_BASE ? RING_BASE_MOVED : RING_BASE;
     slot = int'(head_model);
-    what = $sformatf("TABLE descriptor held for the clear, ring moved from %08x to %08x", from, to);
+    what = $sformatf("TABLE descriptor held for the clear, ring moved %0d cycle(s) after its end from %08x to %08x",
+                     lag, from, to);
     put_moved_load(0, image, from, to, slot, d_old, d_new);
     events = load_events();
 
@@ -1939,6 +1948,7 @@ module tb_lrp_dma;
     check(ar_log.size() == 1 && r_fire_log.size() == 1 && u_dut.u_ring.o_tbl_wait && load_events() == events,
           {what, ": descriptor read and held"});
     tbl_clear_done <= 1'b1;
+    repeat (lag) @(posedge i_clk);
     write_ring(to, ring_size, 1);
 
     run_point(0, d_new, DESC_OK, 1);
@@ -1948,7 +1958,8 @@ module tb_lrp_dma;
       $display("%s: AR in cycle %0d, end of the clear in %0d, strobe in %0d", what, ar_log[0].at,
                clear_end_cycle, strobe_cycle);
     end
-    check(clear_end_cycle == strobe_cycle, {what, ": strobe in the cycle the clear ends"});
+    check(clear_end_cycle + lag == strobe_cycle, {what, ": strobe in the cycle intended"});
+    if (lag == 1) check(evaluated_at_strobe, {what, ": descriptor under evaluation at the strobe"});
     if (ar_log.size() >= 2) check(ar_log[1].at > strobe_cycle, {what, ": the second AR after the strobe"});
     check_moved_load(what, from, to, slot, d_old, events);
   endtask
@@ -3084,7 +3095,8 @@ module tb_lrp_dma;
       for (int k = 0; k < 4; k++) begin
         ring_move_load(k >= 2, r_latency - k % 2, 32'h0d00_0000 + 32'(k) * 32'h2000);
       end
-      ring_move_clear_end(32'h0d00_8000);
+      ring_move_clear_end(0, 32'h0d00_8000);
+      ring_move_clear_end(1, 32'h0d00_a000);
       r_latency = 1;
       stall_pct = stall_saved;
     end
