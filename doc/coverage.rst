@@ -49,8 +49,9 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of the coverage stage of a ``.ci/run`` on a clean clone of release 1.5 (commit 0932be2),
-at seed 1, merged from its 82 coverage runs, all of which passed. The twelve ECC tests are among the runs.
+The figures below are those of the coverage stage of a ``.ci/run`` on a clean clone of commit 37116d4, at seed 1,
+merged from its 83 coverage runs, all of which passed. That run stopped at a stale exclusion (the ``default`` item of
+``lrp_dma_ring.sv`` had moved), and the report was made again from its merged file with the row mended. The twelve ECC tests are among the runs.
 ``cal_accuracy``, ``cal_temp_sweep`` and ``code_cal`` run 306 and 406 points of 256 shots, and 16 factory runs with 50
 such points, which take long under coverage; ``factory`` and ``temp_corners`` run the same calibration logic, and
 ``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the local threshold. Four
@@ -62,7 +63,7 @@ in the test stage. The coverage runs shared one pool of eight jobs with the othe
 File                         Lines             Branches
 ============================ ================= =================
 ``lrp_bg.sv``                201/209 96.2%     66/68 97.1%
-``lrp_cal_coef.sv``          48/48 100.0%      17/17 100.0%
+``lrp_cal_coef.sv``          53/53 100.0%      19/19 100.0%
 ``lrp_cal_factory.sv``       300/302 99.3%     123/127 96.9%
 ``lrp_cal_range.sv``         162/162 100.0%    26/27 96.3%
 ``lrp_cal_snap.sv``          191/191 100.0%    72/72 100.0%
@@ -80,7 +81,7 @@ File                         Lines             Branches
 ``lrp_dma_axi.sv``           174/174 100.0%    37/38 97.4%
 ``lrp_dma_dump.sv``          379/386 98.2%     137/144 95.1%
 ``lrp_dma_rec.sv``           126/126 100.0%    34/34 100.0%
-``lrp_dma_ring.sv``          305/306 99.7%     90/95 94.7%
+``lrp_dma_ring.sv``          309/312 99.0%     93/99 93.9%
 ``lrp_fifo.sv``              12/12 100.0%      8/8 100.0%
 ``lrp_health.sv``            185/185 100.0%    53/55 96.4%
 ``lrp_hist.sv``              270/270 100.0%    125/125 100.0%
@@ -107,9 +108,9 @@ File                         Lines             Branches
 ``lrp_pileup.sv``            189/189 100.0%    40/40 100.0%
 ``lrp_ram_2p.sv``            22/22 100.0%      9/10 90.0%
 ``lrp_ram_ecc.sv``           29/59 49.2%       7/13 53.8%
-``lrp_ram_sp.sv``            20/20 100.0%      7/8 87.5%
+``lrp_ram_sp.sv``            15/15 100.0%      2/2 100.0%
 ``lrp_ref.sv``               241/241 100.0%    91/94 96.8%
-``lrp_regs.sv``              31/31 100.0%      9/9 100.0%
+``lrp_regs.sv``              33/33 100.0%      9/9 100.0%
 ``lrp_regs_apb.sv``          231/231 100.0%    76/76 100.0%
 ``lrp_regs_cfg.sv``          113/113 100.0%    37/37 100.0%
 ``lrp_regs_count.sv``        55/55 100.0%      10/10 100.0%
@@ -121,10 +122,16 @@ File                         Lines             Branches
 ``lrp_xyz.sv``               136/139 97.8%     46/46 100.0%
 ``lrp_zoom.sv``              47/47 100.0%      19/19 100.0%
 ``lrp_zoom_pick.sv``         153/153 100.0%    63/63 100.0%
-total                        7321/7396 99.0%   2774/2829 98.1%
+total                        7327/7404 99.0%   2774/2829 98.1%
 ============================ ================= =================
 
-The coverage of the lines changed since release 1.4.1 (``changed.py``) was not measured for release 1.5.
+The coverage of the lines changed since release 1.4.1 (``changed.py``) was not measured for release 1.5. Of the
+lines changed since b27b82a (the ring write strobe and the walk tables), 24 of 26 lines and 9 of 10 branches are
+hit. The two lines not hit end an evaluation in the cycle of a ring write (``lrp_dma_ring.sv:332-333``), which needs
+a TABLE descriptor released by the end of the table clear in the setup cycle of a DMA_BASE or DMA_SIZE write. No
+top-level test does that. ``dma_unit`` reaches it, with a TABLE descriptor held for the clear and the ring written in
+the cycle after the clear ends (seen with a print added to a copy of the RTL), but unit tests are not run under
+coverage.
 
 Cover points
 ------------
@@ -306,7 +313,7 @@ Lines                             Reason
 ================================= ==================================================================================
 ``lrp_cal_snap.sv:133-134``       ``default`` item: the snapshot state is reset and only assigned named states, so
                                   values 5 to 7 never occur
-``lrp_dma_ring.sv:433-434``       ``default`` item: all four values of the 2-bit ``eng_e`` are named states
+``lrp_dma_ring.sv:441-442``       ``default`` item: all four values of the 2-bit ``eng_e`` are named states
 ``lrp_hist.sv:311``               ``default`` item: all four values of the 2-bit ``pick_state_e`` are named states
 ``lrp_ingress_frame.sv:141-142``  ``default`` item: the frame state is reset and only assigned named states, so
                                   value 3 never occurs

@@ -197,6 +197,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | reference peaks, all-channel table words and a factory run with double flips (E1, E2) | later points unflagged, their mean range bias -5.22 ps over 256 echoes at seed 1; table rows unchanged by a flagged factory point | within 30 ps | `make test TEST=ecc_ref` |
 | double flips inside a wall under DROP (E3) | 30 records with HIST_ECC at seed 1, exactly those that differ from the run without flips | only the named records differ | `make test TEST=ecc_coinc` |
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
+| a write of DMA_BASE or DMA_SIZE one to three cycles after a DESC_HEAD write, the R beat two to four cycles after the AR of the posted descriptor | 18 points, each taking the descriptor in memory after the write, with its write-back there, the old buffer and slot untouched; a write took effect between AR and R for both registers; passes at seeds 1 to 3 | no descriptor of the old ring taken up or written back | `make test TEST=ring_move_fetch SEED=n` |
 | line and branch coverage of `rtl/`, top-level tests | 99.0% of lines (7,321 of 7,396), 98.1% of branches (2,774 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from all 82 coverage runs of a CI run on a clean clone of commit 0932be2 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
 | wall and CPU time of the CI run on a clean clone | 1,695 s on 8 cores and 11,071 CPU s (user and system) on a clean clone of commit 0932be2, two synthesis runs sharing the machine for its first minutes (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
 | whole design at the slow corner, 1.876 ns | 921,237 cells, 245,742 registers, 372,175 um2 (release 1.4.1: 870,544 cells, 236,932 registers); worst netlist slack +12.0 ps, no endpoint failing, the worst path inside `lrp_peak`; the layout estimate met with 2 ps to spare. Measured on the RTL of commit dc32486 | no negative slack | `make synth` |
