@@ -49,9 +49,8 @@ It writes the changed lines and branches not hit to ``build/cov/changed_missed.t
 Results
 -------
 
-The figures below are those of the coverage stage of a ``.ci/run`` on a clean clone of commit 37116d4, at seed 1,
-merged from its 83 coverage runs, all of which passed. That run stopped at a stale exclusion (the ``default`` item of
-``lrp_dma_ring.sv`` had moved), and the report was made again from its merged file with the row mended. The twelve ECC tests are among the runs.
+The figures below are those of the coverage stage of a ``.ci/run`` on a clean clone of commit 14c4ab3, at seed 1,
+merged from its 83 coverage runs, all of which passed. The twelve ECC tests are among the runs.
 ``cal_accuracy``, ``cal_temp_sweep`` and ``code_cal`` run 306 and 406 points of 256 shots, and 16 factory runs with 50
 such points, which take long under coverage; ``factory`` and ``temp_corners`` run the same calibration logic, and
 ``code_accuracy``, ``code_first_photon`` and ``code_local_mask`` the shot coding and the local threshold. Four

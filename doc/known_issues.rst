@@ -51,8 +51,8 @@ Failing tests and missed targets
    * - CI CPU time
      - The aim is at most 9,000 CPU seconds (user and system) for ``make ci`` on a clean clone, so that the run stays
        well within CI's limit of 120 minutes on a machine of two cores. A run of ``.ci/run`` on a clean clone of
-       commit 0932be2 took 11,071 CPU s in 1,695 s on 8 cores (the figures of its stages are in the README), so on two
-       cores it would need at least about 92 minutes. Release 1.4.1 took 10,162 CPU s. The upset monitor, which
+       commit 14c4ab3 took 11,284 CPU s in 1,649 s on 8 cores (the figures of its stages are in the README), so on two
+       cores it would need at least about 94 minutes. Release 1.4.1 took 10,162 CPU s. The upset monitor, which
        follows every access of the 98 macro models in testbench code and decodes every word in every top-level test,
        the 98 decoders of the design and the twelve ECC tests added the difference. No attempt at the aim was made in
        this release. Running the monitor's full checks only in the ECC tests would be the first step. Nothing was

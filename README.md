@@ -59,19 +59,19 @@ digest that each top-level test prints shows. The verdicts of every stage are ch
 stage or a missing verdict fails the run, and each target still runs alone as a pool of its own jobs. The run ends
 with its wall time, the CPU time (user and system) of everything it started, and the cores it had.
 
-A run of `.ci/run` on a clean clone of commit 0932be2 with an empty HOME, on a machine of 8 cores that two synthesis
-runs shared for its first minutes, passed with these figures, the seconds counted from the start of the pool:
+A run of `.ci/run` on a clean clone of commit 14c4ab3 with an empty HOME, on a machine of 8 cores with nothing else
+running, passed with these figures, the seconds counted from the start of the pool:
 
 | stage | wall time | CPU time |
 |---|---|---|
-| lint, elab, coverage build and job lists, side by side | 127 s | 535 s |
-| pool of 211 jobs, 8 at a time | 1,565 s | 10,530 s |
-| formal jobs (6 proof tasks) | 396 s | 521 s |
-| coverage jobs (82 tests) | 1,565 s | 4,998 s |
-| test jobs (62 tests and unit tests in the simulator) | 1,377 s | 4,075 s |
-| mutant jobs (61 jobs, the proof of row 112 among them, 656 s) | 1,379 s | 936 s |
+| lint, elab, coverage build and job lists, side by side | 132 s | 548 s |
+| pool of 217 jobs, 8 at a time | 1,513 s | 10,732 s |
+| formal jobs (6 proof tasks) | 353 s | 555 s |
+| coverage jobs (83 tests) | 1,513 s | 5,094 s |
+| test jobs (62 tests and unit tests in the simulator) | 1,319 s | 4,104 s |
+| mutant jobs (66 jobs, the proof of row 112 among them, 580 s) | 1,327 s | 977 s |
 
-The whole run took 1,695 s and 11,071 CPU seconds, which misses the aim of 9,000 CPU seconds that keeps the run within
+The whole run took 1,649 s and 11,284 CPU seconds, which misses the aim of 9,000 CPU seconds that keeps the run within
 CI's limit on a machine of two cores (known issues). Release 1.4.1 took 1,414 s and 10,162 CPU seconds.
 
 `make test TEST=name SEED=n` runs one test. `make synth` synthesizes the whole design at the slow corner, and
@@ -198,8 +198,8 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | double flips inside a wall under DROP (E3) | 30 records with HIST_ECC at seed 1, exactly those that differ from the run without flips | only the named records differ | `make test TEST=ecc_coinc` |
 | throughput and latency with both scrubbers on and single flips | ready on 99.998% of cycles with 398 flips, nothing lost; worst record latency 16.63 us at 32 shots and four echoes with 272 flips | 99.5%; 25 us | `make test TEST=ecc_throughput`, `make test TEST=ecc_latency` |
 | a write of DMA_BASE or DMA_SIZE one to three cycles after a DESC_HEAD write, the R beat two to four cycles after the AR of the posted descriptor | 18 points, each taking the descriptor in memory after the write, with its write-back there, the old buffer and slot untouched; a write took effect between AR and R for both registers; passes at seeds 1 to 3 | no descriptor of the old ring taken up or written back | `make test TEST=ring_move_fetch SEED=n` |
-| line and branch coverage of `rtl/`, top-level tests | 99.0% of lines (7,321 of 7,396), 98.1% of branches (2,774 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from all 82 coverage runs of a CI run on a clean clone of commit 0932be2 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
-| wall and CPU time of the CI run on a clean clone | 1,695 s on 8 cores and 11,071 CPU s (user and system) on a clean clone of commit 0932be2, two synthesis runs sharing the machine for its first minutes (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
+| line and branch coverage of `rtl/`, top-level tests | 99.0% of lines (7,327 of 7,404), 98.1% of branches (2,774 of 2,829), 123 of 124 cover points (`c_forward_over_corrected_read` not hit, known), from all 83 coverage runs of a CI run on a clean clone of commit 14c4ab3 (`doc/coverage.rst`) | 90% and every point | `make coverage` |
+| wall and CPU time of the CI run on a clean clone | 1,649 s on 8 cores and 11,284 CPU s (user and system) on a clean clone of commit 14c4ab3 (release 1.4.1: 1,414 s, 10,162 CPU s) | half an hour (the requirements' aim); 9,000 CPU s, to fit two cores (the project's aim) | `make ci` |
 | whole design at the slow corner, 1.876 ns | 921,237 cells, 245,742 registers, 372,175 um2 (release 1.4.1: 870,544 cells, 236,932 registers); worst netlist slack +12.0 ps, no endpoint failing, the worst path inside `lrp_peak`; the layout estimate met with 2 ps to spare. Measured on the RTL of commit dc32486 | no negative slack | `make synth` |
 | synthesized netlist against the RTL | equivalent, whole design in one proof, the 101 macros compared at their pins (309 s on three threads), on the netlist of the `make synth` row (commit dc32486) | equivalent | `make equiv-synth` |
 | first_call on the synthesized netlist, from unknown values | passes in 556 s on three threads, on the netlist of the `make synth` row (commit dc32486) | passes | `make gls` |
@@ -207,7 +207,7 @@ LOCAL leave the calibration intact but does not repeat the wider sweep.
 | proof of the update pipeline, two banks of 16 bins fed through the merge, behind the ECC wrappers with a free flipped bit on every read | undecided: the induction over 6 cycles had not ended after 3,600 s (`dv/formal/hist/hist_prove.sby`, not in `make formal`); `make formal` runs a bounded check of 10 cycles, which passes (259 s) and ends before the first update is written, and every cover point is reached within 20 cycles | no lost or duplicated increment | `make formal` |
 | proof that a table scrub write-back never overwrites a newer word, 8 words per copy with free loads, factory accesses, snapshots, read-backs and injections | holds without a bound (k-induction over 8 cycles), every cover point reached | holds | `make formal` |
 | proof of the shot code unit against d(T), with each π_k stepped from its LFSR in the proof | holds without a bound (k-induction over 10 cycles), every cover point reached | every answer right and in time | `make formal` |
-| planted faults | 40 killed, 7 equivalent, 2 waived of 49 in the last CI run before release (row 134 ran in an earlier run, its line having moved in between). Seventeen rows were drawn over the lines changed since release 1.4.1, five of them (125 and 129 to 133) retired when the reset port of the ECC wrapper moved their lines after they had been killed or proved; thirteen older rows retired because the ECC work moved their lines; row 112 is now proved within the mutant time limit, raised to 2,400 s; 111 and 127 waived as equivalent by construction and by reading | each caught or proved equivalent, at most two waived | `make mutants` |
+| planted faults | 44 killed, 7 equivalent, 2 waived of 53 in a CI run on a clean clone of commit 14c4ab3. Four rows (136 to 139) were drawn over the lines changed for the ring write strobe and the walk tables, all killed. Seventeen rows were drawn over the lines changed since release 1.4.1, five of them (125 and 129 to 133) retired when the reset port of the ECC wrapper moved their lines after they had been killed or proved; thirteen older rows retired because the ECC work moved their lines; row 112 is proved within the mutant time limit of 2,400 s; 111 and 127 waived as equivalent by construction and by reading | each caught or proved equivalent, at most two waived | `make mutants` |
 | layout of seventeen units, 1.876 ns at the slow (WC) and fast (BC) corners | 17 of 17 routed, every net routed, no router violation; worst setup slack +235.2 ps (`lrp_hist_bank`, WC), worst hold slack +13.8 ps (`lrp_cal`, BC) | no negative slack, no violation | `make pnr` |
 | routed netlists against their RTL | 17 of 17 proved equal, 6 with unknown RTL values taken as don't-care | each proved | `make pnr` |
 | whole-design layout | not finished: stopped by the out-of-memory killer after the clock tree, with setup slack -94.7 ps at `o_rready` before routing | routed, no negative slack | `make pnr PNR_UNITS=lrp_top` |
